@@ -694,6 +694,9 @@ module aq_tb;
     rst_n = 1;
   endtask
 
+  `include "aq_algo_tests.svh"
+  `include "aq_fault_tests.svh"
+  `include "aq_repair_tests.svh"
   `include "aq_top_tests.svh"
 
   initial begin

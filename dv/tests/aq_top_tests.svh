@@ -986,6 +986,12 @@ task automatic run_test(string name);
     "rate_8": test_rate(8, 0);
     "rate_63": test_rate(63, 0);
     "rate_refresh": test_rate(8, 3900);
-    default: fail($sformatf("unknown test %s", name));
+    default: begin
+      bit found;
+      run_algo_test(name, found);
+      if (!found) run_fault_test(name, found);
+      if (!found) run_repair_test(name, found);
+      if (!found) fail($sformatf("unknown test %s", name));
+    end
   endcase
 endtask

@@ -4,11 +4,12 @@ set -u
 cd "$(dirname "$0")/../.."
 
 # The large build simulates about ten times slower, so it runs the tests that depend on the
-# channel count and the small build runs the whole list.
-tests_large=(id_reset march_one march_all storm busy_lock engine_reset hung_lockstep)
-tests_small=(prog_load id_reset march_one march_all classing return_dropped return_late
-  return_never return_spurious retention pause_wrap storm busy_lock tap_reset engine_reset abort
-  hung_independent hung_lockstep openocd march_lockstep md2_classing repair_refused repairable tiled)
+# channel count and the small build runs the whole list. Each list file holds "build test" lines.
+list_tests() {
+  cat dv/top/lists/*.lst | awk -v b="$1" '$1 == b { print $2 }'
+}
+mapfile -t tests_large < <(list_tests large)
+mapfile -t tests_small < <(list_tests small)
 builds=${BUILDS:-"large small"}
 passed=0
 failed=0
@@ -31,7 +32,7 @@ build() {
   [ -f rtl/aq_models.f ] && models="-f rtl/aq_models.f"
   mkdir -p "$out"
   echo "top: building the $build build into $out"
-  if ! verilator --binary --timing --assert --build-jobs "$(nproc)" \
+  if ! verilator --binary --timing --assert --build-jobs "${BUILD_JOBS:-$(nproc)}" \
       -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
       -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -Wno-TIMESCALEMOD -Wno-IMPLICITSTATIC \
       -Wno-UNUSED -Wno-UNDRIVEN -Wno-PINCONNECTEMPTY \

@@ -1,0 +1,8 @@
+// Algorithm tests
+
+task automatic run_algo_test(string name, output bit found);
+  found = 1;
+  case (name)
+    default: found = 0;
+  endcase
+endtask

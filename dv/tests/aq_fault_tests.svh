@@ -1,0 +1,8 @@
+// Fault-class tests
+
+task automatic run_fault_test(string name, output bit found);
+  found = 1;
+  case (name)
+    default: found = 0;
+  endcase
+endtask

@@ -1,0 +1,8 @@
+// Repair-flow tests
+
+task automatic run_repair_test(string name, output bit found);
+  found = 1;
+  case (name)
+    default: found = 0;
+  endcase
+endtask
