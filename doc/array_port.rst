@@ -173,6 +173,53 @@ The bank state must also hold at every handshake:
 A bank is open from its ACT until its PRE or the next PREA. PREA and REF
 address every bank, so their ``o_row_bank`` carries no meaning.
 
+Lane registers and latency
+--------------------------
+
+Every output of the array port comes from a lane register. Each lane has one
+register, which holds the presented command with all its fields, and for the
+column lane also the ``rd_issue_t`` of a RD. The scheduler decides the next
+command of each lane one cycle ahead. The decision is loaded when the lane
+register is empty or its command is accepted in that cycle, so a lane still
+hands over one command a cycle. The window pop, the tag, the write-hold count
+and the pair state change when a decision is loaded. The bank state and every
+timer change at the handshake at the port, as the rules below require.
+
+A decision made in cycle t must be legal in cycle t + 1 and later. The
+scheduler therefore checks each timer for the next cycle, and it keeps clear
+of every command still presented:
+
+* A row command is not decided for a bank whose previous row command is still
+  presented, and neither lane decides anything while a PREA or REF is
+  presented.
+* A column command is not decided for a bank with a presented row command.
+* A PRE is not decided for a bank that the column lane presents or is about to
+  load.
+
+The scheduler never goes below a rule of the table, but it can add a cycle to
+it. Two row commands to one bank are at least two cycles apart, and so are an
+ACT and the first column command to its bank and a REF and the next command,
+even where the programmed value is 0 or 1.
+
+An operation accepted from the operation FIFO in cycle t is presented on the
+column lane in cycle t + 2 at the earliest, once its row is open and its
+timing allows. The operation FIFO adds one cycle (see the next section), so an
+operation written into an empty FIFO in cycle t can be presented in cycle
+t + 3.
+
+Operation FIFO
+--------------
+
+The 16-entry operation FIFO of each channel stores its words in a register
+file behind the ``aq_ram_1r1w`` wrapper, two ``fakeregfile_64x64`` macros side
+by side (a ``chan_op_t`` is 80 bits in the small build and 113 bits in the
+large build). Only 16 of the 64 words of each macro are used. Two flop entries
+in front of the register file form the FIFO's head. A word written while the
+register file is empty goes straight into the head, so it is offered to the
+scheduler in the next cycle, and the head is refilled from the register file
+one word a cycle. The scheduler's own window of eight operations, in flops,
+provides the look-ahead of the row lane.
+
 Refresh
 -------
 
@@ -186,7 +233,7 @@ You can check the cadence as follows. Every REF is at least ``tREFI`` cycles
 after the start or the previous REF. Every REF handshake, the first included,
 comes no later than max(tREFI, tRFC) + tRAS + tWR + tRP + 8 cycles after the
 start or the previous REF, plus one cycle for every cycle of that interval in
-which ``o_blocked`` is asserted. An interval that contains a pause is exempt
+which a row or column command is presented without ready. An interval that contains a pause is exempt
 from this bound. Refresh stops when ``o_ended`` or ``o_aborted`` is asserted.
 
 The refresh timer is 32 bits wide, kept as two 16-bit halves with a registered
@@ -222,7 +269,8 @@ The array must accept the partner in the cycle after it accepted the first. If
 it does not, ``o_broken_pair`` pulses once in that cycle and the partner is
 still issued when accepted. The first is presented only while the row lane is
 idle, and the row lane presents nothing until the partner is accepted. No row
-command and no re-read is handed over from t(first) to t(partner).
+command and no re-read is handed over from t(first) to t(partner). A pair of
+two RDs is not started while another RD is still presented (see Read credits).
 
 A pair never contains a re-read, refresh or pause. If the operation after a
 ``pair_first`` operation is a pause or the end marker, the first is issued
@@ -257,11 +305,14 @@ at a latency of 63 plus the compare pipeline.
 
 The comparator asserts ``i_rd_room`` while at least two more results can be
 reserved, counting every RD handshake before the current cycle. The scheduler
-newly presents a RD (a single read, a re-read or the first of a pair) only in a
-cycle with ``i_rd_room`` high. The partner RD of a pair follows in the next
-cycle without looking at ``i_rd_room`` and takes the second reservation. Once
-presented, a RD is held until accepted, so the comparator must not lower
-``i_rd_room`` for any reason other than RD handshakes.
+decides a new RD (a single read, a re-read or the first of a pair) only in a
+cycle with ``i_rd_room`` high, and presents it in a later cycle. The RD
+still presented in the cycle of that decision takes one of the two
+reservations and the new RD the other. A pair of two RDs needs both, so its
+first is decided only while no RD is presented. The partner RD of a pair
+follows without looking at ``i_rd_room``. Once presented, a RD is held until
+accepted, so the comparator must not lower ``i_rd_room`` for any reason other
+than RD handshakes.
 
 Re-reads and the write hold
 ---------------------------
@@ -272,7 +323,9 @@ request's address, its ``rd_issue_t`` has ``reread`` = 1, ``compare`` = 1 and
 ``reread_ok`` = 0, and the request is accepted (``o_reread_ready``) in the
 cycle of its RD handshake, when ``o_reread_issued`` also pulses. A pending
 re-read goes ahead of every queued operation. It never comes between the two
-commands of a pair, and it waits for a refresh in progress.
+commands of a pair, and it waits for a refresh in progress. The request stays
+on ``i_reread`` until its RD handshake, so the scheduler takes no request while
+a re-read is presented, and two re-reads are at least two cycles apart.
 
 Every RD that is not a re-read is an original read. The comparator releases
 each original read exactly once, in a cycle after its handshake, with
@@ -310,9 +363,9 @@ each RD handshake.
 ``i_isolate`` and ``i_stop`` stop every new command, including re-reads, the
 partner of an open pair and refresh. A command that is already presented stays
 presented with stable fields until it is accepted, or until ``i_start`` or
-reset. ``o_blocked`` is asserted in every cycle in which a row or column
-command is presented without ready, and the dispatcher uses it to detect a
-hung port.
+reset. ``o_blocked`` is a registered flag. It is asserted in the cycle after
+every cycle in which a row or column command is presented without ready, and
+the dispatcher uses it to detect a hung port.
 
 Start and reset
 ---------------
@@ -322,9 +375,9 @@ command, clears the tag counter and the write-hold table, assumes every bank is
 precharged and restarts the refresh timer. Operations are accepted from the
 cycle after ``i_start``.
 
-While ``rst_n`` is low, every valid and ready output of the scheduler is low
-(``o_row_valid``, ``o_col_valid``, ``o_rd_issue_valid``, ``o_op_ready``,
-``o_reread_ready``) and every pulse and level output is low. After reset the
+From the first clock edge with ``rst_n`` low, every valid and ready output of
+the scheduler is low (``o_row_valid``, ``o_col_valid``, ``o_rd_issue_valid``,
+``o_op_ready``, ``o_reread_ready``) and every pulse and level output is low. After reset the
 scheduler is idle until ``i_start``, and it presents nothing.
 
 Protocol model
@@ -430,7 +483,9 @@ stand-in (result entries, releases, re-reads with a fail injected on the
 returned data, ``i_drained``), both written from this document. An independent
 checker tests every handshake against the rules above, the column commands
 against the program order, pairs, tags, refresh cadence, pause length and
-drain, and the write hold.
+drain, and the write hold. It checks that ``o_blocked`` follows the port one
+cycle later and that every newly presented RD had ``i_rd_room`` high in the
+cycle before.
 
 The full-length pause is run by ``dv/unit/sched/run_long.sh``, which is not
 part of ``make test``. It runs a pause of 2^24 cycles through the whole
@@ -447,6 +502,9 @@ the whole scheduler simulates at only a few hundred thousand cycles a second.
      - The four directed tests of the model
    * - Broken pairs
      - Pairs with 50 % column ready, broken pairs must be reported
+   * - Latency
+     - An operation to an open row, fed into an idle scheduler, must be
+       presented exactly two cycles after it is accepted
    * - Random seeds 1 to 10
      - 1,500 operations with pairs and pauses, random timing, latency,
        re-read count, backpressure, stalls and result entries

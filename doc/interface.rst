@@ -299,6 +299,15 @@ Every output is driven from a flop or through at most a few gates from one,
 and every input reaches a flop within the engine's share of the period.
 Reset inputs are false paths into their synchronizers.
 
+Every array-port output comes straight from a lane register of the
+channel's scheduler, which decides each command one cycle ahead. An operation
+that the data generator writes into an empty operation FIFO in cycle t is
+presented on the column lane in cycle t + 3 at the earliest, when its row is
+open and the timing rules allow it. Of these cycles, the FIFO's head register
+takes one, the scheduler's window one and the lane register one. The section
+"Array port and command scheduler" describes the lane registers and what they
+change at the port.
+
 Operation
 ---------
 

@@ -60,8 +60,16 @@ module aq_chan
   // stop reaching the FIFO, so room is reported only with that much slack.
   localparam int unsigned ROOM_SLACK = 6;
 
+  cfg_t cfg_r;
   ch_state_e state_r;
   ch_state_e state_nxt;
+  ch_state_e state_out_r;
+  logic room_r;
+  logic blocked;
+  logic pausing;
+  logic ana_done;
+  logic ana_done_r;
+  logic [POP_W-1:0] pop_r;
   ch_err_e err_r;
   ch_err_e err_nxt;
   logic abort_r;
@@ -92,6 +100,7 @@ module aq_chan
   logic sched_op_ready;
   chan_op_t fifo_op;
   logic [OP_FIFO_W-1:0] fifo_level;
+  logic [OP_FIFO_W-1:0] fifo_level_nxt;
   logic pipe_flush;
 
   // Scheduler and comparator
@@ -118,6 +127,12 @@ module aq_chan
   chan_evt_t cmp_evt;
   chan_evt_t log_evt;
   logic [ANA_LEVEL_W-1:0] ana_level;
+
+  // The configuration is static from START until the engine is idle again,
+  // so each channel takes it through a register stage of its own.
+  always_ff @(posedge clk) begin
+    cfg_r <= i_cfg;
+  end
 
   assign running = (state_r == CH_RUNNING);
 
@@ -166,8 +181,18 @@ module aq_chan
   end
 
   assign finalize = running && (state_nxt != CH_RUNNING) && !i_start;
+
   // Show a channel outside the enable mask as disabled once it is stopped
-  assign o_state = (!i_cfg.chan_enable[CHANNEL] && !running) ? CH_DISABLED : state_r;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_out_r <= CH_IDLE;
+    end else begin
+      state_out_r <= (!cfg_r.chan_enable[CHANNEL] && (state_nxt != CH_RUNNING)) ?
+          CH_DISABLED : state_nxt;
+    end
+  end
+
+  assign o_state = state_out_r;
 
   // Flush the generators and the FIFO once the channel has stopped
   assign pipe_flush = i_start || (state_r != CH_RUNNING);
@@ -175,7 +200,7 @@ module aq_chan
   aq_seq u_seq (
       .clk(clk),
       .rst_n(rst_n),
-      .i_cfg(i_cfg),
+      .i_cfg(cfg_r),
       .i_start(i_start),
       .i_abort(abort_r || seq_bound_err || cmp_stop || i_isolate),
       .i_bound(i_bound),
@@ -205,7 +230,7 @@ module aq_chan
   aq_agen u_agen (
       .clk(clk),
       .rst_n(rst_n),
-      .i_cfg(i_cfg),
+      .i_cfg(cfg_r),
       .i_flush(seq_agen_flush || i_start),
       .i_sweep_valid(seq_sweep_valid),
       .o_sweep_ready(agen_sweep_ready),
@@ -218,7 +243,7 @@ module aq_chan
   aq_dgen u_dgen (
       .clk(clk),
       .rst_n(rst_n),
-      .i_cfg(i_cfg),
+      .i_cfg(cfg_r),
       .i_flush(pipe_flush),
       .i_op_valid(seq_op_valid),
       .o_op_ready(dgen_op_ready),
@@ -228,9 +253,10 @@ module aq_chan
       .o_op(dgen_op)
   );
 
-  aq_fifo #(
+  aq_cmp_fifo #(
       .WIDTH($bits(chan_op_t)),
       .DEPTH(OP_FIFO_DEPTH),
+      .MACRO("fakeregfile_64x64"),
       .LEVEL_W(OP_FIFO_W)
   ) u_op_fifo (
       .clk(clk),
@@ -245,12 +271,24 @@ module aq_chan
       .o_level(fifo_level)
   );
 
-  assign o_room = (fifo_level <= OP_FIFO_W'(OP_FIFO_DEPTH - ROOM_SLACK));
+  // Register room from the level the FIFO will have in the next cycle
+  assign fifo_level_nxt = fifo_level + OP_FIFO_W'(dgen_op_valid && fifo_in_ready) -
+                          OP_FIFO_W'(fifo_out_valid && sched_op_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pipe_flush) begin
+      room_r <= 1'b1;
+    end else begin
+      room_r <= (fifo_level_nxt <= OP_FIFO_W'(OP_FIFO_DEPTH - ROOM_SLACK));
+    end
+  end
+
+  assign o_room = room_r;
 
   aq_sched u_sched (
       .clk(clk),
       .rst_n(rst_n),
-      .i_cfg(i_cfg),
+      .i_cfg(cfg_r),
       .i_start(i_start),
       .i_abort(abort_r),
       .i_isolate(i_isolate || (state_r == CH_HUNG)),
@@ -282,8 +320,8 @@ module aq_chan
       .o_col_pair(o_col_pair),
       .o_ended(sched_ended),
       .o_aborted(sched_aborted),
-      .o_blocked(o_blocked),
-      .o_pausing(o_pausing),
+      .o_blocked(blocked),
+      .o_pausing(pausing),
       .o_broken_pair(sched_broken_pair),
       .o_reread_issued(sched_reread_issued)
   );
@@ -293,7 +331,7 @@ module aq_chan
   aq_cmp u_cmp (
       .clk(clk),
       .rst_n(rst_n),
-      .i_cfg(i_cfg),
+      .i_cfg(cfg_r),
       .i_start(i_start),
       .i_rd_issue_valid(sched_rd_issue_valid),
       .i_rd_issue(sched_rd_issue),
@@ -322,12 +360,26 @@ module aq_chan
     log_evt.broken_pair = sched_broken_pair;
   end
 
-  assign o_pop = cmp_fail_valid ? cmp_fail.popcount : '0;
+  // Register the status lines to the dispatcher
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pop_r      <= '0;
+      ana_done_r <= 1'b0;
+    end else begin
+      pop_r      <= cmp_fail_valid ? cmp_fail.popcount : '0;
+      ana_done_r <= ana_done;
+    end
+  end
+
+  assign o_pop = pop_r;
+  assign o_ana_done = ana_done_r;
+  assign o_blocked = blocked;
+  assign o_pausing = pausing;
 
   aq_log u_log (
       .clk(clk),
       .rst_n(rst_n),
-      .i_cfg(i_cfg),
+      .i_cfg(cfg_r),
       .i_start(i_start),
       .i_fail_valid(cmp_fail_valid),
       .i_fail(cmp_fail),
@@ -343,7 +395,7 @@ module aq_chan
   aq_ra u_ra (
       .clk(clk),
       .rst_n(rst_n),
-      .i_cfg(i_cfg),
+      .i_cfg(cfg_r),
       .i_start(i_start),
       .i_seed(i_seed),
       .i_fail_valid(cmp_fail_valid),
@@ -351,7 +403,7 @@ module aq_chan
       .o_level(ana_level),
       .i_finalize(finalize),
       .i_complete(state_nxt == CH_DONE),
-      .o_final_done(o_ana_done),
+      .o_final_done(ana_done),
       .o_verdict(o_verdict),
       .i_alloc_bank(i_alloc_bank),
       .o_alloc(o_alloc),

@@ -81,6 +81,20 @@ module aq_sched
     return (kind == OPK_READ) || (kind == OPK_WRITE);
   endfunction
 
+  // Lane registers
+  typedef struct packed {
+    row_cmd_e          cmd;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  addr;
+  } row_slot_t;
+
+  typedef struct packed {
+    col_cmd_e  cmd;
+    logic      pair;
+    logic      partner;
+    rd_issue_t issue;
+  } col_slot_t;
+
   // Run state
   logic running_r;
   logic ended_r;
@@ -94,7 +108,7 @@ module aq_sched
   entry_t [WINDOW-1:0] win_r;
   logic [WIN_CNT_W-1:0] count_r;
   chan_op_t head_op;
-  /* verilator lint_off UNUSEDSIGNAL */  // the partner's data goes out from the head a cycle later
+  /* verilator lint_off UNUSEDSIGNAL */  // the partner's data is taken from the head a cycle later
   chan_op_t partner_op;
   /* verilator lint_on UNUSEDSIGNAL */
   logic head_valid;
@@ -106,34 +120,38 @@ module aq_sched
   // Banks
   logic [BANKS-1:0] bank_open;
   logic [BANKS-1:0][ROW_W-1:0] bank_row;
-  logic [BANKS-1:0] bank_col_ok;
   logic [BANKS-1:0] bank_col_ok_next;
-  logic [BANKS-1:0] bank_pre_ok;
-  logic [BANKS-1:0] bank_act_ok;
+  logic [BANKS-1:0] bank_pre_ok_next;
+  logic [BANKS-1:0] bank_act_ok_next;
   logic [BANKS-1:0] bank_act;
   logic [BANKS-1:0] bank_pre;
   logic [BANKS-1:0] bank_wr;
   logic [T_RFC_W-1:0] rfc_r;
-  logic rfc_ok;
-  logic all_pre_ok;
-  logic all_act_ok;
+  logic rfc_ok_next;
+  logic all_pre_ok_next;
+  logic all_act_ok_next;
 
   // Lanes
+  logic row_out_valid_r;
+  row_slot_t row_out_r;
+  logic row_pick_valid;
+  row_slot_t row_pick;
+  logic row_free;
+  logic row_load;
   logic row_hs;
+  logic col_out_valid_r;
+  col_slot_t col_out_r;
+  logic col_pick_valid;
+  col_slot_t col_pick;
+  col_src_e col_src;
+  logic col_free;
+  logic col_load;
   logic col_hs;
   logic rd_hs;
   logic rd_hs_r;
-  logic row_hold_r;
-  row_cmd_e row_saved_cmd_r;
-  logic [BANK_W-1:0] row_saved_bank_r;
-  logic [ROW_W-1:0] row_saved_addr_r;
-  logic col_hold_r;
-  col_src_e col_src_r;
-  logic col_pair_r;
-  col_src_e col_src;
-  logic col_pair;
   logic pair_open_r;
-  logic pair_late_r;
+  logic partner_first_r;
+  logic blocked_r;
 
   // Maintenance
   maint_e maint_r;
@@ -169,7 +187,7 @@ module aq_sched
   assign o_op_ready = rst_n && !i_start && active && !stopped &&
                       (abort_r || (count_r < WIN_CNT_W'(WINDOW)));
   assign win_push = i_op_valid && o_op_ready && !abort_r;
-  assign win_flush = abort_r && !pair_open_r && !(col_hold_r && (col_src_r == SRC_HEAD));
+  assign win_flush = abort_r && !pair_open_r;
 
   // Shift on pop, append at the tail
   always_ff @(posedge clk) begin
@@ -216,11 +234,14 @@ module aq_sched
   // Banks and global timers
   // ---------------------------------------------------------------------------
 
+  // Bank state and timers follow the handshakes at the port
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    assign bank_act[b] = row_hs && (o_row_cmd == ROW_ACT) && (o_row_bank == BANK_W'(b));
-    assign bank_pre[b] = row_hs && (((o_row_cmd == ROW_PRE) && (o_row_bank == BANK_W'(b))) ||
-                                    (o_row_cmd == ROW_PREA));
-    assign bank_wr[b] = col_hs && (o_col_cmd == COL_WR) && (o_col_bank == BANK_W'(b));
+    assign bank_act[b] = row_hs && (row_out_r.cmd == ROW_ACT) && (row_out_r.bank == BANK_W'(b));
+    assign bank_pre[b] = row_hs && (((row_out_r.cmd == ROW_PRE) &&
+                                     (row_out_r.bank == BANK_W'(b))) ||
+                                    (row_out_r.cmd == ROW_PREA));
+    assign bank_wr[b] = col_hs && (col_out_r.cmd == COL_WR) &&
+                        (col_out_r.issue.bank == BANK_W'(b));
 
     aq_sched_bank u_bank (
         .clk          (clk),
@@ -233,31 +254,30 @@ module aq_sched
         .i_act        (bank_act[b]),
         .i_pre        (bank_pre[b]),
         .i_wr         (bank_wr[b]),
-        .i_row        (o_row_addr),
+        .i_row        (row_out_r.addr),
         .o_open       (bank_open[b]),
         .o_row        (bank_row[b]),
-        .o_col_ok     (bank_col_ok[b]),
         .o_col_ok_next(bank_col_ok_next[b]),
-        .o_pre_ok     (bank_pre_ok[b]),
-        .o_act_ok     (bank_act_ok[b])
+        .o_pre_ok_next(bank_pre_ok_next[b]),
+        .o_act_ok_next(bank_act_ok_next[b])
     );
   end
 
-  assign all_pre_ok = &bank_pre_ok;
-  assign all_act_ok = &bank_act_ok;
+  assign all_pre_ok_next = &bank_pre_ok_next;
+  assign all_act_ok_next = &bank_act_ok_next;
 
   // Count tRFC from the REF handshake
   always_ff @(posedge clk) begin
     if (!rst_n || i_start) begin
       rfc_r <= '0;
-    end else if (row_hs && (o_row_cmd == ROW_REF)) begin
+    end else if (row_hs && (row_out_r.cmd == ROW_REF)) begin
       rfc_r <= (i_cfg.timing.t_rfc == '0) ? '0 : i_cfg.timing.t_rfc - 1'b1;
     end else if (rfc_r != '0) begin
       rfc_r <= rfc_r - 1'b1;
     end
   end
 
-  assign rfc_ok = (rfc_r == '0);
+  assign rfc_ok_next = (rfc_r <= T_RFC_W'(1));
 
   // ---------------------------------------------------------------------------
   // Refresh, pause and drain
@@ -266,7 +286,7 @@ module aq_sched
   aq_sched_refresh u_refresh (
       .clk      (clk),
       .rst_n    (rst_n),
-      .i_restart(i_start || (row_hs && (o_row_cmd == ROW_REF))),
+      .i_restart(i_start || (row_hs && (row_out_r.cmd == ROW_REF))),
       .i_t_refi (i_cfg.timing.t_refi),
       .o_due    (refresh_due)
   );
@@ -281,7 +301,7 @@ module aq_sched
       .o_last     (pause_last)
   );
 
-  assign pause_begin = row_hs && (o_row_cmd == ROW_PREA) && (maint_r == MAINT_PAUSE_PREA);
+  assign pause_begin = row_hs && (row_out_r.cmd == ROW_PREA) && (maint_r == MAINT_PAUSE_PREA);
 
   // The comparator sees a RD one cycle after its handshake
   assign drained_ok = i_drained && !rd_hs_r && !rd_hs;
@@ -289,7 +309,7 @@ module aq_sched
   assign refresh_wanted = refresh_due && active;
   assign quiesce = (maint_r != MAINT_IDLE) || refresh_wanted;
   assign issue_ok = active && !stopped && !quiesce;
-  assign lanes_idle = !col_hold_r && !pair_open_r;
+  assign lanes_idle = !row_out_valid_r && !col_out_valid_r && !pair_open_r;
 
   always_comb begin
     maint_nxt = maint_r;
@@ -304,19 +324,19 @@ module aq_sched
         end
       end
       MAINT_REF_PREA: begin
-        if (row_hs && (o_row_cmd == ROW_PREA)) begin
+        if (row_hs && (row_out_r.cmd == ROW_PREA)) begin
           maint_nxt = MAINT_REF;
         end
       end
       MAINT_REF: begin
-        if (row_hs && (o_row_cmd == ROW_REF)) begin
+        if (row_hs && (row_out_r.cmd == ROW_REF)) begin
           maint_nxt = MAINT_IDLE;
         end
       end
       MAINT_PAUSE_PREA: begin
         if (pause_begin) begin
           maint_nxt = MAINT_PAUSE;
-        end else if (abort_r && !row_hold_r) begin
+        end else if (abort_r && !row_out_valid_r) begin
           maint_nxt = MAINT_IDLE;
         end
       end
@@ -338,7 +358,110 @@ module aq_sched
   end
 
   // ---------------------------------------------------------------------------
-  // Row lane
+  // Column decision
+  // ---------------------------------------------------------------------------
+
+  // Both lanes decide one cycle ahead of the port. A decision is loaded into
+  // the lane register only when the register is empty or accepted in this
+  // cycle, so every state change of a decision happens at that load.
+
+  logic row_out_maint;
+  logic head_is_pair;
+  logic head_single_ok;
+  logic partner_ok;
+  logic pair_ok;
+  logic head_ok;
+  logic reread_hit;
+  logic reread_ok;
+  logic row_blocks_head;
+  logic row_blocks_reread;
+
+  assign hold_enable = (i_cfg.reread != '0);
+  assign row_out_maint = row_out_valid_r && ((row_out_r.cmd == ROW_PREA) ||
+                                             (row_out_r.cmd == ROW_REF));
+  assign reread_hit = bank_open[i_reread.bank] && (bank_row[i_reread.bank] == i_reread.row);
+
+  // A pending PREA or REF, or a pending row command to the same bank, blocks the column lane
+  assign row_blocks_head = row_out_maint ||
+                           (row_out_valid_r && (row_out_r.bank == head_op.bank));
+  assign row_blocks_reread = row_out_maint ||
+                             (row_out_valid_r && (row_out_r.bank == i_reread.bank));
+
+  // A pair whose partner is a pause or the end marker goes out alone
+  assign head_is_pair = head_op.pair_first && partner_valid && is_access(partner_op.kind);
+
+  assign head_single_ok = head_valid && is_access(
+      head_op.kind
+  ) && entry_hit[0] && bank_col_ok_next[head_op.bank] && rfc_ok_next && !row_blocks_head &&
+      ((head_op.kind == OPK_READ) ? i_rd_room : !(hold_enable && head_held));
+
+  assign partner_ok = entry_hit[1] && bank_col_ok_next[partner_op.bank] &&
+                      ((partner_op.kind == OPK_READ) ? i_rd_room :
+                                                       !(hold_enable && partner_held));
+
+  // A RD pair needs two result entries beyond a RD that is still presented,
+  // and i_rd_room promises only two, so such a pair waits for the lane.
+  assign pair_ok = partner_ok && !row_out_valid_r &&
+                   !((head_op.kind == OPK_READ) && (partner_op.kind == OPK_READ) &&
+                     col_out_valid_r && (col_out_r.cmd == COL_RD));
+
+  assign head_ok = head_single_ok &&
+                   (head_is_pair ? pair_ok : (!head_op.pair_first || partner_valid));
+
+  // The comparator keeps a re-read request until its RD handshake, so a
+  // request whose RD waits in the lane is not taken a second time.
+  assign reread_ok = reread_hit && bank_col_ok_next[i_reread.bank] && rfc_ok_next && i_rd_room &&
+                     !row_blocks_reread && !(col_out_valid_r && col_out_r.issue.reread);
+
+  // Pick the partner, a re-read or the head
+  always_comb begin
+    col_pick_valid = 1'b0;
+    col_src        = SRC_HEAD;
+    col_pick.pair    = 1'b0;
+    col_pick.partner = 1'b0;
+    if (pair_open_r) begin
+      col_pick_valid   = !stopped && head_valid;
+      col_pick.partner = 1'b1;
+    end else if (issue_ok && i_reread_valid) begin
+      col_pick_valid = reread_ok;
+      col_src        = SRC_REREAD;
+    end else if (issue_ok && !abort_r) begin
+      col_pick_valid = head_ok;
+      col_pick.pair  = head_is_pair;
+    end
+  end
+
+  // Fill the command from the head or the re-read request
+  always_comb begin
+    col_pick.issue     = '0;
+    col_pick.issue.tag = tag_r;
+    if (col_src == SRC_REREAD) begin
+      col_pick.cmd             = COL_RD;
+      col_pick.issue.bank      = i_reread.bank;
+      col_pick.issue.row       = i_reread.row;
+      col_pick.issue.col       = i_reread.col;
+      col_pick.issue.expected  = i_reread.expected;
+      col_pick.issue.compare   = 1'b1;
+      col_pick.issue.reread_ok = 1'b0;
+      col_pick.issue.reread    = 1'b1;
+      col_pick.issue.pattern   = i_reread.pattern;
+      col_pick.issue.pc        = i_reread.pc;
+    end else begin
+      col_pick.cmd             = (head_op.kind == OPK_WRITE) ? COL_WR : COL_RD;
+      col_pick.issue.bank      = head_op.bank;
+      col_pick.issue.row       = head_op.row;
+      col_pick.issue.col       = head_op.col;
+      col_pick.issue.expected  = head_op.data;
+      col_pick.issue.compare   = head_op.compare;
+      col_pick.issue.reread_ok = head_op.reread_ok;
+      col_pick.issue.reread    = 1'b0;
+      col_pick.issue.pattern   = head_op.pattern;
+      col_pick.issue.pc        = head_op.pc;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Row decision
   // ---------------------------------------------------------------------------
 
   logic scan_found;
@@ -346,9 +469,8 @@ module aq_sched
   logic row_target_valid;
   logic [BANK_W-1:0] row_target_bank;
   logic [ROW_W-1:0] row_target_row;
-  logic row_pick_valid;
-  row_cmd_e row_pick_cmd;
-  logic reread_hit;
+  logic row_bank_ok;
+  logic row_clear;
   logic maint_prea;
   logic maint_ref;
 
@@ -371,8 +493,6 @@ module aq_sched
     end
   end
 
-  assign reread_hit = bank_open[i_reread.bank] && (bank_row[i_reread.bank] == i_reread.row);
-
   // A pending re-read takes the row lane before the window
   always_comb begin
     if (i_reread_valid) begin
@@ -386,192 +506,111 @@ module aq_sched
     end
   end
 
-  assign row_pick_cmd = bank_open[row_target_bank] ? ROW_PRE : ROW_ACT;
+  assign row_bank_ok = bank_open[row_target_bank] ? bank_pre_ok_next[row_target_bank] :
+                                                    bank_act_ok_next[row_target_bank];
 
-  // The row lane keeps clear of the bank on the column lane and of any pair
-  assign row_pick_valid = issue_ok && row_target_valid && rfc_ok &&
-                          (bank_open[row_target_bank] ? bank_pre_ok[row_target_bank] :
-                                                        bank_act_ok[row_target_bank]) &&
-                          !pair_open_r && !(o_col_valid && o_col_pair) &&
-                          !(o_col_valid && (o_col_bank == row_target_bank));
+  // Keep clear of every pair, of the banks that either lane holds or is about
+  // to load, and of a PREA or REF still presented
+  assign row_clear = !pair_open_r && !(col_out_valid_r && (col_out_r.pair || col_out_r.partner)) &&
+                     !(col_pick_valid && col_pick.pair) &&
+                     !(col_pick_valid && (col_pick.issue.bank == row_target_bank)) &&
+                     !(col_out_valid_r && (col_out_r.issue.bank == row_target_bank)) &&
+                     !row_out_maint && !(row_out_valid_r && (row_out_r.bank == row_target_bank));
 
-  assign maint_prea = ((maint_r == MAINT_REF_PREA) || (maint_r == MAINT_PAUSE_PREA)) &&
-                      !stopped && lanes_idle && all_pre_ok && rfc_ok;
-  assign maint_ref = (maint_r == MAINT_REF) && !stopped && lanes_idle && all_act_ok && rfc_ok;
+  assign maint_prea = ((maint_r == MAINT_REF_PREA) || ((maint_r == MAINT_PAUSE_PREA) && !abort_r)) &&
+                      !stopped && lanes_idle && all_pre_ok_next && rfc_ok_next;
+  assign maint_ref = (maint_r == MAINT_REF) && !stopped && lanes_idle && all_act_ok_next &&
+                     rfc_ok_next;
 
   always_comb begin
-    o_row_valid = 1'b0;
-    o_row_cmd   = row_pick_cmd;
-    o_row_bank  = row_target_bank;
-    o_row_addr  = row_target_row;
-    if (row_hold_r) begin
-      o_row_valid = 1'b1;
-      o_row_cmd   = row_saved_cmd_r;
-      o_row_bank  = row_saved_bank_r;
-      o_row_addr  = row_saved_addr_r;
-    end else if (maint_prea) begin
-      o_row_valid = 1'b1;
-      o_row_cmd   = ROW_PREA;
+    row_pick_valid = 1'b0;
+    row_pick.cmd   = bank_open[row_target_bank] ? ROW_PRE : ROW_ACT;
+    row_pick.bank  = row_target_bank;
+    row_pick.addr  = row_target_row;
+    if (maint_prea) begin
+      row_pick_valid = 1'b1;
+      row_pick.cmd   = ROW_PREA;
     end else if (maint_ref) begin
-      o_row_valid = 1'b1;
-      o_row_cmd   = ROW_REF;
-    end else if (row_pick_valid) begin
-      o_row_valid = 1'b1;
-    end
-    if (!rst_n || i_start) begin
-      o_row_valid = 1'b0;
-    end
-  end
-
-  assign row_hs = o_row_valid && i_row_ready;
-
-  // Keep a presented row command until it is accepted
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
-      row_hold_r <= 1'b0;
+      row_pick_valid = 1'b1;
+      row_pick.cmd   = ROW_REF;
     end else begin
-      row_hold_r <= o_row_valid && !i_row_ready;
+      row_pick_valid = issue_ok && row_target_valid && rfc_ok_next && row_bank_ok && row_clear;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    row_saved_cmd_r  <= o_row_cmd;
-    row_saved_bank_r <= o_row_bank;
-    row_saved_addr_r <= o_row_addr;
   end
 
   // ---------------------------------------------------------------------------
-  // Column lane
+  // Lane registers
   // ---------------------------------------------------------------------------
 
-  logic head_is_pair;
-  logic head_single_ok;
-  logic partner_ok;
-  logic head_ok;
-  logic reread_ok;
-  logic col_pick_valid;
-  logic row_blocks_head;
-  logic row_blocks_partner;
-  logic row_blocks_reread;
+  assign row_hs   = row_out_valid_r && i_row_ready;
+  assign row_free = !row_out_valid_r || i_row_ready;
+  assign row_load = row_pick_valid && row_free;
+  assign col_hs   = col_out_valid_r && i_col_ready;
+  assign col_free = !col_out_valid_r || i_col_ready;
+  assign col_load = col_pick_valid && col_free;
+  assign rd_hs    = col_hs && (col_out_r.cmd == COL_RD);
 
-  assign hold_enable = (i_cfg.reread != '0);
-
-  // A held PREA or REF, or a held row command to the same bank, blocks the column lane
-  assign row_blocks_head = row_hold_r && ((row_saved_cmd_r == ROW_PREA) ||
-                                          (row_saved_cmd_r == ROW_REF) ||
-                                          (row_saved_bank_r == head_op.bank));
-  assign row_blocks_partner = row_hold_r;
-  assign row_blocks_reread = row_hold_r && ((row_saved_cmd_r == ROW_PREA) ||
-                                            (row_saved_cmd_r == ROW_REF) ||
-                                            (row_saved_bank_r == i_reread.bank));
-
-  // A pair whose partner is a pause or the end marker goes out alone
-  assign head_is_pair = head_op.pair_first && partner_valid && is_access(partner_op.kind);
-
-  assign head_single_ok = head_valid && is_access(
-      head_op.kind
-  ) && entry_hit[0] && bank_col_ok[head_op.bank] && rfc_ok && !row_blocks_head &&
-      ((head_op.kind == OPK_READ) ? i_rd_room : !(hold_enable && head_held));
-
-  assign partner_ok = entry_hit[1] && bank_col_ok_next[partner_op.bank] && !row_blocks_partner &&
-                      ((partner_op.kind == OPK_READ) ? i_rd_room :
-                                                       !(hold_enable && partner_held));
-
-  assign head_ok = head_single_ok && (head_is_pair ? partner_ok : (!head_op.pair_first || partner_valid));
-
-  assign reread_ok = reread_hit && bank_col_ok[i_reread.bank] && rfc_ok && i_rd_room &&
-                     !row_blocks_reread;
-
-  always_comb begin
-    col_pick_valid = 1'b0;
-    col_src        = SRC_HEAD;
-    col_pair       = 1'b0;
-    if (col_hold_r) begin
-      col_pick_valid = 1'b1;
-      col_src        = col_src_r;
-      col_pair       = col_pair_r;
-    end else if (pair_open_r) begin
-      col_pick_valid = !stopped && head_valid;
-    end else if (issue_ok && i_reread_valid) begin
-      col_pick_valid = reread_ok;
-      col_src        = SRC_REREAD;
-    end else if (issue_ok && !abort_r) begin
-      col_pick_valid = head_ok;
-      col_pair       = head_is_pair;
-    end
-  end
-
-  // Drive the column command from the head or the re-read request
-  always_comb begin
-    o_col_valid = col_pick_valid && rst_n && !i_start;
-    o_col_pair = col_pair;
-    o_col_tag = tag_r;
-    o_rd_issue = '0;
-    o_rd_issue.tag = tag_r;
-    if (col_src == SRC_REREAD) begin
-      o_col_cmd            = COL_RD;
-      o_col_bank           = i_reread.bank;
-      o_col_addr           = i_reread.col;
-      o_col_wdata          = i_reread.expected;
-      o_rd_issue.bank      = i_reread.bank;
-      o_rd_issue.row       = i_reread.row;
-      o_rd_issue.col       = i_reread.col;
-      o_rd_issue.expected  = i_reread.expected;
-      o_rd_issue.compare   = 1'b1;
-      o_rd_issue.reread_ok = 1'b0;
-      o_rd_issue.reread    = 1'b1;
-      o_rd_issue.pattern   = i_reread.pattern;
-      o_rd_issue.pc        = i_reread.pc;
+  // Load a decision or keep the presented command until it is accepted
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_start) begin
+      row_out_valid_r <= 1'b0;
+      col_out_valid_r <= 1'b0;
     end else begin
-      o_col_cmd            = (head_op.kind == OPK_WRITE) ? COL_WR : COL_RD;
-      o_col_bank           = head_op.bank;
-      o_col_addr           = head_op.col;
-      o_col_wdata          = head_op.data;
-      o_rd_issue.bank      = head_op.bank;
-      o_rd_issue.row       = head_op.row;
-      o_rd_issue.col       = head_op.col;
-      o_rd_issue.expected  = head_op.data;
-      o_rd_issue.compare   = head_op.compare;
-      o_rd_issue.reread_ok = head_op.reread_ok;
-      o_rd_issue.reread    = 1'b0;
-      o_rd_issue.pattern   = head_op.pattern;
-      o_rd_issue.pc        = head_op.pc;
+      row_out_valid_r <= row_load || (row_out_valid_r && !i_row_ready);
+      col_out_valid_r <= col_load || (col_out_valid_r && !i_col_ready);
     end
   end
 
-  assign col_hs = o_col_valid && i_col_ready;
-  assign rd_hs = col_hs && (o_col_cmd == COL_RD);
+  always_ff @(posedge clk) begin
+    if (row_load) begin
+      row_out_r <= row_pick;
+    end
+    if (col_load) begin
+      col_out_r <= col_pick;
+    end
+  end
+
+  assign o_row_valid      = row_out_valid_r;
+  assign o_row_cmd        = row_out_r.cmd;
+  assign o_row_bank       = row_out_r.bank;
+  assign o_row_addr       = row_out_r.addr;
+  assign o_col_valid      = col_out_valid_r;
+  assign o_col_cmd        = col_out_r.cmd;
+  assign o_col_bank       = col_out_r.issue.bank;
+  assign o_col_addr       = col_out_r.issue.col;
+  assign o_col_wdata      = col_out_r.issue.expected;
+  assign o_col_tag        = col_out_r.issue.tag;
+  assign o_col_pair       = col_out_r.pair;
+  assign o_rd_issue       = col_out_r.issue;
   assign o_rd_issue_valid = rd_hs;
-  assign o_reread_ready = col_hs && (col_src == SRC_REREAD);
-  assign o_reread_issued = o_reread_ready;
-  assign win_pop = (col_hs && (col_src == SRC_HEAD)) || ((maint_r == MAINT_PAUSE) && pause_last);
+  assign o_reread_ready   = col_hs && col_out_r.issue.reread;
+  assign o_reread_issued  = o_reread_ready;
+  assign win_pop = (col_load && (col_src == SRC_HEAD)) ||
+                   ((maint_r == MAINT_PAUSE) && pause_last);
 
-  // Hold and pair state
+  // Tags, pair state and the blocked flag
   always_ff @(posedge clk) begin
     if (!rst_n || i_start) begin
-      col_hold_r  <= 1'b0;
-      col_src_r   <= SRC_HEAD;
-      col_pair_r  <= 1'b0;
-      pair_open_r <= 1'b0;
-      pair_late_r <= 1'b0;
-      rd_hs_r     <= 1'b0;
-      tag_r       <= '0;
+      pair_open_r     <= 1'b0;
+      partner_first_r <= 1'b0;
+      rd_hs_r         <= 1'b0;
+      blocked_r       <= 1'b0;
+      tag_r           <= '0;
     end else begin
-      col_hold_r <= o_col_valid && !i_col_ready;
-      col_src_r  <= col_src;
-      col_pair_r <= col_pair;
-      if (col_hs) begin
-        pair_open_r <= o_col_pair;
+      if (col_load) begin
+        pair_open_r <= col_pick.pair;
       end
-      pair_late_r <= pair_open_r && !col_hs;
+      partner_first_r <= col_load && col_pick.partner;
       rd_hs_r <= rd_hs;
-      if (rd_hs) begin
+      blocked_r <= (row_out_valid_r && !i_row_ready) || (col_out_valid_r && !i_col_ready);
+      if (col_load && (col_pick.cmd == COL_RD)) begin
         tag_r <= tag_r + 1'b1;
       end
     end
   end
 
-  assign o_broken_pair = pair_open_r && !pair_late_r && o_col_valid && !i_col_ready;
+  // The partner is loaded in the cycle of the first's handshake
+  assign o_broken_pair = col_out_valid_r && col_out_r.partner && partner_first_r && !i_col_ready;
 
   aq_sched_hold #(
       .INDEX_W(HOLD_INDEX_W)
@@ -579,7 +618,7 @@ module aq_sched
       .clk            (clk),
       .rst_n          (rst_n),
       .i_clear        (i_start),
-      .i_inc          (rd_hs && (col_src == SRC_HEAD)),
+      .i_inc          (col_load && (col_src == SRC_HEAD) && (col_pick.cmd == COL_RD)),
       .i_inc_index    (win_r[0].hold_index),
       .i_dec          (i_release_valid),
       .i_dec_index    (hold_hash(i_release_addr.bank, i_release_addr.row, i_release_addr.col)),
@@ -595,8 +634,7 @@ module aq_sched
 
   logic quiet_done;
 
-  assign quiet_done = drained_ok && !i_reread_valid && !col_hold_r && !row_hold_r &&
-                      !pair_open_r && (maint_r == MAINT_IDLE);
+  assign quiet_done = drained_ok && !i_reread_valid && lanes_idle && (maint_r == MAINT_IDLE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -629,8 +667,8 @@ module aq_sched
 
   assign o_ended   = ended_r && rst_n;
   assign o_aborted = aborted_r && rst_n;
-  assign o_pausing = pausing && rst_n;
-  assign o_blocked = (o_row_valid && !i_row_ready) || (o_col_valid && !i_col_ready);
+  assign o_pausing = pausing;
+  assign o_blocked = blocked_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -711,8 +749,7 @@ module aq_sched
     rule_wr = !pre_hs || (since_wr_r[o_row_bank] >= SINCE_W'(i_cfg.timing.t_wr));
     rule_rp = !act_hs || (since_pre_r[o_row_bank] >= SINCE_W'(i_cfg.timing.t_rp));
     rule_state = !col_hs || (shadow_open_r[o_col_bank] &&
-                             (shadow_row_r[o_col_bank] == (col_src == SRC_REREAD ?
-                                                           i_reread.row : head_op.row)));
+                             (shadow_row_r[o_col_bank] == col_out_r.issue.row));
     for (int b = 0; b < BANKS; b++) begin
       if (prea_hs && ((since_act_r[b] < SINCE_W'(i_cfg.timing.t_ras)) ||
                       (since_wr_r[b] < SINCE_W'(i_cfg.timing.t_wr)))) begin
@@ -749,7 +786,9 @@ module aq_sched
   assert property (@(posedge clk) disable iff (!rst_n || i_start)
                    (col_hs && o_col_pair && !stopped) |=> o_col_valid || i_start || stopped);
   a_pair_no_row :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_open_r |-> !row_hs);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (pair_open_r || (o_col_valid && (o_col_pair || col_out_r.partner))) |->
+                   !row_hs);
   a_pair_no_reread :
   assert property (@(posedge clk) disable iff (!rst_n) pair_open_r |-> !o_reread_ready);
   a_row_stable :
@@ -786,8 +825,16 @@ module aq_sched
   assert property (@(posedge clk) disable iff (!rst_n) pair_open_r |-> head_valid);
   a_rd_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (o_col_valid && (o_col_cmd == COL_RD) && !col_hold_r && !pair_open_r) |->
-                   i_rd_room);
+                   (col_load && (col_pick.cmd == COL_RD) && !col_pick.partner) |-> i_rd_room);
+  a_one_row_per_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (row_load && row_out_valid_r) |-> (row_pick.bank != o_row_bank) &&
+                                                    (row_pick.cmd != ROW_PREA) &&
+                                                    (row_pick.cmd != ROW_REF));
+  a_blocked_follows :
+  assert property (@(posedge clk) disable iff (!rst_n || i_start)
+                   ((o_row_valid && !i_row_ready) || (o_col_valid && !i_col_ready)) |=>
+                   o_blocked || i_start);
 `endif
 
 endmodule

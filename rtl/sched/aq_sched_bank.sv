@@ -16,10 +16,9 @@ module aq_sched_bank
     input  logic [    ROW_W-1:0] i_row,
     output logic                 o_open,
     output logic [    ROW_W-1:0] o_row,
-    output logic                 o_col_ok,
     output logic                 o_col_ok_next,
-    output logic                 o_pre_ok,
-    output logic                 o_act_ok
+    output logic                 o_pre_ok_next,
+    output logic                 o_act_ok_next
 );
 
   logic                 open_r;
@@ -28,6 +27,9 @@ module aq_sched_bank
   logic [T_SHORT_W-1:0] ras_r;
   logic [T_SHORT_W-1:0] rp_r;
   logic [T_SHORT_W-1:0] wr_r;
+  logic                 col_ok;
+  logic                 pre_ok;
+  logic                 act_ok;
 
   // A timer loaded with T at a handshake reads 0 from T cycles later on
   function automatic logic [T_SHORT_W-1:0] start_value(input logic [T_SHORT_W-1:0] t);
@@ -70,20 +72,24 @@ module aq_sched_bank
     end
   end
 
+  assign col_ok        = (rcd_r == '0);
+  assign pre_ok        = (ras_r == '0) && (wr_r == '0);
+  assign act_ok        = (rp_r == '0);
   assign o_open        = open_r;
   assign o_row         = row_r;
-  assign o_col_ok      = (rcd_r == '0);
+
+  // A command decided now reaches the port in the next cycle at the earliest
   assign o_col_ok_next = (rcd_r <= T_SHORT_W'(1));
-  assign o_pre_ok      = (ras_r == '0) && (wr_r == '0);
-  assign o_act_ok      = (rp_r == '0);
+  assign o_pre_ok_next = (ras_r <= T_SHORT_W'(1)) && (wr_r <= T_SHORT_W'(1));
+  assign o_act_ok_next = (rp_r <= T_SHORT_W'(1));
 
 `ifndef SYNTHESIS
   a_act_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) i_act |-> !open_r && o_act_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) i_act |-> !open_r && act_ok);
   a_pre_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) i_pre |-> o_pre_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) i_pre |-> pre_ok);
   a_wr_open :
-  assert property (@(posedge clk) disable iff (!rst_n) i_wr |-> open_r && o_col_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) i_wr |-> open_r && col_ok);
   a_act_pre_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(i_act && i_pre));
 `endif

@@ -16,7 +16,7 @@ for build in ${SCHED_BUILDS:-large small}; do
   dir="$out/$build"
   mkdir -p "$dir"
   echo "run: building the scheduler bench, $build build"
-  if ! verilator --binary --timing --assert -O2 -j 4 -Wno-fatal -Wno-UNUSEDPARAM \
+  if ! verilator --binary --timing --assert -O2 -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
     "${define[@]}" --top-module tb_sched -Mdir "$dir/obj" -o tb_sched "${sources[@]}" \
     >"$dir/build.log" 2>&1; then
     tail -30 "$dir/build.log"

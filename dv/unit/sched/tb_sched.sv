@@ -278,6 +278,8 @@ module tb_sched;
 
   // Program
   int prog_fed;
+  int feed_limit;
+  longint last_accept;
   int prog_next;
 
   // Array
@@ -320,6 +322,9 @@ module tb_sched;
   logic prev_col_pair;
   logic [TAG_W-1:0] prev_col_tag;
   bit prev_pausing;
+  bit prev_blocked;
+  bit prev_rd_room;
+  bit prev_in_reset;
   bit pause_cut;
   longint pause_len;
   longint pause_expect;
@@ -358,7 +363,7 @@ module tb_sched;
   endfunction
 
   function automatic void drive_inputs();
-    op_valid = (prog_fed < pb.prog.size()) && pb.chance(op_valid_pct);
+    op_valid = (prog_fed < pb.prog.size()) && (prog_fed < feed_limit) && pb.chance(op_valid_pct);
     op = (prog_fed < pb.prog.size()) ? pb.prog[prog_fed] : '0;
     row_ready = pb.chance(row_ready_pct);
     col_ready = pb.chance(col_ready_pct);
@@ -609,8 +614,7 @@ module tb_sched;
     col_hs = col_valid && col_ready;
 
     // Stream rules
-    if (blocked != ((row_valid && !row_ready) || (col_valid && !col_ready)))
-      error("o_blocked wrong");
+    if (blocked != prev_blocked) error("o_blocked does not follow the port a cycle later");
     if (prev_row_hold && !start) begin
       if (!row_valid || row_cmd != prev_row_cmd ||
           ((row_cmd == ROW_ACT || row_cmd == ROW_PRE) && row_bank != prev_row_bank) ||
@@ -625,8 +629,8 @@ module tb_sched;
         error("column command changed before it was accepted");
       end
     end
-    if (col_valid && col_cmd == COL_RD && !prev_col_hold && !pair_pending && !rd_room) begin
-      error("RD presented without room");
+    if (col_valid && col_cmd == COL_RD && !prev_col_hold && !pair_pending && !prev_rd_room) begin
+      error("RD presented without room in the cycle before");
     end
     if (row_hs && col_hs) begin
       if (row_cmd == ROW_PREA || row_cmd == ROW_REF) error("PREA or REF with a column command");
@@ -691,7 +695,7 @@ module tb_sched;
       error("refresh overdue");
       last_ref = cycle;
     end
-    if (blocked) blocked_since_ref++;
+    if ((row_valid && !row_ready) || (col_valid && !col_ready)) blocked_since_ref++;
 
     // Keep what was presented
     prev_row_hold  = row_valid && !row_ready;
@@ -706,9 +710,14 @@ module tb_sched;
     prev_col_pair  = col_pair;
     prev_col_tag   = col_tag;
     prev_pausing   = pausing;
+    prev_blocked   = !start && ((row_valid && !row_ready) || (col_valid && !col_ready));
+    prev_rd_room   = rd_room;
 
     // Inputs consumed
-    if (op_valid && op_ready) prog_fed++;
+    if (op_valid && op_ready) begin
+      prog_fed++;
+      last_accept = cycle;
+    end
     if (release_valid) void'(releases.pop_front());
     comparator_step();
 
@@ -749,6 +758,8 @@ module tb_sched;
     blocked_since_ref = 0;
     pause_since_ref = 1'b0;
     pair_pending = 1'b0;
+    prev_blocked = 1'b0;
+    prev_rd_room = 1'b0;
     prev_row_hold = 1'b0;
     prev_col_hold = 1'b0;
     prev_pausing = 1'b0;
@@ -762,6 +773,8 @@ module tb_sched;
     first_col = -1;
     last_col = -1;
     prog_fed = 0;
+    feed_limit = 1 << 30;
+    last_accept = -1;
     prog_next = 0;
     checking_refresh = 1'b1;
   endfunction
@@ -770,11 +783,14 @@ module tb_sched;
   always @(negedge clk) begin
     drive_inputs();
     #1;
+    // The lane registers clear at the first clock edge in reset
     if (!rst_n) begin
-      check_reset_quiet();
+      if (prev_in_reset) check_reset_quiet();
+      prev_blocked = 1'b0;
     end else begin
       observe();
     end
+    prev_in_reset = !rst_n;
     cycle++;
   end
 
@@ -1005,6 +1021,44 @@ module tb_sched;
     report("broken pairs under backpressure");
   endtask
 
+  // An operation to an open row reaches the column lane two cycles after it is accepted
+  task automatic test_latency();
+    longint presented;
+    pb.rng_state = 32'h0DD0_000C;
+    default_cfg();
+    pb.program_clear();
+    pb.add_access(1'b1, 0, 1, 0);
+    pb.add_access(1'b0, 0, 1, 1);
+    pb.add_end();
+    test_name = "operation to port latency";
+    errors = 0;
+    bench_reset_state();
+    feed_limit = 1;
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    repeat (30) tick();
+    if (col_cmds != 1) error("the first write did not go out");
+    feed_limit = 2;
+    presented = -1;
+    for (int i = 0; i < 20 && presented < 0; i++) begin
+      tick();
+      #2;
+      if (col_valid) presented = cycle - 1;
+    end
+    $display("run: operation accepted in cycle %0d, presented in cycle %0d", last_accept,
+             presented);
+    if (presented - last_accept != 2) begin
+      error($sformatf("operation presented %0d cycles after it was accepted, want 2",
+                      presented - last_accept));
+    end
+    feed_limit = 3;
+    while (!ended) tick();
+    repeat (3) tick();
+    report("operation to port latency");
+  endtask
+
   task automatic test_abort();
     pb.rng_state = 32'h0DD0_0006;
     default_cfg();
@@ -1041,6 +1095,8 @@ module tb_sched;
   endtask
 
   task automatic test_isolate();
+    bit held_col;
+    bit held_row;
     pb.rng_state = 32'h0DD0_0007;
     default_cfg();
     pb.program_clear();
@@ -1056,10 +1112,15 @@ module tb_sched;
     repeat (40) tick();
     col_ready_pct = 0;
     row_ready_pct = 0;
-    for (int i = 0; i < 200 && !prev_col_hold; i++) tick();
+    for (int i = 0; i < 200 && !prev_col_hold && !prev_row_hold; i++) tick();
+    if (!prev_col_hold && !prev_row_hold) error("no command held for the isolation");
+    held_col = prev_col_hold;
+    held_row = prev_row_hold;
     isolate = 1'b1;
     repeat (20) tick();
-    if (!col_valid) error("presented command dropped after isolation");
+    if ((held_col && !col_valid) || (held_row && !row_valid)) begin
+      error("presented command dropped after isolation");
+    end
     if (!blocked) error("o_blocked low while a command waits");
     col_ready_pct = 100;
     row_ready_pct = 100;
@@ -1248,6 +1309,7 @@ module tb_sched;
       test_cx_pair_write_held();
       test_cx_pair_read_reread();
       test_cx_room_for_one();
+      test_latency();
       for (int seed = 1; seed <= 4; seed++) test_random(seed);
       test_refresh_cadence();
       test_pause(64'h0000_FFFF, 1'b1);
@@ -1257,6 +1319,7 @@ module tb_sched;
       test_cx_pair_read_reread();
       test_cx_room_for_one();
       test_broken_pair();
+      test_latency();
       for (int seed = 1; seed <= 10; seed++) test_random(seed);
       test_refresh_cadence();
       test_pause(0, 1'b0);
