@@ -254,9 +254,9 @@ module aq_chan
   );
 
   aq_cmp_fifo #(
-      .WIDTH($bits(chan_op_t)),
-      .DEPTH(OP_FIFO_DEPTH),
-      .MACRO("fakeregfile_64x64"),
+      .WIDTH  ($bits(chan_op_t)),
+      .DEPTH  (OP_FIFO_DEPTH),
+      .MACRO  ("fakeregfile_64x64"),
       .LEVEL_W(OP_FIFO_W)
   ) u_op_fifo (
       .clk(clk),

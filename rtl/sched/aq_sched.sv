@@ -240,8 +240,7 @@ module aq_sched
     assign bank_pre[b] = row_hs && (((row_out_r.cmd == ROW_PRE) &&
                                      (row_out_r.bank == BANK_W'(b))) ||
                                     (row_out_r.cmd == ROW_PREA));
-    assign bank_wr[b] = col_hs && (col_out_r.cmd == COL_WR) &&
-                        (col_out_r.issue.bank == BANK_W'(b));
+    assign bank_wr[b] = col_hs && (col_out_r.cmd == COL_WR) && (col_out_r.issue.bank == BANK_W'(b));
 
     aq_sched_bank u_bank (
         .clk          (clk),
@@ -382,8 +381,7 @@ module aq_sched
   assign reread_hit = bank_open[i_reread.bank] && (bank_row[i_reread.bank] == i_reread.row);
 
   // A pending PREA or REF, or a pending row command to the same bank, blocks the column lane
-  assign row_blocks_head = row_out_maint ||
-                           (row_out_valid_r && (row_out_r.bank == head_op.bank));
+  assign row_blocks_head = row_out_maint || (row_out_valid_r && (row_out_r.bank == head_op.bank));
   assign row_blocks_reread = row_out_maint ||
                              (row_out_valid_r && (row_out_r.bank == i_reread.bank));
 
@@ -415,8 +413,8 @@ module aq_sched
 
   // Pick the partner, a re-read or the head
   always_comb begin
-    col_pick_valid = 1'b0;
-    col_src        = SRC_HEAD;
+    col_pick_valid   = 1'b0;
+    col_src          = SRC_HEAD;
     col_pick.pair    = 1'b0;
     col_pick.partner = 1'b0;
     if (pair_open_r) begin
@@ -570,23 +568,22 @@ module aq_sched
     end
   end
 
-  assign o_row_valid      = row_out_valid_r;
-  assign o_row_cmd        = row_out_r.cmd;
-  assign o_row_bank       = row_out_r.bank;
-  assign o_row_addr       = row_out_r.addr;
-  assign o_col_valid      = col_out_valid_r;
-  assign o_col_cmd        = col_out_r.cmd;
-  assign o_col_bank       = col_out_r.issue.bank;
-  assign o_col_addr       = col_out_r.issue.col;
-  assign o_col_wdata      = col_out_r.issue.expected;
-  assign o_col_tag        = col_out_r.issue.tag;
-  assign o_col_pair       = col_out_r.pair;
-  assign o_rd_issue       = col_out_r.issue;
+  assign o_row_valid = row_out_valid_r;
+  assign o_row_cmd = row_out_r.cmd;
+  assign o_row_bank = row_out_r.bank;
+  assign o_row_addr = row_out_r.addr;
+  assign o_col_valid = col_out_valid_r;
+  assign o_col_cmd = col_out_r.cmd;
+  assign o_col_bank = col_out_r.issue.bank;
+  assign o_col_addr = col_out_r.issue.col;
+  assign o_col_wdata = col_out_r.issue.expected;
+  assign o_col_tag = col_out_r.issue.tag;
+  assign o_col_pair = col_out_r.pair;
+  assign o_rd_issue = col_out_r.issue;
   assign o_rd_issue_valid = rd_hs;
-  assign o_reread_ready   = col_hs && col_out_r.issue.reread;
-  assign o_reread_issued  = o_reread_ready;
-  assign win_pop = (col_load && (col_src == SRC_HEAD)) ||
-                   ((maint_r == MAINT_PAUSE) && pause_last);
+  assign o_reread_ready = col_hs && col_out_r.issue.reread;
+  assign o_reread_issued = o_reread_ready;
+  assign win_pop = (col_load && (col_src == SRC_HEAD)) || ((maint_r == MAINT_PAUSE) && pause_last);
 
   // Tags, pair state and the blocked flag
   always_ff @(posedge clk) begin

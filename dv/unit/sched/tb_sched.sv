@@ -1041,7 +1041,7 @@ module tb_sched;
     repeat (30) tick();
     if (col_cmds != 1) error("the first write did not go out");
     feed_limit = 2;
-    presented = -1;
+    presented  = -1;
     for (int i = 0; i < 20 && presented < 0; i++) begin
       tick();
       #2;
@@ -1050,8 +1050,9 @@ module tb_sched;
     $display("run: operation accepted in cycle %0d, presented in cycle %0d", last_accept,
              presented);
     if (presented - last_accept != 2) begin
-      error($sformatf("operation presented %0d cycles after it was accepted, want 2",
-                      presented - last_accept));
+      error($sformatf(
+            "operation presented %0d cycles after it was accepted, want 2", presented - last_accept
+            ));
     end
     feed_limit = 3;
     while (!ended) tick();
@@ -1116,7 +1117,7 @@ module tb_sched;
     if (!prev_col_hold && !prev_row_hold) error("no command held for the isolation");
     held_col = prev_col_hold;
     held_row = prev_row_hold;
-    isolate = 1'b1;
+    isolate  = 1'b1;
     repeat (20) tick();
     if ((held_col && !col_valid) || (held_row && !row_valid)) begin
       error("presented command dropped after isolation");
