@@ -183,7 +183,7 @@ command of each lane one cycle ahead. The decision is loaded when the lane
 register is empty or its command is accepted in that cycle, so a lane still
 hands over one command a cycle. The window pop, the tag, the write-hold count
 and the pair state change when a decision is loaded. The bank state and every
-timer change at the handshake at the port, as the rules below require.
+timer change at the handshake at the port, as the rules above require.
 
 A decision made in cycle t must be legal in cycle t + 1 and later. The
 scheduler therefore checks each timer for the next cycle, and it keeps clear
