@@ -308,6 +308,11 @@ takes one, the scheduler's window one and the lane register one. The section
 "Array port and command scheduler" describes the lane registers and what they
 change at the port.
 
+The status lines of each channel to the dispatcher (state, room, blocked,
+pausing, failing bits and analysis done) come from flops as well. The blocked
+flag, the failing bits and the analysis-done flag are registered copies, so
+the dispatcher sees each of them one cycle after the event in the channel.
+
 Operation
 ---------
 
