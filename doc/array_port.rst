@@ -533,7 +533,7 @@ runs dry. The figure is the share of cycles with a column handshake, from the
 first column command to the last. The specification's target is 97 % with
 refresh disabled.
 
-.. list-table:: Column slot use, large build
+.. list-table:: Column slot use, both builds (``dv/unit/sched/run.sh``)
    :header-rows: 1
    :widths: 40 30 30
 
@@ -547,8 +547,11 @@ refresh disabled.
      - 794,624 / 794,626
      - 100.00 %
    * - Latency 63, tREFI 1,872, tRFC 168
-     - 794,624 / 875,272
-     - 90.79 %
+     - 794,624 / 875,307
+     - 90.78 %
+
+The long pause runs below were made before the lane registers were added and
+have not been repeated since.
 
 .. list-table:: Long pause runs (``run_long.sh``, outside CI)
    :header-rows: 1
