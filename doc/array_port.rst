@@ -312,7 +312,10 @@ reservations and the new RD the other. A pair of two RDs needs both, so its
 first is decided only while no RD is presented. The partner RD of a pair
 follows without looking at ``i_rd_room``. Once presented, a RD is held until
 accepted, so the comparator must not lower ``i_rd_room`` for any reason other
-than RD handshakes.
+than RD handshakes. While a re-read request is pending, the scheduler
+decides no original RD, so a credit that the comparator grants for a waiting
+re-read alone is spent on that re-read. An assertion in ``aq_sched`` checks
+this in every simulation.
 
 Re-reads and the write hold
 ---------------------------

@@ -823,6 +823,11 @@ module aq_sched
   a_rd_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (col_load && (col_pick.cmd == COL_RD) && !col_pick.partner) |-> i_rd_room);
+  // The comparator may raise i_rd_room for a waiting re-read alone, so an
+  // original RD is never decided while a re-read request is pending
+  a_reread_credit_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (col_load && (col_src == SRC_HEAD) && !col_pick.partner) |-> !i_reread_valid);
   a_one_row_per_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (row_load && row_out_valid_r) |-> (row_pick.bank != o_row_bank) &&
