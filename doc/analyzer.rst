@@ -269,19 +269,33 @@ changes nothing. Unused bits read 0.
      - R
      - Column words of the new spare columns
    * - 0x50
-     - ANALYZED
+     - ANALYZED_LO
      - R
-     - Fails taken into the analysis, repeats included
+     - Fails taken into the analysis, repeats included, bits 31:0
    * - 0x54
-     - DROPPED
+     - DROPPED_LO
      - R
-     - Fails dropped because their bank was already unrepairable
+     - Fails dropped because their bank was already unrepairable, bits 31:0
    * - 0x58
      - NODES
      - R
      - Allocator nodes used in this test
+   * - 0x5C
+     - ANALYZED_HI
+     - R
+     - Bits 63:32 of the analyzed count, as captured by the last ANALYZED_LO read
+   * - 0x60
+     - DROPPED_HI
+     - R
+     - Bits 63:32 of the dropped count, as captured by the last DROPPED_LO read
 
-The three counters are cleared at the start and stop at all ones.
+The analyzed and dropped counters are 64 bits wide and never saturate. They
+work like the logger's counters: the carry out of the low half is registered,
+and a read of the LO register captures the high half with any pending carry,
+so you read LO first and then HI to get the exact value at the LO read. A HI
+read without a LO read since the start returns 0. At one fail a cycle, a
+64-bit counter does not wrap within the life of a part. NODES is at most
+4,096 per bank, so it cannot wrap either. All three are cleared at the start.
 
 Verification
 ~~~~~~~~~~~~

@@ -43,9 +43,11 @@ module aq_ra
   localparam logic [7:0] RA_ALLOC_COUNT = 8'h14;
   localparam logic [7:0] RA_ALLOC_ROW0 = 8'h20;
   localparam logic [7:0] RA_ALLOC_COL0 = 8'h40;
-  localparam logic [7:0] RA_ANALYZED = 8'h50;
-  localparam logic [7:0] RA_DROPPED = 8'h54;
+  localparam logic [7:0] RA_ANALYZED_LO = 8'h50;
+  localparam logic [7:0] RA_DROPPED_LO = 8'h54;
   localparam logic [7:0] RA_NODES = 8'h58;
+  localparam logic [7:0] RA_ANALYZED_HI = 8'h5C;
+  localparam logic [7:0] RA_DROPPED_HI = 8'h60;
 
   typedef enum logic [2:0] {
     FN_IDLE  = 3'd0,
@@ -120,8 +122,11 @@ module aq_ra
   logic complete_r;
   bank_verdict_t [BANKS-1:0] verdict_r;
   bank_alloc_t alloc_r;
-  logic [STAT_W-1:0] analyzed_r;
-  logic [STAT_W-1:0] dropped_r;
+  logic [STAT_W-1:0] analyzed_lo;
+  logic [STAT_W-1:0] analyzed_hi;
+  logic [STAT_W-1:0] dropped_lo;
+  logic [STAT_W-1:0] dropped_hi;
+  logic read_taken;
   logic [STAT_W-1:0] nodes_r;
 
   // Register window
@@ -291,23 +296,34 @@ module aq_ra
 
   assign o_alloc = alloc_r;
 
-  // Count analyzed and dropped fails, saturating at all ones
+  // Count analyzed and dropped fails
+  aq_log_counter u_analyzed (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_clear(i_start),
+      .i_inc(analyzed),
+      .i_snap(read_taken && (offset == RA_ANALYZED_LO)),
+      .o_lo(analyzed_lo),
+      .o_hi_snap(analyzed_hi)
+  );
+
+  aq_log_counter u_dropped (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_clear(i_start),
+      .i_inc(dropped),
+      .i_snap(read_taken && (offset == RA_DROPPED_LO)),
+      .o_lo(dropped_lo),
+      .o_hi_snap(dropped_hi)
+  );
+
+  // Sum the allocator nodes
+  // The sum stays below BANKS x NODE_BUDGET, so 32 bits never wrap.
   always_ff @(posedge clk) begin
     if (!rst_n || i_start) begin
-      analyzed_r <= '0;
-      dropped_r <= '0;
       nodes_r <= '0;
-    end else begin
-      if (analyzed && (analyzed_r != '1)) begin
-        analyzed_r <= analyzed_r + 1'b1;
-      end
-      if (dropped && (dropped_r != '1)) begin
-        dropped_r <= dropped_r + 1'b1;
-      end
-      if (alloc_done && (state_r == FN_ALLOC)) begin
-        nodes_r <= ((nodes_r + STAT_W'(alloc_nodes)) < nodes_r) ? '1 :
-            nodes_r + STAT_W'(alloc_nodes);
-      end
+    end else if (alloc_done && (state_r == FN_ALLOC)) begin
+      nodes_r <= nodes_r + STAT_W'(alloc_nodes);
     end
   end
 
@@ -345,8 +361,10 @@ module aq_ra
         read_data[SPARE_ROW_CNT_W-1:0] = lists[select_r].rows;
         read_data[8+:SPARE_COL_CNT_W]  = lists[select_r].cols;
       end
-      RA_ANALYZED: read_data = analyzed_r;
-      RA_DROPPED: read_data = dropped_r;
+      RA_ANALYZED_LO: read_data = analyzed_lo;
+      RA_ANALYZED_HI: read_data = analyzed_hi;
+      RA_DROPPED_LO: read_data = dropped_lo;
+      RA_DROPPED_HI: read_data = dropped_hi;
       RA_NODES: read_data = nodes_r;
       default: begin
         read_ok = 1'b0;
@@ -365,6 +383,8 @@ module aq_ra
       end
     endcase
   end
+
+  assign read_taken = i_rbus.valid && !rsp_r.ready && !i_rbus.write;
 
   // Answer one cycle after the request, and take no new request in the answer
   // cycle, so a requester that holds valid until ready is served once.

@@ -9,7 +9,7 @@ out="${RA_DIR:-build/ra}"
 mkdir -p "$out"
 sources=(rtl/pkg/aq_pkg.sv rtl/common/aq_fifo.sv rtl/common/aq_ram_1rw.sv
   rtl/common/aq_ram_tile_1rw.sv rtl/models/fakeram_256x128.sv rtl/models/fakeram7_256x32.sv
-  rtl/models/fakeram7_2048x39.sv rtl/ra/aq_ra_front.sv rtl/ra/aq_ra_alloc.sv rtl/ra/aq_ra.sv
+  rtl/models/fakeram7_2048x39.sv rtl/log/aq_log_counter.sv rtl/ra/aq_ra_front.sv rtl/ra/aq_ra_alloc.sv rtl/ra/aq_ra.sv
   dv/unit/ra/tb_ra.sv)
 status=0
 total_passed=0
@@ -52,7 +52,7 @@ for build in $builds; do
   solver_pid=$!
 
   echo "run: building the $build bench"
-  verilator --binary --timing --assert -O3 -MAKEFLAGS OPT_FAST=-O2 -j "$(nproc)" -Wno-fatal -Wno-UNUSEDPARAM "${define[@]}" \
+  verilator --binary --timing --assert -O3 -MAKEFLAGS OPT_FAST=-O2 -j "${BUILD_JOBS:-2}" -Wno-fatal -Wno-UNUSEDPARAM "${define[@]}" \
     --top-module tb_ra -Mdir "$dir/obj" -o tb_ra "${sources[@]}" >"$dir/build.log" 2>&1 ||
     { tail -20 "$dir/build.log"; kill "$solver_pid" 2>/dev/null || true; exit 1; }
 

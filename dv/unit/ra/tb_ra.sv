@@ -102,6 +102,110 @@ module tb_ra;
     err = rbus_rsp.err;
   endtask
 
+  // Read a split counter, low word first
+  task automatic read_counter(input logic [7:0] lo_addr, input logic [7:0] hi_addr,
+                              output logic [63:0] value);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    logic err_lo;
+    logic err_hi;
+    rbus_read(lo_addr, lo, err_lo);
+    rbus_read(hi_addr, hi, err_hi);
+    check(!err_lo && !err_hi, $sformatf("counter read at %02x and %02x", lo_addr, hi_addr));
+    value = {hi, lo};
+  endtask
+
+  // Feed one fail a cycle
+  task automatic feed_burst(input int bank, input int count);
+    for (int k = 0; k < count; k++) begin
+      @(negedge clk);
+      while (level >= ANA_LEVEL_W'(ANA_FIFO_DEPTH - 1)) begin
+        fail_valid <= 1'b0;
+        @(negedge clk);
+      end
+      fail_valid <= 1'b1;
+      fail.bank <= BANK_W'(bank);
+      fail.row <= ROW_W'(100 + k);
+      fail.col <= COL_W'(k % 3);
+      fail.mask <= DATA_W'($urandom);
+    end
+    @(negedge clk);
+    fail_valid <= 1'b0;
+  endtask
+
+  task automatic wait_idle();
+    logic [31:0] status;
+    logic err;
+    do begin
+      rbus_read(8'h00, status, err);
+    end while (!status[3]);
+  endtask
+
+  // Carry the analyzed and dropped counters across their low halves
+  task automatic check_counter_carry();
+    localparam logic [63:0] ANALYZED_PRESET = 64'h0000_0000_FFFF_FFF0;
+    localparam logic [63:0] DROPPED_PRESET = 64'h0000_0000_FFFF_FFFE;
+    localparam int BURST = 40;
+    logic [63:0] value;
+    logic [63:0] last;
+    logic [31:0] data;
+    logic err;
+    int bad_reads;
+
+    $display("tb_ra: carrying the analyzed and dropped counters across the low half");
+    @(negedge clk);
+    for (int b = 0; b < BANKS; b++) begin
+      seed[b].rows <= (b == 1) ? SPARE_ROW_CNT_W'(SPARE_ROWS) : '0;
+      seed[b].cols <= (b == 1) ? SPARE_COL_CNT_W'(SPARE_COLS) : '0;
+    end
+    start <= 1'b1;
+    @(negedge clk);
+    start <= 1'b0;
+
+    // Check that a high word read before its low word returns 0
+    rbus_read(8'h5C, data, err);
+    check(!err && data == '0, "ANALYZED_HI before any ANALYZED_LO read");
+
+    // Jump the low halves close to their wrap
+    $assertoff(0, u_dut.u_analyzed);
+    $assertoff(0, u_dut.u_dropped);
+    u_dut.u_analyzed.lo_r = ANALYZED_PRESET[31:0];
+    u_dut.u_dropped.lo_r = DROPPED_PRESET[31:0];
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, u_dut.u_analyzed);
+    $asserton(0, u_dut.u_dropped);
+
+    // Read during a burst across the wrap
+    last = ANALYZED_PRESET;
+    bad_reads = 0;
+    fork
+      feed_burst(0, BURST);
+      repeat (8) begin
+        read_counter(8'h50, 8'h5C, value);
+        if (value < last || value > ANALYZED_PRESET + BURST) bad_reads++;
+        last = value;
+      end
+    join
+    check(bad_reads == 0, $sformatf("%0d inconsistent ANALYZED reads during the wrap", bad_reads));
+    wait_idle();
+    read_counter(8'h50, 8'h5C, value);
+    check(value == ANALYZED_PRESET + BURST, $sformatf(
+          "ANALYZED after the wrap: %016x, expected %016x", value, ANALYZED_PRESET + BURST));
+
+    // Kill bank 1 with its first fail, then drop the rest across the wrap
+    feed_burst(1, 6);
+    wait_idle();
+    read_counter(8'h54, 8'h60, value);
+    check(value == DROPPED_PRESET + 5, $sformatf(
+          "DROPPED after the wrap: %016x, expected %016x", value, DROPPED_PRESET + 5));
+    read_counter(8'h50, 8'h5C, value);
+    check(value == ANALYZED_PRESET + BURST + 1, $sformatf(
+          "ANALYZED with the killing fail: %016x", value));
+    rbus_read(8'h0C, data, err);
+    check(data[1] && !data[0], $sformatf("early mask %08x after the no-spare bank", data));
+  endtask
+
   initial begin
     string maps_path;
     string out_path;
@@ -168,6 +272,7 @@ module tb_ra;
 
     // Check the idle state after reset
     check(verdict[0].verdict == VERDICT_NOT_ANALYZED && !final_done, "reset verdict");
+    check_counter_carry();
 
     maps_done = 0;
     while (!$feof(
