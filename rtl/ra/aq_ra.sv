@@ -3,7 +3,8 @@
 module aq_ra
   import aq_pkg::*;
 #(
-    parameter string MACRO = "fakeram_256x128"
+    parameter string MACRO = "fakeram_256x128",
+    parameter string FIFO_MACRO = "fakeregfile_128x64"
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -60,20 +61,42 @@ module aq_ra
     FN_DONE  = 3'd7
   } final_e;
 
+  // Select the new spares of one bank
+  // Entries past the counts are left from earlier tests and read as zero.
+  function automatic bank_alloc_t list_of(
+      input logic [BANK_W-1:0] bank, input logic [BANKS-1:0][SPARE_ROW_CNT_W-1:0] rows,
+      input logic [BANKS-1:0][SPARE_COL_CNT_W-1:0] cols,
+      input logic [BANKS-1:0][SPARE_ROWS-1:0][ROW_W-1:0] row_addr,
+      input logic [BANKS-1:0][SPARE_COLS-1:0][COL_W-1:0] col_addr);
+    bank_alloc_t list;
+    list.rows = rows[bank];
+    list.cols = cols[bank];
+    for (int k = 0; k < SPARE_ROWS; k++) begin
+      list.row_addr[k] = (SPARE_ROW_CNT_W'(k) < rows[bank]) ? row_addr[bank][k] : '0;
+    end
+    for (int k = 0; k < SPARE_COLS; k++) begin
+      list.col_addr[k] = (SPARE_COL_CNT_W'(k) < cols[bank]) ? col_addr[bank][k] : '0;
+    end
+    return list;
+  endfunction
+
   // Input FIFO
   word_addr_t fifo_in;
   word_addr_t fifo_out;
   logic fifo_ready;
   logic fifo_valid;
   logic fifo_pop;
+  logic fifo_empty;
 
+  assign fifo_empty   = (o_level == '0);
   assign fifo_in.bank = i_fail.bank;
   assign fifo_in.row  = i_fail.row;
   assign fifo_in.col  = i_fail.col;
 
-  aq_fifo #(
+  aq_cmp_fifo #(
       .WIDTH  ($bits(word_addr_t)),
       .DEPTH  (ANA_FIFO_DEPTH),
+      .MACRO  (FIFO_MACRO),
       .LEVEL_W(ANA_LEVEL_W)
   ) u_fifo (
       .clk(clk),
@@ -94,7 +117,11 @@ module aq_ra
   logic front_idle;
   logic [BANKS-1:0] unrepairable;
   logic [BANKS-1:0][COUNT_W-1:0] sparse;
-  bank_alloc_t [BANKS-1:0] lists;
+  logic [BANKS-1:0][SPARE_ROW_CNT_W-1:0] must_rows;
+  logic [BANKS-1:0][SPARE_COL_CNT_W-1:0] must_cols;
+  logic [BANKS-1:0][SPARE_ROWS-1:0][ROW_W-1:0] must_row;
+  logic [BANKS-1:0][SPARE_COLS-1:0][COL_W-1:0] must_col;
+  bank_alloc_t shown;
   logic final_mode;
   logic load_valid;
   logic load_done;
@@ -152,7 +179,10 @@ module aq_ra
       .o_idle(front_idle),
       .o_unrepairable(unrepairable),
       .o_sparse(sparse),
-      .o_lists(lists),
+      .o_must_rows(must_rows),
+      .o_must_cols(must_cols),
+      .o_must_row(must_row),
+      .o_must_col(must_col),
       .i_final(final_mode),
       .i_load_valid(load_valid),
       .i_load_bank(bank_r),
@@ -227,7 +257,7 @@ module aq_ra
             state_r <= FN_DRAIN;
             complete_r <= i_complete;
           end
-          if ((state_r == FN_DRAIN) && !fifo_valid && front_idle) begin
+          if ((state_r == FN_DRAIN) && fifo_empty && front_idle) begin
             if (complete_r) begin
               state_r <= FN_BANK;
               bank_r  <= '0;
@@ -291,8 +321,10 @@ module aq_ra
 
   // Register the selected allocation
   always_ff @(posedge clk) begin
-    alloc_r <= lists[i_alloc_bank];
+    alloc_r <= list_of(i_alloc_bank, must_rows, must_cols, must_row, must_col);
   end
+
+  assign shown   = list_of(select_r, must_rows, must_cols, must_row, must_col);
 
   assign o_alloc = alloc_r;
 
@@ -339,7 +371,7 @@ module aq_ra
         read_data[0] = o_final_done;
         read_data[1] = (state_r != FN_IDLE) && (state_r != FN_DONE);
         read_data[2] = complete_r;
-        read_data[3] = front_idle && !fifo_valid;
+        read_data[3] = front_idle && fifo_empty;
         read_data[15:8] = o_level;
       end
       RA_VERDICT_LO: begin
@@ -358,8 +390,8 @@ module aq_ra
         write_ok = 1'b1;
       end
       RA_ALLOC_COUNT: begin
-        read_data[SPARE_ROW_CNT_W-1:0] = lists[select_r].rows;
-        read_data[8+:SPARE_COL_CNT_W]  = lists[select_r].cols;
+        read_data[SPARE_ROW_CNT_W-1:0] = shown.rows;
+        read_data[8+:SPARE_COL_CNT_W]  = shown.cols;
       end
       RA_ANALYZED_LO: read_data = analyzed_lo;
       RA_ANALYZED_HI: read_data = analyzed_hi;
@@ -370,13 +402,13 @@ module aq_ra
         read_ok = 1'b0;
         for (int k = 0; k < SPARE_ROWS; k++) begin
           if (offset == RA_ALLOC_ROW0 + 8'(4 * k)) begin
-            read_data[ROW_W-1:0] = lists[select_r].row_addr[k];
+            read_data[ROW_W-1:0] = shown.row_addr[k];
             read_ok = 1'b1;
           end
         end
         for (int k = 0; k < SPARE_COLS; k++) begin
           if (offset == RA_ALLOC_COL0 + 8'(4 * k)) begin
-            read_data[COL_W-1:0] = lists[select_r].col_addr[k];
+            read_data[COL_W-1:0] = shown.col_addr[k];
             read_ok = 1'b1;
           end
         end

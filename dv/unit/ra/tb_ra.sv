@@ -124,10 +124,10 @@ module tb_ra;
         @(negedge clk);
       end
       fail_valid <= 1'b1;
-      fail.bank <= BANK_W'(bank);
-      fail.row <= ROW_W'(100 + k);
-      fail.col <= COL_W'(k % 3);
-      fail.mask <= DATA_W'($urandom);
+      fail.bank  <= BANK_W'(bank);
+      fail.row   <= ROW_W'(100 + k);
+      fail.col   <= COL_W'(k % 3);
+      fail.mask  <= DATA_W'($urandom);
     end
     @(negedge clk);
     fail_valid <= 1'b0;
@@ -170,7 +170,7 @@ module tb_ra;
     $assertoff(0, u_dut.u_analyzed);
     $assertoff(0, u_dut.u_dropped);
     u_dut.u_analyzed.lo_r = ANALYZED_PRESET[31:0];
-    u_dut.u_dropped.lo_r = DROPPED_PRESET[31:0];
+    u_dut.u_dropped.lo_r  = DROPPED_PRESET[31:0];
     @(posedge clk);
     @(negedge clk);
     $asserton(0, u_dut.u_analyzed);
