@@ -96,11 +96,27 @@ reset.
        section.
      - complete, BMC to 24
      - smtbmc
+   * - ``ra_input``
+     - ``aq_ra``
+     - Every fail presented since reset or ``i_start`` is counted once by
+       the ANALYZED or DROPPED counter, or is still held in the input FIFO
+       or stage A: presented = analyzed + dropped + ``o_level`` + stage A,
+       in every cycle. No fail is both analyzed and dropped, and the level
+       never exceeds 128.
+     - complete, BMC to 20
+     - smtbmc yices
 
 The FIFO proof follows one word chosen by a free input at its push and
 counts the words ahead of it. When that count reaches zero, the word popped
 must be the chosen one. Because any word can be chosen, this covers every
 word.
+
+The ``ra_input`` proof runs on the whole analyzer with its RAMs as flop
+arrays, so the front end's stalls, swaps, cascades and the allocator all
+take part. It compares the counts modulo 256, which is exact because the
+path holds at most 129 fails. It reads the low halves of the two counters
+and stage A's valid bit, and ties the input FIFO's level to its RAM count,
+read-ahead and head entries for the induction.
 
 The ``disp_gfail`` proof starts from any accumulator value with an empty
 adder tree, so the bounded part also crosses the carry between the two
@@ -141,6 +157,11 @@ the engine runs. The other input constraints are listed below.
      - tRCD, tRP, tRAS, tWR and tRFC are at most 4 and tREFI at most 24. A
        re-read request is held until taken. Rows are narrowed to 1 bit and
        operation data to 2 bits, so a pause lasts at most 4 cycles.
+   * - ``ra_input``
+     - A fail is presented only while ``o_level`` is below 128, as the
+       comparator's reservation guarantees, and never in the cycle of
+       ``i_start``. Seeds, fails, finalize, the allocation bank and window
+       requests are otherwise free.
 
 The narrowing in ``cmp`` and ``sched_timing`` keeps the solver within about a
 minute. The properties compare counts and bank timers, which do not depend
@@ -181,6 +202,12 @@ check fails.
      - 16 tests of 1,500 cycles, random operations with pairs and pauses,
        random timing up to 6, refresh, 75 % to 80 % array ready
      - 1,000 ACT and 1,500 column handshakes
+   * - ``ra_input``
+     - 40 tests of 1,500 cycles with fails drawn from a few rows and
+       columns, bursts that fill the FIFO, banks without spares, random
+       window accesses, a reset in mid-traffic every seventh test, and a
+       finalize that drains the path
+     - 5,000 analyzed and 1,000 dropped fails, 100 cycles with the FIFO full
 
 Results
 -------
@@ -220,12 +247,18 @@ whole script, with the Verilator builds, takes about four minutes.
      - proved
      - 1 s
      - not simulated here
+   * - ``ra_input``
+     - proved
+     - 2 min (induction 20 s, BMC to 20 the rest)
+     - passed, 5,891 analyzed, 20,649 dropped, 21,832 cycles with the FIFO full
 
 Each harness was also run against a unit with one line changed, to show that
 the proof can fail. A FIFO pointer that skips the wrap (at 3 entries), a high
 half without the carry, a hang limit compared one cycle late, a tRCD timer
 loaded one short, a tRAS timer read one cycle early and a release at every
-re-read were each caught, by the proof or by the simulation.
+re-read were each caught, by the proof or by the simulation. A dropped
+pulse withheld from fails that also sit on a must-repair line was caught by
+the ``ra_input`` induction, although BMC to 20 cycles does not reach it.
 
 Limits
 ------

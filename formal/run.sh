@@ -75,7 +75,7 @@ run_sim() {
   fi
   timeout "$sim_timeout" "$work/sim" >"$work/sim.log" 2>&1
   local rc=$?
-  grep -E "^(fifo|disp|cmp|sched)" "$work/sim.log" | sed 's/^/formal:   /'
+  grep -E "^(fifo|disp|cmp|sched|ra_)" "$work/sim.log" | sed 's/^/formal:   /'
   if [ "$rc" -eq 0 ] && grep -q "^1 passed, 0 failed" "$work/sim.log"; then
     echo "formal: $name simulation passed"
     passed=$((passed + 1))
@@ -92,6 +92,10 @@ sched_units="rtl/sched/aq_sched_split_cnt.sv rtl/sched/aq_sched_bank.sv
 cmp_units="rtl/models/fakeregfile_128x64.sv rtl/common/aq_ram_1r1w.sv rtl/cmp/aq_cmp_fifo.sv
   rtl/cmp/aq_cmp_diff.sv rtl/cmp/aq_cmp.sv"
 disp_units="rtl/disp/aq_disp_reduce.sv rtl/disp/aq_disp.sv"
+ra_units="rtl/common/aq_ram_1r1w.sv rtl/common/aq_ram_1rw.sv rtl/common/aq_ram_tile_1rw.sv
+  rtl/models/fakeram_256x128.sv rtl/models/fakeram7_256x32.sv rtl/models/fakeram7_2048x39.sv
+  rtl/cmp/aq_cmp_fifo.sv rtl/log/aq_log_counter.sv rtl/ra/aq_ra_front.sv rtl/ra/aq_ra_alloc.sv
+  rtl/ra/aq_ra.sv"
 
 # Run the concurrent forms of the same properties
 # shellcheck disable=SC2086
@@ -101,6 +105,7 @@ disp_units="rtl/disp/aq_disp_reduce.sv rtl/disp/aq_disp.sv"
   run_sim disp_hang rtl/pkg/aq_pkg.sv $disp_units
   run_sim cmp rtl/pkg/aq_pkg.sv $cmp_units
   run_sim sched_timing rtl/pkg/aq_pkg.sv $sched_units
+  run_sim ra_input rtl/pkg/aq_pkg.sv $ra_units
 }
 
 report

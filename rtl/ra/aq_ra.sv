@@ -4,7 +4,8 @@ module aq_ra
   import aq_pkg::*;
 #(
     parameter string MACRO = "fakeram_256x128",
-    parameter string FIFO_MACRO = "fakeregfile_128x64"
+    parameter string FIFO_MACRO = "fakeregfile_128x64",
+    parameter int unsigned NODE_BUDGET = 4096
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -31,7 +32,6 @@ module aq_ra
   localparam int unsigned ENTRIES = SPARSE_ENTRIES;
   localparam int unsigned SLOT_W = $clog2(ENTRIES);
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
-  localparam int unsigned NODE_BUDGET = 4096;
   localparam int unsigned NODE_W = $clog2(NODE_BUDGET + 1);
   localparam int unsigned STAT_W = 32;
 
