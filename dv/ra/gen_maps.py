@@ -2,7 +2,12 @@
 """Seeded fail maps for one analyzer channel."""
 
 import argparse
+import os
 import random
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import solver  # noqa: E402
 
 ROWS = 1 << 17
 COLS = 64
@@ -147,6 +152,200 @@ def seeded_map(rng, banks):
     return seeds, cells_by_bank
 
 
+def add_background(rng, banks, seeds, cells_by_bank, busy):
+    # Give a few other banks ordinary faults, so the store swaps lines
+    for bank in rng.sample([b for b in range(banks) if b not in busy], rng.randint(0, 2)):
+        free_rows = SPARE_ROWS - seeds[bank][0]
+        free_cols = SPARE_COLS - seeds[bank][1]
+        cells_by_bank[bank] = pattern_sparse(rng, free_rows, free_cols)[: rng.randint(1, 20)]
+
+
+def repaired_bank(rng):
+    # Spares in use on earlier repairs, some of them faulty
+    used_rows = rng.randint(0, SPARE_ROWS)
+    used_cols = rng.randint(0, SPARE_COLS)
+    if used_rows == 0 and used_cols == 0:
+        used_rows = 1
+    free_rows = SPARE_ROWS - used_rows
+    free_cols = SPARE_COLS - used_cols
+    repaired_rows = pick_rows(rng, used_rows)
+    repaired_cols = pick_cols(rng, used_cols)
+    cells = []
+
+    # A faulty spare fails at the address it repairs
+    for row in rng.sample(repaired_rows, rng.randint(0, min(2, used_rows))):
+        if rng.random() < 0.3:
+            cells.extend((row, col) for col in range(COLS))
+        else:
+            cells.extend((row, col) for col in pick_cols(rng, rng.randint(1, 3)))
+    for col in rng.sample(repaired_cols, rng.randint(0, min(2, used_cols))):
+        if rng.random() < 0.3:
+            start = rng.randrange(ROWS - 200)
+            cells.extend((row, col) for row in range(start, start + rng.randint(9, 200)))
+        else:
+            cells.extend((row, col) for row in pick_rows(rng, rng.randint(1, 4)))
+
+    # Faults on good spares stay hidden, so new ones avoid the repaired lines
+    pattern = rng.choice((pattern_single, pattern_sparse, pattern_sparse, pattern_cascade,
+                          pattern_wordline, pattern_past_must))
+    for row, col in pattern(rng, free_rows, free_cols):
+        if row not in repaired_rows and col not in repaired_cols:
+            cells.append((row, col))
+    if not cells:
+        cells.append((rng.choice(repaired_rows) if repaired_rows else 0, rng.randrange(COLS)))
+    return (used_rows, used_cols), cells
+
+
+def repaired_map(rng, banks):
+    seeds = [(0, 0)] * banks
+    cells_by_bank = {}
+    for bank in rng.sample(range(banks), rng.randint(1, min(3, banks))):
+        seeds[bank], cells_by_bank[bank] = repaired_bank(rng)
+    add_background(rng, banks, seeds, cells_by_bank, set(cells_by_bank))
+    return seeds, cells_by_bank
+
+
+def all_spares_bank(rng):
+    # Eight rows and four columns, each needed, some of them shorted lines
+    for _ in range(50):
+        rows = pick_rows(rng, SPARE_ROWS + 6)
+        cols = pick_cols(rng, SPARE_COLS + 8)
+        spare_rows, other_rows = rows[:SPARE_ROWS], rows[SPARE_ROWS:]
+        spare_cols, other_cols = cols[:SPARE_COLS], cols[SPARE_COLS:]
+        cells = set()
+        for row in spare_rows:
+            count = rng.randint(5, 8) if rng.random() < 0.2 else rng.randint(2, 4)
+            cells.update((row, col) for col in rng.sample(other_cols, count))
+        for col in spare_cols:
+            if rng.random() < 0.2:
+                start = rng.randrange(ROWS - 100)
+                cells.update((row, col) for row in range(start, start + rng.randint(9, 100))
+                             if row not in spare_rows)
+            else:
+                cells.update((row, col) for row in rng.sample(other_rows, rng.randint(2, 6)))
+        ok, cover_rows, cover_cols = solver.solve(cells, SPARE_ROWS, SPARE_COLS)
+        if ok and len(cover_rows) + len(cover_cols) == SPARE_ROWS + SPARE_COLS:
+            break
+    else:
+        cells = set(pattern_bound_exact(rng))
+    cells = list(cells)
+
+    # One fault off the rows and columns used, in a fifth of the banks
+    if rng.random() < 0.2:
+        taken_rows = {row for row, _ in cells}
+        taken_cols = {col for _, col in cells}
+        while True:
+            cell = (rng.randrange(ROWS), rng.randrange(COLS))
+            if cell[0] not in taken_rows and cell[1] not in taken_cols:
+                cells.append(cell)
+                break
+    return cells
+
+
+def pattern_bound_exact(rng):
+    while True:
+        cells = pattern_bound(rng, SPARE_ROWS, SPARE_COLS)
+        if len(cells) == 2 * SPARE_ROWS * SPARE_COLS:
+            return cells
+
+
+def all_spares_map(rng, banks):
+    seeds = [(0, 0)] * banks
+    cells_by_bank = {}
+    for bank in rng.sample(range(banks), rng.randint(1, min(2, banks))):
+        cells_by_bank[bank] = all_spares_bank(rng)
+    add_background(rng, banks, seeds, cells_by_bank, set(cells_by_bank))
+    return seeds, cells_by_bank
+
+
+def scattered_cells(rng, count, row_pool, col_pool):
+    # Distinct cells with at most 4 a row and 8 a column, so none is must-repair
+    cells = set()
+    row_load = {}
+    col_load = {}
+    attempts = 0
+    while len(cells) < count and attempts < 20 * count:
+        attempts += 1
+        cell = (rng.choice(row_pool), rng.choice(col_pool))
+        if cell in cells or row_load.get(cell[0], 0) >= SPARE_COLS or \
+                col_load.get(cell[1], 0) >= SPARE_ROWS:
+            continue
+        cells.add(cell)
+        row_load[cell[0]] = row_load.get(cell[0], 0) + 1
+        col_load[cell[1]] = col_load.get(cell[1], 0) + 1
+    return list(cells)
+
+
+def store_full_bank(rng):
+    variant = rng.randrange(4)
+    if variant == 0:
+        # Exactly at the bound, covered by all spares
+        return pattern_bound_exact(rng)
+    if variant == 1:
+        # At the bound, then one entry more than the store holds
+        cells = pattern_bound_exact(rng)
+        taken = {row for row, _ in cells}
+        while True:
+            cell = (rng.randrange(ROWS), rng.randrange(COLS))
+            if cell[0] not in taken:
+                return cells + [cell]
+    if variant == 2:
+        # At the bound, then a fifth fault on a spare row starts a cascade
+        cells = pattern_bound_exact(rng)
+        row_cols = {}
+        for row, col in cells:
+            row_cols.setdefault(row, set()).add(col)
+        row = rng.choice([r for r, c in row_cols.items() if len(c) == SPARE_COLS])
+        col = rng.choice([c for c in range(COLS) if c not in row_cols[row]])
+        return cells + [(row, col)]
+    # Sixty-four scattered faults that no line takes alone
+    while True:
+        cells = scattered_cells(rng, 64, pick_rows(rng, 20), pick_cols(rng, 10))
+        if len(cells) == 64:
+            return cells
+
+
+def store_full_map(rng, banks):
+    seeds = [(0, 0)] * banks
+    cells_by_bank = {}
+    for bank in rng.sample(range(banks), rng.randint(1, min(2, banks))):
+        cells_by_bank[bank] = store_full_bank(rng)
+    add_background(rng, banks, seeds, cells_by_bank, set(cells_by_bank))
+    return seeds, cells_by_bank
+
+
+def deep_search_bank(rng):
+    # Sparse faults on a small grid, where the allocator explores most of its tree
+    if rng.random() < 0.5:
+        rows = pick_rows(rng, rng.randint(10, 16))
+        cols = pick_cols(rng, rng.randint(6, 9))
+        return scattered_cells(rng, rng.randint(24, 56), rows, cols)
+
+    # Part of a bound pattern, sometimes with one fault off its lines
+    cells = rng.sample(pattern_bound_exact(rng), rng.randint(30, 56))
+    if rng.random() < 0.5:
+        taken_rows = {row for row, _ in cells}
+        cells.append((rng.choice(sorted(taken_rows)), rng.randrange(COLS)))
+    return cells
+
+
+def deep_search_map(rng, banks):
+    seeds = [(0, 0)] * banks
+    cells_by_bank = {}
+    for bank in rng.sample(range(banks), rng.randint(1, min(3, banks))):
+        cells_by_bank[bank] = deep_search_bank(rng)
+    return seeds, cells_by_bank
+
+
+KINDS = [
+    ("mixed", seeded_map, 55),
+    ("repaired", repaired_map, 15),
+    ("allspares", all_spares_map, 10),
+    ("storefull", store_full_map, 10),
+    ("deepsearch", deep_search_map, 10),
+]
+
+
 # Directed maps
 
 def dr11_cells(order):
@@ -221,20 +420,27 @@ def main():
     parser.add_argument("--banks", type=int, default=16)
     parser.add_argument("--count", type=int, default=10000)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--kinds", default=",".join(name for name, _, _ in KINDS))
+    parser.add_argument("--no-directed", action="store_true")
     parser.add_argument("--out", required=True)
     parser.add_argument("--labels", required=True)
     args = parser.parse_args()
 
+    chosen = [kind for kind in KINDS if kind[0] in args.kinds.split(",")]
+    if not chosen:
+        sys.exit(f"gen_maps: no known kind in {args.kinds}")
     rng = random.Random(args.seed)
     entries = []
-    for label, complete, seeds, fails, storm in directed_maps(args.banks):
-        gaps = [0 if storm else (k % 3) for k in range(len(fails))]
-        entries.append((label, complete, seeds, fails, gaps))
+    if not args.no_directed:
+        for label, complete, seeds, fails, storm in directed_maps(args.banks):
+            gaps = [0 if storm else (k % 3) for k in range(len(fails))]
+            entries.append((label, complete, seeds, fails, gaps))
     for index in range(args.count):
-        seeds, cells_by_bank = seeded_map(rng, args.banks)
+        name, make, _ = rng.choices(chosen, [weight for _, _, weight in chosen])[0]
+        seeds, cells_by_bank = make(rng, args.banks)
         storm = rng.random() < 0.1
         fails, gaps = order_fails(rng, cells_by_bank, storm)
-        entries.append((f"seeded_{index}", 1, seeds, fails, gaps))
+        entries.append((f"seeded_{name}_{index}", 1, seeds, fails, gaps))
         if (index + 1) % 2000 == 0:
             print(f"gen_maps: {index + 1} seeded maps generated", flush=True)
 

@@ -6,6 +6,23 @@ cd "$(dirname "$0")/../../.."
 maps="${RA_MAPS:-1000}"
 builds="${RA_BUILDS:-large small}"
 out="${RA_DIR:-build/ra}"
+kinds="${RA_KINDS:-}"
+budget="${RA_BUDGET:-}"
+gen_options=()
+sim_options=()
+build_options=()
+compare_options=()
+if [ -n "$kinds" ]; then
+  gen_options+=(--kinds "$kinds")
+fi
+if [ -n "${RA_NO_DIRECTED:-}" ]; then
+  gen_options+=(--no-directed)
+  sim_options+=(+reset_map=-1 +restart_map=-1)
+fi
+if [ -n "$budget" ]; then
+  build_options+=(+define+RA_NODE_BUDGET="$budget")
+  compare_options+=(--budget)
+fi
 mkdir -p "$out"
 sources=(rtl/pkg/aq_pkg.sv rtl/common/aq_fifo.sv rtl/common/aq_ram_1rw.sv
   rtl/common/aq_ram_tile_1rw.sv rtl/models/fakeram_256x128.sv rtl/models/fakeram7_256x32.sv
@@ -46,20 +63,20 @@ for build in $builds; do
   mkdir -p "$dir"
 
   echo "run: generating $count seeded maps for the $build build"
-  python3 dv/ra/gen_maps.py --banks "$banks" --count "$count" --seed 1 \
+  python3 dv/ra/gen_maps.py --banks "$banks" --count "$count" --seed 1 "${gen_options[@]}" \
     --out "$dir/maps.txt" --labels "$dir/labels.txt"
   echo "run: solving the maps in the background"
   python3 dv/ra/solver.py "$dir/maps.txt" "$dir/expected.txt" >"$dir/solver.log" 2>&1 &
   solver_pid=$!
 
   echo "run: building the $build bench"
-  verilator --binary --timing --assert -O3 -MAKEFLAGS OPT_FAST=-O2 -j "${BUILD_JOBS:-2}" -Wno-fatal -Wno-UNUSEDPARAM "${define[@]}" \
+  verilator --binary --timing --assert -O3 -MAKEFLAGS OPT_FAST=-O2 -j "${BUILD_JOBS:-2}" -Wno-fatal -Wno-UNUSEDPARAM "${define[@]}" "${build_options[@]}" \
     --top-module tb_ra -Mdir "$dir/obj" -o tb_ra "${sources[@]}" >"$dir/build.log" 2>&1 ||
     { tail -20 "$dir/build.log"; kill "$solver_pid" 2>/dev/null || true; exit 1; }
 
   echo "run: simulating the $build build"
   sim_status=0
-  "$dir/obj/tb_ra" +maps="$dir/maps.txt" +out="$dir/results.txt" +window_every=7 |
+  "$dir/obj/tb_ra" +maps="$dir/maps.txt" +out="$dir/results.txt" +window_every=7 "${sim_options[@]}" |
     tee "$dir/sim.log" || sim_status=1
   grep -q '^[0-9]* passed, 0 failed' "$dir/sim.log" || sim_status=1
 
@@ -67,7 +84,8 @@ for build in $builds; do
   tail -1 "$dir/solver.log"
   echo "run: comparing the $build build with the solver"
   python3 dv/unit/ra/compare.py --maps "$dir/maps.txt" --labels "$dir/labels.txt" \
-    --expected "$dir/expected.txt" --results "$dir/results.txt" | tee "$dir/compare.log" ||
+    --expected "$dir/expected.txt" --results "$dir/results.txt" "${compare_options[@]}" |
+    tee "$dir/compare.log" ||
     status=1
   [ "$sim_status" -eq 0 ] || { echo "run: $build bench FAILED"; status=1; }
   tally "$dir/sim.log"

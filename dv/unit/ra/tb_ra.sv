@@ -3,6 +3,19 @@
 module tb_ra;
   import aq_pkg::*;
 
+`ifdef RA_NODE_BUDGET
+  localparam int unsigned NODE_BUDGET = `RA_NODE_BUDGET;
+`else
+  localparam int unsigned NODE_BUDGET = 4096;
+`endif
+
+  // Compare the allocator and final states by value
+  // The simulator (Verilator 5.052) crashes on a reference to an enum item inside an instance
+  // specialized by a parameter, so the default build checks these values.
+  localparam logic [2:0] ALLOC_IDLE = 3'd0;
+  localparam logic [2:0] ALLOC_NODE = 3'd1;
+  localparam logic [2:0] FINAL_ALLOC = 3'd5;
+
   localparam int unsigned DONE_TIMEOUT = 400_000;
   localparam longint STALL_LIMIT = 2 * DONE_TIMEOUT;
 
@@ -54,7 +67,26 @@ module tb_ra;
 
   // Drive and sample at the falling edge, clear of the design's updates
 
-  aq_ra u_dut (
+  // Record each bank's fullest store, its search size and a budget stop
+  int peak_sparse[BANKS];
+  int bank_nodes[BANKS];
+  bit budget_hit[BANKS];
+  always @(posedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (int'(u_dut.u_front.sparse_r[b]) > peak_sparse[b]) peak_sparse[b] = int'(u_dut.u_front.sparse_r[b]);
+    end
+    if (u_dut.alloc_done && u_dut.state_r == FINAL_ALLOC) begin
+      bank_nodes[u_dut.bank_r] = int'(u_dut.alloc_nodes);
+    end
+    if (u_dut.u_alloc.state_r == ALLOC_NODE && u_dut.u_alloc.uncovered != '0 &&
+        int'(u_dut.u_alloc.nodes_r) == NODE_BUDGET - 1) begin
+      budget_hit[u_dut.bank_r] = 1'b1;
+    end
+  end
+
+  aq_ra #(
+      .NODE_BUDGET(NODE_BUDGET)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .i_cfg(cfg),
@@ -270,6 +302,11 @@ module tb_ra;
     rst_n <= 1'b1;
     @(negedge clk);
 
+`ifndef RA_NODE_BUDGET
+    check(ALLOC_IDLE == u_dut.u_alloc.AL_IDLE && ALLOC_NODE == u_dut.u_alloc.AL_NODE &&
+          FINAL_ALLOC == u_dut.FN_ALLOC, "state values used by the monitors");
+`endif
+
     // Check the idle state after reset
     check(verdict[0].verdict == VERDICT_NOT_ANALYZED && !final_done, "reset verdict");
     check_counter_carry();
@@ -305,6 +342,11 @@ module tb_ra;
 
         // Start with the seeds
         @(negedge clk);
+        for (int b = 0; b < BANKS; b++) begin
+          peak_sparse[b] = 0;
+          bank_nodes[b] = 0;
+          budget_hit[b] = 1'b0;
+        end
         for (int b = 0; b < BANKS; b++) begin
           seed[b].rows <= SPARE_ROW_CNT_W'(seed_rows[b]);
           seed[b].cols <= SPARE_COL_CNT_W'(seed_cols[b]);
@@ -343,12 +385,12 @@ module tb_ra;
           finalize <= 1'b0;
           complete <= 1'b0;
           waited = 0;
-          while (u_dut.u_alloc.state_r == u_dut.u_alloc.AL_IDLE && waited < DONE_TIMEOUT) begin
+          while (u_dut.u_alloc.state_r == ALLOC_IDLE && waited < DONE_TIMEOUT) begin
             @(negedge clk);
             waited++;
           end
           repeat (10) @(negedge clk);
-          check(!final_done && u_dut.u_alloc.state_r != u_dut.u_alloc.AL_IDLE, $sformatf(
+          check(!final_done && u_dut.u_alloc.state_r != ALLOC_IDLE, $sformatf(
                 "map %0d: still allocating before the restart", map_id));
           $display("tb_ra: map %0d restarted during its allocation, running it again", map_id);
           continue;
@@ -447,7 +489,7 @@ module tb_ra;
         for (int k = 0; k < int'(alloc.rows); k++) $fwrite(out_fd, " %0d", alloc.row_addr[k]);
         $fwrite(out_fd, " %0d", alloc.cols);
         for (int k = 0; k < int'(alloc.cols); k++) $fwrite(out_fd, " %0d", alloc.col_addr[k]);
-        $fwrite(out_fd, "\n");
+        $fwrite(out_fd, " %0d %0d %0d\n", peak_sparse[b], bank_nodes[b], budget_hit[b]);
       end
 
       // Compare the window allocation of one bank with the port
