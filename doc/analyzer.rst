@@ -72,15 +72,20 @@ spare row.
 Must-repair front end
 ~~~~~~~~~~~~~~~~~~~~~
 
-The input FIFO holds 128 fail addresses. The comparator reserves room in it
-through ``o_level``, so it never overflows, and an assertion checks this.
+The input FIFO holds 128 fail addresses in a ``fakeregfile_128x64`` macro
+behind ``aq_ram_1r1w``, with two head entries in flops that are read ahead so
+that the front end can take one fail a cycle. The comparator reserves room in
+it through ``o_level``, so it never overflows, and an assertion checks this.
 The front end takes one fail a cycle from the FIFO into a two-stage pipeline.
 
 In stage A the fail is compared with the must-repair rows and columns of
-its bank (flops, up to 8 rows and 4 columns a bank) and with the 64 entries
-of the match stage, which holds the sparse faults of one bank. In stage B the
-front end counts the entries that share the fail's row and column, and
-updates the state. The outcome of each fail is one of these.
+its bank and with the 64 entries of the match stage, which holds the sparse
+faults of one bank. The must-repair lists of every bank are kept in flops
+(up to 8 rows and 4 columns a bank), and the lists of the fail's bank are
+copied into stage A in the cycle before, while the fail waits at the head of
+the FIFO. In stage B the front end counts the entries that share the fail's
+row and column, and updates the state. The outcome of each fail is one of
+these.
 
 .. list-table::
    :header-rows: 1
@@ -138,10 +143,13 @@ Sparse-fault store
 Each bank has its own 64-entry store, so a bank at the full bound does not
 crowd out the others. An entry is a valid bit, a 17-bit row and a 6-bit
 column, so the store of one bank is a 1,536-bit line. The line is kept as
-four 384-bit words of a single-port RAM (``aq_ram_1rw``). The match stage
-holds the line of one bank in flops. When a fail of another bank needs the
-store, the match stage writes its four words back if the line changed, then
-reads the new bank's line one word a cycle. This takes 9 cycles after a
+four 384-bit words of a single-port RAM (``aq_ram_1rw``), entries 0 to 15 in
+word 0 and so on. The match stage holds the line of one bank in flops. When a
+fail of another bank needs the store, the match stage writes its four words
+back if the line changed, then reads the new bank's line one word a cycle.
+Both steps shift the line by one word a cycle, so the RAM always sees entries
+0 to 15 and a word needs no select. The write-back rotates the line through
+all four words, which leaves it in place. This takes 9 cycles after a
 change and 5 cycles otherwise, and it stalls only the input FIFO. A bank
 whose line was never written since the start loads an empty line at once.
 Fails that are filtered by the must-repair lines or dropped do not change the
@@ -150,8 +158,8 @@ once its row is promoted.
 
 The lines take three ``fakeram_256x128`` macros per channel in both builds
 (64 of the 256 words are used in the large build, 32 in the small one). The
-input FIFO holds 128 entries of 27 bits in the large build, which stays
-under 4,096 bits, so it is built from flops.
+input FIFO takes one ``fakeregfile_128x64`` macro (27 of its 64 bits are used
+in the large build, 26 in the small one).
 
 Pipeline hazards
 ~~~~~~~~~~~~~~~~
@@ -160,9 +168,16 @@ Stage A compares against the state before stage B commits, so a fail in
 stage A holds for one cycle whenever stage B holds a new fault. It is
 compared again in the next cycle and sees the entry just written. Repeats,
 filtered and dropped fails change no state and pass at one a cycle. A fail
-also waits in stage A while a cascade or a bank swap is in progress. The
-cascade uses its own compare stage, and the checks that are in flight when a
+also waits in stage A while a cascade or a bank swap is in progress, and for
+one cycle after a must-repair list changes, because its copy of the lists is
+taken a cycle ahead.
+
+The cascade and the allocator's probes use the same 64-entry compare and the
+same counters as stage A and stage B. They never share a cycle, because a
+probe in flight always stalls stage A. The checks that are in flight when a
 promotion commits are discarded, because the next pass checks them again.
+The free entry for the next new fault and the free spares of the loaded bank
+are kept in registers, updated a cycle ahead.
 
 Final allocation
 ~~~~~~~~~~~~~~~~
@@ -297,6 +312,48 @@ read without a LO read since the start returns 0. At one fail a cycle, a
 64-bit counter does not wrap within the life of a part. NODES is at most
 4,096 per bank, so it cannot wrap either. All three are cleared at the start.
 
+Size and timing
+~~~~~~~~~~~~~~~
+
+The table gives the cells of one analyzer of the small build, synthesized
+alone before placement with ``AQ_BUILD=small AQ_TOP=aq_ra bash syn/run.sh
+synth``. Each count includes the unit's macros. The earlier design kept the
+input FIFO in flops and had separate compare, count and select logic for
+stage A and for the cascade and probes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Earlier design
+     - This design
+   * - Front end (``aq_ra_front``, with 3 ``fakeram_256x128``)
+     - 34,756
+     - 24,484
+   * - Input FIFO (with 1 ``fakeregfile_128x64`` in this design)
+     - 18,298
+     - 597
+   * - Allocator (``aq_ra_alloc``)
+     - 6,905
+     - 6,800
+   * - ``aq_ra`` itself (window, counters, verdicts)
+     - 6,552
+     - 7,088
+   * - Whole analyzer
+     - 66,511
+     - 38,969
+   * - Worst setup slack at WC, data paths, 480 MHz
+     - +574 ps
+     - +558 ps
+
+In this design the worst path runs from the compare registers through the
+count to the sparse count of the bank. ``aq_ra`` itself grew by the two
+64-bit counters. The largest remaining parts of the front end are the 64
+entries of the match stage with their compare (about 1,500 flops and 1,500
+comparator bits) and the must-repair lists of every bank in flops (1,280
+bits in the small build, 2,560 in the large one) with their copy into
+stage A.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -308,18 +365,45 @@ bank on its own, by trying every column both as a spare column and as a set
 of spare rows, and gives a minimum cover. Each run first checks the solver
 against a brute-force search over every set of rows and columns on 2,000
 small random banks. The maps come from
-``dv/ra/gen_maps.py`` with seed 1 and contain these cases.
+``dv/ra/gen_maps.py`` with seed 1. Each seeded map is of one of the kinds
+below, drawn with the given weight. Every kind repeats some fails of the same
+word, and one map in ten is fed as a storm with a fail every cycle, the rest
+with random gaps.
 
-* Single cells, and sparse banks of up to 70 faults on a few rows and columns
-* Banks filled to exactly 2 x (free rows) x (free columns) faults, half of
-  them with one fault more
-* Multi-bank maps with several faulty banks
-* Must-repair cascades, with rows at the column limit and columns at the row
-  limit in random order
-* Word-line and bit-line shorts, up to one line past the free spares
-* Banks with spares already in use
-* Repeated fails of the same word, random gaps between fails, and storms with
-  a fail every cycle
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Weight
+     - Faulty banks
+   * - ``mixed``
+     - 55 %
+     - Single cells, sparse banks of up to 70 faults on a few rows and
+       columns, banks filled to 2 x (free rows) x (free columns) faults with
+       one fault more in half of them, must-repair cascades in random order,
+       word-line and bit-line shorts up to one line past the free spares, and
+       random seeds
+   * - ``repaired``
+     - 15 %
+     - Up to three banks with spares already in use. Some of the spares are
+       faulty, which shows as a few cells or a whole line failing at the
+       address the spare repairs. New faults avoid the other repaired lines,
+       because a good spare hides them.
+   * - ``allspares``
+     - 10 %
+     - One or two banks whose minimum cover is exactly 8 spare rows and 4
+       spare columns (checked with the solver when the map is drawn), some
+       lines shorted past the limit. A fifth of them have one fault more off
+       every line.
+   * - ``storefull``
+     - 10 %
+     - One or two banks that fill all 64 entries: at the bound, at the bound
+       with one entry more, at the bound with a fifth fault on a spare row
+       that starts a cascade, or 64 scattered faults that no line takes alone
+   * - ``deepsearch``
+     - 10 %
+     - One to three banks of 24 to 56 sparse faults on a small grid, or part
+       of a bound pattern, where the allocator searches most of its tree
 
 Directed maps come first. The cascade case has four fails in each of rows 0
 to 7 and six in each of columns 41 to 43, with column 40 promoted last, first
@@ -332,6 +416,11 @@ test, and a channel with no spare left. One map is reset halfway through its
 fails, and another is restarted while the allocator searches. Both are then
 run again from the start.
 
+The ``mixed``, ``repaired``, ``storefull`` and ``deepsearch`` kinds also add
+ordinary faults to up to two more banks, so the store swaps lines while it
+is full. The bench records each bank's fullest store and its allocator nodes,
+and the comparison prints them for each kind.
+
 A map matches when every bank's verdict agrees with the solver. A bank
 reported repairable must also have an allocation that covers every fault
 within its free spares, and a repairable verdict where the solver finds no
@@ -339,12 +428,24 @@ cover fails the run on its own. Directed maps must also get a minimum
 cover. The testbench also checks the verdict rules above, the window against
 the ports, and that analyzed plus dropped fails equal the fails fed.
 
+The bench also carries the ANALYZED and DROPPED counters across their low
+halves before the first map. It sets both low halves a few counts below the
+wrap, feeds fails at one a cycle while it reads the counters, and checks
+every value read and the final 64-bit counts.
+
 ``dv/unit/ra/run.sh`` runs the first 1,000 of the 10,000 seeded maps in the
 large build and 200 maps with 8 banks in the small build, because all 10,000
 take longer than three minutes. ``dv/unit/ra/run_figure.sh`` (or
-``make ra-figure``) runs all 10,000 in the large build, which takes five to
-six minutes. The requirement is a match on at least 99.5 % of the maps and no
-repairable verdict that the solver rejects.
+``make ra-figure``) runs all 10,000 in the large build and prints the figure
+of each kind. The requirement is a match on at least 99.5 % of the maps and
+no repairable verdict that the solver rejects.
+
+The full search tree has 2,001 nodes, so the product's budget of 4,096 is
+never reached. To exercise the budget, ``run_figure.sh`` then builds the
+bench with ``NODE_BUDGET`` = 256 (a parameter of ``aq_ra``) and runs 1,000
+``deepsearch`` maps. There a bank may come out unrepairable where the solver
+covers it, but only when the budget ran out, and every repairable verdict
+must still have a cover that the solver accepts.
 
 .. list-table::
    :header-rows: 1
