@@ -3,16 +3,16 @@
 module aq_ra_input_formal
   import aq_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        i_start,
-    input bank_used_t [     BANKS-1:0] i_seed,
-    input logic                        i_fail_valid,
-    input fail_rec_t                   i_fail,
-    input logic                        i_finalize,
-    input logic                        i_complete,
-    input logic       [    BANK_W-1:0] i_alloc_bank,
-    input rbus_req_t                   i_rbus
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    i_start,
+    input bank_used_t [ BANKS-1:0] i_seed,
+    input logic                    i_fail_valid,
+    input fail_rec_t               i_fail,
+    input logic                    i_finalize,
+    input logic                    i_complete,
+    input logic       [BANK_W-1:0] i_alloc_bank,
+    input rbus_req_t               i_rbus
 );
 
   // Counts are compared modulo 2^TALLY_W, above the 129 fails the path can hold
@@ -70,10 +70,10 @@ module aq_ra_input_formal
   end
 
   // Read the outcome pulses, the counters and the fail held in stage A
-  assign analyzed = u_ra.analyzed;
-  assign dropped = u_ra.dropped;
-  assign stage_a = u_ra.u_front.a_valid_r;
-  assign counted = TALLY_W'(u_ra.u_analyzed.lo_r) + TALLY_W'(u_ra.u_dropped.lo_r);
+  assign analyzed  = u_ra.analyzed;
+  assign dropped   = u_ra.dropped;
+  assign stage_a   = u_ra.u_front.a_valid_r;
+  assign counted   = TALLY_W'(u_ra.u_analyzed.lo_r) + TALLY_W'(u_ra.u_dropped.lo_r);
   assign in_flight = TALLY_W'(level) + TALLY_W'(stage_a);
 
 `ifdef FORMAL

@@ -46,7 +46,7 @@ module aq_ra_input_formal_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       analyzed_total <= analyzed_total + 32'(u_dut.analyzed);
-      dropped_total <= dropped_total + 32'(u_dut.dropped);
+      dropped_total  <= dropped_total + 32'(u_dut.dropped);
       if (u_dut.level == ANA_LEVEL_W'(ANA_FIFO_DEPTH)) full_cycles <= full_cycles + 1;
       if (!start && (u_dut.level == '0) && !u_dut.stage_a) drained_checks <= drained_checks + 1;
     end
@@ -125,8 +125,7 @@ module aq_ra_input_formal_tb;
           @(negedge clk);
           start = 1'b0;
         end
-        fail_valid = ($urandom_range(99) < rate) &&
-            (u_dut.level != ANA_LEVEL_W'(ANA_FIFO_DEPTH));
+        fail_valid = ($urandom_range(99) < rate) && (u_dut.level != ANA_LEVEL_W'(ANA_FIFO_DEPTH));
         fail = draw_fail(hot_bank);
         alloc_bank = BANK_W'($urandom_range(BANKS - 1));
         @(negedge clk);
@@ -134,12 +133,12 @@ module aq_ra_input_formal_tb;
       fail_valid = 1'b0;
 
       // End the test and let every fail leave the path
-      finalize = 1'b1;
-      complete = ($urandom_range(3) != 0);
+      finalize   = 1'b1;
+      complete   = ($urandom_range(3) != 0);
       @(negedge clk);
       finalize = 1'b0;
       complete = 1'b0;
-      waited = 0;
+      waited   = 0;
       while (!u_dut.final_done && waited < DRAIN_LIMIT) begin
         @(negedge clk);
         waited++;

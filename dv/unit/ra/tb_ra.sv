@@ -69,11 +69,12 @@ module tb_ra;
 
   // Record each bank's fullest store, its search size and a budget stop
   int peak_sparse[BANKS];
-  int bank_nodes[BANKS];
-  bit budget_hit[BANKS];
+  int bank_nodes [BANKS];
+  bit budget_hit [BANKS];
   always @(posedge clk) begin
     for (int b = 0; b < BANKS; b++) begin
-      if (int'(u_dut.u_front.sparse_r[b]) > peak_sparse[b]) peak_sparse[b] = int'(u_dut.u_front.sparse_r[b]);
+      if (int'(u_dut.u_front.sparse_r[b]) > peak_sparse[b])
+        peak_sparse[b] = int'(u_dut.u_front.sparse_r[b]);
     end
     if (u_dut.alloc_done && u_dut.state_r == FINAL_ALLOC) begin
       bank_nodes[u_dut.bank_r] = int'(u_dut.alloc_nodes);
@@ -303,8 +304,10 @@ module tb_ra;
     @(negedge clk);
 
 `ifndef RA_NODE_BUDGET
-    check(ALLOC_IDLE == u_dut.u_alloc.AL_IDLE && ALLOC_NODE == u_dut.u_alloc.AL_NODE &&
-          FINAL_ALLOC == u_dut.FN_ALLOC, "state values used by the monitors");
+    check(
+        ALLOC_IDLE == u_dut.u_alloc.AL_IDLE && ALLOC_NODE == u_dut.u_alloc.AL_NODE &&
+          FINAL_ALLOC == u_dut.FN_ALLOC,
+        "state values used by the monitors");
 `endif
 
     // Check the idle state after reset
@@ -344,8 +347,8 @@ module tb_ra;
         @(negedge clk);
         for (int b = 0; b < BANKS; b++) begin
           peak_sparse[b] = 0;
-          bank_nodes[b] = 0;
-          budget_hit[b] = 1'b0;
+          bank_nodes[b]  = 0;
+          budget_hit[b]  = 1'b0;
         end
         for (int b = 0; b < BANKS; b++) begin
           seed[b].rows <= SPARE_ROW_CNT_W'(seed_rows[b]);
