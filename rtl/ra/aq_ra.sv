@@ -32,7 +32,7 @@ module aq_ra
   localparam int unsigned ENTRIES = SPARSE_ENTRIES;
   localparam int unsigned SLOT_W = $clog2(ENTRIES);
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
-  localparam int unsigned NODE_W = $clog2(NODE_BUDGET + 1);
+  localparam int unsigned NODE_W = $clog2(NODE_BUDGET + SPARES + 2);
   localparam int unsigned STAT_W = 32;
 
   // Window offsets

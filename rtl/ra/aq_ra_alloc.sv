@@ -6,7 +6,7 @@ module aq_ra_alloc
     parameter int unsigned ENTRIES = SPARSE_ENTRIES,
     parameter int unsigned SLOT_W = $clog2(ENTRIES),
     parameter int unsigned NODE_BUDGET = 4096,
-    parameter int unsigned NODE_W = $clog2(NODE_BUDGET + 1)
+    parameter int unsigned NODE_W = $clog2(NODE_BUDGET + SPARES + 2)
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -132,7 +132,9 @@ module aq_ra_alloc
               found_r <= 1'b1;
             end
             state_r <= AL_BACK;
-          end else if (nodes_r == NODE_W'(NODE_BUDGET - 1)) begin
+          end else if (nodes_r >= NODE_W'(NODE_BUDGET - 1)) begin
+            // Leaves count without this check, so the count can pass the
+            // budget by a few nodes and the test must not be an equality.
             state_r <= AL_EMIT;
             emit_r  <= '0;
           end else if ((next_cost >= best_cost_r) || !(rows_left || cols_left)) begin
@@ -232,6 +234,8 @@ module aq_ra_alloc
   a_cols_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (state_r != AL_IDLE) |-> cols_used_r <= free_cols_r);
+  a_nodes_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) nodes_r <= NODE_W'(NODE_BUDGET + LEVELS));
   a_probe_answered :
   assert property (@(posedge clk) disable iff (!rst_n || i_abort) o_probe_valid |-> ##2 i_probe_valid);
 `endif

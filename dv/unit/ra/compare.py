@@ -74,6 +74,7 @@ def main():
     results = read_results(args.results)
 
     passed = failed = 0
+    directed_failed = 0
     seeded = seeded_match = 0
     false_repairable = 0
     minimal = repairable_banks = 0
@@ -147,6 +148,7 @@ def main():
             kind.budget_short += map_short
         if problems:
             failed += 1
+            directed_failed += not is_seeded
             print(f"compare: map {map_id} ({label}) MISMATCH: " + "; ".join(problems[:4]))
         else:
             passed += 1
@@ -190,8 +192,6 @@ def main():
         ok = seeded > 0 and false_repairable == 0 and failed == 0 and reached > 0
         if reached == 0:
             print("compare: the budget run never reached the node budget")
-    directed_failed = sum(1 for map_id, label in labels.items()
-                          if not label.startswith("seeded")) - (passed - seeded_match)
     if directed_failed:
         ok = False
         print(f"compare: {directed_failed} directed maps fail")

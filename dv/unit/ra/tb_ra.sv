@@ -80,7 +80,7 @@ module tb_ra;
       bank_nodes[u_dut.bank_r] = int'(u_dut.alloc_nodes);
     end
     if (u_dut.u_alloc.state_r == ALLOC_NODE && u_dut.u_alloc.uncovered != '0 &&
-        int'(u_dut.u_alloc.nodes_r) == NODE_BUDGET - 1) begin
+        int'(u_dut.u_alloc.nodes_r) >= NODE_BUDGET - 1) begin
       budget_hit[u_dut.bank_r] = 1'b1;
     end
   end
