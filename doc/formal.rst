@@ -249,7 +249,7 @@ whole script, with the Verilator builds, takes about four minutes.
      - not simulated here
    * - ``ra_input``
      - proved
-     - 2 min (induction 20 s, BMC to 20 the rest)
+     - 88 s
      - passed, 5,891 analyzed, 20,649 dropped, 21,832 cycles with the FIFO full
 
 Each harness was also run against a unit with one line changed, to show that
