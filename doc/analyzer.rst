@@ -315,44 +315,66 @@ read without a LO read since the start returns 0. At one fail a cycle, a
 Size and timing
 ~~~~~~~~~~~~~~~
 
-The table gives the cells of one analyzer of the small build, synthesized
-alone before placement with ``AQ_BUILD=small AQ_TOP=aq_ra bash syn/run.sh
-synth``. Each count includes the unit's macros. The earlier design kept the
-input FIFO in flops and had separate compare, count and select logic for
-stage A and for the cascade and probes.
+The table gives the cells of one analyzer, synthesized alone before
+placement with ``AQ_BUILD=small AQ_TOP=aq_ra bash syn/run.sh synth`` and
+the same with ``AQ_BUILD=large``. Each count includes the unit's macros. The
+earlier design kept the input FIFO in flops, had separate compare, count and
+select logic for stage A and for the cascade and probes, and published the
+masked lists of every bank.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Earlier design
-     - This design
+     - Small, earlier
+     - Small, this design
+     - Large, earlier
+     - Large, this design
    * - Front end (``aq_ra_front``, with 3 ``fakeram_256x128``)
      - 34,756
      - 24,484
+     - 44,639
+     - 33,004
    * - Input FIFO (with 1 ``fakeregfile_128x64`` in this design)
      - 18,298
      - 597
+     - 19,500
+     - 608
    * - Allocator (``aq_ra_alloc``)
      - 6,905
      - 6,800
+     - 6,933
+     - 6,664
    * - ``aq_ra`` itself (window, counters, verdicts)
      - 6,552
      - 7,088
+     - 12,046
+     - 6,777
    * - Whole analyzer
      - 66,511
      - 38,969
+     - 83,118
+     - 53,053
    * - Worst setup slack at WC, data paths, 480 MHz
      - +574 ps
      - +558 ps
+     - +542 ps
+     - +650 ps
+   * - Worst hold slack at BC, data paths, before hold buffering
+     - +33 ps
+     - -2 ps
+     - +33 ps
+     - -2 ps
 
-In this design the worst path runs from the compare registers through the
-count to the sparse count of the bank. ``aq_ra`` itself grew by the two
-64-bit counters. The largest remaining parts of the front end are the 64
-entries of the match stage with their compare (about 1,500 flops and 1,500
-comparator bits) and the must-repair lists of every bank in flops (1,280
-bits in the small build, 2,560 in the large one) with their copy into
-stage A.
+In this design the worst setup path of the small build runs from the
+compare registers through the count to the sparse count of the bank. The
+hold figure is the path from the input FIFO's read pointer straight into the
+address pins of its macro, which is left to hold buffering after placement. ``aq_ra``
+itself gained the two 64-bit counters and lost the masked lists of every
+bank. The largest remaining parts of the front end are the 64 entries of the
+match stage with their compare (about 1,500 flops and 1,500 comparator bits)
+and the must-repair lists of every bank in flops (1,280 bits in the small
+build, 2,560 in the large one) with their copy into stage A.
 
 Verification
 ~~~~~~~~~~~~
