@@ -469,14 +469,50 @@ bench with ``NODE_BUDGET`` = 256 (a parameter of ``aq_ra``) and runs 1,000
 covers it, but only when the budget ran out, and every repairable verdict
 must still have a cover that the solver accepts.
 
+The last run of ``make ra-figure`` gave these figures. Every repairable
+bank of the product run got a minimum cover (149,474 banks).
+
 .. list-table::
    :header-rows: 1
 
-   * - Run
+   * - Kind
      - Maps matching the solver
-     - Repairable without a solver cover
-     - Minimum covers
-   * - ``dv/unit/ra/run_figure.sh``, large build
+     - Repairable against the solver
+     - Faulty banks
+     - Of them
+   * - ``mixed``
+     - 5,526 of 5,526
+     - 0
+     - 26,467
+     - 10,283 with spares in use, 3,205 filling the store
+   * - ``repaired``
+     - 1,497 of 1,497
+     - 0
+     - 4,555
+     - 3,017 with spares in use
+   * - ``allspares``
+     - 939 of 939
+     - 0
+     - 2,367
+     - 1,102 needing exactly all 8 rows and 4 columns
+   * - ``storefull``
+     - 1,052 of 1,052
+     - 0
+     - 2,626
+     - 1,391 filling the store
+   * - ``deepsearch``
+     - 986 of 986
+     - 0
+     - 1,962
+     - 948 needing all spares, searches of up to 2,001 nodes
+   * - All seeded maps
      - 10,000 of 10,000 (100.00 %)
      - 0
-     - 146,095 of 146,095 repairable banks
+     - 37,977
+     -
+   * - ``deepsearch`` with a budget of 256
+     - 281 of 1,000
+     - 0
+     - 2,011
+     - 1,962 reaching the budget, 496 of them repairable with a valid cover,
+       989 unrepairable where the solver covers
