@@ -91,7 +91,7 @@ are ignored.
      - Sweep from the high address down
    * - ``sel``
      - 114:111
-     - Word selection, ``SEL_ALL`` (0) to ``SEL_WL_LAST_TC`` (10)
+     - Word selection, ``SEL_ALL`` (0) to ``SEL_CHANGED_BASES`` (11)
    * - ``sel_arg``
      - 110:107
      - Selection argument
@@ -193,6 +193,14 @@ Control instructions
      - ``vector``
      - 107:92
      - Class-value vector for ``PAT_SET_VECTOR``
+   * -
+     - ``rom2g``
+     - 91
+     - Use the two-group table (takes precedence over ``rom5``)
+   * -
+     - ``half``
+     - 90
+     - Write of the two-group entry, 0 for the first and 1 for the second
    * - ``OPC_BRANCH`` (``insn_branch_t``)
      - ``cond``
      - 123:120
@@ -225,11 +233,13 @@ Control instructions
 Checking
 ~~~~~~~~
 
-The checker first checks the geometry and the scrambles of the
-configuration, then reads the program one word a cycle from pc 0 until it
+The checker first checks the geometry, the scrambles and the refresh
+interval of the configuration, then reads the program one word a cycle from pc 0 until it
 reaches the first ``OPC_END``. Words after that are never read. It stops at
 the first error and reports it with its code and pc. Geometry and scramble
-errors report pc 0.
+errors report pc 0, and so do refresh errors. Of the three configuration
+errors, ``CHK_GEOMETRY`` is reported first, then ``CHK_SCRAMBLE``, then
+``CHK_REFRESH``.
 
 .. list-table::
    :header-rows: 1
@@ -285,6 +295,14 @@ errors report pc 0.
    * - ``CHK_PATTERN``
      - 13
      - ``PAT_SET_INDEX`` has an index of 161 or more.
+   * - ``CHK_EMPTY_SWEEP``
+     - 14
+     - An element's sweep selects no word whatever the pattern state (see
+       below).
+   * - ``CHK_REFRESH``
+     - 15
+     - The refresh interval is not 0 and is too short for operations to
+       progress (see below).
 
 The scramble rules apply to the row permutation over the low ``row_bits``
 entries and to the column permutation over the low ``col_bits`` entries.
@@ -297,7 +315,7 @@ An element is rejected with ``CHK_ELEM_FORMAT`` in these cases:
 - its operation count does not fit its extension words, that is
   ``4 x ext_words < ops_m1 + 1 <= 4 x (ext_words + 1)`` is false,
 - a word where an extension word is due does not have ``OPC_EXT``,
-- ``order`` is 3, ``sel`` is above 10 or ``class_fn`` is above 8,
+- ``order`` is 3, ``sel`` is above 11 or ``class_fn`` is above 8,
 - an operation with ``SRC_CLASS`` or ``SRC_CLASS_N`` has a target other than
   ``TGT_CURRENT``.
 
@@ -307,6 +325,47 @@ when operation ``k - 1`` is itself linked (no chains of three), when either
 of the two has ``repeat_m1`` other than 0, or when their guards or targets
 differ. Two different targets are two different rows of one bank, which
 would need a precharge and an activation between the two commands.
+
+An element whose sweep can select no word is rejected with
+``CHK_EMPTY_SWEEP``. The checker decides this without the pattern state,
+so it rejects a sweep only when it selects no word for every value of the
+changed class. For each conjugate type ``t`` (0 and 1) it applies the row
+limits of the selection (the half boundary and the first and last T-C word
+lines of type ``t``, see the topology section) and looks for a word in the
+first 5 rows and the first 5 columns of what is left. A word counts when
+its row passes the selection's row filter for ``t`` and its class passes
+the test below. Because every selection repeats with a period of 4 or 5 in
+both directions, this finds a word whenever the sweep has one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Selection
+     - A word counts when
+   * - ``SEL_ALL``, ``SEL_CLASS_CHANGED``, ``SEL_CHANGED_BASES``,
+       ``SEL_ONE_PER_WL``
+     - Always (its row has passed)
+   * - ``SEL_CLASS``
+     - Its class equals ``sel_arg``
+   * - ``SEL_GROUP``
+     - Bits 3:2 of its class equal ``sel_arg[1:0]``
+   * - Word-line selections with ``sel_arg[1:0]`` of 1 or 2
+     - Bit 1 of its class equals ``t``
+   * - Word-line selections with ``sel_arg[1:0]`` of 0 or 3
+     - Always
+
+For example, ``SEL_CLASS`` 5 with ``CFN_DELTA`` is rejected, and so is
+``SEL_HALF_UPPER`` over rows that all lie below ``M / 2``. ``SEL_WL_LAST_TC``
+over the rows ``M - 2`` and ``M - 1`` is accepted, although it selects no
+word when the changed class has ``t = 0``. The address generator handles
+that case at run time (see Tokens in the topology section). The error is
+reported at the element's last word.
+
+A refresh interval ``t_refi`` other than 0 is rejected with ``CHK_REFRESH``
+when it is below ``t_rfc + t_rp + max(t_ras, t_wr) + t_rcd + 16``. A refresh
+interval is counted from one REF to the next, so an accepted setting leaves
+at least ``t_rp + max(t_ras, t_wr) + t_rcd + 16`` cycles after every tRFC for
+an activation and its column commands before the next refresh falls due.
 
 A branch target must be above the branch's own pc, must be the first word of
 an instruction (not an extension word), and must lie in the same innermost
@@ -356,6 +415,7 @@ When one word has several errors, the first one in this list is reported:
 #. ``CHK_NO_END`` at pc 511 for any word but an ``OPC_END`` instruction. A
    word at pc 511 where an extension word is due is never one.
 #. The word's own checks, in the order below.
+#. ``CHK_EMPTY_SWEEP``, for the last word of an element.
 #. ``CHK_BOUND_OVERFLOW``, for the last word of an element, an
    ``OPC_LOOP_END`` or ``OPC_END``.
 
@@ -424,6 +484,34 @@ need this to predict the pc of ``CHK_BOUND_OVERFLOW``:
 A check fails when the exact value reaches 2\ :sup:`48`, and the bound is
 ``sum[0]`` after ``OPC_END``. It is 48 bits wide and is given to every
 channel's sequencer with the start.
+
+Two-group Type-1 program
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two-group Type-1 test (TLAPNPSF1G) steps through the two-group table of
+the sequencer with ``rom2g`` set. Every class write is followed by a read of
+the base cells whose neighborhoods it changed. Written in the notation of
+the algorithm library, with every element over the whole region and
+``CFN_TWO_GROUP``:
+
+.. code-block:: text
+
+   ROW up, SEL_ALL: wc                          N, all zero after START
+   ROW up, SEL_ALL: rc                          N
+   LOOP 129
+     PAT_STEP_LOAD rom2g=1 half=0               toggles class G(i, 0)
+     ROW up, SEL_CLASS_CHANGED: wc              N/8
+     ROW up, SEL_CHANGED_BASES: rc              5N/8
+     PAT_LOAD_ROM rom2g=1 half=1                toggles class G(i, 1)
+     ROW up, SEL_CLASS_CHANGED: wc              N/8
+     ROW up, SEL_CHANGED_BASES: rc              5N/8
+   LOOP_END
+   END
+
+START clears the pattern index and the vector, so the first
+``PAT_STEP_LOAD`` reads entry 1. The count is 2N + 258 x 3N/4 = 195.5N when
+the rows and the columns of the region are multiples of 4, because each of
+the eight classes then holds exactly N/8 words.
 
 Results
 ~~~~~~~

@@ -242,7 +242,11 @@ of the other group among its four neighbors. The two-group method of
 Figure 4.4 uses the same checkerboard and the same four sub-groups, so
 ``CFN_TWO_GROUP`` gives the same classes. Its group 1 has the base cells of
 classes 4 to 7 and the sub-groups A to D in classes 0 to 3, and its group 2
-swaps the two halves.
+swaps the two halves. A write of one class is therefore a base transition
+for the neighborhoods of that class and a deleted-cell transition for the
+neighborhoods whose bases are the four classes of the other group.
+``SEL_CHANGED_BASES`` selects exactly the base cells of those five classes
+after the changed class was written, 5N/8 of the words.
 
 ``CFN_RES_OPEN`` gives the groups of Figure 7.6 in bit 0 (0 for group A,
 which holds ``(0, 0)``) and the lower word line of the word-line pair in
@@ -293,6 +297,9 @@ a T-C word line when ``pr[1] = t``. The first T-C word line of the array is
      - Row ``first_tc``
    * - ``SEL_WL_LAST_TC``
      - Row ``last_tc``
+   * - ``SEL_CHANGED_BASES`` (11)
+     - Class equals ``changed_class``, or class bit 2 differs from
+       ``changed_class[2]``
 
 The word-line selections (``SEL_WL_TC`` to ``SEL_WL_LAST_TC``) read
 ``sel_arg`` as two fields. ``sel_arg[1:0]`` filters the words of each row:
@@ -337,8 +344,8 @@ holds a selected word. A line is a row in ``ORDER_ROW`` and
 ``ORDER_ZIGZAG`` (a row pair) and a column in ``ORDER_COL``. Tokens
 therefore leave one per cycle from the first to the last token of a sweep
 whenever the next line with a selected word is at most 5 lines away. This
-holds for ``SEL_ALL``, ``SEL_CLASS``, ``SEL_CLASS_CHANGED`` and
-``SEL_GROUP`` with every class function and any ranges. A row filter of a
+holds for ``SEL_ALL``, ``SEL_CLASS``, ``SEL_CLASS_CHANGED``, ``SEL_GROUP``
+and ``SEL_CHANGED_BASES`` with every class function and any ranges. A row filter of a
 word-line selection combined with a column range narrower than the period
 can leave longer runs of empty lines, and the generator then takes one
 extra cycle for every 5 empty lines it passes.
@@ -380,10 +387,13 @@ token is the other one. The first word of a sweep with a selection is the
 first selected word of this sequence.
 
 A sweep that selects no word still returns one token, because the sequencer
-finds the end of an element by ``sweep_last`` alone. That token is the first
-word of the sequence as if ``SEL_ALL`` had been given, with ``sweep_last``
-set and every other event clear, and its operations are carried out. You
-must not write a program whose sweep selects no word.
+finds the end of an element by ``sweep_last`` alone. That token has
+``empty`` and ``sweep_last`` set and every other event clear, and its
+address fields are those of the first word of the sequence as if
+``SEL_ALL`` had been given. The sequencer expands no operation for it. The
+program checker rejects a sweep that is empty for every changed class, so
+this token only comes from a selection that depends on the changed class,
+such as ``SEL_WL_LAST_TC`` over rows of the other conjugate type.
 
 Tokens
 ------
@@ -413,6 +423,8 @@ Every token (``addr_tok_t``) carries these fields:
    * - ``dummy_row``, ``conj_row``, ``adj_row``
      - The logical rows of the three targets, through the inverse row
        scramble
+   * - ``empty``
+     - Set only on the token of a sweep that selects no word
    * - ``events``
      - See below
 
@@ -425,6 +437,30 @@ the conjugate row falls back to the adjoining row there. For example, with
 ``dummy_prow = 63``, and the last T-C word line 63 has ``conj_prow = 62``.
 The rule holds for ``row_bits`` of 2 or more. The targets of a smaller array
 are the same expressions taken modulo ``M``.
+
+The dummy word line and the first and last T-C word lines are rows of the
+array given by the geometry, not of the sweep. A sweep's row range limits
+the words it visits and never moves these rows. Two cases follow:
+
+- A region that ends on the last word line of the array (``row_hi = M - 1``)
+  holds its own last T-C word line at the array edge. With changed class 3,
+  ``last_tc = M - 1`` and its conjugate falls back to ``M - 2``. With
+  changed class 1, ``last_tc = M - 3`` and its conjugate falls back to ``M - 4``.
+- A region that does not hold ``first_tc`` or ``last_tc`` takes its dummy
+  reads outside itself, on rows it never writes. For example, with
+  ``M = 64``, a region one word-line pair high at rows 6 and 7 and changed
+  class 3 (``t = 1``), the rows 6 and 7 are T-C word lines, every dummy read
+  goes to row 63 because both rows lie below ``M / 2``, and a
+  ``SEL_WL_LAST_TC`` element over rows 6 and 7 writes nothing. With changed
+  class 1 (``t = 0``) the rows 6 and 7 are not T-C word lines, and the
+  dummy reads go to row 61.
+
+A dummy read never writes, so nothing outside the sweep's range is written.
+The bit-line influence test needs its dummy word line written to not X
+before its dummy reads, so you must run it on a row range that holds
+``first_tc`` and ``last_tc``, which in practice is the whole array.
+The row scramble moves the logical row that each of these physical rows
+answers to, and the token carries both (``dummy_prow`` and ``dummy_row``).
 
 .. list-table::
    :header-rows: 1

@@ -50,6 +50,7 @@ package aq_pkg;
   localparam int unsigned BOUND_W = 48;
   localparam int unsigned EULER4_NODES = 65;
   localparam int unsigned EULER5_NODES = 161;
+  localparam int unsigned TWO_GROUP_ENTRIES = 129;
   localparam int unsigned EULER_VEC_W = 5;
 
   // Channel datapath
@@ -159,7 +160,8 @@ package aq_pkg;
     SEL_HALF_LOWER    = 4'd7,
     SEL_ONE_PER_WL    = 4'd8,
     SEL_WL_FIRST_TC   = 4'd9,
-    SEL_WL_LAST_TC    = 4'd10
+    SEL_WL_LAST_TC    = 4'd10,
+    SEL_CHANGED_BASES = 4'd11
   } sel_e;
 
   typedef enum logic [3:0] {
@@ -223,7 +225,9 @@ package aq_pkg;
     logic [CLASS_W-1:0]   class_idx;
     logic [PAT_IDX_W-1:0] index;
     logic [CLASSES-1:0]   vector;
-    logic [91:0]          reserved;
+    logic                 rom2g;
+    logic                 half;
+    logic [89:0]          reserved;
   } insn_pat_t;
 
   typedef enum logic [3:0] {
@@ -268,7 +272,9 @@ package aq_pkg;
     CHK_PAIR_LINK       = 4'd10,
     CHK_NO_END          = 4'd11,
     CHK_ELEM_FORMAT     = 4'd12,
-    CHK_PATTERN         = 4'd13
+    CHK_PATTERN         = 4'd13,
+    CHK_EMPTY_SWEEP     = 4'd14,
+    CHK_REFRESH         = 4'd15
   } chk_err_e;
 
   // ---------------------------------------------------------------------------
@@ -360,6 +366,7 @@ package aq_pkg;
     logic [ROW_W-1:0]   adj_row;
     logic [ROW_W-1:0]   adj_prow;
     logic [CLASS_W-1:0] cell_class;
+    logic               empty;
     addr_evt_t          events;
   } addr_tok_t;
 
