@@ -503,8 +503,9 @@ The output is not valid in the cycle after ``i_flush``, and no sweep is
 taken in a cycle with ``i_flush`` high.
 
 ``cfg_t`` must not change while a sweep runs. The generator reads the
-geometry, the scrambles and the true/complement map from it, and registers
-the inverse scrambles, so a change takes one cycle to reach them.
+geometry, the scrambles and the true/complement map from it. It registers
+the row and column counts and the inverse scrambles, because they are
+static while the engine is busy, so a change takes one cycle to reach them.
 
 Data generator
 --------------

@@ -18,6 +18,7 @@ rtl/prog/aq_prog_check.sv
 rtl/prog/aq_prog_geom.sv
 rtl/prog/aq_prog_mul.sv
 rtl/prog/aq_prog_store.sv
+rtl/prog/aq_prog_sweep.sv
 rtl/seq/aq_seq.sv
 rtl/seq/aq_seq_elem.sv
 rtl/seq/aq_seq_fetch.sv
@@ -27,6 +28,7 @@ rtl/agen/aq_agen.sv
 rtl/agen/aq_agen_walk.sv
 rtl/dgen/aq_dgen.sv
 rtl/dgen/aq_euler5_table.sv
+rtl/dgen/aq_two_group_table.sv
 rtl/dgen/aq_euler_rom.sv
 rtl/sched/aq_sched.sv
 rtl/sched/aq_sched_bank.sv

@@ -138,7 +138,9 @@ enum aq_chk_err {
   AQ_CHK_PAIR_LINK = 10,
   AQ_CHK_NO_END = 11,
   AQ_CHK_ELEM_FORMAT = 12,
-  AQ_CHK_PATTERN = 13
+  AQ_CHK_PATTERN = 13,
+  AQ_CHK_EMPTY_SWEEP = 14,
+  AQ_CHK_REFRESH = 15
 };
 
 /* Repair results (STATUS.REP_ERR, REP_STATUS.ERR) */

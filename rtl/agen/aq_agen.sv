@@ -19,55 +19,84 @@ module aq_agen
     output addr_tok_t o_tok
 );
 
-  logic                               adv;
-  logic                               running_r;
-  logic                               take_sweep;
-  logic                               load_valid_r;
-  sweep_t                             load_r;
-  logic                               start_r;
-  logic                               table_valid_r;
-  logic                               base_valid_r;
-  logic        [      3:0]            row_pass_r;
-  logic        [ LOOK-1:0][ LOOK-1:0] tile_pass_r;
-  logic        [      3:0][      3:0] cell_pass_r;
-  agen_table_t                        table_r;
-  agen_table_t                        table_nxt;
-  agen_sweep_t                        sweep_r;
-  agen_sweep_t                        sweep_nxt;
-  logic                               walk_busy;
-  logic                               pos_valid;
-  walk_pos_t                          pos;
-  logic                               tok_valid_r;
-  addr_tok_t                          tok_r;
-  addr_tok_t                          tok_nxt;
-  logic                               out_valid_r;
-  addr_tok_t                          out_r;
-  logic        [ROW_W-1:0][ROW_W-1:0] row_pick_r;
-  logic        [ROW_W-1:0]            row_flip_r;
-  logic        [COL_W-1:0][COL_W-1:0] col_pick_r;
-  logic        [COL_W-1:0]            col_flip_r;
+  logic                                    adv;
+  logic                                    running_r;
+  logic                                    take_sweep;
+  logic                                    load_valid_r;
+  sweep_t                                  load_r;
+  logic                                    start_r;
+  logic                                    table_valid_r;
+  logic                                    base_valid_r;
+  logic        [      3:0]                 row_pass_r;
+  logic        [ LOOK-1:0][      LOOK-1:0] tile_pass_r;
+  logic        [      3:0][           3:0] cell_pass_r;
+  agen_table_t                             table_r;
+  agen_table_t                             table_nxt;
+  agen_sweep_t                             sweep_r;
+  agen_sweep_t                             sweep_nxt;
+  logic                                    walk_busy;
+  logic                                    pos_valid;
+  walk_pos_t                               pos;
+  logic                                    tok_valid_r;
+  addr_tok_t                               tok_r;
+  addr_tok_t                               tok_nxt;
+  logic                                    out_valid_r;
+  addr_tok_t                               out_r;
+  logic        [ROW_W-1:0][ROW_PERM_W-1:0] row_from_r;
+  logic        [ROW_W-1:0]                 row_used_r;
+  logic        [ROW_W-1:0]                 row_flip_r;
+  logic        [ROW_W-1:0]                 row_bit0_r;
+  logic        [COL_W-1:0][COL_PERM_W-1:0] col_from_r;
+  logic        [COL_W-1:0]                 col_used_r;
+  logic        [COL_W-1:0]                 col_flip_r;
+  logic        [ROW_W-1:0]                 setup_prow;
+  logic        [ROW_W-1:0]                 first_tc_row_r;
+  logic        [ROW_W-1:0]                 last_tc_row_r;
+  logic        [ROW_W-1:0]                 tok_row;
+  logic        [ROW_W-1:0]                 row_max_r;
+  logic        [COL_W-1:0]                 col_max_r;
+  logic        [ROW_W-1:0]                 half_r;
 
-  // Inverse scrambles as bit-select matrices
+  // Inverse scrambles as the physical bit that feeds each logical bit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      row_pick_r <= '0;
+      row_from_r <= '0;
+      row_used_r <= '0;
       row_flip_r <= '0;
-      col_pick_r <= '0;
+      row_bit0_r <= '0;
+      row_max_r  <= '0;
+      col_max_r  <= '0;
+      half_r     <= '0;
+      col_from_r <= '0;
+      col_used_r <= '0;
       col_flip_r <= '0;
     end else begin
       for (int j = 0; j < ROW_W; j++) begin
+        row_from_r[j] <= '0;
+        row_used_r[j] <= (j < int'(i_cfg.row_bits));
+        row_bit0_r[j] <= 1'b0;
         for (int i = 0; i < ROW_W; i++) begin
-          row_pick_r[j][i] <= (i < int'(i_cfg.row_bits))
-              && (i_cfg.scramble.row_perm[i] == ROW_PERM_W'(j));
+          if ((i < int'(i_cfg.row_bits)) && (i_cfg.scramble.row_perm[i] == ROW_PERM_W'(j))) begin
+            row_from_r[j] <= ROW_PERM_W'(i);
+            row_bit0_r[j] <= (i == 0);
+          end
         end
       end
       for (int i = 0; i < ROW_W; i++) begin
         row_flip_r[i] <= (i < int'(i_cfg.row_bits)) && i_cfg.scramble.row_xor[i];
+        row_max_r[i]  <= (i < int'(i_cfg.row_bits));
+        half_r[i]     <= (i + 1 == int'(i_cfg.row_bits));
+      end
+      for (int i = 0; i < COL_W; i++) begin
+        col_max_r[i] <= (i < int'(i_cfg.col_bits));
       end
       for (int j = 0; j < COL_W; j++) begin
+        col_from_r[j] <= '0;
+        col_used_r[j] <= (j < int'(i_cfg.col_bits));
         for (int i = 0; i < COL_W; i++) begin
-          col_pick_r[j][i] <= (i < int'(i_cfg.col_bits))
-              && (i_cfg.scramble.col_perm[i] == COL_PERM_W'(j));
+          if ((i < int'(i_cfg.col_bits)) && (i_cfg.scramble.col_perm[i] == COL_PERM_W'(j))) begin
+            col_from_r[j] <= COL_PERM_W'(i);
+          end
         end
       end
       for (int i = 0; i < COL_W; i++) begin
@@ -77,17 +106,21 @@ module aq_agen
   end
 
   function automatic logic [ROW_W-1:0] logical_row(input logic [ROW_W-1:0] prow);
+    logic [ROW_W-1:0] flipped;
     logic [ROW_W-1:0] row;
+    flipped = prow ^ row_flip_r;
     for (int j = 0; j < ROW_W; j++) begin
-      row[j] = |(row_pick_r[j] & (prow ^ row_flip_r));
+      row[j] = row_used_r[j] && flipped[row_from_r[j]];
     end
     return row;
   endfunction
 
   function automatic logic [COL_W-1:0] logical_col(input logic [COL_W-1:0] pcol);
+    logic [COL_W-1:0] flipped;
     logic [COL_W-1:0] col;
+    flipped = pcol ^ col_flip_r;
     for (int j = 0; j < COL_W; j++) begin
-      col[j] = |(col_pick_r[j] & (pcol ^ col_flip_r));
+      col[j] = col_used_r[j] && flipped[col_from_r[j]];
     end
     return col;
   endfunction
@@ -146,9 +179,9 @@ module aq_agen
     logic [ROW_W-1:0] high;
     logic pair;
 
-    for (int i = 0; i < ROW_W; i++) row_max[i] = (i < int'(i_cfg.row_bits));
-    for (int i = 0; i < COL_W; i++) col_max[i] = (i < int'(i_cfg.col_bits));
-    half = (row_max >> 1) + ROW_W'(1);
+    row_max = row_max_r;
+    col_max = col_max_r;
+    half = half_r;
     first_tc = ROW_W'({load_r.changed_class[1], 1'b0}) & row_max;
     last_tc = ((row_max & ~ROW_W'(2)) | ROW_W'({load_r.changed_class[1], 1'b0})) & row_max;
     pair = (load_r.sel_arg[3:2] == 2'd1);
@@ -267,31 +300,26 @@ module aq_agen
     // Residues of the starting points, of period 5 or 4
     table_nxt.col_start_res = five ? (down ? sweep_r.col_hi5 : sweep_r.col_lo5)
         : RES_W'(down ? sweep_r.col_hi[1:0] : sweep_r.col_lo[1:0]);
+    table_nxt.col_end_res = five ? (down ? sweep_r.col_lo5 : sweep_r.col_hi5)
+        : RES_W'(down ? sweep_r.col_lo[1:0] : sweep_r.col_hi[1:0]);
     table_nxt.row_start_res = five ? (down ? sweep_r.row_hi5 : sweep_r.row_lo5)
         : RES_W'(down ? sweep_r.row_hi[1:0] : sweep_r.row_lo[1:0]);
     col_width = (sweep_r.col_hi - sweep_r.col_lo > COL_W'(7)) ? 4'd7
         : 4'(sweep_r.col_hi - sweep_r.col_lo);
     row_width = (sweep_r.row_hi - sweep_r.row_lo > ROW_W'(7)) ? 4'd7
         : 4'(sweep_r.row_hi - sweep_r.row_lo);
-    table_nxt.cols_left = sweep_r.col_hi - sweep_r.col_lo;
-    table_nxt.rows_left = sweep_r.row_hi - sweep_r.row_lo;
 
-    // First selected column of a row from the starting end, and both ends
+    // First selected column of a row from the starting end, and from the far end
     for (int key = 0; key < KEYS; key++) begin
-      table_nxt.lowest_col[key]  = sweep_r.col_lo;
-      table_nxt.highest_col[key] = sweep_r.col_hi;
+      table_nxt.last_off[key] = '0;
       for (int e = LOOK - 1; e >= 0; e--) begin
         res = step_res(table_nxt.col_start_res, down, 4'(e), five);
         if (col_width >= 4'(e) && table_nxt.col_mask[key][res]) begin
           table_nxt.first_col[key] = {1'b1, 3'(e)};
         end
-        res = step_res(five ? sweep_r.col_lo5 : RES_W'(sweep_r.col_lo[1:0]), 1'b0, 4'(e), five);
+        res = step_res(table_nxt.col_end_res, !down, 4'(e), five);
         if (col_width >= 4'(e) && table_nxt.col_mask[key][res]) begin
-          table_nxt.lowest_col[key] = sweep_r.col_lo + COL_W'(e);
-        end
-        res = step_res(five ? sweep_r.col_hi5 : RES_W'(sweep_r.col_hi[1:0]), 1'b1, 4'(e), five);
-        if (col_width >= 4'(e) && table_nxt.col_mask[key][res]) begin
-          table_nxt.highest_col[key] = sweep_r.col_hi - COL_W'(e);
+          table_nxt.last_off[key] = 3'(e);
         end
       end
     end
@@ -306,22 +334,21 @@ module aq_agen
         end
       end
     end
-    for (int e = 0; e < LOOK; e++) begin
-      table_nxt.row_at[e] = down ? row_start - ROW_W'(e) : row_start + ROW_W'(e);
-      table_nxt.rows_left_at[e] = table_nxt.rows_left - ROW_W'(e);
-      table_nxt.row_res_at[e] = step_res(table_nxt.row_start_res, down, 4'(e), five);
-      table_nxt.col_at[e] = down ? sweep_r.col_hi - COL_W'(e) : sweep_r.col_lo + COL_W'(e);
-      table_nxt.cols_left_at[e] = table_nxt.cols_left - COL_W'(e);
-      table_nxt.col_res_at[e] = step_res(table_nxt.col_start_res, down, 4'(e), five);
+    // Start of the inner walk, which the walker offsets by the first selected word
+    if (sweep_r.order == ORDER_COL) begin
+      table_nxt.inner_start = row_start;
+      table_nxt.inner_span  = sweep_r.row_hi - sweep_r.row_lo;
+    end else begin
+      table_nxt.inner_start = ROW_W'(down ? sweep_r.col_hi : sweep_r.col_lo);
+      table_nxt.inner_span  = ROW_W'(sweep_r.col_hi - sweep_r.col_lo);
     end
-
-    // Residues of the next lines and words, per current residue
-    for (int r = 0; r < 8; r++) begin
-      for (int k = 0; k < LOOK; k++) begin
-        table_nxt.line_step_res[r][k] = step_res(
-            RES_W'(r), down, 4'(k + 1) * ((sweep_r.order == ORDER_ZIGZAG) ? 4'd2 : 4'd1), five);
-        table_nxt.inner_step_res[r][k] = step_res(RES_W'(r), down, 4'(k + 1), five);
-      end
+    for (int e = 0; e < LOOK; e++) begin
+      table_nxt.inner_res_at[e] = step_res(
+        (sweep_r.order == ORDER_COL) ? table_nxt.row_start_res : table_nxt.col_start_res,
+        down,
+        4'(e),
+        five
+      );
     end
 
     // Lines of the sweep and the rows of its first and last row pair
@@ -365,6 +392,18 @@ module aq_agen
     end
   end
 
+  // Map the two dummy word lines of the sweep, one a cycle
+  assign setup_prow = table_valid_r ? sweep_r.first_tc : sweep_r.last_tc;
+
+  always_ff @(posedge clk) begin
+    if (table_valid_r) begin
+      first_tc_row_r <= logical_row(setup_prow);
+    end
+    if (base_valid_r) begin
+      last_tc_row_r <= logical_row(setup_prow);
+    end
+  end
+
   // Walk the physical space
   aq_agen_walk u_walk (
       .clk        (clk),
@@ -384,8 +423,8 @@ module aq_agen
     logic [ROW_W-1:0] prow;
     logic [COL_W-1:0] pcol;
     logic [KEY_W-1:0] key;
-    logic [COL_W-1:0] lowest;
-    logic [COL_W-1:0] highest;
+    logic [COL_W-1:0] first;
+    logic [COL_W-1:0] last;
     logic upper_half;
 
     prow = pos.prow;
@@ -409,22 +448,25 @@ module aq_agen
       tok_nxt.conj_prow = (prow >= ROW_W'(3)) ? prow - ROW_W'(3) : prow ^ ROW_W'(1);
     end
     tok_nxt.conj_prow = tok_nxt.conj_prow & sweep_r.row_max;
-    tok_nxt.dummy_row = tok_nxt.dummy_prow;
-    tok_nxt.conj_row = tok_nxt.conj_prow;
-    tok_nxt.adj_row = tok_nxt.adj_prow;
+    tok_nxt.dummy_row = upper_half ? first_tc_row_r : last_tc_row_r;
+    tok_nxt.conj_row = '0;
+    tok_nxt.adj_row = '0;
 
-    // Lowest and highest selected column of the row
+    // First and last selected column of the row in visiting order
     key = row_key(table_r.tile5, pos.prow5, prow[1:0]);
-    lowest = table_r.lowest_col[key];
-    highest = table_r.highest_col[key];
+    first = sweep_r.down ? sweep_r.col_hi - COL_W'(table_r.first_col[key][2:0])
+        : sweep_r.col_lo + COL_W'(table_r.first_col[key][2:0]);
+    last = sweep_r.down ? sweep_r.col_lo + COL_W'(table_r.last_off[key])
+        : sweep_r.col_hi - COL_W'(table_r.last_off[key]);
 
     // Events
-    tok_nxt.events.wl_first = sweep_r.one_per_wl || (pcol == (sweep_r.down ? highest : lowest));
-    tok_nxt.events.wl_last = sweep_r.one_per_wl || (pcol == (sweep_r.down ? lowest : highest));
+    tok_nxt.events.wl_first = sweep_r.one_per_wl || (pcol == first);
+    tok_nxt.events.wl_last = sweep_r.one_per_wl || (pcol == last);
     tok_nxt.events.array_edge = (prow == '0) || (prow == sweep_r.row_max) || (pcol == '0)
         || (pcol == sweep_r.col_max);
     tok_nxt.events.sweep_last = pos.last;
     tok_nxt.events.upper_half = upper_half;
+    tok_nxt.empty = pos.empty;
     if (pos.empty) begin
       tok_nxt.events = '0;
       tok_nxt.events.sweep_last = 1'b1;
@@ -451,14 +493,16 @@ module aq_agen
   end
 
   // Logical addresses through the inverse scrambles
+  // The adjoining row differs in physical bit 0 only, so its logical row differs in one bit.
+  assign tok_row = logical_row(tok_r.prow);
+
   always_ff @(posedge clk) begin
     if (adv && tok_valid_r) begin
       out_r <= tok_r;
-      out_r.row <= logical_row(tok_r.prow);
+      out_r.row <= tok_row;
       out_r.col <= logical_col(tok_r.pcol);
-      out_r.dummy_row <= logical_row(tok_r.dummy_prow);
       out_r.conj_row <= logical_row(tok_r.conj_prow);
-      out_r.adj_row <= logical_row(tok_r.adj_prow);
+      out_r.adj_row <= tok_row ^ row_bit0_r;
     end
   end
 

@@ -44,32 +44,25 @@ package aq_agen_pkg;
 
   // Per-sweep lookup tables, indexed by residue keys
   typedef struct packed {
-    logic                            tile5;
-    logic [KEYS-1:0][LOOK-1:0]       col_mask;
-    logic [LOOK-1:0][LOOK-1:0]       row_mask;
-    logic [KEYS-1:0][FIRST_W-1:0]    first_col;
-    logic [LOOK-1:0][FIRST_W-1:0]    first_row;
-    logic [KEYS-1:0][COL_W-1:0]      lowest_col;
-    logic [KEYS-1:0][COL_W-1:0]      highest_col;
-    logic [LOOK-1:0][ROW_W-1:0]      row_at;
-    logic [LOOK-1:0][ROW_W-1:0]      rows_left_at;
-    logic [LOOK-1:0][RES_W-1:0]      row_res_at;
-    logic [LOOK-1:0][COL_W-1:0]      col_at;
-    logic [LOOK-1:0][COL_W-1:0]      cols_left_at;
-    logic [LOOK-1:0][RES_W-1:0]      col_res_at;
-    logic [7:0][LOOK-1:0][RES_W-1:0] line_step_res;
-    logic [7:0][LOOK-1:0][RES_W-1:0] inner_step_res;
-    logic [ROW_W-1:0]                lines;
-    logic [ROW_W-1:0]                rows_left;
-    logic [COL_W-1:0]                cols_left;
-    logic [RES_W-1:0]                line_start_res;
-    logic [ROW_W-1:0]                line_start;
-    logic [RES_W-1:0]                col_start_res;
-    logic [RES_W-1:0]                row_start_res;
-    logic                            near_upper_in;
-    logic                            near_lower_in;
-    logic                            far_upper_in;
-    logic                            far_lower_in;
+    logic                         tile5;
+    logic [KEYS-1:0][LOOK-1:0]    col_mask;
+    logic [LOOK-1:0][LOOK-1:0]    row_mask;
+    logic [KEYS-1:0][FIRST_W-1:0] first_col;
+    logic [LOOK-1:0][FIRST_W-1:0] first_row;
+    logic [KEYS-1:0][2:0]         last_off;
+    logic [ROW_W-1:0]             lines;
+    logic [ROW_W-1:0]             inner_start;
+    logic [ROW_W-1:0]             inner_span;
+    logic [LOOK-1:0][RES_W-1:0]   inner_res_at;
+    logic [RES_W-1:0]             line_start_res;
+    logic [ROW_W-1:0]             line_start;
+    logic [RES_W-1:0]             col_start_res;
+    logic [RES_W-1:0]             col_end_res;
+    logic [RES_W-1:0]             row_start_res;
+    logic                         near_upper_in;
+    logic                         near_lower_in;
+    logic                         far_upper_in;
+    logic                         far_lower_in;
   } agen_table_t;
 
   // Step a residue of period 4 or 5 by a small signed distance
@@ -171,6 +164,8 @@ package aq_agen_pkg;
       SEL_CLASS: selected = (cell_class == sweep.sel_arg);
       SEL_CLASS_CHANGED: selected = (cell_class == sweep.changed);
       SEL_GROUP: selected = (cell_class[3:2] == sweep.sel_arg[1:0]);
+      SEL_CHANGED_BASES:
+      selected = (cell_class == sweep.changed) || (cell_class[2] != sweep.changed[2]);
       default: begin
         unique case (sweep.sel_arg[1:0])
           2'd1: selected = (cell_class == sweep.changed);

@@ -98,6 +98,7 @@ module aq_agen_walk
   logic [LOOK:1] step_upper;
   logic [LOOK:1] step_lower;
   logic [LOOK:1] step_row;
+  logic [LOOK:1][RES_W-1:0] inner_res_at;
   logic inner_found;
   logic [STEP_W-1:0] inner_step;
   logic inner_lower;
@@ -109,7 +110,8 @@ module aq_agen_walk
   always_comb begin
     logic [RES_W-1:0] res;
     for (int d = 1; d <= LOOK; d++) begin
-      res = i_table.inner_step_res[inner_res_r][d-1];
+      res = step_res(inner_res_r, down, 4'(d), five);
+      inner_res_at[d] = res;
       step_upper[d] = (inner_few >= 3'(d)) && mask_upper_r[res] && !done_upper_after;
       step_lower[d] = (inner_few >= 3'(d)) && mask_lower_r[res] && !done_lower_after;
       step_row[d] = (inner_few >= 3'(d)) && mask_upper_r[res];
@@ -162,7 +164,7 @@ module aq_agen_walk
 
     for (int k = 0; k < LOOK; k++) begin
       distance = 2'(STEP_W'(k + 1) * unit);
-      line_res_at[k] = i_table.line_step_res[line_res_r][k];
+      line_res_at[k] = step_res(line_res_r, down, 4'(STEP_W'(k + 1) * unit), five);
       low = down ? line_r[1:0] - distance : line_r[1:0] + distance;
       in_line = (lines_few >= 3'(k + 1));
       near = at_start_r && (k == 0);
@@ -233,7 +235,6 @@ module aq_agen_walk
   always_comb begin
     logic [2:0] at_upper;
     logic [2:0] at_lower;
-    logic [COL_W-1:0] new_col;
     at_upper = upper_at[line_pick];
     at_lower = lower_at[line_pick];
 
@@ -243,20 +244,16 @@ module aq_agen_walk
     end else begin
       new_lower = has_lower[line_pick] && (!has_upper[line_pick] || at_lower < at_upper);
     end
-    new_at  = new_lower ? at_lower : at_upper;
+    new_at = new_lower ? at_lower : at_upper;
 
-    new_col = i_table.col_at[new_at];
+    new_inner = down ? i_table.inner_start - ROW_W'(new_at) : i_table.inner_start + ROW_W'(new_at);
+    new_inner_res = i_table.inner_res_at[new_at];
+    new_inner_left = i_table.inner_span - ROW_W'(new_at);
     if (is_col) begin
-      new_inner = i_table.row_at[new_at];
-      new_inner_res = i_table.row_res_at[new_at];
-      new_inner_left = i_table.rows_left_at[new_at];
       new_mask_upper = i_table.row_mask[five ? line_res_at[line_pick]
           : RES_W'(line_at[line_pick][1:0])];
       new_mask_lower = '0;
     end else begin
-      new_inner = ROW_W'(new_col);
-      new_inner_res = i_table.col_res_at[new_at];
-      new_inner_left = ROW_W'(i_table.cols_left_at[new_at]);
       new_mask_upper = has_upper[line_pick] ? i_table.col_mask[upper_key[line_pick]] : '0;
       new_mask_lower = has_lower[line_pick] ? i_table.col_mask[lower_key[line_pick]] : '0;
     end
@@ -324,7 +321,7 @@ module aq_agen_walk
             which_nxt = !which_r;
           end else begin
             inner_nxt = inner_at[inner_step];
-            inner_res_nxt = i_table.inner_step_res[inner_res_r][inner_step-1];
+            inner_res_nxt = inner_res_at[inner_step];
             inner_left_nxt = inner_left_at[inner_step];
             which_nxt = inner_lower;
           end
@@ -335,7 +332,7 @@ module aq_agen_walk
           emit = 1'b1;
           bank_nxt = i_sweep.bank_first;
           inner_nxt = inner_at[inner_step];
-          inner_res_nxt = i_table.inner_step_res[inner_res_r][inner_step-1];
+          inner_res_nxt = inner_res_at[inner_step];
           inner_left_nxt = inner_left_at[inner_step];
         end else if (!is_col && bank_r != i_sweep.bank_last) begin
           emit = 1'b1;

@@ -86,6 +86,9 @@ module aq_prog_check
   logic [COL_W-1:0] col_over_mask;
   logic geom_bad;
   logic scramble_bad;
+  logic refresh_bad;
+  logic sweep_valid;
+  logic sweep_empty;
 
   // Element being checked
   logic [1:0] ext_left_r;
@@ -224,8 +227,20 @@ module aq_prog_check
       .i_cfg(i_cfg),
       .o_geom_bad(geom_bad),
       .o_scramble_bad(scramble_bad),
+      .o_refresh_bad(refresh_bad),
       .o_row_over_mask(row_over_mask),
       .o_col_over_mask(col_over_mask)
+  );
+
+  // Probe the sweep of every element header
+  aq_prog_sweep u_sweep (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_cfg  (i_cfg),
+      .i_elem (elem),
+      .i_load (word_valid && !in_ext && (opcode == OPC_ELEM)),
+      .o_valid(sweep_valid),
+      .o_empty(sweep_empty)
   );
 
   // Decode the returned word
@@ -240,7 +255,7 @@ module aq_prog_check
   assign pause = insn_pause_t'(i_chk_rdata);
 
   assign elem_format_bad = (elem.ops_m1[OP_IDX_W-1:2] != elem.ext_words) ||
-      (elem.order == order_e'(2'd3)) || (elem.sel > SEL_WL_LAST_TC) ||
+      (elem.order == order_e'(2'd3)) || (elem.sel > SEL_CHANGED_BASES) ||
       (elem.class_fn > CFN_RES_OPEN);
   assign addr_bad = (elem.bank_lo > elem.bank_hi) ||
       (elem.bank_hi > BANK_FIELD_W'(i_cfg.banks_m1)) || (elem.row_lo > elem.row_hi) ||
@@ -327,6 +342,9 @@ module aq_prog_check
           state_nxt = ST_FINISH;
         end else if (scramble_bad) begin
           err_nxt   = CHK_SCRAMBLE;
+          state_nxt = ST_FINISH;
+        end else if (refresh_bad) begin
+          err_nxt   = CHK_REFRESH;
           state_nxt = ST_FINISH;
         end else begin
           state_nxt = ST_SCAN;
@@ -479,7 +497,11 @@ module aq_prog_check
 
       ST_CALC: begin
         if (mul_done) begin
-          if (mul_overflow) begin
+          if ((calc_r == CALC_STEPS) && sweep_empty) begin
+            err_nxt = CHK_EMPTY_SWEEP;
+            err_pc_nxt = calc_pc_r;
+            state_nxt = ST_FINISH;
+          end else if (mul_overflow) begin
             err_nxt = CHK_BOUND_OVERFLOW;
             err_pc_nxt = calc_pc_r;
             state_nxt = ST_FINISH;
@@ -702,6 +724,9 @@ module aq_prog_check
   assert property (@(posedge clk) disable iff (!rst_n) o_done |=> !o_done);
   a_ok_has_no_pc :
   assert property (@(posedge clk) disable iff (!rst_n) (o_done && (o_err == CHK_OK)) |-> (o_err_pc == '0));
+  a_sweep_probed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_r == ST_CALC) && (calc_r == CALC_STEPS) && mul_done |-> sweep_valid);
   a_no_word_while_calc :
   assert property (@(posedge clk) disable iff (!rst_n) (state_r == ST_CALC) && !$past(
       state_r == ST_SCAN

@@ -4,11 +4,12 @@ module aq_prog_geom
   import aq_pkg::*;
 (
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the geometry and the scrambles are checked
+    // Only the geometry, the scrambles and the refresh timing are checked
     input  cfg_t             i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic             o_geom_bad,
     output logic             o_scramble_bad,
+    output logic             o_refresh_bad,
     output logic [ROW_W-1:0] o_row_over_mask,
     output logic [COL_W-1:0] o_col_over_mask
 );
@@ -62,6 +63,15 @@ module aq_prog_geom
     if ((row_seen != row_need) || (col_seen != col_need)) begin
       scramble_bad = 1'b1;
     end
+  end
+
+  // Refresh interval against one whole refresh and an activation, with room for the pipeline
+  always_comb begin
+    logic [T_RFC_W+2:0] need;
+    need = (T_RFC_W + 3)'(i_cfg.timing.t_rfc) + (T_RFC_W + 3)'(i_cfg.timing.t_rp)
+        + (T_RFC_W + 3)'((i_cfg.timing.t_ras > i_cfg.timing.t_wr) ? i_cfg.timing.t_ras
+        : i_cfg.timing.t_wr) + (T_RFC_W + 3)'(i_cfg.timing.t_rcd) + (T_RFC_W + 3)'(16);
+    o_refresh_bad = (i_cfg.timing.t_refi != '0) && (i_cfg.timing.t_refi < T_REFI_W'(need));
   end
 
   assign o_geom_bad = geom_bad;

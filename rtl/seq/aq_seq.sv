@@ -110,6 +110,8 @@ module aq_seq
   logic [PAT_IDX_W-1:0] rom_index;
   logic [EULER_VEC_W-1:0] rom_vector;
   logic rom_valid;
+  logic [2:0] group_class;
+  logic group_valid;
   logic [PAT_IDX_W-1:0] pat_index_nxt;
   logic [CLASSES-1:0] vector_nxt;
   logic [CLASSES-1:0] vector_diff;
@@ -151,6 +153,13 @@ module aq_seq
       .o_valid (rom_valid)
   );
 
+  aq_two_group_table u_two_group (
+      .i_index(rom_index),
+      .i_half (head_pat.half),
+      .o_class(group_class),
+      .o_valid(group_valid)
+  );
+
   always_comb begin
     pat_index_nxt = pat_index_r;
     vector_nxt = vector_r;
@@ -164,12 +173,13 @@ module aq_seq
         pat_index_nxt  = pat_index_r + 1'b1;
         vector_changes = 1'b0;
       end
-      PAT_LOAD_ROM: begin
-        vector_nxt = CLASSES'(rom_valid ? rom_vector : '0);
-      end
-      PAT_STEP_LOAD: begin
+      PAT_LOAD_ROM, PAT_STEP_LOAD: begin
         pat_index_nxt = rom_index;
-        vector_nxt = CLASSES'(rom_valid ? rom_vector : '0);
+        if (!head_pat.rom2g) begin
+          vector_nxt = CLASSES'(rom_valid ? rom_vector : '0);
+        end else if (group_valid) begin
+          vector_nxt[CLASS_W'(group_class)] = !vector_r[CLASS_W'(group_class)];
+        end
       end
       PAT_SET_CLASS: vector_nxt[head_pat.class_idx] = 1'b1;
       PAT_CLEAR_CLASS: vector_nxt[head_pat.class_idx] = 1'b0;

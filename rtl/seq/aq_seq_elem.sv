@@ -165,7 +165,7 @@ module aq_seq_elem
 
   always_comb begin
     for (int k = 0; k < MAX_OPS; k++) begin
-      mask_new[k] = (OP_IDX_W'(k) <= src_ops_m1) && guard_holds(
+      mask_new[k] = (OP_IDX_W'(k) <= src_ops_m1) && !i_tok.empty && guard_holds(
           src_ops[k].guard, i_tok.events.wl_first, i_tok.events.wl_last, i_tok.events.array_edge);
     end
   end

@@ -121,6 +121,8 @@ module tb_agen;
       SEL_CLASS: return cls == s.sel_arg;
       SEL_CLASS_CHANGED: return cls == s.changed_class;
       SEL_GROUP: return (cls >> 2) == (s.sel_arg & 3);
+      SEL_CHANGED_BASES:
+      return (cls == s.changed_class) || (((cls >> 2) & 1) != ((s.changed_class >> 2) & 1));
       default: ;
     endcase
     case (s.sel)
@@ -237,6 +239,7 @@ module tb_agen;
       tokens.push_back(t);
     end
     if (expect_empty(s)) begin
+      tokens[0].empty = 1'b1;
       tokens[0].events = '0;
       tokens[0].events.sweep_last = 1;
     end
@@ -284,7 +287,7 @@ module tb_agen;
   endfunction
 
   function automatic bit required_sel(input sel_e sel);
-    return sel inside {SEL_ALL, SEL_CLASS, SEL_CLASS_CHANGED, SEL_GROUP};
+    return sel inside {SEL_ALL, SEL_CLASS, SEL_CLASS_CHANGED, SEL_GROUP, SEL_CHANGED_BASES};
   endfunction
 
   function automatic sweep_t random_sweep();
@@ -297,7 +300,8 @@ module tb_agen;
     s.class_fn = class_fn_e'($urandom_range(0, 8));
     s.changed_class = CLASS_W'($urandom_range(0, 7));
     if ($urandom_range(0, 3) != 0) s.sel = sel_e'($urandom_range(0, 3));
-    else s.sel = sel_e'($urandom_range(4, 10));
+    else s.sel = sel_e'($urandom_range(4, 11));
+    if ($urandom_range(0, 9) == 0) s.sel = SEL_CHANGED_BASES;
     if (s.order == ORDER_COL && s.sel == SEL_ONE_PER_WL) s.sel = SEL_CLASS;
     if (s.order == ORDER_COL && s.class_fn == CFN_TILE5 && !required_sel(s.sel)) s.sel = SEL_ALL;
     s.sel_arg = 4'($urandom_range(0, 15));

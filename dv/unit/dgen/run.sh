@@ -3,6 +3,13 @@
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
 status=0
+mkdir -p build/dgen
+echo "dgen: checking the generated two-group table is current"
+python3 scripts/gen_two_group.py build/dgen/aq_two_group_table.sv >/dev/null
+if ! cmp -s build/dgen/aq_two_group_table.sv rtl/dgen/aq_two_group_table.sv; then
+  echo "dgen: rtl/dgen/aq_two_group_table.sv differs from its generator output"
+  exit 1
+fi
 for build in large small; do
   define=""
   [ "$build" = small ] && define="+define+AQ_BUILD_SMALL"
@@ -18,7 +25,7 @@ for build in large small; do
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $define \
     --top-module tb_dgen --Mdir "$out" -o tb_dgen \
     rtl/pkg/aq_pkg.sv rtl/dgen/aq_dgen.sv rtl/dgen/aq_euler5_table.sv rtl/dgen/aq_euler_rom.sv \
-    dv/unit/dgen/tb_dgen.sv >"$out/build.log" 2>&1 || {
+    rtl/dgen/aq_two_group_table.sv dv/unit/dgen/tb_dgen.sv >"$out/build.log" 2>&1 || {
     echo "dgen: build FAILED, see $out/build.log"
     tail -20 "$out/build.log"
     exit 1

@@ -21,6 +21,9 @@ module tb_dgen;
   logic     [  PAT_IDX_W-1:0] rom_index;
   logic     [EULER_VEC_W-1:0] rom_vector;
   logic                       rom_valid;
+  logic                       group_half;
+  logic     [            2:0] group_class;
+  logic                       group_valid;
 
   int                         passed = 0;
   int                         failed = 0;
@@ -45,6 +48,13 @@ module tb_dgen;
       .i_index (rom_index),
       .o_vector(rom_vector),
       .o_valid (rom_valid)
+  );
+
+  aq_two_group_table u_group (
+      .i_index(rom_index),
+      .i_half (group_half),
+      .o_class(group_class),
+      .o_valid(group_valid)
   );
 
   function automatic void check(input bit ok, input string what);
@@ -203,6 +213,54 @@ module tb_dgen;
     $display("rom%0d: %0d nodes checked, %0d passed, %0d failed", bits, nodes, passed, failed);
   endtask
 
+  // Replay the two-group writes and collect the arcs of the eight neighborhoods
+  task automatic check_two_group();
+    int writes[$];
+    bit [7:0] vector;
+    bit seen[8][32][5];
+    int arcs[8];
+    for (int index = 0; index < 256; index++) begin
+      for (int half = 0; half < 2; half++) begin
+        rom_index  = PAT_IDX_W'(index);
+        group_half = 1'(half);
+        #1;
+        check(group_valid == (index >= 1 && index <= TWO_GROUP_ENTRIES), $sformatf(
+              "two-group index %0d valid", index));
+        if (group_valid) writes.push_back(int'(group_class));
+      end
+    end
+    check(writes.size() == 258, $sformatf("two-group has %0d writes", writes.size()));
+    vector = '0;
+    foreach (writes[i]) begin
+      for (int base = 0; base < 8; base++) begin
+        int members[5];
+        int state;
+        int flipped;
+        members[0] = base;
+        for (int m = 0; m < 4; m++) members[m+1] = (base < 4) ? 4 + m : m;
+        state   = 0;
+        flipped = -1;
+        for (int m = 0; m < 5; m++) begin
+          state |= int'(vector[members[m]]) << m;
+          if (members[m] == writes[i]) flipped = m;
+        end
+        if (flipped >= 0) seen[base][state][flipped] = 1'b1;
+      end
+      vector[writes[i]] = !vector[writes[i]];
+    end
+    check(vector == '0, "two-group writes return to the all-zero vector");
+    for (int base = 0; base < 8; base++) begin
+      arcs[base] = 0;
+      for (int state = 0; state < 32; state++) begin
+        for (int m = 0; m < 5; m++) arcs[base] += int'(seen[base][state][m]);
+      end
+      check(arcs[base] == 160, $sformatf("two-group base class %0d saw %0d of 160 arcs", base,
+                                         arcs[base]));
+    end
+    $display("two-group: %0d writes, arcs per neighborhood %p, %0d passed, %0d failed",
+             writes.size(), arcs, passed, failed);
+  endtask
+
   // Fixed maps with known words
   task automatic run_directed();
     gen_op_t  op;
@@ -251,6 +309,7 @@ module tb_dgen;
 
     check_table(1'b0, EULER4_NODES, 4);
     check_table(1'b1, EULER5_NODES, 5);
+    check_two_group();
     run_directed();
     random_tc(4);
     run_stream();

@@ -5,6 +5,7 @@ cd "$(dirname "$0")/../../.."
 
 sources=(
   rtl/pkg/aq_pkg.sv
+  rtl/agen/aq_agen_pkg.sv
   rtl/models/fakeram_256x128.sv
   rtl/models/fakeram7_256x32.sv
   rtl/models/fakeram7_2048x39.sv
@@ -12,6 +13,7 @@ sources=(
   rtl/common/aq_ram_1rw.sv
   rtl/prog/aq_prog_mul.sv
   rtl/prog/aq_prog_geom.sv
+  rtl/prog/aq_prog_sweep.sv
   rtl/prog/aq_prog_check.sv
   rtl/prog/aq_prog_store.sv
   dv/unit/prog_check/tb_prog_check.sv
@@ -24,7 +26,7 @@ for build in large small; do
   dir="build/prog_check/$build"
   mkdir -p "$dir"
   echo "prog_check: building the $build build"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --build-jobs 4 \
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 \
       -CFLAGS -O1 \
       --top-module tb_prog_check $define -Mdir "$dir/obj" -o tb_prog_check \
       "${sources[@]}" >"$dir/build.log" 2>&1; then

@@ -243,6 +243,80 @@ module tb_prog_check;
       return 1;
     endfunction
 
+    // Cell class of a physical position, from the topology section
+    static function int class_at(input int fn, input int pr, input int pc);
+      int tile[5] = '{3, 1, 0, 2, 4};
+      int r0 = pr & 1, r1 = (pr >> 1) & 1, c0 = pc & 1, c1 = (pc >> 1) & 1;
+      case (fn)
+        1: return tile[(2 * pr + pc) % 5];
+        2, 4: return 4 * (r0 ^ c0) + 2 * r0 + (r1 ^ c1);
+        3: return 2 * r1 + (c0 ^ (1 - (r1 ^ r0)));
+        5: return r0 ^ c0;
+        6: return r0;
+        7: return c0;
+        8: return 2 * r0 + (r0 ^ c0);
+        default: return 0;
+      endcase
+    endfunction
+
+    // Whether a sweep selects no word for every changed class
+    static function bit sweep_empty(input cfg_t c, input logic [INSN_W-1:0] w);
+      int sel = int'(w[114:111]), arg = int'(w[110:107]), fn = int'(w[106:103]);
+      int row_lo = int'(w[94:78]), row_hi = int'(w[77:61]);
+      int col_lo = int'(w[60:55]), col_hi = int'(w[54:49]);
+      int rows = 1 << c.row_bits;
+      int half = rows / 2;
+      int row_filter = arg >> 2, cell_filter = arg & 3;
+      if (fn == 1 && sel >= 4 && sel <= 10 && (cell_filter == 1 || cell_filter == 2) &&
+          col_hi - col_lo < 4) begin
+        return 0;
+      end
+      for (int t = 0; t < 2; t++) begin
+        int first_tc = (2 * t) % rows;
+        int last_tc = ((t == 1) ? rows - 1 : rows - 3) % rows;
+        int low = row_lo, high = row_hi;
+        if (last_tc < 0) last_tc += rows;
+        if (sel == 6 && low < half) low = half;
+        if (sel == 7 && high > half - 1) high = half - 1;
+        if (sel == 9 && low < first_tc - 1) low = first_tc - 1;
+        if (sel == 10 && low < last_tc - 1) low = last_tc - 1;
+        for (int pr = low; pr <= high && pr < low + 40; pr++) begin
+          bit tc_row = (((pr >> 1) & 1) == t);
+          bit row_ok = 1;
+          case (sel)
+            4, 5: begin
+              row_ok = (tc_row == (sel == 4));
+              if (row_filter == 1) row_ok &= (pr % 2 == 0);
+              if (row_filter == 2) row_ok &= (pr % 2 == 1);
+            end
+            6, 7, 8: begin
+              if (sel == 6) row_ok = (pr >= half);
+              if (sel == 7) row_ok = (pr < half);
+              if (row_filter == 1) row_ok &= tc_row;
+              if (row_filter == 2) row_ok &= !tc_row;
+              if (row_filter == 3) row_ok &= tc_row && (pr % 2 == 1);
+            end
+            9: row_ok = (pr == first_tc) || (row_filter == 1 && pr == first_tc + 1);
+            10: row_ok = (pr == last_tc) || (row_filter == 1 && pr + 1 == last_tc);
+            default: ;
+          endcase
+          if (!row_ok) continue;
+          for (int pc = col_lo; pc <= col_hi; pc++) begin
+            int cls = class_at(fn, pr, pc);
+            bit cell_ok;
+            case (sel)
+              1: cell_ok = (cls == arg);
+              3: cell_ok = ((cls >> 2) == (arg & 3));
+              0, 2, 11: cell_ok = 1;
+              default: cell_ok = (cell_filter == 0 || cell_filter == 3 || ((cls >> 1) & 1) == t);
+            endcase
+            if (cell_ok) return 0;
+          end
+        end
+      end
+      return 1;
+    endfunction
+
     static function result_t check(input cfg_t c);
       result_t r;
       bit [127:0] sum[LOOP_DEPTH+1];
@@ -263,6 +337,12 @@ module tb_prog_check;
       end
       if (!scramble_ok(c)) begin
         r.err = CHK_SCRAMBLE;
+        return r;
+      end
+      if (c.timing.t_refi != 0 && longint'(c.timing.t_refi) < longint'(c.timing.t_rfc) +
+          longint'(c.timing.t_rp) + longint'((c.timing.t_ras > c.timing.t_wr) ? c.timing.t_ras
+          : c.timing.t_wr) + longint'(c.timing.t_rcd) + 16) begin
+        r.err = CHK_REFRESH;
         return r;
       end
 
@@ -301,7 +381,7 @@ module tb_prog_check;
             longint unsigned steps = 0;
             logic [11:0] prev = '0;
             if (!(4 * ext_words < ops && ops <= 4 * (ext_words + 1)) || w[117:116] == 3 ||
-                w[114:111] > 10 || w[106:103] > 8) begin
+                w[114:111] > 11 || w[106:103] > 8) begin
               r.err = CHK_ELEM_FORMAT;
               return r;
             end
@@ -357,6 +437,10 @@ module tb_prog_check;
                 end
                 prev = o;
               end
+            end
+            if (sweep_empty(c, w)) begin
+              r.err = CHK_EMPTY_SWEEP;
+              return r;
             end
             words = longint'(bank_hi - bank_lo + 1) * longint'(row_hi - row_lo + 1) *
                 longint'(col_hi - col_lo + 1);
@@ -656,6 +740,16 @@ module tb_prog_check;
                model.pc,
                model.bound
                ));
+        if (got.err != model.err && (model.err == CHK_EMPTY_SWEEP || got.err == CHK_EMPTY_SWEEP)) begin
+          logic [INSN_W-1:0] w;
+          for (int at = (got.pc < model.pc) ? got.pc : model.pc; at >= 0; at--) begin
+            w = reference::image[at];
+            if (w[127:124] == 4'd1) break;
+          end
+          $display("  element: sel %0d arg %0d fn %0d rows %0d-%0d cols %0d-%0d, row_bits %0d",
+                   w[114:111], w[110:107], w[106:103], w[94:78], w[77:61], w[60:55], w[54:49],
+                   entry.cfg.row_bits);
+        end
         if (entry.max_cycles > 0) begin
           report({entry.name, " check time"}, check_cycles <= entry.max_cycles, $sformatf(
                  "%0d cycles, limit %0d", check_cycles, entry.max_cycles));
@@ -817,6 +911,78 @@ module tb_prog_check;
     load();
     expect_result("index ignored for PAT_STEP_LOAD", CHK_OK, 0);
 
+    // Empty sweeps (rows 0 to 1023, 16 columns in the default geometry)
+    ops  = {12'h0, 12'h0, 12'h0, insn::rd()};
+    prog = {insn::pat_word(1), insn::elem_word(0, 0, 0, 0, 0, 7, 0, 3, ops, 0, 1, 3, 0, 5),
+            insn::end_word()};
+    load();
+    expect_result("class 5 of the Delta-type function", CHK_EMPTY_SWEEP, 1);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 7, 0, 3, ops, 0, 1, 3, 0, 3), insn::end_word()};
+    load();
+    expect_result("class 3 of the Delta-type function", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 511, 0, 15, ops, 0, 6), insn::end_word()};
+    load();
+    expect_result("upper half over the lower rows", CHK_EMPTY_SWEEP, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 512, 0, 15, ops, 0, 6), insn::end_word()};
+    load();
+    expect_result("upper half reaching row M / 2", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 1022, 1023, 0, 15, ops, 0, 10), insn::end_word()};
+    load();
+    expect_result("last T-C word line of one type only", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 1016, 1019, 0, 15, ops, 0, 10), insn::end_word()};
+    load();
+    expect_result("last T-C word line outside the rows", CHK_EMPTY_SWEEP, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 4, 4, 0, 0, ops, 0, 3, 4, 0, 1), insn::end_word()};
+    load();
+    expect_result("group B over one group A word", CHK_EMPTY_SWEEP, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 4, 4, 1, 1, ops, 0, 11, 2), insn::end_word()};
+    load();
+    expect_result("changed bases accepted", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 0, 0, 0, ops, 0, 12), insn::end_word()};
+    load();
+    expect_result("selection 12", CHK_ELEM_FORMAT, 0);
+    prog = {insn::elem_word(1, 4, 0, 0, 0, 7, 0, 3, ops, 0, 1, 3, 0, 9), insn::ext_word(ops),
+            insn::end_word()};
+    load();
+    expect_result("empty sweep reported at the extension word", CHK_EMPTY_SWEEP, 1);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 7, 0, 3, ops, 0, 5, 1, 0, 13), insn::end_word()};
+    load();
+    expect_result("T cells of a tiled class in narrow columns are not probed", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 7, 0, 4, ops, 0, 5, 1, 0, 13), insn::end_word()};
+    load();
+    expect_result("T cells of a tiled class in five columns", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 2, 3, 0, 4, ops, 0, 4, 6, 0, 2), insn::end_word()};
+    load();
+    expect_result("C cells on T-C rows of a stripe", CHK_EMPTY_SWEEP, 0);
+
+    // Refresh interval against tRFC 8, tRP 2, tRAS 4, tWR 2, tRCD 2: 32 is the least
+    prog = {insn::small_elem(), insn::end_word()};
+    load();
+    cfg = default_cfg();
+    cfg.timing.t_rfc = 10'd8;
+    cfg.timing.t_rp = 6'd2;
+    cfg.timing.t_ras = 6'd4;
+    cfg.timing.t_wr = 6'd2;
+    cfg.timing.t_rcd = 6'd2;
+    cfg.timing.t_refi = 32'd31;
+    expect_result("refresh interval one below the least", CHK_REFRESH, 0);
+    cfg.timing.t_refi = 32'd32;
+    expect_result("refresh interval at the least", CHK_OK, 0);
+    cfg.timing.t_refi = 32'd0;
+    expect_result("refresh off", CHK_OK, 0);
+    cfg.timing.t_wr = 6'd63;
+    cfg.timing.t_refi = 32'd90;
+    expect_result("write recovery above tRAS", CHK_REFRESH, 0);
+    cfg.timing.t_refi = 32'd91;
+    expect_result("write recovery above tRAS, at the least", CHK_OK, 0);
+    cfg.timing.t_rfc = 10'd1023;
+    cfg.timing.t_refi = 32'h8000_0000;
+    expect_result("long interval", CHK_OK, 0);
+    cfg.timing.t_refi = 32'd1;
+    cfg.scramble.row_xor[12] = 1'b1;
+    expect_result("scramble error comes before refresh", CHK_SCRAMBLE, 0);
+    cfg = default_cfg();
+
     // Pair links
     ops = {12'h0, 12'h0, insn::op_word(1, 0, 0, 0, 1, 0), 12'h0};
     ops[0] = insn::op_word(0, 0, 0, 0, 1, 0);
@@ -885,9 +1051,9 @@ module tb_prog_check;
     prog = {insn::elem_word(0, 0, 0, 0, 0, 0, 0, 0, {36'd0, insn::wr()}, 3), insn::end_word()};
     load();
     expect_result("order 3", CHK_ELEM_FORMAT, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 0, 0, 0, {36'd0, insn::wr()}, 0, 11), insn::end_word()};
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 0, 0, 0, {36'd0, insn::wr()}, 0, 13), insn::end_word()};
     load();
-    expect_result("sel 11", CHK_ELEM_FORMAT, 0);
+    expect_result("sel 13", CHK_ELEM_FORMAT, 0);
     prog = {
       insn::elem_word(0, 0, 0, 0, 0, 0, 0, 0, {36'd0, insn::wr()}, 0, 0, 9), insn::end_word()
     };
@@ -1280,11 +1446,12 @@ module tb_prog_check;
     int bank_hi = pick(bank_lo, int'(c.banks_m1));
     logic [15:0][11:0] list;
     logic [3:0][11:0] word_ops;
+    logic [INSN_W-1:0] header;
     for (int k = 0; k < 16; k++) begin
       list[k] = (k < ops) ? random_op((k > 0) ? list[k-1] : 12'h0, k > 0) : 12'(k * 977);
     end
     for (int i = 0; i < 4; i++) word_ops[i] = list[i];
-    prog.push_back(insn::elem_word(
+    header = insn::elem_word(
                    ext_words,
                    ops - 1,
                    bank_lo,
@@ -1298,7 +1465,7 @@ module tb_prog_check;
                        0, 2
                    ),
                    pick(
-                       0, 10
+                       0, 11
                    ),
                    pick(
                        0, 8
@@ -1306,7 +1473,11 @@ module tb_prog_check;
                    1'($urandom),
                    pick(
                        0, 15)
-                   ));
+                   );
+
+    // Keep a legal program free of empty sweeps
+    if (reference::sweep_empty(c, header)) header[114:111] = 4'd0;
+    prog.push_back(header);
     for (int j = 1; j <= ext_words; j++) begin
       for (int i = 0; i < 4; i++) word_ops[i] = list[4*j+i];
       prog.push_back(insn::ext_word(word_ops));

@@ -16,6 +16,7 @@ sources=(
   rtl/pkg/aq_pkg.sv
   rtl/common/aq_fifo.sv
   "${rom[@]}"
+  rtl/dgen/aq_two_group_table.sv
   rtl/seq/aq_seq_fetch.sv
   rtl/seq/aq_seq_loops.sv
   rtl/seq/aq_seq_steps.sv
@@ -29,6 +30,7 @@ agen_sources=(
   rtl/agen/aq_agen_pkg.sv
   rtl/common/aq_fifo.sv
   "${rom[@]}"
+  rtl/dgen/aq_two_group_table.sv
   rtl/seq/aq_seq_fetch.sv
   rtl/seq/aq_seq_loops.sv
   rtl/seq/aq_seq_steps.sv

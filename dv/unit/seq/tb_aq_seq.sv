@@ -74,6 +74,17 @@ module tb_aq_seq;
   logic [EULER_VEC_W-1:0] rom_vector;
   logic rom_valid;
   logic [EULER_VEC_W-1:0] rom_table[2][256];
+  logic group_half;
+  logic [2:0] group_class;
+  logic group_valid;
+  int group_table[256][2];
+
+  aq_two_group_table u_group_table (
+      .i_index(rom_index),
+      .i_half (group_half),
+      .o_class(group_class),
+      .o_valid(group_valid)
+  );
 
   aq_euler_rom u_table (
       .i_rom5  (rom_sel),
@@ -156,6 +167,16 @@ module tb_aq_seq;
       list = fwd;
     end
     if (list.size() != 0) list[list.size()-1].events.sweep_last = 1'b1;
+
+    // This source calls a last-T-C sweep of changed class 0 empty
+    if (s.sel == SEL_WL_LAST_TC && s.changed_class == '0) begin
+      t = list[0];
+      t.events = '0;
+      t.events.sweep_last = 1'b1;
+      t.empty = 1'b1;
+      list.delete();
+      list.push_back(t);
+    end
   endfunction
 
   addr_tok_t agen_list[$];
@@ -390,12 +411,15 @@ module tb_aq_seq;
   endtask
 
   task automatic put_pat(input pat_op_e pop, input bit rom5 = 0, input int class_idx = 0,
-                         input int index = 0, input int vector = 0);
+                         input int index = 0, input int vector = 0, input bit rom2g = 0,
+                         input bit half = 0);
     insn_pat_t p;
     p = '0;
     p.opcode = OPC_PAT;
     p.op = pop;
     p.rom5 = rom5;
+    p.rom2g = rom2g;
+    p.half = half;
     p.class_idx = CLASS_W'(class_idx);
     p.index = PAT_IDX_W'(index);
     p.vector = CLASSES'(vector);
@@ -532,7 +556,7 @@ module tb_aq_seq;
           foreach (toks[t]) begin
             events |= toks[t].events;
             for (int k = 0; k < n; k++) begin
-              if (!guard_ok(ops[k].guard, toks[t].events)) continue;
+              if (toks[t].empty || !guard_ok(ops[k].guard, toks[t].events)) continue;
               for (int rep = 0; rep <= int'(ops[k].repeat_m1); rep++) begin
                 gen_op_t g;
                 bit pair;
@@ -607,10 +631,13 @@ module tb_aq_seq;
           case (p.op)
             PAT_SET_INDEX: index = p.index;
             PAT_STEP: index = index + 1;
-            PAT_LOAD_ROM: vector = {11'b0, rom_table[p.rom5][index]};
-            PAT_STEP_LOAD: begin
-              index  = index + 1;
-              vector = {11'b0, rom_table[p.rom5][index]};
+            PAT_LOAD_ROM, PAT_STEP_LOAD: begin
+              if (p.op == PAT_STEP_LOAD) index = index + 1;
+              if (!p.rom2g) begin
+                vector = {11'b0, rom_table[p.rom5][index]};
+              end else if (group_table[index][p.half] >= 0) begin
+                vector[group_table[index][p.half]] = !vector[group_table[index][p.half]];
+              end
             end
             PAT_SET_CLASS: vector[p.class_idx] = 1;
             PAT_CLEAR_CLASS: vector[p.class_idx] = 0;
@@ -1032,6 +1059,45 @@ module tb_aq_seq;
     put_end();
   endtask
 
+  // Two-group stepping over a small region, with indices past both ends of the table
+  task automatic prog_two_group();
+    int b;
+    clear_prog();
+    put_elem('{mk(1, SRC_CLASS)}, 0, 0, 0, 0, 3, 0, 3);
+    put_loop(129);
+    put_pat(PAT_STEP_LOAD, 0, 0, 0, 0, 1, 0);
+    put_elem('{mk(1, SRC_CLASS)}, 0, 0, 0, 0, 1, 0, 1, SEL_CLASS_CHANGED);
+    put_pat(PAT_LOAD_ROM, 1, 0, 0, 0, 1, 1);
+    put_elem('{mk(0, SRC_CLASS), mk(0, SRC_CLASS_N)}, 0, 0, 0, 2, 3, 0, 1, SEL_CHANGED_BASES);
+    b = put_branch(COND_CHANGED_IS, 0, 0, 7);
+    put_marker(400);
+    set_target(b, wp);
+    put_loop_end();
+    put_pat(PAT_STEP_LOAD, 0, 0, 0, 0, 1, 1);
+    b = put_branch(COND_INERT, 1);
+    put_marker(401);
+    set_target(b, wp);
+    put_pat(PAT_SET_INDEX, 0, 0, 0);
+    put_pat(PAT_LOAD_ROM, 0, 0, 0, 0, 1, 0);
+    put_elem('{mk(0, SRC_CLASS)}, 0, 0, 0, 0, 3, 0, 3);
+    put_pat(PAT_SET_INDEX, 0, 0, 1);
+    put_pat(PAT_LOAD_ROM, 1, 0, 0, 0, 1, 1);
+    put_elem('{mk(0, SRC_CLASS)}, 0, 0, 0, 0, 3, 0, 3);
+    put_end();
+  endtask
+
+  // Empty sweeps, alone and between full ones
+  task automatic prog_empty();
+    clear_prog();
+    put_elem('{w1(), r1()}, 0, 0, 0, 0, 1, 0, 1, SEL_WL_LAST_TC);
+    put_elem('{w0()}, 0, 0, 0, 0, 0, 0, 3);
+    put_elem('{r0(), w1()}, 0, 0, 0, 1, 2, 0, 2, SEL_WL_LAST_TC);
+    put_elem('{r0(), w1()}, 1, 0, 0, 0, 0, 0, 3);
+    put_pat(PAT_SET_CLASS, 0, 1);
+    put_elem('{r1()}, 0, 0, 0, 0, 1, 0, 1, SEL_WL_LAST_TC);
+    put_end();
+  endtask
+
   task automatic prog_pause();
     clear_prog();
     put_elem('{w1()}, 0, 0, 0, 0, 1, 0, 1);
@@ -1348,6 +1414,14 @@ module tb_aq_seq;
         rom_table[t][i] = rom_valid ? rom_vector : '0;
       end
     end
+    for (int i = 0; i < 256; i++) begin
+      for (int h = 0; h < 2; h++) begin
+        rom_index  = 8'(i);
+        group_half = h[0];
+        #1;
+        group_table[i][h] = group_valid ? int'(group_class) : -1;
+      end
+    end
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1373,6 +1447,12 @@ module tb_aq_seq;
     prog_pattern();
     run_full("pattern", "fixed");
     run_full("pattern", "random");
+    prog_two_group();
+    run_full("two_group", "fixed");
+    run_full("two_group", "random");
+    prog_empty();
+    run_full("empty", "fixed");
+    run_full("empty", "slow");
     prog_pause();
     run_full("pause", "fixed");
     run_full("pause", "slow");
