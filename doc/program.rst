@@ -342,9 +342,8 @@ both directions, this finds a word whenever the sweep has one.
 
    * - Selection
      - A word counts when
-   * - ``SEL_ALL``, ``SEL_CLASS_CHANGED``, ``SEL_CHANGED_BASES``,
-       ``SEL_ONE_PER_WL``
-     - Always (its row has passed)
+   * - ``SEL_ALL``, ``SEL_CLASS_CHANGED``, ``SEL_CHANGED_BASES``
+     - Always
    * - ``SEL_CLASS``
      - Its class equals ``sel_arg``
    * - ``SEL_GROUP``
@@ -353,6 +352,10 @@ both directions, this finds a word whenever the sweep has one.
      - Bit 1 of its class equals ``t``
    * - Word-line selections with ``sel_arg[1:0]`` of 0 or 3
      - Always
+
+With ``CFN_TILE5``, a word-line selection with ``sel_arg[1:0]`` of 1 or 2
+over fewer than 5 columns repeats only every 20 rows, so the checker makes
+no check on it.
 
 For example, ``SEL_CLASS`` 5 with ``CFN_DELTA`` is rejected, and so is
 ``SEL_HALF_UPPER`` over rows that all lie below ``M / 2``. ``SEL_WL_LAST_TC``
@@ -580,12 +583,15 @@ Verification
 The program checker testbench (``dv/unit/prog_check``) runs the store and the
 checker together in both builds. Its expected results come from a reference
 checker in the testbench, written from this section on 128-bit integer
-arithmetic, and every directed case also has a hand-written expected code,
+arithmetic (its empty-sweep test scans up to 40 rows and every column of
+the sweep instead of the 5 by 5 window), and every directed case also has a hand-written expected code,
 pc and, where given, bound. The directed cases provoke every error code,
 the branch example above and its variants (a branch into a loop body, to an
 inner ``OPC_LOOP_END``, to an extension word, past ``OPC_END``, and nine
-pending branches), and bounds up to exactly 2\ :sup:`48` - 1 and the three
-overflow points. Then 300 random legal programs and 1,500 corrupted ones
+pending branches), bounds up to exactly 2\ :sup:`48` - 1 and the three
+overflow points, empty sweeps of every kind of selection (including the
+tiled case that is not probed and an error at an extension word), and
+refresh intervals one below and at the least accepted value. Then 300 random legal programs and 1,500 corrupted ones
 are compared with the reference on fixed seeds, and the store is checked for
 register reads, round-robin and lockstep fetch with their read data, the
 priority of the checker, and a reset in the middle of a check with fetch and

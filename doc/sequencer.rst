@@ -495,6 +495,14 @@ measured in both builds, with seeds 1, 2 and 3 for the first bench.
      - Every ``OPC_PAT`` operation, both ROM tables, indices past the
        tables and past 255
      - Stream, sweeps and steps match
+   * - Two-group table
+     - 129 entries stepped with ``rom2g`` and both halves, a
+       ``SEL_CHANGED_BASES`` element, indices 0 and 130 (vector unchanged)
+     - Stream, sweeps and steps match
+   * - Empty sweeps
+     - Elements whose token is marked ``empty``, alone and between full
+       elements, with the slow backpressure setting
+     - Stream, sweeps and steps match
    * - Pause and end
      - Pause lengths 1, 2, 12,345 and 2\ :sup:`32`
      - Stream, sweeps and steps match

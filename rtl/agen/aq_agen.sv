@@ -57,7 +57,8 @@ module aq_agen
   logic        [COL_W-1:0]                 col_max_r;
   logic        [ROW_W-1:0]                 half_r;
 
-  // Inverse scrambles as the physical bit that feeds each logical bit
+  // Register the geometry and the inverse scrambles, since the configuration is static while
+  // the engine is busy. Each logical address bit keeps the physical bit that feeds it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       row_from_r <= '0;
