@@ -316,8 +316,16 @@ An element is rejected with ``CHK_ELEM_FORMAT`` in these cases:
   ``4 x ext_words < ops_m1 + 1 <= 4 x (ext_words + 1)`` is false,
 - a word where an extension word is due does not have ``OPC_EXT``,
 - ``order`` is 3, ``sel`` is above 11 or ``class_fn`` is above 8,
+- ``order`` is ``ORDER_COL`` and ``sel`` is ``SEL_ONE_PER_WL``,
+- ``order`` is ``ORDER_COL``, ``class_fn`` is ``CFN_TILE5`` and ``sel`` is a
+  word-line selection (``SEL_WL_TC`` to ``SEL_WL_LAST_TC``),
 - an operation with ``SRC_CLASS`` or ``SRC_CLASS_N`` has a target other than
   ``TGT_CURRENT``.
+
+The address generator does not define the two column-order combinations
+(see Selections in the topology section). Their tokens and their end would
+be unspecified, so the checker refuses them at the element header. Every
+other combination of ``order``, ``sel`` and ``class_fn`` is accepted.
 
 An operation ``k`` with ``link`` set forms a back-to-back pair with
 operation ``k - 1``. It is rejected with ``CHK_PAIR_LINK`` when ``k`` is 0,
@@ -428,8 +436,9 @@ When one word has several errors, the first one in this list is reported:
    * - Word
      - Own checks, in order
    * - Element header
-     - ``CHK_ELEM_FORMAT`` for the operation count, ``order``, ``sel`` or
-       ``class_fn``, then ``CHK_ADDR_RANGE``, then the operations
+     - ``CHK_ELEM_FORMAT`` for the operation count, ``order``, ``sel``,
+       ``class_fn`` or their combination, then ``CHK_ADDR_RANGE``, then the
+       operations
    * - Extension word
      - ``CHK_ELEM_FORMAT`` for the opcode, then the operations
    * - Operations of one word

@@ -352,7 +352,11 @@ extra cycle for every 5 empty lines it passes.
 
 ``SEL_ONE_PER_WL`` is defined for ``ORDER_ROW`` and ``ORDER_ZIGZAG``. In
 ``ORDER_COL`` the word-line selections other than ``SEL_ONE_PER_WL`` are
-defined for every class function except ``CFN_TILE5``.
+defined for every class function except ``CFN_TILE5``. The column walk keeps
+only the period-5 residue of a row with ``CFN_TILE5``, so it cannot apply a
+row filter, and it does not stop after the first word of a row. The program
+checker rejects both combinations with ``CHK_ELEM_FORMAT``, and you must
+not give them to ``aq_agen`` directly.
 
 Orders
 ~~~~~~

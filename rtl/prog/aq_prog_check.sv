@@ -177,6 +177,7 @@ module aq_prog_check
   insn_pause_t pause;
   /* verilator lint_on UNUSEDSIGNAL */
   logic elem_format_bad;
+  logic sweep_undefined;
   logic addr_bad;
   ops_result_t hdr_ops;
   ops_result_t ext_ops;
@@ -254,9 +255,13 @@ module aq_prog_check
   assign branch = insn_branch_t'(i_chk_rdata);
   assign pause = insn_pause_t'(i_chk_rdata);
 
+  // Reject the column-order sweeps that the address generator does not define. It keeps
+  // neither the first word of a row nor, with the tiled class, the row filter in that order.
+  assign sweep_undefined = (elem.order == ORDER_COL) && ((elem.sel == SEL_ONE_PER_WL) ||
+      ((elem.class_fn == CFN_TILE5) && (elem.sel >= SEL_WL_TC) && (elem.sel <= SEL_WL_LAST_TC)));
   assign elem_format_bad = (elem.ops_m1[OP_IDX_W-1:2] != elem.ext_words) ||
       (elem.order == order_e'(2'd3)) || (elem.sel > SEL_CHANGED_BASES) ||
-      (elem.class_fn > CFN_RES_OPEN);
+      (elem.class_fn > CFN_RES_OPEN) || sweep_undefined;
   assign addr_bad = (elem.bank_lo > elem.bank_hi) ||
       (elem.bank_hi > BANK_FIELD_W'(i_cfg.banks_m1)) || (elem.row_lo > elem.row_hi) ||
       ((elem.row_hi & row_over_mask_r) != '0) || (elem.col_lo > elem.col_hi) ||

@@ -259,6 +259,14 @@ module tb_prog_check;
       endcase
     endfunction
 
+    // Whether a header asks for a column-order sweep that the address generator leaves open
+    static function bit sweep_undefined(input logic [INSN_W-1:0] w);
+      int order = int'(w[117:116]), sel = int'(w[114:111]), fn = int'(w[106:103]);
+      if (order != 1) return 0;
+      if (sel == 8) return 1;
+      return fn == 1 && sel >= 4 && sel <= 10;
+    endfunction
+
     // Whether a sweep selects no word for every changed class
     static function bit sweep_empty(input cfg_t c, input logic [INSN_W-1:0] w);
       int sel = int'(w[114:111]), arg = int'(w[110:107]), fn = int'(w[106:103]);
@@ -382,6 +390,10 @@ module tb_prog_check;
             logic [11:0] prev = '0;
             if (!(4 * ext_words < ops && ops <= 4 * (ext_words + 1)) || w[117:116] == 3 ||
                 w[114:111] > 11 || w[106:103] > 8) begin
+              r.err = CHK_ELEM_FORMAT;
+              return r;
+            end
+            if (sweep_undefined(w)) begin
               r.err = CHK_ELEM_FORMAT;
               return r;
             end
@@ -1059,6 +1071,49 @@ module tb_prog_check;
     };
     load();
     expect_result("class_fn 9", CHK_ELEM_FORMAT, 0);
+
+    // Column-order sweeps that the address generator leaves open
+    ops = {36'd0, insn::wr()};
+    prog = {insn::pat_word(1), insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 8),
+            insn::end_word()};
+    load();
+    expect_result("column order with one word per row", CHK_ELEM_FORMAT, 1);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 8, 3, 1, 12), insn::end_word()};
+    load();
+    expect_result("column order down with one word per row", CHK_ELEM_FORMAT, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 4, 1), insn::end_word()};
+    load();
+    expect_result("column order, tiled class, T-C word lines", CHK_ELEM_FORMAT, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 10, 1), insn::end_word()};
+    load();
+    expect_result("column order, tiled class, last T-C line", CHK_ELEM_FORMAT, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 6, 1), insn::end_word()};
+    load();
+    expect_result("column order, tiled class, upper half", CHK_ELEM_FORMAT, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 5000, 0, 15, ops, 1, 8), insn::end_word()};
+    load();
+    expect_result("undefined sweep before addresses", CHK_ELEM_FORMAT, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 1, 1, 0, 2), insn::end_word()};
+    load();
+    expect_result("column order, tiled class, one class", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 11, 1), insn::end_word()};
+    load();
+    expect_result("column order, tiled class, changed bases", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 4, 3, 0, 5), insn::end_word()};
+    load();
+    expect_result("column order, Delta class, T-C word lines", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 9, 0), insn::end_word()};
+    load();
+    expect_result("column order, first T-C word line", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 0, 8, 1), insn::end_word()};
+    load();
+    expect_result("row order, tiled class, one word per row", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 2, 8, 0, 1, 4), insn::end_word()};
+    load();
+    expect_result("zigzag down with one word per row", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 2, 5, 1, 0, 6), insn::end_word()};
+    load();
+    expect_result("zigzag, tiled class, non-T-C word lines", CHK_OK, 0);
     prog = {
       insn::elem_word(0, 0, 0, 0, 0, 0, 0, 0, {36'd0, insn::op_word(1, 2, 1, 0, 0, 0)}),
       insn::end_word()
@@ -1475,7 +1530,8 @@ module tb_prog_check;
                        0, 15)
                    );
 
-    // Keep a legal program free of empty sweeps
+    // Keep a legal program free of undefined and empty sweeps
+    if (reference::sweep_undefined(header)) header[114:111] = 4'd0;
     if (reference::sweep_empty(c, header)) header[114:111] = 4'd0;
     prog.push_back(header);
     for (int j = 1; j <= ext_words; j++) begin
