@@ -64,6 +64,8 @@ module aq_agen_walk
   logic [COL_W-1:0] first_left_nxt;
   logic first_which_r;
   logic first_which_nxt;
+  walk_pos_t held_r;
+  walk_pos_t here;
 
   logic emit;
   logic take;
@@ -456,27 +458,45 @@ module aq_agen_walk
 
   // Position of the current word
   always_comb begin
-    o_pos.bank  = bank_r;
+    here = '0;
+    here.bank = bank_r;
+    if (is_col) begin
+      here.prow  = inner_r;
+      here.pcol  = line_r[COL_W-1:0];
+      here.prow5 = inner_res_r;
+      here.pcol5 = line_res_r;
+    end else begin
+      here.prow  = {line_r[ROW_W-1:1], line_r[0] | which_r};
+      here.pcol  = inner_r[COL_W-1:0];
+      here.prow5 = which_r ? step_res(line_res_r, 1'b0, 4'd1, five) : line_res_r;
+      here.pcol5 = inner_res_r;
+    end
+  end
+
+  // Keep the word held over a skip, because the skip moves the line registers away from it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_r <= '0;
+    end else if (i_adv && (state_r == WALK_EMIT) && skip) begin
+      held_r <= here;
+    end
+  end
+
+  // Select the emitted word. Only the seek state emits the fallback word.
+  always_comb begin
+    unique case (state_r)
+      WALK_SEEK: begin
+        o_pos.bank  = i_sweep.bank_first;
+        o_pos.prow  = i_sweep.fallback_row;
+        o_pos.pcol  = i_sweep.fallback_col;
+        o_pos.prow5 = i_sweep.fallback_row5;
+        o_pos.pcol5 = i_sweep.fallback_col5;
+      end
+      WALK_HOLD: o_pos = held_r;
+      default:   o_pos = here;
+    endcase
     o_pos.last  = emit_last;
     o_pos.empty = emit_empty;
-    // Only the seek state emits the fallback word, so select it by state
-    if (state_r == WALK_SEEK) begin
-      o_pos.bank  = i_sweep.bank_first;
-      o_pos.prow  = i_sweep.fallback_row;
-      o_pos.pcol  = i_sweep.fallback_col;
-      o_pos.prow5 = i_sweep.fallback_row5;
-      o_pos.pcol5 = i_sweep.fallback_col5;
-    end else if (is_col) begin
-      o_pos.prow  = inner_r;
-      o_pos.pcol  = line_r[COL_W-1:0];
-      o_pos.prow5 = inner_res_r;
-      o_pos.pcol5 = line_res_r;
-    end else begin
-      o_pos.prow  = {line_r[ROW_W-1:1], line_r[0] | which_r};
-      o_pos.pcol  = inner_r[COL_W-1:0];
-      o_pos.prow5 = which_r ? step_res(line_res_r, 1'b0, 4'd1, five) : line_res_r;
-      o_pos.pcol5 = inner_res_r;
-    end
   end
 
   assign o_pos_valid = emit && i_adv && !i_flush;

@@ -5,6 +5,7 @@ module tb_agen;
 
   localparam int unsigned SEED = 32'h5eed_a6e0;
   localparam int unsigned SWEEPS = 1500;
+  localparam sel_e SPARSE_SEL[3] = '{SEL_ONE_PER_WL, SEL_HALF_LOWER, SEL_WL_TC};
   localparam int unsigned FIRST_LATENCY = 8;
   localparam int unsigned READY_LIMIT = 20_000;
 
@@ -484,6 +485,31 @@ module tb_agen;
     check(!tok_valid && sweep_ready, $sformatf("reset %0d: ready after reset", index));
   endtask
 
+  // Sparse tiled rows, where the walker holds a word while it skips runs of empty lines
+  task automatic run_sparse(input int first_index);
+    sweep_t s;
+    int index = first_index;
+    do random_cfg(); while (cfg.row_bits < 6);
+    repeat (2) @(negedge clk);
+    foreach (SPARSE_SEL[k]) begin
+      for (int variant = 0; variant < 4; variant++) begin
+        s = '0;
+        s.order = (variant < 2) ? ORDER_ROW : ORDER_ZIGZAG;
+        s.down = variant[0];
+        s.class_fn = CFN_TILE5;
+        s.sel = SPARSE_SEL[k];
+        s.sel_arg = 4'd14;
+        s.changed_class = 4'd3;
+        s.row_hi = ROW_W'((rows > 64) ? 63 : rows - 1);
+        s.col_lo = COL_W'(cols - 1);
+        s.col_hi = COL_W'(cols - 1);
+        s.bank_hi = BANK_W'(cfg.banks_m1);
+        run_sweep(s, variant[1], index);
+        index++;
+      end
+    end
+  endtask
+
   initial begin
     sweep_t s;
     void'($urandom(SEED));
@@ -509,6 +535,9 @@ module tb_agen;
       if (i % 97 == 5) run_flush(i);
       if (i % 131 == 7) run_reset(i);
     end
+
+    $display("sparse tiled rows, %0d passed, %0d failed", passed, failed);
+    run_sparse(SWEEPS);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "agen bench failed");
