@@ -201,7 +201,8 @@ its partner's, so this case only arises from a program that bypassed it.
 
 The address generator must return at least one token for every sweep and
 mark the last one with ``events.sweep_last``. The sequencer uses that flag
-alone to find the end of the element.
+alone to find the end of the element. A token with ``empty`` set comes from
+a sweep that selects no word, and no operation is expanded for it.
 
 Loops
 ~~~~~
@@ -221,7 +222,8 @@ The sequencer keeps an 8-bit pattern index, a 16-bit class-value vector, a
 4-bit changed class and an inert flag. ``OPC_PAT`` changes them as follows.
 ``ROM(rom5, i)`` is the Eulerian sequence entry of ``aq_euler_rom`` (the
 5-bit sequence for ``rom5 = 1``), and it reads as 0 when ``i`` is outside
-the selected table.
+the selected table. With ``rom2g = 1`` the two loading operations use the
+two-group table instead, as described below.
 
 .. list-table::
    :header-rows: 1
@@ -246,11 +248,60 @@ the selected table.
    * - ``PAT_SET_VECTOR``
      - vector := ``vector`` field
 
+With ``rom2g = 1``, ``PAT_LOAD_ROM`` toggles ``vector[G(index, half)]`` and
+``PAT_STEP_LOAD`` first adds 1 to the index and then toggles
+``vector[G(index, half)]`` with the new index. ``G`` is the two-group table
+below. For an index outside 1 to 129 the vector is left as it is.
+
 Every operation except ``PAT_SET_INDEX`` and ``PAT_STEP`` also updates the
 change state. The inert flag is set when the new vector equals the old one
 and cleared otherwise. When they differ, the changed class becomes the index
 of the lowest set bit of (new vector XOR old vector). When they are equal,
 the changed class keeps its value.
+
+Two-group table
+~~~~~~~~~~~~~~~
+
+The two-group Type-1 test writes one class of ``CFN_TWO_GROUP`` at a time,
+in the order of the table below. Entry ``i`` (1 to 129) holds two writes,
+``G(i, 0)`` and ``G(i, 1)``, and the 258 writes in table order are
+``G(1, 0)``, ``G(1, 1)``, ``G(2, 0)`` and so on. Each line gives eight
+entries from the index at its left, every entry as its two classes
+``G(i, 0)`` then ``G(i, 1)``.
+
+.. code-block:: text
+
+     1-  8  44 53 02 15 32 00 61 52
+     9- 16  23 11 45 66 70 33 02 47
+    17- 24  30 22 03 74 11 56 37 75
+    25- 32  24 43 11 32 66 54 40 22
+    33- 40  03 65 27 54 37 66 01 22
+    41- 48  33 10 75 14 46 75 57 21
+    49- 56  13 47 04 40 74 56 05 57
+    57- 64  63 32 47 11 05 54 77 43
+    65- 72  71 17 32 26 60 75 66 54
+    73- 80  21 57 66 73 11 32 61 03
+    81- 88  32 20 15 47 23 65 54 77
+    89- 96  46 15 62 10 07 71 33 26
+    97-104  32 21 44 00 13 77 54 40
+   105-112  74 56 00 65 42 06 65 47
+   113-120  74 50 21 13 37 01 32 74
+   121-128  56 25 00 16 70 61 20 36
+   129-129  65
+
+Starting from the all-zero vector, the 258 writes return to it. Treat the
+classes as bits of an 8-bit vector, with group A in classes 0 to 3 and
+group B in classes 4 to 7. The neighborhood of a base cell of class ``x``
+holds ``x`` and the four classes of the other group, so its state is 5 bits
+of the vector. Every write changes the state of five neighborhoods: the one
+whose base class was written and the four of the other group. Over the 258
+writes the state of each of the eight neighborhoods walks every one of the
+160 arcs of its 5-bit graph (5 x 32), as the program document's count
+assumes. At least 256 writes are needed (1,280 arcs, 5 a write). The table
+has two more, so 10 of its 1,290 arc steps walk an arc a second time.
+
+``scripts/gen_two_group.py`` generates the table into
+``rtl/dgen/aq_two_group_table.sv`` and checks the arcs.
 
 Branches
 ~~~~~~~~
@@ -380,7 +431,8 @@ token, come on top.
    * - Case
      - Cycles without an operation
    * - Inside an element
-     - 0, except 1 for each token on which no operation's guard holds
+     - 0, except 1 for each token on which no operation's guard holds and
+       for the token of an empty sweep
    * - Between two elements, with the next element loaded in time
      - 0
    * - Executing an element header and its extension words
@@ -442,6 +494,14 @@ measured in both builds, with seeds 1, 2 and 3 for the first bench.
    * - Pattern
      - Every ``OPC_PAT`` operation, both ROM tables, indices past the
        tables and past 255
+     - Stream, sweeps and steps match
+   * - Two-group table
+     - 129 entries stepped with ``rom2g`` and both halves, a
+       ``SEL_CHANGED_BASES`` element, indices 0 and 130 (vector unchanged)
+     - Stream, sweeps and steps match
+   * - Empty sweeps
+     - Elements whose token is marked ``empty``, alone and between full
+       elements, with the slow backpressure setting
      - Stream, sweeps and steps match
    * - Pause and end
      - Pause lengths 1, 2, 12,345 and 2\ :sup:`32`

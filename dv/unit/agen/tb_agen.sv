@@ -5,6 +5,7 @@ module tb_agen;
 
   localparam int unsigned SEED = 32'h5eed_a6e0;
   localparam int unsigned SWEEPS = 1500;
+  localparam sel_e SPARSE_SEL[3] = '{SEL_ONE_PER_WL, SEL_HALF_LOWER, SEL_WL_TC};
   localparam int unsigned FIRST_LATENCY = 8;
   localparam int unsigned READY_LIMIT = 20_000;
 
@@ -121,6 +122,8 @@ module tb_agen;
       SEL_CLASS: return cls == s.sel_arg;
       SEL_CLASS_CHANGED: return cls == s.changed_class;
       SEL_GROUP: return (cls >> 2) == (s.sel_arg & 3);
+      SEL_CHANGED_BASES:
+      return (cls == s.changed_class) || (((cls >> 2) & 1) != ((s.changed_class >> 2) & 1));
       default: ;
     endcase
     case (s.sel)
@@ -237,6 +240,7 @@ module tb_agen;
       tokens.push_back(t);
     end
     if (expect_empty(s)) begin
+      tokens[0].empty = 1'b1;
       tokens[0].events = '0;
       tokens[0].events.sweep_last = 1;
     end
@@ -284,7 +288,7 @@ module tb_agen;
   endfunction
 
   function automatic bit required_sel(input sel_e sel);
-    return sel inside {SEL_ALL, SEL_CLASS, SEL_CLASS_CHANGED, SEL_GROUP};
+    return sel inside {SEL_ALL, SEL_CLASS, SEL_CLASS_CHANGED, SEL_GROUP, SEL_CHANGED_BASES};
   endfunction
 
   function automatic sweep_t random_sweep();
@@ -297,7 +301,8 @@ module tb_agen;
     s.class_fn = class_fn_e'($urandom_range(0, 8));
     s.changed_class = CLASS_W'($urandom_range(0, 7));
     if ($urandom_range(0, 3) != 0) s.sel = sel_e'($urandom_range(0, 3));
-    else s.sel = sel_e'($urandom_range(4, 10));
+    else s.sel = sel_e'($urandom_range(4, 11));
+    if ($urandom_range(0, 9) == 0) s.sel = SEL_CHANGED_BASES;
     if (s.order == ORDER_COL && s.sel == SEL_ONE_PER_WL) s.sel = SEL_CLASS;
     if (s.order == ORDER_COL && s.class_fn == CFN_TILE5 && !required_sel(s.sel)) s.sel = SEL_ALL;
     s.sel_arg = 4'($urandom_range(0, 15));
@@ -480,6 +485,31 @@ module tb_agen;
     check(!tok_valid && sweep_ready, $sformatf("reset %0d: ready after reset", index));
   endtask
 
+  // Sparse tiled rows, where the walker holds a word while it skips runs of empty lines
+  task automatic run_sparse(input int first_index);
+    sweep_t s;
+    int index = first_index;
+    do random_cfg(); while (cfg.row_bits < 6);
+    repeat (2) @(negedge clk);
+    foreach (SPARSE_SEL[k]) begin
+      for (int variant = 0; variant < 4; variant++) begin
+        s = '0;
+        s.order = (variant < 2) ? ORDER_ROW : ORDER_ZIGZAG;
+        s.down = variant[0];
+        s.class_fn = CFN_TILE5;
+        s.sel = SPARSE_SEL[k];
+        s.sel_arg = 4'd14;
+        s.changed_class = 4'd3;
+        s.row_hi = ROW_W'((rows > 64) ? 63 : rows - 1);
+        s.col_lo = COL_W'(cols - 1);
+        s.col_hi = COL_W'(cols - 1);
+        s.bank_hi = BANK_W'(cfg.banks_m1);
+        run_sweep(s, variant[1], index);
+        index++;
+      end
+    end
+  endtask
+
   initial begin
     sweep_t s;
     void'($urandom(SEED));
@@ -505,6 +535,9 @@ module tb_agen;
       if (i % 97 == 5) run_flush(i);
       if (i % 131 == 7) run_reset(i);
     end
+
+    $display("sparse tiled rows, %0d passed, %0d failed", passed, failed);
+    run_sparse(SWEEPS);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "agen bench failed");
