@@ -79,6 +79,9 @@ A reset of one domain alone never corrupts the other domain:
   never performed.
 - An APB access in the first cycle after the engine leaves reset is served
   normally. Registers read their reset values.
+- After every engine reset the repair interface reads the fuse records back
+  and loads them into the soft-repair chains. START and the repair commands
+  are refused until REP_STATUS.LOADING falls (see the repair section).
 
 Ports
 -----
@@ -350,6 +353,10 @@ Requests that meet
        classed.
    * - SOFT_REPAIR or FUSE_PROGRAM while a test runs
      - Refused and recorded.
+   * - START, SOFT_REPAIR or FUSE_PROGRAM while the fuse records are read
+       back after reset
+     - Refused and recorded as while busy. Configuration and program
+       writes are accepted.
 
 .. include:: registers.rst
 

@@ -146,6 +146,9 @@ register, ABORT is passed to the dispatcher, and then at most one command
   FUSE_PROGRAM while busy is refused and sets ERROR.WRITE_REFUSED. A refused
   command ends with an error, and ERROR_CLEAR or ABORT in the same write
   still act.
+- The same three commands are refused in the same way while the fuse
+  records are read back after reset (REP_STATUS.LOADING = 1), although
+  STATUS shows the engine idle then.
 - An accepted START clears STATUS.TEST_DONE and STATUS.CHECK_FAIL and starts
   the program checker. If the checker passes the program, every enabled
   channel starts at once. If it fails, STATUS.CHECK_FAIL and ERROR.CHECK_FAIL
@@ -340,9 +343,13 @@ Repair window
    * - 0x00
      - REP_STATUS
      - RO
-     - [3:0] ERR (``rep_err_e`` of the last command), [4] BUSY, [5] DONE,
-       [6] LAST_FUSE (last command was FUSE_PROGRAM), [7] MERGED,
-       [15:8] ERR_CHANNEL, [23:16] ERR_BANK, [27:24] ERR_SPARE, all 0
+     - [3:0] ERR (``rep_err_e`` of the last command, or of the fuse load
+       at reset until the first command), [4] BUSY (a command or the fuse
+       load runs), [5] DONE, [6] LAST_FUSE (last command was
+       FUSE_PROGRAM), [7] MERGED, [15:8] ERR_CHANNEL, [23:16] ERR_BANK,
+       [27:24] ERR_SPARE, [28] LOADING (fuse records are being read back),
+       [29] LOAD_FAIL (the fuse load at reset timed out), all 0 but BUSY
+       and LOADING, which reset to 1
    * - 0x04
      - REP_REC_SEL
      - RW
@@ -366,7 +373,12 @@ Repair window
 Other offsets end with an error. A selection outside the build (spare
 above 11, bank or channel too large) reads as 0. REP_REC_DATA waits for a
 free cycle of the record RAM, which is at most about 40 cycles during a
-repair command.
+repair command or the fuse load.
+
+After reset, LOADING and BUSY stay 1 until the fuse records have been read
+back, and then DONE is set (see the repair section). From then on the
+records, REP_USED and the analyzers' seeds hold what was read from the
+fuses.
 
 Busy state and lock
 -------------------
@@ -405,6 +417,11 @@ A refused write leaves the register unchanged and ends with an error
 (PSLVERR = 1 on APB, status ERROR on the TAP). The lock is the same for both
 ports. ABORT, CHAN_ABORT, ERROR_CLEAR, the IRQ registers, PROG_ADDR, the
 windows and every read are always allowed.
+
+After every engine reset the repair interface reads the fuse records back
+(REP_STATUS.LOADING = 1). The engine stays idle and unlocked meanwhile, so
+you can configure it and load a program, but START, SOFT_REPAIR and
+FUSE_PROGRAM are refused until LOADING falls.
 
 APB4 port
 ---------

@@ -25,13 +25,64 @@ one record (``rep_rec_t``).
 
 Spare index 0 to 7 names spare rows 0 to 7 and index 8 to 11 names spare
 columns 0 to 3. Records are held in a RAM, one line per channel and bank.
-``rst_n`` clears every record to 0. The chains and fuses are not touched by
-a reset.
+``rst_n`` clears every record to 0, and the records are then read back from
+the fuses as described below.
 
 The analyzers are seeded from the records. For each channel and bank,
 ``o_used`` gives the number of row records and column records with valid
 set, retired or not, so an analyzer never allocates a spare that has been
 used before.
+
+Fuse records at reset
+---------------------
+
+Every time the engine leaves reset, the interface reads every fuse word and
+loads the records it finds. A part whose fuses already hold records
+therefore starts repaired, and its analyzers are seeded from those records
+in the first test.
+
+#. Every fuse word is read with the fuse handshake (``o_fuse_write`` = 0),
+   in the order channel, bank, spare, each ascending. This includes
+   channels that are not enabled and banks above banks_m1, so
+   CH x BANKS x 12 words are read (384 in the small build, 3,072 in the
+   large build).
+#. A word with bit 18 (valid) set is loaded as the record of its spare,
+   with bits [18:0] as read. Bits [31:19] are ignored. A word with bit 18
+   clear leaves its spare free.
+#. A retired record is loaded retired. Its spare counts as used in
+   ``o_used`` and is never given out again, and it goes into the chains
+   with retired set, so the spare does not respond.
+#. Once every word is read, every record is shifted into the chains, the
+   chains are updated and the records are shifted again and compared, as
+   for soft repair. A blank part thus starts with every chain cleared.
+
+The load starts in the first cycle after reset. A fuse word takes
+a + r + 2 cycles, where a is the number of cycles from the rising edge of
+``clk`` at which ``o_fuse_req`` is first 1 to the one at which
+``i_fuse_ack`` is first seen at 1, and r the number from the edge at which
+``o_fuse_req`` is first 0 again to the one at which ``i_fuse_ack`` is
+first seen at 0. The chain passes take 2 x (``REP_CHAIN_LEN`` +
+CH x 12 x banks) cycles. With a = 3 and r = 1 the whole load takes about
+6,200 cycles in the small build and 33,000 in the large build.
+
+While the load runs, REP_STATUS.BUSY and REP_STATUS.LOADING are 1. STATUS
+shows the engine idle, and configuration, program and window accesses are
+served as usual. START, SOFT_REPAIR and FUSE_PROGRAM are refused as if the
+engine were busy: ERROR.START_REFUSED or ERROR.WRITE_REFUSED is set and the
+write ends with an error. You wait for REP_STATUS.LOADING to read 0 before
+you start a test or a repair command.
+
+When the load ends, LOADING falls, REP_STATUS.DONE is set and
+REP_STATUS.ERR holds its result, ``REP_OK``, ``REP_FUSE_TIMEOUT`` or
+``REP_CHAIN_MISMATCH``, until the first command. STATUS, ERROR and
+IRQ_STATUS are not changed by the load.
+
+A handshake timeout ends the load at once. The records read before it are
+kept, the chains are not shifted, and REP_STATUS.LOAD_FAIL is set until the
+next reset. While LOAD_FAIL is 1, every FUSE_PROGRAM ends with
+``REP_FUSE_TIMEOUT`` after the verdict check and makes no fuse access,
+because a word that was not read may hold a record. Soft repair is still
+allowed.
 
 A verdict counts as complete when its complete bit is set and it reads
 repairable or unrepairable. Banks above banks_m1 and channels that are not
@@ -122,23 +173,43 @@ CTRL.FUSE_PROGRAM runs these steps:
 #. If the allocation of the last test has not been merged, it is merged as
    for soft repair. The chains are not shifted. If merging ends with
    ``REP_NO_SPARE``, the command ends without a fuse access.
-#. Every valid record of every channel, bank and spare is written to its
-   fuse word, in the order channel, bank, spare, each ascending.
-#. Every word written in step 3 is read back in the same order and compared
-   with what was written.
+#. Every valid record that is not yet in the fuses is written to its fuse
+   word, in the order channel, bank, spare, each ascending. A record is in
+   the fuses once it was loaded at reset or written by an earlier
+   FUSE_PROGRAM, and it leaves that state when it is retired. Words that
+   already hold their record are not written again, and a retired spare's
+   word is written again with bit 17 added.
+#. The fuse word of every valid record of every channel, bank and spare is
+   read back in the same order and compared with the record. This includes
+   the records that were in the fuses before the command.
 
 The command ends with ``REP_FUSE_TIMEOUT`` at once when a handshake times
 out. Otherwise every word is read back, and the command ends with
 ``REP_FUSE_MISMATCH`` if any word differed, else with ``REP_OK``.
-REP_FUSE_WORDS counts the words written.
+REP_FUSE_WORDS counts the words written by the command. A record written
+before a timeout may be written again, with the same bits, by the next
+FUSE_PROGRAM.
+
+Fuse programming is refused, with no fuse access, when any checked bank is
+unrepairable. This includes a bank that the analyzer reported unrepairable
+early, during the test, because its verdict stays unrepairable. A verdict
+that is not complete refuses it as well. Fuse programming is never partial
+across banks: either every bank passes the check or nothing is programmed.
+
+After ``REP_FUSE_TIMEOUT`` or ``REP_FUSE_MISMATCH``, STATUS.REP_ERR and
+REP_STATUS.ERR hold that code and ERROR.REPAIR_ERROR is set. No later event
+but a new repair command changes them, so the part never reads as repaired
+after a failed fuse command.
 
 Each record has its own fuse word, at ``o_fuse_addr`` = {channel, bank,
 spare} with the spare in the low 4 bits. The word holds the record in
 [18:0] and zero in [31:19]. Fuse bits can only go from 0 to 1, and a record
 only gains bits over time (valid, then retired), so a word is programmed
-again when its spare is retired. Note that the interface does not load the
-records from the fuses at reset, so after a reset you must program fuses
-only into a part whose fuse words are blank or match the records.
+again when its spare is retired. Because the records are read back at
+reset, a new record always goes to a spare whose word was read blank, after
+the records already in the fuses. A word that reads with valid clear but
+other bits set is taken as blank, and programming it later ends with
+``REP_FUSE_MISMATCH``.
 
 Fuse handshake
 ~~~~~~~~~~~~~~
@@ -183,6 +254,10 @@ Ports
      - out
      - 1, 1, ``rep_err_e``
      - Busy from the command pulse to ``o_done``, result with ``o_done``
+   * - ``o_loading``
+     - out
+     - 1
+     - The fuse records are being read back after reset
    * - ``i_verdict``
      - in
      - ``bank_verdict_t [CH][BANKS]``

@@ -116,6 +116,8 @@
 #define AQ_REP_STATUS_ERR_CHANNEL(v) (((v) >> 8) & 0xFFu)
 #define AQ_REP_STATUS_ERR_BANK(v) (((v) >> 16) & 0xFFu)
 #define AQ_REP_STATUS_ERR_SPARE(v) (((v) >> 24) & 0xFu)
+#define AQ_REP_STATUS_LOADING (1u << 28)
+#define AQ_REP_STATUS_LOAD_FAIL (1u << 29)
 #define AQ_REP_SELECT(ch, bank, spare)                                \
   ((((uint32_t)(ch) & 0xFu) << 16) | (((uint32_t)(bank) & 0xFu) << 8) | \
    ((uint32_t)(spare) & 0xFu))
