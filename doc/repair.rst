@@ -61,9 +61,9 @@ a + r + 2 cycles, where a is the number of cycles from the rising edge of
 ``clk`` at which ``o_fuse_req`` is first 1 to the one at which
 ``i_fuse_ack`` is first seen at 1, and r the number from the edge at which
 ``o_fuse_req`` is first 0 again to the one at which ``i_fuse_ack`` is
-first seen at 0. The chain passes take 2 x (``REP_CHAIN_LEN`` +
-CH x 12 x banks) cycles. With a = 3 and r = 1 the whole load takes about
-6,200 cycles in the small build and 33,000 in the large build.
+first seen at 0. The two chain passes then take
+2 x BANKS x 12 x (CH + 20) cycles. With a = 3 and r = 1 the whole load
+takes 6,912 cycles in the small build and 32,256 in the large build.
 
 While the load runs, REP_STATUS.BUSY and REP_STATUS.LOADING are 1. STATUS
 shows the engine idle, and configuration, program and window accesses are
@@ -77,9 +77,11 @@ REP_STATUS.ERR holds its result, ``REP_OK``, ``REP_FUSE_TIMEOUT`` or
 ``REP_CHAIN_MISMATCH``, until the first command. STATUS, ERROR and
 IRQ_STATUS are not changed by the load.
 
-A handshake timeout ends the load at once. The records read before it are
-kept, the chains are not shifted, and REP_STATUS.LOAD_FAIL is set until the
-next reset. While LOAD_FAIL is 1, every FUSE_PROGRAM ends with
+A handshake timeout ends the load at once. The records of the banks read
+completely before it are kept, the other banks read as blank, the chains
+are not shifted, and REP_STATUS.LOAD_FAIL is set until the next reset.
+REP_STATUS.ERR_CHANNEL, ERR_BANK and ERR_SPARE name the word that timed
+out. While LOAD_FAIL is 1, every FUSE_PROGRAM ends with
 ``REP_FUSE_TIMEOUT`` after the verdict check and makes no fuse access,
 because a word that was not read may hold a record. Soft repair is still
 allowed.
@@ -186,9 +188,16 @@ CTRL.FUSE_PROGRAM runs these steps:
 The command ends with ``REP_FUSE_TIMEOUT`` at once when a handshake times
 out. Otherwise every word is read back, and the command ends with
 ``REP_FUSE_MISMATCH`` if any word differed, else with ``REP_OK``.
-REP_FUSE_WORDS counts the words written by the command. A record written
-before a timeout may be written again, with the same bits, by the next
-FUSE_PROGRAM.
+REP_FUSE_WORDS counts the words written by the command, each once its
+acknowledge is seen, so after ``REP_FUSE_MISMATCH`` it holds every word of
+step 3.
+
+The records of one channel and bank are marked as in the fuses together,
+once every new word of that bank has been written. After a timeout in
+step 3, the bank being written keeps all its new records unmarked, even
+those whose words were written, and the next FUSE_PROGRAM writes them again
+with the same bits. A timeout leaves the records and REP_STATUS.MERGED as
+they were after step 2, and ``o_fuse_req`` stays 0 until the next command.
 
 Fuse programming is refused, with no fuse access, when any checked bank is
 unrepairable. This includes a bank that the analyzer reported unrepairable

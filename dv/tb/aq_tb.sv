@@ -503,7 +503,20 @@ module aq_tb;
     end
     note($sformatf("start, %0d operations per channel, bound %0d", reference.rw_ops, reference.bound
          ));
+    wait_fuse_load();
     reg_write(REG_CTRL, 32'h1);
+  endtask
+
+  // Wait until the fuse records read back after reset are loaded
+  task automatic wait_fuse_load();
+    logic [31:0] rep_status;
+    longint started = cycle;
+    reg_read(REG_REPAIR_BASE, rep_status);
+    while (rep_status[28] && cycle - started < 100_000) begin
+      repeat (64) @(posedge clk);
+      reg_read(REG_REPAIR_BASE, rep_status);
+    end
+    if (rep_status[28]) fail("fuse records still loading");
   endtask
 
   // Poll STATUS until the test or the check has ended

@@ -694,6 +694,10 @@ task automatic test_repair_refused();
   tb_cfg_t c = default_cfg();
   logic [31:0] status;
   logic [31:0] value;
+  int unsigned fuse_reads_before;
+  int unsigned fuse_writes_before;
+  int unsigned shifts_before[CHANNELS];
+  int unsigned updates_before[CHANNELS];
   int hung = 1 % CHANNELS;
   c.hang_limit = 300;
   configure(c);
@@ -726,6 +730,14 @@ task automatic test_repair_refused();
       fail($sformatf("ch%0d analyzer STATUS %08h, complete bit wrong", ch, value));
   end
 
+  // Count the accesses of the repair commands alone, after the fuse load at reset
+  fuse_reads_before = fuse.reads;
+  fuse_writes_before = fuse.writes;
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    `AQ_GET(ch, shifts_before[ch], chain.shifts)
+    `AQ_GET(ch, updates_before[ch], chain.updates)
+  end
+
   note("soft repair");
   reg_write(REG_CTRL, 32'h8);
   wait_repair(status);
@@ -745,8 +757,8 @@ task automatic test_repair_refused();
   expect_equal(value[6], 1, "REP_STATUS LAST_FUSE after fuse programming");
   reg_read(REG_REPAIR_BASE + 16'h10, value);
   expect_equal(value[15:0], 0, "REP_FUSE_WORDS");
-  expect_equal(fuse.writes, 0, "fuse words written");
-  expect_equal(fuse.reads, 0, "fuse words read");
+  expect_equal(fuse.writes - fuse_writes_before, 0, "fuse words written");
+  expect_equal(fuse.reads - fuse_reads_before, 0, "fuse words read");
 
   // Check that nothing reached the chains or the records
   for (int ch = 0; ch < CHANNELS; ch++) begin
@@ -754,8 +766,8 @@ task automatic test_repair_refused();
     int unsigned updates;
     `AQ_GET(ch, shifts, chain.shifts)
     `AQ_GET(ch, updates, chain.updates)
-    expect_equal(shifts, 0, $sformatf("ch%0d chain shifts", ch));
-    expect_equal(updates, 0, $sformatf("ch%0d chain updates", ch));
+    expect_equal(shifts - shifts_before[ch], 0, $sformatf("ch%0d chain shifts", ch));
+    expect_equal(updates - updates_before[ch], 0, $sformatf("ch%0d chain updates", ch));
     for (int bank = 0; bank <= cfg.banks_m1; bank++) begin
       for (int spare = 0; spare < SPARES; spare++) begin
         repair_record(ch, bank, spare, value);
@@ -814,6 +826,8 @@ task automatic test_repairable();
   int minimum;
   int alloc_rows[$];
   int alloc_cols[$];
+  int unsigned shifts_before[CHANNELS];
+  int unsigned updates_before[CHANNELS];
   configure(c);
   clear_arrays();
 
@@ -902,6 +916,12 @@ task automatic test_repairable();
       fail($sformatf("fail at row %0d column %0d not covered", fail_rows[i], fail_cols[i]));
   expect_equal(alloc_rows.size() + alloc_cols.size(), minimum, "spares allocated");
 
+  // Count the chain traffic of the soft repair alone, after the fuse load at reset
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    `AQ_GET(ch, shifts_before[ch], chain.shifts)
+    `AQ_GET(ch, updates_before[ch], chain.updates)
+  end
+
   note("soft repair");
   reg_write(REG_CTRL, 32'h8);
   wait_repair(status);
@@ -922,8 +942,8 @@ task automatic test_repairable();
     `AQ_GET(ch, errors, chain.errors)
     `AQ_GET(ch, held, chain.chain)
     `AQ_GET(ch, active, chain.active)
-    expect_equal(shifts, 2 * REP_CHAIN_LEN, $sformatf("ch%0d chain shifts", ch));
-    expect_equal(updates, 1, $sformatf("ch%0d chain updates", ch));
+    expect_equal(shifts - shifts_before[ch], 2 * REP_CHAIN_LEN, $sformatf("ch%0d chain shifts", ch));
+    expect_equal(updates - updates_before[ch], 1, $sformatf("ch%0d chain updates", ch));
     expect_equal(errors, 0, $sformatf("ch%0d chain protocol errors", ch));
     if (held !== active) fail($sformatf("ch%0d chain differs from its repair settings", ch));
     for (int bank = 0; bank < BANKS; bank++) begin

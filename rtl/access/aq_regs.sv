@@ -46,6 +46,7 @@ module aq_regs
     input  ch_state_e [CHANNELS-1:0] i_ch_state,
     input  logic                     i_rep_done,
     input  rep_err_e                 i_rep_err,
+    input  logic                     i_rep_loading,
     output rbus_req_t                o_rep_rbus,
     input  rbus_rsp_t                i_rep_rbus,
     output rbus_req_t [CHANNELS-1:0] o_ch_rbus,
@@ -110,6 +111,7 @@ module aq_regs
   logic rep_soft_r;
   logic rep_fuse_r;
   logic busy;
+  logic cmd_locked;
 
   // Error and interrupt
   chk_err_e chk_err_r;
@@ -187,6 +189,9 @@ module aq_regs
   endfunction
 
   assign busy = (eng_state_r != ENG_IDLE);
+
+  // Commands also wait for the fuse records read back after reset
+  assign cmd_locked = busy || i_rep_loading;
 
   // Arbitrate between the ports
   assign grant_tap = (acc_state_r == ACC_IDLE) && i_tap_valid && (tap_waited_r || !i_apb_valid);
@@ -316,9 +321,9 @@ module aq_regs
     if (ctrl_write && !ctrl_bits[1]) begin
       if (ctrl_multi) begin
         err_set[ERR_WRITE-16] = 1'b1;
-      end else if (busy && ctrl_bits[0]) begin
+      end else if (cmd_locked && ctrl_bits[0]) begin
         err_set[ERR_START-16] = 1'b1;
-      end else if (busy && (ctrl_bits[3] || ctrl_bits[4])) begin
+      end else if (cmd_locked && (ctrl_bits[3] || ctrl_bits[4])) begin
         err_set[ERR_WRITE-16] = 1'b1;
       end
     end
@@ -415,7 +420,7 @@ module aq_regs
           if (eng_state_r == ENG_CHECKING) begin
             abort_pending_r <= 1'b1;
           end
-        end else if (!ctrl_multi && !busy) begin
+        end else if (!ctrl_multi && !cmd_locked) begin
           if (ctrl_bits[0]) begin
             eng_state_r  <= ENG_CHECKING;
             start_r      <= 1'b1;
@@ -523,7 +528,7 @@ module aq_regs
           end else if (is_cfg) begin
             rsp_err_r <= busy;
           end else if (op_addr_r[7:0] == REG_CTRL[7:0]) begin
-            rsp_err_r <= !ctrl_bits[1] && (ctrl_multi || (busy && (ctrl_cmds != 3'b000)));
+            rsp_err_r <= !ctrl_bits[1] && (ctrl_multi || (cmd_locked && (ctrl_cmds != 3'b000)));
           end else if (op_addr_r[7:0] == REG_PROG_ADDR[7:0]) begin
             prog_addr_r <= PC_W'(merge(REG_DW'(prog_addr_r), op_wdata_r, wmask));
           end else if ((op_addr_r[7:0] >= REG_PROG_WDATA0[7:0]) &&
@@ -652,7 +657,7 @@ module aq_regs
   a_command_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (start_r || rep_soft_r || rep_fuse_r) |-> $past(
-      !busy
+      !cmd_locked
   ));
   a_no_cfg_change_busy :
   assert property (@(posedge clk) disable iff (!rst_n) $past(busy) |-> $stable(cfg_r));

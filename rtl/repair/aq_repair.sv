@@ -15,6 +15,7 @@ module aq_repair
     output logic                                    o_busy,
     output logic                                    o_done,
     output rep_err_e                                o_err,
+    output logic                                    o_loading,
     input  bank_verdict_t [CHANNELS-1:0][BANKS-1:0] i_verdict,
     output logic          [  BANK_W-1:0]            o_alloc_bank,
     input  bank_alloc_t   [CHANNELS-1:0]            i_alloc,
@@ -35,7 +36,8 @@ module aq_repair
 
   localparam int unsigned LINES = CHANNELS * BANKS;
   localparam int unsigned LINE_AW = CH_W + BANK_W;
-  localparam int unsigned LINE_W = SPARES * REP_REC_W;
+  localparam int unsigned RECS_W = SPARES * REP_REC_W;
+  localparam int unsigned LINE_W = RECS_W + SPARES;
   localparam int unsigned SPARE_W = 4;
   localparam int unsigned BIT_CNT_W = 5;
   localparam int unsigned ISSUE_W = CH_W + 1;
@@ -58,7 +60,11 @@ module aq_repair
     RS_F_RECORD    = 5'd14,
     RS_F_WAIT_LOW  = 5'd15,
     RS_F_WAIT_ACK  = 5'd16,
-    RS_FINISH      = 5'd17
+    RS_FINISH      = 5'd17,
+    RS_F_WRITE     = 5'd18,
+    RS_L_WAIT_LOW  = 5'd19,
+    RS_L_WAIT_ACK  = 5'd20,
+    RS_L_WRITE     = 5'd21
   } rep_state_e;
 
   typedef enum logic [1:0] {
@@ -84,6 +90,8 @@ module aq_repair
   logic skipped_r;
   logic pass_r;
   logic [15:0] fuse_words_r;
+  logic loading_r;
+  logic load_fail_r;
 
   // Iteration
   logic [CH_W-1:0] ch_r;
@@ -110,6 +118,12 @@ module aq_repair
   // Records
   logic [LINES-1:0] line_valid_r;
   rep_rec_t [SPARES-1:0] line_r;
+  logic [SPARES-1:0] pend_r;
+  logic [SPARES-1:0] word_done_r;
+  logic [SPARES-1:0] line_changed;
+  logic line_wrote_r;
+  logic word_todo;
+  rep_rec_t fuse_record;
   bank_alloc_t alloc_r;
   bank_used_t [CHANNELS-1:0][BANKS-1:0] used_r;
   logic [BANK_W-1:0] alloc_bank_r;
@@ -152,6 +166,7 @@ module aq_repair
   logic fsm_ram_we;
   logic [LINE_AW-1:0] fsm_ram_addr;
   rep_rec_t [SPARES-1:0] ram_line;
+  logic [SPARES-1:0] ram_pend;
 
   // Window
   win_state_e win_state_r;
@@ -165,7 +180,9 @@ module aq_repair
   logic [REG_DW-1:0] rsp_rdata_r;
   logic [LINE_AW-1:0] sel_line;
 
-  assign ram_line = ram_rdata;
+  assign ram_line = ram_rdata[RECS_W-1:0];
+  assign ram_pend = ram_rdata[LINE_W-1-:SPARES];
+  assign fuse_record = i_fuse_rdata[REP_REC_W-1] ? rep_rec_t'(i_fuse_rdata[REP_REC_W-1:0]) : '0;
   assign sel_line = {sel_ch_r[CH_W-1:0], sel_bank_r[BANK_W-1:0]};
   assign sel_in_range = (32'(sel_spare_r) < SPARES) && (32'(sel_bank_r) < BANKS) &&
       (32'(sel_ch_r) < CHANNELS);
@@ -209,6 +226,16 @@ module aq_repair
       .o_cols       (line_cols)
   );
 
+  // Mark the records a merge step changes, which the fuses do not hold yet
+  always_comb begin
+    for (int s = 0; s < SPARES; s++) begin
+      line_changed[s] = (line_merged[s] != line_r[s]);
+    end
+  end
+
+  // Pick the fuse words of the pass: new records when writing, every record when reading back
+  assign word_todo = line_r[spare_r].valid && !word_done_r[spare_r] && (pass_r || pend_r[spare_r]);
+
   // Find the first miscomparing channel
   always_comb begin
     first_miscompare = '0;
@@ -219,7 +246,7 @@ module aq_repair
     end
   end
 
-  assign wait_expired = (i_cfg.fuse_timeout != '0) && ((wait_r + 1'b1) == i_cfg.fuse_timeout);
+  assign wait_expired = (i_cfg.fuse_timeout != '0) && ((wait_r + 1'b1) >= i_cfg.fuse_timeout);
 
   // Use the RAM for the command
   always_comb begin
@@ -237,6 +264,10 @@ module aq_repair
         fsm_ram_addr = {CH_W'(issue_r), bank_r};
       end
       RS_F_LINE: fsm_ram_en = 1'b1;
+      RS_F_WRITE, RS_L_WRITE: begin
+        fsm_ram_en = 1'b1;
+        fsm_ram_we = 1'b1;
+      end
       default:   ;
     endcase
   end
@@ -245,7 +276,7 @@ module aq_repair
   assign ram_en = fsm_ram_en || win_ram;
   assign ram_we = fsm_ram_we;
   assign ram_addr = fsm_ram_en ? fsm_ram_addr : sel_line;
-  assign ram_wdata = line_r;
+  assign ram_wdata = {pend_r, line_r};
 
   // Loaded records, one line per channel and bank
   aq_ram_1rw #(
@@ -264,7 +295,12 @@ module aq_repair
   // Command sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_r <= RS_IDLE;
+      state_r <= RS_L_WAIT_LOW;
+      loading_r <= 1'b1;
+      load_fail_r <= 1'b0;
+      pend_r <= '0;
+      word_done_r <= '0;
+      line_wrote_r <= 1'b0;
       fuse_cmd_r <= 1'b0;
       merged_r <= 1'b0;
       busy_r <= 1'b0;
@@ -370,6 +406,9 @@ module aq_repair
             err_ch_r    <= 8'(ur_ch_r);
             err_bank_r  <= 8'(ur_bank_r);
             state_r     <= RS_FINISH;
+          end else if (fuse_cmd_r && load_fail_r) begin
+            final_err_r <= REP_FUSE_TIMEOUT;
+            state_r     <= RS_FINISH;
           end else if (!merged_r) begin
             merged_r <= 1'b1;
             state_r  <= RS_M_BANK;
@@ -411,6 +450,7 @@ module aq_repair
 
         RS_M_READ: begin
           line_r  <= line_valid_r[{ch_r, bank_r}] ? ram_line : '0;
+          pend_r  <= line_valid_r[{ch_r, bank_r}] ? ram_pend : '0;
           alloc_r <= i_alloc[ch_r];
           spare_r <= '0;
           state_r <= RS_M_ENTRY;
@@ -420,6 +460,7 @@ module aq_repair
           if (entry_valid) begin
             if (free_found) begin
               line_r <= line_merged;
+              pend_r <= pend_r | line_changed;
             end else begin
               final_err_r <= REP_NO_SPARE;
               err_ch_r    <= 8'(ch_r);
@@ -519,13 +560,16 @@ module aq_repair
         end
 
         RS_F_LINE_DATA: begin
-          line_r  <= line_valid_r[{ch_r, bank_r}] ? ram_line : '0;
-          spare_r <= '0;
-          state_r <= RS_F_RECORD;
+          line_r       <= line_valid_r[{ch_r, bank_r}] ? ram_line : '0;
+          pend_r       <= line_valid_r[{ch_r, bank_r}] ? ram_pend : '0;
+          word_done_r  <= '0;
+          line_wrote_r <= 1'b0;
+          spare_r      <= '0;
+          state_r      <= RS_F_RECORD;
         end
 
         RS_F_RECORD: begin
-          if (line_r[spare_r].valid) begin
+          if (word_todo) begin
             fuse_write_r <= !pass_r;
             fuse_addr_r  <= {ch_r, bank_r, spare_r};
             fuse_wdata_r <= FUSE_DW'(line_r[spare_r]);
@@ -533,21 +577,29 @@ module aq_repair
             state_r      <= RS_F_WAIT_LOW;
           end else if (spare_r != SPARE_W'(SPARES - 1)) begin
             spare_r <= spare_r + 1'b1;
-          end else if (bank_r != BANK_W'(BANKS - 1)) begin
-            bank_r  <= bank_r + 1'b1;
-            state_r <= RS_F_LINE;
-          end else if (ch_r != CH_W'(CHANNELS - 1)) begin
-            bank_r  <= '0;
-            ch_r    <= ch_r + 1'b1;
-            state_r <= RS_F_LINE;
-          end else if (!pass_r) begin
-            pass_r  <= 1'b1;
-            bank_r  <= '0;
-            ch_r    <= '0;
-            state_r <= RS_F_LINE;
+          end else if (line_wrote_r) begin
+            state_r <= RS_F_WRITE;
           end else begin
-            state_r <= RS_FINISH;
+            state_r <= RS_F_LINE;
+            if (bank_r != BANK_W'(BANKS - 1)) begin
+              bank_r <= bank_r + 1'b1;
+            end else if (ch_r != CH_W'(CHANNELS - 1)) begin
+              bank_r <= '0;
+              ch_r   <= ch_r + 1'b1;
+            end else if (!pass_r) begin
+              pass_r <= 1'b1;
+              bank_r <= '0;
+              ch_r   <= '0;
+            end else begin
+              state_r <= RS_FINISH;
+            end
           end
+        end
+
+        // Store the line with its new records marked as programmed
+        RS_F_WRITE: begin
+          line_wrote_r <= 1'b0;
+          state_r <= RS_F_RECORD;
         end
 
         RS_F_WAIT_LOW: begin
@@ -557,6 +609,9 @@ module aq_repair
             state_r    <= RS_F_WAIT_ACK;
           end else if (wait_expired) begin
             final_err_r <= REP_FUSE_TIMEOUT;
+            err_ch_r    <= 8'(ch_r);
+            err_bank_r  <= 8'(bank_r);
+            err_spare_r <= spare_r;
             state_r     <= RS_FINISH;
           end else begin
             wait_r <= wait_r + 1'b1;
@@ -569,13 +624,15 @@ module aq_repair
             wait_r <= '0;
             if (fuse_write_r) begin
               fuse_words_r <= fuse_words_r + 1'b1;
+              pend_r[spare_r] <= 1'b0;
+              line_wrote_r <= 1'b1;
             end else if ((i_fuse_rdata != fuse_wdata_r) && (final_err_r == REP_OK)) begin
               final_err_r <= REP_FUSE_MISMATCH;
               err_ch_r    <= 8'(ch_r);
               err_bank_r  <= 8'(bank_r);
               err_spare_r <= spare_r;
             end
-            line_r[spare_r].valid <= 1'b0;
+            word_done_r[spare_r] <= 1'b1;
             state_r <= RS_F_RECORD;
           end else if (wait_expired) begin
             fuse_req_r  <= 1'b0;
@@ -589,9 +646,76 @@ module aq_repair
           end
         end
 
+        // Read every fuse word after reset
+        RS_L_WAIT_LOW: begin
+          if (!i_fuse_ack) begin
+            fuse_req_r <= 1'b1;
+            wait_r     <= '0;
+            state_r    <= RS_L_WAIT_ACK;
+          end else if (wait_expired) begin
+            final_err_r <= REP_FUSE_TIMEOUT;
+            load_fail_r <= 1'b1;
+            err_ch_r    <= 8'(ch_r);
+            err_bank_r  <= 8'(bank_r);
+            err_spare_r <= spare_r;
+            state_r     <= RS_FINISH;
+          end else begin
+            wait_r <= wait_r + 1'b1;
+          end
+        end
+
+        RS_L_WAIT_ACK: begin
+          if (i_fuse_ack) begin
+            fuse_req_r <= 1'b0;
+            wait_r <= '0;
+            line_r[spare_r] <= fuse_record;
+            if (spare_r != SPARE_W'(SPARES - 1)) begin
+              spare_r     <= spare_r + 1'b1;
+              fuse_addr_r <= {ch_r, bank_r, spare_r + 1'b1};
+              state_r     <= RS_L_WAIT_LOW;
+            end else begin
+              state_r <= RS_L_WRITE;
+            end
+          end else if (wait_expired) begin
+            fuse_req_r  <= 1'b0;
+            final_err_r <= REP_FUSE_TIMEOUT;
+            load_fail_r <= 1'b1;
+            err_ch_r    <= 8'(ch_r);
+            err_bank_r  <= 8'(bank_r);
+            err_spare_r <= spare_r;
+            state_r     <= RS_FINISH;
+          end else begin
+            wait_r <= wait_r + 1'b1;
+          end
+        end
+
+        // Keep the line read from the fuses, then go on or load the chains
+        RS_L_WRITE: begin
+          line_valid_r[{ch_r, bank_r}] <= 1'b1;
+          used_r[ch_r][bank_r].rows <= line_rows;
+          used_r[ch_r][bank_r].cols <= line_cols;
+          spare_r <= '0;
+          state_r <= RS_L_WAIT_LOW;
+          if (bank_r != BANK_W'(BANKS - 1)) begin
+            bank_r      <= bank_r + 1'b1;
+            fuse_addr_r <= {ch_r, bank_r + 1'b1, SPARE_W'(0)};
+          end else if (ch_r != CH_W'(CHANNELS - 1)) begin
+            bank_r      <= '0;
+            ch_r        <= ch_r + 1'b1;
+            fuse_addr_r <= {ch_r + 1'b1, BANK_W'(0), SPARE_W'(0)};
+          end else begin
+            pass_r  <= 1'b0;
+            bank_r  <= BANK_W'(BANKS - 1);
+            spare_r <= SPARE_W'(SPARES - 1);
+            issue_r <= '0;
+            state_r <= RS_C_LOAD;
+          end
+        end
+
         RS_FINISH: begin
           busy_r <= 1'b0;
-          done_r <= 1'b1;
+          done_r <= !loading_r;
+          loading_r <= 1'b0;
           done_flag_r <= 1'b1;
           err_r <= ((final_err_r == REP_OK) && skipped_r) ? REP_UNREPAIRABLE : final_err_r;
           state_r <= RS_IDLE;
@@ -632,14 +756,16 @@ module aq_repair
                   rsp_err_r <= 1'b1;
                 end else begin
                   rsp_rdata_r <= {
-                    4'h0,
+                    2'h0,
+                    load_fail_r,
+                    loading_r,
                     err_spare_r,
                     err_bank_r,
                     err_ch_r,
                     merged_r,
                     fuse_cmd_r,
                     done_flag_r,
-                    busy_r,
+                    busy_r || loading_r,
                     err_r
                   };
                 end
@@ -707,6 +833,7 @@ module aq_repair
   assign o_busy = busy_r;
   assign o_done = done_r;
   assign o_err = err_r;
+  assign o_loading = loading_r;
   assign o_alloc_bank = alloc_bank_r;
   assign o_used = used_r;
   assign o_rep_shift = shift_r;

@@ -120,6 +120,7 @@ module aq_top
   logic rep_busy;
   logic rep_done;
   rep_err_e rep_err;
+  logic rep_loading;
 
   // Register windows
   rbus_req_t rep_rbus_req;
@@ -184,6 +185,7 @@ module aq_top
       .i_ch_state(ch_state),
       .i_rep_done(rep_done),
       .i_rep_err(rep_err),
+      .i_rep_loading(rep_loading),
       .o_rep_rbus(rep_rbus_req),
       .i_rep_rbus(rep_rbus_rsp),
       .o_ch_rbus(ch_rbus_req),
@@ -315,6 +317,7 @@ module aq_top
       .o_busy(rep_busy),
       .o_done(rep_done),
       .o_err(rep_err),
+      .o_loading(rep_loading),
       .i_verdict(verdict),
       .o_alloc_bank(alloc_bank),
       .i_alloc(alloc),

@@ -60,6 +60,7 @@ module tb_access;
   ch_state_e [CHANNELS-1:0] ch_state;
   logic rep_done = 1'b0;
   rep_err_e rep_err = REP_OK;
+  logic rep_loading = 1'b0;
   rbus_req_t rep_rbus_req;
   rbus_rsp_t rep_rbus_rsp;
   rbus_req_t [CHANNELS-1:0] ch_rbus_req;
@@ -131,6 +132,7 @@ module tb_access;
       .i_ch_state   (ch_state),
       .i_rep_done   (rep_done),
       .i_rep_err    (rep_err),
+      .i_rep_loading(rep_loading),
       .o_rep_rbus   (rep_rbus_req),
       .i_rep_rbus   (rep_rbus_rsp),
       .o_ch_rbus    (ch_rbus_req),
@@ -815,6 +817,45 @@ module tb_access;
     check_cfg_all("after the lock test");
   endtask
 
+  task automatic test_fuse_load();
+    logic [31:0] value;
+    int starts;
+    int softs;
+    int fuses;
+    $display("test: commands refused while the fuse records load");
+    rep_loading = 1'b1;
+    starts = start_pulses;
+    softs = soft_pulses;
+    fuses = fuse_pulses;
+    apb_expect(REG_STATUS, 32'h28);
+    check("o_busy low while loading", !busy);
+    apb_write(REG_TIMING1, 32'h0000_0033);
+    exp_cfg[8'hAC] = 32'h33;
+    apb_expect(REG_TIMING1, 32'h33);
+    apb_prog_write(5, {32'h1, 32'h2, 32'h3, 32'h4});
+    apb_write(REG_CTRL, 32'h1, 1'b1);
+    tap_write(REG_CTRL, 32'h8, TS_ERROR);
+    apb_write(REG_CTRL, 32'h10, 1'b1);
+    check("no command pulse while loading",
+          start_pulses == starts && soft_pulses == softs && fuse_pulses == fuses);
+    apb_expect(REG_ERROR, (32'(1) << 17) | (32'(1) << 18));
+    apb_expect(REG_STATUS, 32'h28);
+    starts = abort_pulses;
+    apb_write(REG_CTRL, 32'h2);
+    check("ABORT still pulses", abort_pulses == starts + 1);
+    apb_write(REG_CTRL, 32'h4);
+    apb_write(REG_IRQ_STATUS, 32'hF);
+    rep_loading = 1'b0;
+    starts = start_pulses;
+    apb_write(REG_CTRL, 32'h8);
+    check("SOFT_REPAIR taken after the load", soft_pulses == softs + 1);
+    pulse_rep(REP_OK);
+    apb_expect(REG_STATUS, 32'h28);
+    apb_expect(REG_ERROR, 0);
+    apb_write(REG_IRQ_STATUS, 32'hF);
+    check_cfg_all("after the fuse load test");
+  endtask
+
   task automatic test_same_cycle();
     logic [31:0] value;
     logic [1:0] status;
@@ -1137,6 +1178,7 @@ module tb_access;
     test_tap_regs();
     test_program_window();
     test_lock();
+    test_fuse_load();
     test_same_cycle();
     test_trst_stopped();
     test_rst_alone();

@@ -17,6 +17,7 @@ module tb_repair;
   logic test_start = 1'b0;
   logic busy;
   logic done;
+  logic loading;
   rep_err_e err;
   bank_verdict_t [CHANNELS-1:0][BANKS-1:0] verdict;
   logic [BANK_W-1:0] alloc_bank;
@@ -46,12 +47,15 @@ module tb_repair;
   logic [FUSE_DW-1:0] fuse_mem[FUSE_WORDS];
   int fuse_stuck_addr = -1;
   logic fuse_dead = 1'b0;
+  int fuse_dead_after = -1;
+  logic fuse_fixed = 1'b0;
   int fuse_writes = 0;
   int fuse_reads = 0;
   int shift_count = 0;
   int update_count = 0;
   bank_alloc_t alloc_tab[CHANNELS][BANKS];
   rep_rec_t ref_rec[CHANNELS][BANKS][SPARES];
+  rep_rec_t ref_fused[CHANNELS][BANKS][SPARES];
 
   always #(CLK_HALF) clk = !clk;
 
@@ -65,6 +69,7 @@ module tb_repair;
       .o_busy      (busy),
       .o_done      (done),
       .o_err       (err),
+      .o_loading   (loading),
       .i_verdict   (verdict),
       .o_alloc_bank(alloc_bank),
       .i_alloc     (alloc),
@@ -119,8 +124,9 @@ module tb_repair;
   initial begin
     forever begin
       @(posedge clk);
+      if (fuse_dead_after >= 0 && fuse_reads >= fuse_dead_after) fuse_dead = 1'b1;
       if (fuse_req && !fuse_ack && !fuse_dead) begin
-        repeat ($urandom_range(0, 3)) @(posedge clk);
+        repeat (fuse_fixed ? 2 : $urandom_range(0, 3)) @(posedge clk);
         if (fuse_write) begin
           fuse_writes++;
           fuse_mem[fuse_addr] = fuse_mem[fuse_addr] | fuse_wdata;
@@ -131,7 +137,7 @@ module tb_repair;
         end
         fuse_ack <= 1'b1;
         while (fuse_req) @(posedge clk);
-        repeat ($urandom_range(0, 2)) @(posedge clk);
+        repeat (fuse_fixed ? 0 : $urandom_range(0, 2)) @(posedge clk);
         fuse_ack <= 1'b0;
       end
     end
@@ -315,26 +321,127 @@ module tb_repair;
     check({what, ": one responding spare per address"}, bad == 0);
   endtask
 
+  // Words a fuse command must write and read, from the reference
+  function automatic int new_words();
+    int words;
+    words = 0;
+    for (int c = 0; c < CHANNELS; c++)
+    for (int b = 0; b < BANKS; b++)
+    for (int s = 0; s < SPARES; s++)
+    if (ref_rec[c][b][s].valid && ref_rec[c][b][s] != ref_fused[c][b][s]) words++;
+    return words;
+  endfunction
+
+  function automatic int record_words();
+    int words;
+    words = 0;
+    for (int c = 0; c < CHANNELS; c++)
+    for (int b = 0; b < BANKS; b++)
+    for (int s = 0; s < SPARES; s++) if (ref_rec[c][b][s].valid) words++;
+    return words;
+  endfunction
+
+  // Run a fuse command and check the words it wrote and read
+  task automatic run_fuse(input rep_err_e expected, input string what);
+    int writes;
+    int reads;
+    int expect_writes;
+    int expect_reads;
+    logic [31:0] value;
+    logic rsp_err;
+    writes = fuse_writes;
+    reads = fuse_reads;
+    expect_writes = new_words();
+    expect_reads = record_words();
+    run_command(1'b1, expected, what);
+    if (expected == REP_OK || expected == REP_FUSE_MISMATCH) begin
+      check($sformatf("%s: %0d words written (seen %0d)", what, expect_writes, fuse_writes - writes
+            ), fuse_writes - writes == expect_writes);
+      check($sformatf("%s: %0d words read back (seen %0d)", what, expect_reads, fuse_reads - reads),
+            fuse_reads - reads == expect_reads);
+      win(1'b0, 8'h10, 0, value, rsp_err);
+      check($sformatf("%s: REP_FUSE_WORDS %0d (seen %0d)", what, expect_writes, value),
+            value == expect_writes);
+      for (int c = 0; c < CHANNELS; c++)
+      for (int b = 0; b < BANKS; b++)
+      for (int s = 0; s < SPARES; s++)
+      if (ref_rec[c][b][s].valid) ref_fused[c][b][s] = ref_rec[c][b][s];
+    end
+  endtask
+
   task automatic check_fuses(input string what);
     int bad;
-    int words;
-    bad   = 0;
-    words = 0;
+    bad = 0;
     for (int c = 0; c < CHANNELS; c++)
       for (int b = 0; b < BANKS; b++)
         for (int s = 0; s < SPARES; s++) begin
           int a;
           a = (c << (BANK_W + 4)) | (b << 4) | s;
           if (fuse_mem[a] != rec_bits(ref_rec[c][b][s])) bad++;
-          if (ref_rec[c][b][s].valid) words++;
         end
     check({what, ": fuse words hold the records"}, bad == 0);
-    begin
-      logic [31:0] value;
-      logic rsp_err;
-      win(1'b0, 8'h10, 0, value, rsp_err);
-      check($sformatf("%s: REP_FUSE_WORDS %0d (seen %0d)", what, words, value), value == words);
+  endtask
+
+  // Reset the interface and wait for the fuse records to load
+  task automatic reset_and_load(input rep_err_e expected, input string what);
+    int cycles;
+    int reads;
+    int shifts;
+    int updates;
+    logic [31:0] value;
+    logic rsp_err;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    reads   = fuse_reads;
+    shifts  = shift_count;
+    updates = update_count;
+    rst_n   = 1'b1;
+    @(negedge clk);
+    check({what, ": loading after reset"}, loading && !busy);
+    win(1'b0, 8'h00, 0, value, rsp_err);
+    check($sformatf("%s: REP_STATUS %08x shows LOADING and BUSY", what, value),
+          value[28] && value[4] && !value[5]);
+    // A command pulse is not taken while loading
+    @(negedge clk);
+    soft_cmd = 1'b1;
+    @(negedge clk);
+    soft_cmd = 1'b0;
+    cycles   = 0;
+    while (loading && cycles < 400000) begin
+      @(negedge clk);
+      check({what, ": no command while loading"}, !busy && !done);
+      cycles++;
     end
+    check({what, ": load ends"}, !loading);
+    check($sformatf("%s: load result %s (seen %s)", what, expected.name(), err.name()),
+          err == expected);
+    $display("  %s: %s after %0d cycles, %0d reads", what, err.name(), cycles, fuse_reads - reads);
+    win(1'b0, 8'h00, 0, value, rsp_err);
+    check($sformatf("%s: REP_STATUS %08x done, not loading", what, value),
+          value[5] && !value[4] && !value[28] && value[3:0] == 4'(expected) &&
+          value[29] == (expected == REP_FUSE_TIMEOUT));
+    if (expected == REP_OK) begin
+      check($sformatf("%s: every fuse word read (seen %0d)", what, fuse_reads - reads),
+            fuse_reads - reads == CHANNELS * BANKS * SPARES);
+      check($sformatf("%s: two chain passes (seen %0d shifts)", what, shift_count - shifts),
+            shift_count - shifts == 2 * L);
+      check({what, ": one chain update"}, update_count - updates == 1);
+    end else begin
+      check({what, ": chains not shifted"}, shift_count == shifts && update_count == updates);
+    end
+  endtask
+
+  // Reference records after a reset: every valid fuse word
+  task automatic records_from_fuses();
+    for (int c = 0; c < CHANNELS; c++)
+      for (int b = 0; b < BANKS; b++)
+        for (int s = 0; s < SPARES; s++) begin
+          int a;
+          a = (c << (BANK_W + 4)) | (b << 4) | s;
+          ref_rec[c][b][s] = fuse_mem[a][18] ? rep_rec_t'(fuse_mem[a][REP_REC_W-1:0]) : '0;
+          ref_fused[c][b][s] = ref_rec[c][b][s];
+        end
   endtask
 
   initial begin
@@ -348,7 +455,9 @@ module tb_repair;
     logic [31:0] value;
     logic rsp_err;
     int shifts;
+    int updates;
     int writes;
+    int reads;
     void'($urandom(32'd11));
     cfg = '0;
     cfg.chan_enable = '1;
@@ -357,25 +466,35 @@ module tb_repair;
     for (int c = 0; c < CHANNELS; c++) begin
       chain[c]  = '0;
       active[c] = '0;
-      for (int b = 0; b < BANKS; b++) for (int s = 0; s < SPARES; s++) ref_rec[c][b][s] = '0;
+      for (int b = 0; b < BANKS; b++)
+      for (int s = 0; s < SPARES; s++) begin
+        ref_rec[c][b][s]   = '0;
+        ref_fused[c][b][s] = '0;
+      end
     end
     for (int a = 0; a < FUSE_WORDS; a++) fuse_mem[a] = '0;
     clear_alloc();
     set_all_verdicts(VERDICT_REPAIRABLE, 1'b1);
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+
+    $display("test: a blank part loads empty records at reset");
+    active[0]  = '1;
+    fuse_fixed = 1'b1;
+    reset_and_load(REP_OK, "blank load");
+    fuse_fixed = 1'b0;
+    check_records("blank load");
 
     $display("test: first soft repair loads and verifies the chains");
     random_alloc(3, 2);
     for (int c = 0; c < CHANNELS; c++) for (int b = 0; b < BANKS; b++) void'(ref_merge(c, b));
-    shifts = shift_count;
+    shifts  = shift_count;
+    updates = update_count;
     run_command(1'b0, REP_OK, "soft repair");
     check($sformatf("two passes of %0d shifts (seen %0d)", L, shift_count - shifts),
           shift_count - shifts == 2 * L);
-    check("one update", update_count == 1);
+    check("one update", update_count - updates == 1);
     check_records("first soft repair");
     win(1'b0, 8'h00, 0, value, rsp_err);
-    check("REP_STATUS done and merged", (value & 32'hFF) == 32'h0A0);
+    check("REP_STATUS done and merged", value == 32'h0A0);
 
     $display("test: a repeated soft repair does not merge again");
     run_command(1'b0, REP_OK, "repeated soft repair");
@@ -476,18 +595,25 @@ module tb_repair;
     set_all_verdicts(VERDICT_REPAIRABLE, 1'b1);
     verdict[0][1].complete = 1'b0;
     writes = fuse_writes;
+    reads = fuse_reads;
     run_command(1'b1, REP_NOT_COMPLETE, "fuse, not complete");
     verdict[0][1].complete = 1'b1;
     verdict[CHANNELS-1][BANKS-1].verdict = VERDICT_UNREPAIRABLE;
     run_command(1'b1, REP_UNREPAIRABLE, "fuse, unrepairable");
-    check("no fuse access when refused", fuse_writes == writes && fuse_reads == 0);
+    verdict[CHANNELS-1][BANKS-1].verdict = VERDICT_ANALYZING;
+    run_command(1'b1, REP_NOT_COMPLETE, "fuse, analyzing but marked complete");
+    check("no fuse access when refused", fuse_writes == writes && fuse_reads == reads);
+    win(1'b0, 8'h10, 0, value, rsp_err);
+    check("REP_FUSE_WORDS 0 when refused", value == 0);
     set_all_verdicts(VERDICT_REPAIRABLE, 1'b1);
 
     $display("test: fuse programming with readback");
     for (int c = 0; c < CHANNELS; c++) void'(ref_merge(c, 0));
-    run_command(1'b1, REP_OK, "fuse program");
+    run_fuse(REP_OK, "fuse program");
     check_fuses("fuse program");
-    check("every written word read back", fuse_reads == fuse_writes - writes);
+
+    $display("test: a second fuse command writes nothing and reads every record");
+    run_fuse(REP_OK, "fuse again");
 
     $display("test: a retired spare is programmed again");
     new_test();
@@ -500,7 +626,7 @@ module tb_repair;
       end
     end
     void'(ref_merge(1, 1));
-    run_command(1'b1, REP_OK, "fuse after a retire");
+    run_fuse(REP_OK, "fuse after a retire");
     check_fuses("fuse after a retire");
 
     $display("test: fuse readback mismatch and timeout");
@@ -514,17 +640,31 @@ module tb_repair;
         end
       end
     end
-    run_command(1'b1, REP_FUSE_MISMATCH, "fuse with a bad word");
+    run_fuse(REP_FUSE_MISMATCH, "fuse with a bad word");
+    win(1'b0, 8'h00, 0, value, rsp_err);
+    check("REP_STATUS keeps the mismatch", value[3:0] == 4'(REP_FUSE_MISMATCH) && value[6]);
+    new_test();
+    win(1'b0, 8'h00, 0, value, rsp_err);
+    check("a new test does not clear the mismatch", value[3:0] == 4'(REP_FUSE_MISMATCH));
     fuse_stuck_addr = -1;
+    new_test();
+    clear_alloc();
+    alloc_tab[2%CHANNELS][2].cols = 1;
+    alloc_tab[2%CHANNELS][2].col_addr[0] = COL_W'(33);
+    void'(ref_merge(2 % CHANNELS, 2));
     fuse_dead = 1'b1;
+    writes = fuse_writes;
     run_command(1'b1, REP_FUSE_TIMEOUT, "fuse with no acknowledge");
     check("request dropped after the timeout", !fuse_req);
+    check("nothing written before the timeout", fuse_writes == writes);
+    repeat (100) @(negedge clk);
+    check("REP_FUSE_TIMEOUT held", err == REP_FUSE_TIMEOUT && !busy);
     fuse_dead = 1'b0;
     cfg.fuse_timeout = 16'd16;
-    fuse_dead = 1'b0;
-    run_command(1'b1, REP_OK, "fuse after the timeout");
+    run_fuse(REP_OK, "fuse after the timeout");
+    check_fuses("fuse after the timeout");
 
-    $display("test: window errors and reset");
+    $display("test: window errors");
     win(1'b1, 8'h00, 32'h1, value, rsp_err);
     check("write to REP_STATUS errors", rsp_err);
     win(1'b0, 8'h40, 0, value, rsp_err);
@@ -532,16 +672,93 @@ module tb_repair;
     win(1'b1, 8'h04, 32'h0000_000C, value, rsp_err);
     win(1'b0, 8'h08, 0, value, rsp_err);
     check("spare 12 reads 0", !rsp_err && value == 0);
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+
+    $display("test: records come back from the fuses at reset, retired ones retired");
+    cfg.fuse_timeout = 16'd64;
+    records_from_fuses();
+    for (int c = 0; c < CHANNELS; c++) active[c] = ~active[c];
+    reset_and_load(REP_OK, "load of programmed fuses");
+    check_records("load of programmed fuses");
+    check_single_responder("load of programmed fuses");
+    win(1'b0, 8'h10, 0, value, rsp_err);
+    check("REP_FUSE_WORDS cleared by reset", value == 0);
+
+    $display("test: more records onto a part that has some");
+    new_test();
+    clear_alloc();
+    for (int c = 0; c < CHANNELS; c++) begin
+      // Replace a live row record, and add a row and a column elsewhere
+      for (int s = 0; s < SPARE_ROWS; s++) begin
+        if (ref_rec[c][1][s].valid && !ref_rec[c][1][s].retired) begin
+          alloc_tab[c][1].rows = 1;
+          alloc_tab[c][1].row_addr[0] = ref_rec[c][1][s].addr;
+          break;
+        end
+      end
+      alloc_tab[c][0].rows = 1;
+      alloc_tab[c][0].row_addr[0] = ROW_W'($urandom);
+      alloc_tab[c][0].cols = 1;
+      alloc_tab[c][0].col_addr[0] = COL_W'($urandom);
+    end
+    // A retired address allocated again gets a new spare and retires nothing
+    for (int s = 0; s < SPARE_ROWS; s++) begin
+      if (ref_rec[1][1][s].valid && ref_rec[1][1][s].retired) begin
+        alloc_tab[1][3].rows = 1;
+        alloc_tab[1][3].row_addr[0] = ref_rec[1][1][s].addr;
+        break;
+      end
+    end
+    for (int c = 0; c < CHANNELS; c++) for (int b = 0; b < BANKS; b++) void'(ref_merge(c, b));
+    run_fuse(REP_OK, "fuse onto programmed fuses");
+    check_fuses("fuse onto programmed fuses");
+    run_command(1'b0, REP_OK, "soft repair after the fuses");
+    check_records("soft repair after the fuses");
+    check_single_responder("soft repair after the fuses");
+    records_from_fuses();
+    reset_and_load(REP_OK, "second load");
+    check_records("second load");
+
+    $display("test: a macro that stops answering during the load");
+    fuse_dead_after = fuse_reads + 2 * SPARES + 3;
     for (int c = 0; c < CHANNELS; c++)
-    for (int b = 0; b < BANKS; b++) for (int s = 0; s < SPARES; s++) ref_rec[c][b][s] = '0;
-    check("spares in use cleared by reset", used == '0);
-    win(1'b1, 8'h04, 32'h0000_0101, value, rsp_err);
-    win(1'b0, 8'h08, 0, value, rsp_err);
-    check("records cleared by reset", !rsp_err && value == 0);
+    for (int b = 0; b < BANKS; b++)
+    for (int s = 0; s < SPARES; s++) if (c != 0 || b > 1) ref_rec[c][b][s] = '0;
+    reset_and_load(REP_FUSE_TIMEOUT, "load with a dead macro");
+    check("request dropped after the load timeout", !fuse_req);
+    win(1'b0, 8'h00, 0, value, rsp_err);
+    check("timeout names channel 0 bank 2 spare 3", value[27:8] == 20'h3_0200);
+    fuse_dead = 1'b0;
+    fuse_dead_after = -1;
+    writes = fuse_writes;
+    reads = fuse_reads;
+    run_command(1'b1, REP_FUSE_TIMEOUT, "fuse after a failed load");
+    check("no fuse access after a failed load", fuse_writes == writes && fuse_reads == reads);
+    begin
+      int bad;
+      bad = 0;
+      for (int c = 0; c < CHANNELS; c++)
+      for (int b = 0; b < BANKS; b++) begin
+        int rows;
+        int cols;
+        rows = 0;
+        cols = 0;
+        for (int s = 0; s < SPARES; s++) begin
+          if (ref_rec[c][b][s].valid && s < SPARE_ROWS) rows++;
+          if (ref_rec[c][b][s].valid && s >= SPARE_ROWS) cols++;
+        end
+        if (int'(used[c][b].rows) != rows || int'(used[c][b].cols) != cols) bad++;
+      end
+      check("banks read before the timeout are kept", bad == 0);
+    end
+    new_test();
+    clear_alloc();
+    run_command(1'b0, REP_OK, "soft repair after a failed load");
+    check_records("soft repair after a failed load");
+    records_from_fuses();
+    reset_and_load(REP_OK, "load with the macro back");
+    check_records("load with the macro back");
+    win(1'b0, 8'h00, 0, value, rsp_err);
+    check("LOAD_FAIL cleared by reset", !value[29]);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
