@@ -96,6 +96,17 @@ reset.
        section.
      - complete, BMC to 24
      - smtbmc
+   * - ``tap_cdc``
+     - ``aq_tap_cdc``
+     - Across any reset of the TAP, the engine or both, every register
+       access reaches the register engine at most once, only after its
+       request and with its own address, write flag and data. An access
+       that the TAP sees complete with DONE or ERROR was delivered once and
+       returns that delivery's status and read data. An access that meets no
+       reset from its Update-DR on completes with DONE or ERROR within 40
+       cycles of its request.
+     - bounded, 64
+     - smtbmc bitwuzla
 
 The FIFO proof follows one word chosen by a free input at its push and
 counts the words ahead of it. When that count reaches zero, the word popped
@@ -141,6 +152,25 @@ the engine runs. The other input constraints are listed below.
      - tRCD, tRP, tRAS, tWR and tRFC are at most 4 and tREFI at most 24. A
        re-read request is held until taken. Rows are narrowed to 1 bit and
        operation data to 2 bits, so a pause lasts at most 4 cycles.
+   * - ``tap_cdc``
+     - Both resets are asserted in the first cycle and can then be asserted
+       in any cycle for any length. TCK is an enable of ``clk`` with a
+       period of 4 to 6 ``clk`` cycles. The register engine answers an
+       access within 8 cycles and only while it is valid. Access tags are
+       8 bits.
+
+The ``tap_cdc`` harness does not contain ``aq_tap``, because a JTAG scan is
+far deeper than any bound the solver reaches. It models the TCK half of the
+handshake in ``aq_tap`` instead (the reset synchronizer and its release on
+TCK, the synchronizers reset from their own flop, the launch, request and
+drain states) and gives each access a new tag in its write data. Keep that
+model in step with ``aq_tap``. The synchronizers are modeled without
+metastability, and TCK edges fall on ``clk`` edges. At depth 64 an access
+can meet an engine reset in flight, be answered NOT_READY and be followed
+by a second access. The proof found two faults that the simulations had
+not: a result register cleared by the engine reset while the TCK side was
+still taking its acknowledge, and a new access launched while an
+acknowledge from before the reset was still in the TCK synchronizer.
 
 The narrowing in ``cmp`` and ``sched_timing`` keeps the solver within about a
 minute. The properties compare counts and bank timers, which do not depend
@@ -181,6 +211,12 @@ check fails.
      - 16 tests of 1,500 cycles, random operations with pairs and pauses,
        random timing up to 6, refresh, 75 % to 80 % array ready
      - 1,000 ACT and 1,500 column handshakes
+   * - ``tap_cdc``
+     - 200,000 cycles, TCK period 4 to 6, an update at 60 % of TCK edges,
+       engine resets of 1 to 8 cycles about every 500 cycles and TAP resets
+       of 1 to 12 cycles about every 800, engine answers after 0 to 7
+       cycles, 10 % errors, 32-bit tags
+     - 1,000 accesses answered, 20 NOT_READY, 50 resets of each side
 
 Results
 -------
@@ -220,6 +256,13 @@ whole script, with the Verilator builds, takes about four minutes.
      - proved
      - 1 s
      - not simulated here
+   * - ``tap_cdc``
+     - bounded to 64
+     - 58 s
+     - passed, 5,070 answered, 25 NOT_READY, 397 engine and 230 TAP resets
+
+The ``tap_cdc`` row was measured alone, with the same ``sby`` and Verilator
+commands that ``formal/run.sh`` uses.
 
 Each harness was also run against a unit with one line changed, to show that
 the proof can fail. A FIFO pointer that skips the wrap (at 3 entries), a high
@@ -230,8 +273,10 @@ re-read were each caught, by the proof or by the simulation.
 Limits
 ------
 
-The large build is not proved. ``cmp`` and ``sched_timing`` are bounded, and
-their depths are given above. The scheduler's remaining rules (PREA to REF,
+The large build is not proved. ``cmp``, ``sched_timing`` and ``tap_cdc`` are
+bounded, and their depths are given above. ``tap_cdc`` proves the TCK
+handshake of a model, not of ``aq_tap`` itself, and its response time is
+bounded only from the request, not from Update-DR. The scheduler's remaining rules (PREA to REF,
 tRFC, bank state and the lane rules) are checked by the scheduler's own
 assertions in simulation, not here. The pause counter harness has no random
 simulation in this script, because the same carry properties run inside

@@ -582,8 +582,11 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
      - The engine and every register reset. The TAP keeps working. A new
        access returns NOT_READY without being performed until ``clk`` is
        out of reset and STATUS bit [4] is 1. An access in flight returns
-       NOT_READY, or DONE if it completed before the reset. APB holds
-       PREADY low.
+       NOT_READY, or DONE with its read data if it completed before the
+       reset. APB holds PREADY low. After an access has ended NOT_READY in
+       flight, the next access waits two more TCK cycles (shown as BUSY)
+       before its request is raised, so that an acknowledge sent before the
+       reset is never taken as its answer.
    * - First access after ``rst_n``
      - APB is served normally in the first cycle. A TAP access is served
        once STATUS bit [4] is 1, a few TCK cycles later, and NOT_READY

@@ -101,6 +101,7 @@ disp_units="rtl/disp/aq_disp_reduce.sv rtl/disp/aq_disp.sv"
   run_sim disp_hang rtl/pkg/aq_pkg.sv $disp_units
   run_sim cmp rtl/pkg/aq_pkg.sv $cmp_units
   run_sim sched_timing rtl/pkg/aq_pkg.sv $sched_units
+  run_sim tap_cdc rtl/pkg/aq_pkg.sv rtl/common/aq_sync.sv rtl/access/aq_tap_cdc.sv
 }
 
 report

@@ -82,6 +82,7 @@ module aq_tap
   logic                      req_r;
   logic                      overrun_r;
   logic       [         1:0] last_status_r;
+  logic       [         1:0] drain_r;
   logic       [  REG_DW-1:0] last_rdata_r;
   logic       [  REG_AW-1:0] last_addr_r;
   logic                      in_flight;
@@ -210,17 +211,22 @@ module aq_tap
     if (!tck_rst_n) begin
       acc_state_r   <= ACC_IDLE;
       req_r         <= 1'b0;
+      drain_r       <= '0;
       overrun_r     <= 1'b0;
       last_status_r <= ST_DONE;
       last_rdata_r  <= '0;
       last_addr_r   <= '0;
     end else begin
+      if (drain_r != '0) begin
+        drain_r <= drain_r - 1'b1;
+      end
+
       unique case (acc_state_r)
         ACC_LAUNCH: begin
           if (!ready_sync) begin
             last_status_r <= ST_NOT_READY;
             acc_state_r   <= ACC_IDLE;
-          end else if (!ack_sync) begin
+          end else if (!ack_sync && (drain_r == '0)) begin
             req_r       <= 1'b1;
             acc_state_r <= ACC_REQ;
           end
@@ -232,8 +238,12 @@ module aq_tap
             last_rdata_r  <= i_rsp_rdata;
             acc_state_r   <= ACC_IDLE;
           end else if (!ready_sync) begin
+            // An acknowledge sent just before the clk reset can still be
+            // in the synchronizer. Hold off the next launch until it has
+            // passed, or it would be taken as that access's answer.
             req_r         <= 1'b0;
             last_status_r <= ST_NOT_READY;
+            drain_r       <= 2'd2;
             acc_state_r   <= ACC_IDLE;
           end
         end
@@ -250,7 +260,7 @@ module aq_tap
           end else begin
             last_addr_r  <= dr_shift_r[ACCESS_W-1-:REG_AW];
             last_rdata_r <= '0;
-            if (ready_sync && !ack_sync) begin
+            if (ready_sync && !ack_sync && (drain_r == '0)) begin
               req_r       <= 1'b1;
               acc_state_r <= ACC_REQ;
             end else if (ready_sync) begin

@@ -70,8 +70,6 @@ module aq_tap_cdc
       dropped_r <= 1'b0;
       ack_r     <= 1'b0;
       ready_r   <= 1'b0;
-      status_r  <= ST_DONE;
-      rdata_r   <= '0;
       valid_r   <= 1'b0;
     end else begin
       unique case (state_r)
@@ -80,10 +78,8 @@ module aq_tap_cdc
           if (settle_r == 2'(SETTLE_CYCLES)) begin
             ready_r <= 1'b1;
             if (req_sync) begin
-              status_r <= ST_NOT_READY;
-              rdata_r  <= '0;
-              ack_r    <= 1'b1;
-              state_r  <= CDC_ACK;
+              ack_r   <= 1'b1;
+              state_r <= CDC_ACK;
             end else begin
               state_r <= CDC_IDLE;
             end
@@ -105,10 +101,8 @@ module aq_tap_cdc
             if (dropped_r || !req_sync) begin
               state_r <= CDC_IDLE;
             end else begin
-              status_r <= i_err ? ST_ERROR : ST_DONE;
-              rdata_r  <= (i_err || write_r) ? '0 : i_rdata;
-              ack_r    <= 1'b1;
-              state_r  <= CDC_ACK;
+              ack_r   <= 1'b1;
+              state_r <= CDC_ACK;
             end
           end
         end
@@ -120,6 +114,18 @@ module aq_tap_cdc
         end
         default: state_r <= CDC_SETTLE;
       endcase
+    end
+  end
+
+  // Hold the result across a reset. The TCK side can still be taking an
+  // acknowledge that left before the reset, and it must read that result.
+  always_ff @(posedge clk) begin
+    if (rst_n && (state_r == CDC_SETTLE) && (settle_r == 2'(SETTLE_CYCLES)) && req_sync) begin
+      status_r <= ST_NOT_READY;
+      rdata_r  <= '0;
+    end else if (rst_n && (state_r == CDC_BUSY) && i_done && !dropped_r && req_sync) begin
+      status_r <= i_err ? ST_ERROR : ST_DONE;
+      rdata_r  <= (i_err || write_r) ? '0 : i_rdata;
     end
   end
 
