@@ -836,10 +836,11 @@ module aq_repair
   assign o_loading = loading_r;
   assign o_alloc_bank = alloc_bank_r;
   assign o_used = used_r;
-  assign o_rep_shift = shift_r;
-  assign o_rep_update = update_r;
+  // Drop the chain and fuse strobes in the first reset cycle, as the array lanes do
+  assign o_rep_shift = shift_r && rst_n;
+  assign o_rep_update = update_r && rst_n;
   assign o_rep_sdo = sdo_r;
-  assign o_fuse_req = fuse_req_r;
+  assign o_fuse_req = fuse_req_r && rst_n;
   assign o_fuse_write = fuse_write_r;
   assign o_fuse_addr = fuse_addr_r;
   assign o_fuse_wdata = fuse_wdata_r;
