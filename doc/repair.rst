@@ -33,6 +33,10 @@ The analyzers are seeded from the records. For each channel and bank,
 set, retired or not, so an analyzer never allocates a spare that has been
 used before.
 
+A verdict counts as complete when its complete bit is set and it reads
+repairable or unrepairable. Banks above banks_m1 and channels that are not
+enabled are not checked.
+
 Fuse records at reset
 ---------------------
 
@@ -85,10 +89,6 @@ out. While LOAD_FAIL is 1, every FUSE_PROGRAM ends with
 ``REP_FUSE_TIMEOUT`` after the verdict check and makes no fuse access,
 because a word that was not read may hold a record. Soft repair is still
 allowed.
-
-A verdict counts as complete when its complete bit is set and it reads
-repairable or unrepairable. Banks above banks_m1 and channels that are not
-enabled are not checked.
 
 Soft repair
 -----------
