@@ -45,6 +45,9 @@ loads the records it finds. A part whose fuses already hold records
 therefore starts repaired, and its analyzers are seeded from those records
 in the first test.
 
+#. The interface waits until ``i_fuse_ack`` has been 0 for 1,024
+   cycles in a row. An access cut off by the reset can then no longer
+   answer a read of the load.
 #. Every fuse word is read with the fuse handshake (``o_fuse_write`` = 0),
    in the order channel, bank, spare, each ascending. This includes
    channels that are not enabled and banks above banks_m1, so
@@ -60,14 +63,17 @@ in the first test.
    chains are updated and the records are shifted again and compared, as
    for soft repair. A blank part thus starts with every chain cleared.
 
-The load starts in the first cycle after reset. A fuse word takes
+The load starts in the first cycle after reset and uses a handshake
+timeout of 1,024 cycles, the reset value of FUSE_TIMEOUT, whatever
+FUSE_TIMEOUT holds. The wait of step 1 takes 1,024 cycles with a quiet
+macro. A fuse word takes
 a + r + 2 cycles, where a is the number of cycles from the rising edge of
 ``clk`` at which ``o_fuse_req`` is first 1 to the one at which
 ``i_fuse_ack`` is first seen at 1, and r the number from the edge at which
 ``o_fuse_req`` is first 0 again to the one at which ``i_fuse_ack`` is
 first seen at 0. The two chain passes then take
 2 x BANKS x 12 x (CH + 20) cycles. With a = 3 and r = 1 the whole load
-takes 6,912 cycles in the small build and 32,256 in the large build.
+takes 7,936 cycles in the small build and 33,280 in the large build.
 
 While the load runs, REP_STATUS.BUSY and REP_STATUS.LOADING are 1. STATUS
 shows the engine idle, and configuration, program and window accesses are
@@ -81,7 +87,8 @@ REP_STATUS.ERR holds its result, ``REP_OK``, ``REP_FUSE_TIMEOUT`` or
 ``REP_CHAIN_MISMATCH``, until the first command. STATUS, ERROR and
 IRQ_STATUS are not changed by the load.
 
-A handshake timeout ends the load at once. The records of the banks read
+A handshake timeout ends the load at once, and so does ``i_fuse_ack``
+staying 1 for 1,024 cycles in step 1. The records of the banks read
 completely before it are kept, the other banks read as blank, the chains
 are not shifted, and REP_STATUS.LOAD_FAIL is set until the next reset.
 REP_STATUS.ERR_CHANNEL, ERR_BANK and ERR_SPARE name the word that timed
@@ -234,6 +241,11 @@ The fuse macro is synchronous to ``clk`` and uses a four-phase handshake.
    the first edge at which it sees ``i_fuse_ack`` = 1.
 #. The interface lowers ``o_fuse_req`` in the next cycle, and the macro
    then lowers ``i_fuse_ack``.
+
+An engine reset can drop ``o_fuse_req`` before ``i_fuse_ack`` rises. The
+macro may then finish the access, but it must raise ``i_fuse_ack`` within
+1,024 cycles of the request and lower it once it sees ``o_fuse_req`` at 0.
+A write cut off this way can leave any of its new bits programmed.
 
 Each wait for ``i_fuse_ack`` to change is limited to FUSE_TIMEOUT cycles.
 If the awaited level is not seen at any of the FUSE_TIMEOUT rising edges

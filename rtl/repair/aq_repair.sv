@@ -41,6 +41,7 @@ module aq_repair
   localparam int unsigned SPARE_W = 4;
   localparam int unsigned BIT_CNT_W = 5;
   localparam int unsigned ISSUE_W = CH_W + 1;
+  localparam logic [FUSE_TIMEOUT_W-1:0] FUSE_LOAD_TIMEOUT = 16'd1024;
 
   typedef enum logic [4:0] {
     RS_IDLE        = 5'd0,
@@ -64,7 +65,8 @@ module aq_repair
     RS_F_WRITE     = 5'd18,
     RS_L_WAIT_LOW  = 5'd19,
     RS_L_WAIT_ACK  = 5'd20,
-    RS_L_WRITE     = 5'd21
+    RS_L_WRITE     = 5'd21,
+    RS_L_QUIET     = 5'd22
   } rep_state_e;
 
   typedef enum logic [1:0] {
@@ -154,7 +156,9 @@ module aq_repair
   logic [FUSE_AW-1:0] fuse_addr_r;
   logic [FUSE_DW-1:0] fuse_wdata_r;
   logic [FUSE_TIMEOUT_W-1:0] wait_r;
+  logic [FUSE_TIMEOUT_W-1:0] quiet_r;
   logic wait_expired;
+  logic load_expired;
 
   // RAM port
   logic ram_en;
@@ -248,6 +252,9 @@ module aq_repair
 
   assign wait_expired = (i_cfg.fuse_timeout != '0) && ((wait_r + 1'b1) >= i_cfg.fuse_timeout);
 
+  // The load runs before software can set FUSE_TIMEOUT, so it keeps the reset value
+  assign load_expired = ((wait_r + 1'b1) >= FUSE_LOAD_TIMEOUT);
+
   // Use the RAM for the command
   always_comb begin
     fsm_ram_en   = 1'b0;
@@ -295,7 +302,8 @@ module aq_repair
   // Command sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_r <= RS_L_WAIT_LOW;
+      state_r <= RS_L_QUIET;
+      quiet_r <= '0;
       loading_r <= 1'b1;
       load_fail_r <= 1'b0;
       pend_r <= '0;
@@ -646,13 +654,32 @@ module aq_repair
           end
         end
 
+        // Wait until an access cut off by the reset can no longer be answered
+        RS_L_QUIET: begin
+          if (i_fuse_ack) begin
+            quiet_r <= '0;
+            wait_r  <= wait_r + 1'b1;
+            if (load_expired) begin
+              final_err_r <= REP_FUSE_TIMEOUT;
+              load_fail_r <= 1'b1;
+              state_r     <= RS_FINISH;
+            end
+          end else begin
+            wait_r  <= '0;
+            quiet_r <= quiet_r + 1'b1;
+            if ((quiet_r + 1'b1) >= FUSE_LOAD_TIMEOUT) begin
+              state_r <= RS_L_WAIT_LOW;
+            end
+          end
+        end
+
         // Read every fuse word after reset
         RS_L_WAIT_LOW: begin
           if (!i_fuse_ack) begin
             fuse_req_r <= 1'b1;
             wait_r     <= '0;
             state_r    <= RS_L_WAIT_ACK;
-          end else if (wait_expired) begin
+          end else if (load_expired) begin
             final_err_r <= REP_FUSE_TIMEOUT;
             load_fail_r <= 1'b1;
             err_ch_r    <= 8'(ch_r);
@@ -676,7 +703,7 @@ module aq_repair
             end else begin
               state_r <= RS_L_WRITE;
             end
-          end else if (wait_expired) begin
+          end else if (load_expired) begin
             fuse_req_r  <= 1'b0;
             final_err_r <= REP_FUSE_TIMEOUT;
             load_fail_r <= 1'b1;

@@ -49,6 +49,8 @@ module tb_repair;
   logic fuse_dead = 1'b0;
   int fuse_dead_after = -1;
   logic fuse_fixed = 1'b0;
+  int fuse_slow = 0;
+  int fuse_cut = 0;
   int fuse_writes = 0;
   int fuse_reads = 0;
   int shift_count = 0;
@@ -126,14 +128,22 @@ module tb_repair;
       @(posedge clk);
       if (fuse_dead_after >= 0 && fuse_reads >= fuse_dead_after) fuse_dead = 1'b1;
       if (fuse_req && !fuse_ack && !fuse_dead) begin
-        repeat (fuse_fixed ? 2 : $urandom_range(0, 3)) @(posedge clk);
-        if (fuse_write) begin
-          fuse_writes++;
-          fuse_mem[fuse_addr] = fuse_mem[fuse_addr] | fuse_wdata;
+        logic write;
+        logic [FUSE_AW-1:0] addr;
+        logic [FUSE_DW-1:0] wdata;
+        write = fuse_write;
+        addr  = fuse_addr;
+        wdata = fuse_wdata;
+        repeat (fuse_slow != 0 ? fuse_slow : (fuse_fixed ? 2 : $urandom_range(0, 3))) @(posedge clk);
+        // A request cut off by a reset is still finished, as a slow macro would
+        if (!fuse_req) fuse_cut++;
+        if (write) begin
+          if (fuse_req) fuse_writes++;
+          fuse_mem[addr] = fuse_mem[addr] | wdata;
         end else begin
-          fuse_reads++;
-          fuse_rdata <= fuse_mem[fuse_addr];
-          if (int'(fuse_addr) == fuse_stuck_addr) fuse_rdata <= fuse_mem[fuse_addr] & ~32'h4_0000;
+          if (fuse_req) fuse_reads++;
+          fuse_rdata <= fuse_mem[addr];
+          if (int'(addr) == fuse_stuck_addr) fuse_rdata <= fuse_mem[addr] & ~32'h4_0000;
         end
         fuse_ack <= 1'b1;
         while (fuse_req) @(posedge clk);
@@ -759,6 +769,32 @@ module tb_repair;
     check_records("load with the macro back");
     win(1'b0, 8'h00, 0, value, rsp_err);
     check("LOAD_FAIL cleared by reset", !value[29]);
+
+    $display("test: an engine reset cuts off a slow fuse read");
+    fuse_slow = 300;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    begin
+      int cycles;
+      cycles = 0;
+      while (!(fuse_req && !fuse_write && fuse_mem[fuse_addr] != fuse_mem[0]) && cycles < 400000) begin
+        @(negedge clk);
+        cycles++;
+      end
+      check("a read of a word other than word 0 is cut off", fuse_req);
+    end
+    repeat (50) @(negedge clk);
+    fuse_slow = 0;
+    begin
+      int cut;
+      cut = fuse_cut;
+      records_from_fuses();
+      reset_and_load(REP_OK, "load after a cut-off read");
+      check("the cut-off read was answered late", fuse_cut == cut + 1);
+    end
+    check_records("load after a cut-off read");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
