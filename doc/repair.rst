@@ -87,10 +87,12 @@ REP_STATUS.ERR holds its result, ``REP_OK``, ``REP_FUSE_TIMEOUT`` or
 ``REP_CHAIN_MISMATCH``, until the first command. STATUS, ERROR and
 IRQ_STATUS are not changed by the load.
 
-A handshake timeout ends the load at once, and so does ``i_fuse_ack``
+A handshake timeout ends the reads at once, and so does ``i_fuse_ack``
 staying 1 for 1,024 cycles in step 1. The records of the banks read
-completely before it are kept, the other banks read as blank, the chains
-are not shifted, and REP_STATUS.LOAD_FAIL is set until the next reset.
+completely before it are kept and the other banks read as blank. These
+records are then loaded into the chains as in step 5, so the active repair
+settings always match the analyzers' seeds. REP_STATUS.ERR holds
+``REP_FUSE_TIMEOUT`` and REP_STATUS.LOAD_FAIL is set until the next reset.
 REP_STATUS.ERR_CHANNEL, ERR_BANK and ERR_SPARE name the word that timed
 out. While LOAD_FAIL is 1, every FUSE_PROGRAM ends with
 ``REP_FUSE_TIMEOUT`` after the verdict check and makes no fuse access,

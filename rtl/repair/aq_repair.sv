@@ -66,7 +66,8 @@ module aq_repair
     RS_L_WAIT_LOW  = 5'd19,
     RS_L_WAIT_ACK  = 5'd20,
     RS_L_WRITE     = 5'd21,
-    RS_L_QUIET     = 5'd22
+    RS_L_QUIET     = 5'd22,
+    RS_L_CHAINS    = 5'd23
   } rep_state_e;
 
   typedef enum logic [1:0] {
@@ -662,7 +663,7 @@ module aq_repair
             if (load_expired) begin
               final_err_r <= REP_FUSE_TIMEOUT;
               load_fail_r <= 1'b1;
-              state_r     <= RS_FINISH;
+              state_r     <= RS_L_CHAINS;
             end
           end else begin
             wait_r  <= '0;
@@ -685,7 +686,7 @@ module aq_repair
             err_ch_r    <= 8'(ch_r);
             err_bank_r  <= 8'(bank_r);
             err_spare_r <= spare_r;
-            state_r     <= RS_FINISH;
+            state_r     <= RS_L_CHAINS;
           end else begin
             wait_r <= wait_r + 1'b1;
           end
@@ -710,7 +711,7 @@ module aq_repair
             err_ch_r    <= 8'(ch_r);
             err_bank_r  <= 8'(bank_r);
             err_spare_r <= spare_r;
-            state_r     <= RS_FINISH;
+            state_r     <= RS_L_CHAINS;
           end else begin
             wait_r <= wait_r + 1'b1;
           end
@@ -731,12 +732,17 @@ module aq_repair
             ch_r        <= ch_r + 1'b1;
             fuse_addr_r <= {ch_r + 1'b1, BANK_W'(0), SPARE_W'(0)};
           end else begin
-            pass_r  <= 1'b0;
-            bank_r  <= BANK_W'(BANKS - 1);
-            spare_r <= SPARE_W'(SPARES - 1);
-            issue_r <= '0;
-            state_r <= RS_C_LOAD;
+            state_r <= RS_L_CHAINS;
           end
+        end
+
+        // Load the chains with what was read, the rest blank after a timeout
+        RS_L_CHAINS: begin
+          pass_r  <= 1'b0;
+          bank_r  <= BANK_W'(BANKS - 1);
+          spare_r <= SPARE_W'(SPARES - 1);
+          issue_r <= '0;
+          state_r <= RS_C_LOAD;
         end
 
         RS_FINISH: begin

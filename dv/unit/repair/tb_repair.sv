@@ -134,7 +134,10 @@ module tb_repair;
         write = fuse_write;
         addr  = fuse_addr;
         wdata = fuse_wdata;
-        repeat (fuse_slow != 0 ? fuse_slow : (fuse_fixed ? 2 : $urandom_range(0, 3))) @(posedge clk);
+        repeat (fuse_slow != 0 ? fuse_slow : (fuse_fixed ? 2 : $urandom_range(
+            0, 3
+        )))
+        @(posedge clk);
         // A request cut off by a reset is still finished, as a slow macro would
         if (!fuse_req) fuse_cut++;
         if (write) begin
@@ -434,12 +437,10 @@ module tb_repair;
     if (expected == REP_OK) begin
       check($sformatf("%s: every fuse word read (seen %0d)", what, fuse_reads - reads),
             fuse_reads - reads == CHANNELS * BANKS * SPARES);
-      check($sformatf("%s: two chain passes (seen %0d shifts)", what, shift_count - shifts),
-            shift_count - shifts == 2 * L);
-      check({what, ": one chain update"}, update_count - updates == 1);
-    end else begin
-      check({what, ": chains not shifted"}, shift_count == shifts && update_count == updates);
     end
+    check($sformatf("%s: two chain passes (seen %0d shifts)", what, shift_count - shifts),
+          shift_count - shifts == 2 * L);
+    check({what, ": one chain update"}, update_count - updates == 1);
   endtask
 
   // Reference records after a reset: every valid fuse word
@@ -737,6 +738,7 @@ module tb_repair;
     check("request dropped after the load timeout", !fuse_req);
     win(1'b0, 8'h00, 0, value, rsp_err);
     check("timeout names channel 0 bank 2 spare 3", value[27:8] == 20'h3_0200);
+    check_records("load with a dead macro");
     fuse_dead = 1'b0;
     fuse_dead_after = -1;
     writes = fuse_writes;
