@@ -276,7 +276,10 @@ Limits
 The large build is not proved. ``cmp``, ``sched_timing`` and ``tap_cdc`` are
 bounded, and their depths are given above. ``tap_cdc`` proves the TCK
 handshake of a model, not of ``aq_tap`` itself, and its response time is
-bounded only from the request, not from Update-DR. The scheduler's remaining rules (PREA to REF,
+bounded only from the request, not from Update-DR. TCK at 8 ``clk``
+cycles, the 480 MHz and 60 MHz operating point, and register answers slower
+than 8 cycles, such as a REP_REC_DATA read during the fuse load, are covered
+neither by the proof nor by its simulation. The scheduler's remaining rules (PREA to REF,
 tRFC, bank state and the lane rules) are checked by the scheduler's own
 assertions in simulation, not here. The pause counter harness has no random
 simulation in this script, because the same carry properties run inside
