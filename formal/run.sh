@@ -106,6 +106,7 @@ ra_units="rtl/common/aq_ram_1r1w.sv rtl/common/aq_ram_1rw.sv rtl/common/aq_ram_t
   run_sim cmp rtl/pkg/aq_pkg.sv $cmp_units
   run_sim sched_timing rtl/pkg/aq_pkg.sv $sched_units
   run_sim ra_input rtl/pkg/aq_pkg.sv $ra_units
+  run_sim tap_cdc rtl/pkg/aq_pkg.sv rtl/common/aq_sync.sv rtl/access/aq_tap_cdc.sv
 }
 
 report
