@@ -438,7 +438,7 @@ module aq_array_model
     int prow;
     int pcol;
 
-    key = word_key(bank, row, col);
+    key = repaired_key(bank, row, col);
     old_word = read_word(key);
     new_word = data;
     back_to_back = (last_col_key == key) && (last_col_cycle == cycle - 1);
@@ -520,7 +520,7 @@ module aq_array_model
     int prow;
     int pcol;
 
-    key = word_key(bank, row, col);
+    key = repaired_key(bank, row, col);
     back_to_back = (last_col_key == key) && (last_col_cycle == cycle - 1);
     prow = phys_row(row);
     pcol = phys_col(col);
@@ -662,6 +662,73 @@ module aq_array_model
       violation($sformatf(
                 "refresh early: REF %0d cycles after the last, tREFI %0d", interval, t_refi));
   endtask
+
+  // Soft repair
+  // A repaired row or column is served by its spare, and a word on both goes to the cell where
+  // the spare row crosses the spare column. Spare cells use keys that no logical word can have.
+  localparam int SPARE_ROW_FLAG = 1 << 18;
+  localparam int SPARE_COL_FLAG = 1 << 7;
+
+  rep_rec_t repair_rec[BANKS][SPARES] = '{default: '0};
+  longint unsigned spare_hits[BANKS][SPARES] = '{default: 0};
+
+  function automatic void load_repair(logic [REP_CHAIN_LEN-1:0] settings);
+    for (int b = 0; b < BANKS; b++) begin
+      for (int s = 0; s < SPARES; s++) begin
+        repair_rec[b][s] = rep_rec_t'(settings[(SPARES*b+s)*REP_REC_W+:REP_REC_W]);
+        for (int k = (s < SPARE_ROWS) ? 0 : SPARE_ROWS; k < s; k++)
+          if (answers(repair_rec[b][k]) && answers(repair_rec[b][s]) &&
+              repair_rec[b][k].addr == repair_rec[b][s].addr)
+            violation($sformatf("bank %0d spares %0d and %0d answer address %0d", b, k, s,
+                                repair_rec[b][s].addr));
+      end
+    end
+  endfunction
+
+  function automatic bit answers(rep_rec_t r);
+    return r.valid && !r.retired;
+  endfunction
+
+  function automatic int spare_row_of(int bank, int row);
+    for (int s = 0; s < SPARE_ROWS; s++)
+      if (answers(repair_rec[bank][s]) && int'(repair_rec[bank][s].addr) == row) return s;
+    return -1;
+  endfunction
+
+  function automatic int spare_col_of(int bank, int col);
+    for (int s = 0; s < SPARE_COLS; s++)
+      if (answers(repair_rec[bank][SPARE_ROWS+s]) && int'(repair_rec[bank][SPARE_ROWS+s].addr) == col)
+        return s;
+    return -1;
+  endfunction
+
+  // Key of the cell that serves a logical word, counting every access to a spare
+  function automatic longint repaired_key(int bank, int row, int col);
+    int spare_row = spare_row_of(bank, row);
+    int spare_col = spare_col_of(bank, col);
+    if (spare_row >= 0) spare_hits[bank][spare_row]++;
+    if (spare_col >= 0) spare_hits[bank][SPARE_ROWS+spare_col]++;
+    return word_key(bank, (spare_row >= 0) ? SPARE_ROW_FLAG | spare_row : row,
+                    (spare_col >= 0) ? SPARE_COL_FLAG | spare_col : col);
+  endfunction
+
+  // Place a single-cell fault on a spare row (at logical column col), a spare column (at
+  // logical row row) or where both cross; -1 leaves that coordinate on the main array
+  function automatic void add_spare_fault(fault_t f, int spare_row, int spare_col, int row,
+                                          int col);
+    longint key;
+    key = word_key(f.bank, (spare_row >= 0) ? SPARE_ROW_FLAG | spare_row : row,
+                   (spare_col >= 0) ? SPARE_COL_FLAG | spare_col : col);
+    if (!(f.cls inside {FLT_SAF, FLT_TF, FLT_DRDF, FLT_DDRDF, FLT_DIRF, FLT_DTF, FLT_DWDF,
+                        FLT_INTERMITTENT}))
+      violation($sformatf("%s cannot sit on a spare", class_name(f.cls)));
+    victim_index[key].push_back(faults.size());
+    faults.push_back(f);
+  endfunction
+
+  function automatic void clear_spare_hits();
+    for (int b = 0; b < BANKS; b++) for (int s = 0; s < SPARES; s++) spare_hits[b][s] = 0;
+  endfunction
 
   // Clock the port
   always @(posedge clk) begin

@@ -15,43 +15,100 @@ module aq_fuse_model
     output logic [FUSE_DW-1:0] o_rdata
 );
 
+  typedef struct {
+    longint cycle;
+    bit write;
+    int addr;
+    logic [FUSE_DW-1:0] data;
+  } fuse_access_t;
+
+  // Contents and injected defects
   logic [FUSE_DW-1:0] fuses[longint];
   int unsigned delay = 2;
-  int unsigned wait_left = 0;
   bit silent = 0;
+  bit hold_ack = 0;
+  logic [FUSE_DW-1:0] stuck_zero = '0;
+
+  // Results seen at the port
+  fuse_access_t accesses[$];
   int unsigned writes = 0;
   int unsigned reads = 0;
+  int unsigned abandoned = 0;
+  longint req_rise = -1;
+  longint req_fall = -1;
   int unsigned errors = 0;
-  logic [FUSE_DW-1:0] stuck_zero = '0;
+
+  longint cycle = 0;
+  int unsigned wait_left = 0;
+  int unsigned reset_cycles = 0;
+  bit req_r = 0;
+  bit ack_seen = 0;
+  logic write_r = 0;
+  logic [FUSE_AW-1:0] addr_r = '0;
+  logic [FUSE_DW-1:0] wdata_r = '0;
 
   initial begin
     o_ack   = 0;
     o_rdata = '0;
   end
 
+  function automatic void violation(string text);
+    errors++;
+    if (errors <= 20) $display("ERROR fuse cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic void preload(int address, logic [FUSE_DW-1:0] value);
+    fuses[address] = value;
+  endfunction
+
+  function automatic void clear_counts();
+    accesses.delete();
+    writes = 0;
+    reads = 0;
+    abandoned = 0;
+    errors = 0;
+  endfunction
+
+  function automatic logic [FUSE_DW-1:0] word(int address);
+    return fuses.exists(address) ? fuses[address] : '0;
+  endfunction
+
   always @(posedge clk) begin
-    if (!rst_n && i_req) begin
-      errors++;
-      $display("ERROR fuse: request in reset");
-    end
+    cycle++;
+    reset_cycles = rst_n ? 0 : reset_cycles + 1;
+
+    // Check the handshake
+    if (reset_cycles > 3 && i_req) violation("request in reset");
+    if (i_req && !req_r && o_ack) violation("request raised before the acknowledge fell");
+    if (i_req && req_r && (i_write !== write_r || i_addr !== addr_r || (i_write && i_wdata !== wdata_r)))
+      violation("write, address or data changed while the request was held");
+    if (i_req && o_ack && ack_seen) violation("request held after the acknowledge was seen");
+    if (!i_req && req_r && !o_ack) abandoned++;
+    if (i_req && !req_r) req_rise = cycle;
+    if (!i_req && req_r) req_fall = cycle;
+    ack_seen = i_req && o_ack;
+    req_r    = i_req;
+    write_r  = i_write;
+    addr_r   = i_addr;
+    wdata_r  = i_wdata;
+
+    // Answer a request after the delay; bits can only be blown, never cleared
     if (i_req && !o_ack) begin
       if (wait_left == 0) wait_left = delay + 1;
       wait_left--;
       if (wait_left == 0 && !silent) begin
         if (i_write) begin
-          fuses[i_addr] = (fuses.exists(i_addr) ? fuses[i_addr] : '0) | (i_wdata & ~stuck_zero);
+          fuses[i_addr] = word(i_addr) | (i_wdata & ~stuck_zero);
           writes++;
         end else begin
-          o_rdata <= fuses.exists(i_addr) ? fuses[i_addr] : '0;
+          o_rdata <= word(i_addr);
           reads++;
         end
+        accesses.push_back('{cycle: cycle, write: i_write, addr: int'(i_addr), data: i_write ? i_wdata : word(i_addr)});
         o_ack <= 1;
       end
-    end else if (!i_req && o_ack) o_ack <= 0;
+    end else if (!i_req && o_ack && !hold_ack) o_ack <= 0;
+    if (!i_req) wait_left = 0;
   end
-
-  function automatic logic [FUSE_DW-1:0] word(int address);
-    return fuses.exists(address) ? fuses[address] : '0;
-  endfunction
 
 endmodule
