@@ -399,7 +399,7 @@ task automatic check_fuse_access(int index, bit write, int address);
 endtask
 
 // Wait for the fuse records read back after reset
-task automatic wait_fuse_load(output logic [31:0] value);
+task automatic load_result(output logic [31:0] value);
   longint started = cycle;
   do begin
     repeat (64) @(posedge clk);
@@ -411,7 +411,7 @@ endtask
 // Start from a blank part once the read-back after the last reset is over
 task automatic prepare(tb_cfg_t c);
   logic [31:0] value;
-  wait_fuse_load(value);
+  load_result(value);
   configure(c);
   clear_arrays();
   clear_expected_records();
@@ -654,7 +654,7 @@ task automatic reset_and_load(tb_cfg_t c);
   expect_equal(value[18:17], 2'b11, "ERROR START_REFUSED and WRITE_REFUSED while loading");
   reg_write(REG_CTRL, 32'h4);
   configure(c);
-  wait_fuse_load(value);
+  load_result(value);
   expect_equal(value[3:0], REP_OK, "REP_STATUS.ERR of the fuse load");
   expect_equal(value[5], 1, "REP_STATUS.DONE after the fuse load");
   expect_equal(value[29], 0, "REP_STATUS.LOAD_FAIL");
@@ -699,9 +699,10 @@ task automatic test_fuse_load_timeout();
   shifts_before = g_chan[0].chain.shifts;
   engine_reset();
   configure(c);
-  wait_fuse_load(value);
+  load_result(value);
   expect_equal(value[3:0], REP_FUSE_TIMEOUT, "REP_STATUS.ERR of the fuse load");
   expect_equal(value[29], 1, "REP_STATUS.LOAD_FAIL");
+  expect_equal(value[27:8], 0, "REP_STATUS channel, bank and spare of the failed word");
   expect_equal(fuse.abandoned, 1, "abandoned fuse requests");
   expect_equal(g_chan[0].chain.shifts - shifts_before, 0, "chain shifts after the failed load");
   fuse.silent = 0;
