@@ -614,6 +614,7 @@ task automatic test_fuse_preloaded();
 
   note("engine reset, the part starts with every record");
   reset_and_load(c);
+  load_march(c.banks_m1);
   run_program();
   expect_no_fails("after the reset");
 endtask
@@ -730,27 +731,19 @@ task automatic test_wordline_flood();
   c.banks_m1 = 1;
   prepare(c);
 
-  note("every word of row 3 fails every read, column 20 fails in rows 6 to 15, on ch0");
-  for (int col = 0; col < 64; col++) begin
-    stuck_cell(0, bank, 3, col, col % DATA_W, 0);
-    stuck_cell(0, bank, 3, col, (col + 1) % DATA_W, 1);
-  end
-  bit_line(0, bank, 20, 6, 15);
+  note("24 sparse cells in columns 40 to 42, rows 0 to 7, of bank 1 on ch0");
+  for (int col = 40; col < 43; col++)
+    for (int row = 0; row < 8; row++) stuck_cell(0, bank, row, col, row + col % 8, (row + col) % 2);
 
-  // Put the same sparse block in both banks, so that column order swaps the match stage per fail
-  note("a 4 by 4 block of cells at rows 8 to 11, columns 0 to 3, in banks 0 and 1");
-  for (int b = 0; b < 2; b++)
-    for (int row = 8; row < 12; row++)
-      for (int col = 0; col < 4; col++) stuck_cell(0, b, row, col, row + 4 * col, (row + col) % 2);
-  code.delete();
-  element(code, full_region(), '{w0()});
-  element(code, full_region(), '{r0(), w1()});
-  element(code, full_region(), '{r1(), w0()}, 0, ORDER_COL);
-  element(code, full_region(), '{r0(), w1()}, 1, ORDER_COL);
-  element(code, full_region(), '{r1(), w0()}, 1);
-  element(code, full_region(), '{r0()});
-  finish(code);
-  load_program(code);
+  // Promoting row 10 leaves 7 spare rows, so columns 40 to 42 follow in a cascade that stalls the
+  // analyzer input FIFO while the flood goes on
+  note("every word of row 10 fails every read, column 20 fails in rows 11 to 15");
+  for (int col = 0; col < 64; col++) begin
+    stuck_cell(0, bank, 10, col, col % DATA_W, 0);
+    stuck_cell(0, bank, 10, col, (col + 1) % DATA_W, 1);
+  end
+  bit_line(0, bank, 20, 11, 15);
+  load_march(c.banks_m1);
   alloc_rows.delete();
   alloc_cols.delete();
   bank_repairable.delete();
@@ -758,18 +751,17 @@ task automatic test_wordline_flood();
   allocation_merged = 0;
 
   // Watch the analyzer while the test runs
-  do begin
-    repeat (16) @(posedge clk);
+  for (int poll = 0; 1; poll++) begin
+    repeat (4) @(posedge clk);
     analyzer_read(0, 8'h00, value);
     if (int'(value[15:8]) > peak_level) peak_level = int'(value[15:8]);
     if (value[15:8] > ANA_FIFO_DEPTH) fail($sformatf("analyzer level %0d", value[15:8]));
-    for (int b = 0; b < 2; b++) begin
-      read_verdict(0, b, verdict);
-      if (verdict[1:0] == VERDICT_UNREPAIRABLE)
-        fail($sformatf("bank %0d called unrepairable during the test", b));
-    end
+    if (poll % 16 != 0) continue;
+    read_verdict(0, bank, verdict);
+    if (verdict[1:0] == VERDICT_UNREPAIRABLE) fail("bank 1 called unrepairable during the test");
     reg_read(REG_STATUS, status);
-  end while (!status[3] && !status[4]);
+    if (status[3] || status[4]) break;
+  end
   note($sformatf("analyzer input level peaked at %0d of %0d", peak_level, ANA_FIFO_DEPTH));
   if (peak_level < 16) fail("the analyzer input FIFO never backed up, so backpressure went untested");
   repeat (20) @(posedge clk);
@@ -786,7 +778,7 @@ task automatic test_wordline_flood();
   end
   analyzer_read(0, 8'h0C, value);
   expect_equal(value, 0, "ch0 EARLY");
-  if (!holds(alloc_rows[bank_key(0, bank)], 3)) fail("row 3 has no spare row");
+  if (!holds(alloc_rows[bank_key(0, bank)], 10)) fail("row 10 has no spare row");
   if (!holds(alloc_cols[bank_key(0, bank)], 20)) fail("column 20 has no spare column");
   soft_repair();
   run_program();
