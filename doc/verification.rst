@@ -61,7 +61,7 @@ topology section, so you inject a fault at a physical position and its
 neighbors are the cells around it in the same mat. The true and complement
 map sets the discharged value of a cell. Every ACT rewrites its whole word
 line, which counts as a dummy read of every cell on it, restores the charge
-of leaky cells and strengthens cells with a resistive open.
+of leaky cells and senses the cells with a resistive open.
 
 Every handshake is checked against these rules of the Array port section:
 tRCD, tRAS, tRP, tWR and tRFC distances, ACT only to a precharged bank,
@@ -85,9 +85,43 @@ given cycle to hang the channel.
 Fault classes
 ~~~~~~~~~~~~~
 
-Each class applies the activation rule of the thesis section named in
-``aq_fault_pkg.sv``. Neighborhoods are the four cells north, south, east and
-west of the base cell in its mat.
+A fault sits at a physical position: bank, mat (the data bit), physical row
+and physical column. The model reaches it through the scrambles, so a fault
+follows the layout of the array under test, not the logical address. Every
+value of a fault is a charge state, the logical data bit XOR the
+true/complement map, so a stuck-at 1 is a charged cell whether the cell is
+true or complement, and row twists move with the map. Each class applies the
+activation rule of the section of "Fault Models, Algorithms and Built-in
+Techniques for Testing DRAM Memory Circuits" that is named beside it in
+``aq_fault_pkg.sv``.
+
+The neighborhood faults take their pattern from one of two deleted
+neighborhoods, both inside the base cell's mat on the ``(pr, pc)`` grid:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Neighborhood
+     - Cells, in pattern bit order
+     - Used by
+   * - Type-1
+     - North, south, east and west of the base cell
+     - Type-1 NPSF, NLTF
+   * - Delta-type
+     - The other three cells of the base cell's tile (Array topology
+       section), in the order of their numbers
+     - Delta-type NPSF, bit-line influence, word-line sensitive faults
+
+A neighbor outside the array drops out of the pattern.
+
+Bit lines follow the folded layout when ``folded`` is set. An ACT of word
+line ``r`` senses every cell on it and drives every bit line of the mat, the
+bit line of each cell ``(r, pc)`` to the cell's state and the other bit line
+of the pair to its complement. A write drives the two bit lines of its
+column the same way with the new state. A victim at ``(pr, pc)`` therefore
+sees the state of a cell ``(r, pc)`` when ``r[1] = pr[1]`` and its complement
+otherwise. In an open array every cell of a column drives the victim's bit
+line with its own state.
 
 .. list-table::
    :header-rows: 1
@@ -99,25 +133,71 @@ west of the base cell in its mat.
    * - Transition
      - The named transition of a write does not happen
    * - Inversion, idempotent coupling
-     - A transition of the aggressor inverts or sets the victim
+     - A write that moves the aggressor to its named state inverts or sets
+       the victim
    * - State coupling
      - The victim reads its forced value while the aggressor holds its state
-   * - Static, passive, active NPSF
-     - Forced value, blocked transition or forced value on a neighbor
-       transition, each under the deleted-neighborhood pattern
-   * - Dynamic read destructive, deceptive, incorrect read, transition,
-       write destructive
-     - A column operation on the same word in the cycle before activates
-       the fault
+   * - Static NPSF
+     - The victim reads its forced value while the deleted neighborhood
+       holds the pattern
+   * - Passive NPSF
+     - The named transition of the victim fails while the deleted
+       neighborhood holds the pattern
+   * - Active NPSF
+     - A write that moves the aggressor neighbor to its named state sets the
+       victim while the other neighbors hold the pattern
+   * - Static, passive, active NLTF
+     - As the three NPSF classes on the Type-1 neighborhood, with the
+       maximum-leakage patterns only: every neighbor holds the forced value
+       (static), every neighbor holds the complement of the failing
+       transition's end state (passive), every neighbor other than the
+       aggressor holds the forced value (active)
+   * - Bit-line influence
+     - An ACT of another word line or a write on another word line that
+       drives the victim's bit line to the fault's value, while the victim
+       holds the complement and the Delta-type pattern holds, sets the
+       victim to that value
+   * - Word-line sensitive
+     - The same rule, but only for an ACT of, or a write in the victim's
+       column to, one word line: the adjoining word line ``pr ^ 1`` or the
+       word-line coupled word line (``pr + 1`` for odd ``pr``, ``pr - 1``
+       for even ``pr``)
+   * - Dynamic read destructive, deceptive read destructive, incorrect read
+     - A read that comes in the cycle after a column operation on the same
+       word, with the cell in the named state, flips the cell and returns the
+       flipped value, flips the cell and returns the old value, or returns
+       the wrong value and keeps the cell
+   * - Dynamic transition
+     - A transition write in the cycle after a column operation on the same
+       word does not happen
+   * - Dynamic write destructive
+     - A non-transition write in the cycle after a column operation on the
+       same word, with the cell in the named state, flips the cell
    * - Resistive open
-     - A written value is weak until enough reads and activations have
-       accumulated charge. A weak cell is sensed as the previous value of its
-       bit line
+     - The cell keeps a charge level and is sensed under bit-line imbalance,
+       as described below
    * - Retention
      - A cell that goes longer than its retention time without an ACT, REF
-       or write of its row drops to its discharged value
+       or write of its row drops to charge state 0
    * - Intermittent
      - The cell is read wrong on every n-th read
+
+A dynamic fault can name the first operation (read or write) and the state
+of the cell before the second one. March RAW1 and March RAW are measured with
+a write as the first operation, because their pairs are all write and read.
+
+A resistive open keeps a charge level from -6 (robust 0) to +6 (robust 1).
+A write moves the level toward the written state by 6 + w, where w is the
+fault's weak level (1 or 2), so a write over a robust opposite state leaves
+a weak value of w. An ACT of the cell's word line senses the cell: the
+level is offset by the imbalance b (2 or 3) toward the last state that was
+driven on its bit line, the sign of the sum is the sensed state (a zero sum
+takes the bit line's state), the cell is restored to that state and its
+level moves 3 toward it. A column read of the cell also moves the level 3
+toward the state it returns. A weak cell that is sensed after an access with
+the other state on its bit line therefore reads wrong, and a weak cell that
+is first sensed with the right bias becomes robust, as in charge
+accumulation.
 
 Reference model and scoreboard
 ------------------------------

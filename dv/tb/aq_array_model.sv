@@ -142,13 +142,13 @@ module aq_array_model
   int victim_index[longint][$];
   int aggressor_index[longint][$];
   int row_index[longint][$];
+  int line_index[int][$];
   int read_counts[int];
-  int strength[int];
+  int level[int];
+  bit line_value[int];
   longint last_col_key = -1;
   longint last_col_cycle = NEVER;
   bit last_col_write = 0;
-  bit track_bit_lines = 0;
-  logic bit_line[longint];
 
   aq_rand rng;
   int unsigned seed = 1;
@@ -339,40 +339,67 @@ module aq_array_model
     memory[key] = word;
   endfunction
 
-  // Deleted neighborhood of a cell in its mat, NB_* bit order
-  function automatic bit [3:0] neighborhood(int bank, int prow, int pcol, int bit_index);
+  // Charge state of a cell, the stored bit XOR the true/complement map
+  function automatic bit state_get(int bank, int prow, int pcol, int bit_index);
+    return cell_get(bank, prow, pcol, bit_index) ^ complement_cell(prow, pcol, bit_index);
+  endfunction
+
+  function automatic void state_set(int bank, int prow, int pcol, int bit_index, bit value);
+    cell_set(bank, prow, pcol, bit_index, value ^ complement_cell(prow, pcol, bit_index));
+  endfunction
+
+  // Deleted-neighborhood states of a fault's victim, in pattern bit order
+  function automatic bit [3:0] neighborhood(fault_t f);
+    int rows[4];
+    int cols[4];
+    int count;
     bit [3:0] values;
-    int drow;
-    int dcol;
     values = '0;
-    for (int n = 0; n < 4; n++) begin
-      neighbor_offset(n, drow, dcol);
-      if (inside_array(prow + drow, pcol + dcol))
-        values[n] = cell_get(bank, prow + drow, pcol + dcol, bit_index);
-    end
+    count  = deleted_cells(f.nbhd, f.prow, f.pcol, rows, cols);
+    for (int n = 0; n < count; n++)
+    if (inside_array(rows[n], cols[n])) values[n] = state_get(f.bank, rows[n], cols[n], f.bit_index);
     return values;
   endfunction
 
-  // Register a fault, call after the scrambles are set
+  function automatic bit pattern_holds(fault_t f, bit [3:0] care);
+    return ((neighborhood(f) ^ f.pattern) & care) == 0;
+  endfunction
+
+  // Register a fault, call after the layout is set
   function automatic void add_fault(fault_t f);
-    int drow;
-    int dcol;
     int index;
+    int rows[4];
+    int cols[4];
+
+    // Resolve the aggressor of the neighborhood and word-line classes
+    case (f.cls)
+      FLT_ANPSF, FLT_NLTF_A: begin
+        void'(deleted_cells(f.nbhd, f.prow, f.pcol, rows, cols));
+        f.agg_prow = rows[f.agg_neighbor];
+        f.agg_pcol = cols[f.agg_neighbor];
+        f.agg_bit  = f.bit_index;
+      end
+      FLT_NWSF: begin
+        f.agg_prow = nwsf_row(f.prow, f.agg_neighbor);
+        f.agg_pcol = f.pcol;
+        f.agg_bit  = f.bit_index;
+      end
+      default: ;
+    endcase
 
     index = faults.size();
     faults.push_back(f);
     victim_index[word_key(f.bank, log_row(f.prow), log_col(f.pcol))].push_back(index);
     row_index[row_key(f.bank, log_row(f.prow))].push_back(index);
     case (f.cls)
-      FLT_CFIN, FLT_CFID, FLT_CFST:
-      aggressor_index[word_key(f.bank, log_row(f.agg_prow), log_col(f.agg_pcol))].push_back(index);
-      FLT_ANPSF, FLT_NLTF_A: begin
-        longint aggressor;
-        neighbor_offset(f.agg_neighbor, drow, dcol);
-        aggressor = word_key(f.bank, log_row(f.prow + drow), log_col(f.pcol + dcol));
-        aggressor_index[aggressor].push_back(index);
+      FLT_CFIN, FLT_CFID, FLT_CFST, FLT_ANPSF, FLT_NLTF_A:
+      if (inside_array(f.agg_prow, f.agg_pcol))
+        aggressor_index[word_key(f.bank, log_row(f.agg_prow), log_col(f.agg_pcol))].push_back(index);
+      FLT_BLI, FLT_NWSF: line_index[f.bank].push_back(index);
+      FLT_ROPEN: begin
+        line_index[f.bank].push_back(index);
+        level[index] = state_get(f.bank, f.prow, f.pcol, f.bit_index) ? ROPEN_ROBUST : -ROPEN_ROBUST;
       end
-      FLT_ROPEN: track_bit_lines = 1;
       default: ;
     endcase
   endfunction
@@ -382,19 +409,15 @@ module aq_array_model
     victim_index.delete();
     aggressor_index.delete();
     row_index.delete();
+    line_index.delete();
     read_counts.delete();
-    strength.delete();
-    bit_line.delete();
-    track_bit_lines = 0;
+    level.delete();
+    line_value.delete();
   endfunction
 
   function automatic void clear_memory();
     memory.delete();
     last_restore.delete();
-  endfunction
-
-  function automatic longint bit_line_key(int bank, int pcol, int bit_index);
-    return (longint'(bank) << 40) | (longint'(bit_index) << 16) | longint'(pcol);
   endfunction
 
   // Retention: a cell left without restore for too long drifts to its discharged value
@@ -405,18 +428,74 @@ module aq_array_model
     key = row_key(f.bank, log_row(f.prow));
     if (f.cls != FLT_RETENTION) return;
     if (last_restore.exists(key) && (cycle - last_restore[key]) > f.param)
-      cell_set(f.bank, f.prow, f.pcol, f.bit_index, complement_cell(f.prow, f.pcol, f.bit_index));
+      state_set(f.bank, f.prow, f.pcol, f.bit_index, 0);
   endfunction
 
-  // Activation rewrites the whole word line, which counts as a dummy read of every cell
+  // State that the cell (prow, pcol) puts on the bit line of a victim in the same column. In the
+  // folded array the other word-line type sits on the complement bit line of the pair.
+  function automatic bit line_drive(fault_t f, int prow, bit charge);
+    if (folded && (prow[1] != f.prow[1])) return !charge;
+    return charge;
+  endfunction
+
+  // Bit line of a victim moved by another word line (sections 5.5.1 and 5.6.1)
+  function automatic void line_moved(int index, int prow, bit driven);
+    fault_t f;
+    bit victim;
+    f = faults[index];
+    line_value[index] = driven;
+    if (f.cls == FLT_ROPEN) return;
+    if (f.cls == FLT_NWSF && prow != f.agg_prow) return;
+    victim = state_get(f.bank, f.prow, f.pcol, f.bit_index);
+    if (driven == f.value && victim != driven && pattern_holds(f, f.care))
+      state_set(f.bank, f.prow, f.pcol, f.bit_index, driven);
+  endfunction
+
+  // Resistive open sensed at an activation: a weak charge follows the bit-line imbalance left by
+  // the last access to its bit line, and every sensing pulls the charge toward what was sensed
+  // (sections 7.4 and 7.5)
+  function automatic void ropen_sense(int index);
+    fault_t f;
+    int signal;
+    bit sensed;
+    f = faults[index];
+    signal = level[index];
+    if (line_value.exists(index)) signal += line_value[index] ? f.bias : -f.bias;
+    if (signal > 0) sensed = 1;
+    else if (signal < 0) sensed = 0;
+    else sensed = line_value.exists(index) ? line_value[index] : (level[index] > 0);
+    state_set(f.bank, f.prow, f.pcol, f.bit_index, sensed);
+    ropen_pull(index, sensed, ROPEN_READ_STEP);
+    line_value[index] = sensed;
+  endfunction
+
+  function automatic void ropen_pull(int index, bit target, int step);
+    int value;
+    value = level[index] + (target ? step : -step);
+    if (value > ROPEN_ROBUST) value = ROPEN_ROBUST;
+    if (value < -ROPEN_ROBUST) value = -ROPEN_ROBUST;
+    level[index] = value;
+  endfunction
+
+  // Activation senses and rewrites the whole word line, a dummy read of every cell on it
   function automatic void activate(int bank, int row);
     longint key;
-    key = row_key(bank, row);
+    int prow;
+    key  = row_key(bank, row);
+    prow = phys_row(row);
     if (row_index.exists(key)) begin
-      foreach (row_index[key][i]) begin
-        int index = row_index[key][i];
-        apply_leak(index);
-        if (faults[index].cls == FLT_ROPEN && strength.exists(index)) strength[index]++;
+      foreach (row_index[key][i]) apply_leak(row_index[key][i]);
+    end
+    if (line_index.exists(bank)) begin
+      foreach (line_index[bank][i]) begin
+        int index = line_index[bank][i];
+        fault_t f = faults[index];
+        if (f.prow == prow) begin
+          if (f.cls == FLT_ROPEN) ropen_sense(index);
+          else line_value[index] = state_get(bank, prow, f.pcol, f.bit_index);
+        end else begin
+          line_moved(index, prow, line_drive(f, prow, state_get(bank, prow, f.pcol, f.bit_index)));
+        end
       end
     end
     last_restore[key] = cycle;
@@ -427,6 +506,12 @@ module aq_array_model
       if (row_index.exists(key)) foreach (row_index[key][i]) apply_leak(row_index[key][i]);
       last_restore[key] = cycle;
     end
+  endfunction
+
+  function automatic bit dynamic_armed(fault_t f, bit back_to_back, bit state);
+    if (!back_to_back) return 0;
+    if (f.first_op >= 0 && f.first_op != int'(last_col_write)) return 0;
+    return f.at_value < 0 || f.at_value == int'(state);
   endfunction
 
   // Column write with the victim-side and aggressor-side rules
@@ -450,25 +535,25 @@ module aq_array_model
       foreach (victim_index[key][i]) begin
         int index = victim_index[key][i];
         fault_t f = faults[index];
-        bit old_value = old_word[f.bit_index];
-        bit new_value = data[f.bit_index];
-        bit rising = !old_value && new_value;
-        bit falling = old_value && !new_value;
+        bit flip = complement_cell(prow, pcol, f.bit_index);
+        bit old_state = old_word[f.bit_index] ^ flip;
+        bit new_state = data[f.bit_index] ^ flip;
+        bit failed_move = (f.victim_up && !old_state && new_state) ||
+            (!f.victim_up && old_state && !new_state);
+        bit keep_old = 0;
         case (f.cls)
-          FLT_SAF: new_word[f.bit_index] = f.value;
-          FLT_TF:
-          if ((f.victim_up && rising) || (!f.victim_up && falling))
-            new_word[f.bit_index] = old_value;
-          FLT_PNPSF, FLT_NLTF_P:
-          if (((f.victim_up && rising) || (!f.victim_up && falling)) && ((neighborhood(
-                  bank, prow, pcol, f.bit_index
-              ) & f.care) == (f.pattern & f.care)))
-            new_word[f.bit_index] = old_value;
-          FLT_DTF: if (back_to_back && (rising || falling)) new_word[f.bit_index] = old_value;
-          FLT_DWDF: if (back_to_back && !rising && !falling) new_word[f.bit_index] = !old_value;
-          FLT_ROPEN: if (rising || falling) strength[index] = 0;
+          FLT_SAF: new_word[f.bit_index] = f.value ^ flip;
+          FLT_TF: keep_old = failed_move;
+          FLT_PNPSF, FLT_NLTF_P: keep_old = failed_move && pattern_holds(f, f.care);
+          FLT_DTF:
+          keep_old = failed_move && dynamic_armed(f, back_to_back, old_state);
+          FLT_DWDF:
+          if (old_state == new_state && dynamic_armed(f, back_to_back, old_state))
+            new_word[f.bit_index] = !data[f.bit_index];
+          FLT_ROPEN: ropen_pull(index, new_state, ROPEN_ROBUST + f.param);
           default: ;
         endcase
+        if (keep_old) new_word[f.bit_index] = old_word[f.bit_index];
       end
     end
     memory[key] = new_word;
@@ -477,38 +562,42 @@ module aq_array_model
     if (aggressor_index.exists(key)) begin
       foreach (aggressor_index[key][i]) begin
         fault_t f = faults[aggressor_index[key][i]];
-        int agg_bit = (f.cls == FLT_ANPSF || f.cls == FLT_NLTF_A) ? f.bit_index : f.agg_bit;
-        bit old_value = old_word[agg_bit];
-        bit new_value = new_word[agg_bit];
+        bit flip = complement_cell(prow, pcol, f.agg_bit);
+        bit old_value = old_word[f.agg_bit] ^ flip;
+        bit new_value = new_word[f.agg_bit] ^ flip;
         bit moved = (old_value != new_value) && (new_value == f.agg_value);
         case (f.cls)
           FLT_CFIN:
           if (moved)
-            cell_set(f.bank, f.prow, f.pcol, f.bit_index, !cell_get(
-                     f.bank, f.prow, f.pcol, f.bit_index));
-          FLT_CFID: if (moved) cell_set(f.bank, f.prow, f.pcol, f.bit_index, f.value);
+            state_set(f.bank, f.prow, f.pcol, f.bit_index, !state_get(
+                      f.bank, f.prow, f.pcol, f.bit_index));
+          FLT_CFID: if (moved) state_set(f.bank, f.prow, f.pcol, f.bit_index, f.value);
           FLT_CFST:
-          if (new_value == f.agg_value) cell_set(f.bank, f.prow, f.pcol, f.bit_index, f.value);
-          FLT_ANPSF, FLT_NLTF_A: begin
-            bit [3:0] rest = f.care & ~(4'b1 << f.agg_neighbor);
-            if (moved && ((neighborhood(
-                    f.bank, f.prow, f.pcol, f.bit_index
-                ) & rest) == (f.pattern & rest)))
-              cell_set(f.bank, f.prow, f.pcol, f.bit_index, f.value);
-          end
+          if (new_value == f.agg_value) state_set(f.bank, f.prow, f.pcol, f.bit_index, f.value);
+          FLT_ANPSF, FLT_NLTF_A:
+          if (moved && pattern_holds(f, f.care & ~(4'b1 << f.agg_neighbor)))
+            state_set(f.bank, f.prow, f.pcol, f.bit_index, f.value);
           default: ;
         endcase
       end
     end
-    note_bit_lines(bank, pcol, new_word);
+
+    // Bit lines of this column
+    if (line_index.exists(bank)) begin
+      foreach (line_index[bank][i]) begin
+        int index = line_index[bank][i];
+        fault_t f = faults[index];
+        if (f.pcol != pcol) continue;
+        if (f.prow == prow) line_value[index] = new_word[f.bit_index] ^ complement_cell(
+            prow, pcol, f.bit_index);
+        else
+          line_moved(index, prow, line_drive(f, prow, new_word[f.bit_index] ^ complement_cell(
+                     prow, pcol, f.bit_index)));
+      end
+    end
     last_col_key   = key;
     last_col_cycle = cycle;
     last_col_write = 1;
-  endfunction
-
-  function automatic void note_bit_lines(int bank, int pcol, logic [DATA_W-1:0] word);
-    if (!track_bit_lines) return;
-    for (int b = 0; b < DATA_W; b++) bit_line[bit_line_key(bank, pcol, b)] = word[b];
   endfunction
 
   // Column read, returns what the sense amplifiers deliver
@@ -533,48 +622,42 @@ module aq_array_model
         int index = victim_index[key][i];
         fault_t f = faults[index];
         int b = f.bit_index;
+        bit flip = complement_cell(prow, pcol, b);
+        bit state = stored[b] ^ flip;
         case (f.cls)
           FLT_SAF: begin
-            stored[b] = f.value;
-            delivered[b] = f.value;
+            stored[b] = f.value ^ flip;
+            delivered[b] = stored[b];
           end
           FLT_CFST:
-          if (cell_get(f.bank, f.agg_prow, f.agg_pcol, f.agg_bit) == f.agg_value) begin
-            stored[b] = f.value;
-            delivered[b] = f.value;
+          if (inside_array(f.agg_prow, f.agg_pcol) &&
+              state_get(f.bank, f.agg_prow, f.agg_pcol, f.agg_bit) == f.agg_value) begin
+            stored[b] = f.value ^ flip;
+            delivered[b] = stored[b];
           end
           FLT_SNPSF, FLT_NLTF_S:
-          if ((neighborhood(bank, prow, pcol, b) & f.care) == (f.pattern & f.care)) begin
-            stored[b] = f.value;
-            delivered[b] = f.value;
+          if (pattern_holds(f, f.care)) begin
+            stored[b] = f.value ^ flip;
+            delivered[b] = stored[b];
           end
           FLT_DRDF:
-          if (back_to_back) begin
+          if (dynamic_armed(f, back_to_back, state)) begin
             stored[b] = !stored[b];
             delivered[b] = stored[b];
           end
-          FLT_DDRDF: if (back_to_back) stored[b] = !stored[b];
-          FLT_DIRF:  if (back_to_back) delivered[b] = !stored[b];
+          FLT_DDRDF: if (dynamic_armed(f, back_to_back, state)) stored[b] = !stored[b];
+          FLT_DIRF: if (dynamic_armed(f, back_to_back, state)) delivered[b] = !stored[b];
           FLT_INTERMITTENT: begin
             int count = read_counts.exists(index) ? read_counts[index] : 0;
             if ((count % f.param) == 0) delivered[b] = !stored[b];
             read_counts[index] = count + 1;
           end
-          FLT_ROPEN: begin
-            // A weak cell is sensed as the bit line's previous value, then grows stronger
-            if (strength.exists(index) && strength[index] < f.param) begin
-              longint line = bit_line_key(bank, pcol, b);
-              if (bit_line.exists(line)) delivered[b] = bit_line[line];
-              else delivered[b] = !stored[b];
-            end
-            if (strength.exists(index)) strength[index]++;
-          end
-          default:   ;
+          FLT_ROPEN: ropen_pull(index, state, ROPEN_READ_STEP);
+          default: ;
         endcase
       end
     end
     memory[key] = stored;
-    note_bit_lines(bank, pcol, delivered);
     last_col_key   = key;
     last_col_cycle = cycle;
     last_col_write = 0;

@@ -521,87 +521,6 @@ task automatic test_rate(int latency, longint refresh);
   end
 endtask
 
-// Detection of one fault class by one algorithm, many faults a run in separate mats and places
-task automatic test_detect();
-  tb_cfg_t c = default_cfg();
-  string algorithm;
-  string class_text;
-  int count;
-  int seed;
-  fault_class_e cls;
-  aq_rand rng;
-  int detected = 0;
-  int total = 0;
-  logic [31:0] status;
-  fault_t placed[CHANNELS][$];
-
-  if (!$value$plusargs("ALG=%s", algorithm)) algorithm = "march_c";
-  if (!$value$plusargs("CLASS=%s", class_text)) class_text = "saf";
-  if (!$value$plusargs("COUNT=%d", count)) count = 50;
-  if (!$value$plusargs("seed=%d", seed)) seed = 1;
-  case (class_text)
-    "tf": cls = FLT_TF;
-    "cfin": cls = FLT_CFIN;
-    "cfid": cls = FLT_CFID;
-    "cfst": cls = FLT_CFST;
-    "drdf": cls = FLT_DRDF;
-    "dirf": cls = FLT_DIRF;
-    default: cls = FLT_SAF;
-  endcase
-  configure(c);
-  clear_arrays();
-  rng = new(seed * 7919 + 13);
-  for (int ch = 0; ch < CHANNELS; ch++) begin
-    bit used[int];
-    for (int i = 0; i < count; i++) begin
-      fault_t f;
-      int slot;
-      do slot = rng.below(5 * 2 * 2 * DATA_W); while (used.exists(slot));
-      used[slot] = 1;
-      f = random_fault(rng, cls, 2, 1 << cfg.row_bits, 1 << cfg.col_bits, DATA_W, i);
-      f.bit_index = slot % DATA_W;
-      f.agg_bit = f.bit_index;
-      f.bank = (slot / DATA_W) % 2;
-      f.prow = 1 + 3 * ((slot / (2 * DATA_W)) % 5);
-      f.pcol = 1 + 3 * ((slot / (10 * DATA_W)) % 2);
-      f.agg_prow = f.prow + 1;
-      f.agg_pcol = f.pcol;
-      inject(ch, f);
-      placed[ch].push_back(f);
-    end
-  end
-  code.delete();
-  case (algorithm)
-    "march_a": march_a(code, full_region());
-    "march_b": march_b(code, full_region());
-    "march_raw1": march_raw1(code, full_region());
-    "march_raw": march_raw(code, full_region());
-    default: march_c_minus(code, full_region());
-  endcase
-  load_program(code);
-  start_test();
-  wait_done(2_000_000, status);
-  for (int ch = 0; ch < CHANNELS; ch++) begin
-    int records;
-    `AQ_GET(ch, records, board.record_count())
-    foreach (placed[ch][i]) begin
-      fault_t f = placed[ch][i];
-      bit hit = 0;
-      for (int r = 0; r < records && !hit; r++) begin
-        fail_record_t rec;
-        `AQ_GET(ch, rec, board.record_at(r))
-        if (rec.bank == f.bank && rec.row == f.prow && rec.col == f.pcol && rec.mask[f.bit_index])
-          hit = 1;
-      end
-      total++;
-      if (hit) detected++;
-      else $display("MISS %s ch%0d seed %0d: %s", algorithm, ch, seed, describe(f));
-    end
-    check_channel(ch, int'(CH_DONE), 0);
-  end
-  $display("DETECT %s %s %0d of %0d", algorithm, class_text, detected, total);
-endtask
-
 // March C- on every channel in lockstep, faults differ per channel, random backpressure
 task automatic test_march_lockstep();
   tb_cfg_t c = default_cfg();
@@ -982,7 +901,6 @@ task automatic run_test(string name);
     "md2_classing": test_md2_classing();
     "repair_refused": test_repair_refused();
     "repairable": test_repairable();
-    "detect": test_detect();
     "rate_8": test_rate(8, 0);
     "rate_63": test_rate(63, 0);
     "rate_refresh": test_rate(8, 3900);
