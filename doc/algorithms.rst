@@ -20,57 +20,83 @@ row is a multiple of the class period and approximate otherwise.
 
    * - Algorithm
      - Thesis section
-     - Word operations
+     - Word operations of the program
+     - Thesis formula
      - Class function
    * - March C-
      - 4.3.2
+     - 10N
      - 10N
      - ``CFN_NONE``
    * - March A
      - 4.3.2
      - 15N
+     - 15N
      - ``CFN_NONE``
    * - March B
      - 4.3.2
+     - 17N
      - 17N
      - ``CFN_NONE``
    * - March RAW1
      - 4.3.3
      - 13N
+     - 13N
      - ``CFN_NONE``
    * - March RAW
      - 4.3.3
      - 26N
+     - 26N
      - ``CFN_NONE``
    * - March MD2
      - 4.3.3
-     - 66N as transcribed (70N in the thesis)
+     - 66N
+     - 70N (its listing has 66 operations)
      - ``CFN_NONE``
    * - TLAPNPSF1T, tiled Type-1
      - 4.4.2
      - 194N
+     - 194N
      - ``CFN_TILE5``
    * - TLAPNPSF1G, two-group Type-1
      - 4.4.2
-     - 226N as written here (195.5N in the thesis)
+     - 226N
+     - 195.5N
      - ``CFN_TWO_GROUP``
    * - TLAPNPSFΔT, Delta-type
      - 5.4.3
      - 82N
+     - 82N
      - ``CFN_DELTA``
    * - TLAPNPSFBLΔT, bit-line influence
      - 5.5.2
-     - 82N + 32 (3C + M/2), 82N + 112 sqrt(N) for M = C (82N + 132 sqrt(N)
-       in the thesis)
+     - 82N + 33 (3C + M)
+     - 82N + 132 sqrt(N)
+     - ``CFN_DELTA``
+   * - TLAPNPWSFΔT, word-line sensitive
+     - 5.6.2
+     - 82N + 8M
+     - 82N + 8 sqrt(N)
+     - ``CFN_DELTA``
+   * - TLAPNPWSMΔT, word-line sensitive, multiple faults
+     - 5.6.3
+     - 90N + 8M
+     - 90N + 8 sqrt(N)
      - ``CFN_DELTA``
    * - TLNLTF1G, neighborhood leakage and transition
      - 6.6 and 8.3
+     - 26N
      - 26N
      - ``CFN_NLTF``
    * - Resistive-open test
      - 7.7
      - 5N, or (3 + 2R)N with R reads per word
+     - 5N
      - ``CFN_RES_OPEN``
+
+In the folded tests C is the number of column words of a row in the sweep
+and M the number of rows, and the terms in C and M are counted once per bank.
+For one bank with M = C they are the thesis's terms in sqrt(N).
 
 Notation
 --------
@@ -146,11 +172,13 @@ the read that follows it.
 March MD2 has four elements of 16 operations, which fill an element's
 header and all three extension words. The operations of each element are
 applied as eight back-to-back pairs, the first and second operation, the
-third and fourth, and so on. Where the thesis's listing is illegible, the
-second and fourth elements are taken as the complements of the first and
-third, which their legible parts match. The thesis gives the cost as 70N,
-while its elements as listed have 66 operations per word, and the program
-below has those 66N.
+third and fourth, and so on. The thesis's listing of the second element
+ends in ``w1, w0, w0, w1``, which would leave the cells at 1 before the
+third element reads 0, so the program takes the second and fourth elements
+as the complements of the first and third, which every legible operation
+matches. The thesis gives the cost as 70N, but its six elements have 66
+operations per word and no other form of the test is printed, so the
+program has 66N.
 
 .. code-block:: text
 
@@ -241,7 +269,10 @@ cells, with ``COND_CLASS_EQ`` of class ``k`` (or 4) and class 15. With the
 initial write and read of N each, the program has
 2N + 2 x (32 x N/2 + 128 x N/8 + 160 x N/2) = 226N operations. The thesis
 gives 195.5N, and its description does not give the read schedule that
-leads to that figure.
+leads to that figure. The shorter schedule, which reads each written class
+and the four classes of the other group that it touches, needs a class
+write sequence that is being generated for the address generator, and the
+program will follow it.
 
 Delta-type test
 ---------------
@@ -277,8 +308,10 @@ program finds it with ``COND_CHANGED_IS`` (to learn the pair) and then
 ``COND_CLASS_EQ`` on classes 0 and 1, or 2 and 3. Note that this is not the
 sequencer's own inert flag, which reports an unchanged vector.
 
-A pattern that is not inert is written and then read in two parts, the
-non-T-C word lines first:
+The region must cover rows 0 to M - 1 of the array, with M of 8 or more,
+because the first and the last T-C word lines and the half boundary are
+rows of the array. A pattern that is not inert is written and then read in
+two parts, the non-T-C word lines first:
 
 .. code-block:: text
 
@@ -302,14 +335,14 @@ document, and the argument of a word-line selection is written as
      - Words
    * - 1. New pattern, except the last T-C pair
      - ``ROW up, SEL_CLASS_CHANGED``, rows up to ``last_tc - 2``: ``wc``
-     - about N/4
+     - N/4 - C
    * - 2. C cells of the last T-C word line to not X
      - ``ROW up, SEL_WL_LAST_TC`` 0, 2: ``w~c``
      - C/2
    * - 3. Read the rows below M/2
-     - ``ROW up, SEL_HALF_LOWER`` 2, 0: ``rc``, then ``ROW up,
-       SEL_HALF_LOWER`` 1, 0: ``first: r0@dummy, rc``
-     - N/2 + M/4
+     - ``ROW up, SEL_HALF_LOWER`` 2, 0: ``first: r0@dummy, rc``, then
+       ``ROW up, SEL_HALF_LOWER`` 1, 0: ``first: r0@dummy, rc``
+     - N/2 + M/2
    * - 4. C cells of the last T-C word line back to X
      - ``ROW up, SEL_WL_LAST_TC`` 0, 2: ``wc``
      - C/2
@@ -320,21 +353,88 @@ document, and the argument of a word-line selection is written as
      - ``ROW up, SEL_WL_FIRST_TC`` 0, 0: ``w~c``
      - C
    * - 7. Read the rows from M/2 up
-     - ``ROW up, SEL_HALF_UPPER`` 2, 0: ``rc``, then ``ROW up,
-       SEL_HALF_UPPER`` 1, 0: ``first: r0@dummy, rc``
-     - N/2 + M/4
+     - ``ROW up, SEL_HALF_UPPER`` 2, 0: ``first: r0@dummy, rc``, then
+       ``ROW up, SEL_HALF_UPPER`` 1, 0: ``first: r0@dummy, rc``
+     - N/2 + M/2
    * - 8. First T-C word line back to X
      - ``ROW up, SEL_WL_FIRST_TC`` 0, 0: ``wc``
      - C
 
-In step 6 both classes of the first T-C word line hold X, so ``w~c`` writes
-not X to all of them. A dummy read has no compare, so its data source does
-not matter, and the checker requires ``SRC_ZERO`` or ``SRC_ONE`` on it. The
+Every row of the half starts with one dummy read, the non-T-C word lines
+as well as the T-C word lines, because the thesis costs steps 3 and 7 at
+M/2 operations each. The dummy before a non-T-C word line changes nothing
+that the test relies on, since a read does not change the cells. In step 6
+both classes of the first T-C word line hold X, so ``w~c`` writes not X to
+all of them. A dummy read has no compare, so its data source does not
+matter, and the checker requires ``SRC_ZERO`` or ``SRC_ONE`` on it. The
 row bound of step 1 depends on the T-C type, so the program branches on the
-changed class to one of two copies of the element. With the sequence of
-Table 5.1, 32 of the 64 steps are inert (the thesis counts 33 with the
-initial pattern), and each adds 3C + M/2 operations to the 82N of the
-Delta-type test, with C column words and M rows.
+changed class to one of two copies of the inert block.
+
+Each inert pattern adds 3C + M operations to the 82N of the Delta-type test.
+With the sequence of Table 5.1, 32 of the 64 steps are inert, and the
+initial all-zero pattern is the 33rd, as the thesis counts. The program
+therefore gives the initial pattern the same steps. The changed class is 0
+at the start, so the initial pattern uses the 0-1 word lines, with its last
+T-C word line at row M - 3:
+
+.. code-block:: text
+
+   PAT_SET_INDEX 0
+   PAT_LOAD_ROM rom5=0                                vector 0
+   ROW up, rows 0 to M - 4: wc                        every row but the
+   ROW up, rows M - 2 to M - 1: wc                    last T-C word line
+   ROW up, SEL_WL_LAST_TC 0, 1: w~c                   its T cells to 1
+   steps 2 to 8, with step 5 as SEL_WL_LAST_TC 0, 1   its T cells to 0
+
+This costs N - C + C/2 for the write and 3C + M + N - C/2 for steps 2 to
+8, so the whole test has 2N + 64 (N/4 + N) + 33 (3C + M) operations, which
+is 82N + 132 sqrt(N) for one bank with M = C.
+
+Word-line sensitive tests
+-------------------------
+
+TLAPNPWSFΔT (Figure 5.10) writes each new pattern in two parts, the T cells
+of the upper T-C word lines (even rows) from the top and then those of the
+lower T-C word lines (odd rows) from the bottom. When the T and C classes of
+the new pattern differ, it then reads one word of every lower T-C word
+line. Every pattern ends with the non-T-C word lines read before the T-C
+word lines:
+
+.. code-block:: text
+
+   LOOP 64
+     PAT_STEP_LOAD rom5=0
+     ROW up, SEL_WL_TC 1, 1: wc                 N/8
+     ROW down, SEL_WL_TC 2, 1: wc               N/8
+     (T and C differ)
+       ROW up, SEL_ONE_PER_WL 3, 0: rc          M/4
+     ROW up, SEL_WL_NON_TC: rc                  N/2
+     ROW up, SEL_WL_TC: rc                      N/2
+   LOOP_END
+
+The initial write and read take 2N, and 32 of the 64 patterns have
+different T and C values, so the count is 82N + 8M.
+
+TLAPNPWSMΔT (Figure 5.11) adds two things to it. When T and C differ, the
+write of every T cell is followed by a read of the C cell that shares its
+contact (``TGT_ADJOINING``), which lies on the neighboring T-C word line
+that the thesis reads. That read cannot use a class data source, so the
+program branches on the changed class and on the C value (``COND_CLASS_EQ``
+with class 15) to one of eight pairs of elements with ``r0@adj`` or
+``r1@adj``:
+
+.. code-block:: text
+
+   ROW up, SEL_WL_TC 1, 1: wc, r1@adj           N/8 + N/8
+   ROW down, SEL_WL_TC 2, 1: wc, r1@adj         N/8 + N/8
+
+The C cell is read right after the T cell in its column is written, which
+is after its adjoining word line was activated and before the word line of
+the next top cell is written. The read order at the end depends on the C
+class (changed class XOR 1) and its word-line coupled class (C XOR 2). When
+their values are equal, the non-T-C word lines are read first, otherwise
+the T-C word lines. With the N/4 reads of the C cells in 32 patterns the
+count is 90N + 8M.
 
 Neighborhood leakage and transition test
 ----------------------------------------
@@ -395,4 +495,60 @@ followed by an access with the other value on the same bit line.
 
 The count is 5N. To expose charge accumulation with repeated reads, set
 ``repeat_m1`` to R - 1 on the reads of steps 3 and 5, which gives (3 + 2R)N
-operations.
+operations. With re-read classing on, every re-read comes on top of these.
+
+Top-level tests
+---------------
+
+Every algorithm has a top-level test in ``dv/top/lists/algo.lst`` that runs
+it on every channel of the small build. The test programs a row and a column
+scramble, a true/complement map with a row twist and alternating mats, and
+for the folded tests the folded layout (``tc.row_mask`` bit 1 and the MODE
+bit), all drawn from the seed, and sets the array model to the same layout.
+A few stuck-at, transition and coupling faults on every channel and random
+ready on both lanes make the scoreboard predict fail records, counters and
+histograms. The test then checks the column commands that the array model
+counted, less the re-reads, against the thesis formula, which is typed into
+the test, and against the expansion of the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Program and region
+     - Formula
+   * - ``algo_march_raw1``, ``algo_march_raw``, ``algo_march_md2``
+     - Two banks of 16 rows by 16 words, MD2 with two re-reads, every pair
+       issued whole
+     - 13N, 26N, 66N
+   * - ``algo_tiled``, ``algo_two_group``
+     - One bank of 16 rows by 16 words
+     - 194N, 226N
+   * - ``algo_delta``
+     - Two banks, folded
+     - 82N
+   * - ``algo_bit_line``, ``algo_nwsf``, ``algo_nwsf_multiple``
+     - One bank of 16 rows by 16 words, folded
+     - 82N + 132 sqrt(N), 82N + 8 sqrt(N), 90N + 8 sqrt(N)
+   * - ``algo_nltf``
+     - Two banks
+     - 26N
+   * - ``algo_resistive_open``, ``algo_resistive_open_reads``
+     - One bank, folded, a resistive open on every channel, the second with
+       three reads per word and two re-reads
+     - 5N, 9N
+   * - ``algo_checkerboard``
+     - Checkerboard of ``CFN_CHECKER`` on both banks
+     - The charge state of every cell in the array model alternates along
+       the physical rows and columns, and the logical view is not a
+       checkerboard
+   * - ``algo_dummy_edge``, ``algo_dummy_scrambled``
+     - Bit-line influence test on bank 1, columns 2 to 13, rows up to the
+       last word line of the bank, with no row scramble and with one that
+       moves the last word line into the middle of the logical rows
+     - 82N + 33 (3C + M), dummy reads only on the first and last T-C word
+       lines and at least one on the word line at the array edge, and no
+       word outside the region written or read
+
+The large build runs ``algo_delta``, ``algo_nltf`` and
+``algo_resistive_open``.

@@ -128,6 +128,7 @@ module aq_array_model
     logic [TAG_W-1:0] tag;
     logic [DATA_W-1:0] data;
     logic [PAR_W-1:0] par;
+    bit reread;
   } port_event_t;
   port_event_t rd_log[$];
   port_event_t return_log[$];
@@ -581,6 +582,27 @@ module aq_array_model
     return delivered;
   endfunction
 
+  // Re-read flag of the RD in this cycle, driven by the testbench, and physical cell readback
+  logic reread_in = 0;
+
+  function automatic longint unsigned logged_rereads();
+    longint unsigned count = 0;
+    foreach (rd_log[i]) count += rd_log[i].reread;
+    return count;
+  endfunction
+
+  function automatic bit cell_charge(int bank, int prow, int pcol, int bit_index);
+    return cell_get(bank, prow, pcol, bit_index) ^ complement_cell(prow, pcol, bit_index);
+  endfunction
+
+  function automatic bit word_stored(int bank, int prow, int pcol);
+    return memory.exists(word_key(bank, log_row(prow), log_col(pcol)));
+  endfunction
+
+  function automatic int stored_words();
+    return memory.num();
+  endfunction
+
   function automatic bit in_list(ref int list[$], input int value);
     foreach (list[i]) if (list[i] == value) return 1;
     return 0;
@@ -751,6 +773,7 @@ module aq_array_model
             event_entry.tag   = i_col_tag;
             event_entry.data  = entry.data;
             event_entry.par   = entry.par;
+            event_entry.reread = reread_in;
             rd_log.push_back(event_entry);
           end
           rd_issued++;
@@ -841,7 +864,8 @@ module aq_array_model
                 col: 0,
                 tag: entry.tag,
                 data: entry.data,
-                par: entry.par
+                par: entry.par,
+                reread: 0
             };
             return_log.push_back(event_entry);
           end
@@ -862,7 +886,8 @@ module aq_array_model
                 col: 0,
                 tag: TAG_W'(rd_issued + 64),
                 data: '1,
-                par: byte_parity('1)
+                par: byte_parity('1),
+                reread: 0
             };
             return_log.push_back(event_entry);
           end

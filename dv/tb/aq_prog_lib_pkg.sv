@@ -121,6 +121,24 @@ package aq_prog_lib_pkg;
     code.push_back(insn_word_t'(word));
   endfunction
 
+  // Forward branch whose target is filled in later by land()
+  function automatic int branch_ahead(ref insn_word_t code[$], input cond_e cond, input int arg = 0,
+                                      input bit negate = 0);
+    branch(code, cond, 0, arg, negate);
+    return code.size() - 1;
+  endfunction
+
+  function automatic void land(ref insn_word_t code[$], input int index);
+    insn_branch_t word = insn_branch_t'(code[index]);
+    word.target = PC_W'(code.size());
+    code[index] = insn_word_t'(word);
+  endfunction
+
+  function automatic void land_all(ref insn_word_t code[$], ref int indices[$]);
+    foreach (indices[i]) land(code, indices[i]);
+    indices.delete();
+  endfunction
+
   function automatic void pause(ref insn_word_t code[$], input longint cycles);
     insn_pause_t word = '0;
     word.opcode = OPC_PAUSE;
@@ -221,6 +239,336 @@ package aq_prog_lib_pkg;
     element(code, region, '{op(1, SRC_CLASS)}, 0, ORDER_ROW, SEL_CLASS_CHANGED, 0, CFN_TILE5);
     element(code, region, '{op(0, SRC_CLASS)}, 0, ORDER_ROW, SEL_ALL, 0, CFN_TILE5);
     loop_end(code);
+    finish(code);
+  endfunction
+
+  // Class-value operations
+  function automatic uop_t wc();
+    return op(1, SRC_CLASS);
+  endfunction
+  function automatic uop_t rc();
+    return op(0, SRC_CLASS);
+  endfunction
+  function automatic uop_t wnc();
+    return op(1, SRC_CLASS_N);
+  endfunction
+  function automatic uop_t rnc();
+    return op(0, SRC_CLASS_N);
+  endfunction
+
+  // Dummy read of the token's dummy word line before the first word of each row
+  function automatic uop_t dummy_read();
+    return op(0, SRC_ZERO, TGT_DUMMY, 1, 0, GUARD_WL_FIRST);
+  endfunction
+
+  function automatic int class_pair(int a, int b);
+    return a | (b << 4);
+  endfunction
+
+  function automatic int word_line_arg(int rows, int words);
+    return (rows << 2) | words;
+  endfunction
+
+  function automatic region_t with_rows(region_t region, int row_lo, int row_hi);
+    region_t r = region;
+    r.row_lo = row_lo;
+    r.row_hi = row_hi;
+    return r;
+  endfunction
+
+  // Delta-type neighborhood test of the folded array over Table 5.1
+  function automatic void delta_type(ref insn_word_t code[$], input region_t region);
+    load_euler4();
+    pattern(code, PAT_SET_INDEX, 0);
+    pattern(code, PAT_LOAD_ROM, 0, 0);
+    element(code, region, '{wc()}, 0, ORDER_ROW, SEL_ALL, 0, CFN_DELTA);
+    element(code, region, '{rc()}, 0, ORDER_ROW, SEL_ALL, 0, CFN_DELTA);
+    loop_begin(code, 64);
+    pattern(code, PAT_STEP_LOAD, 0, 0);
+    element(code, region, '{wc()}, 0, ORDER_ROW, SEL_CLASS_CHANGED, 0, CFN_DELTA);
+    element(code, region, '{rc()}, 0, ORDER_ROW, SEL_ALL, 0, CFN_DELTA);
+    loop_end(code);
+    finish(code);
+  endfunction
+
+  // Steps 2 to 8 of an inert pattern, the dummy reads on the last and then the first T-C word line
+  function automatic void bit_line_inert_tail(ref insn_word_t code[$], input region_t region,
+                                              input bit initial_pattern);
+    element(code, region, '{wnc()}, 0, ORDER_ROW, SEL_WL_LAST_TC, word_line_arg(0, 2), CFN_DELTA);
+    element(code, region, '{dummy_read(), rc()}, 0, ORDER_ROW, SEL_HALF_LOWER, word_line_arg(2, 0),
+            CFN_DELTA);
+    element(code, region, '{dummy_read(), rc()}, 0, ORDER_ROW, SEL_HALF_LOWER, word_line_arg(1, 0),
+            CFN_DELTA);
+    element(code, region, '{wc()}, 0, ORDER_ROW, SEL_WL_LAST_TC, word_line_arg(0, 2), CFN_DELTA);
+    element(code, region, '{wc()}, 0, ORDER_ROW, SEL_WL_LAST_TC,
+            word_line_arg(initial_pattern ? 0 : 1, 1), CFN_DELTA);
+    element(code, region, '{wnc()}, 0, ORDER_ROW, SEL_WL_FIRST_TC, word_line_arg(0, 0), CFN_DELTA);
+    element(code, region, '{dummy_read(), rc()}, 0, ORDER_ROW, SEL_HALF_UPPER, word_line_arg(2, 0),
+            CFN_DELTA);
+    element(code, region, '{dummy_read(), rc()}, 0, ORDER_ROW, SEL_HALF_UPPER, word_line_arg(1, 0),
+            CFN_DELTA);
+    element(code, region, '{wc()}, 0, ORDER_ROW, SEL_WL_FIRST_TC, word_line_arg(0, 0), CFN_DELTA);
+  endfunction
+
+  // Bit-line influence test of Figure 5.9, the region must span rows 0 to M - 1 of the array
+  function automatic void bit_line(ref insn_word_t code[$], input region_t region);
+    int rows = region.row_hi + 1;
+    int to_inert01;
+    int to_inert23;
+    int to_normal;
+    int to_pair23[$];
+    int to_end[$];
+
+    load_euler4();
+    pattern(code, PAT_SET_INDEX, 0);
+    pattern(code, PAT_LOAD_ROM, 0, 0);
+
+    // Initial all-zero pattern as an inert pattern of the 0-1 word lines
+    element(code, with_rows(region, region.row_lo, rows - 4), '{wc()}, 0, ORDER_ROW, SEL_ALL, 0,
+            CFN_DELTA);
+    element(code, with_rows(region, rows - 2, rows - 1), '{wc()}, 0, ORDER_ROW, SEL_ALL, 0,
+            CFN_DELTA);
+    element(code, region, '{wnc()}, 0, ORDER_ROW, SEL_WL_LAST_TC, word_line_arg(0, 1), CFN_DELTA);
+    bit_line_inert_tail(code, region, 1);
+
+    loop_begin(code, 64);
+    pattern(code, PAT_STEP_LOAD, 0, 0);
+
+    // Inert when the T and C classes of the changed pair hold the same value
+    to_pair23.push_back(branch_ahead(code, COND_CHANGED_IS, 2));
+    to_pair23.push_back(branch_ahead(code, COND_CHANGED_IS, 3));
+    to_inert01 = branch_ahead(code, COND_CLASS_EQ, class_pair(0, 1));
+    to_normal  = branch_ahead(code, COND_ALWAYS);
+    land_all(code, to_pair23);
+    to_inert23 = branch_ahead(code, COND_CLASS_EQ, class_pair(2, 3));
+
+    // Pattern with T and C different
+    land(code, to_normal);
+    element(code, region, '{wc()}, 0, ORDER_ROW, SEL_CLASS_CHANGED, 0, CFN_DELTA);
+    element(code, region, '{rc()}, 0, ORDER_ROW, SEL_WL_NON_TC, 0, CFN_DELTA);
+    element(code, region, '{rc()}, 0, ORDER_ROW, SEL_WL_TC, 0, CFN_DELTA);
+    to_end.push_back(branch_ahead(code, COND_ALWAYS));
+
+    // Inert pattern on the 0-1 word lines, last T-C pair at rows M - 4 and M - 3
+    land(code, to_inert01);
+    element(code, with_rows(region, region.row_lo, rows - 5), '{wc()}, 0, ORDER_ROW,
+            SEL_CLASS_CHANGED, 0, CFN_DELTA);
+    bit_line_inert_tail(code, region, 0);
+    to_end.push_back(branch_ahead(code, COND_ALWAYS));
+
+    // Inert pattern on the 2-3 word lines, last T-C pair at rows M - 2 and M - 1
+    land(code, to_inert23);
+    element(code, with_rows(region, region.row_lo, rows - 3), '{wc()}, 0, ORDER_ROW,
+            SEL_CLASS_CHANGED, 0, CFN_DELTA);
+    bit_line_inert_tail(code, region, 0);
+
+    land_all(code, to_end);
+    loop_end(code);
+    finish(code);
+  endfunction
+
+  // Word-line sensitive tests of section 5.6, Figure 5.10 and, with multiple set, Figure 5.11
+  function automatic void nwsf(ref insn_word_t code[$], input region_t region, input bit multiple);
+    int upper_t = word_line_arg(1, 1);
+    int lower_t = word_line_arg(2, 1);
+    int to_pair23[$];
+    int to_plain[$];
+    int to_complementary[$];
+    int to_reads[$];
+    int to_checked[$];
+    int to_order13[$];
+    int to_non_tc_first[$];
+    int to_tc_first;
+    int to_end;
+
+    load_euler4();
+    pattern(code, PAT_SET_INDEX, 0);
+    pattern(code, PAT_LOAD_ROM, 0, 0);
+    element(code, region, '{wc()}, 0, ORDER_ROW, SEL_ALL, 0, CFN_DELTA);
+    element(code, region, '{rc()}, 0, ORDER_ROW, SEL_ALL, 0, CFN_DELTA);
+    loop_begin(code, 64);
+    pattern(code, PAT_STEP_LOAD, 0, 0);
+
+    // Complementary when the T and C classes of the changed pair differ
+    to_pair23.push_back(branch_ahead(code, COND_CHANGED_IS, 2));
+    to_pair23.push_back(branch_ahead(code, COND_CHANGED_IS, 3));
+    to_complementary.push_back(branch_ahead(code, COND_CLASS_NE, class_pair(0, 1)));
+    to_plain.push_back(branch_ahead(code, COND_ALWAYS));
+    land_all(code, to_pair23);
+    to_complementary.push_back(branch_ahead(code, COND_CLASS_NE, class_pair(2, 3)));
+
+    // Upper T-C word lines top down, lower ones bottom up
+    land_all(code, to_plain);
+    element(code, region, '{wc()}, 0, ORDER_ROW, SEL_WL_TC, upper_t, CFN_DELTA);
+    element(code, region, '{wc()}, 1, ORDER_ROW, SEL_WL_TC, lower_t, CFN_DELTA);
+    to_reads.push_back(branch_ahead(code, COND_ALWAYS));
+
+    land_all(code, to_complementary);
+    if (multiple) begin
+      int to_class[4];
+      int to_zero;
+      int to_next;
+
+      // Read the C cell on the adjoining word line after each T write, r0 or r1 by the C value
+      for (int k = 1; k < 4; k++) to_class[k] = branch_ahead(code, COND_CHANGED_IS, k);
+      for (int k = 0; k < 4; k++) begin
+        if (k > 0) land(code, to_class[k]);
+        to_zero = branch_ahead(code, COND_CLASS_EQ, class_pair(k ^ 1, 15));
+        element(code, region, '{wc(), op(0, SRC_ONE, TGT_ADJOINING)}, 0, ORDER_ROW, SEL_WL_TC,
+                upper_t, CFN_DELTA);
+        element(code, region, '{wc(), op(0, SRC_ONE, TGT_ADJOINING)}, 1, ORDER_ROW, SEL_WL_TC,
+                lower_t, CFN_DELTA);
+        to_next = branch_ahead(code, COND_ALWAYS);
+        land(code, to_zero);
+        element(code, region, '{wc(), op(0, SRC_ZERO, TGT_ADJOINING)}, 0, ORDER_ROW, SEL_WL_TC,
+                upper_t, CFN_DELTA);
+        element(code, region, '{wc(), op(0, SRC_ZERO, TGT_ADJOINING)}, 1, ORDER_ROW, SEL_WL_TC,
+                lower_t, CFN_DELTA);
+        land(code, to_next);
+        if (k < 3) to_checked.push_back(branch_ahead(code, COND_ALWAYS));
+      end
+      land_all(code, to_checked);
+    end else begin
+      element(code, region, '{wc()}, 0, ORDER_ROW, SEL_WL_TC, upper_t, CFN_DELTA);
+      element(code, region, '{wc()}, 1, ORDER_ROW, SEL_WL_TC, lower_t, CFN_DELTA);
+    end
+
+    // One read on every lower T-C word line
+    element(code, region, '{rc()}, 0, ORDER_ROW, SEL_ONE_PER_WL, word_line_arg(3, 0), CFN_DELTA);
+
+    land_all(code, to_reads);
+    if (multiple) begin
+      // Non-T-C word lines first when the C class and its word-line coupled class agree
+      to_order13.push_back(branch_ahead(code, COND_CHANGED_IS, 0));
+      to_order13.push_back(branch_ahead(code, COND_CHANGED_IS, 2));
+      to_non_tc_first.push_back(branch_ahead(code, COND_CLASS_EQ, class_pair(0, 2)));
+      to_tc_first = branch_ahead(code, COND_ALWAYS);
+      land_all(code, to_order13);
+      to_non_tc_first.push_back(branch_ahead(code, COND_CLASS_EQ, class_pair(1, 3)));
+      land(code, to_tc_first);
+      element(code, region, '{rc()}, 0, ORDER_ROW, SEL_WL_TC, 0, CFN_DELTA);
+      element(code, region, '{rc()}, 0, ORDER_ROW, SEL_WL_NON_TC, 0, CFN_DELTA);
+      to_end = branch_ahead(code, COND_ALWAYS);
+      land_all(code, to_non_tc_first);
+      element(code, region, '{rc()}, 0, ORDER_ROW, SEL_WL_NON_TC, 0, CFN_DELTA);
+      element(code, region, '{rc()}, 0, ORDER_ROW, SEL_WL_TC, 0, CFN_DELTA);
+      land(code, to_end);
+    end else begin
+      element(code, region, '{rc()}, 0, ORDER_ROW, SEL_WL_NON_TC, 0, CFN_DELTA);
+      element(code, region, '{rc()}, 0, ORDER_ROW, SEL_WL_TC, 0, CFN_DELTA);
+    end
+    loop_end(code);
+    finish(code);
+  endfunction
+
+  // Copy the base value of ROM bit 4 into classes 5 to 7
+  function automatic void copy_base(ref insn_word_t code[$]);
+    int to_zero;
+    int to_done;
+    to_zero = branch_ahead(code, COND_CLASS_EQ, class_pair(4, 15));
+    for (int k = 5; k < 8; k++) pattern(code, PAT_SET_CLASS, 0, 0, k);
+    to_done = branch_ahead(code, COND_ALWAYS);
+    land(code, to_zero);
+    for (int k = 5; k < 8; k++) pattern(code, PAT_CLEAR_CLASS, 0, 0, k);
+    land(code, to_done);
+  endfunction
+
+  // Fixed-value element chosen by the value of one class
+  function automatic void by_value(ref insn_word_t code[$], input region_t region, input bit write,
+                                   input int value_class, input sel_e sel, input int sel_arg);
+    int to_zero;
+    int to_done;
+    to_zero = branch_ahead(code, COND_CLASS_EQ, class_pair(value_class, 15));
+    element(code, region, '{op(write, SRC_ONE)}, 0, ORDER_ROW, sel, sel_arg, CFN_TWO_GROUP);
+    to_done = branch_ahead(code, COND_ALWAYS);
+    land(code, to_zero);
+    element(code, region, '{op(write, SRC_ZERO)}, 0, ORDER_ROW, sel, sel_arg, CFN_TWO_GROUP);
+    land(code, to_done);
+  endfunction
+
+  // Two-group Type-1 test of Figure 4.4, one 5-bit sequence per group
+  function automatic void two_group(ref insn_word_t code[$], input region_t region);
+    int to_base;
+    int to_read;
+    int to_sub[4];
+    int to_done[$];
+
+    load_euler5();
+    pattern(code, PAT_SET_INDEX, 0);
+    pattern(code, PAT_LOAD_ROM, 0, 1);
+    element(code, region, '{wc()}, 0, ORDER_ROW, SEL_ALL, 0, CFN_TWO_GROUP);
+    element(code, region, '{rc()}, 0, ORDER_ROW, SEL_ALL, 0, CFN_TWO_GROUP);
+
+    // Group 1, base cells in classes 4 to 7 and sub-groups in classes 0 to 3
+    loop_begin(code, 160);
+    pattern(code, PAT_STEP_LOAD, 0, 1);
+    to_base = branch_ahead(code, COND_CHANGED_IS, 4);
+    element(code, region, '{wc()}, 0, ORDER_ROW, SEL_CLASS_CHANGED, 0, CFN_TWO_GROUP);
+    to_read = branch_ahead(code, COND_ALWAYS);
+    land(code, to_base);
+    copy_base(code);
+    element(code, region, '{wc()}, 0, ORDER_ROW, SEL_GROUP, 1, CFN_TWO_GROUP);
+    land(code, to_read);
+    copy_base(code);
+    element(code, region, '{rc()}, 0, ORDER_ROW, SEL_GROUP, 1, CFN_TWO_GROUP);
+    loop_end(code);
+
+    // Group 2, base cells in classes 0 to 3 and the sub-group of ROM bit k in class 4 + k
+    pattern(code, PAT_SET_INDEX, 0);
+    pattern(code, PAT_LOAD_ROM, 0, 1);
+    loop_begin(code, 160);
+    pattern(code, PAT_STEP_LOAD, 0, 1);
+    to_base = branch_ahead(code, COND_CHANGED_IS, 4);
+    for (int k = 1; k < 4; k++) to_sub[k] = branch_ahead(code, COND_CHANGED_IS, k);
+    for (int k = 0; k < 4; k++) begin
+      if (k > 0) land(code, to_sub[k]);
+      by_value(code, region, 1, k, SEL_CLASS, 4 + k);
+      to_done.push_back(branch_ahead(code, COND_ALWAYS));
+    end
+    land(code, to_base);
+    by_value(code, region, 1, 4, SEL_GROUP, 0);
+    land_all(code, to_done);
+    by_value(code, region, 0, 4, SEL_GROUP, 0);
+    loop_end(code);
+    finish(code);
+  endfunction
+
+  // Neighborhood leakage and transition test of Figure 6.3, groups A and B of Table 8.3
+  function automatic void nltf(ref insn_word_t code[$], input region_t region);
+    int phase_vector[2] = '{'h00F0, 'h000F};
+    for (int phase = 0; phase < 2; phase++) begin
+      pattern(code, PAT_SET_VECTOR, 0, 0, 0, phase_vector[phase]);
+      element(code, region, '{wc()}, 0, ORDER_ROW, SEL_ALL, 0, CFN_NLTF);
+      element(code, region, '{rc()}, 0, ORDER_ROW, SEL_ALL, 0, CFN_NLTF);
+
+      // Each group's sub-groups in turn while the other group is read
+      for (int group = 1; group >= 0; group--) begin
+        for (int i = 0; i < 4; i++) begin
+          for (int toggle = 0; toggle < 2; toggle++) begin
+            pattern(code, PAT_TOGGLE_CLASS, 0, 0, 4 * group + i);
+            element(code, region, '{wc()}, 0, ORDER_ROW, SEL_CLASS_CHANGED, 0, CFN_NLTF);
+            element(code, region, '{rc()}, 0, ORDER_ROW, SEL_GROUP, 1 - group, CFN_NLTF);
+          end
+          element(code, region, '{rc()}, 0, ORDER_ROW, SEL_CLASS_CHANGED, 0, CFN_NLTF);
+        end
+      end
+    end
+    finish(code);
+  endfunction
+
+  // Resistive-open test of Figure 7.7, row order first and then the zigzag, R reads per word
+  function automatic void resistive_open(ref insn_word_t code[$], input region_t region,
+                                         input int reads = 1);
+    uop_t read_c = rc();
+    uop_t read_n = rnc();
+    read_c.repeat_m1 = REPEAT_W'(reads - 1);
+    read_n.repeat_m1 = REPEAT_W'(reads - 1);
+    pattern(code, PAT_SET_VECTOR, 0, 0, 0, 'h0005);
+    element(code, region, '{wc()}, 0, ORDER_ROW, SEL_ALL, 0, CFN_RES_OPEN);
+    element(code, region, '{wnc()}, 0, ORDER_ZIGZAG, SEL_ALL, 0, CFN_RES_OPEN);
+    element(code, region, '{read_n}, 0, ORDER_ZIGZAG, SEL_ALL, 0, CFN_RES_OPEN);
+    element(code, region, '{wc()}, 0, ORDER_ZIGZAG, SEL_ALL, 0, CFN_RES_OPEN);
+    element(code, region, '{read_c}, 0, ORDER_ZIGZAG, SEL_ALL, 0, CFN_RES_OPEN);
     finish(code);
   endfunction
 

@@ -68,6 +68,10 @@ module aq_scoreboard
   bit quiet = 0;
   bit check_data = 1;
 
+  // Re-read flag of the RD in this cycle, driven by the testbench when it can see it
+  logic reread_in = 0;
+  bit reread_probe = 0;
+
   longint cycle = 0;
   int op_index = 0;
   int open_row[BANKS];
@@ -189,7 +193,34 @@ module aq_scoreboard
     ref_op_t expected_op;
     bit is_reread = 0;
 
-    if (!is_write && classing.size() > 0) begin
+    if (reread_probe && !is_write && reread_in) begin
+      int owed = -1;
+      foreach (classing[i]) begin
+        if (classing[i].requests < int'(reread_count)) begin
+          owed = i;
+          break;
+        end
+      end
+      if (owed < 0) mismatch($sformatf("re-read of b%0d r%0d c%0d with no word owed one", bank, row,
+                                      col));
+      else if (classing[owed].bank != bank || classing[owed].row != row ||
+               classing[owed].col != col)
+        mismatch($sformatf(
+                 "re-read of b%0d r%0d c%0d, expected b%0d r%0d c%0d",
+                 bank,
+                 row,
+                 col,
+                 classing[owed].bank,
+                 classing[owed].row,
+                 classing[owed].col
+                 ));
+      else if (cycle < classing[owed].report)
+        mismatch($sformatf("re-read before the report cycle %0d", classing[owed].report));
+      if (pair_partner_due) mismatch("re-read between the two commands of a pair");
+      if (owed < 0) return;
+      is_reread = 1;
+    end else if (!reread_probe && !is_write && classing.size() > 0) begin
+      // Without the flag, a read of the owed word after its report cycle is taken as a re-read
       foreach (classing[i]) begin
         if (classing[i].requests < int'(reread_count)) begin
           if (classing[i].bank == bank && classing[i].row == row && classing[i].col == col &&
