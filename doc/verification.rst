@@ -346,6 +346,17 @@ Tests
        records into every chain, and each chain and the repair window must
        hold them
      - Analyzer allocation, soft repair
+   * - ``fault_delta_static``, ``fault_delta_passive``,
+       ``fault_delta_active``, ``fault_bit_line``, ``fault_nwsf``,
+       ``fault_nltf_static``, ``fault_nltf_passive``, ``fault_nltf_active``,
+       ``fault_ddrdf``, ``fault_dtf``, ``fault_dwdf``,
+       ``fault_resistive_open``
+     - Six faults of one class per channel in one bank, under the seeded
+       layout that the detection figure uses, run by an algorithm that claims the
+       class (``delta``, ``bit_line``, ``nwsf``, ``nltf``, ``march_md2`` or
+       ``resistive_open``). Every fault must be covered by a fail record,
+       and every counter must match the scoreboard
+     - Fault model, detection
 
 The small build runs a shorter list (see ``dv/top/run.sh``) to keep both
 builds within the time of the test make target.
@@ -366,12 +377,56 @@ used and the cycles as a share of 194N. Because the specification does not
 list the 5-bit Eulerian sequence of the pattern ROM, this run checks the
 address, kind and count of every column command but not its data.
 
-``dv/top/run_detect.sh`` injects 50 faults of one class per channel and run,
-each in its own mat position, over ``SEEDS`` seeds (10 by default), and
-counts a fault as detected when a fail record covers its cell. It prints
-every miss with the fault, its address and the seed, and the detected share
-for every algorithm and claimed class. It fails below 2,000 instances or
-99%.
+``dv/top/run_detect.sh`` (``make detect``) measures detection. For every
+algorithm and every fault class that it claims, it runs the ``detect`` test
+on ``SEEDS`` seeds (2 by default), two simulations at a time (``JOBS``).
+Each run injects ``COUNT`` faults (256 by default) into every channel of an
+array of two banks of 16 rows by 8 column words, so a small-build run holds
+1,024 faults and two seeds hold 2,048. The faults are spread over the banks
+and mats. Two faults of one mat are at least 8 rows or 3 columns apart, and
+two bit-line faults of one mat never share a column, so that no fault masks
+another. A fault counts as detected when a fail record of its channel
+covers its cell at the logical address that the scrambles give. The script
+prints every miss with its fault, logical address and seed, then a table of
+the detected share per algorithm and class, and it fails below 2,000
+instances or 99 % for any pair, or when a run fails its own checks (the
+counters of every channel are compared with the scoreboard).
+
+Every algorithm other than the march tests runs with a seeded layout drawn
+by the test: a row and a column permutation that are not the identity,
+non-zero XOR masks, a true/complement map with the complement bit lines of
+the folded array (``row_mask`` bit 1), one row twist at a higher row bit and
+random column, data-bit and invert terms, and ``folded`` set. The march tests
+run with the identity layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Algorithm (``ALG``)
+     - Claimed classes (``CLASS``)
+   * - ``march_c``, ``march_a``, ``march_b``
+     - ``saf``, ``tf``, ``cfin``, ``cfid``
+   * - ``tiled``, ``two_group``
+     - ``snpsf``, ``pnpsf``, ``anpsf`` (Type-1 neighborhood)
+   * - ``delta``
+     - ``dsnpsf``, ``dpnpsf``, ``danpsf`` (Delta-type neighborhood)
+   * - ``bit_line``
+     - ``bli``
+   * - ``nwsf``, ``nwsf_multiple``
+     - ``nwsf``
+   * - ``nltf``
+     - ``nltfs``, ``nltfp``, ``nltfa``
+   * - ``resistive_open``
+     - ``ropen``
+   * - ``march_raw1``, ``march_raw``
+     - ``drdf``, ``ddrdf``, ``dirf``, each opened by a write
+   * - ``march_md2``
+     - ``drdf``, ``ddrdf``, ``dirf``, ``dtf``, ``dwdf``
+
+With ``BUILD=large`` the script runs the three tiled Type-1 classes only, on
+the large build, with one seed of 128 faults per channel, which holds 2,048
+faults (16 channels). You can
+narrow a run with ``CLAIMS`` (for example ``CLAIMS="delta:dsnpsf"``).
 
 Cover points
 ------------
@@ -387,8 +442,6 @@ them is not measured.
 Not yet covered
 ---------------
 
-The tiled Type-1 end-to-end data check is not written yet. The rate and
-detection scripts have not been run to completion. The array model has no
-bit-line influence, word-line coupling or NLTF activation yet, and its
-neighborhoods are the four-cell neighborhood of the open array, not the
-Delta-type neighborhood of the folded array.
+The drain before a pause and the owed refresh after it are not checked.
+The resistive-open model senses a cell at the ACT of its word line and not
+at a refresh.

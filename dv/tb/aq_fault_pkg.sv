@@ -366,6 +366,8 @@ package aq_fault_pkg;
       FLT_NLTF_A: f.pattern = f.value ? present : 4'b0;
       FLT_NWSF: begin
         f.agg_neighbor = rng.below(2);
+        if (nwsf_row(f.prow, f.agg_neighbor) < 0 || nwsf_row(f.prow, f.agg_neighbor) >= prows)
+          f.agg_neighbor = WL_ADJOINING;
         f.agg_prow = nwsf_row(f.prow, f.agg_neighbor);
         f.agg_pcol = f.pcol;
       end

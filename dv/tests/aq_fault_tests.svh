@@ -75,6 +75,14 @@ function automatic bit detect_program(string algorithm, ref insn_word_t words[$]
     "march_raw": march_raw(words, full_region());
     "march_md2": march_md2(words, full_region());
     "tiled": tiled_type1(words, full_region());
+    "two_group": two_group(words, full_region());
+    "delta": delta_type(words, full_region());
+    "bit_line": bit_line(words, full_region());
+    "nwsf": nwsf(words, full_region(), 0);
+    "nwsf_multiple": nwsf(words, full_region(), 1);
+    "nltf": nltf(words, full_region());
+    "resistive_open": resistive_open(words, full_region());
+    "resistive_open_reads": resistive_open(words, full_region(), 3);
     default: return 0;
   endcase
   return 1;
@@ -215,9 +223,15 @@ task automatic run_fault_test(string name, output bit found);
   found = 1;
   case (name)
     "detect": test_detect();
-    "fault_nltf_static": test_fault_class("tiled", "nltfs");
-    "fault_nltf_passive": test_fault_class("tiled", "nltfp");
-    "fault_nltf_active": test_fault_class("tiled", "nltfa");
+    "fault_delta_static": test_fault_class("delta", "dsnpsf");
+    "fault_delta_passive": test_fault_class("delta", "dpnpsf");
+    "fault_delta_active": test_fault_class("delta", "danpsf");
+    "fault_bit_line": test_fault_class("bit_line", "bli");
+    "fault_nwsf": test_fault_class("nwsf", "nwsf");
+    "fault_nltf_static": test_fault_class("nltf", "nltfs");
+    "fault_nltf_passive": test_fault_class("nltf", "nltfp");
+    "fault_nltf_active": test_fault_class("nltf", "nltfa");
+    "fault_resistive_open": test_fault_class("resistive_open", "ropen");
     "fault_ddrdf": test_fault_class("march_md2", "ddrdf");
     "fault_dtf": test_fault_class("march_md2", "dtf");
     "fault_dwdf": test_fault_class("march_md2", "dwdf");

@@ -4,8 +4,14 @@ set -u
 cd "$(dirname "$0")/../.."
 build=${BUILD:-small}
 out=build/top_$build
-seeds=${SEEDS:-4}
-count=${COUNT:-128}
+# One small-build seed holds 1,024 faults and one large-build seed 2,048
+if [ "$build" = large ]; then
+  seeds=${SEEDS:-1}
+  count=${COUNT:-128}
+else
+  seeds=${SEEDS:-2}
+  count=${COUNT:-256}
+fi
 jobs=${JOBS:-2}
 if [ ! -x "$out/aq_tb" ]; then
   echo "detect: $out/aq_tb is missing, run dv/top/run.sh first"
@@ -18,7 +24,9 @@ if [ "$build" = large ]; then
 else
   claims=${CLAIMS:-"march_c:saf march_c:tf march_c:cfin march_c:cfid march_a:saf march_a:tf
     march_a:cfin march_a:cfid march_b:saf march_b:tf march_b:cfin march_b:cfid
-    tiled:snpsf tiled:pnpsf tiled:anpsf
+    tiled:snpsf tiled:pnpsf tiled:anpsf two_group:snpsf two_group:pnpsf two_group:anpsf
+    delta:dsnpsf delta:dpnpsf delta:danpsf bit_line:bli nwsf:nwsf nwsf_multiple:nwsf
+    nltf:nltfs nltf:nltfp nltf:nltfa resistive_open:ropen
     march_raw1:drdf march_raw1:ddrdf march_raw1:dirf
     march_raw:drdf march_raw:ddrdf march_raw:dirf
     march_md2:drdf march_md2:ddrdf march_md2:dirf march_md2:dtf march_md2:dwdf"}
