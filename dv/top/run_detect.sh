@@ -53,8 +53,8 @@ export -f run_one
 export out count
 
 echo "detect: $build build, $seeds seeds of $count faults per channel, $jobs at a time"
-for claim in $claims; do
-  for seed in $(seq 1 "$seeds"); do echo "$claim $seed"; done
+for seed in $(seq 1 "$seeds"); do
+  for claim in $claims; do echo "$claim $seed"; done
 done | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"'
 
 # Gather the table from the logs
