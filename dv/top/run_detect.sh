@@ -53,7 +53,8 @@ export -f run_one
 export out count
 
 echo "detect: $build build, $seeds seeds of $count faults per channel, $jobs at a time"
-for seed in $(seq 1 "$seeds"); do
+# FIRST_SEED skips seeds whose logs are already in place
+for seed in $(seq "${FIRST_SEED:-1}" "$seeds"); do
   for claim in $claims; do echo "$claim $seed"; done
 done | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"'
 
