@@ -61,7 +61,7 @@ topology section, so you inject a fault at a physical position and its
 neighbors are the cells around it in the same mat. The true and complement
 map sets the discharged value of a cell. Every ACT rewrites its whole word
 line, which counts as a dummy read of every cell on it, restores the charge
-of leaky cells and strengthens cells with a resistive open.
+of leaky cells and senses the cells with a resistive open.
 
 Every handshake is checked against these rules of the Array port section:
 tRCD, tRAS, tRP, tWR and tRFC distances, ACT only to a precharged bank,
@@ -85,9 +85,43 @@ given cycle to hang the channel.
 Fault classes
 ~~~~~~~~~~~~~
 
-Each class applies the activation rule of the thesis section named in
-``aq_fault_pkg.sv``. Neighborhoods are the four cells north, south, east and
-west of the base cell in its mat.
+A fault sits at a physical position: bank, mat (the data bit), physical row
+and physical column. The model reaches it through the scrambles, so a fault
+follows the layout of the array under test, not the logical address. Every
+value of a fault is a charge state, the logical data bit XOR the
+true/complement map, so a stuck-at 1 is a charged cell whether the cell is
+true or complement, and row twists move with the map. Each class applies the
+activation rule of the section of "Fault Models, Algorithms and Built-in
+Techniques for Testing DRAM Memory Circuits" that is named beside it in
+``aq_fault_pkg.sv``.
+
+The neighborhood faults take their pattern from one of two deleted
+neighborhoods, both inside the base cell's mat on the ``(pr, pc)`` grid:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Neighborhood
+     - Cells, in pattern bit order
+     - Used by
+   * - Type-1
+     - North, south, east and west of the base cell
+     - Type-1 NPSF, NLTF
+   * - Delta-type
+     - The other three cells of the base cell's tile (Array topology
+       section), in the order of their numbers
+     - Delta-type NPSF, bit-line influence, word-line sensitive faults
+
+A neighbor outside the array drops out of the pattern.
+
+Bit lines follow the folded layout when ``folded`` is set. An ACT of word
+line ``r`` senses every cell on it and drives every bit line of the mat, the
+bit line of each cell ``(r, pc)`` to the cell's state and the other bit line
+of the pair to its complement. A write drives the two bit lines of its
+column the same way with the new state. A victim at ``(pr, pc)`` therefore
+sees the state of a cell ``(r, pc)`` when ``r[1] = pr[1]`` and its complement
+otherwise. In an open array every cell of a column drives the victim's bit
+line with its own state.
 
 .. list-table::
    :header-rows: 1
@@ -99,25 +133,71 @@ west of the base cell in its mat.
    * - Transition
      - The named transition of a write does not happen
    * - Inversion, idempotent coupling
-     - A transition of the aggressor inverts or sets the victim
+     - A write that moves the aggressor to its named state inverts or sets
+       the victim
    * - State coupling
      - The victim reads its forced value while the aggressor holds its state
-   * - Static, passive, active NPSF
-     - Forced value, blocked transition or forced value on a neighbor
-       transition, each under the deleted-neighborhood pattern
-   * - Dynamic read destructive, deceptive, incorrect read, transition,
-       write destructive
-     - A column operation on the same word in the cycle before activates
-       the fault
+   * - Static NPSF
+     - The victim reads its forced value while the deleted neighborhood
+       holds the pattern
+   * - Passive NPSF
+     - The named transition of the victim fails while the deleted
+       neighborhood holds the pattern
+   * - Active NPSF
+     - A write that moves the aggressor neighbor to its named state sets the
+       victim while the other neighbors hold the pattern
+   * - Static, passive, active NLTF
+     - As the three NPSF classes on the Type-1 neighborhood, with the
+       maximum-leakage patterns only: every neighbor holds the forced value
+       (static), every neighbor holds the complement of the failing
+       transition's end state (passive), every neighbor other than the
+       aggressor holds the forced value (active)
+   * - Bit-line influence
+     - An ACT of another word line or a write on another word line that
+       drives the victim's bit line to the fault's value, while the victim
+       holds the complement and the Delta-type pattern holds, sets the
+       victim to that value
+   * - Word-line sensitive
+     - The same rule, but only for an ACT of, or a write in the victim's
+       column to, one word line: the adjoining word line ``pr ^ 1`` or the
+       word-line coupled word line (``pr + 1`` for odd ``pr``, ``pr - 1``
+       for even ``pr``)
+   * - Dynamic read destructive, deceptive read destructive, incorrect read
+     - A read that comes in the cycle after a column operation on the same
+       word, with the cell in the named state, flips the cell and returns the
+       flipped value, flips the cell and returns the old value, or returns
+       the wrong value and keeps the cell
+   * - Dynamic transition
+     - A transition write in the cycle after a column operation on the same
+       word does not happen
+   * - Dynamic write destructive
+     - A non-transition write in the cycle after a column operation on the
+       same word, with the cell in the named state, flips the cell
    * - Resistive open
-     - A written value is weak until enough reads and activations have
-       accumulated charge. A weak cell is sensed as the previous value of its
-       bit line
+     - The cell keeps a charge level and is sensed under bit-line imbalance,
+       as described below
    * - Retention
      - A cell that goes longer than its retention time without an ACT, REF
-       or write of its row drops to its discharged value
+       or write of its row drops to charge state 0
    * - Intermittent
      - The cell is read wrong on every n-th read
+
+A dynamic fault can name the first operation (read or write) and the state
+of the cell before the second one. March RAW1 and March RAW are measured with
+a write as the first operation, because their pairs are all write and read.
+
+A resistive open keeps a charge level from -6 (robust 0) to +6 (robust 1).
+A write moves the level toward the written state by 6 + w, where w is the
+fault's weak level (1 or 2), so a write over a robust opposite state leaves
+a weak value of w. An ACT of the cell's word line senses the cell: the
+level is offset by the imbalance b (2 or 3) toward the last state that was
+driven on its bit line, the sign of the sum is the sensed state (a zero sum
+takes the bit line's state), the cell is restored to that state and its
+level moves 3 toward it. A column read of the cell also moves the level 3
+toward the state it returns. A weak cell that is sensed after an access with
+the other state on its bit line therefore reads wrong, and a weak cell that
+is first sensed with the right bias becomes robust, as in charge
+accumulation.
 
 Reference model and scoreboard
 ------------------------------
@@ -266,6 +346,17 @@ Tests
        records into every chain, and each chain and the repair window must
        hold them
      - Analyzer allocation, soft repair
+   * - ``fault_delta_static``, ``fault_delta_passive``,
+       ``fault_delta_active``, ``fault_bit_line``, ``fault_nwsf``,
+       ``fault_nltf_static``, ``fault_nltf_passive``, ``fault_nltf_active``,
+       ``fault_ddrdf``, ``fault_dtf``, ``fault_dwdf``,
+       ``fault_resistive_open``
+     - Six faults of one class per channel in one bank, under the seeded
+       layout that the detection figure uses, run by an algorithm that claims the
+       class (``delta``, ``bit_line``, ``nwsf``, ``nltf``, ``march_md2`` or
+       ``resistive_open``). Every fault must be covered by a fail record,
+       and every counter must match the scoreboard
+     - Fault model, detection
 
 The small build runs a shorter list (see ``dv/top/run.sh``) to keep both
 builds within the time of the test make target.
@@ -286,12 +377,56 @@ used and the cycles as a share of 194N. Because the specification does not
 list the 5-bit Eulerian sequence of the pattern ROM, this run checks the
 address, kind and count of every column command but not its data.
 
-``dv/top/run_detect.sh`` injects 50 faults of one class per channel and run,
-each in its own mat position, over ``SEEDS`` seeds (10 by default), and
-counts a fault as detected when a fail record covers its cell. It prints
-every miss with the fault, its address and the seed, and the detected share
-for every algorithm and claimed class. It fails below 2,000 instances or
-99%.
+``dv/top/run_detect.sh`` (``make detect``) measures detection. For every
+algorithm and every fault class that it claims, it runs the ``detect`` test
+on ``SEEDS`` seeds (2 by default), two simulations at a time (``JOBS``).
+Each run injects ``COUNT`` faults (256 by default) into every channel of an
+array of two banks of 16 rows by 8 column words, so a small-build run holds
+1,024 faults and two seeds hold 2,048. The faults are spread over the banks
+and mats. Two faults of one mat are at least 8 rows or 3 columns apart, and
+two bit-line faults of one mat never share a column, so that no fault masks
+another. A fault counts as detected when a fail record of its channel
+covers its cell at the logical address that the scrambles give. The script
+prints every miss with its fault, logical address and seed, then a table of
+the detected share per algorithm and class, and it fails below 2,000
+instances or 99 % for any pair, or when a run fails its own checks (the
+counters of every channel are compared with the scoreboard).
+
+Every algorithm other than the march tests runs with a seeded layout drawn
+by the test: a row and a column permutation that are not the identity,
+non-zero XOR masks, a true/complement map with the complement bit lines of
+the folded array (``row_mask`` bit 1), one row twist at a higher row bit and
+random column, data-bit and invert terms, and ``folded`` set. The march tests
+run with the identity layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Algorithm (``ALG``)
+     - Claimed classes (``CLASS``)
+   * - ``march_c``, ``march_a``, ``march_b``
+     - ``saf``, ``tf``, ``cfin``, ``cfid``
+   * - ``tiled``, ``two_group``
+     - ``snpsf``, ``pnpsf``, ``anpsf`` (Type-1 neighborhood)
+   * - ``delta``
+     - ``dsnpsf``, ``dpnpsf``, ``danpsf`` (Delta-type neighborhood)
+   * - ``bit_line``
+     - ``bli``
+   * - ``nwsf``, ``nwsf_multiple``
+     - ``nwsf``
+   * - ``nltf``
+     - ``nltfs``, ``nltfp``, ``nltfa``
+   * - ``resistive_open``
+     - ``ropen``
+   * - ``march_raw1``, ``march_raw``
+     - ``drdf``, ``ddrdf``, ``dirf``, each opened by a write
+   * - ``march_md2``
+     - ``drdf``, ``ddrdf``, ``dirf``, ``dtf``, ``dwdf``
+
+With ``BUILD=large`` the script runs the three tiled Type-1 classes only, on
+the large build, with one seed of 128 faults per channel, which holds 2,048
+faults (16 channels). You can
+narrow a run with ``CLAIMS`` (for example ``CLAIMS="delta:dsnpsf"``).
 
 Cover points
 ------------
@@ -307,8 +442,6 @@ them is not measured.
 Not yet covered
 ---------------
 
-The tiled Type-1 end-to-end data check is not written yet. The rate and
-detection scripts have not been run to completion. The array model has no
-bit-line influence, word-line coupling or NLTF activation yet, and its
-neighborhoods are the four-cell neighborhood of the open array, not the
-Delta-type neighborhood of the folded array.
+The drain before a pause and the owed refresh after it are not checked.
+The resistive-open model senses a cell at the ACT of its word line and not
+at a refresh.
