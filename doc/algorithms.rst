@@ -60,7 +60,7 @@ row is a multiple of the class period and approximate otherwise.
      - ``CFN_TILE5``
    * - TLAPNPSF1G, two-group Type-1
      - 4.4.2
-     - 226N
+     - 195.5N, or 226N over the 5-bit sequence
      - 195.5N
      - ``CFN_TWO_GROUP``
    * - TLAPNPSFΔT, Delta-type
@@ -228,51 +228,49 @@ The count is 2N + 160 (N/5 + N) = 194N.
 Two-group Type-1 test
 ---------------------
 
-TLAPNPSF1G splits the cells into two checkerboard groups (Figure 4.4). In
-group 1 the base cells are the classes 4 to 7 of ``CFN_TWO_GROUP`` and the
-sub-groups A to D of their deleted neighborhoods are the classes 0 to 3.
-Group 2 swaps the two halves. A pattern of the 5-bit sequence gives the
-base value in bit 4 and the sub-group values in bits 0 to 3. A change of
-bit 4 rewrites every base cell of the group (N/2), and a change of a
-sub-group bit rewrites one sub-group (N/8). After every pattern the base
-cells of the group are read.
-
-Because the base cells of a group span four classes, the program keeps the
-base value in all four classes. After each load it copies bit 4 into bits
-5 to 7 (``COND_CLASS_EQ`` of classes 4 and 15 tells whether bit 4 is 0,
-because class 15 is never set), and it writes the base cells with
-``SEL_GROUP``. For group 1:
+TLAPNPSF1G splits the cells into two checkerboard groups (Figure 4.4). The
+classes 0 to 3 of ``CFN_TWO_GROUP`` are one group and the classes 4 to 7 the
+other, and every cell has one cell of each class of the other group among
+its four neighbors. A write of one class is a base-cell transition for the
+neighborhoods of that class and a deleted-cell transition for the
+neighborhoods of the four classes of the other group. The program writes
+one class at a time in the order of the sequencer's two-group table and
+then reads the base cells of those five classes (``SEL_CHANGED_BASES``):
 
 .. code-block:: text
 
-   LOOP 160
-     PAT_STEP_LOAD rom5=1
-     BRANCH COND_CHANGED_IS 4 -> base
-     ROW up, SEL_CLASS_CHANGED: wc         N/8, one sub-group
-     BRANCH COND_ALWAYS -> read
-   base:
-     (copy bit 4 into classes 5 to 7 with PAT_SET_CLASS)
-     ROW up, SEL_GROUP arg 1: wc           N/2
-   read:
-     (copy bit 4 into classes 5 to 7 again, after a sub-group step)
-     ROW up, SEL_GROUP arg 1: rc           N/2
+   ROW up, SEL_ALL: wc                          N
+   ROW up, SEL_ALL: rc                          N
+   LOOP 129
+     PAT_STEP_LOAD rom2g=1 half=0
+     ROW up, SEL_CLASS_CHANGED: wc              N/8
+     ROW up, SEL_CHANGED_BASES: rc              5N/8
+     PAT_LOAD_ROM rom2g=1 half=1
+     ROW up, SEL_CLASS_CHANGED: wc              N/8
+     ROW up, SEL_CHANGED_BASES: rc              5N/8
    LOOP_END
+   END
 
-The copy instructions change the changed class, so the branch on
-``COND_CHANGED_IS`` must come before them. Group 2 runs the same sequence
-with the halves swapped. Its base cells are the classes 0 to 3 (``SEL_GROUP``
-argument 0) and its sub-group of ROM bit ``k`` is the class 4 + k. The
-program reaches one of four elements with ``SEL_CLASS`` 4 + k through
-``COND_CHANGED_IS`` k, and it chooses between ``w1`` and ``w0`` for the
-sub-group, and between ``r1`` and ``r0`` or ``w1`` and ``w0`` for the base
-cells, with ``COND_CLASS_EQ`` of class ``k`` (or 4) and class 15. With the
-initial write and read of N each, the program has
-2N + 2 x (32 x N/2 + 128 x N/8 + 160 x N/2) = 226N operations. The thesis
-gives 195.5N, and its description does not give the read schedule that
-leads to that figure. The shorter schedule, which reads each written class
-and the four classes of the other group that it touches, needs a class
-write sequence that is being generated for the address generator, and the
-program will follow it.
+The program relies on START clearing the pattern index and the vector, so
+it has no ``PAT_SET_INDEX``. The 258 writes of the table take every one of
+the eight five-cell neighborhoods through all 160 arcs of its 5-bit graph,
+and the count is 2N + 258 x 3N/4 = 195.5N when the rows and the columns of
+the region are multiples of 4. The top-level test checks the arcs on the
+table that the testbench holds, which is typed in from the sequencer
+section.
+
+The library also keeps the earlier form, which runs the 5-bit sequence of
+the tiled test once per group and reads all base cells of the group after
+every pattern. In group 1 the base cells are the classes 4 to 7 and the
+sub-groups A to D of their deleted neighborhoods are the classes 0 to 3,
+and group 2 swaps the two halves. A change of bit 4 rewrites every base
+cell of the group (N/2), and a change of a sub-group bit rewrites one
+sub-group (N/8). The base value is copied from bit 4 into the other base
+classes with ``PAT_SET_CLASS`` and ``PAT_CLEAR_CLASS`` after the branch on
+``COND_CHANGED_IS`` 4, because the copies change the changed class. Group 2
+chooses its fixed-value elements with ``COND_CLASS_EQ`` against class 15,
+which is never set. That form costs
+2N + 2 x (32 x N/2 + 128 x N/8 + 160 x N/2) = 226N.
 
 Delta-type test
 ---------------
@@ -521,9 +519,10 @@ the test, and against the expansion of the reference model.
      - Two banks of 16 rows by 16 words, MD2 with two re-reads, every pair
        issued whole
      - 13N, 26N, 66N
-   * - ``algo_tiled``, ``algo_two_group``
-     - One bank of 16 rows by 16 words
-     - 194N, 226N
+   * - ``algo_tiled``, ``algo_two_group``, ``algo_two_group_euler``
+     - One bank of 16 rows by 16 words, and for ``algo_two_group`` the 160
+       arcs of every neighborhood checked on the table
+     - 194N, 195.5N, 226N
    * - ``algo_delta``
      - Two banks, folded
      - 82N

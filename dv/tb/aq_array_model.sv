@@ -773,8 +773,8 @@ module aq_array_model
             event_entry.tag   = i_col_tag;
             event_entry.data  = entry.data;
             event_entry.par   = entry.par;
-            event_entry.reread = reread_in;
             rd_log.push_back(event_entry);
+            rd_log[$].reread = reread_in;
           end
           rd_issued++;
           reads++;

@@ -98,11 +98,13 @@ package aq_prog_lib_pkg;
 
   function automatic void pattern(ref insn_word_t code[$], input pat_op_e pat_op,
                                   input int index = 0, input bit rom5 = 0, input int class_idx = 0,
-                                  input int vector = 0);
+                                  input int vector = 0, input bit rom2g = 0, input bit half = 0);
     insn_pat_t word = '0;
     word.opcode = OPC_PAT;
     word.op = pat_op;
     word.rom5 = rom5;
+    word.rom2g = rom2g;
+    word.half = half;
     word.class_idx = CLASS_W'(class_idx);
     word.index = PAT_IDX_W'(index);
     word.vector = CLASSES'(vector);
@@ -300,8 +302,8 @@ package aq_prog_lib_pkg;
     element(code, region, '{dummy_read(), rc()}, 0, ORDER_ROW, SEL_HALF_LOWER, word_line_arg(1, 0),
             CFN_DELTA);
     element(code, region, '{wc()}, 0, ORDER_ROW, SEL_WL_LAST_TC, word_line_arg(0, 2), CFN_DELTA);
-    element(code, region, '{wc()}, 0, ORDER_ROW, SEL_WL_LAST_TC,
-            word_line_arg(initial_pattern ? 0 : 1, 1), CFN_DELTA);
+    element(code, region, '{wc()}, 0, ORDER_ROW, SEL_WL_LAST_TC, word_line_arg(
+            initial_pattern ? 0 : 1, 1), CFN_DELTA);
     element(code, region, '{wnc()}, 0, ORDER_ROW, SEL_WL_FIRST_TC, word_line_arg(0, 0), CFN_DELTA);
     element(code, region, '{dummy_read(), rc()}, 0, ORDER_ROW, SEL_HALF_UPPER, word_line_arg(2, 0),
             CFN_DELTA);
@@ -486,12 +488,27 @@ package aq_prog_lib_pkg;
     land(code, to_done);
   endfunction
 
-  // Two-group Type-1 test of Figure 4.4, one 5-bit sequence per group
+  // Two-group Type-1 test over the two-group table, one class write and its five base classes a step
   function automatic void two_group(ref insn_word_t code[$], input region_t region);
+    load_two_group();
+    element(code, region, '{wc()}, 0, ORDER_ROW, SEL_ALL, 0, CFN_TWO_GROUP);
+    element(code, region, '{rc()}, 0, ORDER_ROW, SEL_ALL, 0, CFN_TWO_GROUP);
+    loop_begin(code, TWO_GROUP_ENTRIES);
+    for (int half = 0; half < 2; half++) begin
+      pattern(code, half ? PAT_LOAD_ROM : PAT_STEP_LOAD, 0, 0, 0, 0, 1, half);
+      element(code, region, '{wc()}, 0, ORDER_ROW, SEL_CLASS_CHANGED, 0, CFN_TWO_GROUP);
+      element(code, region, '{rc()}, 0, ORDER_ROW, SEL_CHANGED_BASES, 0, CFN_TWO_GROUP);
+    end
+    loop_end(code);
+    finish(code);
+  endfunction
+
+  // Two-group Type-1 test of Figure 4.4, one 5-bit sequence per group
+  function automatic void two_group_euler(ref insn_word_t code[$], input region_t region);
     int to_base;
     int to_read;
-    int to_sub[4];
-    int to_done[$];
+    int to_sub  [4];
+    int to_done [$];
 
     load_euler5();
     pattern(code, PAT_SET_INDEX, 0);
@@ -596,6 +613,31 @@ package aq_prog_lib_pkg;
     end
     euler5.delete();
     for (int i = circuit.size() - 1; i >= 0; i--) euler5.push_back(circuit[i]);
+  endfunction
+
+  // Two-group table of the sequencer section, G(1, 0), G(1, 1), G(2, 0) and so on
+  function automatic void load_two_group();
+    int table2g[258] = '{
+        4, 4, 5, 3, 0, 2, 1, 5, 3, 2, 0, 0, 6, 1, 5, 2,
+        2, 3, 1, 1, 4, 5, 6, 6, 7, 0, 3, 3, 0, 2, 4, 7,
+        3, 0, 2, 2, 0, 3, 7, 4, 1, 1, 5, 6, 3, 7, 7, 5,
+        2, 4, 4, 3, 1, 1, 3, 2, 6, 6, 5, 4, 4, 0, 2, 2,
+        0, 3, 6, 5, 2, 7, 5, 4, 3, 7, 6, 6, 0, 1, 2, 2,
+        3, 3, 1, 0, 7, 5, 1, 4, 4, 6, 7, 5, 5, 7, 2, 1,
+        1, 3, 4, 7, 0, 4, 4, 0, 7, 4, 5, 6, 0, 5, 5, 7,
+        6, 3, 3, 2, 4, 7, 1, 1, 0, 5, 5, 4, 7, 7, 4, 3,
+        7, 1, 1, 7, 3, 2, 2, 6, 6, 0, 7, 5, 6, 6, 5, 4,
+        2, 1, 5, 7, 6, 6, 7, 3, 1, 1, 3, 2, 6, 1, 0, 3,
+        3, 2, 2, 0, 1, 5, 4, 7, 2, 3, 6, 5, 5, 4, 7, 7,
+        4, 6, 1, 5, 6, 2, 1, 0, 0, 7, 7, 1, 3, 3, 2, 6,
+        3, 2, 2, 1, 4, 4, 0, 0, 1, 3, 7, 7, 5, 4, 4, 0,
+        7, 4, 5, 6, 0, 0, 6, 5, 4, 2, 0, 6, 6, 5, 4, 7,
+        7, 4, 5, 0, 2, 1, 1, 3, 3, 7, 0, 1, 3, 2, 7, 4,
+        5, 6, 2, 5, 0, 0, 1, 6, 7, 0, 6, 1, 2, 0, 3, 6,
+        6, 5
+    };
+    two_group_writes.delete();
+    foreach (table2g[i]) two_group_writes.push_back(table2g[i]);
   endfunction
 
   // Table 5.1 of the thesis, B3 to B0 as classes 3 to 0

@@ -82,6 +82,7 @@ package aq_ref_pkg;
     bit array_edge;
     bit sweep_last;
     bit upper_half;
+    bit empty;
   } ref_tok_t;
 
   // Configuration fields the model needs
@@ -93,11 +94,25 @@ package aq_ref_pkg;
     int reread;
     scramble_t scramble;
     tc_map_t tc;
+    longint t_refi;
+    int t_rfc;
+    int t_rp;
+    int t_ras;
+    int t_wr;
+    int t_rcd;
   } ref_cfg_t;
 
   // Eulerian sequence tables, filled by the program library
   int euler4[$];
   int euler5[$];
+
+  // Two-group class writes, G(i, 0) and G(i, 1) of entry i at 2 (i - 1) and 2 (i - 1) + 1
+  int two_group_writes[$];
+
+  function automatic int two_group_entry(int index, bit half);
+    if (index < 1 || index > two_group_writes.size() / 2) return -1;
+    return two_group_writes[2*(index-1)+half];
+  endfunction
 
   function automatic int euler_entry(bit rom5, int index);
     if (rom5) return (index < euler5.size()) ? euler5[index] : 0;
@@ -132,6 +147,12 @@ package aq_ref_pkg;
       for (int i = 0; i < ROW_W; i++) cfg.scramble.row_perm[i] = ROW_PERM_W'(i);
       for (int i = 0; i < COL_W; i++) cfg.scramble.col_perm[i] = COL_PERM_W'(i);
       cfg.tc = '0;
+      cfg.t_refi = 0;
+      cfg.t_rfc = 0;
+      cfg.t_rp = 0;
+      cfg.t_ras = 0;
+      cfg.t_wr = 0;
+      cfg.t_rcd = 0;
       for (int i = 0; i < PROG_DEPTH; i++) store[i] = '0;
     endfunction
 
@@ -199,6 +220,7 @@ package aq_ref_pkg;
         SEL_CLASS: return cls == (sel_arg & 15);
         SEL_CLASS_CHANGED: return cls == changed;
         SEL_GROUP: return ((cls >> 2) & 3) == (sel_arg & 3);
+        SEL_CHANGED_BASES: return cls == changed || ((cls >> 2) & 1) != ((changed >> 2) & 1);
         SEL_WL_TC, SEL_WL_NON_TC: begin
           row_ok = (sel == SEL_WL_TC) ? tc_row : !tc_row;
           if (row_filter == 1) row_ok &= (pr % 2 == 0);
@@ -291,11 +313,12 @@ package aq_ref_pkg;
         end
       end
 
-      // Empty sweep gives the first word with only sweep_last
+      // Empty sweep gives the first word with only sweep_last and the empty flag
       if (tokens.size() == 0) begin
         token = all[0];
         token.cell_class = cell_class(fn, token.prow, token.pcol);
         token.sweep_last = 1;
+        token.empty = 1;
         tokens.push_back(token);
         return;
       end
@@ -391,6 +414,10 @@ package aq_ref_pkg;
         fail(CHK_SCRAMBLE, 0);
         return 0;
       end
+      if (!refresh_ok()) begin
+        fail(CHK_REFRESH, 0);
+        return 0;
+      end
       sum[0] = 0;
       body_id[0] = 0;
 
@@ -424,7 +451,7 @@ package aq_ref_pkg;
             longint width;
             longint per_word = 0;
             if (!(4 * ext_words < op_count && op_count <= 4 * (ext_words + 1)) ||
-                header.order == 3 || header.sel > 10 || header.class_fn > 8) begin
+                header.order == 3 || header.sel > 11 || header.class_fn > 8) begin
               fail(CHK_ELEM_FORMAT, pc);
               return 0;
             end
@@ -483,6 +510,10 @@ package aq_ref_pkg;
             width = longint'(header.bank_hi - header.bank_lo + 1) *
                 longint'(header.row_hi - header.row_lo + 1) *
                 longint'(header.col_hi - header.col_lo + 1);
+            if (sweep_empty(header)) begin
+              fail(CHK_EMPTY_SWEEP, pc + ext_words);
+              return 0;
+            end
             sum[depth] += 1 + width * per_word;
             words = 1 + ext_words;
             if (sum[depth] >= limit) begin
@@ -622,6 +653,7 @@ package aq_ref_pkg;
               last_events |= {
                 token.wl_first, token.wl_last, token.array_edge, token.sweep_last, token.upper_half
               };
+              if (token.empty) continue;
               for (int k = 0; k < op_count; k++) begin
                 uop_t op = element_op(pc, k);
                 uop_t next_op;
@@ -686,10 +718,10 @@ package aq_ref_pkg;
             case (pat.op)
               PAT_SET_INDEX: pattern = pat.index;
               PAT_STEP: pattern = (pattern + 1) & 255;
-              PAT_LOAD_ROM: vector = euler_entry(pat.rom5, pattern) & 31;
+              PAT_LOAD_ROM: vector = load_entry(pat, pattern, vector);
               PAT_STEP_LOAD: begin
                 pattern = (pattern + 1) & 255;
-                vector  = euler_entry(pat.rom5, pattern) & 31;
+                vector  = load_entry(pat, pattern, vector);
               end
               PAT_SET_CLASS: vector |= 1 << pat.class_idx;
               PAT_CLEAR_CLASS: vector &= ~(1 << pat.class_idx);
@@ -746,6 +778,37 @@ package aq_ref_pkg;
           end
         endcase
       end
+    endfunction
+
+    // Loaded vector, a two-group entry toggles one class
+    function int load_entry(insn_pat_t pat, int index, int vector);
+      int written;
+      if (!pat.rom2g) return euler_entry(pat.rom5, index) & 31;
+      written = two_group_entry(index, pat.half);
+      return (written < 0) ? vector : vector ^ (1 << written);
+    endfunction
+
+    // A sweep that selects no word for either conjugate type of the changed class
+    function bit sweep_empty(insn_elem_t header);
+      int rows = 1 << cfg.row_bits;
+      int candidates[$];
+      int limits[] = '{header.row_lo, rows / 2, 0, rows - 4};
+      foreach (limits[i])
+      for (int pr = limits[i]; pr < limits[i] + 5; pr++)
+      if (pr >= header.row_lo && pr <= header.row_hi) candidates.push_back(pr);
+      for (int changed = 0; changed < 16; changed++)
+      foreach (candidates[i])
+      for (int pc = header.col_lo; pc <= header.col_hi && pc < header.col_lo + 5; pc++)
+      if (selected(header.sel, header.sel_arg, changed, cell_class(header.class_fn, candidates[i], pc
+                   ), candidates[i], 1))
+        return 0;
+      return 1;
+    endfunction
+
+    function bit refresh_ok();
+      int longest = (cfg.t_ras > cfg.t_wr) ? cfg.t_ras : cfg.t_wr;
+      if (cfg.t_refi == 0) return 1;
+      return cfg.t_refi >= longint'(cfg.t_rfc + cfg.t_rp + longest + cfg.t_rcd + 16);
     endfunction
 
     function bit guard_holds(guard_e guard, ref_tok_t token);

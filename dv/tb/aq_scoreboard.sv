@@ -201,8 +201,8 @@ module aq_scoreboard
           break;
         end
       end
-      if (owed < 0) mismatch($sformatf("re-read of b%0d r%0d c%0d with no word owed one", bank, row,
-                                      col));
+      if (owed < 0)
+        mismatch($sformatf("re-read of b%0d r%0d c%0d with no word owed one", bank, row, col));
       else if (classing[owed].bank != bank || classing[owed].row != row ||
                classing[owed].col != col)
         mismatch($sformatf(

@@ -113,7 +113,11 @@ function automatic longint unsigned thesis_count(string algorithm, region_t r, i
       return 194 * n;
     end
     "two_group": begin
-      formula = "226N (195.5N in the thesis)";
+      formula = "195.5N";
+      return (391 * n) / 2;
+    end
+    "two_group_euler": begin
+      formula = "226N";
       return 226 * n;
     end
     "delta": begin
@@ -155,6 +159,7 @@ function automatic void build_algorithm(string algorithm, region_t r, int reads 
     "march_md2": march_md2(code, r);
     "tiled": tiled_type1(code, r);
     "two_group": two_group(code, r);
+    "two_group_euler": two_group_euler(code, r);
     "delta": delta_type(code, r);
     "bit_line": bit_line(code, r);
     "nwsf": nwsf(code, r, 0);
@@ -232,6 +237,50 @@ task automatic inject_open(int ch, region_t r);
   inject(ch, f);
 endtask
 
+// Arcs of the eight two-group neighborhoods left unwalked by a class write sequence
+function automatic int two_group_arcs_missing(int writes[$], output int end_vector);
+  bit seen[8][32][5];
+  int vector = 0;
+  int missing = 0;
+  foreach (writes[w]) begin
+    int x = writes[w];
+    for (int b = 0; b < 8; b++) begin
+      int members[5];
+      int state = 0;
+      members[0] = b;
+      for (int k = 0; k < 4; k++) members[k+1] = ((b < 4) ? 4 : 0) + k;
+      for (int k = 0; k < 5; k++) state |= ((vector >> members[k]) & 1) << k;
+      for (int k = 0; k < 5; k++) if (members[k] == x) seen[b][state][k] = 1;
+    end
+    vector ^= 1 << x;
+  end
+  for (int b = 0; b < 8; b++)
+  for (int state = 0; state < 32; state++)
+  for (int k = 0; k < 5; k++) if (!seen[b][state][k]) missing++;
+  end_vector = vector;
+  return missing;
+endfunction
+
+// Classes written by the expanded stream after the initial pattern, one entry a run of writes
+function automatic bit written_classes(longint unsigned skip, output int writes[$]);
+  int current = -1;
+  writes.delete();
+  for (longint unsigned i = skip; i < reference.ops.size(); i++) begin
+    ref_op_t item = reference.ops[i];
+    int cls;
+    if (item.kind != OPK_WRITE) begin
+      current = -1;
+      continue;
+    end
+    cls = reference.cell_class(CFN_TWO_GROUP, item.prow, item.pcol);
+    if (current < 0) begin
+      current = cls;
+      writes.push_back(cls);
+    end else if (cls != current) return 0;
+  end
+  return 1;
+endfunction
+
 // Run one algorithm on every channel under the seeded topology
 task automatic test_algorithm(string algorithm, bit folded, int reread = 0, int reads = 1,
                               int banks_in_region = 1);
@@ -251,11 +300,30 @@ task automatic test_algorithm(string algorithm, bit folded, int reread = 0, int 
     `AQ_ON_CHANNEL(ch, array.set_backpressure(92, 88))
   end
   build_algorithm(algorithm, r, reads);
+  if (algorithm == "two_group") begin
+    int end_vector;
+    int missing = two_group_arcs_missing(two_group_writes, end_vector);
+    note($sformatf("two-group table: %0d writes, %0d of 1,280 arcs unwalked, end vector %0h",
+                   two_group_writes.size(), missing, end_vector));
+    if (missing != 0 || end_vector != 0 || two_group_writes.size() != 258)
+      fail("the two-group table does not walk every arc of all eight neighborhoods");
+  end
   note($sformatf("%s program of %0d words", algorithm, code.size()));
   load_program(code);
   start_test();
   run_and_check(20_000_000, 1);
   check_count(algorithm, r, reads);
+
+  // Arcs of the class writes that the checked stream carried
+  if (algorithm == "two_group") begin
+    int writes[$];
+    int end_vector;
+    int missing;
+    if (!written_classes(2 * region_words(r), writes)) fail("a run of writes mixes classes");
+    missing = two_group_arcs_missing(writes, end_vector);
+    note($sformatf("stream: %0d class writes, %0d of 1,280 arcs unwalked", writes.size(), missing));
+    if (missing != 0 || writes.size() != 258) fail("the stream misses two-group arcs");
+  end
   check_rereads();
   check_pairs();
 endtask
@@ -408,6 +476,7 @@ task automatic run_algo_test(string name, output bit found);
     "algo_march_md2": test_algorithm("march_md2", 0, 2, 1, 2);
     "algo_tiled": test_algorithm("tiled", 0);
     "algo_two_group": test_algorithm("two_group", 0);
+    "algo_two_group_euler": test_algorithm("two_group_euler", 0);
     "algo_delta": test_algorithm("delta", 1, 0, 1, 2);
     "algo_bit_line": test_algorithm("bit_line", 1);
     "algo_nwsf": test_algorithm("nwsf", 1);
