@@ -352,7 +352,11 @@ extra cycle for every 5 empty lines it passes.
 
 ``SEL_ONE_PER_WL`` is defined for ``ORDER_ROW`` and ``ORDER_ZIGZAG``. In
 ``ORDER_COL`` the word-line selections other than ``SEL_ONE_PER_WL`` are
-defined for every class function except ``CFN_TILE5``.
+defined for every class function except ``CFN_TILE5``. The column walk keeps
+only the period-5 residue of a row with ``CFN_TILE5``, so it cannot apply a
+row filter, and it does not stop after the first word of a row. The program
+checker rejects both combinations with ``CHK_ELEM_FORMAT``, and you must
+not give them to ``aq_agen`` directly.
 
 Orders
 ~~~~~~
@@ -503,8 +507,9 @@ The output is not valid in the cycle after ``i_flush``, and no sweep is
 taken in a cycle with ``i_flush`` high.
 
 ``cfg_t`` must not change while a sweep runs. The generator reads the
-geometry, the scrambles and the true/complement map from it, and registers
-the inverse scrambles, so a change takes one cycle to reach them.
+geometry, the scrambles and the true/complement map from it. It registers
+the row and column counts and the inverse scrambles, because they are
+static while the engine is busy, so a change takes one cycle to reach them.
 
 Data generator
 --------------
