@@ -451,7 +451,10 @@ package aq_ref_pkg;
             longint width;
             longint per_word = 0;
             if (!(4 * ext_words < op_count && op_count <= 4 * (ext_words + 1)) ||
-                header.order == 3 || header.sel > 11 || header.class_fn > 8) begin
+                header.order == 3 || header.sel > 11 || header.class_fn > 8 ||
+                (header.order == ORDER_COL && header.sel == SEL_ONE_PER_WL) ||
+                (header.order == ORDER_COL && header.class_fn == CFN_TILE5 &&
+                 header.sel >= SEL_WL_TC && header.sel <= SEL_WL_LAST_TC)) begin
               fail(CHK_ELEM_FORMAT, pc);
               return 0;
             end
@@ -510,7 +513,11 @@ package aq_ref_pkg;
             width = longint'(header.bank_hi - header.bank_lo + 1) *
                 longint'(header.row_hi - header.row_lo + 1) *
                 longint'(header.col_hi - header.col_lo + 1);
-            if (sweep_empty(header)) begin
+            if (!(header.class_fn == CFN_TILE5 && header.sel >= SEL_WL_TC &&
+                  header.sel <= SEL_WL_LAST_TC && (header.sel_arg & 3) inside {1, 2} &&
+                  header.col_hi - header.col_lo < 4) && sweep_empty(
+                    header
+                )) begin
               fail(CHK_EMPTY_SWEEP, pc + ext_words);
               return 0;
             end
@@ -799,8 +806,16 @@ package aq_ref_pkg;
       for (int changed = 0; changed < 16; changed++)
       foreach (candidates[i])
       for (int pc = header.col_lo; pc <= header.col_hi && pc < header.col_lo + 5; pc++)
-      if (selected(header.sel, header.sel_arg, changed, cell_class(header.class_fn, candidates[i], pc
-                   ), candidates[i], 1))
+      if (selected(
+              header.sel,
+              header.sel_arg,
+              changed,
+              cell_class(
+                  header.class_fn, candidates[i], pc
+              ),
+              candidates[i],
+              1
+          ))
         return 0;
       return 1;
     endfunction
