@@ -96,6 +96,16 @@ reset.
        section.
      - complete, BMC to 24
      - smtbmc
+   * - ``log_count``
+     - ``aq_log``
+     - A read of any of the nine counters answers with the number of
+       events of its kind presented since reset or ``i_start``, up to two
+       cycles before the read. The failing-bit counter adds the popcount of
+       every fail, and the dropped counter counts every fail that met a full
+       FIFO. A high half read returns the high half of the value whose low
+       half was last read.
+     - complete, BMC to 12
+     - smtbmc yices
 
 The FIFO proof follows one word chosen by a free input at its push and
 counts the words ahead of it. When that count reaches zero, the word popped
@@ -106,11 +116,18 @@ The ``disp_gfail`` proof starts from any accumulator value with an empty
 adder tree, so the bounded part also crosses the carry between the two
 32-bit halves. Random simulation cannot reach that carry in a short run.
 
-Three harnesses read internal state, only to make the induction hold. They
+Four harnesses read internal state, only to make the induction hold. They
 assert that the unit's state matches the harness's reference: the FIFO slot
-and pointers, the dispatcher's hang counters and member mask, and every
-stage of the failing-bit adder tree. These helper assertions are proved
-along with the property.
+and pointers, the dispatcher's hang counters and member mask, every stage of
+the failing-bit adder tree, and the logger's counter halves, carries,
+snapshots, input register and fail FIFO level. These helper assertions are
+proved along with the property.
+
+The ``log_count`` harness counts the events at its inputs in 64-bit
+registers and mirrors the fail FIFO level from the bus, so the drops are
+predicted from the ports. The induction starts from any state that meets
+the helper assertions, so it also covers the carry between the 32-bit
+halves, which no simulation reaches.
 
 Assumptions
 -----------
@@ -137,6 +154,9 @@ the engine runs. The other input constraints are listed below.
        ``reread_ok`` = 0, and ``i_reread_ready`` is that handshake. Data is
        narrowed to 2 bits, the bank to 1 bit, the row to 0 and the column
        to 1 bit. ``i_ana_level`` is 0 and ``rd_timeout`` is at least 16.
+   * - ``log_count``
+     - No histogram data read, because it holds the bus for several cycles.
+       The configuration, state, error and steps inputs are tied to 0.
    * - ``sched_timing``
      - tRCD, tRP, tRAS, tWR and tRFC are at most 4 and tREFI at most 24. A
        re-read request is held until taken. Rows are narrowed to 1 bit and
@@ -181,6 +201,11 @@ check fails.
      - 16 tests of 1,500 cycles, random operations with pairs and pauses,
        random timing up to 6, refresh, 75 % to 80 % array ready
      - 1,000 ACT and 1,500 column handshakes
+   * - ``log_count``
+     - 40,000 cycles of fails on three cycles in four, random events,
+       counter reads, FIFO pops and other offsets, with rare starts and
+       resets
+     - 4,000 reads of a nonzero counter and one cycle with the FIFO full
 
 Results
 -------
@@ -220,12 +245,18 @@ whole script, with the Verilator builds, takes about four minutes.
      - proved
      - 1 s
      - not simulated here
+   * - ``log_count``
+     - proved
+     - 25 s
+     - passed, 5,925 counter reads checked
 
 Each harness was also run against a unit with one line changed, to show that
 the proof can fail. A FIFO pointer that skips the wrap (at 3 entries), a high
 half without the carry, a hang limit compared one cycle late, a tRCD timer
 loaded one short, a tRAS timer read one cycle early and a release at every
-re-read were each caught, by the proof or by the simulation.
+re-read were each caught, by the proof or by the simulation. In the same way,
+a late-return counter fed from the spurious flag was caught by both the
+``log_count`` proof and its simulation.
 
 Limits
 ------

@@ -75,7 +75,7 @@ run_sim() {
   fi
   timeout "$sim_timeout" "$work/sim" >"$work/sim.log" 2>&1
   local rc=$?
-  grep -E "^(fifo|disp|cmp|sched)" "$work/sim.log" | sed 's/^/formal:   /'
+  grep -E "^(fifo|disp|cmp|sched|log)" "$work/sim.log" | sed 's/^/formal:   /'
   if [ "$rc" -eq 0 ] && grep -q "^1 passed, 0 failed" "$work/sim.log"; then
     echo "formal: $name simulation passed"
     passed=$((passed + 1))
@@ -92,6 +92,7 @@ sched_units="rtl/sched/aq_sched_split_cnt.sv rtl/sched/aq_sched_bank.sv
 cmp_units="rtl/models/fakeregfile_128x64.sv rtl/common/aq_ram_1r1w.sv rtl/cmp/aq_cmp_fifo.sv
   rtl/cmp/aq_cmp_diff.sv rtl/cmp/aq_cmp.sv"
 disp_units="rtl/disp/aq_disp_reduce.sv rtl/disp/aq_disp.sv"
+log_units="rtl/models/fakeregfile_64x64.sv rtl/models/fakeregfile_128x64.sv rtl/common/aq_ram_1r1w.sv rtl/cmp/aq_cmp_fifo.sv rtl/log/aq_log_counter.sv rtl/log/aq_log_hist.sv rtl/log/aq_log.sv"
 
 # Run the concurrent forms of the same properties
 # shellcheck disable=SC2086
@@ -101,6 +102,7 @@ disp_units="rtl/disp/aq_disp_reduce.sv rtl/disp/aq_disp.sv"
   run_sim disp_hang rtl/pkg/aq_pkg.sv $disp_units
   run_sim cmp rtl/pkg/aq_pkg.sv $cmp_units
   run_sim sched_timing rtl/pkg/aq_pkg.sv $sched_units
+  run_sim log_count rtl/pkg/aq_pkg.sv $log_units
 }
 
 report
