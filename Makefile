@@ -2,7 +2,7 @@
 
 SHELL := /bin/bash
 
-.PHONY: all lint test elab model formal mutants synth pnr rate detect ra-figure clean
+.PHONY: all lint test elab coverage model formal mutants synth pnr rate detect ra-figure clean
 
 all: lint test elab
 
@@ -15,6 +15,9 @@ test:
 elab:
 	bash scripts/elab.sh
 
+coverage:
+	bash scripts/coverage.sh
+
 model:
 	bash model/run.sh
 
@@ -22,7 +25,7 @@ formal:
 	bash formal/run.sh
 
 mutants:
-	python3 scripts/mutants_run.py
+	python3 scripts/mutants_run.py $(ROWS)
 
 rate:
 	bash dv/top/run_rate.sh

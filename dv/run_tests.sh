@@ -6,17 +6,14 @@ known_file=dv/known_failures.txt
 jobs="${TEST_JOBS:-4}"
 mkdir -p build/logs
 
-# Collect the test list: unit benches first, then the two top-level builds
-names=()
-scripts=()
+# Collect the test list: the top-level suite of both builds first, because it runs longest and
+# spreads its own tests over the cores, then the unit benches
+names=(top)
+scripts=(dv/top/run.sh)
 for script in dv/unit/*/run.sh; do
   [ -f "$script" ] || continue
   names+=("unit_$(basename "$(dirname "$script")")")
   scripts+=("$script")
-done
-for build in large small; do
-  names+=("top_${build}")
-  scripts+=("dv/top/run_${build}.sh")
 done
 
 # Run them, a few at a time; each writes its own log and status file

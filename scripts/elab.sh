@@ -3,9 +3,11 @@
 set -euo pipefail
 cd "$(dirname "$0")/.."
 mkdir -p build/elab
-status=0
-for build in large small; do
-  log="build/elab/${build}.log"
+
+# Elaborate one build
+elaborate() {
+  local build=$1
+  local log="build/elab/${build}.log"
   echo "elab: yosys read_slang, $build build (log in $log)"
   # Macro models are read for their ports only and then blackboxed. The
   # latch check leaves out aq_clock_gate, whose enable latch is intended.
@@ -22,9 +24,17 @@ for build in large small; do
       stat -top aq_top
     " >/dev/null; then
     echo "elab: FAILED on the $build build, see $log"
-    status=1
-  else
-    echo "elab: $build build has no latch, loop, undriven or multiply driven net"
+    return 1
   fi
-done
+  echo "elab: $build build has no latch, loop, undriven or multiply driven net"
+}
+
+# Run both builds at once
+status=0
+elaborate large &
+large_pid=$!
+elaborate small &
+small_pid=$!
+wait "$large_pid" || status=1
+wait "$small_pid" || status=1
 exit "$status"

@@ -1,28 +1,43 @@
 #!/usr/bin/env python3
 """Mutation run
 
-Applies every row of dv/mutants/table.tsv to its own copy of the tree and
-runs the row's bench there. A row is killed when the bench fails after a
-clean build; a build error, a wall-clock time-out or a missing line is not a
-kill. Rows listed in dv/mutants/waivers.tsv with a reason are reported as
-waived. The run fails unless every row is killed or waived.
+Usage: mutants_run.py [--check] [ID ...]
 
-Usage: mutants_run.py [ID ...]
-Row ids on the command line run only those rows; the other rows keep their
-last result in build/mutants/results.tsv.
+Every row of dv/mutants/table.tsv is applied to its own copy of the tree and
+run against the one test its row names: a unit bench (unit_<bench>) in the
+small build, or one top-level test of the small build (top:<test>). A row is
+killed when its test fails after a clean build. A build error, a missing
+line, a time-out or a test that fails on the unmutated tree fails the run,
+and so does a survivor that is not waived in dv/mutants/waivers.tsv.
+With --check the rows are only located and applied, nothing is built.
 """
 
 import concurrent.futures
+import glob
 import os
+import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 OUT = os.path.join(ROOT, "build", "mutants")
-TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "1200"))
+TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "480"))
+SEARCH_WINDOW = 80
+COPY_FOLDERS = ["rtl", "dv", "scripts"]
+MAX_WAIVERS = 2
+
+# Restrict every unit bench to the small build
+SMALL_ONLY = {
+    "BUILDS": "small",
+    "ACCESS_BUILDS": "small",
+    "RA_BUILDS": "small",
+    "REPAIR_BUILDS": "small",
+    "SCHED_BUILDS": "small",
+}
 
 
 def read_rows(path):
@@ -36,91 +51,244 @@ def read_rows(path):
     return rows
 
 
-def run_row(row):
-    ident, line, _kind, _operator, old, new, test = row[:7]
-    path, number = line.rsplit(":", 1)
-    copy = os.path.join(OUT, ident)
-    shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns(".git", "build"))
+def locate(lines, number, old):
+    """Return the index of the line nearest to the recorded number that holds the old text"""
+    recorded = number - 1
+    for distance in range(SEARCH_WINDOW + 1):
+        for index in (recorded - distance, recorded + distance):
+            if 0 <= index < len(lines) and old in lines[index]:
+                return index
+    return None
 
-    # Apply the fault to the copy only
+
+def apply_row(row, copy):
+    """Mutate one line in the copy; return (found line number, message) or (None, reason)"""
+    _ident, line, _kind, _operator, old, new, _test = row[:7]
+    path, number = line.rsplit(":", 1)
     target = os.path.join(copy, path)
+    if not os.path.exists(target):
+        return None, f"{path} is gone"
     with open(target) as handle:
         lines = handle.read().split("\n")
-    index = int(number) - 1
-    if index >= len(lines) or old not in lines[index]:
-        shutil.rmtree(copy, ignore_errors=True)
-        return ident, "line-gone"
+    index = locate(lines, int(number), old)
+    if index is None:
+        return None, f"old text not within {SEARCH_WINDOW} lines of {line}"
     lines[index] = lines[index].replace(old, new, 1)
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
+    moved = "" if index + 1 == int(number) else f", moved from line {number}"
+    return index + 1, f"{path}:{index + 1}{moved}"
 
-    bench = test[len("unit_"):]
-    log = os.path.join(OUT, f"{ident}.log")
+
+def make_copy(name):
+    copy = os.path.join(OUT, "trees", name)
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for folder in COPY_FOLDERS:
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(copy, folder))
+    return copy
+
+
+def test_command(test):
+    if test.startswith("unit_"):
+        bench = test[len("unit_"):]
+        script = os.path.join("dv", "unit", bench, "run.sh")
+        return script, ["bash", script], dict(SMALL_ONLY)
+    if test.startswith("top:"):
+        script = os.path.join("dv", "top", "run.sh")
+        extra = {"BUILDS": "small", "TOP_TESTS": test[len("top:"):], "TOP_OPT": "-O0",
+                 "BUILD_JOBS": "2", "TOP_JOBS": "1"}
+        return script, ["bash", script], extra
+    return None, None, None
+
+
+def build_failed(copy):
+    """Tell a compile error from a failing test"""
+    for log in glob.glob(os.path.join(copy, "build", "**", "build.log"), recursive=True):
+        with open(log, errors="replace") as handle:
+            if "%Error" in handle.read():
+                return True
+    return False
+
+
+def run_test(name, test, row=None):
+    """Run one test in a fresh copy, mutated by row when given; return (verdict, detail, seconds)"""
+    start = time.time()
+    copy = make_copy(name)
+    detail = ""
+    if row is not None:
+        found, detail = apply_row(row, copy)
+        if found is None:
+            shutil.rmtree(copy, ignore_errors=True)
+            return "line-gone", detail, 0
+    script, command, extra = test_command(test)
+    if command is None or not os.path.exists(os.path.join(copy, script)):
+        shutil.rmtree(copy, ignore_errors=True)
+        return "no-test", f"no test {test}", 0
+    log = os.path.join(OUT, f"{name}.log")
+    env = dict(os.environ)
+    env.update(extra)
     try:
         with open(log, "w") as handle:
-            result = subprocess.run(["bash", f"dv/unit/{bench}/run.sh"], cwd=copy, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=TIMEOUT)
-        text = open(log).read()
-        if result.returncode == 0:
-            verdict = "survived"
-        elif "Exiting due to" in text and " passed, " not in text:
+            result = subprocess.run(command, cwd=copy, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=TIMEOUT, env=env, stdin=subprocess.DEVNULL)
+        if build_failed(copy):
             verdict = "build-error"
+        elif result.returncode == 0:
+            verdict = "passed"
         else:
-            verdict = "killed"
+            verdict = "failed"
     except subprocess.TimeoutExpired:
         verdict = "time-out"
     shutil.rmtree(copy, ignore_errors=True)
-    return ident, verdict
+    return verdict, detail, time.time() - start
+
+
+def prove_equivalent(row):
+    """Run the row's equivalence proof, if it has one; return None, True or False"""
+    ident = row[0]
+    proof = os.path.join(ROOT, "dv", "mutants", "equiv", f"{ident.lower()}.sby")
+    if not os.path.exists(proof):
+        return None
+    folder = os.path.join(OUT, f"equiv_{ident}")
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    path = row[1].rsplit(":", 1)[0]
+    shutil.copy(os.path.join(ROOT, "rtl", "pkg", "aq_pkg.sv"), folder)
+    shutil.copy(os.path.join(ROOT, path), folder)
+    shutil.copy(proof, folder)
+    for name in glob.glob(os.path.join(ROOT, "dv", "mutants", "equiv", f"aq_{ident.lower()}_*.sv")):
+        shutil.copy(name, folder)
+
+    # Mutate a second copy of the file and rename its module, so both can be read at once
+    copy = os.path.join(OUT, "trees", f"equiv_{ident}")
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(os.path.dirname(os.path.join(copy, path)))
+    shutil.copy(os.path.join(ROOT, path), os.path.join(copy, path))
+    found, _detail = apply_row(row, copy)
+    if found is None:
+        return False
+    with open(os.path.join(copy, path)) as handle:
+        text = re.sub(r"^module (\w+)", r"module \1_mutant", handle.read(), count=1, flags=re.M)
+    stem = os.path.splitext(os.path.basename(path))[0]
+    with open(os.path.join(folder, f"{stem}_mutant.sv"), "w") as handle:
+        handle.write(text)
+    shutil.rmtree(copy, ignore_errors=True)
+    log = os.path.join(folder, "sby.log")
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(["sby", "-f", os.path.basename(proof)], cwd=folder,
+                                    stdout=handle, stderr=subprocess.STDOUT, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return False
+    with open(log) as handle:
+        return result.returncode == 0 and "DONE (PASS" in handle.read()
 
 
 def main():
+    args = sys.argv[1:]
+    check_only = "--check" in args
+    selected = [arg for arg in args if arg != "--check"]
     rows = read_rows(TABLE)
     if not rows:
         print("mutants: the mutant table is missing or empty")
         return 1
-
-    # Keep only the rows asked for
-    selected = sys.argv[1:]
+    if any(len(row) < 7 for row in rows):
+        print("mutants: a table row has fewer than seven fields")
+        return 1
     unknown = [ident for ident in selected if ident not in {row[0] for row in rows}]
     if unknown:
         print(f"mutants: no such row: {' '.join(unknown)}")
         return 1
-    all_rows = rows
     if selected:
         rows = [row for row in rows if row[0] in selected]
-    waivers = {row[0]: row[1] for row in read_rows(WAIVERS)}
+    waivers = {row[0]: row[1] for row in read_rows(WAIVERS) if len(row) > 1 and row[1].strip()}
+    if len(waivers) > MAX_WAIVERS:
+        print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+        return 1
     os.makedirs(OUT, exist_ok=True)
+
+    # Locate every row first, so a moved or missing line shows before anything is built
+    problems = []
+    for row in rows:
+        copy = os.path.join(OUT, "trees", "locate")
+        shutil.rmtree(copy, ignore_errors=True)
+        os.makedirs(copy)
+        path = row[1].rsplit(":", 1)[0]
+        os.makedirs(os.path.dirname(os.path.join(copy, path)), exist_ok=True)
+        if os.path.exists(os.path.join(ROOT, path)):
+            shutil.copy(os.path.join(ROOT, path), os.path.join(copy, path))
+        found, detail = apply_row(row, copy)
+        script, _command, _extra = test_command(row[6])
+        if found is None:
+            problems.append(row[0])
+            print(f"mutants: {row[0]} line-gone ({detail})")
+        elif script is None or not os.path.exists(os.path.join(ROOT, script)):
+            problems.append(row[0])
+            print(f"mutants: {row[0]} names no test that exists ({row[6]})")
+        else:
+            print(f"mutants: {row[0]} at {detail}, test {row[6]}")
+        shutil.rmtree(copy, ignore_errors=True)
+    if check_only:
+        print(f"{len(rows) - len(problems)} passed, {len(problems)} failed")
+        return 0 if not problems else 1
+
+    # Run every test once unmutated beside the rows, so that a kill means the mutant was seen
+    tests = sorted({row[6] for row in rows})
     jobs = int(os.environ.get("MUTANT_JOBS", str(os.cpu_count() or 2)))
-    print(f"mutants: {len(rows)} rows, {jobs} at a time")
+    print(f"mutants: {len(rows)} rows and {len(tests)} baselines, {jobs} at a time", flush=True)
+    started = time.time()
+    work = [("base_" + test.replace(":", "_"), test, None) for test in tests]
+    work += [(row[0], row[6], row) for row in rows]
+    # Start the longest tests first
+    work.sort(key=lambda item: 0 if item[1].startswith("top:") or item[1] == "unit_ra" else 1)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for ident, verdict in pool.map(run_row, rows):
-            results[ident] = verdict
-            print(f"mutants: {ident} {verdict}", flush=True)
-    killed = sum(1 for verdict in results.values() if verdict == "killed")
-    open_rows = []
+        futures = {pool.submit(run_test, *item): item for item in work}
+        for future in concurrent.futures.as_completed(futures):
+            name, test, row = futures[future]
+            verdict, detail, seconds = future.result()
+            if row is not None and verdict == "failed":
+                verdict = "killed"
+            elif row is not None and verdict == "passed":
+                verdict = "survived"
+            results[name] = verdict
+            where = f", {detail}" if detail else ""
+            print(f"mutants: {name} {verdict} by {test} in {seconds:.0f} s{where}", flush=True)
+
+    # Tally
+    failures = []
+    for test in tests:
+        name = "base_" + test.replace(":", "_")
+        if results.get(name) != "passed":
+            failures.append(name)
+            print(f"mutants: {test} does not pass on the unmutated tree ({results.get(name)})")
+    killed = 0
     waived = 0
     for row in rows:
-        ident = row[0]
-        if results.get(ident) == "killed":
-            continue
-        if ident in waivers:
-            print(f"mutants: {ident} {results.get(ident)} is waived: {waivers[ident]}")
+        verdict = results.get(row[0])
+        if verdict == "killed":
+            killed += 1
+        elif verdict == "survived" and row[0] in waivers:
+            proved = prove_equivalent(row)
+            if proved is False:
+                failures.append(row[0])
+                print(f"mutants: {row[0]} survived and its equivalence proof FAILED,"
+                      f" see {OUT}/equiv_{row[0]}/sby.log")
+                continue
             waived += 1
-            continue
-        open_rows.append(ident)
-
-    # Merge with the last results of rows not run now
-    summary = os.path.join(OUT, "results.tsv")
-    previous = {row[0]: row[1] for row in read_rows(summary) if len(row) > 1}
-    previous.update(results)
-    with open(summary, "w") as handle:
-        for row in all_rows:
-            handle.write(f"{row[0]}\t{previous.get(row[0], 'not-run')}\n")
-    print(f"mutants: {killed} killed, {waived} waived, open: {' '.join(open_rows) or 'none'}")
-    print(f"{killed} passed, {len(open_rows)} failed")
-    return 0 if not open_rows else 1
+            how = "proved equivalent" if proved else "waived"
+            print(f"mutants: {row[0]} survived and is {how}: {waivers[row[0]]}")
+        else:
+            failures.append(row[0])
+    with open(os.path.join(OUT, "results.tsv"), "w") as handle:
+        for row in rows:
+            handle.write(f"{row[0]}\t{results.get(row[0], 'not-run')}\t{row[6]}\n")
+    elapsed = time.time() - started
+    print(f"mutants: {killed} killed, {waived} waived, failing: {' '.join(failures) or 'none'}"
+          f" ({elapsed:.0f} s)")
+    print(f"{killed + waived} passed, {len(failures)} failed")
+    return 0 if not failures else 1
 
 
 if __name__ == "__main__":

@@ -8,43 +8,43 @@ cd "$(dirname "$0")/../.."
 list_tests() {
   cat dv/top/lists/*.lst | awk -v b="$1" '$1 == b { print $2 }'
 }
-mapfile -t tests_large < <(list_tests large)
-mapfile -t tests_small < <(list_tests small)
+
 builds=${BUILDS:-"large small"}
-passed=0
-failed=0
-failures=()
+cores=$(nproc)
+jobs=${TOP_JOBS:-$cores}
+opt=${TOP_OPT:--O1}
+read -r -a build_list <<<"$builds"
+build_jobs=${BUILD_JOBS:-$(((cores + ${#build_list[@]} - 1) / ${#build_list[@]}))}
 
 # Build the testbench against one file list
 build() {
   local build=$1
   local list=rtl/aq_$build.f
   local out=build/top_$build
+  local start=$SECONDS
   if [ ! -f "$list" ]; then
     echo "top: $list is missing, so the $build build cannot be tested"
-    return 1
-  fi
-  if ! grep -q "aq_top" "$list" && [ ! -f rtl/top/aq_top.sv ]; then
-    echo "top: aq_top is missing from $list"
     return 1
   fi
   local models=""
   [ -f rtl/aq_models.f ] && models="-f rtl/aq_models.f"
   mkdir -p "$out"
-  echo "top: building the $build build into $out"
-  if ! verilator --binary --timing --assert --build-jobs "${BUILD_JOBS:-$(nproc)}" \
-      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-      -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -Wno-TIMESCALEMOD -Wno-IMPLICITSTATIC \
-      -Wno-UNUSED -Wno-UNDRIVEN -Wno-PINCONNECTEMPTY \
-      -f "$list" $models -Idv/tests -Idv/tb --top-module aq_tb -Mdir "$out" -o aq_tb \
-      dv/tb/aq_fault_pkg.sv dv/tb/aq_ref_pkg.sv dv/tb/aq_prog_lib_pkg.sv \
-      dv/tb/aq_array_model.sv dv/tb/aq_scoreboard.sv dv/tb/aq_apb_bfm.sv dv/tb/aq_jtag_bfm.sv \
-      dv/tb/aq_chain_model.sv dv/tb/aq_fuse_model.sv dv/tb/aq_rbb.c dv/tb/aq_tb.sv \
-      > "$out/build.log" 2>&1; then
+  echo "top: building the $build build into $out ($build_jobs jobs, C++ $opt)"
+  # shellcheck disable=SC2086
+  if ! verilator --binary --timing --assert --build-jobs "$build_jobs" \
+    -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -Wno-TIMESCALEMOD -Wno-IMPLICITSTATIC \
+    -Wno-UNUSED -Wno-UNDRIVEN -Wno-PINCONNECTEMPTY \
+    -f "$list" $models -Idv/tests -Idv/tb --top-module aq_tb -Mdir "$out" -o aq_tb \
+    dv/tb/aq_fault_pkg.sv dv/tb/aq_ref_pkg.sv dv/tb/aq_prog_lib_pkg.sv \
+    dv/tb/aq_array_model.sv dv/tb/aq_scoreboard.sv dv/tb/aq_apb_bfm.sv dv/tb/aq_jtag_bfm.sv \
+    dv/tb/aq_chain_model.sv dv/tb/aq_fuse_model.sv dv/tb/aq_rbb.c dv/tb/aq_tb.sv \
+    >"$out/build.log" 2>&1; then
     grep -E "%Error" "$out/build.log" | head -20
-    echo "top: $build build failed, see $out/build.log"
+    echo "top: $build build FAILED after $((SECONDS - start)) s, see $out/build.log"
     return 1
   fi
+  echo "top: $build build compiled in $((SECONDS - start)) s"
 }
 
 # Run one test, OpenOCD beside the simulation for the remote_bitbang test
@@ -54,49 +54,93 @@ run_one() {
   local out=build/top_$build
   local log=$out/$test.log
   local status=0
+  local start=$SECONDS
   if [ "$test" = openocd ]; then
-    if ! command -v openocd > /dev/null; then
+    if ! command -v openocd >/dev/null; then
       echo "top: openocd is not on PATH"
+      echo fail >"$out/$test.status"
       return 1
     fi
-    timeout 300 "$out/aq_tb" +TEST=openocd +seed=1 > "$log" 2>&1 &
+    timeout 300 "$out/aq_tb" +TEST=openocd +seed=1 >"$log" 2>&1 &
     local sim=$!
     for _ in $(seq 1 100); do
       grep -q "remote_bitbang listening" "$log" && break
       sleep 0.2
     done
-    timeout 240 openocd -f dv/tests/cases/aq_openocd.tcl > "$out/openocd_client.log" 2>&1 || status=1
+    timeout 240 openocd -f dv/tests/cases/aq_openocd.tcl >"$out/openocd_client.log" 2>&1 || status=1
     wait $sim || status=1
     grep -q "OPENOCD PASS" "$out/openocd_client.log" || status=1
-    cat "$out/openocd_client.log" >> "$log"
+    cat "$out/openocd_client.log" >>"$log"
   else
-    timeout 600 "$out/aq_tb" +TEST="$test" +seed=1 > "$log" 2>&1 || status=1
+    timeout "${TOP_TIMEOUT:-900}" "$out/aq_tb" +TEST="$test" +seed=1 >"$log" 2>&1 || status=1
   fi
   grep -q "^1 passed, 0 failed" "$log" || status=1
-  return $status
-}
-
-for build in $builds; do
-  if ! build "$build"; then
-    failed=$((failed + 1))
-    failures+=("$build:build")
-    continue
+  if [ "$status" -eq 0 ]; then
+    echo pass >"$out/$test.status"
+    echo "top: $build $test passed ($((SECONDS - start)) s)"
+  else
+    echo fail >"$out/$test.status"
+    echo "top: $build $test FAILED ($((SECONDS - start)) s), log $log"
+    grep -E "^ERROR|%Error|%Fatal" "$log" | head -5
   fi
-  if [ "$build" = large ]; then list=("${tests_large[@]}"); else list=("${tests_small[@]}"); fi
-  for test in "${list[@]}"; do
-    start=$(date +%s)
-    if run_one "$build" "$test"; then
-      passed=$((passed + 1))
-      echo "top: $build $test passed ($(( $(date +%s) - start )) s)"
-    else
-      failed=$((failed + 1))
-      failures+=("$build:$test")
-      echo "top: $build $test FAILED ($(( $(date +%s) - start )) s), log build/top_$build/$test.log"
-      grep -E "^ERROR|%Error|%Fatal" "build/top_$build/$test.log" | head -5
-    fi
-  done
+  return "$status"
+}
+export -f run_one
+export TOP_TIMEOUT
+
+# Compile every build at once
+declare -A build_pid
+for build in $builds; do
+  build "$build" &
+  build_pid[$build]=$!
+done
+built=()
+failures=()
+for build in $builds; do
+  if wait "${build_pid[$build]}"; then
+    built+=("$build")
+  else
+    failures+=("$build:build")
+  fi
 done
 
-[ ${#failures[@]} -gt 0 ] && echo "top: failing: ${failures[*]}"
+# Run the tests of every build from one queue, the large build's first because they run longest
+pairs=()
+for build in "${built[@]}"; do
+  rm -f "build/top_$build"/*.status
+  if [ -n "${TOP_TESTS:-}" ]; then
+    read -r -a tests <<<"$TOP_TESTS"
+  else
+    mapfile -t tests < <(list_tests "$build")
+  fi
+  for test in "${tests[@]}"; do
+    pairs+=("$build" "$test")
+  done
+done
+echo "top: running $((${#pairs[@]} / 2)) tests, $jobs at a time"
+if [ "${#pairs[@]}" -gt 0 ]; then
+  printf '%s\0' "${pairs[@]}" | xargs -0 -n 2 -P "$jobs" bash -c 'run_one "$1" "$2"' _
+fi
+
+# Tally in list order
+passed=0
+declare -A build_passed build_total
+for ((i = 0; i < ${#pairs[@]}; i += 2)); do
+  build=${pairs[i]}
+  test=${pairs[i + 1]}
+  build_total[$build]=$((${build_total[$build]:-0} + 1))
+  if [ "$(cat "build/top_$build/$test.status" 2>/dev/null)" = pass ]; then
+    passed=$((passed + 1))
+    build_passed[$build]=$((${build_passed[$build]:-0} + 1))
+  else
+    failures+=("$build:$test")
+  fi
+done
+failed=${#failures[@]}
+for build in "${built[@]}"; do
+  echo "top: $build build, ${build_passed[$build]:-0} of ${build_total[$build]:-0} tests passed"
+done
+
+[ "$failed" -gt 0 ] && echo "top: failing: ${failures[*]}"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -3,7 +3,7 @@
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
 status=0
-for build in large small; do
+for build in ${BUILDS:-large small}; do
   define=""
   [ "$build" = small ] && define="+define+AQ_BUILD_SMALL"
   out="build/agen/$build"

@@ -11,7 +11,7 @@ sources=(
 )
 
 status=0
-for build in large small; do
+for build in ${BUILDS:-large small}; do
   define=""
   [ "$build" = small ] && define="+define+AQ_BUILD_SMALL"
   dir="build/disp/$build"
