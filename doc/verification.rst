@@ -150,8 +150,11 @@ You run the tests of both builds from the repository root:
    BUILDS=small dv/top/run.sh
 
 The script builds ``build/top_large`` and ``build/top_small`` with Verilator
-(``--binary --timing --assert``), runs the list below on seed 1 and prints
-``N passed, N failed``. It fails at once when a file list or ``aq_top`` is
+(``--binary --timing --assert``) at the same time, then runs the tests of
+both lists from one queue on seed 1, as many at a time as there are cores
+(``TOP_JOBS``), and prints ``N passed, N failed``. ``TOP_TESTS`` runs the
+tests you name instead of the lists, and ``TOP_OPT`` sets the C++
+optimization of the model. It fails at once when a file list or ``aq_top`` is
 missing. The model self-test runs without the RTL:
 
 .. code-block:: text
@@ -293,16 +296,123 @@ every miss with the fault, its address and the seed, and the detected share
 for every algorithm and claimed class. It fails below 2,000 instances or
 99%.
 
-Cover points
-------------
+Coverage
+--------
 
-The test plan names these cover points: every row and column command kind,
-a pair, a broken pair, a late, dropped, spurious and parity-flipped return,
-each record class, a FIFO overflow, a pause, a refused write by each port,
-each channel end state (done, error, aborted, hung) and each reset in
-mid-test. The tests above are written to reach each of them, but the
-testbench does not collect them in a coverage database yet, so reaching
-them is not measured.
+You measure coverage with ``make coverage``. The script runs the whole
+test suite of ``make test`` once more, with every bench and both top-level
+builds compiled with ``--coverage-line --coverage-user``, merges the data
+files of every run with ``verilator_coverage`` and prints the figures of
+the RTL under ``rtl/``. It fails when the line or the branch figure is
+below its target or when a cover-point bin is not reached and not listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Figure
+     - Target
+     - Counted as
+   * - Lines
+     - 90 %
+     - Source lines of the RTL inside a line or branch point that ran at
+       least once, over every instance
+   * - Branches
+     - 90 %
+     - Arms of every ``if``, ``else``, ``else if``, ``case`` item and
+       conditional operator that ran at least once
+   * - Cover points
+     - every bin
+     - Bins of the cover modules below, summed over instances
+
+A wrapper in front of Verilator (``scripts/coverage_wrap.py``) adds the
+coverage options and the cover module of each RTL unit in the build, and
+makes every run write its own data file, so that the benches need no
+change. The data and the report are in ``build/coverage``.
+
+Exclusions are listed in ``dv/cov/exclusions.tsv`` with their reason, as a
+file pattern and the text of the excluded lines. Only the simulation models
+of the memory macros are excluded.
+
+The cover points of the test plan are covergroups in modules of their own,
+each bound into one unit and observing only its ports and named signals.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Module
+     - Bound into
+     - Bins
+   * - ``aq_cov_seq``
+     - ``aq_seq``
+     - Every executed opcode and extension word, every pattern operation
+       and both pattern ROMs
+   * - ``aq_cov_agen``
+     - ``aq_agen``
+     - Every selection, class function and sweep order taken
+   * - ``aq_cov_check``
+     - ``aq_prog_check``
+     - Every checker result code, ``CHK_OK`` included
+   * - ``aq_cov_sched``
+     - ``aq_sched``
+     - Every row command and column command kind, a pair, a pair broken by
+       backpressure, and refresh owed, pause and re-read requests in the
+       same cycle, pairwise
+   * - ``aq_cov_log``
+     - ``aq_log``
+     - Every channel state and error code, the fail FIFO full and
+       overflowing, every return event and every record class
+   * - ``aq_cov_ra``
+     - ``aq_ra``
+     - Every bank with spares allocated, and every count of spare rows and
+       spare columns
+
+A bin that no test reaches is listed in ``dv/cov/unreached.tsv`` with its
+reason. Every figure is read from the merged data file, because Verilator
+returns 0 from ``get_coverage()``.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/table.tsv`` to its own
+copy of ``rtl``, ``dv`` and ``scripts`` under ``build/mutants`` and runs
+the one test its row names there. A unit bench (``unit_<bench>``) runs in
+the small build only, and a top-level row (``top:<test>``) builds the
+small build for that single test. Each test also runs once on the
+unmutated tree, so a kill is only counted when the same test passes
+without the mutant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Result
+     - Meaning
+   * - killed
+     - The test failed after a clean build
+   * - survived
+     - The test passed. The run fails unless the row is waived
+   * - build-error, time-out, line-gone
+     - The run fails. A test has 480 s (``MUTANT_TIMEOUT``)
+
+A row is found by its old text, at the recorded line or the nearest line
+within 80 lines of it, so that RTL edits above the line do not break the
+row. The runner prints where each row was found and says when it moved.
+``python3 scripts/mutants_run.py --check`` only locates the rows, and
+``make mutants ROWS="M23 M27"`` runs the rows you name, which is how you
+revalidate rows after an RTL change.
+
+At most two rows are waived, in ``dv/mutants/waivers.tsv``. M14 is
+equivalent, proved by ``dv/mutants/equiv/m14.sby``: the runner renames the
+mutated copy of the module, and the proof runs it beside the original
+from reset and shows by induction that every output agrees except the
+overflow flag while done is low, which is the only time the checker does
+not read it. M21 rests on the reason given in the file.
+
+The table is committed before any row runs, a draw only adds rows, and a
+row leaves only if it does not build or its line is gone. Rows M23 to M30
+broke this rule: they were run before the commit that added them.
 
 Not yet covered
 ---------------

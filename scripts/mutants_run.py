@@ -17,6 +17,7 @@ import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -128,18 +129,25 @@ def run_test(name, test, row=None):
     log = os.path.join(OUT, f"{name}.log")
     env = dict(os.environ)
     env.update(extra)
-    try:
-        with open(log, "w") as handle:
-            result = subprocess.run(command, cwd=copy, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=TIMEOUT, env=env, stdin=subprocess.DEVNULL)
-        if build_failed(copy):
-            verdict = "build-error"
-        elif result.returncode == 0:
-            verdict = "passed"
-        else:
-            verdict = "failed"
-    except subprocess.TimeoutExpired:
+    # Run the test in its own process group, so that a time-out also stops the compilers and the
+    # simulation below it
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=copy, stdout=handle, stderr=subprocess.STDOUT,
+                                   env=env, stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            returncode = process.wait(timeout=TIMEOUT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            returncode = None
+    if returncode is None:
         verdict = "time-out"
+    elif build_failed(copy):
+        verdict = "build-error"
+    elif returncode == 0:
+        verdict = "passed"
+    else:
+        verdict = "failed"
     shutil.rmtree(copy, ignore_errors=True)
     return verdict, detail, time.time() - start
 
