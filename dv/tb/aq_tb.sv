@@ -274,122 +274,20 @@ module aq_tb;
     return c;
   endfunction
 
-  // Register accesses are carried out by one server process per port. A call only posts its
-  // request and waits for the answer, because Verilator inlines every task at every call and the
-  // transfer code would otherwise be copied into each of several hundred call sites.
-  localparam int unsigned TAP_REG_ACCESS = 4'h8;
-  localparam int unsigned TAP_STATUS = 4'h9;
-  localparam int unsigned TAP_IDCODE = 4'h1;
-  localparam int unsigned BUS_SLOTS = 16;
-
-  typedef struct {
-    int op;
-    logic [15:0] addr;
-    logic [31:0] wdata;
-    int expect_status;
-    logic [31:0] rdata;
-    int status;
-  } bus_request_t;
-
-  bus_request_t apb_slot[BUS_SLOTS];
-  bus_request_t tap_slot[BUS_SLOTS];
-  int apb_posted = 0;
-  int apb_served = 0;
-  int tap_posted = 0;
-  int tap_served = 0;
-  event apb_post_event;
-  event apb_done_event;
-  event tap_post_event;
-  event tap_done_event;
-
-  // Serve APB requests in order
-  initial begin
-    bus_request_t request;
-    bit error;
-    forever begin
-      while (apb_served == apb_posted) @(apb_post_event);
-      request = apb_slot[apb_served%BUS_SLOTS];
-      if (request.op == 1) apb.write(request.addr, request.wdata, error);
-      else apb.read(request.addr, request.rdata, error);
-      request.status = int'(error);
-      if (request.status != request.expect_status)
-        fail($sformatf(
-             "APB %s %04h: PSLVERR %0d, expected %0d",
-             request.op == 1 ? "write" : "read",
-             request.addr,
-             request.status,
-             request.expect_status
-             ));
-      apb_slot[apb_served%BUS_SLOTS] = request;
-      apb_served++;
-      ->apb_done_event;
-    end
-  end
-
-  // Serve TAP requests in order, REG_ACCESS with polling
-  initial begin
-    bus_request_t request;
-    logic [159:0] shifted;
-    logic [31:0] captured;
-    int polls;
-    forever begin
-      while (tap_served == tap_posted) @(tap_post_event);
-      request = tap_slot[tap_served%BUS_SLOTS];
-      jtag.ir_len = 4;
-      jtag.ir_scan(TAP_REG_ACCESS, captured);
-      jtag.dr_scan(160'({request.addr, request.wdata, 2'(request.op)}), 50, shifted);
-      polls = 0;
-      do begin
-        jtag.idle(4);
-        jtag.dr_scan(160'({request.addr, 32'h0, 2'd0}), 50, shifted);
-        request.status = int'(shifted[1:0]);
-        polls++;
-      end while (request.status == 3 && polls < 200);
-      request.rdata = shifted[33:2];
-      if (request.expect_status >= 0 && request.status != request.expect_status)
-        fail($sformatf(
-             "TAP %s %04h: status %0d, expected %0d",
-             request.op == 2 ? "write" : "read",
-             request.addr,
-             request.status,
-             request.expect_status
-             ));
-      tap_slot[tap_served%BUS_SLOTS] = request;
-      tap_served++;
-      ->tap_done_event;
-    end
-  end
-
-  // Post a request and wait for its answer
-  task automatic apb_access(int op, logic [15:0] addr, logic [31:0] wdata, int expect_status,
-                            output logic [31:0] rdata);
-    int ticket;
-    ticket = apb_posted++;
-    apb_slot[ticket%BUS_SLOTS] = '{op, addr, wdata, expect_status, 32'h0, 0};
-    ->apb_post_event;
-    while (apb_served <= ticket) @(apb_done_event);
-    rdata = apb_slot[ticket%BUS_SLOTS].rdata;
-  endtask
-
-  task automatic tap_request(int op, logic [15:0] addr, logic [31:0] wdata, int expect_status,
-                             output int status, output logic [31:0] rdata);
-    int ticket;
-    ticket = tap_posted++;
-    tap_slot[ticket%BUS_SLOTS] = '{op, addr, wdata, expect_status, 32'h0, 0};
-    ->tap_post_event;
-    while (tap_served <= ticket) @(tap_done_event);
-    status = tap_slot[ticket%BUS_SLOTS].status;
-    rdata  = tap_slot[ticket%BUS_SLOTS].rdata;
-  endtask
-
   // Register access by APB
   task automatic reg_write(logic [15:0] addr, logic [31:0] data, bit expect_err = 0);
-    logic [31:0] unused;
-    apb_access(1, addr, data, int'(expect_err), unused);
+    bit error;
+    apb.write(addr, data, error);
+    if (error != expect_err)
+      fail($sformatf(
+           "APB write %04h = %08h: PSLVERR %0d, expected %0d", addr, data, error, expect_err));
   endtask
 
   task automatic reg_read(logic [15:0] addr, output logic [31:0] data, input bit expect_err = 0);
-    apb_access(0, addr, 32'h0, int'(expect_err), data);
+    bit error;
+    apb.read(addr, data, error);
+    if (error != expect_err)
+      fail($sformatf("APB read %04h: PSLVERR %0d, expected %0d", addr, error, expect_err));
   endtask
 
   task automatic reg_read64(logic [15:0] addr, output longint unsigned value);
@@ -400,21 +298,42 @@ module aq_tb;
     value = {high, low};
   endtask
 
-  // Register access by the TAP, a negative expected status left unchecked
+  // Register access by the TAP, REG_ACCESS with polling
+  localparam int unsigned TAP_REG_ACCESS = 4'h8;
+  localparam int unsigned TAP_STATUS = 4'h9;
+  localparam int unsigned TAP_IDCODE = 4'h1;
+
   task automatic tap_access(input int op, input logic [15:0] addr, input logic [31:0] wdata,
                             output int status, output logic [31:0] rdata);
-    tap_request(op, addr, wdata, -1, status, rdata);
+    logic [159:0] shifted;
+    logic [31:0] captured;
+    int polls;
+    jtag.ir_len = 4;
+    jtag.ir_scan(TAP_REG_ACCESS, captured);
+    jtag.dr_scan(160'({addr, wdata, 2'(op)}), 50, shifted);
+    polls = 0;
+    do begin
+      jtag.idle(4);
+      jtag.dr_scan(160'({addr, 32'h0, 2'd0}), 50, shifted);
+      status = int'(shifted[1:0]);
+      polls++;
+    end while (status == 3 && polls < 200);
+    rdata = shifted[33:2];
   endtask
 
   task automatic tap_write(logic [15:0] addr, logic [31:0] data, int expect_status = 0);
     int status;
     logic [31:0] unused;
-    tap_request(2, addr, data, expect_status, status, unused);
+    tap_access(2, addr, data, status, unused);
+    if (status != expect_status)
+      fail($sformatf("TAP write %04h: status %0d, expected %0d", addr, status, expect_status));
   endtask
 
   task automatic tap_read(logic [15:0] addr, output logic [31:0] data, input int expect_status = 0);
     int status;
-    tap_request(1, addr, 32'h0, expect_status, status, data);
+    tap_access(1, addr, 32'h0, status, data);
+    if (status != expect_status)
+      fail($sformatf("TAP read %04h: status %0d, expected %0d", addr, status, expect_status));
   endtask
 
   // Configuration
