@@ -30,7 +30,7 @@ module aq_cov_agen
       bins two_group = {CFN_TWO_GROUP};
       bins delta = {CFN_DELTA};
       bins nltf = {CFN_NLTF};
-      bins checker = {CFN_CHECKER};
+      bins checkerboard = {CFN_CHECKER};
       bins row_stripe = {CFN_ROW_STRIPE};
       bins col_stripe = {CFN_COL_STRIPE};
       bins res_open = {CFN_RES_OPEN};

@@ -12,7 +12,7 @@ list_tests() {
 builds=${BUILDS:-"large small"}
 cores=$(nproc)
 jobs=${TOP_JOBS:-$cores}
-opt=${TOP_OPT:--O1}
+opt=${TOP_OPT:--O0}
 read -r -a build_list <<<"$builds"
 build_jobs=${BUILD_JOBS:-$(((cores + ${#build_list[@]} - 1) / ${#build_list[@]}))}
 
