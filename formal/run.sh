@@ -75,7 +75,7 @@ run_sim() {
   fi
   timeout "$sim_timeout" "$work/sim" >"$work/sim.log" 2>&1
   local rc=$?
-  grep -E "^(fifo|disp|cmp|sched|ra_)" "$work/sim.log" | sed 's/^/formal:   /'
+  grep -E "^(fifo|disp|cmp|sched|ra_|log|tap)" "$work/sim.log" | sed 's/^/formal:   /'
   if [ "$rc" -eq 0 ] && grep -q "^1 passed, 0 failed" "$work/sim.log"; then
     echo "formal: $name simulation passed"
     passed=$((passed + 1))
@@ -96,6 +96,7 @@ ra_units="rtl/common/aq_ram_1r1w.sv rtl/common/aq_ram_1rw.sv rtl/common/aq_ram_t
   rtl/models/fakeram_256x128.sv rtl/models/fakeram7_256x32.sv rtl/models/fakeram7_2048x39.sv
   rtl/cmp/aq_cmp_fifo.sv rtl/log/aq_log_counter.sv rtl/ra/aq_ra_front.sv rtl/ra/aq_ra_alloc.sv
   rtl/ra/aq_ra.sv"
+log_units="rtl/models/fakeregfile_64x64.sv rtl/models/fakeregfile_128x64.sv rtl/common/aq_ram_1r1w.sv rtl/cmp/aq_cmp_fifo.sv rtl/log/aq_log_counter.sv rtl/log/aq_log_hist.sv rtl/log/aq_log.sv"
 
 # Run the concurrent forms of the same properties
 # shellcheck disable=SC2086
@@ -107,6 +108,7 @@ ra_units="rtl/common/aq_ram_1r1w.sv rtl/common/aq_ram_1rw.sv rtl/common/aq_ram_t
   run_sim sched_timing rtl/pkg/aq_pkg.sv $sched_units
   run_sim ra_input rtl/pkg/aq_pkg.sv $ra_units
   run_sim tap_cdc rtl/pkg/aq_pkg.sv rtl/common/aq_sync.sv rtl/access/aq_tap_cdc.sv
+  run_sim log_count rtl/pkg/aq_pkg.sv $log_units
 }
 
 report

@@ -10,7 +10,7 @@ if ! cmp -s build/dgen/aq_two_group_table.sv rtl/dgen/aq_two_group_table.sv; the
   echo "dgen: rtl/dgen/aq_two_group_table.sv differs from its generator output"
   exit 1
 fi
-for build in large small; do
+for build in ${BUILDS:-large small}; do
   define=""
   [ "$build" = small ] && define="+define+AQ_BUILD_SMALL"
   out="build/dgen/$build"
