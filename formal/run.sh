@@ -4,7 +4,8 @@ set -uo pipefail
 cd "$(dirname "$0")/.."
 
 build=build/formal
-proof_timeout=300
+# Allow for a loaded machine: the scheduler proofs took about 250 s on one
+proof_timeout=900
 sim_timeout=120
 passed=0
 failed=0

@@ -337,9 +337,10 @@ module aq_top
   );
 
 `ifndef SYNTHESIS
+  // The array-port lanes are registered, so they clear one cycle into the reset
   a_outputs_idle_in_reset :
-  assert property (@(posedge clk) !core_rst_n |-> (o_row_valid == '0 && o_col_valid == '0
-                                                     && !o_fuse_req));
+  assert property (@(posedge clk) !core_rst_n && $past(!core_rst_n) |-> (o_row_valid == '0
+                                                     && o_col_valid == '0 && !o_fuse_req));
   a_busy_during_checker :
   assert property (@(posedge clk) disable iff (!core_rst_n) chk_busy |-> o_busy);
   a_busy_during_test :
