@@ -442,7 +442,7 @@ task automatic word_line(int ch, int bank, int row);
   for (int col = 0; col < (1 << cfg.col_bits); col++) stuck_cell(ch, bank, row, col, col % DATA_W, col % 2);
 endtask
 
-task automatic bit_line(int ch, int bank, int col, int first_row, int last_row);
+task automatic column_line_fail(int ch, int bank, int col, int first_row, int last_row);
   for (int row = first_row; row <= last_row; row++) stuck_cell(ch, bank, row, col, 3, row % 2);
 endtask
 
@@ -477,7 +477,7 @@ task automatic test_repair_retest();
   stuck_cell(0, 0, 9, 1, 9, 1);
   stuck_cell(0, 0, 12, 1, 17, 0);
   stuck_cell(0, 0, 7, 6, 2, 1);
-  bit_line(0, 2, 5, 0, 15);
+  column_line_fail(0, 2, 5, 0, 15);
   stuck_cell(0, 2, 3, 0, 1, 1);
   stuck_cell(0, 2, 3, 2, 6, 0);
   stuck_cell(1, 1, 1, 1, 0, 1);
@@ -565,7 +565,7 @@ task automatic test_spare_columns_full();
   prepare(c);
 
   note("bit lines in columns 1, 3, 4 and 6 of bank 0");
-  foreach (columns[i]) bit_line(0, bank, columns[i], 0, 15);
+  foreach (columns[i]) column_line_fail(0, bank, columns[i], 0, 15);
   load_march(c.banks_m1);
   run_program();
   soft_repair();
@@ -600,10 +600,10 @@ task automatic test_fuse_preloaded();
 
   note("faults under the loaded spares, a bad retired spare, and new faults");
   word_line(0, 0, 4);
-  bit_line(0, 0, 2, 0, 15);
+  column_line_fail(0, 0, 2, 0, 15);
   word_line(0, 1, 7);
   for (int col = 0; col < 5; col++) spare_stuck(0, 1, 0, -1, 7, col, col + 8, 1);
-  bit_line(other, 1, 5, 0, 15);
+  column_line_fail(other, 1, 5, 0, 15);
   word_line(0, 1, 11);
   stuck_cell(0, 0, 9, 5, 6, 1);
   stuck_cell(other, 0, 3, 3, 2, 0);
@@ -742,7 +742,7 @@ task automatic test_wordline_flood();
     stuck_cell(0, bank, 10, col, col % DATA_W, 0);
     stuck_cell(0, bank, 10, col, (col + 1) % DATA_W, 1);
   end
-  bit_line(0, bank, 20, 11, 15);
+  column_line_fail(0, bank, 20, 11, 15);
   load_march(c.banks_m1);
   alloc_rows.delete();
   alloc_cols.delete();
