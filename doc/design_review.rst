@@ -187,3 +187,134 @@ where that test has not run yet.
      - Fails at repaired addresses are ordinary faults in analysis. A spare
        is replaced only when the chosen cover names its line again.
      - Analyzer bench: the directed case comes out repairable with one spare row and no column.
+
+Review of the registered port, fuse load and two-group changes
+--------------------------------------------------------------
+
+The registered array port, the operation FIFO in a register file, the fuse
+read-back at reset, the analyzer's RAM-backed input FIFO, the two-group
+class-write table with its selection, and the new checker errors were
+reviewed in the same way, from the requirements and the specification alone.
+Where the fix column says none, the case stands in the README's known-issues
+list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-14
+     - A word is in re-read classing with R = 15 while the analyzer input
+       FIFO is full but for the re-read margin. In the cycle a re-read is
+       accepted, the lane register reloads and could take an original read
+       with the credit kept for re-reads, fifteen times over.
+     - high
+     - While a re-read request is pending, the scheduler decides only that
+       re-read or nothing, including in the cycle of a re-read handshake.
+       The rule is stated in the array-port section.
+     - Scheduler bench assertion ``a_reread_credit_kept`` in both builds. A
+       bench case that holds the credit at 127 and 128 entries has not been
+       written.
+   * - DR-15
+     - A test ends with rows open (open-page policy). End, abort, isolation
+       and a bound error issue no PREA, so the next test, such as the
+       re-test after soft repair, can start with an ACT to an open bank.
+     - high
+     - None yet.
+     - None.
+   * - DR-16
+     - An engine reset falls while the fuse macro works on an access. The
+       reset load starts, and the late acknowledge of the old access is
+       taken as fuse word 0.
+     - high
+     - After reset the load waits until the acknowledge has been low for
+       1,024 cycles. The macro must abandon an access whose request falls.
+     - Repair bench: reset in the middle of a slow fuse access (fails
+       without the wait).
+   * - DR-17
+     - The fuse load times out part way. The chains keep what an earlier,
+       never fused soft repair put there, while the analyzers are seeded
+       blank, so the next soft repair drops that repair with no error.
+     - medium
+     - After a load timeout the records read so far are loaded into the
+       chains, the rest blank, and LOAD_FAIL is set.
+     - Top-level ``fuse_load_timeout``, repair bench.
+   * - DR-18
+     - A channel is isolated with reads still in flight (hang limit below
+       the read latency), or stops on a bound error with operations queued,
+       and the analyzer is finalized before the last fail record arrives.
+     - medium
+     - None yet.
+     - None.
+   * - DR-19
+     - A read times out, the test ends in error, and a new test is started
+       at once. The late return of the old test meets the new test's tags,
+       which restart at 0.
+     - medium
+     - None yet.
+     - None.
+   * - DR-20
+     - FUSE_TIMEOUT is written during the fuse load, to a value that makes
+       the load time out or never end.
+     - medium
+     - The load uses its own fixed timeout of 1,024 cycles.
+     - Repair bench.
+   * - DR-21
+     - A spare row has a bad cell, and the allocator covers the fail with a
+       spare column. Which spare serves the crossing cell is not specified.
+     - medium
+     - None yet. The array model serves the crossing cell from the crossing
+       of the two spares.
+     - None.
+   * - DR-22
+     - A fuse word with its valid bit clear and other bits blown is read as
+       blank and reused, so every later programming ends in a mismatch, and
+       after a reset the word reads as a record of the wrong row.
+     - medium
+     - None yet.
+     - None.
+   * - DR-23
+     - The checker accepts column order with one word per word line, and
+       column order with the tiled class and a word-line selection, whose
+       sweeps the address generator does not define.
+     - medium
+     - Both are rejected with ``CHK_ELEM_FORMAT`` at the element header.
+       While testing this, a walker fault on tiled sweeps with a row filter
+       was found and fixed.
+     - Checker bench (six rejected and seven accepted neighboring cases).
+       Address-generator bench ``run_sparse``.
+   * - DR-24
+     - Refresh stops when a channel stops on an error or is isolated, but
+       the refresh-cadence rule does not exempt those intervals.
+     - low
+     - None yet.
+     - None.
+   * - DR-25
+     - The dispatcher and array-port sections disagree on what releases an
+       isolated channel's held command.
+     - low
+     - None yet.
+     - None.
+   * - DR-26
+     - The interface and register sections disagree on an ABORT in the cycle
+       the last channel ends.
+     - low
+     - None yet.
+     - None.
+   * - DR-27
+     - The isolation cycle is not given from the port, so the ``CH_HUNG``
+       timing cannot be checked exactly.
+     - low
+     - None yet.
+     - None.
+   * - DR-28
+     - The crossing proof assumes TCK at 4 to 6 ``clk`` cycles and register
+       answers within 8 cycles, while the product runs TCK at 8 and a window
+       read can wait about 40 cycles during the fuse load.
+     - low
+     - The gap is stated with the proof.
+     - ``make formal`` (``tap_cdc``, bounded to 64 cycles).

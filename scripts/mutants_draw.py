@@ -97,21 +97,26 @@ def main():
     count = int(sys.argv[1]) if len(sys.argv) > 1 else 30
     units = sys.argv[2].split(",") if len(sys.argv) > 2 else sorted(UNITS)
     existing = []
+    notes = ["# id\tline\tkind\toperator\told text\tnew text\ttest"]
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
-            existing = [line.rstrip("\n") for line in handle if line.strip() and not line.startswith("#")]
+            lines = [line.rstrip("\n") for line in handle if line.strip()]
+        existing = [line for line in lines if not line.startswith("#")]
+        notes = [line for line in lines if line.startswith("#")]
     taken = {row.split("\t")[1] for row in existing}
     control, datapath = candidate_lines(units)
     picks = []
     for pool, seed in ((shuffled(control, "seed_control"), "c"), (shuffled(datapath, "seed_datapath"), "d")):
         for entry in pool:
-            if len([p for p in picks if p[0] == seed]) >= count // 2:
+            # Odd counts give the extra row to the datapath pool
+            quota = count // 2 if seed == "c" else count - count // 2
+            if len([p for p in picks if p[0] == seed]) >= quota:
                 break
             if entry in taken:
                 continue
             picks.append((seed, entry))
     rows = list(existing)
-    next_id = len(existing) + 1
+    next_id = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
     for kind, entry in picks:
         path, number = entry.rsplit(":", 1)
         with open(os.path.join(ROOT, path)) as handle:
@@ -122,7 +127,7 @@ def main():
                                operator, text.strip(), new.strip(), UNITS[unit]]))
         next_id += 1
     with open(TABLE, "w") as handle:
-        handle.write("# id\tline\tkind\toperator\told text\tnew text\ttest\n")
+        handle.write("\n".join(notes) + "\n")
         handle.write("\n".join(rows) + "\n")
     print(f"mutants: table has {len(rows)} rows ({len(rows) - len(existing)} drawn now)")
 
