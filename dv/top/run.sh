@@ -123,7 +123,14 @@ if [ "${#pairs[@]}" -gt 0 ]; then
 fi
 
 # Tally in list order
+# A failing test listed in dv/top/known_failures.txt ("build test<TAB>reason") is reported and
+# kept apart, because it stands in the README's known-issues list.
+known_file=dv/top/known_failures.txt
+is_known() {
+  [ -f "$known_file" ] && grep -v '^#' "$known_file" | cut -f1 | grep -qx "$1 $2"
+}
 passed=0
+known=()
 declare -A build_passed build_total
 for ((i = 0; i < ${#pairs[@]}; i += 2)); do
   build=${pairs[i]}
@@ -132,10 +139,14 @@ for ((i = 0; i < ${#pairs[@]}; i += 2)); do
   if [ "$(cat "build/top_$build/$test.status" 2>/dev/null)" = pass ]; then
     passed=$((passed + 1))
     build_passed[$build]=$((${build_passed[$build]:-0} + 1))
+    is_known "$build" "$test" && echo "top: $build $test passed although it is listed as a known failure"
+  elif is_known "$build" "$test"; then
+    known+=("$build:$test")
   else
     failures+=("$build:$test")
   fi
 done
+[ ${#known[@]} -gt 0 ] && echo "top: failing, listed known issues: ${known[*]}"
 failed=${#failures[@]}
 for build in "${built[@]}"; do
   echo "top: $build build, ${build_passed[$build]:-0} of ${build_total[$build]:-0} tests passed"
