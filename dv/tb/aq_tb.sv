@@ -712,6 +712,47 @@ module aq_tb;
   `include "aq_repair_tests.svh"
   `include "aq_top_tests.svh"
 
+  // Test groups
+  // Each group runs from a process of its own, so Verilator builds one coroutine per group
+  // instead of one that inlines every test, and the C++ compiles in parallel.
+  localparam int TEST_GROUPS = 4;
+  bit test_go;
+  bit test_found;
+  int groups_declined;
+
+  task automatic group_result(bit found);
+    if (found) test_found = 1;
+    else groups_declined++;
+  endtask
+
+  initial begin : core_group
+    bit found;
+    wait (test_go);
+    run_core_test(test_name, found);
+    group_result(found);
+  end
+
+  initial begin : algo_group
+    bit found;
+    wait (test_go);
+    run_algo_test(test_name, found);
+    group_result(found);
+  end
+
+  initial begin : fault_group
+    bit found;
+    wait (test_go);
+    run_fault_test(test_name, found);
+    group_result(found);
+  end
+
+  initial begin : repair_group
+    bit found;
+    wait (test_go);
+    run_repair_test(test_name, found);
+    group_result(found);
+  end
+
   initial begin
     int seed;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "march_one";
@@ -729,7 +770,9 @@ module aq_tb;
     #1;
     rst_n = 1;
     repeat (4) @(posedge clk);
-    run_test(test_name);
+    test_go = 1;
+    wait (test_found || groups_declined == TEST_GROUPS);
+    if (!test_found) fail($sformatf("unknown test %s", test_name));
     if (test_errors == 0) begin
       passed++;
       $display("PASS %s", test_name);

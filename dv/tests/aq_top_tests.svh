@@ -895,7 +895,8 @@ task automatic test_repairable();
   end
 endtask
 
-task automatic run_test(string name);
+task automatic run_core_test(string name, output bit found);
+  found = 1;
   case (name)
     "prog_load": test_prog_load();
     "id_reset": test_id_reset();
@@ -924,12 +925,6 @@ task automatic run_test(string name);
     "rate_8": test_rate(8, 0);
     "rate_63": test_rate(63, 0);
     "rate_refresh": test_rate(8, 3900);
-    default: begin
-      bit found;
-      run_algo_test(name, found);
-      if (!found) run_fault_test(name, found);
-      if (!found) run_repair_test(name, found);
-      if (!found) fail($sformatf("unknown test %s", name));
-    end
+    default: found = 0;
   endcase
 endtask
