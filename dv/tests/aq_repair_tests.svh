@@ -705,7 +705,8 @@ task automatic test_fuse_load_timeout();
   expect_equal(value[29], 1, "REP_STATUS.LOAD_FAIL");
   expect_equal(value[27:8], 0, "REP_STATUS channel, bank and spare of the failed word");
   expect_equal(fuse.abandoned, 1, "abandoned fuse requests");
-  expect_equal(g_chan[0].chain.shifts - shifts_before, 0, "chain shifts after the failed load");
+  expect_equal(g_chan[0].chain.shifts - shifts_before, 2 * REP_CHAIN_LEN,
+               "chain shifts after the failed load");
   fuse.silent = 0;
 
   note("soft repair is allowed, fuse programming is refused");
