@@ -130,7 +130,7 @@ You start a layout with::
    make pnr
 
 The small build is far past 40,000 cells, and one channel engine alone has
-137,638. The layout therefore takes ``aq_chan`` of the small build from the
+about 134,000. The layout therefore takes ``aq_chan`` of the small build from the
 same configuration and constraints, which is still past that size. The flow
 target is ``finish``, and the results are found in
 ``syn/build/small_aq_chan_pnr``. A layout of this size runs for hours and
@@ -145,6 +145,9 @@ Measured results
 
 The figures below were measured after synthesis, before placement and
 without wire parasitics, on the RTL of the run. Slack is the data-only view.
+Each block was synthesized alone, so its inputs and outputs carry the array
+port budget. The rows marked "before" are the RTL from before the registered
+array port, the shared analyzer front end and the smaller address generator.
 
 .. list-table::
    :header-rows: 1
@@ -153,174 +156,105 @@ without wire parasitics, on the RTL of the run. Slack is the data-only view.
      - Build
      - Command
      - Cells
-     - Flops
-     - Macros
      - Area (um2)
-     - WC setup WNS, TNS (ps)
-     - BC hold WNS, TNS (ps)
-   * - ``aq_chan``
+     - WC setup WNS (ps)
+     - BC hold WNS (ps)
+   * - ``aq_chan``, before
      - small
      - ``AQ_BUILD=small AQ_TOP=aq_chan make synth``
      - 137,638
-     - 17,705
-     - 22
      - 27,166
-     - -531, -9,643
-     - -2, -182
-   * - ``aq_top``
+     - -531
+     - -2
+   * - ``aq_chan``
+     - small
+     - ``AQ_BUILD=small AQ_TOP=aq_chan make synth``
+     - 134,033
+     - 27,083
+     - 270
+     - -2
+   * - ``aq_ra``, before
+     - small
+     - ``AQ_BUILD=small AQ_TOP=aq_ra make synth``
+     - 66,511
+     -
+     - 574
+     - 33
+   * - ``aq_ra``
+     - small
+     - ``AQ_BUILD=small AQ_TOP=aq_ra make synth``
+     - 38,969
+     - 9,493
+     - 558
+     - -2
+   * - ``aq_ra``, before
+     - large
+     - ``AQ_BUILD=large AQ_TOP=aq_ra make synth``
+     - 83,118
+     -
+     - 542
+     - 33
+   * - ``aq_ra``
+     - large
+     - ``AQ_BUILD=large AQ_TOP=aq_ra make synth``
+     - 53,053
+     - 11,160
+     - 650
+     - -2
+   * - ``aq_agen``, before
+     - small
+     - ``AQ_BUILD=small AQ_TOP=aq_agen make synth``
+     - 19,474
+     -
+     - 39
+     - 47
+   * - ``aq_agen``
+     - small
+     - ``AQ_BUILD=small AQ_TOP=aq_agen make synth``
+     - 16,869
+     - 1,928
+     - 201
+     - 50
+   * - ``aq_top``, before
      - small
      - ``AQ_BUILD=small make synth``
      - 576,272
-     - 74,058
-     - 92
      - 117,421
-     - 64, 0
-     - -2, -877
+     - 64
+     - -2
 
-The 22 macros of one channel engine are 3 ``fakeram_256x128``, 17
-``fakeregfile_128x64`` and 2 ``fakeregfile_64x64``. The 92 macros of the small
-build are 16 ``fakeram_256x128``, 68 ``fakeregfile_128x64`` and 8
-``fakeregfile_64x64``. The small build was synthesized with
-``rtl/access/aq_regs_cfg.sv`` and ``rtl/repair/aq_repair_merge.sv`` added
-through ``AQ_EXTRA_FILES``, because ``rtl/aq_small.f`` did not list them.
+The ``aq_chan`` row after the change was measured with the registered array
+port and the operation FIFO in its macros, but before the shared analyzer
+front end and the smaller address generator were merged into it, so the
+channel engine of the merged RTL is smaller than the figure above by about
+the difference of those two blocks.
 
-No memory above 4,096 bits was inferred in either build. In the large build
-the inferred memories are the pattern ROMs of the sequencer (at most 1,280
-bits), and the largest flop array is the analyzer FIFO of each channel (128
-entries of 27 bits, 3,456 bits).
+Per channel, the analyzer input FIFO went from 18,298 cells of flops to 597
+cells and one ``fakeregfile_128x64``, and the operation FIFO from 6,890 cells
+to 1,235 cells and two ``fakeregfile_64x64``. The analyzer front end went
+from 34,756 to 24,484 cells in the small build.
 
 Worst paths of ``aq_chan``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every failing setup endpoint of ``aq_chan`` starts at ``i_cfg[78]``
-(``cfg.timing.t_refi[16]``) and ends at an array port output or in the
-comparator. The refresh-enable test (``i_t_refi != 0``) and the refresh
-request reach ``o_row_valid`` and the column lane through the scheduler's
-issue logic without a register.
+Every array-port output now comes from a lane register, and the
+configuration reaches the channel through a register stage, so ``i_cfg``
+ends at that stage with 1,233 ps of slack and every output has at least
+1,116 ps. The worst path of the block is the input ``i_isolate`` to the
+scheduler's hold table (270 ps under the 40 % input budget). The worst
+register to register path is in the address generator (365 ps), and the
+scheduler's own register to register paths have at least 702 ps.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Start point
-     - End point
-     - Depth
-     - Slack (ps)
-     - RTL
-   * - ``i_cfg[78]``
-     - ``o_blocked``
-     - 22
-     - -531
-     - ``aq_sched.sv`` ``o_blocked`` from ``o_row_valid``
-   * - ``i_cfg[78]``
-     - ``o_row_valid``
-     - 21
-     - -505
-     - ``aq_sched_refresh.sv`` ``o_due``, ``aq_sched.sv`` ``issue_ok`` and row pick
-   * - ``i_cfg[78]``
-     - ``o_col_addr[0]``
-     - 15
-     - -231
-     - ``aq_sched.sv`` column pick
-   * - ``i_cfg[78]``
-     - ``o_col_wdata[19]``
-     - 15
-     - -231
-     - ``aq_sched.sv`` column pick
-   * - ``i_cfg[78]``
-     - ``o_col_bank[0]``
-     - 14
-     - -197
-     - ``aq_sched.sv`` column pick
-   * - ``i_cfg[78]``
-     - ``o_col_write``
-     - 14
-     - -164
-     - ``aq_sched.sv`` column pick
-   * - ``i_cfg[78]``
-     - ``o_col_valid``
-     - 13
-     - -68
-     - ``aq_sched.sv`` column pick
-   * - ``i_cfg[78]``
-     - ``u_cmp/analyzer_ok_r``
-     - 28
-     - -7
-     - ``aq_cmp.sv`` from the scheduler's read handshake
-   * - ``u_sched/partner_op[77]``
-     - ``o_blocked``
-     - 25
-     - 25
-     - ``aq_sched.sv`` window scan to ``o_row_valid``
-   * - ``u_sched/partner_op[77]``
-     - ``o_row_valid``
-     - 24
-     - 51
-     - ``aq_sched.sv`` window scan to ``o_row_valid``
-   * - ``u_agen/u_walk/lines_left_r[8]``
-     - ``u_agen/tok_r[53]``
-     - 42
-     - 33
-     - ``aq_agen_walk.sv`` line count compare into ``aq_agen.sv`` token
-       (``conj_prow``)
-
-The worst register to register path is the last one. The outputs of the
-array port are combinational from the scheduler, so they will fail once
-wires and output buffers are added even where the slack above is positive.
-
-Worst paths of the small build
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-At the top level the array port inputs of the channels come from flops, and
-no setup path fails before placement. The margins below are too small to
-survive placement.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Start point
-     - End point
-     - Depth
-     - Slack (ps)
-   * - ``g_chan[0].u_chan.u_sched/head_op[75]``
-     - ``o_row_valid[0]``
-     - 23
-     - 64
-   * - ``g_chan[1].u_chan.u_agen/sweep_r[186]``
-     - ``g_chan[1].u_chan.u_agen/tok_r[47]``
-     - 40
-     - 64
-   * - ``g_chan[3].u_chan.u_sched/g_bank[7].u_bank.o_row[14]``
-     - ``o_row_valid[3]``
-     - 21
-     - 69
-   * - ``g_chan[1].u_chan.u_sched/win_r[254]``
-     - ``o_row_cmd[2]``
-     - 22
-     - 139
-   * - ``g_chan[3].u_chan.u_sched/win_r[683]``
-     - ``o_row_addr[60]``
-     - 21
-     - 238
-   * - ``g_chan[3].u_chan.u_ra/u_front/b_row_eq_r[3]``
-     - ``g_chan[3].u_chan.u_ra/u_front/o_sparse[48]``
-     - 31
-     - 497
-   * - ``g_chan[0].u_chan.u_sched/head_op[75]``
-     - ``u_disp/o_ch_isolate[0]``
-     - 30
-     - 528
-
-The 50 worst hold endpoints at BC with negative slack are each a flop
-driving a macro address or data pin directly (flop clock-to-output 48 ps
-against a macro hold time of 50 ps) in ``u_log/u_fifo``, ``u_cmp/u_class``,
-``u_cmp/u_request`` and ``u_repair``. The flow inserts hold buffers after
-clock tree synthesis, which the layout has not reached yet.
+The negative hold slack at BC is on flops that drive a macro address or data
+pin directly (flop clock-to-output 48 ps against a macro hold time of 50 ps),
+which the flow repairs with hold buffers after clock tree synthesis.
 
 Layout of ``aq_chan``
 ~~~~~~~~~~~~~~~~~~~~~
 
-These figures come from the floorplan stage of ``make pnr``, timed by the flow
-with wire load models after its own setup repair.
+These figures come from the floorplan stage of ``make pnr`` on the RTL from
+before the registered array port, timed by the flow with wire load models
+after its own setup repair. The layout has not been run again since.
 
 .. list-table::
    :header-rows: 1
