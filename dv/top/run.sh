@@ -13,8 +13,7 @@ builds=${BUILDS:-"large small"}
 cores=$(nproc)
 jobs=${TOP_JOBS:-$cores}
 opt=${TOP_OPT:--O0}
-read -r -a build_list <<<"$builds"
-build_jobs=${BUILD_JOBS:-$(((cores + ${#build_list[@]} - 1) / ${#build_list[@]}))}
+build_jobs=${BUILD_JOBS:-$cores}
 
 # Build the testbench against one file list
 build() {
@@ -88,16 +87,13 @@ run_one() {
 export -f run_one
 export TOP_TIMEOUT
 
-# Compile every build at once
-declare -A build_pid
-for build in $builds; do
-  build "$build" &
-  build_pid[$build]=$!
-done
+# Compile the builds one after the other
+# Verilating the large build alone takes several gigabytes, and two builds side by side ran a
+# 24 GiB machine out of memory, so each build gets the whole machine.
 built=()
 failures=()
 for build in $builds; do
-  if wait "${build_pid[$build]}"; then
+  if build "$build"; then
     built+=("$build")
   else
     failures+=("$build:build")
