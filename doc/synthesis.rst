@@ -173,6 +173,13 @@ array port, the shared analyzer front end and the smaller address generator.
      - 27,083
      - 270
      - -2
+   * - ``aq_chan``
+     - large
+     - ``AQ_BUILD=large AQ_TOP=aq_chan make synth``
+     - 132,147
+     - 29,447
+     - 232
+     - -2
    * - ``aq_ra``, before
      - small
      - ``AQ_BUILD=small AQ_TOP=aq_ra make synth``
@@ -223,7 +230,8 @@ array port, the shared analyzer front end and the smaller address generator.
      - 64
      - -2
 
-The ``aq_chan`` row after the change was measured with the registered array
+The large-build ``aq_chan`` row was measured on the RTL of this release. The
+small-build ``aq_chan`` row after the change was measured with the registered array
 port and the operation FIFO in its macros, but before the shared analyzer
 front end and the smaller address generator were merged into it, so the
 channel engine of the merged RTL is smaller than the figure above by about
