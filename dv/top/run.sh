@@ -26,6 +26,11 @@ build() {
     return 1
   fi
   local models=""
+  local groups=""
+  # Keep the large testbench to the core tests unless asked, to bound the compiler's memory
+  if [ "$build" = large ] && [ -z "${TOP_LARGE_ALL:-}" ]; then
+    groups="+define+AQ_TB_CORE_ONLY"
+  fi
   [ -f rtl/aq_models.f ] && models="-f rtl/aq_models.f"
   mkdir -p "$out"
   echo "top: building the $build build into $out ($build_jobs jobs, C++ $opt)"
@@ -34,7 +39,7 @@ build() {
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -Wno-TIMESCALEMOD -Wno-IMPLICITSTATIC \
     -Wno-UNUSED -Wno-UNDRIVEN -Wno-PINCONNECTEMPTY \
-    -f "$list" $models -Idv/tests -Idv/tb --top-module aq_tb -Mdir "$out" -o aq_tb \
+    -f "$list" $models $groups -Idv/tests -Idv/tb --top-module aq_tb -Mdir "$out" -o aq_tb \
     dv/tb/aq_fault_pkg.sv dv/tb/aq_ref_pkg.sv dv/tb/aq_prog_lib_pkg.sv \
     dv/tb/aq_array_model.sv dv/tb/aq_scoreboard.sv dv/tb/aq_apb_bfm.sv dv/tb/aq_jtag_bfm.sv \
     dv/tb/aq_chain_model.sv dv/tb/aq_fuse_model.sv dv/tb/aq_rbb.c dv/tb/aq_tb.sv \
