@@ -13,7 +13,8 @@ builds=${BUILDS:-"large small"}
 cores=$(nproc)
 jobs=${TOP_JOBS:-$cores}
 opt=${TOP_OPT:--O0}
-build_jobs=${BUILD_JOBS:-$cores}
+# Compile two C++ files at a time: each test group's file takes several gigabytes at -O0
+build_jobs=${BUILD_JOBS:-2}
 
 # Build the testbench against one file list
 build() {
