@@ -70,7 +70,10 @@ unit boundaries, `doc/algorithms.rst` the program of every algorithm and
 
 The test command is `make lint test elab formal`, which `.ci/run` calls
 target by target and times. The top-level suite compiles each build once and
-runs its tests in parallel. Top-level tests that fail and stand in the
+runs its tests in parallel. The large build's testbench is compiled with the
+core test group only (`AQ_TB_CORE_ONLY`, set by `dv/top/run.sh` unless
+`TOP_LARGE_ALL=1`), because the compiler runs out of memory on a 24 GiB
+machine with every group in. Top-level tests that fail and stand in the
 known-issues list below are named in `dv/top/known_failures.txt`, and are
 reported apart without failing the suite.
 
@@ -83,7 +86,7 @@ Figures measured in this repository, with the command that measured each. None h
 | lint, both builds | clean | clean (Verilator `-Wall`, slang) | `make lint` |
 | elaboration, both builds | no latch, loop, undriven or multiply driven net | none found | `make elab` |
 | unit benches | all pass | 11 of 11 benches pass | `make test` |
-| top-level tests, small build | all pass | SMALL_RESULT | `make test` |
+| top-level tests, small build | all pass | 56 of 61 on the merged RTL. `fuse_load_timeout` expected the chains untouched after a failed load, against the specification, and was corrected after that run; the other four failures are listed below | `make test` |
 | top-level tests, large build | all pass | LARGE_RESULT | `make test` |
 | top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port | at least 97 % of slots, within 3 % of 194N | 99.76 % of column slots, 100.24 % of 194N on every channel at both latencies | `make rate` (`rate_8`, `rate_63`) |
 | column-slot use in the scheduler bench, both builds, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
@@ -122,7 +125,8 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - `fault_delta_active`, `fault_nwsf` and `fault_resistive_open` fail: 3, 3 and 2 of 24 injected instances are missed, the same misses as in the detection figure.
 - `wordline_flood` fails its own check that the analyzer input FIFO backs up: the level peaks at 6 of 128, so backpressure is not exercised there. Its other checks (exact counts past the FIFO overflow, must-repair at once, a later column fault still repaired, verdict against the solver) pass.
 - Detection misses its 99 % target for three claims: Delta-type active NPSF (86.75 %), word-line sensitive faults under both word-line tests (89.19 %) and resistive opens under the resistive-open test (91.97 %). The Delta-type and word-line misses are instances that cannot fire: the generator draws Delta-type aggressors outside the array, and word-line coupled cells at the value that keeps the fault from firing (section 5.6.1 of the thesis). The resistive-open misses are opens on the upper word line of a pair in the last column: with Cp specified as a checkerboard of stored charge, the first dummy read of steps 3 and 5 on the folded array pushes the weak cell toward its correct value, against requirement (ii) of section 7.7, so the specification of the `CFN_RES_OPEN` group must change (a checkerboard of logic data removes the misses in a replay of the model's rules). The large-build detection run of the tiled Type-1 classes has not been run, and the march and tiled figures were measured before this release's scheduler and address-generator changes were merged.
-- The command rate has been measured in the small build only. The large build has not run the rate test.
+- The command rate has been measured in the small build only. The large build has not run the rate test, and `make rate` or `make detect` with `BUILD=large` needs the testbench built with `TOP_LARGE_ALL=1`, which has not been done.
+- The large build runs the seven core tests only. Its testbench with every test group (algorithm, fault-class and repair tests) did not fit the compiler in 24 GiB with four files compiled at once, so `algo_delta`, `algo_nltf`, `algo_resistive_open` and `repair_retest` have not run in the large build.
 - March MD2 is written as 66N against the thesis's 70N, because the thesis prints 66 operations per word and no other form of the test.
 - The 195.5N two-group count holds when the region's rows and columns are multiples of 4, and the bit-line influence test needs a region that covers every row of the array.
 - The empty-sweep check is not made for tiled word-line selections with a T or C filter over fewer than 5 columns. The engine still carries out no operation for such a token. The progress that the refresh-interval check is meant to guarantee has not been tested at the top level.
