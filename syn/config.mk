@@ -22,12 +22,21 @@ export SDC_FILE = $(AQ_SYN_DIR)/constraint.sdc
 # Macros used by the RAM wrappers
 export ADDITIONAL_LEFS = $(foreach m,fakeram_256x128 fakeram7_256x32 fakeram7_2048x39,$(PLATFORM_DIR)/lef/$(m).lef) \
   $(foreach m,fakeregfile_128x64 fakeregfile_64x64,$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,fakeram_256x128 fakeram7_256x32 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64,$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+AQ_MACRO_LIBS = $(foreach m,fakeram_256x128 fakeram7_256x32 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64,$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export ADDITIONAL_LIBS = $(AQ_MACRO_LIBS)
+
+# Black boxes
+# syn/run.sh passes a timing model per corner of every module that it
+# leaves out. Only the timing reads them, because a Liberty cell carries
+# no parameters and synthesis would refuse the instance.
+AQ_MODELS_WC ?=
+AQ_MODELS_BC ?=
 
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(AQ_MACRO_LIBS) $(AQ_MODELS_WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(AQ_MACRO_LIBS) $(AQ_MODELS_BC)
 
 # Keep 5 um around every macro
 # With a 2 um halo the power grid of aq_chan stopped at PDN-0179, a short

@@ -29,11 +29,19 @@ case "$step" in
     ;;
 esac
 cores="${NUM_CORES:-4}"
+blackboxes="${AQ_BLACKBOX:-}"
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "syn: FLOW_HOME does not point to the OpenROAD flow"
   exit 1
 fi
 work="$root/syn/build/${build}_${top}"
+if [ -n "$blackboxes" ]; then
+  if [ "$step" = pnr ]; then
+    echo "syn: a layout cannot take black boxes (AQ_BLACKBOX)"
+    exit 1
+  fi
+  work="${work}_bb_${blackboxes// /_}"
+fi
 if [ "$step" = pnr ]; then
   work="${work}_pnr"
 fi
@@ -45,6 +53,46 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
 if [ -n "${AQ_NETLIST:-}" ]; then
   echo "syn: taking the netlist $AQ_NETLIST instead of synthesizing"
   flow+=(SYNTH_NETLIST_FILES="$AQ_NETLIST")
+fi
+
+# Leave modules out as black boxes
+# Each black box is timed through a Liberty model that OpenSTA extracts
+# from the netlist of the module's own run in the same build, so that run
+# must come first. The flow's synth target also loads the netlist into
+# OpenROAD, which needs a LEF view of every cell, so a run with black boxes
+# stops at the netlist.
+if [ -n "$blackboxes" ]; then
+  models="$work/models"
+  mkdir -p "$models"
+  for corner in WC BC; do
+    libs="$("${flow[@]}" -s "print-${corner}_LIB_FILES" 2>/dev/null | sed -n "s/^${corner}_LIB_FILES: //p")"
+    corner_models=
+    for module in $blackboxes; do
+      source_run="$root/syn/build/${build}_${module}/results/asap7/aquileia/base"
+      model="$models/${module}_${corner}.lib"
+      if [ ! -f "$source_run/1_2_yosys.v" ]; then
+        echo "syn: no netlist of $module in $source_run, run AQ_BUILD=$build AQ_TOP=$module make synth first"
+        exit 1
+      fi
+      echo "syn: extracting the $corner model of $module from $source_run/1_2_yosys.v"
+      rm -f "$model"
+      if ! AQ_LIBS="$libs" AQ_CORNER="$corner" AQ_NETLIST="$source_run/1_2_yosys.v" \
+        AQ_SDC="$source_run/1_synth.sdc" AQ_TOP="$module" AQ_MODEL="$model" \
+        sta -no_splash -exit "$root/syn/model.tcl" >"$models/${module}_${corner}.txt" 2>&1 ||
+        [ ! -s "$model" ]; then
+        echo "syn: model extraction of $module at $corner FAILED, see $models/${module}_${corner}.txt"
+        exit 1
+      fi
+      # Close the area statement, which OpenSTA writes without a semicolon
+      sed -i 's/^\(\s*area : [0-9.]*\)\s*$/\1;/' "$model"
+      corner_models="$corner_models $model"
+    done
+    flow+=("AQ_MODELS_${corner}=${corner_models# }")
+  done
+  flow+=(SYNTH_BLACKBOXES="$blackboxes" SYNTH_CANONICALIZE_TCL="$root/syn/blackbox.tcl")
+  if [ "$target" = synth ]; then
+    target="$work/results/asap7/aquileia/base/1_2_yosys.v"
+  fi
 fi
 
 # Copy the RTL

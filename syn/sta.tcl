@@ -26,9 +26,15 @@ summary "all paths"
 # Cut the reset tree for a data-only view
 # The reset nets are not buffered before placement, so a path through one
 # carries the delay of a single gate driving every flop.
+# The synchronizer is flattened into aq_top when the channel engines are
+# black boxes, and then its flops are cut instead, which also cuts the short
+# paths between its stages.
 set reset_pins [get_pins -quiet u_rst_sync/o_rst_n]
+set reset_flops [get_cells -quiet {u_rst_sync.*}]
 if {[llength $reset_pins] > 0} {
   set_false_path -through $reset_pins
+} elseif {[llength $reset_flops] > 0} {
+  set_false_path -from $reset_flops
 } else {
   set_false_path -from [get_ports rst_n]
 }
@@ -39,9 +45,30 @@ if {$::env(AQ_CORNER) eq "WC"} {
   puts "\n==== WC setup, worst paths ===="
   report_checks -path_delay max -group_path_count 300 -endpoint_path_count 1 \
     -fields {fanout} -digits 0
+  set worst [find_timing_paths -path_delay max -from [all_registers] -to [all_registers]]
+  if {[llength $worst] == 0} {
+    error "no register to register path found"
+  }
+  set slacks {}
+  foreach path $worst {
+    lappend slacks [get_property $path slack]
+  }
+  note "register to register paths"
+  puts "worst slack max [format %.0f [tcl::mathfunc::min {*}$slacks]]"
+
   puts "\n==== WC setup, worst register to register paths ===="
   report_checks -path_delay max -from [all_registers] -to [all_registers] \
     -group_path_count 300 -endpoint_path_count 1 -fields {fanout} -digits 0
+
+  # Cut the ports for an internal view
+  # A macro is not among all_registers, so this view adds the paths that
+  # start or end at a macro pin.
+  set_false_path -from [all_inputs -no_clocks]
+  set_false_path -to [all_outputs]
+  summary "internal paths"
+  puts "\n==== WC setup, worst internal paths ===="
+  report_checks -path_delay max -group_path_count 100 -endpoint_path_count 1 \
+    -fields {fanout} -digits 0
 } else {
   puts "\n==== BC hold, worst paths ===="
   report_checks -path_delay min -group_path_count 50 -endpoint_path_count 1 \
