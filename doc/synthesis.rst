@@ -41,6 +41,9 @@ environment variables, for example one channel engine of the small build::
    * - ``AQ_NETLIST``
      - empty
      - A synthesized netlist that the flow takes instead of synthesizing
+   * - ``AQ_BLACKBOX``
+     - empty
+     - Modules left out of synthesis and timed through a model (see below)
 
 Every run works in ``syn/build/<build>_<top>`` (``_pnr`` is appended for a
 layout) and first copies ``rtl/`` there, so you can keep editing the RTL while
@@ -59,13 +62,46 @@ The results are found under ``reports/asap7/aquileia/base`` of the run folder:
    * - ``synth_stat.txt``
      - Cell, flop and macro counts and area per module
    * - ``aq_sta_WC.txt``
-     - Setup at WC: worst slack, TNS, the 300 worst endpoints and the 300 worst
-       register to register endpoints
+     - Setup at WC: worst slack and TNS of all paths, of the data-only view
+       and of its internal paths, the worst register to register slack, the
+       300 worst endpoints, the 300 worst register to register endpoints and
+       the 100 worst internal endpoints
    * - ``aq_sta_BC.txt``
      - Hold at BC: worst slack, TNS and the 50 worst endpoints
 
 ``syn/run.sh sta`` repeats the timing of an existing netlist without
-synthesizing again.
+synthesizing again. ``syn/units.py`` sums the cells, macros and area of
+``synth_stat.txt`` per unit, for example two levels below the top::
+
+   syn/units.py syn/build/large_aq_chan/reports/asap7/aquileia/base/synth_stat.txt 2
+
+The top without channel engines
+-------------------------------
+
+The whole large build holds 16 channel engines. You synthesize the rest of
+the top with every ``aq_chan`` left as a black box, after the channel engine
+of the same build::
+
+   AQ_BUILD=large AQ_TOP=aq_chan make synth
+   AQ_BUILD=large AQ_BLACKBOX=aq_chan make synth
+
+The second run works in ``syn/build/large_aq_top_bb_aq_chan``. It first
+extracts a Liberty timing model of ``aq_chan`` at WC and at BC from the
+netlist of the first run (``syn/model.tcl``, OpenSTA's
+``write_timing_model``) into ``models/`` of the run folder, and stops with an
+error if that netlist is missing. Synthesis then gets the module as
+``SYNTH_BLACKBOXES``, and ``syn/blackbox.tcl`` marks it as a kept boundary
+and drops the parameters of its instances. The timing reads the models beside
+the cell libraries, so the paths between the top and the channel engines are
+timed against the setup, hold and clock-to-output figures of the synthesized
+channel. One model serves every instance because ``CHANNEL`` only selects
+the channel's enable bit. The run stops at the netlist, because the flow's
+``synth`` target loads it into OpenROAD, which needs a LEF view of every
+cell.
+
+Note that the model comes from a netlist before placement with an ideal
+clock, so it is no better than the channel's own figures below. The cell
+counts of such a run leave out the black boxes.
 
 Flow settings
 -------------
@@ -120,7 +156,11 @@ stays timed.
 
 Before placement the reset nets are not buffered. The timing script
 therefore also reports a data-only view in which the synchronized reset
-(``u_rst_sync/o_rst_n``, or ``rst_n`` of a lone channel engine) is cut.
+(``u_rst_sync/o_rst_n``, or ``rst_n`` of a lone channel engine) is cut. When
+the synchronizer is flattened into the top, its flops are cut instead.
+Within the data-only view, the register to register figure takes only paths
+between flops, and the internal view cuts every input and output port, so
+it adds the paths that start or end at a macro or a black box.
 
 Running layout
 --------------
@@ -130,7 +170,7 @@ You start a layout with::
    make pnr
 
 The small build is far past 40,000 cells, and one channel engine alone has
-about 134,000. The layout therefore takes ``aq_chan`` of the small build from the
+about 104,000. The layout therefore takes ``aq_chan`` of the small build from the
 same configuration and constraints, which is still past that size. The flow
 target is ``finish``, and the results are found in
 ``syn/build/small_aq_chan_pnr``. A layout of this size runs for hours and
@@ -143,11 +183,12 @@ synthesis by giving the netlist of an earlier ``make synth`` run::
 Measured results
 ----------------
 
-The figures below were measured after synthesis, before placement and
-without wire parasitics, on the RTL of the run. Slack is the data-only view.
-Each block was synthesized alone, so its inputs and outputs carry the array
-port budget. The rows marked "before" are the RTL from before the registered
-array port, the shared analyzer front end and the smaller address generator.
+The figures below were measured after synthesis, before placement, with an
+ideal clock and without wire parasitics. Setup slack is given for the
+data-only view, for all of its paths and for its register to register paths.
+A channel engine synthesized alone carries the array port budget on every
+port. The top without channel engines has the engine budgets on its own
+ports and the channel models on the black boxes.
 
 .. list-table::
    :header-rows: 1
@@ -158,20 +199,15 @@ array port, the shared analyzer front end and the smaller address generator.
      - Cells
      - Area (um2)
      - WC setup WNS (ps)
+     - WC register to register WNS (ps)
      - BC hold WNS (ps)
-   * - ``aq_chan``, before
-     - small
-     - ``AQ_BUILD=small AQ_TOP=aq_chan make synth``
-     - 137,638
-     - 27,166
-     - -531
-     - -2
    * - ``aq_chan``
      - small
      - ``AQ_BUILD=small AQ_TOP=aq_chan make synth``
-     - 134,033
-     - 27,083
-     - 270
+     - 103,722
+     - 23,481
+     - 294
+     - 527
      - -2
    * - ``aq_chan``
      - large
@@ -179,83 +215,227 @@ array port, the shared analyzer front end and the smaller address generator.
      - 132,147
      - 29,447
      - 232
+     - 433
      - -2
-   * - ``aq_ra``, before
+   * - ``aq_top`` without channel engines
      - small
-     - ``AQ_BUILD=small AQ_TOP=aq_ra make synth``
-     - 66,511
-     -
-     - 574
-     - 33
-   * - ``aq_ra``
-     - small
-     - ``AQ_BUILD=small AQ_TOP=aq_ra make synth``
-     - 38,969
-     - 9,493
-     - 558
-     - -2
-   * - ``aq_ra``, before
+     - ``AQ_BUILD=small AQ_BLACKBOX=aq_chan make synth``
+     - 30,079
+     - 9,314
+     - 539
+     - 657
+     - -1
+   * - ``aq_top`` without channel engines
      - large
-     - ``AQ_BUILD=large AQ_TOP=aq_ra make synth``
-     - 83,118
-     -
-     - 542
-     - 33
-   * - ``aq_ra``
-     - large
-     - ``AQ_BUILD=large AQ_TOP=aq_ra make synth``
-     - 53,053
-     - 11,160
-     - 650
-     - -2
-   * - ``aq_agen``, before
-     - small
-     - ``AQ_BUILD=small AQ_TOP=aq_agen make synth``
-     - 19,474
-     -
-     - 39
-     - 47
-   * - ``aq_agen``
-     - small
-     - ``AQ_BUILD=small AQ_TOP=aq_agen make synth``
-     - 16,869
-     - 1,928
-     - 201
-     - 50
-   * - ``aq_top``, before
-     - small
-     - ``AQ_BUILD=small make synth``
-     - 576,272
-     - 117,421
-     - 64
-     - -2
+     - ``AQ_BUILD=large AQ_BLACKBOX=aq_chan make synth``
+     - 55,975
+     - 12,350
+     - 508
+     - 711
+     - -1
 
-The large-build ``aq_chan`` row was measured on the RTL of this release. The
-small-build ``aq_chan`` row after the change was measured with the registered array
-port and the operation FIFO in its macros, but before the shared analyzer
-front end and the smaller address generator were merged into it, so the
-channel engine of the merged RTL is smaller than the figure above by about
-the difference of those two blocks.
+The internal view gives the same worst slack as the register to register
+column in all four runs. With the reset tree included, the large top without
+channel engines has -963 ps, all of it on the unbuffered synchronized reset.
+Before the registered array port, the small channel engine had 137,638 cells
+and -531 ps of setup slack.
 
-Per channel, the analyzer input FIFO went from 18,298 cells of flops to 597
-cells and one ``fakeregfile_128x64``, and the operation FIFO from 6,890 cells
-to 1,235 cells and two ``fakeregfile_64x64``. The analyzer front end went
-from 34,756 to 24,484 cells in the small build.
+The whole large build was not synthesized. The flow elaborates every
+instance of ``aq_chan`` as a module of its own, and ABC maps the modules one
+after the other on one thread. One channel engine took 10 minutes and
+0.5 GB, so the 16 engines would take close to three hours, which was more
+than the time available for the run.
 
-Worst paths of ``aq_chan``
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Cells per unit
+~~~~~~~~~~~~~~
 
-Every array-port output now comes from a lane register, and the
-configuration reaches the channel through a register stage, so ``i_cfg``
-ends at that stage with 1,233 ps of slack and every output has at least
-1,116 ps. The worst path of the block is the input ``i_isolate`` to the
-scheduler's hold table (270 ps under the 40 % input budget). The worst
-register to register path is in the address generator (365 ps), and the
-scheduler's own register to register paths have at least 702 ps.
+The table sums the ``synth_stat.txt`` of the runs above with
+``syn/units.py``, and each row comes from the ``make`` command in it, run
+with ``AQ_BUILD=large`` or ``AQ_BUILD=small`` as its column says. A macro
+counts as one cell. The flow merges every module under 1,000 gate
+equivalents into its parent, so the data generator is counted with the
+channel's own logic, and in the small build the program store's logic is
+counted with the top's own logic.
 
-The negative hold slack at BC is on flops that drive a macro address or data
-pin directly (flop clock-to-output 48 ps against a macro hold time of 50 ps),
-which the flow repairs with hold buffers after clock tree synthesis.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instance
+     - Command
+     - Large cells
+     - Large area (um2)
+     - Small cells
+     - Small area (um2)
+   * - Sequencer
+     - ``u_seq``
+     - ``AQ_TOP=aq_chan make synth``
+     - 10,450
+     - 1,423
+     - 10,342
+     - 1,412
+   * - Address generator
+     - ``u_agen``
+     - ``AQ_TOP=aq_chan make synth``
+     - 16,844
+     - 1,934
+     - 16,838
+     - 1,929
+   * - Data generator and channel control
+     - ``u_dgen``, ``aq_chan``
+     - ``AQ_TOP=aq_chan make synth``
+     - 1,018
+     - 226
+     - 813
+     - 191
+   * - Operation FIFO
+     - ``u_op_fifo``
+     - ``AQ_TOP=aq_chan make synth``
+     - 1,677
+     - 681
+     - 1,239
+     - 621
+   * - Scheduler
+     - ``u_sched``
+     - ``AQ_TOP=aq_chan make synth``
+     - 21,204
+     - 2,654
+     - 15,196
+     - 1,931
+   * - Comparator
+     - ``u_cmp``
+     - ``AQ_TOP=aq_chan make synth``
+     - 8,022
+     - 2,760
+     - 5,698
+     - 2,166
+   * - Logger
+     - ``u_log``
+     - ``AQ_TOP=aq_chan make synth``
+     - 19,501
+     - 8,551
+     - 14,501
+     - 5,728
+   * - Analyzer front end
+     - ``u_ra.u_front``
+     - ``AQ_TOP=aq_chan make synth``
+     - 33,053
+     - 8,636
+     - 24,452
+     - 7,434
+   * - Analyzer input FIFO
+     - ``u_ra.u_fifo``
+     - ``AQ_TOP=aq_chan make synth``
+     - 611
+     - 356
+     - 617
+     - 355
+   * - Allocator
+     - ``u_ra.u_alloc``
+     - ``AQ_TOP=aq_chan make synth``
+     - 6,905
+     - 945
+     - 6,905
+     - 945
+   * - Analyzer, other logic
+     - ``u_ra``
+     - ``AQ_TOP=aq_chan make synth``
+     - 12,862
+     - 1,281
+     - 7,121
+     - 770
+   * - Channel engine
+     - ``aq_chan``
+     - ``AQ_TOP=aq_chan make synth``
+     - 132,147
+     - 29,447
+     - 103,722
+     - 23,481
+   * - Register access (APB, registers, TAP)
+     - ``u_access``
+     - ``AQ_BLACKBOX=aq_chan make synth``
+     - 9,644
+     - 1,142
+     - 6,548
+     - 879
+   * - Program store
+     - ``u_prog_store``
+     - ``AQ_BLACKBOX=aq_chan make synth``
+     - 1,105
+     - 2,863
+     - 2
+     - 2,752
+   * - Program checker
+     - ``u_prog_check``
+     - ``AQ_BLACKBOX=aq_chan make synth``
+     - 11,866
+     - 1,472
+     - 11,841
+     - 1,468
+   * - Dispatcher
+     - ``u_disp``
+     - ``AQ_BLACKBOX=aq_chan make synth``
+     - 5,831
+     - 780
+     - 1,607
+     - 226
+   * - Repair
+     - ``u_repair``
+     - ``AQ_BLACKBOX=aq_chan make synth``
+     - 27,526
+     - 6,092
+     - 9,651
+     - 3,946
+   * - Top's own logic
+     - ``aq_top``
+     - ``AQ_BLACKBOX=aq_chan make synth``
+     - 3
+     - 1
+     - 430
+     - 43
+   * - Top without channel engines
+     - ``aq_top``
+     - ``AQ_BLACKBOX=aq_chan make synth``
+     - 55,975
+     - 12,350
+     - 30,079
+     - 9,314
+
+A channel engine holds 34 macros in the large build and 25 in the small one,
+and the top without channel engines holds 4 in either build.
+
+Worst paths
+~~~~~~~~~~~
+
+The worst path of a lone channel engine is the input ``i_isolate`` to the
+scheduler's hold table (232 ps in the large build and 294 ps in the small
+one, under the 40 % input budget). At the top the same pin is driven by a
+dispatcher flop and has 970 ps of slack in the large build. The worst
+register to register paths of the channel engine run from the address
+generator's sweep register to its token register (433 ps large, 527 ps
+small).
+
+In the top without channel engines, the worst register to register path runs
+from the program checker's sweep unit to its sum register (711 ps large,
+657 ps small). The worst data paths are the array-port inputs that go
+straight into the channel engines (``i_col_ready``, 518 ps large and 539 ps
+small) and a fuse input into the repair unit (508 ps large).
+
+Every register to register path has more than 15 % of the period (312 ps)
+of slack at WC in both builds, so no path was cut in the RTL.
+
+Hold before buffering
+~~~~~~~~~~~~~~~~~~~~~
+
+Every endpoint with negative hold slack at BC is an address or data pin of
+a macro driven straight from a flop (clock-to-output 48 ps against a macro
+hold time of 50 ps). There are 819 such endpoints in the large channel
+engine, 704 in the small one, and 107 and 75 in the top without channel
+engines. No flop endpoint has negative hold slack. These paths have well
+over a nanosecond of setup slack, so the hold repair of ``repair_timing``
+after clock tree synthesis is expected to fix each of them with one delay
+cell. That step has not been run, and the skew of the real clock tree will
+change the figures.
 
 Layout of ``aq_chan``
 ~~~~~~~~~~~~~~~~~~~~~

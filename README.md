@@ -97,9 +97,10 @@ Figures measured in this repository, with the command that measured each. None h
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model | no error | no error in 3,353,122 states (not rerun after the registered port) | `make model` |
 | formal proofs | pass | 9 of 9 proofs and the 8 matching Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
-| one channel engine, small build, before placement | 480 MHz (2,083 ps) on ASAP7 | 134,033 cells, setup WNS +270 ps at WC, hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=small AQ_TOP=aq_chan make synth` |
-| one channel engine, large build, before placement | 480 MHz | 132,147 cells, setup WNS +232 ps at WC, hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=large AQ_TOP=aq_chan make synth` |
-| whole large build | 480 MHz | not run | `make synth` |
+| one channel engine, small build, before placement | 480 MHz (2,083 ps) on ASAP7 | 103,722 cells, setup WNS +294 ps at WC (register to register +527 ps), hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=small AQ_TOP=aq_chan make synth` |
+| one channel engine, large build, before placement | 480 MHz | 132,147 cells, setup WNS +232 ps at WC (register to register +433 ps), hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=large AQ_TOP=aq_chan make synth` |
+| top without channel engines, large build, channel engines timed through their extracted models, before placement | 480 MHz | 55,975 cells, setup WNS +508 ps at WC (register to register +711 ps), hold WNS -1 ps at BC before hold buffering | `AQ_BUILD=large AQ_BLACKBOX=aq_chan make synth` after the large `aq_chan` run |
+| whole large build | 480 MHz | not run (16 channel engines, about three hours of synthesis) | `make synth` |
 | layout | every net routed, no DRC, no negative slack | not run | `make pnr` |
 
 Operation counts of the top-level `algo_*` tests (column commands counted by the array model):
