@@ -467,10 +467,9 @@ What was not run
 
 The following was not completed:
 
-- Synthesis of ``aq_top`` in the large build was started with a flat netlist
-  and stopped during coarse synthesis, before the hierarchical setting was
-  adopted. ``make synth`` with its default settings has not yet produced a
-  netlist.
+- ``make synth`` with its default settings, the whole large build, has not
+  produced a netlist. The top without channel engines and one channel engine
+  were synthesized instead.
 - The layout of ``aq_chan`` was started from the netlist of its ``make
   synth`` run, reached global placement and was stopped there.
   Clock tree synthesis, routing, the post-route timing and the router DRC
