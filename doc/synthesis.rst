@@ -88,8 +88,9 @@ of the same build::
 The second run works in ``syn/build/large_aq_top_bb_aq_chan``. It first
 extracts a Liberty timing model of ``aq_chan`` at WC and at BC from the
 netlist of the first run (``syn/model.tcl``, OpenSTA's
-``write_timing_model``) into ``models/`` of the run folder, and stops with an
-error if that netlist is missing. Synthesis then gets the module as
+``write_timing_model``) into ``models/`` of the run folder. It stops with an
+error if that netlist is missing and warns if the RTL copy of that run
+differs from ``rtl/``. Synthesis then gets the module as
 ``SYNTH_BLACKBOXES``, and ``syn/blackbox.tcl`` marks it as a kept boundary
 and drops the parameters of its instances. The timing reads the models beside
 the cell libraries, so the paths between the top and the channel engines are

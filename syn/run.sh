@@ -74,6 +74,10 @@ if [ -n "$blackboxes" ]; then
         echo "syn: no netlist of $module in $source_run, run AQ_BUILD=$build AQ_TOP=$module make synth first"
         exit 1
       fi
+      # Warn when the model would describe other RTL
+      if [ "$corner" = WC ] && ! diff -rq "$root/syn/build/${build}_${module}/rtl" rtl >/dev/null 2>&1; then
+        echo "syn: WARNING the $module run used RTL that differs from rtl/ now, rerun it for a current model"
+      fi
       echo "syn: extracting the $corner model of $module from $source_run/1_2_yosys.v"
       rm -f "$model"
       if ! AQ_LIBS="$libs" AQ_CORNER="$corner" AQ_NETLIST="$source_run/1_2_yosys.v" \
