@@ -19,11 +19,11 @@ The testbench contains the following parts. They live in ``dv/tb``.
      - File
      - Role
    * - APB4 master
-     - ``aq_apb_bfm.sv``
+     - ``aq_apb_if.sv``, ``aq_apb_bfm_pkg.sv``
      - Read and write tasks with a PREADY timeout, PSLVERR check, byte strobes
        and optional idle cycles between transfers
    * - JTAG master
-     - ``aq_jtag_bfm.sv``, ``aq_rbb.c``
+     - ``aq_jtag_if.sv``, ``aq_jtag_bfm_pkg.sv``, ``aq_rbb.c``
      - TRST and TMS resets, IR and DR scans at 60 MHz, and a remote_bitbang
        server on 127.0.0.1 through DPI-C for OpenOCD
    * - Array model

@@ -42,14 +42,19 @@ build() {
     -Wno-UNUSED -Wno-UNDRIVEN -Wno-PINCONNECTEMPTY \
     -f "$list" $models $groups -Idv/tests -Idv/tb --top-module aq_tb -Mdir "$out" -o aq_tb \
     dv/tb/aq_fault_pkg.sv dv/tb/aq_ref_pkg.sv dv/tb/aq_prog_lib_pkg.sv \
-    dv/tb/aq_array_model.sv dv/tb/aq_scoreboard.sv dv/tb/aq_apb_bfm.sv dv/tb/aq_jtag_bfm.sv \
+    dv/tb/aq_array_model.sv dv/tb/aq_scoreboard.sv dv/tb/aq_apb_if.sv dv/tb/aq_jtag_if.sv \
+    dv/tb/aq_apb_bfm_pkg.sv dv/tb/aq_jtag_bfm_pkg.sv \
     dv/tb/aq_chain_model.sv dv/tb/aq_fuse_model.sv dv/tb/aq_rbb.c dv/tb/aq_tb.sv \
     >"$out/build.log" 2>&1; then
     grep -E "%Error" "$out/build.log" | head -20
     echo "top: $build build FAILED after $((SECONDS - start)) s, see $out/build.log"
     return 1
   fi
-  echo "top: $build build compiled in $((SECONDS - start)) s"
+  # Split the time between Verilator and the C++ compiler
+  local split
+  split=$(grep -oE "Walltime [0-9.]+ s \(elab=[0-9.]+, cvt=[0-9.]+, bld=[0-9.]+\)" "$out/build.log" |
+    tail -1 | awk -F'[=,)]' '{printf "verilated in %.0f s, C++ in %.0f s", $2 + $4, $6}')
+  echo "top: $build build compiled in $((SECONDS - start)) s (${split:-no Verilator report})"
 }
 
 # Run one test, OpenOCD beside the simulation for the remote_bitbang test

@@ -8,6 +8,8 @@ module aq_selftest_tb;
   import aq_fault_pkg::*;
   import aq_ref_pkg::*;
   import aq_prog_lib_pkg::*;
+  import aq_apb_bfm_pkg::*;
+  import aq_jtag_bfm_pkg::*;
 
   localparam int unsigned CLK_PERIOD = 2084;
 
@@ -19,59 +21,34 @@ module aq_selftest_tb;
   int failed = 0;
 
   // APB pair
-  logic psel, penable, pwrite, pready, pslverr;
-  logic [15:0] paddr;
-  logic [31:0] pwdata, prdata;
-  logic [3:0] pstrb;
-  logic [2:0] pprot;
-
-  aq_apb_bfm apb (
-      .clk(clk),
-      .o_psel(psel),
-      .o_penable(penable),
-      .o_pwrite(pwrite),
-      .o_paddr(paddr),
-      .o_pwdata(pwdata),
-      .o_pstrb(pstrb),
-      .o_pprot(pprot),
-      .i_pready(pready),
-      .i_prdata(prdata),
-      .i_pslverr(pslverr)
-  );
+  aq_apb_if apb_bus (.clk(clk));
+  aq_apb_bfm apb;
 
   aq_st_apb_slave slave (
       .clk(clk),
       .rst_n(rst_n),
-      .i_psel(psel),
-      .i_penable(penable),
-      .i_pwrite(pwrite),
-      .i_paddr(paddr),
-      .i_pwdata(pwdata),
-      .i_pstrb(pstrb),
-      .o_pready(pready),
-      .o_prdata(prdata),
-      .o_pslverr(pslverr)
+      .i_psel(apb_bus.psel),
+      .i_penable(apb_bus.penable),
+      .i_pwrite(apb_bus.pwrite),
+      .i_paddr(apb_bus.paddr),
+      .i_pwdata(apb_bus.pwdata),
+      .i_pstrb(apb_bus.pstrb),
+      .o_pready(apb_bus.pready),
+      .o_prdata(apb_bus.prdata),
+      .o_pslverr(apb_bus.pslverr)
   );
 
   // JTAG pair
-  logic tck, trst_n, tms, tdi, tdo, tdo_en;
-
-  aq_jtag_bfm jtag (
-      .o_tck(tck),
-      .o_trst_n(trst_n),
-      .o_tms(tms),
-      .o_tdi(tdi),
-      .i_tdo(tdo),
-      .i_tdo_en(tdo_en)
-  );
+  aq_jtag_if jtag_bus ();
+  aq_jtag_bfm jtag;
 
   aq_st_tap tap (
-      .i_tck(tck),
-      .i_trst_n(trst_n),
-      .i_tms(tms),
-      .i_tdi(tdi),
-      .o_tdo(tdo),
-      .o_tdo_en(tdo_en)
+      .i_tck(jtag_bus.tck),
+      .i_trst_n(jtag_bus.trst_n),
+      .i_tms(jtag_bus.tms),
+      .i_tdi(jtag_bus.tdi),
+      .o_tdo(jtag_bus.tdo),
+      .o_tdo_en(jtag_bus.tdo_en)
   );
 
   // Array port driven by the direct command driver
@@ -548,6 +525,8 @@ module aq_selftest_tb;
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    apb = new(apb_bus);
+    jtag = new(jtag_bus);
     array.reseed(seed);
     $display("selftest: seed %0d, %0d-bit words", seed, DATA_W);
     repeat (4) @(posedge clk);
