@@ -716,6 +716,10 @@ module aq_tb;
     return aq_tb_host::default_cfg();
   endfunction
 
+  function automatic logic [31:0] geometry_word(tb_cfg_t c);
+    return aq_tb_host::geometry_word(c);
+  endfunction
+
   task automatic reg_write(logic [15:0] addr, logic [31:0] data, bit expect_err = 0);
     host.reg_write(addr, data, expect_err);
   endtask
@@ -745,6 +749,14 @@ module aq_tb;
     host.configure(c);
   endtask
 
+  task automatic set_models(tb_cfg_t c);
+    host.set_models(c);
+  endtask
+
+  task automatic set_model(int ch, tb_cfg_t c);
+    host.set_model(ch, c);
+  endtask
+
   task automatic load_program(insn_word_t words[$], bit by_tap = 0);
     host.load_program(words, by_tap);
   endtask
@@ -757,12 +769,20 @@ module aq_tb;
     host.start_test(expect_pass);
   endtask
 
+  task automatic wait_fuse_load();
+    host.wait_fuse_load();
+  endtask
+
   task automatic wait_done(longint unsigned limit_cycles, output logic [31:0] status);
     host.wait_done(limit_cycles, status);
   endtask
 
   task automatic check_channel(int ch, int expect_state = int'(CH_DONE), bit check_fifo = 1);
     host.check_channel(ch, expect_state, check_fifo);
+  endtask
+
+  task automatic check_fifo_records(int ch, int records);
+    host.check_fifo_records(ch, records);
   endtask
 
   task automatic check_histograms(int ch, int banks);
@@ -784,6 +804,8 @@ module aq_tb;
   task automatic engine_reset(int cycles = 8);
     host.engine_reset(cycles);
   endtask
+
+  `include "aq_tb_programs.svh"
 
   // Compile only the core group when AQ_TB_CORE_ONLY is set, because the large build's compiler
   // runs out of memory on a 24 GiB machine with every group in
