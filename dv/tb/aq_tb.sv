@@ -807,23 +807,15 @@ module aq_tb;
 
   `include "aq_tb_programs.svh"
 
-  // Compile only the core group when AQ_TB_CORE_ONLY is set, because the large build's compiler
-  // runs out of memory on a 24 GiB machine with every group in
-`ifndef AQ_TB_CORE_ONLY
   `include "aq_algo_tests.svh"
   `include "aq_fault_tests.svh"
   `include "aq_repair_tests.svh"
-`endif
   `include "aq_top_tests.svh"
 
   // Test groups
   // Each group runs from a process of its own, so Verilator builds one coroutine per group
   // instead of one that inlines every test, and the C++ compiles in parallel.
-`ifdef AQ_TB_CORE_ONLY
-  localparam int TEST_GROUPS = 1;
-`else
   localparam int TEST_GROUPS = 4;
-`endif
   bit test_go;
   bit test_found;
   int groups_declined;
@@ -840,7 +832,6 @@ module aq_tb;
     group_result(found);
   end
 
-`ifndef AQ_TB_CORE_ONLY
   initial begin : algo_group
     bit found;
     wait (test_go);
@@ -861,7 +852,6 @@ module aq_tb;
     run_repair_test(test_name, found);
     group_result(found);
   end
-`endif
 
   initial begin
     int seed;

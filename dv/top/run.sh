@@ -13,7 +13,7 @@ builds=${BUILDS:-"large small"}
 cores=$(nproc)
 jobs=${TOP_JOBS:-$cores}
 opt=${TOP_OPT:--O0}
-# Compile two C++ files at a time: each test group's file takes several gigabytes at -O0
+# C++ files compiled at a time in each build
 build_jobs=${BUILD_JOBS:-2}
 
 # Build the testbench against one file list
@@ -27,11 +27,6 @@ build() {
     return 1
   fi
   local models=""
-  local groups=""
-  # Keep the large testbench to the core tests unless asked, to bound the compiler's memory
-  if [ "$build" = large ] && [ -z "${TOP_LARGE_ALL:-}" ]; then
-    groups="+define+AQ_TB_CORE_ONLY"
-  fi
   [ -f rtl/aq_models.f ] && models="-f rtl/aq_models.f"
   mkdir -p "$out"
   echo "top: building the $build build into $out ($build_jobs jobs, C++ $opt)"
@@ -40,7 +35,7 @@ build() {
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -Wno-TIMESCALEMOD -Wno-IMPLICITSTATIC \
     -Wno-UNUSED -Wno-UNDRIVEN -Wno-PINCONNECTEMPTY \
-    -f "$list" $models $groups -Idv/tests -Idv/tb --top-module aq_tb -Mdir "$out" -o aq_tb \
+    -f "$list" $models -Idv/tests -Idv/tb --top-module aq_tb -Mdir "$out" -o aq_tb \
     dv/tb/aq_fault_pkg.sv dv/tb/aq_ref_pkg.sv dv/tb/aq_prog_lib_pkg.sv \
     dv/tb/aq_array_model.sv dv/tb/aq_scoreboard.sv dv/tb/aq_apb_if.sv dv/tb/aq_jtag_if.sv \
     dv/tb/aq_apb_bfm_pkg.sv dv/tb/aq_jtag_bfm_pkg.sv \
@@ -98,13 +93,17 @@ run_one() {
 export -f run_one
 export TOP_TIMEOUT
 
-# Compile the builds one after the other
-# Verilating the large build alone takes several gigabytes, and two builds side by side ran a
-# 24 GiB machine out of memory, so each build gets the whole machine.
+# Compile the builds side by side
+# A C++ file of the testbench takes at most about 4 GB, so both builds fit in 24 GiB together.
 built=()
 failures=()
+declare -A build_pid
 for build in $builds; do
-  if build "$build"; then
+  build "$build" &
+  build_pid[$build]=$!
+done
+for build in $builds; do
+  if wait "${build_pid[$build]}"; then
     built+=("$build")
   else
     failures+=("$build:build")
