@@ -229,19 +229,21 @@ You run the tests of both builds from the repository root:
    dv/top/run.sh
    BUILDS=small dv/top/run.sh
 
-The script builds ``build/top_large`` and then ``build/top_small`` with
-Verilator (``--binary --timing --assert``), two C++ files at a time
-(``BUILD_JOBS``), then runs the tests of both lists from one queue on seed 1,
-as many at a time as there are cores (``TOP_JOBS``), and prints ``N passed, N
-failed``. Each test group (core, algorithm, fault-class and repair tests)
-runs from a process of its own, so its tests compile into a file of their
-own. The large build holds the core group only, unless you set
-``TOP_LARGE_ALL=1``, because a large testbench with every group does not fit
-the compiler in 24 GiB. A failing test named in ``dv/top/known_failures.txt``
-is reported apart and does not fail the run. ``TOP_TESTS`` runs the
-tests you name instead of the lists, and ``TOP_OPT`` sets the C++
-optimization of the model. It fails at once when a file list or ``aq_top`` is
-missing. The model self-test runs without the RTL:
+The script builds ``build/top_large`` and ``build/top_small`` side by side
+with Verilator (``--binary --timing --assert``), two C++ files at a time in
+each (``BUILD_JOBS``), then runs the tests of both lists from one queue on
+seed 1, as many at a time as there are cores (``TOP_JOBS``), and prints ``N
+passed, N failed``. Each test group (core, algorithm, fault-class and repair
+tests) runs from a process of its own, so its tests compile into a file of
+their own. The bus models, the register and check tasks of ``aq_tb`` and the
+program builders are class methods, because Verilator inlines a module task
+or package function at every call site and compiles a class method once.
+When you add a testbench task with a long body, put the body in the
+``aq_tb_host`` class and leave a one-line task in the module. A failing test
+named in ``dv/top/known_failures.txt`` is reported apart and does not fail
+the run. ``TOP_TESTS`` runs the tests you name instead of the lists, and
+``TOP_OPT`` sets the C++ optimization of the model. It fails at once when a
+file list or ``aq_top`` is missing. The model self-test runs without the RTL:
 
 .. code-block:: text
 

@@ -68,14 +68,13 @@ unit boundaries, `doc/algorithms.rst` the program of every algorithm and
 | `make ra-figure` | the analyzer against the exhaustive solver on 10,000 maps | no |
 | `make synth`, `make pnr` | the OpenROAD flow: synthesis, and layout of one channel engine of the small build | no |
 
-The test command is `make lint test elab formal`, which `.ci/run` calls
-target by target and times. The top-level suite compiles each build once and
-runs its tests in parallel. The large build's testbench is compiled with the
-core test group only (`AQ_TB_CORE_ONLY`, set by `dv/top/run.sh` unless
-`TOP_LARGE_ALL=1`), because the compiler runs out of memory on a 24 GiB
-machine with every group in. Top-level tests that fail and stand in the
-known-issues list below are named in `dv/top/known_failures.txt`, and are
-reported apart without failing the suite.
+The test command is `make lint test elab formal`. `.ci/run` starts `make
+formal` and `make elab` beside `make lint` and `make test`, because they run
+Yosys and need little memory, and prints the time of every step at the end.
+The top-level suite compiles both builds side by side, each with every test
+group, and then runs the tests of both lists from one queue. Top-level tests
+that fail and stand in the known-issues list below are named in
+`dv/top/known_failures.txt`, and are reported apart without failing the suite.
 
 ## Measured results
 
