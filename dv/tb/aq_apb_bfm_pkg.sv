@@ -108,14 +108,14 @@ package aq_apb_bfm_pkg;
       end
     endtask
 
-    task read_check(input logic [15:0] addr, input logic [31:0] expected,
-                    input logic [31:0] mask, inout int errors);
+    task read_check(input logic [15:0] addr, input logic [31:0] expected, input logic [31:0] mask,
+                    inout int errors);
       logic [31:0] rdata;
       bit slverr;
       read(addr, rdata, slverr);
       if (slverr || ((rdata & mask) !== (expected & mask))) begin
-        $display("ERROR apb read %04h: %08h err=%0d, expected %08h mask %08h", addr, rdata,
-                 slverr, expected, mask);
+        $display("ERROR apb read %04h: %08h err=%0d, expected %08h mask %08h", addr, rdata, slverr,
+                 expected, mask);
         errors++;
       end
     endtask

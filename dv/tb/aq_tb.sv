@@ -23,7 +23,7 @@ module aq_tb;
   // Access ports
   aq_apb_if apb_bus (.clk(clk));
   aq_jtag_if jtag_bus ();
-  aq_apb_bfm apb;
+  aq_apb_bfm  apb;
   aq_jtag_bfm jtag;
 
   // Array ports
@@ -347,7 +347,7 @@ module aq_tb;
     endtask
 
     task tap_access(input int op, input logic [15:0] addr, input logic [31:0] wdata,
-                              output int status, output logic [31:0] rdata);
+                    output int status, output logic [31:0] rdata);
       logic [159:0] shifted;
       logic [31:0] captured;
       int polls;
@@ -489,8 +489,8 @@ module aq_tb;
           `AQ_ON_CHANNEL(ch, board.start(null, cfg.reread, cfg.rd_latency, cfg.rd_timeout))
         end
       end
-      note($sformatf("start, %0d operations per channel, bound %0d", reference.rw_ops, reference.bound
-           ));
+      note($sformatf(
+           "start, %0d operations per channel, bound %0d", reference.rw_ops, reference.bound));
       wait_fuse_load();
       reg_write(REG_CTRL, 32'h1);
     endtask
@@ -563,8 +563,8 @@ module aq_tb;
       expect_equal(counter, expected.dropped, $sformatf("ch%0d dropped records", ch));
       if (expect_state == int'(CH_DONE)) begin
         reg_read64(base + CH_STEPS_LO, counter);
-        expect_equal(counter, reference.steps() + expected.reread_issues, $sformatf("ch%0d steps", ch
-                     ));
+        expect_equal(counter, reference.steps() + expected.reread_issues, $sformatf(
+                     "ch%0d steps", ch));
       end
       if (check_fifo) check_fifo_records(ch, records);
       note($sformatf(
@@ -657,8 +657,8 @@ module aq_tb;
       reg_write(base + CH_HIST_ADDR, 32'h1_0000);
       for (int i = 0; i < 256; i++) begin
         reg_read(base + CH_HIST_DATA, value);
-        expect_equal(value, row_bins.exists(i) ? row_bins[i] : 0, $sformatf("ch%0d row bin %0d", ch, i
-                     ));
+        expect_equal(value, row_bins.exists(i) ? row_bins[i] : 0, $sformatf(
+                     "ch%0d row bin %0d", ch, i));
       end
     endtask
 
@@ -857,7 +857,7 @@ module aq_tb;
     int seed;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "march_one";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    apb = new(apb_bus);
+    apb  = new(apb_bus);
     jtag = new(jtag_bus);
     for (int ch = 0; ch < CHANNELS; ch++) begin
       `AQ_ON_CHANNEL(ch, array.reseed(seed + ch))

@@ -525,7 +525,7 @@ module aq_selftest_tb;
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    apb = new(apb_bus);
+    apb  = new(apb_bus);
     jtag = new(jtag_bus);
     array.reseed(seed);
     $display("selftest: seed %0d, %0d-bit words", seed, DATA_W);
