@@ -86,6 +86,7 @@ Figures measured in this repository, with the command that measured each. None h
 | elaboration, both builds | no latch, loop, undriven or multiply driven net | none found | `make elab` |
 | unit benches | all pass | 11 of 11 benches pass | `make test` |
 | top-level tests, small build | all pass | 56 of 61 on the merged RTL. `fuse_load_timeout` expected the chains untouched after a failed load, against the specification, and was corrected after that run; the other four failures are listed below | `make test` |
+| CI time, `bash .ci/run` on 8 cores | 30 minutes for lint, test, elab, coverage, formal and mutants | not measured end to end since the testbench moved to classes. The top-level testbench build (C++ at -O0, two files at a time per build) took 169 s for the small build (36 s in Verilator) and 375 s for the large build with every test group (115 s in Verilator), at most 4.1 GB in one process, on a shared 8-core machine. Before, Verilator alone took 506 s on the small build and one C++ file of it took 10.8 GB | `dv/top/run.sh` |
 | top-level tests, large build (core group) | all pass | 7 of 7 (compiled in 602 s) | `make test` |
 | top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port | at least 97 % of slots, within 3 % of 194N | 99.76 % of column slots, 100.24 % of 194N on every channel at both latencies | `make rate` (`rate_8`, `rate_63`) |
 | column-slot use in the scheduler bench, both builds, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
