@@ -369,8 +369,9 @@ Tests
        and every counter must match the scoreboard
      - Fault model, detection
 
-The small build runs a shorter list (see ``dv/top/run.sh``) to keep both
-builds within the time of the test make target.
+The large build runs a shorter list (the ``large`` lines of
+``dv/top/lists``), the tests that depend on the channel count, because it
+simulates about ten times slower than the small build.
 
 Figures
 -------
