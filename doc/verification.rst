@@ -544,12 +544,15 @@ row. The runner prints where each row was found and says when it moved.
 ``make mutants ROWS="M23 M27"`` runs the rows you name, which is how you
 revalidate rows after an RTL change.
 
-At most two rows are waived, in ``dv/mutants/waivers.tsv``. M14 is
-equivalent, proved by ``dv/mutants/equiv/m14.sby``: the runner renames the
-mutated copy of the module, and the proof runs it beside the original
-from reset and shows by induction that every output agrees except the
-overflow flag while done is low, which is the only time the checker does
-not read it. M21 rests on the reason given in the file.
+At most two rows are waived, in ``dv/mutants/waivers.tsv``. M21 is the one
+waiver and rests on the reason given in the file. M14 sets the multiplier's
+overflow flag in reset. The checker cannot see it, because every start
+clears the flag and the checker reads it only with done, so the program
+checker bench instantiates ``aq_prog_mul`` on its own and requires busy,
+done and overflow low after reset, from a random initial state
+(``+verilator+rand+reset+2``) and after a reset in the middle of an
+overflowing multiply. The same bench compares 400 random multiplies and the
+corner cases with a 128-bit reference sum.
 
 The table is committed before any row runs, a draw only adds rows, and a
 row leaves only if it does not build or its line is gone. Rows M23 to M30

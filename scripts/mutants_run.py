@@ -15,7 +15,6 @@ With --check the rows are only located and applied, nothing is built.
 import concurrent.futures
 import glob
 import os
-import re
 import shutil
 import signal
 import subprocess
@@ -152,47 +151,6 @@ def run_test(name, test, row=None):
     return verdict, detail, time.time() - start
 
 
-def prove_equivalent(row):
-    """Run the row's equivalence proof, if it has one; return None, True or False"""
-    ident = row[0]
-    proof = os.path.join(ROOT, "dv", "mutants", "equiv", f"{ident.lower()}.sby")
-    if not os.path.exists(proof):
-        return None
-    folder = os.path.join(OUT, f"equiv_{ident}")
-    shutil.rmtree(folder, ignore_errors=True)
-    os.makedirs(folder)
-    path = row[1].rsplit(":", 1)[0]
-    shutil.copy(os.path.join(ROOT, "rtl", "pkg", "aq_pkg.sv"), folder)
-    shutil.copy(os.path.join(ROOT, path), folder)
-    shutil.copy(proof, folder)
-    for name in glob.glob(os.path.join(ROOT, "dv", "mutants", "equiv", f"aq_{ident.lower()}_*.sv")):
-        shutil.copy(name, folder)
-
-    # Mutate a second copy of the file and rename its module, so both can be read at once
-    copy = os.path.join(OUT, "trees", f"equiv_{ident}")
-    shutil.rmtree(copy, ignore_errors=True)
-    os.makedirs(os.path.dirname(os.path.join(copy, path)))
-    shutil.copy(os.path.join(ROOT, path), os.path.join(copy, path))
-    found, _detail = apply_row(row, copy)
-    if found is None:
-        return False
-    with open(os.path.join(copy, path)) as handle:
-        text = re.sub(r"^module (\w+)", r"module \1_mutant", handle.read(), count=1, flags=re.M)
-    stem = os.path.splitext(os.path.basename(path))[0]
-    with open(os.path.join(folder, f"{stem}_mutant.sv"), "w") as handle:
-        handle.write(text)
-    shutil.rmtree(copy, ignore_errors=True)
-    log = os.path.join(folder, "sby.log")
-    try:
-        with open(log, "w") as handle:
-            result = subprocess.run(["sby", "-f", os.path.basename(proof)], cwd=folder,
-                                    stdout=handle, stderr=subprocess.STDOUT, timeout=TIMEOUT)
-    except subprocess.TimeoutExpired:
-        return False
-    with open(log) as handle:
-        return result.returncode == 0 and "DONE (PASS" in handle.read()
-
-
 def main():
     args = sys.argv[1:]
     check_only = "--check" in args
@@ -278,15 +236,8 @@ def main():
         if verdict == "killed":
             killed += 1
         elif verdict == "survived" and row[0] in waivers:
-            proved = prove_equivalent(row)
-            if proved is False:
-                failures.append(row[0])
-                print(f"mutants: {row[0]} survived and its equivalence proof FAILED,"
-                      f" see {OUT}/equiv_{row[0]}/sby.log")
-                continue
             waived += 1
-            how = "proved equivalent" if proved else "waived"
-            print(f"mutants: {row[0]} survived and is {how}: {waivers[row[0]]}")
+            print(f"mutants: {row[0]} survived and is waived: {waivers[row[0]]}")
         else:
             failures.append(row[0])
     with open(os.path.join(OUT, "results.tsv"), "w") as handle:

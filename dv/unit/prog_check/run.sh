@@ -28,7 +28,7 @@ for build in ${BUILDS:-large small}; do
   echo "prog_check: building the $build build"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 \
       -CFLAGS -O1 \
-      --top-module tb_prog_check $define -Mdir "$dir/obj" -o tb_prog_check \
+      --x-initial unique --top-module tb_prog_check $define -Mdir "$dir/obj" -o tb_prog_check \
       "${sources[@]}" >"$dir/build.log" 2>&1; then
     echo "prog_check: $build build FAILED to compile (log in $dir/build.log)"
     tail -20 "$dir/build.log"
@@ -36,7 +36,7 @@ for build in ${BUILDS:-large small}; do
     continue
   fi
   echo "prog_check: running the $build build"
-  if ! "$dir/obj/tb_prog_check" +seed=1 | tee "$dir/run.log"; then
+  if ! "$dir/obj/tb_prog_check" +seed=1 +verilator+rand+reset+2 | tee "$dir/run.log"; then
     status=1
   fi
   if ! grep -qE '^[0-9]+ passed, 0 failed' "$dir/run.log"; then

@@ -44,6 +44,14 @@ module tb_prog_check;
   chk_err_e err;
   logic [PC_W-1:0] err_pc;
   logic [BOUND_W-1:0] bound;
+  logic mul_start;
+  logic [BOUND_W-1:0] mul_init;
+  logic [BOUND_W-1:0] mul_a;
+  logic [LOOP_CNT_W-1:0] mul_b;
+  logic mul_busy;
+  logic mul_done;
+  logic [BOUND_W-1:0] mul_result;
+  logic mul_overflow;
 
   logic [INSN_W-1:0] prog[$];
   int load_fill_to;
@@ -94,6 +102,19 @@ module tb_prog_check;
       .o_err(err),
       .o_err_pc(err_pc),
       .o_bound(bound)
+  );
+
+  aq_prog_mul u_mul (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_start(mul_start),
+      .i_init(mul_init),
+      .i_a(mul_a),
+      .i_b(mul_b),
+      .o_busy(mul_busy),
+      .o_done(mul_done),
+      .o_result(mul_result),
+      .o_overflow(mul_overflow)
   );
 
   // ---------------------------------------------------------------------------
@@ -1836,6 +1857,90 @@ module tb_prog_check;
            "%s bound %0d", got.err.name(), got.bound));
   endtask
 
+  // Check the multiplier's idle outputs, as in the first cycles after a reset
+  function automatic int mul_idle_errors();
+    return int'(mul_busy !== 1'b0) + int'(mul_done !== 1'b0) + int'(mul_overflow !== 1'b0);
+  endfunction
+
+  // Run one multiply-accumulate and compare it with a wide reference sum
+  task automatic mul_compare(input logic [BOUND_W-1:0] init, input logic [BOUND_W-1:0] a,
+                             input logic [LOOP_CNT_W-1:0] b, inout int bad);
+    logic [127:0] exact;
+    logic [BOUND_W-1:0] exp_result;
+    logic exp_overflow;
+    int cycles = 0;
+    exact = 128'(init) + 128'(a) * 128'(b);
+    exp_result = exact[BOUND_W-1:0];
+    exp_overflow = exact[127:BOUND_W] != '0;
+    @(negedge clk);
+    mul_init  = init;
+    mul_a     = a;
+    mul_b     = b;
+    mul_start = 1'b1;
+    @(negedge clk);
+    mul_start = 1'b0;
+    while (!mul_done && cycles < 2 * LOOP_CNT_W + 8) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (!mul_done || mul_result !== exp_result || mul_overflow !== exp_overflow) begin
+      bad++;
+      if (bad <= 4)
+        $display("  multiply %0d + %0d * %0d: done %b result %0d overflow %b, expected %0d %b",
+                 init, a, b, mul_done, mul_result, mul_overflow, exp_result, exp_overflow);
+    end
+  endtask
+
+  // Multiplier outputs after reset, results against the reference, and a reset mid-multiply
+  task automatic multiplier_checks(input bit from_reset);
+    int bad = 0;
+    $display("Bound multiplier");
+    if (from_reset) begin
+      report("multiplier idle with no overflow after reset", mul_idle_errors() == 0, $sformatf(
+             "busy %b done %b overflow %b", mul_busy, mul_done, mul_overflow));
+      return;
+    end
+
+    // Products that fit, that just fit and that overflow
+    mul_compare('0, '0, '0, bad);
+    mul_compare(BOUND_W'(7), BOUND_W'(3), LOOP_CNT_W'(5), bad);
+    mul_compare('1, '0, LOOP_CNT_W'(1), bad);
+    mul_compare('1, BOUND_W'(1), LOOP_CNT_W'(1), bad);
+    mul_compare('0, BOUND_W'(1) << (BOUND_W - 1), LOOP_CNT_W'(2), bad);
+    mul_compare('0, BOUND_W'(1) << (BOUND_W - LOOP_CNT_W), '1, bad);
+    mul_compare('0, BOUND_W'(1) << (BOUND_W - LOOP_CNT_W + 1), '1, bad);
+    for (int i = 0; i < 400; i++) begin
+      logic [BOUND_W-1:0] init = {$urandom, $urandom} >> pick(0, BOUND_W);
+      logic [BOUND_W-1:0] a = {$urandom, $urandom} >> pick(0, BOUND_W);
+      logic [LOOP_CNT_W-1:0] b = LOOP_CNT_W'($urandom >> pick(0, 32));
+      mul_compare(init, a, b, bad);
+    end
+    report("multiplier against the reference", bad == 0, $sformatf("%0d wrong results", bad));
+
+    // Overflow, then a reset before the next start
+    bad = 0;
+    mul_compare('1, '1, '1, bad);
+    @(negedge clk);
+    mul_init  = '1;
+    mul_a     = '1;
+    mul_b     = '1;
+    mul_start = 1'b1;
+    @(negedge clk);
+    mul_start = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    bad += mul_idle_errors();
+    repeat (4) begin
+      @(negedge clk);
+      bad += mul_idle_errors();
+    end
+    report("multiplier idle with no overflow after a reset mid-multiply", bad == 0, $sformatf(
+           "%0d errors", bad));
+  endtask
+
   // Encode through the package types once, to catch a drift in the bit tables
   task automatic layout_check();
     insn_elem_t e;
@@ -1892,9 +1997,14 @@ module tb_prog_check;
     fetch_req = '0;
     fetch_pc = '0;
     start = 1'b0;
+    mul_start = 1'b0;
+    mul_init = '0;
+    mul_a = '0;
+    mul_b = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
+    multiplier_checks(1'b1);
     layout_check();
     error_codes();
     branch_rules();
@@ -1912,6 +2022,7 @@ module tb_prog_check;
 
     store_checks();
     reset_checks();
+    multiplier_checks(1'b0);
 
     report("check time within the documented limit", max_check_cycles < 31000, $sformatf(
            "longest check took %0d cycles", max_check_cycles));
