@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Build and run the sequencer bench in both builds
+# Build and run the sequencer bench
 set -uo pipefail
 cd "$(dirname "$0")/../../.."
 
@@ -66,32 +66,29 @@ build_one() {
     "${sources[@]}" >"$dir/build.log" 2>&1
 }
 
-# Build both in parallel
-echo "seq: building the large and small builds"
-build_one large &
-large_pid=$!
-build_one small &
-small_pid=$!
-build_pair large &
-pair_large_pid=$!
-build_pair small &
-pair_small_pid=$!
-wait "$large_pid"
-large_rc=$?
-wait "$small_pid"
-small_rc=$?
-wait "$pair_large_pid"
-pair_large_rc=$?
-wait "$pair_small_pid"
-pair_small_rc=$?
+# Build every binary in parallel
+builds=${BUILDS:-large small}
+echo "seq: building $builds"
+declare -A bench_pid pair_pid bench_rc pair_rc
+for build in $builds; do
+  build_one "$build" &
+  bench_pid[$build]=$!
+  build_pair "$build" &
+  pair_pid[$build]=$!
+done
+for build in $builds; do
+  wait "${bench_pid[$build]}"
+  bench_rc[$build]=$?
+  wait "${pair_pid[$build]}"
+  pair_rc[$build]=$?
+done
 
 status=0
 passed=0
 failed=0
-for build in large small; do
+for build in $builds; do
   dir="build/seq/$build"
-  rc=$large_rc
-  [ "$build" = small ] && rc=$small_rc
+  rc=${bench_rc[$build]}
   if [ "$rc" -ne 0 ]; then
     echo "seq: the $build build FAILED to compile (log in $dir/build.log)"
     tail -20 "$dir/build.log"
@@ -121,10 +118,9 @@ for build in large small; do
 done
 
 # Smoke test with the address generator RTL
-for build in large small; do
+for build in $builds; do
   dir="build/seq/agen_$build"
-  rc=$pair_large_rc
-  [ "$build" = small ] && rc=$pair_small_rc
+  rc=${pair_rc[$build]}
   if [ "$rc" -ne 0 ]; then
     echo "seq: the $build smoke test with aq_agen FAILED to compile (log in $dir/build.log)"
     tail -20 "$dir/build.log"
