@@ -23,6 +23,7 @@ module aq_cov_agen
       bins one_per_wl = {SEL_ONE_PER_WL};
       bins wl_first_tc = {SEL_WL_FIRST_TC};
       bins wl_last_tc = {SEL_WL_LAST_TC};
+      bins changed_bases = {SEL_CHANGED_BASES};
     }
     cp_class_fn: coverpoint i_sweep.class_fn {
       bins none = {CFN_NONE};

@@ -25,6 +25,8 @@ module aq_cov_check
       bins no_end = {CHK_NO_END};
       bins elem_format = {CHK_ELEM_FORMAT};
       bins pattern = {CHK_PATTERN};
+      bins empty_sweep = {CHK_EMPTY_SWEEP};
+      bins refresh = {CHK_REFRESH};
     }
   endgroup
 
