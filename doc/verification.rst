@@ -440,12 +440,17 @@ narrow a run with ``CLAIMS`` (for example ``CLAIMS="delta:dsnpsf"``).
 Coverage
 --------
 
-You measure coverage with ``make coverage``. The script runs the whole
-test suite of ``make test`` once more, with every bench and both top-level
-builds compiled with ``--coverage-line --coverage-user``, merges the data
-files of every run with ``verilator_coverage`` and prints the figures of
-the RTL under ``rtl/``. It fails when the line or the branch figure is
-below its target or when a cover-point bin is not reached and not listed.
+You measure coverage with ``make coverage``. The script runs every unit
+bench in the small build and then the small build's top-level suite from one
+top-level build, with every binary compiled with ``--coverage-line
+--coverage-user``. It merges the data files of every run with
+``verilator_coverage`` and prints the figures of the RTL under ``rtl/``. It
+fails when a bench or a top-level test fails (a test listed in
+``dv/top/known_failures.txt`` excepted), when either part gives no data,
+when the line or the branch figure is below its target, or when a
+cover-point bin is not reached and not listed. ``COVERAGE_PARTS=unit`` or
+``COVERAGE_PARTS=top`` reruns one part and merges it with the data the
+other part left in ``build/coverage/data``.
 
 .. list-table::
    :header-rows: 1
