@@ -450,7 +450,10 @@ fails when a bench or a top-level test fails (a test listed in
 when the line or the branch figure is below its target, or when a
 cover-point bin is not reached and not listed. ``COVERAGE_PARTS=unit`` or
 ``COVERAGE_PARTS=top`` reruns one part and merges it with the data the
-other part left in ``build/coverage/data``.
+other part left in ``build/coverage/data``, and ``COVERAGE_BENCHES="cmp
+log"`` reruns only the named unit benches. Every module file of
+``rtl/aq_small.f`` must have data in the merged file, so a bench that
+bypassed the wrapper fails the run.
 
 .. list-table::
    :header-rows: 1

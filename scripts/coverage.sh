@@ -5,6 +5,7 @@ cd "$(dirname "$0")/.."
 root=$(pwd)
 out=$root/build/coverage
 bin=$out/bin
+export VERILATOR=$bin/verilator
 parts=${COVERAGE_PARTS:-"unit top"}
 unit_jobs=${COVERAGE_UNIT_JOBS:-4}
 start=$SECONDS
@@ -34,13 +35,26 @@ EOF
 run_unit() {
   local data=$out/data/unit
   local part_start=$SECONDS
-  rm -rf "$data" "$out/unit"
+  local benches=()
+  local script
+  local bench
+  for script in dv/unit/*/run.sh; do
+    benches+=("$(basename "$(dirname "$script")")")
+  done
+  # Rerun only the named benches, keeping the data of the others
+  if [ -n "${COVERAGE_BENCHES:-}" ]; then
+    read -r -a benches <<<"$COVERAGE_BENCHES"
+    for bench in "${benches[@]}"; do
+      rm -f "$data/build_${bench}_"*.dat "$out/unit/$bench.status"
+    done
+  else
+    rm -rf "$data" "$out/unit"
+  fi
   mkdir -p "$data" "$out/unit"
   write_wrapper "$data"
-  echo "coverage: running the unit benches with coverage, $unit_jobs at a time"
-  local script
-  for script in dv/unit/*/run.sh; do
-    printf '%s\0' "$script"
+  echo "coverage: running the unit benches ${benches[*]} with coverage, $unit_jobs at a time"
+  for bench in "${benches[@]}"; do
+    printf '%s\0' "dv/unit/$bench/run.sh"
   done | PATH="$bin:$PATH" BUILDS=small ACCESS_BUILDS=small RA_BUILDS=small \
     REPAIR_BUILDS=small SCHED_BUILDS=small xargs -0 -n 1 -P "$unit_jobs" bash -c '
       bench=$(basename "$(dirname "$1")")
@@ -54,9 +68,7 @@ run_unit() {
       echo "coverage: unit_$bench $(cat '"$out"'/unit/$bench.status) in $((SECONDS - begin)) s"
     ' _
   local failed=0
-  for script in dv/unit/*/run.sh; do
-    local bench
-    bench=$(basename "$(dirname "$script")")
+  for bench in "${benches[@]}"; do
     if [ "$(cat "$out/unit/$bench.status" 2>/dev/null)" != pass ]; then
       echo "coverage: unit_$bench FAILED under coverage, see $out/unit/$bench.log"
       failed=1

@@ -12,6 +12,7 @@ reached that dv/cov/unreached.tsv does not list with a reason.
 import collections
 import fnmatch
 import os
+import re
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -110,6 +111,21 @@ def main():
         print("coverage: no RTL line in the coverage data")
         return 1
 
+    # Every module file of the small build must have data, else a bench ran without coverage
+    absent = []
+    with open(os.path.join(ROOT, "rtl", "aq_small.f")) as handle:
+        names = [name for name in handle.read().split() if name.startswith("rtl/")]
+    for name in names:
+        if name in lines or any(text == "*" and fnmatch.fnmatch(name, pattern)
+                                for pattern, text, _reason in exclusions):
+            continue
+        with open(os.path.join(ROOT, name)) as handle:
+            if not re.search(r"^\s*module\s", handle.read(), flags=re.M):
+                continue
+        absent.append(name)
+    for name in absent:
+        print(f"coverage: no coverage data for {name}")
+
     # Drop excluded lines and their branches
     excluded_lines = collections.Counter()
     line_hit = line_total = branch_hit = branch_total = 0
@@ -178,7 +194,8 @@ def main():
     failures += line_share < LINE_TARGET
     failures += branch_share < BRANCH_TARGET
     failures += len(open_bins) > 0 or not bins
-    print(f"{3 - failures} passed, {failures} failed")
+    failures += len(absent) > 0
+    print(f"{4 - failures} passed, {failures} failed")
     return 0 if failures == 0 else 1
 
 
