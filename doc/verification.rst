@@ -539,7 +539,9 @@ without the mutant.
    * - Result
      - Meaning
    * - killed
-     - The test failed after a clean build
+     - The test failed after a clean build. A test is stopped as soon as
+       its output holds a result line with failures or a ``%Fatal``, so a
+       mutant that slows the bench down does not run into the time limit
    * - survived
      - The test passed. The run fails unless the row is waived
    * - build-error, time-out, line-gone

@@ -6,7 +6,8 @@ Usage: mutants_run.py [--check] [ID ...]
 Every row of dv/mutants/table.tsv is applied to its own copy of the tree and
 run against the one test its row names: a unit bench (unit_<bench>) in the
 small build, or one top-level test of the small build (top:<test>). A row is
-killed when its test fails after a clean build. A build error, a missing
+killed when its test fails after a clean build, and a test is stopped at its
+first reported failure. A build error, a missing
 line, a time-out or a test that fails on the unmutated tree fails the run,
 and so does a survivor that is not waived in dv/mutants/waivers.tsv.
 With --check the rows are only located and applied, nothing is built.
@@ -15,6 +16,7 @@ With --check the rows are only located and applied, nothing is built.
 import concurrent.futures
 import glob
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -29,6 +31,9 @@ TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "480"))
 SEARCH_WINDOW = 80
 COPY_FOLDERS = ["rtl", "dv", "scripts"]
 MAX_WAIVERS = 2
+POLL = 2
+# A result line with failures or a fatal stop in the test's output ends the test early
+FAILURE = re.compile(r"^\d+ passed, [1-9]\d* failed|%Fatal:", re.M)
 
 # Restrict every unit bench to the small build
 SMALL_ONLY = {
@@ -111,6 +116,13 @@ def build_failed(copy):
     return False
 
 
+def failure_seen(log):
+    """Tell whether the test has already reported a failure, so the rest need not run"""
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    return bool(FAILURE.search(text))
+
+
 def run_test(name, test, row=None):
     """Run one test in a fresh copy, mutated by row when given; return (verdict, detail, seconds)"""
     start = time.time()
@@ -133,13 +145,19 @@ def run_test(name, test, row=None):
     with open(log, "w") as handle:
         process = subprocess.Popen(command, cwd=copy, stdout=handle, stderr=subprocess.STDOUT,
                                    env=env, stdin=subprocess.DEVNULL, start_new_session=True)
-        try:
-            returncode = process.wait(timeout=TIMEOUT)
-        except subprocess.TimeoutExpired:
+        returncode = None
+        stopped = False
+        while returncode is None and time.time() - start < TIMEOUT and not stopped:
+            try:
+                returncode = process.wait(timeout=POLL)
+            except subprocess.TimeoutExpired:
+                stopped = failure_seen(log)
+        if returncode is None:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            returncode = None
-    if returncode is None:
+    if stopped:
+        verdict = "failed"
+    elif returncode is None:
         verdict = "time-out"
     elif build_failed(copy):
         verdict = "build-error"
