@@ -540,7 +540,8 @@ without the mutant.
      - Meaning
    * - killed
      - The test failed after a clean build. A test is stopped as soon as
-       its output holds a result line with failures or a ``%Fatal``, so a
+       its output holds a ``FAIL`` line, a result line with failures or a
+       ``%Fatal``, so a
        mutant that slows the bench down does not run into the time limit
    * - survived
      - The test passed. The run fails unless the row is waived

@@ -32,8 +32,11 @@ SEARCH_WINDOW = 80
 COPY_FOLDERS = ["rtl", "dv", "scripts"]
 MAX_WAIVERS = 2
 POLL = 2
-# A result line with failures or a fatal stop in the test's output ends the test early
-FAILURE = re.compile(r"^\d+ passed, [1-9]\d* failed|%Fatal:", re.M)
+# A bench's FAIL line, a result line with failures or a fatal stop ends the test early
+FAILURE = re.compile(r"^FAIL[ :]|^\d+ passed, [1-9]\d* failed|%Fatal:", re.M)
+# Baseline seconds of each unit bench in the small build, to start the longest first
+BENCH_SECONDS = {"seq": 135, "access": 115, "prog_check": 105, "sched": 100, "log": 90,
+                 "agen": 75, "cmp": 70, "ra": 65}
 
 # Restrict every unit bench to the small build
 SMALL_ONLY = {
@@ -224,8 +227,9 @@ def main():
     started = time.time()
     work = [("base_" + test.replace(":", "_"), test, None) for test in tests]
     work += [(row[0], row[6], row) for row in rows]
-    # Start the longest tests first
-    work.sort(key=lambda item: 0 if item[1].startswith("top:") or item[1] == "unit_ra" else 1)
+    # Start the longest tests first, a top-level test before any bench
+    work.sort(key=lambda item: -1000 if item[1].startswith("top:")
+              else -BENCH_SECONDS.get(item[1][len("unit_"):], 60))
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {pool.submit(run_test, *item): item for item in work}
