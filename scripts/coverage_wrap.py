@@ -56,7 +56,13 @@ def main():
     flags = []
     modules = []
     if binary:
-        flags = ["--coverage-line", "--coverage-user"]
+        # Count RTL lines only: testbench lines would bloat the C++ of the top-level build
+        config = os.path.join(os.path.dirname(os.path.dirname(data)), "testbench_off.vlt")
+        # Write it under a name of its own and rename, because benches build side by side
+        with open(f"{config}.{os.getpid()}", "w") as handle:
+            handle.write('`verilator_config\ncoverage_off -file "*dv/*"\n')
+        os.replace(f"{config}.{os.getpid()}", config)
+        flags = ["--coverage-line", "--coverage-user", config]
         present = {os.path.basename(name) for name in sources(args)}
         for unit, module in COVER_MODULES.items():
             if unit in present:
