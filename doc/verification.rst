@@ -478,8 +478,8 @@ A wrapper in front of Verilator (``scripts/coverage_wrap.py``) adds the
 coverage options and the cover module of each RTL unit in the build, and
 makes every run write its own data file, so that the benches need no
 change. It also turns line coverage off for every file under ``dv/``,
-because counters in the top-level testbench's test code more than double
-its C++ and its compile time. The covergroups of the cover modules are kept. The data and the report are in ``build/coverage``.
+because counters in the top-level testbench's test code make its C++
+files and their compile much larger. The covergroups of the cover modules are kept. The data and the report are in ``build/coverage``.
 
 Exclusions are listed in ``dv/cov/exclusions.tsv`` with their reason, as a
 file pattern and the text of the excluded lines. Only the simulation models
