@@ -23,7 +23,7 @@ module aq_tb;
   // Access ports
   aq_apb_if apb_bus (.clk(clk));
   aq_jtag_if jtag_bus ();
-  aq_apb_bfm apb;
+  aq_apb_bfm  apb;
   aq_jtag_bfm jtag;
 
   // Array ports
@@ -347,7 +347,7 @@ module aq_tb;
     endtask
 
     task tap_access(input int op, input logic [15:0] addr, input logic [31:0] wdata,
-                              output int status, output logic [31:0] rdata);
+                    output int status, output logic [31:0] rdata);
       logic [159:0] shifted;
       logic [31:0] captured;
       int polls;
@@ -489,8 +489,8 @@ module aq_tb;
           `AQ_ON_CHANNEL(ch, board.start(null, cfg.reread, cfg.rd_latency, cfg.rd_timeout))
         end
       end
-      note($sformatf("start, %0d operations per channel, bound %0d", reference.rw_ops, reference.bound
-           ));
+      note($sformatf(
+           "start, %0d operations per channel, bound %0d", reference.rw_ops, reference.bound));
       wait_fuse_load();
       reg_write(REG_CTRL, 32'h1);
     endtask
@@ -563,8 +563,8 @@ module aq_tb;
       expect_equal(counter, expected.dropped, $sformatf("ch%0d dropped records", ch));
       if (expect_state == int'(CH_DONE)) begin
         reg_read64(base + CH_STEPS_LO, counter);
-        expect_equal(counter, reference.steps() + expected.reread_issues, $sformatf("ch%0d steps", ch
-                     ));
+        expect_equal(counter, reference.steps() + expected.reread_issues, $sformatf(
+                     "ch%0d steps", ch));
       end
       if (check_fifo) check_fifo_records(ch, records);
       note($sformatf(
@@ -657,8 +657,8 @@ module aq_tb;
       reg_write(base + CH_HIST_ADDR, 32'h1_0000);
       for (int i = 0; i < 256; i++) begin
         reg_read(base + CH_HIST_DATA, value);
-        expect_equal(value, row_bins.exists(i) ? row_bins[i] : 0, $sformatf("ch%0d row bin %0d", ch, i
-                     ));
+        expect_equal(value, row_bins.exists(i) ? row_bins[i] : 0, $sformatf(
+                     "ch%0d row bin %0d", ch, i));
       end
     endtask
 
@@ -716,6 +716,10 @@ module aq_tb;
     return aq_tb_host::default_cfg();
   endfunction
 
+  function automatic logic [31:0] geometry_word(tb_cfg_t c);
+    return aq_tb_host::geometry_word(c);
+  endfunction
+
   task automatic reg_write(logic [15:0] addr, logic [31:0] data, bit expect_err = 0);
     host.reg_write(addr, data, expect_err);
   endtask
@@ -745,6 +749,14 @@ module aq_tb;
     host.configure(c);
   endtask
 
+  task automatic set_models(tb_cfg_t c);
+    host.set_models(c);
+  endtask
+
+  task automatic set_model(int ch, tb_cfg_t c);
+    host.set_model(ch, c);
+  endtask
+
   task automatic load_program(insn_word_t words[$], bit by_tap = 0);
     host.load_program(words, by_tap);
   endtask
@@ -757,12 +769,20 @@ module aq_tb;
     host.start_test(expect_pass);
   endtask
 
+  task automatic wait_fuse_load();
+    host.wait_fuse_load();
+  endtask
+
   task automatic wait_done(longint unsigned limit_cycles, output logic [31:0] status);
     host.wait_done(limit_cycles, status);
   endtask
 
   task automatic check_channel(int ch, int expect_state = int'(CH_DONE), bit check_fifo = 1);
     host.check_channel(ch, expect_state, check_fifo);
+  endtask
+
+  task automatic check_fifo_records(int ch, int records);
+    host.check_fifo_records(ch, records);
   endtask
 
   task automatic check_histograms(int ch, int banks);
@@ -785,23 +805,17 @@ module aq_tb;
     host.engine_reset(cycles);
   endtask
 
-  // Compile only the core group when AQ_TB_CORE_ONLY is set, because the large build's compiler
-  // runs out of memory on a 24 GiB machine with every group in
-`ifndef AQ_TB_CORE_ONLY
+  `include "aq_tb_programs.svh"
+
   `include "aq_algo_tests.svh"
   `include "aq_fault_tests.svh"
   `include "aq_repair_tests.svh"
-`endif
   `include "aq_top_tests.svh"
 
   // Test groups
   // Each group runs from a process of its own, so Verilator builds one coroutine per group
   // instead of one that inlines every test, and the C++ compiles in parallel.
-`ifdef AQ_TB_CORE_ONLY
-  localparam int TEST_GROUPS = 1;
-`else
   localparam int TEST_GROUPS = 4;
-`endif
   bit test_go;
   bit test_found;
   int groups_declined;
@@ -818,7 +832,6 @@ module aq_tb;
     group_result(found);
   end
 
-`ifndef AQ_TB_CORE_ONLY
   initial begin : algo_group
     bit found;
     wait (test_go);
@@ -839,13 +852,12 @@ module aq_tb;
     run_repair_test(test_name, found);
     group_result(found);
   end
-`endif
 
   initial begin
     int seed;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "march_one";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    apb = new(apb_bus);
+    apb  = new(apb_bus);
     jtag = new(jtag_bus);
     for (int ch = 0; ch < CHANNELS; ch++) begin
       `AQ_ON_CHANNEL(ch, array.reseed(seed + ch))
