@@ -60,8 +60,8 @@ unit boundaries, `doc/algorithms.rst` the program of every algorithm and
 | `make test` | every unit bench and the top-level suite of both builds | yes |
 | `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net | yes |
 | `make formal` | SymbiYosys proofs, each property also run as SVA in Verilator | yes |
-| `make coverage` | line and branch coverage of unit and top-level tests merged, with the test plan's cover points | no (see known issues) |
-| `make mutants` | the 30-row mutation run, each row against its own test | no (see known issues) |
+| `make coverage` | line and branch coverage of the RTL from the unit benches and the small build's top-level suite merged, with the test plan's cover points | no (see known issues) |
+| `make mutants` | the 30-row mutation run, each row against its own unit bench in the small build, rows in parallel | no (see known issues) |
 | `make model` | the Murphi model of the channel protocol (installs rumur) | no |
 | `make rate` | the command-rate figure | no |
 | `make detect` | the detection figure | no |
@@ -82,6 +82,7 @@ Figures measured in this repository, with the command that measured each. None h
 
 | figure | target | measured | command |
 |---|---|---|---|
+| mutants, 30 rows | every row killed or waived, at most two waivers, within ten minutes on eight cores | 29 killed, M21 waived, none failing. 680 s with 8 rows at a time and 834 s with 4 at a time, on an 8-core machine shared with other builds, so the ten-minute target is not met here | `make mutants`, `MUTANT_JOBS=4 make mutants` |
 | lint, both builds | clean | clean (Verilator `-Wall`, slang) | `make lint` |
 | elaboration, both builds | no latch, loop, undriven or multiply driven net | none found | `make elab` |
 | unit benches | all pass | 11 of 11 benches pass | `make test` |
@@ -134,7 +135,8 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The array model does not check the drain before a pause or that an owed refresh comes first after it.
 - The full 2^32-cycle pause has run through the pause counter alone, not through the whole scheduler.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
-- `make coverage` and `make mutants` are built but are not in CI, because neither has run end to end and within its time limit yet. Unit benches alone gave 97.9 % of lines and 96.0 % of branches under the coverage wrapper, which is not the `make coverage` figure. M21 is waived by reasoning; M14 is proved equivalent by `dv/mutants/equiv/m14.sby`. Rows M31 to M33 replace M07, M27 and M29, whose lines are gone, and have not run.
+- `make mutants` took 680 s with 8 rows at a time on a shared 8-core machine, above its ten-minute target. Row M31 alone runs about 380 s, because the sequencer bench waits out its own time-outs before it prints the first failure. M21 is waived by reasoning.
+- `make coverage` has not run end to end. The unit part gave 98.20 % of lines and 96.64 % of branches of the RTL it reaches, which is not the `make coverage` figure, and the top-level part, which is the only one to reach `aq_top`, `aq_chan`, `aq_access` and the clock gate, has not finished a run.
 - The bus tasks are inlined at every call site of the top-level testbench. Each test group runs from its own process, so the compiler builds four large functions in parallel instead of one.
 - The `tap_cdc` proof is bounded to 64 cycles and checks a model of the TAP side with TCK at 4 to 6 `clk` cycles, not the 8 of the product.
 - A failed fuse load shows only in REP_STATUS (ERR and LOAD_FAIL). STATUS, ERROR and the interrupt are unchanged.
