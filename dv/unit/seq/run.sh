@@ -99,9 +99,8 @@ for build in $builds; do
   for seed in 1 2 3; do
     echo "seq: running the $build build, seed $seed"
     log="$dir/run_seed$seed.log"
-    "$dir/obj/tb_aq_seq" +seed=$seed >"$log" 2>&1
-    rc=$?
-    grep -vE '^- ' "$log"
+    "$dir/obj/tb_aq_seq" +seed=$seed 2>&1 | tee "$log" | grep -vE '^- '
+    rc=${PIPESTATUS[0]}
     line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
     if [ -z "$line" ]; then
       echo "seq: the $build run with seed $seed ended without a result line"

@@ -135,7 +135,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The array model does not check the drain before a pause or that an owed refresh comes first after it.
 - The full 2^32-cycle pause has run through the pause counter alone, not through the whole scheduler.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
-- `make mutants` took 680 s with 8 rows at a time on a shared 8-core machine, above its ten-minute target. Row M31 alone runs 305 to 380 s, because the sequencer bench writes its output to a file and shows it only after each seed's run, so the runner cannot stop it at the first failure. M21 is waived by reasoning.
+- `make mutants` took 680 s with 8 rows at a time on a shared 8-core machine, above its ten-minute target. Row M31 ran 305 to 380 s in those runs, because the sequencer bench showed its output only after each seed's run. The bench now streams it, so the runner stops at the first failure, and M31 alone took 168 s; the whole run has not been timed again since. M21 is waived by reasoning.
 - `make coverage` has not run end to end. The unit part gave 98.20 % of lines and 96.64 % of branches of the RTL it reaches, which is not the `make coverage` figure, and the top-level part, which is the only one to reach `aq_top`, `aq_chan`, `aq_access` and the clock gate, has not finished a run.
 - The bus tasks are inlined at every call site of the top-level testbench. Each test group runs from its own process, so the compiler builds four large functions in parallel instead of one.
 - The `tap_cdc` proof is bounded to 64 cycles and checks a model of the TAP side with TCK at 4 to 6 `clk` cycles, not the 8 of the product.
