@@ -443,12 +443,20 @@ narrow a run with ``CLAIMS`` (for example ``CLAIMS="delta:dsnpsf"``).
 Coverage
 --------
 
-You measure coverage with ``make coverage``. The script runs the whole
-test suite of ``make test`` once more, with every bench and both top-level
-builds compiled with ``--coverage-line --coverage-user``, merges the data
-files of every run with ``verilator_coverage`` and prints the figures of
-the RTL under ``rtl/``. It fails when the line or the branch figure is
-below its target or when a cover-point bin is not reached and not listed.
+You measure coverage with ``make coverage``. The script runs every unit
+bench in the small build and then the small build's top-level suite from one
+top-level build, with every binary compiled with ``--coverage-line
+--coverage-user``. It merges the data files of every run with
+``verilator_coverage`` and prints the figures of the RTL under ``rtl/``. It
+fails when a bench or a top-level test fails (a test listed in
+``dv/top/known_failures.txt`` excepted), when either part gives no data,
+when the line or the branch figure is below its target, or when a
+cover-point bin is not reached and not listed. ``COVERAGE_PARTS=unit`` or
+``COVERAGE_PARTS=top`` reruns one part and merges it with the data the
+other part left in ``build/coverage/data``, and ``COVERAGE_BENCHES="cmp
+log"`` reruns only the named unit benches. Every module file of
+``rtl/aq_small.f`` must have data in the merged file, so a bench that
+bypassed the wrapper fails the run.
 
 .. list-table::
    :header-rows: 1
@@ -472,7 +480,9 @@ below its target or when a cover-point bin is not reached and not listed.
 A wrapper in front of Verilator (``scripts/coverage_wrap.py``) adds the
 coverage options and the cover module of each RTL unit in the build, and
 makes every run write its own data file, so that the benches need no
-change. The data and the report are in ``build/coverage``.
+change. It also turns line coverage off for every file under ``dv/``,
+because counters in the top-level testbench's test code make its C++
+files and their compile much larger. The covergroups of the cover modules are kept. The data and the report are in ``build/coverage``.
 
 Exclusions are listed in ``dv/cov/exclusions.tsv`` with their reason, as a
 file pattern and the text of the excluded lines. Only the simulation models
@@ -534,7 +544,10 @@ without the mutant.
    * - Result
      - Meaning
    * - killed
-     - The test failed after a clean build
+     - The test failed after a clean build. A test is stopped as soon as
+       its output holds a ``FAIL`` line, a result line with failures or a
+       ``%Fatal``, so a
+       mutant that slows the bench down does not run into the time limit
    * - survived
      - The test passed. The run fails unless the row is waived
    * - build-error, time-out, line-gone
@@ -547,12 +560,15 @@ row. The runner prints where each row was found and says when it moved.
 ``make mutants ROWS="M23 M27"`` runs the rows you name, which is how you
 revalidate rows after an RTL change.
 
-At most two rows are waived, in ``dv/mutants/waivers.tsv``. M14 is
-equivalent, proved by ``dv/mutants/equiv/m14.sby``: the runner renames the
-mutated copy of the module, and the proof runs it beside the original
-from reset and shows by induction that every output agrees except the
-overflow flag while done is low, which is the only time the checker does
-not read it. M21 rests on the reason given in the file.
+At most two rows are waived, in ``dv/mutants/waivers.tsv``. M21 is the one
+waiver and rests on the reason given in the file. M14 sets the multiplier's
+overflow flag in reset. The checker cannot see it, because every start
+clears the flag and the checker reads it only with done, so the program
+checker bench instantiates ``aq_prog_mul`` on its own and requires busy,
+done and overflow low after reset, from a random initial state
+(``+verilator+rand+reset+2``) and after a reset in the middle of an
+overflowing multiply. The same bench compares 400 random multiplies and the
+corner cases with a 128-bit reference sum.
 
 The table is committed before any row runs, a draw only adds rows, and a
 row leaves only if it does not build or its line is gone. Rows M23 to M30
