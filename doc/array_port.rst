@@ -233,8 +233,14 @@ You can check the cadence as follows. Every REF is at least ``tREFI`` cycles
 after the start or the previous REF. Every REF handshake, the first included,
 comes no later than max(tREFI, tRFC) + tRAS + tWR + tRP + 8 cycles after the
 start or the previous REF, plus one cycle for every cycle of that interval in
-which a row or column command is presented without ready. An interval that contains a pause is exempt
-from this bound. Refresh stops when ``o_ended`` or ``o_aborted`` is asserted.
+which a row or column command is presented without ready.
+
+Refresh goes on while the scheduler drains at the end of a test and after an
+abort or a bound error. It stops when the scheduler starts to close the test
+(see End of a test), at the first cycle of ``i_stop`` and at the first cycle of
+``i_isolate``. No REF follows any of these in the same test, even when one is
+owed. The bound above therefore applies only to an interval that ends with a
+REF, and an interval that contains a pause is exempt from it.
 
 The refresh timer is 32 bits wide, kept as two 16-bit halves with a registered
 carry. Note that you should program ``tREFI`` well above tRFC + tRP +
@@ -284,14 +290,31 @@ Every RD handshake takes the next tag, its issue number modulo 128, starting at
 no meaning for a WR.
 
 The array returns each RD's data in issue order with its tag, nominally exactly
-``rd_latency`` (1 to 63) cycles after the RD handshake. The comparator accepts
-a return up to ``rd_timeout`` cycles after the handshake and counts it as late
-if it comes after the nominal latency. A return whose tag is not the oldest
+``rd_latency`` (1 to 63) cycles after the RD handshake, and no later than
+``rd_timeout`` cycles after it, or not at all. The comparator accepts a return
+up to ``rd_timeout`` cycles after the handshake and counts it as late if it
+comes after the nominal latency. A return whose tag is not the oldest
 outstanding read's tag, or no return by ``rd_timeout`` cycles after the
-handshake, raises the read-timeout error at once. That return is not compared,
-the comparator asserts ``i_stop``, the channel is isolated, and later returns
-are counted as spurious and discarded. A return with no read outstanding is
-spurious.
+handshake, raises the read-timeout error (``CERR_READ_TIMEOUT``, or
+``CERR_TAG`` for the tag) at once. That return is not compared, the comparator
+asserts ``i_stop``, and every later return of the test is counted as spurious
+and discarded. A return with no read outstanding is spurious.
+
+Because tags restart at 0, a return of one test must never reach the next.
+The channel therefore finishes a test only when its return lane has settled:
+
+* after a normal end, an abort or a bound error, every RD of the test has
+  returned, because the scheduler waits for ``i_drained``,
+* after isolation, every RD handshaked up to the isolation has returned and
+  been compared, or has raised the read-timeout error,
+* after a read-timeout or tag error, neither a RD handshake nor a return has
+  been seen for ``rd_timeout`` + 1 consecutive cycles.
+
+The channel's analysis is finalized only then (see Finalization), and the
+engine accepts no START before every channel's analysis is finished. A return
+that is still to come is then later than ``rd_timeout`` after its RD and later
+than ``rd_timeout`` + 1 cycles after the last activity of the lane, which the
+array contract above rules out.
 
 Read credits
 ------------
@@ -345,43 +368,126 @@ write, because the pair is atomic. Note that with classing enabled a write
 after a read of the same word waits for that read's compare, which lowers the
 command rate.
 
-End, abort and isolation
-------------------------
+End of a test
+-------------
 
-When the end marker (``OPK_END``) reaches the head of the window, the scheduler
-waits until nothing is presented, no re-read is pending and ``i_drained`` is
-high, then asserts ``o_ended`` until the next ``i_start``.
+A test ends with every bank precharged. Once the scheduler has finished the
+test's commands, it closes the test: if any bank is open, it presents one PREA,
+as soon as tRAS and tWR allow and no command is presented, and it reports the
+end (``o_ended`` or ``o_aborted``) only when no bank is open, tRP has passed
+since that PREA and tRFC since the last REF. If no bank is open, no PREA is
+presented. No command follows the closing PREA in the same test. The table
+gives the commands that end a test, as seen at the port.
+
+.. list-table:: How a test ends at the port
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Cause
+     - Channel state
+     - Last commands of the test
+   * - End marker
+     - ``CH_DONE``
+     - Every operation before the end marker, the re-reads of every failing
+       word, then the closing PREA if a bank is open
+   * - Abort
+     - ``CH_ABORTED``
+     - The command in progress and an open pair, the re-reads of every
+       failing word, then the closing PREA if a bank is open
+   * - Bound error
+     - ``CH_ERROR``
+     - As for an abort
+   * - Read-timeout or tag error (``i_stop``)
+     - ``CH_ERROR``
+     - The commands already presented, when they are accepted, then the
+       closing PREA if a bank is open. No re-read and no pair partner follows
+       the error
+   * - Isolation (``i_isolate``)
+     - ``CH_HUNG``
+     - The presented commands are withdrawn without a handshake. No PREA
+       follows, and the next test begins with one
+
+When the end marker reaches the head of the window, the scheduler waits until
+nothing is presented, no re-read is pending and ``i_drained`` is high, then
+closes and asserts ``o_ended`` until the next ``i_start``.
 
 ``i_abort`` stops the scheduler at the next operation boundary. It finishes the
 command in progress and an open pair, ends a pause at once, drops the window,
 and accepts and discards every further operation. Re-reads are still issued so
 that the comparator can class its outstanding reads. Once nothing is presented,
-no re-read is pending and ``i_drained`` is high, ``o_aborted`` is asserted until
-the next ``i_start``.
+no re-read is pending and ``i_drained`` is high, the scheduler closes and
+asserts ``o_aborted`` until the next ``i_start``. The channel engine ends a
+bound error the same way, with the abort raised by the sequencer's error.
 
 The scheduler takes ``i_drained`` into account only from the second cycle after
 a RD handshake, so the comparator must lower it no later than the cycle after
 each RD handshake.
 
-``i_isolate`` and ``i_stop`` stop every new command, including re-reads, the
-partner of an open pair and refresh. A command that is already presented stays
-presented with stable fields until it is accepted, or until ``i_start`` or
-reset. ``o_blocked`` is a registered flag. It is asserted in the cycle after
-every cycle in which a row or column command is presented without ready, and
-the dispatcher uses it to detect a hung port.
+``i_stop`` stops every new column command, including re-reads and the partner
+of an open pair, and refresh. A command that is already presented stays
+presented with stable fields until it is accepted. Once nothing is presented,
+the scheduler closes and asserts ``o_aborted``. A port that never accepts the
+presented command keeps the channel running, so the dispatcher isolates it.
+A channel isolated before its closing ends reports ``CH_HUNG``, and its error
+code keeps the bound or comparator error recorded first.
+
+``i_isolate`` stops every new command and withdraws the presented ones. If
+``i_isolate`` is first high in cycle k, a command presented in cycle k can
+still be accepted in cycle k, and ``o_row_valid`` and ``o_col_valid`` are low
+from cycle k + 1 until the next ``i_start``. The scheduler presents no PREA
+for an isolated port and never asserts ``o_ended`` or ``o_aborted``.
+
+``o_blocked`` is a registered flag. It is asserted in the cycle after every
+cycle in which a row or column command is presented without ready, and the
+dispatcher uses it to detect a hung port.
 
 Start and reset
 ---------------
 
-``i_start`` clears the scheduler. It drops the window and any presented
-command, clears the tag counter and the write-hold table, assumes every bank is
-precharged and restarts the refresh timer. Operations are accepted from the
-cycle after ``i_start``.
+``i_start`` clears the scheduler. It drops the window, clears the tag counter
+and the write-hold table and restarts the refresh timer. The bank state and the
+bank, tRFC and refresh-interval timers are kept, because they follow the
+handshakes at the port, which a start does not change. Nothing is presented at
+a start, because every way to end a test leaves both lanes empty. Operations
+are accepted from the cycle after ``i_start``.
+
+If any bank is open at ``i_start``, which only an isolation leaves behind, or
+if no PREA has been handshaked since reset, the first command of the test is a
+PREA. It is presented once tRAS, tWR and tRFC allow, and nothing else is
+decided until its handshake. The first ACT follows it by tRP or more. After an
+engine reset the array may hold open rows that the scheduler knows nothing of,
+so the first test after every reset begins with this PREA. The timers count
+from reset as expired, which is safe because START is refused for far longer
+than any timing value while the fuse records are read back.
 
 From the first clock edge with ``rst_n`` low, every valid and ready output of
 the scheduler is low (``o_row_valid``, ``o_col_valid``, ``o_rd_issue_valid``,
 ``o_op_ready``, ``o_reread_ready``) and every pulse and level output is low. After reset the
 scheduler is idle until ``i_start``, and it presents nothing.
+
+Finalization
+------------
+
+The channel engine finalizes the channel's analyzer once the channel has left
+``CH_RUNNING`` and the comparator reports ``o_settled``, so no fail record of
+the test can reach the analyzer or the logger after the finalization. The
+comparator asserts ``o_settled`` in a cycle in which its return register, its
+compare stage and its fail-record register are empty, and
+
+* every RD handshaked in the test has been compared, and no word is waiting
+  for re-reads, or
+* the channel is isolated, every RD handshaked up to the isolation has been
+  compared, and the words still waiting for re-reads have been logged, or
+* a read-timeout or tag error was raised, and for the last ``rd_timeout`` + 1
+  cycles there was neither a RD handshake nor a return.
+
+A word whose re-reads cannot all be issued, because the channel was isolated,
+is logged once every RD of the test is compared. Its record carries the
+class ``CLS_UNCLASSED`` and the mask of its original read, one record a cycle.
+After a read-timeout or tag error, nothing more is compared, so the reads still
+outstanding and the words still waiting for re-reads at the error are not
+logged and not analyzed. The test is incomplete then, and the analyzer reports
+its banks as not analyzed.
 
 Protocol model
 --------------
@@ -521,6 +627,12 @@ the whole scheduler simulates at only a few hundred thousand cycles a second.
    * - Abort, isolation, reset
      - Abort with re-reads in flight, isolation with a held command, reset in
        mid-traffic followed by a new program
+   * - Closing PREA
+     - End, abort and stop with rows open, each followed by a start, checked
+       against the closing rules and the timing of the next ACT
+   * - Start after isolation and reset
+     - An isolation with rows open and a held ACT, then a start, and the first
+       start after a reset, each of which must begin with a PREA
    * - Command rate
      - Tiled Type-1 sweep (see Results)
 

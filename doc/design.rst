@@ -119,9 +119,9 @@ Channel units
    module aq_sched (
      input  logic clk, rst_n,
      input  cfg_t i_cfg,
-     input  logic i_start,                 // clears state, banks assumed precharged
+     input  logic i_start,                 // clears state, keeps the bank state
      input  logic i_abort,                 // drop queued operations at an operation boundary
-     input  logic i_isolate,               // stop issuing, hold a presented command
+     input  logic i_isolate,               // stop issuing, withdraw presented commands
      input  logic i_op_valid,
      output logic o_op_ready,
      input  chan_op_t i_op,
@@ -284,6 +284,7 @@ Channel engine
 ``aq_chan`` wires the channel units and holds the channel state
 (``ch_state_e``). A channel leaves ``CH_RUNNING`` for ``CH_DONE`` when the
 scheduler reports ``o_ended``, for ``CH_ABORTED`` when it reports
-``o_aborted``, for ``CH_ERROR`` on a bound error or a comparator stop, and for
-``CH_HUNG`` when the dispatcher isolates it. The analyzer is then finalized,
-with ``i_complete`` set only for ``CH_DONE``.
+``o_aborted``, for ``CH_ERROR`` when the scheduler has closed the test after a
+bound error or a comparator stop, and for ``CH_HUNG`` when the dispatcher
+isolates it. The analyzer is finalized once the comparator has settled, with
+``i_complete`` set only for ``CH_DONE``.

@@ -224,8 +224,13 @@ list.
        and a bound error issue no PREA, so the next test, such as the
        re-test after soft repair, can start with an ACT to an open bank.
      - high
-     - None yet.
-     - None.
+     - Every way to end a test closes it with one PREA when a bank is open,
+       after tRAS and tWR and before the end is reported, and the end waits
+       for tRP. An isolated channel withdraws its commands and presents no
+       PREA. Bank state and timers are kept across tests, and a test that
+       starts with a bank open, or the first after a reset, begins with a
+       PREA. The rule is in the array-port section.
+     - Not run yet.
    * - DR-16
      - An engine reset falls while the fuse macro works on an access. The
        reset load starts, and the late acknowledge of the old access is
@@ -248,15 +253,22 @@ list.
        the read latency), or stops on a bound error with operations queued,
        and the analyzer is finalized before the last fail record arrives.
      - medium
-     - None yet.
-     - None.
+     - The analyzer is finalized only once the comparator has settled: every
+       RD compared, the words left in classing by an isolation logged
+       unclassed, or after a comparator error the return lane quiet for
+       rd_timeout + 1 cycles. A bound error drains like an abort. The rule is
+       in the array-port section.
+     - Not run yet.
    * - DR-19
      - A read times out, the test ends in error, and a new test is started
        at once. The late return of the old test meets the new test's tags,
        which restart at 0.
      - medium
-     - None yet.
-     - None.
+     - The channel finishes only once its return lane has settled (every RD
+       returned, or after a comparator error rd_timeout + 1 quiet cycles), and
+       START is refused until then. An isolated channel withdraws its
+       commands, so no RD of an old test can be accepted after its end.
+     - Not run yet.
    * - DR-20
      - FUSE_TIMEOUT is written during the fuse load, to a value that makes
        the load time out or never end.
@@ -291,26 +303,35 @@ list.
      - Refresh stops when a channel stops on an error or is isolated, but
        the refresh-cadence rule does not exempt those intervals.
      - low
-     - None yet.
-     - None.
+     - Refresh goes on through the drain at the end, after an abort and after a
+       bound error, and stops at the closing, a comparator error and
+       isolation. The cadence bound applies only to intervals that end with a
+       REF.
+     - Not run yet.
    * - DR-25
      - The dispatcher and array-port sections disagree on what releases an
        isolated channel's held command.
      - low
-     - None yet.
-     - None.
+     - The isolation withdraws the presented commands one cycle after it
+       rises. An abort does nothing to an isolated channel. Both sections say
+       so.
+     - Not run yet.
    * - DR-26
      - The interface and register sections disagree on an ABORT in the cycle
        the last channel ends.
      - low
-     - None yet.
-     - None.
+     - The registers section was right. The channel ends done or aborted,
+       depending on whether it still runs when the abort reaches it, and the
+       test ends normally. The interface and dispatcher sections say so.
+     - No test of the meeting cycle has been written.
    * - DR-27
      - The isolation cycle is not given from the port, so the ``CH_HUNG``
        timing cannot be checked exactly.
      - low
-     - None yet.
-     - None.
+     - The dispatcher section gives the isolation cycle, the withdrawal of the
+       commands and the state change, counted from the first blocked cycle
+       at the port.
+     - Not run yet.
    * - DR-28
      - The crossing proof assumes TCK at 4 to 6 ``clk`` cycles and register
        answers within 8 cycles, while the product runs TCK at 8 and a window

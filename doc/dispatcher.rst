@@ -88,8 +88,12 @@ empty mask, ``o_done`` follows two cycles after ``i_start``.
 
 ``i_abort`` gives an ``o_ch_abort`` pulse to every channel in the mask in
 the next cycle, and ``i_chan_abort`` gives one to each requested channel in
-the mask. An isolated channel keeps the command it was presenting until it
-gets such a per-channel abort.
+the mask. A channel takes the abort if it is in ``CH_RUNNING`` in the cycle of
+its ``o_ch_abort`` pulse and ends as ``CH_ABORTED`` after its closing PREA. A
+channel that has left ``CH_RUNNING`` by then keeps its state, so an ABORT that
+meets the last channel as it ends lets the test end normally, with that channel
+done or aborted. An abort does nothing to an isolated channel, whose commands
+are already withdrawn.
 
 Lockstep and independent operation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -132,6 +136,32 @@ the next start. A channel that is blocked in every cycle from cycle ``t``,
 and never waits, is isolated from cycle ``t + hang_limit``. A
 ``hang_limit`` of 0 turns isolation off. The channel engine reports an
 isolated channel as ``CH_HUNG``, and the other channels go on.
+
+Seen from the array port, with L = ``hang_limit``, a cycle is blocked when the
+channel presents a row or column command and holds that lane's ready low. Let
+cycle p be blocked and cycle p - 1 not blocked. If cycles p to p + L - 1 are
+all blocked, and the channel neither pauses nor waits for the lockstep enable
+in that time, the isolation follows exactly:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - p + 1
+     - ``i_ch_blocked`` rises
+   * - p + L + 1
+     - ``o_ch_isolate`` rises. A presented command can still be accepted in
+       this cycle
+   * - p + L + 2
+     - ``o_row_valid`` and ``o_col_valid`` of the channel are low, and stay
+       low until the next start
+   * - p + L + 3
+     - The channel state is ``CH_HUNG``
+
+If any cycle from p to p + L - 1 is not blocked, the count starts again and
+no isolation follows. An isolated channel presents no PREA. Its next test
+begins with one (see the array-port section).
 
 A healthy channel that waits for the shared enable, or that is in a
 retention pause, therefore never counts toward its limit. The channel that

@@ -341,6 +341,11 @@ the program store and to every configuration register, a START, and a
 further repair command is refused by APB and TAP alike. The refused write
 changes nothing and is recorded in the ERROR register.
 
+Every test ends with the banks of every channel precharged, and the first
+test after a reset or after an isolation begins with a PREA. The array-port
+section gives the commands that end a test on each channel, and the
+dispatcher section the cycle of an isolation.
+
 Requests that meet
 ------------------
 
@@ -353,8 +358,9 @@ Requests that meet
      - Both are performed, the APB access first. The TAP access completes one
        cycle later.
    * - ABORT in the cycle in which the last channel ends
-     - The test ends as done. The abort has no effect, because no channel is
-       running.
+     - The test ends normally. Each channel reports done or aborted, as the
+       dispatcher section gives, and CHAN_ENDED and the channel window tell
+       which.
    * - START while the program is being written
      - The program write completes first (it is one cycle), then START is
        accepted and the checker reads the new program.
