@@ -8,46 +8,46 @@ module aq_chan
     input  logic                        clk,
     input  logic                        rst_n,
     input  cfg_t                        i_cfg,
-    input  logic        [  BOUND_W-1:0] i_bound,
+    input  logic          [BOUND_W-1:0] i_bound,
     input  logic                        i_start,
     input  logic                        i_abort,
     input  logic                        i_isolate,
     input  logic                        i_adv_en,
     // Program fetch
     output logic                        o_fetch_req,
-    output logic        [     PC_W-1:0] o_fetch_pc,
+    output logic          [   PC_W-1:0] o_fetch_pc,
     input  logic                        i_fetch_gnt,
     input  logic                        i_fetch_valid,
-    input  logic        [   INSN_W-1:0] i_fetch_insn,
+    input  logic          [ INSN_W-1:0] i_fetch_insn,
     // Array port
     output logic                        o_row_valid,
     input  logic                        i_row_ready,
     output row_cmd_e                    o_row_cmd,
-    output logic        [   BANK_W-1:0] o_row_bank,
-    output logic        [    ROW_W-1:0] o_row_addr,
+    output logic          [ BANK_W-1:0] o_row_bank,
+    output logic          [  ROW_W-1:0] o_row_addr,
     output logic                        o_col_valid,
     input  logic                        i_col_ready,
     output logic                        o_col_write,
-    output logic        [   BANK_W-1:0] o_col_bank,
-    output logic        [    COL_W-1:0] o_col_addr,
-    output logic        [   DATA_W-1:0] o_col_wdata,
-    output logic        [    TAG_W-1:0] o_col_tag,
+    output logic          [ BANK_W-1:0] o_col_bank,
+    output logic          [  COL_W-1:0] o_col_addr,
+    output logic          [ DATA_W-1:0] o_col_wdata,
+    output logic          [  TAG_W-1:0] o_col_tag,
     output logic                        o_col_pair,
     input  logic                        i_rd_valid,
-    input  logic        [   DATA_W-1:0] i_rd_data,
-    input  logic        [    PAR_W-1:0] i_rd_par,
-    input  logic        [    TAG_W-1:0] i_rd_tag,
+    input  logic          [ DATA_W-1:0] i_rd_data,
+    input  logic          [  PAR_W-1:0] i_rd_par,
+    input  logic          [  TAG_W-1:0] i_rd_tag,
     // Status to the dispatcher
     output ch_state_e                   o_state,
     output logic                        o_room,
     output logic                        o_blocked,
     output logic                        o_pausing,
-    output logic        [    POP_W-1:0] o_pop,
+    output logic          [  POP_W-1:0] o_pop,
     // Analysis and repair
-    input  bank_used_t  [    BANKS-1:0] i_seed,
-    input  logic        [   BANK_W-1:0] i_alloc_bank,
+    input  bank_used_t    [  BANKS-1:0] i_seed,
+    input  logic          [ BANK_W-1:0] i_alloc_bank,
     output bank_alloc_t                 o_alloc,
-    output bank_verdict_t [BANKS-1:0]   o_verdict,
+    output bank_verdict_t [  BANKS-1:0] o_verdict,
     output logic                        o_ana_done,
     // Register windows
     input  rbus_req_t                   i_ch_rbus,
@@ -72,9 +72,14 @@ module aq_chan
   logic [POP_W-1:0] pop_r;
   ch_err_e err_r;
   ch_err_e err_nxt;
+  ch_err_e pend_err_r;
+  ch_err_e pend_err_nxt;
   logic abort_r;
+  logic bound_r;
+  logic final_pend_r;
   logic finalize;
   logic running;
+  logic isolated;
 
   // Sequencer to address generator and data generator
   logic seq_sweep_valid;
@@ -113,6 +118,7 @@ module aq_chan
   logic cmp_release_valid;
   word_addr_t cmp_release_addr;
   logic cmp_drained;
+  logic cmp_settled;
   logic cmp_stop;
   ch_err_e cmp_err;
   col_cmd_e sched_col_cmd;
@@ -134,7 +140,9 @@ module aq_chan
     cfg_r <= i_cfg;
   end
 
-  assign running = (state_r == CH_RUNNING);
+  assign running  = (state_r == CH_RUNNING);
+
+  assign isolated = i_isolate || (state_r == CH_HUNG);
 
   // Hold abort until the channel leaves the running state
   always_ff @(posedge clk) begin
@@ -145,7 +153,36 @@ module aq_chan
     end
   end
 
-  // Leave the running state on the first ending condition
+  // A bound error drains and closes the test like an abort
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_start) begin
+      bound_r <= 1'b0;
+    end else if (seq_bound_err && running) begin
+      bound_r <= 1'b1;
+    end
+  end
+
+  // Keep the first error while the scheduler closes the test
+  always_comb begin
+    pend_err_nxt = pend_err_r;
+    if (running && (pend_err_r == CERR_NONE)) begin
+      if (cmp_stop) begin
+        pend_err_nxt = cmp_err;
+      end else if (seq_bound_err) begin
+        pend_err_nxt = CERR_BOUND;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_start) begin
+      pend_err_r <= CERR_NONE;
+    end else begin
+      pend_err_r <= pend_err_nxt;
+    end
+  end
+
+  // Leave the running state once the scheduler has closed the test, or at isolation
   always_comb begin
     state_nxt = state_r;
     err_nxt   = err_r;
@@ -155,13 +192,10 @@ module aq_chan
     end else if (running) begin
       if (i_isolate) begin
         state_nxt = CH_HUNG;
-        err_nxt   = CERR_HANG;
-      end else if (cmp_stop) begin
+        err_nxt   = (pend_err_nxt == CERR_NONE) ? CERR_HANG : pend_err_nxt;
+      end else if ((sched_aborted || sched_ended) && (pend_err_nxt != CERR_NONE)) begin
         state_nxt = CH_ERROR;
-        err_nxt   = cmp_err;
-      end else if (seq_bound_err) begin
-        state_nxt = CH_ERROR;
-        err_nxt   = CERR_BOUND;
+        err_nxt   = pend_err_nxt;
       end else if (sched_aborted) begin
         state_nxt = CH_ABORTED;
       end else if (sched_ended) begin
@@ -180,7 +214,18 @@ module aq_chan
     end
   end
 
-  assign finalize = running && (state_nxt != CH_RUNNING) && !i_start;
+  // Finalize the analyzer once the comparator has nothing more to report
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_start) begin
+      final_pend_r <= 1'b0;
+    end else if (running && (state_nxt != CH_RUNNING)) begin
+      final_pend_r <= 1'b1;
+    end else if (finalize) begin
+      final_pend_r <= 1'b0;
+    end
+  end
+
+  assign finalize = final_pend_r && cmp_settled && !i_start;
 
   // Show a channel outside the enable mask as disabled once it is stopped
   always_ff @(posedge clk) begin
@@ -290,8 +335,8 @@ module aq_chan
       .rst_n(rst_n),
       .i_cfg(cfg_r),
       .i_start(i_start),
-      .i_abort(abort_r),
-      .i_isolate(i_isolate || (state_r == CH_HUNG)),
+      .i_abort(abort_r || bound_r),
+      .i_isolate(isolated),
       .i_op_valid(fifo_out_valid && running),
       .o_op_ready(sched_op_ready),
       .i_op(fifo_op),
@@ -304,7 +349,7 @@ module aq_chan
       .i_release_valid(cmp_release_valid),
       .i_release_addr(cmp_release_addr),
       .i_drained(cmp_drained),
-      .i_stop(cmp_stop || seq_bound_err || (state_r == CH_ERROR)),
+      .i_stop(cmp_stop),
       .o_row_valid(o_row_valid),
       .i_row_ready(i_row_ready),
       .o_row_cmd(o_row_cmd),
@@ -333,6 +378,7 @@ module aq_chan
       .rst_n(rst_n),
       .i_cfg(cfg_r),
       .i_start(i_start),
+      .i_isolate(isolated),
       .i_rd_issue_valid(sched_rd_issue_valid),
       .i_rd_issue(sched_rd_issue),
       .o_rd_room(cmp_rd_room),
@@ -347,6 +393,7 @@ module aq_chan
       .o_release_valid(cmp_release_valid),
       .o_release_addr(cmp_release_addr),
       .o_drained(cmp_drained),
+      .o_settled(cmp_settled),
       .o_fail_valid(cmp_fail_valid),
       .o_fail(cmp_fail),
       .o_evt(cmp_evt),
@@ -402,7 +449,7 @@ module aq_chan
       .i_fail(cmp_fail),
       .o_level(ana_level),
       .i_finalize(finalize),
-      .i_complete(state_nxt == CH_DONE),
+      .i_complete(state_r == CH_DONE),
       .o_final_done(ana_done),
       .o_verdict(o_verdict),
       .i_alloc_bank(i_alloc_bank),
@@ -414,8 +461,12 @@ module aq_chan
 `ifndef SYNTHESIS
   a_start_only_when_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) i_start |-> !running);
-  a_finalize_once :
-  assert property (@(posedge clk) disable iff (!rst_n) finalize |=> !running);
+  a_finalize_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) finalize |-> !running);
+  a_no_record_after_finalize :
+  assert property (@(posedge clk) disable iff (!rst_n || i_start)
+                   (finalize || (!final_pend_r && !running && (state_r != CH_IDLE))) |->
+                   !cmp_fail_valid);
   a_sched_ends_after_seq :
   assert property (@(posedge clk) disable iff (!rst_n) sched_ended |-> seq_ended);
   a_seq_stopped_when_done :

@@ -9,6 +9,7 @@ module aq_cmp
     input  cfg_t                          i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          i_start,
+    input  logic                          i_isolate,
     input  logic                          i_rd_issue_valid,
     input  rd_issue_t                     i_rd_issue,
     output logic                          o_rd_room,
@@ -23,6 +24,7 @@ module aq_cmp
     output logic                          o_release_valid,
     output word_addr_t                    o_release_addr,
     output logic                          o_drained,
+    output logic                          o_settled,
     output logic                          o_fail_valid,
     output fail_rec_t                     o_fail,
     output chan_evt_t                     o_evt,
@@ -120,6 +122,11 @@ module aq_cmp
   logic req_shown_r;
   logic req_fire;
   logic req_last;
+
+  // Isolation and settling
+  logic isolated_r;
+  logic flush;
+  logic [TIME_W:0] settle_r;
 
   // Outcome of the second stage
   logic rec_valid;
@@ -323,6 +330,18 @@ module aq_cmp
       end else begin
         class_push = 1'b1;
       end
+    end else if (flush) begin
+      rec_valid = 1'b1;
+      class_pop = 1'b1;
+      rec.bank = o_reread.bank;
+      rec.row = o_reread.row;
+      rec.col = o_reread.col;
+      rec.mask = class_head.mask;
+      rec.popcount = class_head.popcount;
+      rec.parity_err = class_head.parity_err;
+      rec.pattern = o_reread.pattern;
+      rec.pc = o_reread.pc;
+      rec.fclass = CLS_UNCLASSED;
     end
   end
 
@@ -351,7 +370,7 @@ module aq_cmp
 
   // Track the re-read returns of the oldest word
   always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
+    if (!rst_n || i_start || flush) begin
       class_count_r <= '0;
       stable_r <= 1'b1;
     end else if (s2_valid_r && s2_entry_r.reread) begin
@@ -394,13 +413,27 @@ module aq_cmp
   // Hold a presented request until it is taken, even across a stop. A new
   // request waits while a classing release is parked, so that only one
   // release can be waiting.
-  assign o_reread_valid = req_valid && !release_pending_r && (!stop_r || req_shown_r);
+  assign o_reread_valid = req_valid && !release_pending_r && !isolated_r &&
+                          (!stop_r || req_shown_r);
   assign req_fire = o_reread_valid && i_reread_ready;
   assign req_last = (req_count_r == i_cfg.reread - 1'b1);
-  assign req_pop = req_fire && req_last;
+  assign req_pop = (req_fire && req_last) || flush;
 
+  // An isolated channel issues no more re-reads. Once every read it issued is
+  // compared, log each word still in classing as unclassed, one a cycle.
   always_ff @(posedge clk) begin
     if (!rst_n || i_start) begin
+      isolated_r <= 1'b0;
+    end else if (i_isolate) begin
+      isolated_r <= 1'b1;
+    end
+  end
+
+  assign flush = isolated_r && !stop_r && (q_level == '0) && !ret_valid_r && !s2_valid_r &&
+                 class_valid && req_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_start || flush) begin
       req_count_r <= '0;
       req_shown_r <= 1'b0;
     end else begin
@@ -417,9 +450,9 @@ module aq_cmp
       release_valid_r   <= 1'b0;
       release_pending_r <= 1'b0;
     end else begin
-      release_valid_r <= rep_release || release_pending_r || req_pop;
+      release_valid_r <= rep_release || release_pending_r || (req_pop && !flush);
       if (rep_release) begin
-        release_pending_r <= release_pending_r || req_pop;
+        release_pending_r <= release_pending_r || (req_pop && !flush);
       end else if (release_pending_r) begin
         release_pending_r <= 1'b0;
       end
@@ -431,10 +464,10 @@ module aq_cmp
       release_addr_r <= s2_entry_r.addr;
     end else if (release_pending_r) begin
       release_addr_r <= release_pending_addr_r;
-    end else if (req_pop) begin
+    end else if (req_pop && !flush) begin
       release_addr_r <= '{bank: o_reread.bank, row: o_reread.row, col: o_reread.col};
     end
-    if (req_pop) begin
+    if (req_pop && !flush) begin
       release_pending_addr_r <= '{bank: o_reread.bank, row: o_reread.row, col: o_reread.col};
     end
   end
@@ -504,6 +537,21 @@ module aq_cmp
   assign o_drained = stop_r || ((q_level == '0) && !ret_valid_r && !s2_valid_r && !class_valid
                                 && !release_pending_r);
 
+  // Count rd_timeout + 1 quiet cycles after every RD handshake and return
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_start) begin
+      settle_r <= '0;
+    end else if (i_rd_issue_valid || i_rd_valid) begin
+      settle_r <= (TIME_W + 1)'(i_cfg.rd_timeout) + 1'b1;
+    end else if (settle_r != '0) begin
+      settle_r <= settle_r - 1'b1;
+    end
+  end
+
+  // Nothing of the test is still to be compared or reported
+  assign o_settled = !ret_valid_r && !s2_valid_r && !fail_valid_r &&
+                     (stop_r ? (settle_r == '0) : ((q_level == '0) && !class_valid));
+
   assign o_fail_valid = fail_valid_r;
   assign o_fail = fail_r;
   assign o_evt = evt_r;
@@ -548,7 +596,7 @@ module aq_cmp
                    release_valid_r |-> (unreleased_r != '0));
   a_record_compared :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rec_valid |-> (s2_valid_r && (s2_entry_r.reread || s2_entry_r.compare)));
+                   rec_valid |-> flush || (s2_valid_r && (s2_entry_r.reread || s2_entry_r.compare)));
   a_reread_has_word :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (s2_valid_r && s2_entry_r.reread) |-> class_valid);
@@ -556,9 +604,11 @@ module aq_cmp
   assert property (@(posedge clk) disable iff (!rst_n) req_level <= class_level);
   a_reread_stable :
   assert property (@(posedge clk) disable iff (!rst_n || i_start)
-                   (o_reread_valid && !i_reread_ready) |=> (o_reread_valid && $stable(
+                   (o_reread_valid && !i_reread_ready) |=> isolated_r || (o_reread_valid && $stable(
       o_reread
   )));
+  a_flush_after_compare :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> (req_level == class_level));
 `endif
 
 endmodule

@@ -60,7 +60,8 @@ module aq_sched
     MAINT_REF_PREA   = 3'd1,
     MAINT_REF        = 3'd2,
     MAINT_PAUSE_PREA = 3'd3,
-    MAINT_PAUSE      = 3'd4
+    MAINT_PAUSE      = 3'd4,
+    MAINT_START_PREA = 3'd5
   } maint_e;
 
   typedef enum logic {
@@ -103,6 +104,13 @@ module aq_sched
   logic stop_r;
   logic stopped;
   logic active;
+  logic closing_r;
+  logic isolated_r;
+  logic close_begin;
+  logic close_prea;
+  logic close_done;
+  logic state_unknown_r;
+  logic any_open;
 
   // Window
   entry_t [WINDOW-1:0] win_r;
@@ -173,7 +181,7 @@ module aq_sched
   logic partner_held;
 
   assign stopped = stop_r || i_stop || i_isolate;
-  assign active = running_r && !ended_r && !aborted_r;
+  assign active = running_r && !ended_r && !aborted_r && !closing_r;
 
   // ---------------------------------------------------------------------------
   // Window
@@ -245,7 +253,6 @@ module aq_sched
     aq_sched_bank u_bank (
         .clk          (clk),
         .rst_n        (rst_n),
-        .i_clear      (i_start),
         .i_t_rcd      (i_cfg.timing.t_rcd),
         .i_t_ras      (i_cfg.timing.t_ras),
         .i_t_rp       (i_cfg.timing.t_rp),
@@ -264,10 +271,21 @@ module aq_sched
 
   assign all_pre_ok_next = &bank_pre_ok_next;
   assign all_act_ok_next = &bank_act_ok_next;
+  assign any_open = |bank_open;
 
-  // Count tRFC from the REF handshake
+  // The array keeps its rows through an engine reset, so the bank state is
+  // unknown until the first PREA.
   always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
+    if (!rst_n) begin
+      state_unknown_r <= 1'b1;
+    end else if (row_hs && (row_out_r.cmd == ROW_PREA)) begin
+      state_unknown_r <= 1'b0;
+    end
+  end
+
+  // Count tRFC from the REF handshake, across tests like the bank timers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       rfc_r <= '0;
     end else if (row_hs && (row_out_r.cmd == ROW_REF)) begin
       rfc_r <= (i_cfg.timing.t_rfc == '0) ? '0 : i_cfg.timing.t_rfc - 1'b1;
@@ -314,7 +332,7 @@ module aq_sched
     maint_nxt = maint_r;
     unique case (maint_r)
       MAINT_IDLE: begin
-        if (refresh_wanted && !stopped) begin
+        if (refresh_wanted && !stopped && !close_begin) begin
           maint_nxt = MAINT_REF_PREA;
         end else if (active && !stopped && !abort_r && head_valid &&
                      (head_op.kind == OPK_PAUSE) && drained_ok && !i_reread_valid &&
@@ -344,13 +362,22 @@ module aq_sched
           maint_nxt = MAINT_IDLE;
         end
       end
+      MAINT_START_PREA: begin
+        if (row_hs && (row_out_r.cmd == ROW_PREA)) begin
+          maint_nxt = MAINT_IDLE;
+        end
+      end
       default: maint_nxt = MAINT_IDLE;
     endcase
   end
 
+  // Begin a test with a PREA while a bank may be open
   always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
+    if (!rst_n) begin
       maint_r <= MAINT_IDLE;
+    end else if (i_start) begin
+      maint_r <= (state_unknown_r || any_open || (row_hs && (row_out_r.cmd == ROW_ACT))) ?
+          MAINT_START_PREA : MAINT_IDLE;
     end else begin
       maint_r <= maint_nxt;
     end
@@ -515,7 +542,8 @@ module aq_sched
                      !(col_out_valid_r && (col_out_r.issue.bank == row_target_bank)) &&
                      !row_out_maint && !(row_out_valid_r && (row_out_r.bank == row_target_bank));
 
-  assign maint_prea = ((maint_r == MAINT_REF_PREA) || ((maint_r == MAINT_PAUSE_PREA) && !abort_r)) &&
+  assign maint_prea = ((maint_r == MAINT_REF_PREA) || (maint_r == MAINT_START_PREA) ||
+                       ((maint_r == MAINT_PAUSE_PREA) && !abort_r)) &&
                       !stopped && lanes_idle && all_pre_ok_next && rfc_ok_next;
   assign maint_ref = (maint_r == MAINT_REF) && !stopped && lanes_idle && all_act_ok_next &&
                      rfc_ok_next;
@@ -525,7 +553,7 @@ module aq_sched
     row_pick.cmd   = bank_open[row_target_bank] ? ROW_PRE : ROW_ACT;
     row_pick.bank  = row_target_bank;
     row_pick.addr  = row_target_row;
-    if (maint_prea) begin
+    if (maint_prea || close_prea) begin
       row_pick_valid = 1'b1;
       row_pick.cmd   = ROW_PREA;
     end else if (maint_ref) begin
@@ -548,9 +576,10 @@ module aq_sched
   assign col_load = col_pick_valid && col_free;
   assign rd_hs    = col_hs && (col_out_r.cmd == COL_RD);
 
-  // Load a decision or keep the presented command until it is accepted
+  // Load a decision or keep the presented command until it is accepted. An
+  // isolated port is taken to be dead, so its commands are withdrawn.
   always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
+    if (!rst_n || i_start || i_isolate) begin
       row_out_valid_r <= 1'b0;
       col_out_valid_r <= 1'b0;
     end else begin
@@ -594,7 +623,9 @@ module aq_sched
       blocked_r       <= 1'b0;
       tag_r           <= '0;
     end else begin
-      if (col_load) begin
+      if (close_begin) begin
+        pair_open_r <= 1'b0;
+      end else if (col_load) begin
         pair_open_r <= col_pick.pair;
       end
       partner_first_r <= col_load && col_pick.partner;
@@ -630,8 +661,24 @@ module aq_sched
   // ---------------------------------------------------------------------------
 
   logic quiet_done;
+  logic lanes_empty;
+  logic end_now;
 
   assign quiet_done = drained_ok && !i_reread_valid && lanes_idle && (maint_r == MAINT_IDLE);
+  assign lanes_empty = !row_out_valid_r && !col_out_valid_r;
+
+  // Close after the end marker, after an abort once the window is dropped, or
+  // after a comparator stop once the presented commands are accepted
+  assign close_begin = active && !i_isolate && !isolated_r &&
+                       ((stop_r || i_stop) ? lanes_empty :
+                        (quiet_done && (abort_r ? !head_valid :
+                                                  (head_valid && (head_op.kind == OPK_END)))));
+
+  assign close_prea = closing_r && !i_isolate && !isolated_r && any_open && lanes_empty && all_pre_ok_next &&
+                      rfc_ok_next;
+  assign close_done = closing_r && !i_isolate && !isolated_r && !any_open && lanes_empty && all_act_ok_next &&
+                      rfc_ok_next;
+  assign end_now = !(abort_r || i_abort || stop_r || i_stop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -640,24 +687,33 @@ module aq_sched
       aborted_r <= 1'b0;
       abort_r   <= 1'b0;
       stop_r    <= 1'b0;
+      closing_r <= 1'b0;
+      isolated_r <= 1'b0;
     end else if (i_start) begin
       running_r <= 1'b1;
       ended_r   <= 1'b0;
       aborted_r <= 1'b0;
       abort_r   <= 1'b0;
       stop_r    <= 1'b0;
+      closing_r <= 1'b0;
+      isolated_r <= 1'b0;
     end else begin
       if (i_stop || i_isolate) begin
         stop_r <= 1'b1;
       end
-      if (i_abort && active) begin
+      if (i_isolate) begin
+        isolated_r <= 1'b1;
+      end
+      if (i_abort && running_r && !ended_r && !aborted_r) begin
         abort_r <= 1'b1;
       end
-      if (active && !abort_r && head_valid && (head_op.kind == OPK_END) && quiet_done) begin
-        ended_r <= 1'b1;
+      if (close_begin) begin
+        closing_r <= 1'b1;
       end
-      if (active && abort_r && !head_valid && quiet_done) begin
-        aborted_r <= 1'b1;
+      if (close_done) begin
+        closing_r <= 1'b0;
+        ended_r   <= end_now;
+        aborted_r <= !end_now;
       end
     end
   end
@@ -682,22 +738,48 @@ module aq_sched
   logic [SINCE_W-1:0] since_prea_r;
   logic [SINCE_W-1:0] since_ref_r;
   logic [TAG_W-1:0] shadow_tag_r;
+  logic shadow_unknown_r;
+  logic act_hs;
+  logic pre_hs;
+  logic prea_hs;
+  logic ref_hs;
+  logic [BANKS-1:0][T_SHORT_W-1:0] need_rcd_r;
+  logic [BANKS-1:0][T_SHORT_W-1:0] need_ras_r;
+  logic [BANKS-1:0][T_SHORT_W-1:0] need_rp_r;
+  logic [BANKS-1:0][T_SHORT_W-1:0] need_wr_r;
+  logic [T_SHORT_W-1:0] need_prea_rp_r;
+  logic [T_RFC_W-1:0] need_rfc_r;
 
   function automatic logic [SINCE_W-1:0] age(input logic [SINCE_W-1:0] count);
     return (count == '1) ? count : count + 1'b1;
   endfunction
 
-  // Independent handshake clocks for the timing rules
+  // Independent handshake clocks for the timing rules, kept across tests
   always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
-      since_act_r   <= '1;
-      since_pre_r   <= '1;
-      since_wr_r    <= '1;
-      shadow_open_r <= '0;
-      since_prea_r  <= '1;
-      since_ref_r   <= '1;
-      shadow_tag_r  <= '0;
+    if (!rst_n) begin
+      since_act_r      <= '1;
+      since_pre_r      <= '1;
+      since_wr_r       <= '1;
+      shadow_open_r    <= '0;
+      since_prea_r     <= '1;
+      since_ref_r      <= '1;
+      shadow_tag_r     <= '0;
+      shadow_unknown_r <= 1'b1;
+      need_rcd_r       <= '0;
+      need_ras_r       <= '0;
+      need_rp_r        <= '0;
+      need_wr_r        <= '0;
+      need_prea_rp_r   <= '0;
+      need_rfc_r       <= '0;
     end else begin
+      if (prea_hs) begin
+        shadow_unknown_r <= 1'b0;
+      end
+      if (i_start) begin
+        shadow_tag_r <= '0;
+      end else if (rd_hs) begin
+        shadow_tag_r <= shadow_tag_r + 1'b1;
+      end
       for (int b = 0; b < BANKS; b++) begin
         since_act_r[b] <= age(since_act_r[b]);
         since_pre_r[b] <= age(since_pre_r[b]);
@@ -706,28 +788,31 @@ module aq_sched
           since_act_r[b]   <= SINCE_W'(1);
           shadow_open_r[b] <= 1'b1;
           shadow_row_r[b]  <= o_row_addr;
+          need_rcd_r[b]    <= i_cfg.timing.t_rcd;
+          need_ras_r[b]    <= i_cfg.timing.t_ras;
         end
         if (row_hs && ((o_row_cmd == ROW_PREA) ||
                        ((o_row_cmd == ROW_PRE) && (o_row_bank == BANK_W'(b))))) begin
           since_pre_r[b]   <= SINCE_W'(1);
           shadow_open_r[b] <= 1'b0;
+          need_rp_r[b]     <= i_cfg.timing.t_rp;
         end
         if (col_hs && (o_col_cmd == COL_WR) && (o_col_bank == BANK_W'(b))) begin
           since_wr_r[b] <= SINCE_W'(1);
+          need_wr_r[b]  <= i_cfg.timing.t_wr;
         end
       end
       since_prea_r <= (row_hs && (o_row_cmd == ROW_PREA)) ? SINCE_W'(1) : age(since_prea_r);
       since_ref_r  <= (row_hs && (o_row_cmd == ROW_REF)) ? SINCE_W'(1) : age(since_ref_r);
-      if (rd_hs) begin
-        shadow_tag_r <= shadow_tag_r + 1'b1;
+      if (prea_hs) begin
+        need_prea_rp_r <= i_cfg.timing.t_rp;
+      end
+      if (ref_hs) begin
+        need_rfc_r <= i_cfg.timing.t_rfc;
       end
     end
   end
 
-  logic act_hs;
-  logic pre_hs;
-  logic prea_hs;
-  logic ref_hs;
   logic rule_rcd;
   logic rule_ras;
   logic rule_rp;
@@ -741,20 +826,20 @@ module aq_sched
   assign ref_hs  = row_hs && (o_row_cmd == ROW_REF);
 
   always_comb begin
-    rule_rcd = !col_hs || (since_act_r[o_col_bank] >= SINCE_W'(i_cfg.timing.t_rcd));
-    rule_ras = !pre_hs || (since_act_r[o_row_bank] >= SINCE_W'(i_cfg.timing.t_ras));
-    rule_wr = !pre_hs || (since_wr_r[o_row_bank] >= SINCE_W'(i_cfg.timing.t_wr));
-    rule_rp = !act_hs || (since_pre_r[o_row_bank] >= SINCE_W'(i_cfg.timing.t_rp));
+    rule_rcd = !col_hs || (since_act_r[o_col_bank] >= SINCE_W'(need_rcd_r[o_col_bank]));
+    rule_ras = !pre_hs || (since_act_r[o_row_bank] >= SINCE_W'(need_ras_r[o_row_bank]));
+    rule_wr = !pre_hs || (since_wr_r[o_row_bank] >= SINCE_W'(need_wr_r[o_row_bank]));
+    rule_rp = !act_hs || (since_pre_r[o_row_bank] >= SINCE_W'(need_rp_r[o_row_bank]));
     rule_state = !col_hs || (shadow_open_r[o_col_bank] &&
                              (shadow_row_r[o_col_bank] == col_out_r.issue.row));
     for (int b = 0; b < BANKS; b++) begin
-      if (prea_hs && ((since_act_r[b] < SINCE_W'(i_cfg.timing.t_ras)) ||
-                      (since_wr_r[b] < SINCE_W'(i_cfg.timing.t_wr)))) begin
+      if (prea_hs && ((since_act_r[b] < SINCE_W'(need_ras_r[b])) ||
+                      (since_wr_r[b] < SINCE_W'(need_wr_r[b])))) begin
         rule_ras = 1'b0;
       end
     end
-    rule_rp  = rule_rp && (!ref_hs || (since_prea_r >= SINCE_W'(i_cfg.timing.t_rp)));
-    rule_rfc = !(row_hs || col_hs) || (since_ref_r >= SINCE_W'(i_cfg.timing.t_rfc));
+    rule_rp  = rule_rp && (!ref_hs || (since_prea_r >= SINCE_W'(need_prea_rp_r)));
+    rule_rfc = !(row_hs || col_hs) || (since_ref_r >= SINCE_W'(need_rfc_r));
     if (act_hs && shadow_open_r[o_row_bank]) begin
       rule_state = 1'b0;
     end
@@ -790,8 +875,8 @@ module aq_sched
   assert property (@(posedge clk) disable iff (!rst_n) pair_open_r |-> !o_reread_ready);
   a_row_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (o_row_valid && !i_row_ready && !i_start) |=>
-                   i_start || (o_row_valid && $stable(
+                   (o_row_valid && !i_row_ready && !i_start && !i_isolate) |=>
+                   i_start || i_isolate || (o_row_valid && $stable(
       o_row_cmd
   ) && $stable(
       o_row_bank
@@ -800,8 +885,8 @@ module aq_sched
   ))));
   a_col_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (o_col_valid && !i_col_ready && !i_start) |=>
-                   i_start || (o_col_valid && $stable(
+                   (o_col_valid && !i_col_ready && !i_start && !i_isolate) |=>
+                   i_start || i_isolate || (o_col_valid && $stable(
       o_col_cmd
   ) && $stable(
       o_col_bank
@@ -833,6 +918,18 @@ module aq_sched
                    (row_load && row_out_valid_r) |-> (row_pick.bank != o_row_bank) &&
                                                     (row_pick.cmd != ROW_PREA) &&
                                                     (row_pick.cmd != ROW_REF));
+  a_no_act_unknown :
+  assert property (@(posedge clk) disable iff (!rst_n) act_hs |-> !shadow_unknown_r);
+  a_end_precharged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (o_ended || o_aborted) |-> (shadow_open_r == '0) && !o_row_valid && !o_col_valid);
+  a_isolate_withdraws :
+  assert property (@(posedge clk) disable iff (!rst_n) i_isolate |=> !o_row_valid && !o_col_valid);
+  a_closing_prea_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (closing_r && row_load) |-> (row_pick.cmd == ROW_PREA));
+  a_closing_no_col :
+  assert property (@(posedge clk) disable iff (!rst_n) closing_r |-> !col_load);
   a_blocked_follows :
   assert property (@(posedge clk) disable iff (!rst_n || i_start)
                    ((o_row_valid && !i_row_ready) || (o_col_valid && !i_col_ready)) |=>

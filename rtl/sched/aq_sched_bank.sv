@@ -5,7 +5,6 @@ module aq_sched_bank
 (
     input  logic                 clk,
     input  logic                 rst_n,
-    input  logic                 i_clear,
     input  logic [T_SHORT_W-1:0] i_t_rcd,
     input  logic [T_SHORT_W-1:0] i_t_ras,
     input  logic [T_SHORT_W-1:0] i_t_rp,
@@ -42,7 +41,7 @@ module aq_sched_bank
 
   // Track the open row
   always_ff @(posedge clk) begin
-    if (!rst_n || i_clear) begin
+    if (!rst_n) begin
       open_r <= 1'b0;
     end else if (i_act) begin
       open_r <= 1'b1;
@@ -59,7 +58,7 @@ module aq_sched_bank
 
   // Count the bank timers
   always_ff @(posedge clk) begin
-    if (!rst_n || i_clear) begin
+    if (!rst_n) begin
       rcd_r <= '0;
       ras_r <= '0;
       rp_r  <= '0;

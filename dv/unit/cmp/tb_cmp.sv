@@ -34,6 +34,7 @@ module tb_cmp;
     int unsigned analyzer_pct;
     int unsigned return_gap;
     int unsigned cut_at;
+    int unsigned isolate_at;
     error_kind_e error;
   } scenario_t;
 
@@ -87,6 +88,8 @@ module tb_cmp;
   logic release_valid;
   word_addr_t release_addr;
   logic drained;
+  logic settled;
+  logic isolate;
   logic fail_valid;
   fail_rec_t fail;
   chan_evt_t evt;
@@ -98,6 +101,7 @@ module tb_cmp;
       .rst_n(rst_n),
       .i_cfg(cfg),
       .i_start(start),
+      .i_isolate(isolate),
       .i_rd_issue_valid(rd_issue_valid),
       .i_rd_issue(rd_issue),
       .o_rd_room(rd_room),
@@ -112,6 +116,7 @@ module tb_cmp;
       .o_release_valid(release_valid),
       .o_release_addr(release_addr),
       .o_drained(drained),
+      .o_settled(settled),
       .o_fail_valid(fail_valid),
       .o_fail(fail),
       .o_evt(evt),
@@ -187,6 +192,10 @@ module tb_cmp;
   int unsigned originals_pushed;
   int unsigned classes_seen[4];
   int unsigned events_seen[6];
+  longint last_activity;
+  bit isolated;
+  int unsigned flushed;
+  int unsigned settled_checks;
 
   function automatic int unsigned pct();
     return $urandom_range(99, 0);
@@ -249,8 +258,11 @@ module tb_cmp;
       if (level > 0 && pct() < sc.analyzer_pct) level--;
       ana_level <= ANA_LEVEL_W'(level);
 
+      // An isolated channel hands over nothing more
+      if (isolate) present_valid = 1'b0;
+
       // Present a new read
-      if (!present_valid && !stop) begin
+      if (!present_valid && !stop && !isolate) begin
         if (partner_owed) begin
           present = new_read(1'b0);
           present_valid = 1'b1;
@@ -284,6 +296,7 @@ module tb_cmp;
       end
 
       // Hand over the presented read
+      if (sc.isolate_at != 0 && cycle >= sc.isolate_at) isolate <= 1'b1;
       if (present_valid && (partner_owed || pct() >= sc.stall_pct)) begin
         rd_issue_t r;
         return_t ret;
@@ -326,7 +339,7 @@ module tb_cmp;
         rd_par   <= ret.par;
         rd_tag   <= ret.tag;
       end else if (returns.size() == 0 && !present_valid && mq.size() == 0 && originals_left > 0
-                   && pct() < sc.extra_pct) begin
+                   && !isolate && pct() < sc.extra_pct) begin
         rd_valid <= 1'b1;
         rd_data  <= random_word();
         rd_par   <= '0;
@@ -344,6 +357,19 @@ module tb_cmp;
       bit accepted_now;
       bit rec_now;
       int unsigned active_words;
+
+      // Settled: nothing outstanding or in classing, and after an error a quiet
+      // return lane for rd_timeout + 1 cycles
+      if (stopped && cycle >= error_port + 3) begin
+        check(settled == (cycle - last_activity > longint'(sc.timeout) + 1), $sformatf(
+              "settled %0b, %0d cycles after the last handshake or return", settled,
+              cycle - last_activity));
+        settled_checks++;
+      end else if (!stopped && (mq.size() > 0 || words.size() > 0 || return_prev)) begin
+        check(!settled, "settled with reads outstanding or words in classing");
+        settled_checks++;
+      end
+      if (rd_issue_valid || rd_valid) last_activity = cycle;
 
       // Room and drain for this cycle, from the state after the previous one
       exp_room = !(stopped && cycle >= error_port + 2)
@@ -364,10 +390,34 @@ module tb_cmp;
             pushed_orig - ended,
             level_prev
             ));
-      check(drained == exp_drained, $sformatf("drained %0b, expected %0b", drained, exp_drained));
+      if (!isolated) begin
+        check(drained == exp_drained, $sformatf("drained %0b, expected %0b", drained, exp_drained));
+      end
       queue_count -= accepted_prev;
 
       // Reports of this cycle
+      // After isolation, the words left in classing are logged unclassed once all is compared
+      if (isolated && fail_valid && !exp_rec_valid.exists(cycle)) begin
+        fail_rec_t f;
+        check(mq.size() == 0 && words.size() > 0, "record with no word left to log");
+        if (words.size() > 0) begin
+          f.bank = words[0].addr.bank;
+          f.row = words[0].addr.row;
+          f.col = words[0].addr.col;
+          f.mask = words[0].mask;
+          f.popcount = words[0].popcount;
+          f.pattern = words[0].pattern;
+          f.pc = words[0].pc;
+          f.fclass = CLS_UNCLASSED;
+          f.parity_err = words[0].parity_err;
+          exp_rec_valid[cycle] = 1'b1;
+          exp_rec[cycle] = f;
+          check(words[0].requests < sc.reread, "logged a word whose re-reads were all issued");
+          void'(words.pop_front());
+          flushed++;
+        end
+      end
+      if (isolate) isolated = 1'b1;
       check(fail_valid == (exp_rec_valid.exists(cycle)), $sformatf(
             "record valid %0b, expected %0b", fail_valid, exp_rec_valid.exists(cycle)));
       if (fail_valid && exp_rec_valid.exists(cycle)) begin
@@ -403,6 +453,7 @@ module tb_cmp;
       active_words = 0;
       foreach (words[i]) if (words[i].requests < sc.reread) active_words++;
       if (reread_valid && !stop) check(active_words > 0, "re-read presented without a word");
+      if (isolated) check(!reread_valid, "re-read request after the isolation");
       if (reread_valid && reread_ready) begin
         int k;
         k = -1;
@@ -626,6 +677,11 @@ module tb_cmp;
     originals_pushed = 0;
     classes_seen = '{default: 0};
     events_seen = '{default: 0};
+    last_activity = 0;
+    isolated = 1'b0;
+    flushed = 0;
+    settled_checks = 0;
+    isolate <= 1'b0;
     cycle = 0;
     running = 1'b1;
     begin_cycle = cycle;
@@ -634,8 +690,8 @@ module tb_cmp;
     quiet = 0;
     while (quiet < 80 && cycle < CYCLE_LIMIT && !(s.cut_at != 0 && cycle >= s.cut_at)) begin
       @(posedge clk);
-      if (((originals_left == 0 && !present_valid && !partner_owed) || stop)
-          && returns.size() == 0 && (drained || stop))
+      if (((originals_left == 0 && !present_valid && !partner_owed) || stop || isolate)
+          && returns.size() == 0 && (drained || stop || isolate) && settled)
         quiet++;
       else quiet = 0;
       if (cycle % 5000 == 0) begin
@@ -661,6 +717,7 @@ module tb_cmp;
     rd_issue_valid <= 1'b0;
     rd_valid <= 1'b0;
     reread_ready <= 1'b0;
+    isolate <= 1'b0;
 
     // Reset in mid-traffic, every output must be idle from the second cycle
     if (s.cut_at != 0) begin
@@ -680,6 +737,11 @@ module tb_cmp;
     check(cycle < CYCLE_LIMIT, "scenario did not finish");
     if (s.cut_at != 0) begin
       check(issued_total > 100, "traffic too light before the reset");
+    end else if (s.isolate_at != 0) begin
+      check(!stopped && !stop, "unexpected stop");
+      check(mq.size() == 0 && words.size() == 0, "words left after the isolation");
+      check(flushed > 0, "no word was left in classing by the isolation");
+      check(settled, "not settled after the isolation");
     end else if (s.error == FAULT_NONE) begin
       check(!stopped && !stop, "unexpected stop");
       check(mq.size() == 0 && words.size() == 0, "model not empty at the end");
@@ -698,6 +760,8 @@ module tb_cmp;
              events_seen[0], events_seen[1], events_seen[2], events_seen[4], events_seen[5]);
     $display("  credit: room low %0d cycles, queue full %0d cycles, re-read bypass %0d cycles",
              room_low_cycles, queue_full_cycles, bypass_cycles);
+    $display("  settling: %0d cycles checked, %0d words logged after the isolation",
+             settled_checks, flushed);
     if (failed == failed_before) begin
       passed++;
       $display("  pass");
@@ -728,6 +792,7 @@ module tb_cmp;
     s.analyzer_pct = 90;
     s.return_gap = 1;
     s.cut_at = 0;
+    s.isolate_at = 0;
     s.error = FAULT_NONE;
     return s;
   endfunction
@@ -750,6 +815,7 @@ module tb_cmp;
     rd_par = '0;
     rd_tag = '0;
     reread_ready = 1'b0;
+    isolate = 1'b0;
     ana_level = '0;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
@@ -845,6 +911,24 @@ module tb_cmp;
     s = base("read timeout R=15");
     s.reread = 15;
     s.error = FAULT_TIMEOUT;
+    run(s);
+
+    s = base("read timeout, long timeout, late returns");
+    s.reread = 2;
+    s.timeout = 300;
+    s.late_pct = 30;
+    s.late_max = 200;
+    s.error = FAULT_TIMEOUT;
+    run(s);
+
+    s = base("isolation with reads in flight and words in classing R=15");
+    s.reread = 15;
+    s.latency = 63;
+    s.timeout = 200;
+    s.stable_pct = 60;
+    s.intermittent_pct = 40;
+    s.issue_pct = 100;
+    s.isolate_at = 900;
     run(s);
 
     if (skipped != 0) $display("%0d scenarios skipped", skipped);

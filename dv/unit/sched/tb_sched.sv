@@ -306,6 +306,16 @@ module tb_sched;
   logic [ROW_W-1:0] bank_row[BANKS];
   longint since_prea;
   longint since_ref;
+  longint need_rcd[BANKS];
+  longint need_ras[BANKS];
+  longint need_rp[BANKS];
+  longint need_wr[BANKS];
+  longint need_prea_rp;
+  longint need_rfc;
+  bit port_unknown;
+  bit start_prea_due;
+  bit end_seen;
+  bit prev_isolate;
   longint last_ref;
   longint blocked_since_ref;
   bit pause_since_ref;
@@ -399,41 +409,55 @@ module tb_sched;
   endfunction
 
   // Handshake rules, counted from handshakes
+  // A distance is counted with the value programmed at its first handshake,
+  // which matters only across the start of a test with new timing
   function automatic void check_row_hs();
     int b;
     b = int'(row_bank);
     if (pausing) error("row command during a pause");
-    if (since_ref < longint'(cfg.timing.t_rfc)) error("REF to row command below tRFC");
+    if (ended || aborted || end_seen) error("row command after the end of the test");
+    if (since_ref < need_rfc) error("REF to row command below tRFC");
+    if (start_prea_due && row_cmd != ROW_PREA) begin
+      error($sformatf("test began with %s, not PREA, with a bank open or unknown", row_cmd.name()));
+    end
     case (row_cmd)
       ROW_ACT: begin
         if (bank_open[b]) error($sformatf("ACT to open bank %0d", b));
-        if (since_pre[b] < longint'(cfg.timing.t_rp)) error("PRE to ACT below tRP");
+        if (port_unknown) error("ACT with the bank state unknown after reset");
+        if (since_pre[b] < need_rp[b]) error("PRE to ACT below tRP");
         if (refresh_owed_check) error("ACT before the refresh owed after a pause");
         bank_open[b] = 1'b1;
         bank_row[b]  = row_addr;
         since_act[b] = 0;
+        need_rcd[b]  = longint'(cfg.timing.t_rcd);
+        need_ras[b]  = longint'(cfg.timing.t_ras);
       end
       ROW_PRE: begin
-        if (since_act[b] < longint'(cfg.timing.t_ras)) error("ACT to PRE below tRAS");
-        if (since_wr[b] < longint'(cfg.timing.t_wr)) error("WR to PRE below tWR");
+        if (since_act[b] < need_ras[b]) error("ACT to PRE below tRAS");
+        if (since_wr[b] < need_wr[b]) error("WR to PRE below tWR");
         bank_open[b] = 1'b0;
         since_pre[b] = 0;
+        need_rp[b]   = longint'(cfg.timing.t_rp);
       end
       ROW_PREA: begin
         for (int i = 0; i < BANKS; i++) begin
-          if (since_act[i] < longint'(cfg.timing.t_ras)) error("ACT to PREA below tRAS");
-          if (since_wr[i] < longint'(cfg.timing.t_wr)) error("WR to PREA below tWR");
+          if (since_act[i] < need_ras[i]) error("ACT to PREA below tRAS");
+          if (since_wr[i] < need_wr[i]) error("WR to PREA below tWR");
           bank_open[i] = 1'b0;
           since_pre[i] = 0;
+          need_rp[i]   = longint'(cfg.timing.t_rp);
         end
         since_prea = 0;
+        need_prea_rp = longint'(cfg.timing.t_rp);
+        port_unknown = 1'b0;
+        start_prea_due = 1'b0;
         if (refresh_owed_check) refresh_prea_seen = 1'b1;
       end
       ROW_REF: begin
         for (int i = 0; i < BANKS; i++) begin
           if (bank_open[i]) error("REF with an open bank");
         end
-        if (since_prea < longint'(cfg.timing.t_rp)) error("PREA to REF below tRP");
+        if (since_prea < need_prea_rp) error("PREA to REF below tRP");
         if (cfg.timing.t_refi == 0) error("REF with refresh disabled");
         if (!pause_since_ref) begin
           if (cycle - last_ref < longint'(cfg.timing.t_refi)) error("REF before tREFI");
@@ -448,10 +472,24 @@ module tb_sched;
         blocked_since_ref = 0;
         pause_since_ref = 1'b0;
         since_ref = 0;
+        need_rfc = longint'(cfg.timing.t_rfc);
         refs_seen++;
       end
       default: error("unknown row command");
     endcase
+  endfunction
+
+  // A test ends with every bank precharged, tRP after the closing PREA and
+  // tRFC after the last REF
+  function automatic void check_closed();
+    end_seen = 1'b1;
+    if (ended && aborted) error("o_ended and o_aborted together");
+    for (int i = 0; i < BANKS; i++) begin
+      if (bank_open[i]) error($sformatf("test ended with bank %0d open", i));
+      if (since_pre[i] < need_rp[i]) error("test ended within tRP of a precharge");
+    end
+    if (since_ref < need_rfc) error("test ended within tRFC of a REF");
+    if (row_valid || col_valid) error("test ended with a command presented");
   endfunction
 
   function automatic void issue_to_array(input bit is_reread);
@@ -490,9 +528,11 @@ module tb_sched;
     b = int'(col_bank);
     is_reread = reread_ready;
     if (pausing) error("column command during a pause");
+    if (ended || aborted || end_seen) error("column command after the end of the test");
+    if (start_prea_due) error("column command before the PREA that begins the test");
     if (!bank_open[b]) error($sformatf("column command to closed bank %0d", b));
-    if (since_act[b] < longint'(cfg.timing.t_rcd)) error("ACT to column below tRCD");
-    if (since_ref < longint'(cfg.timing.t_rfc)) error("REF to column below tRFC");
+    if (since_act[b] < need_rcd[b]) error("ACT to column below tRCD");
+    if (since_ref < need_rfc) error("REF to column below tRFC");
     if (refresh_owed_check) error("column command before the refresh owed after a pause");
     if (rd_issue_valid != (col_cmd == COL_RD)) error("o_rd_issue_valid differs from RD handshake");
     if (is_reread) begin
@@ -545,6 +585,7 @@ module tb_sched;
         if (col_wdata != want.data) error("write data wrong");
         array_mem[pb.word_key(col_bank, bank_row[b], col_addr)] = col_wdata;
         since_wr[b] = 0;
+        need_wr[b]  = longint'(cfg.timing.t_wr);
       end else begin
         if (rd_issue.reread) error("original read flagged as re-read");
         if (rd_issue.expected != want.data || rd_issue.row != want.row ||
@@ -615,14 +656,14 @@ module tb_sched;
 
     // Stream rules
     if (blocked != prev_blocked) error("o_blocked does not follow the port a cycle later");
-    if (prev_row_hold && !start) begin
+    if (prev_row_hold && !start && !prev_isolate) begin
       if (!row_valid || row_cmd != prev_row_cmd ||
           ((row_cmd == ROW_ACT || row_cmd == ROW_PRE) && row_bank != prev_row_bank) ||
           (row_cmd == ROW_ACT && row_addr != prev_row_addr)) begin
         error("row command changed before it was accepted");
       end
     end
-    if (prev_col_hold && !start) begin
+    if (prev_col_hold && !start && !prev_isolate) begin
       if (!col_valid || col_cmd != prev_col_cmd || col_bank != prev_col_bank ||
           col_addr != prev_col_addr || col_pair != prev_col_pair || col_tag != prev_col_tag ||
           (col_cmd == COL_WR && col_wdata != prev_col_wdata)) begin
@@ -637,6 +678,8 @@ module tb_sched;
       else if (row_bank == col_bank) error("both lanes on one bank");
     end
     if (pausing && (row_valid || col_valid)) error("command presented during a pause");
+    if ((ended || aborted) && !end_seen && !start) check_closed();
+    if ((ended || aborted) && (row_valid || col_valid)) error("command presented after the end");
 
     // Pair partner in the next cycle
     if (pair_pending) begin
@@ -712,6 +755,8 @@ module tb_sched;
     prev_pausing   = pausing;
     prev_blocked   = !start && ((row_valid && !row_ready) || (col_valid && !col_ready));
     prev_rd_room   = rd_room;
+    if (prev_isolate && (row_valid || col_valid)) error("command presented after the isolation");
+    prev_isolate   = isolate;
 
     // Inputs consumed
     if (op_valid && op_ready) begin
@@ -747,14 +792,7 @@ module tb_sched;
     issued_reads = 0;
     fails_seen = 0;
     rereads_seen = 0;
-    for (int i = 0; i < BANKS; i++) begin
-      since_act[i] = 1 << 20;
-      since_pre[i] = 1 << 20;
-      since_wr[i]  = 1 << 20;
-      bank_open[i] = 1'b0;
-    end
-    since_prea = 1 << 20;
-    since_ref = 1 << 20;
+    end_seen = 1'b0;
     blocked_since_ref = 0;
     pause_since_ref = 1'b0;
     pair_pending = 1'b0;
@@ -779,6 +817,35 @@ module tb_sched;
     checking_refresh = 1'b1;
   endfunction
 
+  // The port state follows the handshakes across tests and is unknown after reset
+  function automatic void port_reset_state();
+    for (int i = 0; i < BANKS; i++) begin
+      since_act[i] = 1 << 20;
+      since_pre[i] = 1 << 20;
+      since_wr[i]  = 1 << 20;
+      bank_open[i] = 1'b0;
+      need_rcd[i]  = 0;
+      need_ras[i]  = 0;
+      need_rp[i]   = 0;
+      need_wr[i]   = 0;
+    end
+    since_prea = 1 << 20;
+    since_ref = 1 << 20;
+    need_prea_rp = 0;
+    need_rfc = 0;
+    port_unknown = 1'b1;
+    start_prea_due = 1'b0;
+  endfunction
+
+  // Expect a PREA first when a bank may be open at the start
+  function automatic void note_start();
+    bit any_open;
+    any_open = 1'b0;
+    for (int i = 0; i < BANKS; i++) any_open |= bank_open[i];
+    start_prea_due = any_open || port_unknown;
+    end_seen = 1'b0;
+  endfunction
+
   // One process drives and checks every cycle, so the checks are built once
   always @(negedge clk) begin
     drive_inputs();
@@ -787,7 +854,9 @@ module tb_sched;
     if (!rst_n) begin
       if (prev_in_reset) check_reset_quiet();
       prev_blocked = 1'b0;
+      port_reset_state();
     end else begin
+      if (start) note_start();
       observe();
     end
     prev_in_reset = !rst_n;
@@ -1095,14 +1164,14 @@ module tb_sched;
     report("abort");
   endtask
 
+  // Hold a row command with rows open, isolate, then start a new program
   task automatic test_isolate();
-    bit held_col;
-    bit held_row;
+    bit any_open;
     pb.rng_state = 32'h0DD0_0007;
     default_cfg();
     pb.program_clear();
     pb.build_random(200, 2, 4, 8, 0, 0);
-    test_name = "isolate holds a presented command";
+    test_name = "isolation withdraws a held command";
     errors = 0;
     bench_reset_state();
     @(negedge clk);
@@ -1111,29 +1180,96 @@ module tb_sched;
     start = 1'b0;
     checking_refresh = 1'b0;
     repeat (40) tick();
-    col_ready_pct = 0;
     row_ready_pct = 0;
-    for (int i = 0; i < 200 && !prev_col_hold && !prev_row_hold; i++) tick();
-    if (!prev_col_hold && !prev_row_hold) error("no command held for the isolation");
-    held_col = prev_col_hold;
-    held_row = prev_row_hold;
-    isolate  = 1'b1;
-    repeat (20) tick();
-    if ((held_col && !col_valid) || (held_row && !row_valid)) begin
-      error("presented command dropped after isolation");
-    end
-    if (!blocked) error("o_blocked low while a command waits");
+    for (int i = 0; i < 200 && !prev_row_hold; i++) tick();
+    if (!prev_row_hold) error("no row command held for the isolation");
+    any_open = 1'b0;
+    for (int i = 0; i < BANKS; i++) any_open |= bank_open[i];
+    if (!any_open) error("no bank open at the isolation");
+    repeat (5) tick();
+    isolate = 1'b1;
+    tick();
+    #2;
+    if (row_valid || col_valid) error("command still presented a cycle after the isolation");
     col_ready_pct = 100;
     row_ready_pct = 100;
     begin
       int cols_before;
-      tick();
       cols_before = col_cmds;
       repeat (20) tick();
       if (col_cmds != cols_before) error("new command issued after isolation");
+      if (ended || aborted) error("isolated scheduler reported an end");
     end
     isolate = 1'b0;
-    report("isolate holds a presented command");
+    report("isolation withdraws a held command");
+
+    // The next test must begin with a PREA, and its checker keeps the bank state
+    pb.rng_state = 32'h0DD0_0017;
+    default_cfg();
+    cfg.timing.t_rp = 9;
+    pb.program_clear();
+    pb.build_random(200, 2, 4, 8, 0, 0);
+    run_program("start after isolation begins with PREA");
+    report("start after isolation begins with PREA");
+  endtask
+
+  // Ending, aborting and stopping with rows open must close the banks
+  task automatic test_closing(input int how);
+    string name;
+    pb.rng_state = 32'h0DD0_0020 + how;
+    default_cfg();
+    cfg.timing.t_ras = 12;
+    cfg.timing.t_wr = 7;
+    cfg.timing.t_rp = 5;
+    cfg.reread = (how == 1) ? 2 : 0;
+    fail_pct = (how == 1) ? 20 : 0;
+    col_ready_pct = 70;
+    pb.program_clear();
+    pb.build_random(300, BANKS, 4, 8, 5, 0);
+    name = (how == 0) ? "closing PREA after the end marker" :
+        (how == 1) ? "closing PREA after an abort" : "closing PREA after a stop";
+    if (how == 0) begin
+      run_program(name);
+    end else begin
+      test_name = name;
+      errors = 0;
+      bench_reset_state();
+      @(negedge clk);
+      start = 1'b1;
+      @(negedge clk);
+      start = 1'b0;
+      last_ref = cycle - 1;
+      repeat (200) tick();
+      if (how == 1) begin
+        abort = 1'b1;
+        tick();
+        abort = 1'b0;
+      end else begin
+        // Stop with a command held, which must still be accepted before the PREA
+        col_ready_pct = 0;
+        for (int i = 0; i < 100 && !prev_col_hold; i++) tick();
+        stop = 1'b1;
+        tick();
+        repeat (5) tick();
+        col_ready_pct = 100;
+      end
+      begin
+        int waited;
+        int cols_after_stop;
+        waited = 0;
+        cols_after_stop = col_cmds;
+        while (!aborted && waited < 5000) begin
+          tick();
+          waited++;
+        end
+        if (!aborted) error("no aborted after the drain");
+        if (ended) error("o_ended after an abort or stop");
+        if (how == 2 && col_cmds > cols_after_stop + 1) error("column commands after the stop");
+      end
+      stop = 1'b0;
+      repeat (3) tick();
+    end
+    report(name);
   endtask
 
   task automatic test_reset_mid_traffic();
@@ -1330,6 +1466,9 @@ module tb_sched;
       test_pause(64'h0002_0001, 1'b0);
       test_refresh_wrap();
       test_abort();
+      test_closing(0);
+      test_closing(1);
+      test_closing(2);
       test_isolate();
       do_reset(3);
       test_reset_mid_traffic();
