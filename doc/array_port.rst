@@ -133,7 +133,9 @@ Timing rules
 A rule "A to B, T" means that t(B) - t(A) >= T must hold. The values come from
 ``i_cfg.timing`` and are read as unsigned cycle counts. The scheduler loads
 each of its timers at the handshake of the command that starts it, and treats a
-programmed value of 0 like 1.
+programmed value of 0 like 1. The timers run on across the start of a test, so
+a distance from a command of the previous test is counted with the value
+programmed when that command was handshaked.
 
 .. list-table:: Minimum distances between handshakes
    :header-rows: 1
@@ -590,11 +592,13 @@ runs each test on a fixed seed. It has its own array responder (random ready on
 both lanes, returns after the latency with their tags) and a comparator
 stand-in (result entries, releases, re-reads with a fail injected on the
 returned data, ``i_drained``), both written from this document. An independent
-checker tests every handshake against the rules above, the column commands
+checker keeps the bank state and timers across tests, as the scheduler does,
+and tests every handshake against the rules above, the column commands
 against the program order, pairs, tags, refresh cadence, pause length and
-drain, and the write hold. It checks that ``o_blocked`` follows the port one
-cycle later and that every newly presented RD had ``i_rd_room`` high in the
-cycle before.
+drain, the write hold, the closing of every test and the PREA that begins a
+test after an isolation or a reset. It checks that ``o_blocked`` follows the
+port one cycle later and that every newly presented RD had ``i_rd_room`` high
+in the cycle before.
 
 The full-length pause is run by ``dv/unit/sched/run_long.sh``, which is not
 part of ``make test``. It runs a pause of 2^24 cycles through the whole
@@ -625,7 +629,8 @@ the whole scheduler simulates at only a few hundred thousand cycles a second.
    * - Refresh timer wrap
      - tREFI of 65,539 cycles, across the low-half wrap
    * - Abort, isolation, reset
-     - Abort with re-reads in flight, isolation with a held command, reset in
+     - Abort with re-reads in flight, isolation with a held row command and
+       rows open (the commands must be gone in the next cycle), reset in
        mid-traffic followed by a new program
    * - Closing PREA
      - End, abort and stop with rows open, each followed by a start, checked

@@ -160,6 +160,7 @@ Channel units
      input  logic clk, rst_n,
      input  cfg_t i_cfg,
      input  logic i_start,
+     input  logic i_isolate,               // log the words left in classing
      input  logic i_rd_issue_valid,
      input  rd_issue_t i_rd_issue,
      output logic o_rd_room,
@@ -174,6 +175,7 @@ Channel units
      output logic o_release_valid,
      output word_addr_t o_release_addr,
      output logic o_drained,
+     output logic o_settled,               // nothing more to compare or report
      output logic o_fail_valid,            // one record per failing original read
      output fail_rec_t o_fail,
      output chan_evt_t o_evt,              // pulses (broken_pair is 0 here)

@@ -230,7 +230,13 @@ list.
        PREA. Bank state and timers are kept across tests, and a test that
        starts with a bank open, or the first after a reset, begins with a
        PREA. The rule is in the array-port section.
-     - Not run yet.
+     - Scheduler bench in both builds: closing PREA after the end marker,
+       an abort and a stop, an isolation that withdraws a held row command,
+       and the start after it, which must begin with a PREA. The checker
+       keeps the bank state across tests, checks every end for closed banks
+       and every first test after a reset for its PREA. Against the scheduler
+       before the fix all 36 bench tests fail (small build). Assertions
+       ``a_end_precharged`` and ``a_no_act_unknown``.
    * - DR-16
      - An engine reset falls while the fuse macro works on an access. The
        reset load starts, and the late acknowledge of the old access is
@@ -258,7 +264,12 @@ list.
        unclassed, or after a comparator error the return lane quiet for
        rd_timeout + 1 cycles. A bound error drains like an abort. The rule is
        in the array-port section.
-     - Not run yet.
+     - Comparator bench in both builds: isolation with reads in flight and
+       words in classing (every word logged unclassed, ``o_settled`` low
+       while anything is outstanding). It fails with the unclassed logging
+       removed. The channel engine's finalization and the bound-error drain
+       have no unit bench and were run only in the top-level tests named
+       under DR-19.
    * - DR-19
      - A read times out, the test ends in error, and a new test is started
        at once. The late return of the old test meets the new test's tags,
@@ -268,7 +279,10 @@ list.
        returned, or after a comparator error rd_timeout + 1 quiet cycles), and
        START is refused until then. An isolated channel withdraws its
        commands, so no RD of an old test can be accepted after its end.
-     - Not run yet.
+     - Comparator bench in both builds: ``o_settled`` checked in every cycle
+       after a read timeout, a tag error and a dropped return, with late
+       returns restarting the quiet count. Four scenarios fail with the quiet
+       count removed.
    * - DR-20
      - FUSE_TIMEOUT is written during the fuse load, to a value that makes
        the load time out or never end.
@@ -307,7 +321,8 @@ list.
        bound error, and stops at the closing, a comparator error and
        isolation. The cadence bound applies only to intervals that end with a
        REF.
-     - Not run yet.
+     - Scheduler bench refresh checks, which stop at the closing, a stop and an
+       isolation.
    * - DR-25
      - The dispatcher and array-port sections disagree on what releases an
        isolated channel's held command.
@@ -315,7 +330,8 @@ list.
      - The isolation withdraws the presented commands one cycle after it
        rises. An abort does nothing to an isolated channel. Both sections say
        so.
-     - Not run yet.
+     - Scheduler bench: the commands are gone in the cycle after
+       ``i_isolate`` and nothing new follows.
    * - DR-26
      - The interface and register sections disagree on an ABORT in the cycle
        the last channel ends.
@@ -331,7 +347,10 @@ list.
      - The dispatcher section gives the isolation cycle, the withdrawal of the
        commands and the state change, counted from the first blocked cycle
        at the port.
-     - Not run yet.
+     - Dispatcher bench (isolation exactly at the limit, unchanged) and
+       scheduler bench (``o_blocked`` one cycle after the port, commands gone
+       one cycle after ``i_isolate``). The chained count from the port has
+       not been checked in one test.
    * - DR-28
      - The crossing proof assumes TCK at 4 to 6 ``clk`` cycles and register
        answers within 8 cycles, while the product runs TCK at 8 and a window

@@ -180,6 +180,10 @@ presented.
 pipeline, no word is in classing and no release is waiting. It is low in the
 cycle after every RD handshake.
 
+``o_settled`` tells the channel engine when it can finalize the analyzer, and
+``i_isolate`` makes the comparator log the words left in classing by an
+isolation. Both follow the rules of the Finalization section of the array port.
+
 Read credit
 -----------
 
@@ -478,8 +482,10 @@ own model.
      - R = 0, 1, 3 and 15, latencies 1 to 63, late, extra and mis-tagged
        returns, dropped returns, a read that never returns, parity flips,
        stable and intermittent faults, unclassed pairs, a slow analyzer and a
-       slow array that exhaust both credit terms, reset in mid-traffic
-     - 14 of 14 scenarios pass in each build
+       slow array that exhaust both credit terms, reset in mid-traffic,
+       settling after a read timeout with late returns, isolation with reads
+       in flight and words in classing
+     - 16 of 16 scenarios pass in each build
    * - Logger
      - Full-mask storms to one bin and to many bins, counter and histogram
        reads during storms, pops during traffic, carries across both counter
