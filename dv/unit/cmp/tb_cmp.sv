@@ -417,7 +417,6 @@ module tb_cmp;
           flushed++;
         end
       end
-      if (isolate) isolated = 1'b1;
       check(fail_valid == (exp_rec_valid.exists(cycle)), $sformatf(
             "record valid %0b, expected %0b", fail_valid, exp_rec_valid.exists(cycle)));
       if (fail_valid && exp_rec_valid.exists(cycle)) begin
@@ -454,6 +453,9 @@ module tb_cmp;
       foreach (words[i]) if (words[i].requests < sc.reread) active_words++;
       if (reread_valid && !stop) check(active_words > 0, "re-read presented without a word");
       if (isolated) check(!reread_valid, "re-read request after the isolation");
+
+      // A re-read can still be accepted in the first cycle of the isolation
+      if (isolate) isolated = 1'b1;
       if (reread_valid && reread_ready) begin
         int k;
         k = -1;
