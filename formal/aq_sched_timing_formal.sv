@@ -167,9 +167,8 @@ module aq_sched_timing_formal
   assign prea_hs = row_hs && (row_cmd == ROW_PREA);
   assign wr_hs = col_hs && (col_cmd == COL_WR);
 
-  // The scheduler keeps its bank timers across a start, so the clocks do too
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || i_start) begin
       since_act_r <= '1;
       since_pre_r <= '1;
       since_wr_r  <= '1;
