@@ -32,7 +32,9 @@ Ports
 
 The array port has three streams. A command lane uses valid and ready, and the
 read return uses valid only. While a valid is low, the other fields of its
-stream carry no meaning.
+stream carry no meaning. A presented command is held with stable fields until
+it is accepted. The only exceptions are an isolation, a start and a reset,
+which withdraw it (see End of a test).
 
 .. list-table:: Array port of one channel
    :header-rows: 1

@@ -88,11 +88,11 @@ empty mask, ``o_done`` follows two cycles after ``i_start``.
 
 ``i_abort`` gives an ``o_ch_abort`` pulse to every channel in the mask in
 the next cycle, and ``i_chan_abort`` gives one to each requested channel in
-the mask. A channel takes the abort if it is in ``CH_RUNNING`` in the cycle of
-its ``o_ch_abort`` pulse and ends as ``CH_ABORTED`` after its closing PREA. A
-channel that has left ``CH_RUNNING`` by then keeps its state, so an ABORT that
-meets the last channel as it ends lets the test end normally, with that channel
-done or aborted. An abort does nothing to an isolated channel, whose commands
+the mask. A channel that is in ``CH_RUNNING`` in the cycle of its
+``o_ch_abort`` pulse ends as ``CH_ABORTED`` after its closing PREA, unless its
+scheduler raises ``o_ended`` in the next cycle. A channel that has left
+``CH_RUNNING`` keeps its state. An ABORT that meets the last channel as it ends
+therefore lets the test end normally, with that channel done or aborted. An abort does nothing to an isolated channel, whose commands
 are already withdrawn.
 
 Lockstep and independent operation
