@@ -427,8 +427,8 @@ The scheduler takes ``i_drained`` into account only from the second cycle after
 a RD handshake, so the comparator must lower it no later than the cycle after
 each RD handshake.
 
-``i_stop`` stops every new column command, including re-reads and the partner
-of an open pair, and refresh. A command that is already presented stays
+``i_stop`` stops every new command but the closing PREA, including re-reads,
+the partner of an open pair and refresh. A command that is already presented stays
 presented with stable fields until it is accepted. Once nothing is presented,
 the scheduler closes and asserts ``o_aborted``. A port that never accepts the
 presented command keeps the channel running, so the dispatcher isolates it.
