@@ -268,8 +268,7 @@ list.
        words in classing (every word logged unclassed, ``o_settled`` low
        while anything is outstanding). It fails with the unclassed logging
        removed. The channel engine's finalization and the bound-error drain
-       have no unit bench and were run only in the top-level tests named
-       under DR-19.
+       have no unit bench, and no top-level test has been run on them yet.
    * - DR-19
      - A read times out, the test ends in error, and a new test is started
        at once. The late return of the old test meets the new test's tags,
