@@ -236,7 +236,9 @@ list.
        keeps the bank state across tests, checks every end for closed banks
        and every first test after a reset for its PREA. Against the scheduler
        before the fix all 36 bench tests fail (small build). Assertions
-       ``a_end_precharged`` and ``a_no_act_unknown``.
+       ``a_end_precharged`` and ``a_no_act_unknown``. The six top-level
+       tests named under DR-18 passed once with the array model's bank
+       checks.
    * - DR-16
      - An engine reset falls while the fuse macro works on an access. The
        reset load starts, and the late acknowledge of the old access is
@@ -268,7 +270,10 @@ list.
        words in classing (every word logged unclassed, ``o_settled`` low
        while anything is outstanding). It fails with the unclassed logging
        removed. The channel engine's finalization and the bound-error drain
-       have no unit bench, and no top-level test has been run on them yet.
+       have no unit bench. The top-level tests ``abort``, ``engine_reset``,
+       ``hung_independent``, ``hung_lockstep``, ``return_never`` and
+       ``march_all`` passed once on them in the small build
+       (``dv/top/run.sh``), but none of them checks the new rules.
    * - DR-19
      - A read times out, the test ends in error, and a new test is started
        at once. The late return of the old test meets the new test's tags,
