@@ -224,8 +224,21 @@ list.
        and a bound error issue no PREA, so the next test, such as the
        re-test after soft repair, can start with an ACT to an open bank.
      - high
-     - None yet.
-     - None.
+     - Every way to end a test closes it with one PREA when a bank is open,
+       after tRAS and tWR and before the end is reported, and the end waits
+       for tRP. An isolated channel withdraws its commands and presents no
+       PREA. Bank state and timers are kept across tests, and a test that
+       starts with a bank open, or the first after a reset, begins with a
+       PREA. The rule is in the array-port section.
+     - Scheduler bench in both builds: closing PREA after the end marker,
+       an abort and a stop, an isolation that withdraws a held row command,
+       and the start after it, which must begin with a PREA. The checker
+       keeps the bank state across tests, checks every end for closed banks
+       and every first test after a reset for its PREA. Against the scheduler
+       before the fix all 36 bench tests fail (small build). Assertions
+       ``a_end_precharged`` and ``a_no_act_unknown``. The six top-level
+       tests named under DR-18 passed once with the array model's bank
+       checks.
    * - DR-16
      - An engine reset falls while the fuse macro works on an access. The
        reset load starts, and the late acknowledge of the old access is
@@ -248,15 +261,32 @@ list.
        the read latency), or stops on a bound error with operations queued,
        and the analyzer is finalized before the last fail record arrives.
      - medium
-     - None yet.
-     - None.
+     - The analyzer is finalized only once the comparator has settled: every
+       RD compared, the words left in classing by an isolation logged
+       unclassed, or after a comparator error the return lane quiet for
+       rd_timeout + 1 cycles. A bound error drains like an abort. The rule is
+       in the array-port section.
+     - Comparator bench in both builds: isolation with reads in flight and
+       words in classing (every word logged unclassed, ``o_settled`` low
+       while anything is outstanding). It fails with the unclassed logging
+       removed. The channel engine's finalization and the bound-error drain
+       have no unit bench. The top-level tests ``abort``, ``engine_reset``,
+       ``hung_independent``, ``hung_lockstep``, ``return_never`` and
+       ``march_all`` passed once on them in the small build
+       (``dv/top/run.sh``), but none of them checks the new rules.
    * - DR-19
      - A read times out, the test ends in error, and a new test is started
        at once. The late return of the old test meets the new test's tags,
        which restart at 0.
      - medium
-     - None yet.
-     - None.
+     - The channel finishes only once its return lane has settled (every RD
+       returned, or after a comparator error rd_timeout + 1 quiet cycles), and
+       START is refused until then. An isolated channel withdraws its
+       commands, so no RD of an old test can be accepted after its end.
+     - Comparator bench in both builds: ``o_settled`` checked in every cycle
+       after a read timeout, a tag error and a dropped return, with late
+       returns restarting the quiet count. Four scenarios fail with the quiet
+       count removed.
    * - DR-20
      - FUSE_TIMEOUT is written during the fuse load, to a value that makes
        the load time out or never end.
@@ -291,26 +321,40 @@ list.
      - Refresh stops when a channel stops on an error or is isolated, but
        the refresh-cadence rule does not exempt those intervals.
      - low
-     - None yet.
-     - None.
+     - Refresh goes on through the drain at the end, after an abort and after a
+       bound error, and stops at the closing, a comparator error and
+       isolation. The cadence bound applies only to intervals that end with a
+       REF.
+     - Scheduler bench refresh checks, which stop at the closing, a stop and an
+       isolation.
    * - DR-25
      - The dispatcher and array-port sections disagree on what releases an
        isolated channel's held command.
      - low
-     - None yet.
-     - None.
+     - The isolation withdraws the presented commands one cycle after it
+       rises. An abort does nothing to an isolated channel. Both sections say
+       so.
+     - Scheduler bench: the commands are gone in the cycle after
+       ``i_isolate`` and nothing new follows.
    * - DR-26
      - The interface and register sections disagree on an ABORT in the cycle
        the last channel ends.
      - low
-     - None yet.
-     - None.
+     - The registers section was right. The channel ends done or aborted,
+       depending on whether it still runs when the abort reaches it, and the
+       test ends normally. The interface and dispatcher sections say so.
+     - No test of the meeting cycle has been written.
    * - DR-27
      - The isolation cycle is not given from the port, so the ``CH_HUNG``
        timing cannot be checked exactly.
      - low
-     - None yet.
-     - None.
+     - The dispatcher section gives the isolation cycle, the withdrawal of the
+       commands and the state change, counted from the first blocked cycle
+       at the port.
+     - Dispatcher bench (isolation exactly at the limit, unchanged) and
+       scheduler bench (``o_blocked`` one cycle after the port, commands gone
+       one cycle after ``i_isolate``). The chained count from the port has
+       not been checked in one test.
    * - DR-28
      - The crossing proof assumes TCK at 4 to 6 ``clk`` cycles and register
        answers within 8 cycles, while the product runs TCK at 8 and a window
