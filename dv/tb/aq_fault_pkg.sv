@@ -307,6 +307,18 @@ package aq_fault_pkg;
     return prow[0] ? prow + 1 : prow - 1;
   endfunction
 
+  // Whether a base cell has an aggressor inside the array
+  function automatic bit has_neighbor(neighborhood_e nbhd, int prow, int pcol, int prows,
+                                      int pcols);
+    int rows  [4];
+    int cols  [4];
+    int count;
+    count = deleted_cells(nbhd, prow, pcol, rows, cols);
+    for (int n = 0; n < count; n++)
+    if (rows[n] >= 0 && cols[n] >= 0 && rows[n] < prows && cols[n] < pcols) return 1;
+    return 0;
+  endfunction
+
   // Small deterministic generator, one per user
   class aq_rand;
     int unsigned state;
@@ -370,6 +382,14 @@ package aq_fault_pkg;
           f.agg_neighbor = WL_ADJOINING;
         f.agg_prow = nwsf_row(f.prow, f.agg_neighbor);
         f.agg_pcol = f.pcol;
+
+        // Hold the coupled cell at the victim's state
+        // The coupled cell sits on the complement bit line and is part of the pattern, so a
+        // pattern bit equal to the forced value would keep the fault from ever firing.
+        if (f.agg_neighbor == WL_COUPLED) begin
+          for (int n = 0; n < count; n++)
+          if (present[n] && rows[n] == f.agg_prow && cols[n] == f.agg_pcol) f.pattern[n] = !f.value;
+        end
       end
       FLT_DRDF, FLT_DDRDF, FLT_DIRF, FLT_DWDF: begin
         f.first_op = rng.below(2);

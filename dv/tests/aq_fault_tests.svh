@@ -145,6 +145,10 @@ task automatic run_detection(input string algorithm, input string class_text, in
         f.pcol = rng.below(cols);
         clash = 0;
         foreach (placed[ch][k]) if (placement_clash(f, placed[ch][k])) clash = 1;
+
+        // Skip a base cell whose tile has no other cell inside the array
+        if (cls inside {FLT_ANPSF, FLT_NLTF_A} && !has_neighbor(nbhd, f.prow, f.pcol, rows, cols))
+          clash = 1;
         tries++;
       end while (clash && tries < 100);
       if (clash) continue;
