@@ -146,7 +146,7 @@ task automatic run_detection(input string algorithm, input string class_text, in
         clash = 0;
         foreach (placed[ch][k]) if (placement_clash(f, placed[ch][k])) clash = 1;
 
-        // Skip a base cell whose tile has no other cell inside the array
+        // Skip a base cell with no neighbor inside the array
         if (cls inside {FLT_ANPSF, FLT_NLTF_A} && !has_neighbor(nbhd, f.prow, f.pcol, rows, cols))
           clash = 1;
         tries++;
