@@ -193,7 +193,7 @@ package aq_ref_pkg;
         CFN_CHECKER: return x & 1;
         CFN_ROW_STRIPE: return pr & 1;
         CFN_COL_STRIPE: return pc & 1;
-        CFN_RES_OPEN: return ((pr & 1) << 1) | (x & 1);
+        CFN_RES_OPEN: return ((pr & 1) << 1) | ((x & 1) ^ (int'(cfg.folded) & (pr >> 1) & 1));
         default: return 0;
       endcase
     endfunction
