@@ -226,7 +226,7 @@ is used.
    * - ``CFN_COL_STRIPE`` (7)
      - ``pc[0]``
    * - ``CFN_RES_OPEN`` (8)
-     - ``{2'b0, pr[0], (pr ^ pc)[0]}``
+     - ``{2'b0, pr[0], (pr ^ pc)[0] ^ (folded & pr[1])}``
 
 ``CFN_TILE5`` is the tiling of the Type-1 neighborhood in Figure 4.2(a):
 every row holds the numbers 3, 1, 0, 2, 4 in a cycle and each row is shifted
@@ -250,7 +250,17 @@ after the changed class was written, 5N/8 of the words.
 
 ``CFN_RES_OPEN`` gives the groups of Figure 7.6 in bit 0 (0 for group A,
 which holds ``(0, 0)``) and the lower word line of the word-line pair in
-bit 1.
+bit 1. In the formula, ``folded`` is ``cfg_t.folded``. The groups are a
+checkerboard of the level that each cell puts on its sense amplifier, not of
+the stored state. In an open array the two are the same. In a folded array
+the 2-3 word lines sit on the complement bit line, so their group bit is
+inverted, and the stored states of the word lines ``2k - 1`` and ``2k``
+are equal in every column. The class does not depend on ``cfg_t.tc``,
+because the pattern value is a stored state and the data generator applies
+the true/complement map to it. For example, in a folded array with
+``C = 4`` the row ``pr = 2`` has the classes 1, 0, 1, 0 and the row
+``pr = 3`` has 2, 3, 2, 3, while in an open array they are 0, 1, 0, 1 and
+3, 2, 3, 2.
 
 Sweeps
 ------
