@@ -6,7 +6,7 @@ module aq_agen
 (
     input  logic      clk,
     input  logic      rst_n,
-    // Geometry, scrambles and nothing else are read from the configuration
+    // Geometry, scrambles and the folded flag are read from the configuration
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t      i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -171,37 +171,21 @@ module aq_agen
 
   // Derive the walk bounds
   always_comb begin
-    logic [ROW_W-1:0] row_max;
-    logic [COL_W-1:0] col_max;
-    logic [ROW_W-1:0] half;
-    logic [ROW_W-1:0] first_tc;
-    logic [ROW_W-1:0] last_tc;
     logic [ROW_W-1:0] low;
     logic [ROW_W-1:0] high;
-    logic pair;
+    row_range_t rows;
 
-    row_max = row_max_r;
-    col_max = col_max_r;
-    half = half_r;
-    first_tc = ROW_W'({load_r.changed_class[1], 1'b0}) & row_max;
-    last_tc = ((row_max & ~ROW_W'(2)) | ROW_W'({load_r.changed_class[1], 1'b0})) & row_max;
-    pair = (load_r.sel_arg[3:2] == 2'd1);
-
-    low = load_r.row_lo;
-    high = load_r.row_hi;
-    unique case (load_r.sel)
-      SEL_HALF_UPPER: if (low < half) low = half;
-      SEL_HALF_LOWER: if (high > half - ROW_W'(1)) high = half - ROW_W'(1);
-      SEL_WL_FIRST_TC: begin
-        if (low < first_tc) low = first_tc;
-        if (high > first_tc + ROW_W'(pair)) high = first_tc + ROW_W'(pair);
-      end
-      SEL_WL_LAST_TC: begin
-        if (low < last_tc - ROW_W'(pair)) low = last_tc - ROW_W'(pair);
-        if (high > last_tc) high = last_tc;
-      end
-      default: ;
-    endcase
+    rows = selected_rows(
+      load_r.sel,
+      load_r.sel_arg,
+      load_r.changed_class[1],
+      row_max_r,
+      half_r,
+      load_r.row_lo,
+      load_r.row_hi
+    );
+    low = rows.low;
+    high = rows.high;
 
     sweep_nxt.order = load_r.order;
     sweep_nxt.down = load_r.down;
@@ -209,6 +193,7 @@ module aq_agen
     sweep_nxt.sel_arg = load_r.sel_arg;
     sweep_nxt.changed = load_r.changed_class;
     sweep_nxt.class_fn = load_r.class_fn;
+    sweep_nxt.folded = i_cfg.folded;
     sweep_nxt.one_per_wl = (load_r.sel == SEL_ONE_PER_WL);
     sweep_nxt.tc_type = load_r.changed_class[1];
     sweep_nxt.bank_first = load_r.down ? load_r.bank_hi : load_r.bank_lo;
@@ -222,11 +207,11 @@ module aq_agen
     sweep_nxt.col_lo5 = mod5(ROW_W'(load_r.col_lo));
     sweep_nxt.col_hi5 = mod5(ROW_W'(load_r.col_hi));
     sweep_nxt.rows_empty = (low > high);
-    sweep_nxt.row_max = row_max;
-    sweep_nxt.col_max = col_max;
-    sweep_nxt.half = half;
-    sweep_nxt.first_tc = first_tc;
-    sweep_nxt.last_tc = last_tc;
+    sweep_nxt.row_max = row_max_r;
+    sweep_nxt.col_max = col_max_r;
+    sweep_nxt.half = half_r;
+    sweep_nxt.first_tc = first_tc_row(row_max_r, load_r.changed_class[1]);
+    sweep_nxt.last_tc = last_tc_row(row_max_r, load_r.changed_class[1]);
     sweep_nxt.fallback_row = load_r.down ? load_r.row_hi : load_r.row_lo;
     sweep_nxt.fallback_col = load_r.down ? load_r.col_hi : load_r.col_lo;
     sweep_nxt.fallback_row5 = mod5(sweep_nxt.fallback_row);
@@ -437,7 +422,8 @@ module aq_agen
     tok_nxt.pcol = pcol;
     tok_nxt.row = prow;
     tok_nxt.col = pcol;
-    tok_nxt.cell_class = class_of(sweep_r.class_fn, pos.prow5, prow[1:0], pos.pcol5, pcol[1:0]);
+    tok_nxt.cell_class =
+        class_of(sweep_r.class_fn, sweep_r.folded, pos.prow5, prow[1:0], pos.pcol5, pcol[1:0]);
 
     // Targets
     tok_nxt.dummy_prow = upper_half ? sweep_r.first_tc : sweep_r.last_tc;

@@ -14,6 +14,7 @@ package aq_agen_pkg;
     logic [3:0]         sel_arg;
     logic [CLASS_W-1:0] changed;
     class_fn_e          class_fn;
+    logic               folded;
     logic               one_per_wl;
     logic               tc_type;
     logic [BANK_W-1:0]  bank_first;
@@ -122,10 +123,57 @@ package aq_agen_pkg;
     return fold5(down ? down_sum : up_sum);
   endfunction
 
+  // First and last T-C word lines of the array
+  function automatic logic [ROW_W-1:0] first_tc_row(input logic [ROW_W-1:0] row_max,
+                                                    input logic tc_type);
+    return ROW_W'({tc_type, 1'b0}) & row_max;
+  endfunction
+
+  function automatic logic [ROW_W-1:0] last_tc_row(input logic [ROW_W-1:0] row_max,
+                                                   input logic tc_type);
+    return ((row_max & ~ROW_W'(2)) | ROW_W'({tc_type, 1'b0})) & row_max;
+  endfunction
+
+  typedef struct packed {
+    logic [ROW_W-1:0] low;
+    logic [ROW_W-1:0] high;
+  } row_range_t;
+
+  // Clip a sweep's rows to the row limits of its selection
+  function automatic row_range_t selected_rows(
+      input sel_e sel, input logic [3:0] sel_arg, input logic tc_type,
+      input logic [ROW_W-1:0] row_max, input logic [ROW_W-1:0] half, input logic [ROW_W-1:0] row_lo,
+      input logic [ROW_W-1:0] row_hi);
+    logic [ROW_W-1:0] first_tc;
+    logic [ROW_W-1:0] last_tc;
+    logic pair;
+    row_range_t rows;
+
+    first_tc = first_tc_row(row_max, tc_type);
+    last_tc = last_tc_row(row_max, tc_type);
+    pair = (sel_arg[3:2] == 2'd1);
+    rows.low = row_lo;
+    rows.high = row_hi;
+    unique case (sel)
+      SEL_HALF_UPPER: if (rows.low < half) rows.low = half;
+      SEL_HALF_LOWER: if (rows.high > half - ROW_W'(1)) rows.high = half - ROW_W'(1);
+      SEL_WL_FIRST_TC: begin
+        if (rows.low < first_tc) rows.low = first_tc;
+        if (rows.high > first_tc + ROW_W'(pair)) rows.high = first_tc + ROW_W'(pair);
+      end
+      SEL_WL_LAST_TC: begin
+        if (rows.low < last_tc - ROW_W'(pair)) rows.low = last_tc - ROW_W'(pair);
+        if (rows.high > last_tc) rows.high = last_tc;
+      end
+      default: ;
+    endcase
+    return rows;
+  endfunction
+
   // Cell class of a position given by its residues
   function automatic logic [CLASS_W-1:0] class_of(
-      input class_fn_e class_fn, input logic [RES_W-1:0] row5, input logic [1:0] row2,
-      input logic [RES_W-1:0] col5, input logic [1:0] col2);
+      input class_fn_e class_fn, input logic folded, input logic [RES_W-1:0] row5,
+      input logic [1:0] row2, input logic [RES_W-1:0] col5, input logic [1:0] col2);
     logic [  RES_W-1:0] tile;
     logic [CLASS_W-1:0] cell_class;
     tile = fold5(5'({row5, 1'b0}) + 5'(col5));
@@ -144,7 +192,8 @@ package aq_agen_pkg;
       CFN_CHECKER: cell_class = {3'b0, row2[0] ^ col2[0]};
       CFN_ROW_STRIPE: cell_class = {3'b0, row2[0]};
       CFN_COL_STRIPE: cell_class = {3'b0, col2[0]};
-      CFN_RES_OPEN: cell_class = {2'b0, row2[0], row2[0] ^ col2[0]};
+      // Groups alternate in sense-amplifier level, so a folded 2-3 word line inverts its group
+      CFN_RES_OPEN: cell_class = {2'b0, row2[0], row2[0] ^ col2[0] ^ (folded & row2[1])};
       default: cell_class = '0;
     endcase
     return cell_class;
@@ -158,7 +207,7 @@ package aq_agen_pkg;
                                          input logic [1:0] col2);
     logic [CLASS_W-1:0] cell_class;
     logic selected;
-    cell_class = class_of(sweep.class_fn, row5, row2, col5, col2);
+    cell_class = class_of(sweep.class_fn, sweep.folded, row5, row2, col5, col2);
     unique case (sweep.sel)
       SEL_ALL: selected = 1'b1;
       SEL_CLASS: selected = (cell_class == sweep.sel_arg);

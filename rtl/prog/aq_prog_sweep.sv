@@ -7,7 +7,7 @@ module aq_prog_sweep
     input  logic       clk,
     input  logic       rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the row count is read
+    // Only the row count and the folded flag are read
     input  cfg_t       i_cfg,
     // Only the sweep fields of the header are read
     input  insn_elem_t i_elem,
@@ -80,37 +80,16 @@ module aq_prog_sweep
   always_comb begin
     logic [ROW_W-1:0] row_max;
     logic [ROW_W-1:0] half;
-    logic [ROW_W-1:0] first_tc;
-    logic [ROW_W-1:0] last_tc;
-    logic [ROW_W-1:0] low;
-    logic [ROW_W-1:0] high;
-    logic pair;
+    row_range_t rows;
 
     for (int i = 0; i < ROW_W; i++) row_max[i] = (i < int'(i_cfg.row_bits));
     half = (row_max >> 1) + ROW_W'(1);
-    pair = (sel_arg_r[3:2] == 2'd1);
     for (int t = 0; t < 2; t++) begin
-      first_tc = ROW_W'({t[0], 1'b0}) & row_max;
-      last_tc = ((row_max & ~ROW_W'(2)) | ROW_W'({t[0], 1'b0})) & row_max;
-      low = row_lo_r;
-      high = row_hi_r;
-      unique case (sel_r)
-        SEL_HALF_UPPER: if (low < half) low = half;
-        SEL_HALF_LOWER: if (high > half - ROW_W'(1)) high = half - ROW_W'(1);
-        SEL_WL_FIRST_TC: begin
-          if (low < first_tc) low = first_tc;
-          if (high > first_tc + ROW_W'(pair)) high = first_tc + ROW_W'(pair);
-        end
-        SEL_WL_LAST_TC: begin
-          if (low < last_tc - ROW_W'(pair)) low = last_tc - ROW_W'(pair);
-          if (high > last_tc) high = last_tc;
-        end
-        default: ;
-      endcase
-      window_nxt[t].rows_in = (low <= high);
-      window_nxt[t].row2 = low[1:0];
-      window_nxt[t].row5 = mod5(low);
-      window_nxt[t].row_span = span_of(low, high);
+      rows = selected_rows(sel_r, sel_arg_r, t[0], row_max, half, row_lo_r, row_hi_r);
+      window_nxt[t].rows_in = (rows.low <= rows.high);
+      window_nxt[t].row2 = rows.low[1:0];
+      window_nxt[t].row5 = mod5(rows.low);
+      window_nxt[t].row_span = span_of(rows.low, rows.high);
     end
   end
 
@@ -144,7 +123,7 @@ module aq_prog_sweep
         for (int j = 0; j < LOOK; j++) begin
           col5 = step5(col5_r, 1'b0, 4'(j));
           col2 = col2_r + 2'(j);
-          cell_class = class_of(class_fn_r, row5, row2, col5, col2);
+          cell_class = class_of(class_fn_r, i_cfg.folded, row5, row2, col5, col2);
           unique case (sel_r)
             SEL_CLASS: cell_ok = (cell_class == sel_arg_r);
             SEL_GROUP: cell_ok = (cell_class[3:2] == sel_arg_r[1:0]);

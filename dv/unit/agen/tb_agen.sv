@@ -95,7 +95,11 @@ module tb_agen;
       CFN_CHECKER: return a0 ^ b0;
       CFN_ROW_STRIPE: return a0;
       CFN_COL_STRIPE: return b0;
-      CFN_RES_OPEN: return 2 * a0 + (a0 ^ b0);
+      CFN_RES_OPEN: begin
+        // Group of the level on the sense amplifier, complemented on a folded 2-3 word line
+        int unsigned level = a0 ^ b0 ^ (cfg.folded ? a1 : 0);
+        return 2 * a0 + level;
+      end
       default: return 0;
     endcase
   endfunction
@@ -510,6 +514,70 @@ module tb_agen;
     end
   endtask
 
+  // Resistive-open classes of rows 0 to 7 in both layouts, and the state rule of the zigzag.
+  // With Cp (classes 0 and 2 at 1), rows 2k - 1 and 2k must hold equal states in every column
+  // of a folded array and opposite states in an open one, and the rows of a pair always differ.
+  task automatic run_res_open(input int first_index);
+    localparam logic [3:0] CP = 4'b0101;
+    localparam int unsigned ROW2_FOLDED[4] = '{1, 0, 1, 0};
+    localparam int unsigned ROW3_FOLDED[4] = '{2, 3, 2, 3};
+    localparam int unsigned ROW2_OPEN[4] = '{0, 1, 0, 1};
+    localparam int unsigned ROW3_OPEN[4] = '{3, 2, 3, 2};
+    sweep_t s;
+    int unsigned cls[8][4];
+    bit state[8][4];
+    int got;
+    for (int layout = 0; layout < 2; layout++) begin
+      random_cfg();
+      cfg.row_bits = ROW_BITS_W'(3);
+      cfg.col_bits = COL_BITS_W'(2);
+      cfg.folded   = layout[0];
+      for (int i = 0; i < ROW_W; i++) cfg.scramble.row_perm[i] = ROW_PERM_W'(i);
+      for (int i = 0; i < COL_W; i++) cfg.scramble.col_perm[i] = COL_PERM_W'(i);
+      cfg.scramble.row_xor = '0;
+      cfg.scramble.col_xor = '0;
+      build_maps();
+      repeat (2) @(negedge clk);
+      s = '0;
+      s.order = ORDER_ZIGZAG;
+      s.class_fn = CFN_RES_OPEN;
+      s.row_hi = ROW_W'(7);
+      s.col_hi = COL_W'(3);
+      run_sweep(s, 1'b0, first_index + layout);
+
+      // Collect the classes the generator gives in a second pass
+      @(negedge clk);
+      sweep_valid = 1;
+      sweep = s;
+      wait_ready(first_index + layout);
+      @(negedge clk);
+      sweep_valid = 0;
+      got = 0;
+      while (got < 32) begin
+        @(posedge clk);
+        if (tok_valid) begin
+          cls[tok.prow][tok.pcol]   = tok.cell_class;
+          state[tok.prow][tok.pcol] = CP[tok.cell_class[1:0]];
+          got++;
+        end
+        @(negedge clk);
+      end
+      for (int c = 0; c < 4; c++) begin
+        check(cls[2][c] == (layout ? ROW2_FOLDED[c] : ROW2_OPEN[c]), $sformatf(
+              "res-open folded %0d row 2 col %0d class %0d", layout, c, cls[2][c]));
+        check(cls[3][c] == (layout ? ROW3_FOLDED[c] : ROW3_OPEN[c]), $sformatf(
+              "res-open folded %0d row 3 col %0d class %0d", layout, c, cls[3][c]));
+        for (int r = 0; r < 8; r += 2) begin
+          check(state[r][c] != state[r+1][c], $sformatf(
+                "res-open folded %0d rows %0d and %0d col %0d hold one state", layout, r, r + 1, c
+                ));
+          check(state[r][c] == (layout ? state[(r+7)%8][c] : !state[(r+7)%8][c]), $sformatf(
+                "res-open folded %0d rows %0d and %0d col %0d", layout, (r + 7) % 8, r, c));
+        end
+      end
+    end
+  endtask
+
   initial begin
     sweep_t s;
     void'($urandom(SEED));
@@ -538,6 +606,9 @@ module tb_agen;
 
     $display("sparse tiled rows, %0d passed, %0d failed", passed, failed);
     run_sparse(SWEEPS);
+
+    $display("resistive-open classes, %0d passed, %0d failed", passed, failed);
+    run_res_open(SWEEPS + 12);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "agen bench failed");
