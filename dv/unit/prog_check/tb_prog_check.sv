@@ -244,7 +244,7 @@ module tb_prog_check;
     endfunction
 
     // Cell class of a physical position, from the topology section
-    static function int class_at(input int fn, input int pr, input int pc);
+    static function int class_at(input int fn, input int pr, input int pc, input bit folded);
       int tile[5] = '{3, 1, 0, 2, 4};
       int r0 = pr & 1, r1 = (pr >> 1) & 1, c0 = pc & 1, c1 = (pc >> 1) & 1;
       case (fn)
@@ -254,7 +254,7 @@ module tb_prog_check;
         5: return r0 ^ c0;
         6: return r0;
         7: return c0;
-        8: return 2 * r0 + (r0 ^ c0);
+        8: return 2 * r0 + (r0 ^ c0 ^ (folded & r1));
         default: return 0;
       endcase
     endfunction
@@ -310,7 +310,7 @@ module tb_prog_check;
           endcase
           if (!row_ok) continue;
           for (int pc = col_lo; pc <= col_hi; pc++) begin
-            int cls = class_at(fn, pr, pc);
+            int cls = class_at(fn, pr, pc, c.folded);
             bit cell_ok;
             case (sel)
               1: cell_ok = (cls == arg);
@@ -966,6 +966,13 @@ module tb_prog_check;
     prog = {insn::elem_word(0, 0, 0, 0, 2, 3, 0, 4, ops, 0, 4, 6, 0, 2), insn::end_word()};
     load();
     expect_result("C cells on T-C rows of a stripe", CHK_EMPTY_SWEEP, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 2, 2, 0, 0, ops, 0, 1, 8, 0, 1), insn::end_word()};
+    load();
+    cfg.folded = 1'b1;
+    expect_result("resistive-open class 1 at (2, 0), folded", CHK_OK, 0);
+    cfg.folded = 1'b0;
+    expect_result("resistive-open class 1 at (2, 0), open", CHK_EMPTY_SWEEP, 0);
+    cfg = default_cfg();
 
     // Refresh interval against tRFC 8, tRP 2, tRAS 4, tWR 2, tRCD 2: 32 is the least
     prog = {insn::small_elem(), insn::end_word()};
@@ -1441,6 +1448,7 @@ module tb_prog_check;
     c.col_bits = 3'(pick(0, COL_W));
     c.banks_m1 = BANK_W'(pick(0, BANKS - 1));
     c.reread   = 4'(pick(0, 15));
+    c.folded   = 1'(pick(0, 1));
     for (int i = 0; i < ROW_W; i++) order[i] = i;
     for (int i = int'(c.row_bits) - 1; i > 0; i--) begin
       int j = pick(0, i);
