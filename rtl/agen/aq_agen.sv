@@ -177,7 +177,7 @@ module aq_agen
 
     rows = selected_rows(
       load_r.sel,
-      load_r.sel_arg,
+      load_r.sel_arg[3:2],
       load_r.changed_class[1],
       row_max_r,
       half_r,

@@ -141,7 +141,7 @@ package aq_agen_pkg;
 
   // Clip a sweep's rows to the row limits of its selection
   function automatic row_range_t selected_rows(
-      input sel_e sel, input logic [3:0] sel_arg, input logic tc_type,
+      input sel_e sel, input logic [1:0] row_filter, input logic tc_type,
       input logic [ROW_W-1:0] row_max, input logic [ROW_W-1:0] half, input logic [ROW_W-1:0] row_lo,
       input logic [ROW_W-1:0] row_hi);
     logic [ROW_W-1:0] first_tc;
@@ -151,7 +151,7 @@ package aq_agen_pkg;
 
     first_tc = first_tc_row(row_max, tc_type);
     last_tc = last_tc_row(row_max, tc_type);
-    pair = (sel_arg[3:2] == 2'd1);
+    pair = (row_filter == 2'd1);
     rows.low = row_lo;
     rows.high = row_hi;
     unique case (sel)

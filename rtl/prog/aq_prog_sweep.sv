@@ -85,7 +85,7 @@ module aq_prog_sweep
     for (int i = 0; i < ROW_W; i++) row_max[i] = (i < int'(i_cfg.row_bits));
     half = (row_max >> 1) + ROW_W'(1);
     for (int t = 0; t < 2; t++) begin
-      rows = selected_rows(sel_r, sel_arg_r, t[0], row_max, half, row_lo_r, row_hi_r);
+      rows = selected_rows(sel_r, sel_arg_r[3:2], t[0], row_max, half, row_lo_r, row_hi_r);
       window_nxt[t].rows_in = (rows.low <= rows.high);
       window_nxt[t].row2 = rows.low[1:0];
       window_nxt[t].row5 = mod5(rows.low);
