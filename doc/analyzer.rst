@@ -69,6 +69,16 @@ repaired ones. Row 500 becomes a must-repair row at its first fail, because
 no spare column is free, and the bank comes out repairable with one new
 spare row.
 
+A bad cell on a spare needs no special treatment either, because the array
+serves a word whose row and column are both repaired from the crossing of
+the two spares (see the repair section). A fail at ``(r, c)`` on the spare
+row of ``r`` is covered correctly by a new spare row for ``r``, which
+retires the old one, or by a spare column for ``c``, which moves the word
+to the crossing of the old spare row and the new spare column. Where ``c``
+was repaired before, the fail sits at the crossing itself, and either cover
+replaces one of its two spares, so the word moves to a new crossing cell.
+The retest after the repair shows whether that cell is good.
+
 Must-repair front end
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -267,9 +267,15 @@ list.
      - A spare row has a bad cell, and the allocator covers the fail with a
        spare column. Which spare serves the crossing cell is not specified.
      - medium
-     - None yet. The array model serves the crossing cell from the crossing
-       of the two spares.
-     - None.
+     - The array serves a word whose row and column are both repaired from
+       the crossing of the spare row and the spare column, as the array
+       model does (``doc/repair.rst``, chain protocol). The analyzer treats
+       the fail as an ordinary fault, and both covers are then correct
+       (``doc/analyzer.rst``, seeds and free spares). No RTL change.
+     - None yet. ``faulty_spare`` covers a bad spare row with a new spare
+       row only. A top-level case with a bad spare-row cell covered by a
+       spare column, and one with a bad crossing cell, has not been
+       written.
    * - DR-22
      - A fuse word with its valid bit clear and other bits blown is read as
        blank and reused, so every later programming ends in a mismatch, and

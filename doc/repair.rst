@@ -165,6 +165,15 @@ spare 0, and each record is sent from bit 18 down to bit 0.
 ``o_rep_shift`` is 1 for exactly ``L`` cycles in each pass, and it may drop
 between records while the RAM is read.
 
+The array must apply the active settings of a bank as follows. A word
+whose row has a responding spare row (valid and not retired) and whose
+column has no responding spare column is served by the spare row. A word
+whose column has a responding spare column and whose row has none is
+served by the spare column. A word whose row and column both have one is
+served by the cell where that spare row and that spare column cross, which
+belongs to neither line's main array. Every other word is served by the
+main array.
+
 The first pass loads the records. ``o_rep_update`` is then 1 for one cycle.
 The second pass sends the same bits again, and at each shift the bit on
 ``i_rep_sdi`` must equal the bit on ``o_rep_sdo``, because it is the bit
