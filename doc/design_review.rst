@@ -281,8 +281,12 @@ list.
        blank and reused, so every later programming ends in a mismatch, and
        after a reset the word reads as a record of the wrong row.
      - medium
-     - None yet.
-     - None.
+     - Such a word is damaged. Its spare is counted as used, never merged
+       into, programmed or read back, goes into the chains as 0 and shows
+       bit 19 in REP_REC_DATA (``doc/repair.rst``, fuse records at reset).
+     - Repair bench, damaged fuse words: three damaged words loaded, a row
+       and a column merged and programmed around them, chains, counts,
+       window and fuse contents checked, and a second load.
    * - DR-23
      - The checker accepts column order with one word per word line, and
        column order with the tiled class and a word-line selection, whose

@@ -81,7 +81,9 @@ A reset of one domain alone never corrupts the other domain:
   normally. Registers read their reset values.
 - After every engine reset the repair interface reads the fuse records back
   and loads them into the soft-repair chains. START and the repair commands
-  are refused until REP_STATUS.LOADING falls (see the repair section).
+  are refused until REP_STATUS.LOADING falls (see the repair section). A
+  fuse word read with its valid bit clear and another bit set is damaged,
+  and its spare is never used.
 
 Ports
 -----

@@ -359,12 +359,13 @@ Repair window
      - REP_REC_DATA
      - RO
      - Loaded record selected by REP_REC_SEL: [16:0] address, [17] retired,
-       [18] valid
+       [18] valid, [19] damaged (the spare's fuse word read at reset with
+       valid clear and another bit set)
    * - 0x0C
      - REP_USED
      - RO
-     - Spares in use in the selected channel and bank: [3:0] rows,
-       [10:8] columns
+     - Spares in use in the selected channel and bank, damaged spares
+       included: [3:0] rows, [10:8] columns
    * - 0x10
      - REP_FUSE_WORDS
      - RO

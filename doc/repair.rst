@@ -30,8 +30,9 @@ the fuses as described below.
 
 The analyzers are seeded from the records. For each channel and bank,
 ``o_used`` gives the number of row records and column records with valid
-set, retired or not, so an analyzer never allocates a spare that has been
-used before.
+set, retired or not, plus the damaged spares of each kind (see below), so
+an analyzer never allocates a spare that has been used before or that
+cannot hold a record.
 
 A verdict counts as complete when its complete bit is set and it reads
 repairable or unrepairable. Banks above banks_m1 and channels that are not
@@ -54,8 +55,14 @@ in the first test.
    CH x BANKS x 12 words are read (384 in the small build, 3,072 in the
    large build).
 #. A word with bit 18 (valid) set is loaded as the record of its spare,
-   with bits [18:0] as read. Bits [31:19] are ignored. A word with bit 18
-   clear leaves its spare free.
+   with bits [18:0] as read. Bits [31:19] are ignored. A word that reads
+   0 leaves its spare free.
+#. A word with bit 18 clear and any other bit set is damaged. Its record
+   stays 0, so it goes into the chains as 0 and the spare does not
+   respond. The spare counts as used in ``o_used`` and REP_USED, never
+   receives a record in a merge, and its word is never written or read
+   back by FUSE_PROGRAM. REP_REC_DATA shows the spare with bit 19 set.
+   The mark lasts until the next reset, which reads the word again.
 #. A retired record is loaded retired. Its spare counts as used in
    ``o_used`` and is never given out again, and it goes into the chains
    with retired set, so the spare does not respond.
@@ -136,7 +143,8 @@ later, for every channel at once. Row addresses are taken in the order
    the analyzer allocated a new spare for an address that was already
    repaired. This way only one spare responds to an address.
 #. The new record (valid, not retired, the address) goes into the lowest
-   spare of that kind whose record is not valid. If there is none, the
+   spare of that kind whose record is not valid and that is not damaged.
+   If there is none, the
    command ends with ``REP_NO_SPARE``. That bank keeps its records
    unchanged, banks merged before it stay merged, and the chains are not
    shifted.
@@ -234,9 +242,9 @@ spare} with the spare in the low 4 bits. The word holds the record in
 only gains bits over time (valid, then retired), so a word is programmed
 again when its spare is retired. Because the records are read back at
 reset, a new record always goes to a spare whose word was read blank, after
-the records already in the fuses. A word that reads with valid clear but
-other bits set is taken as blank, and programming it later ends with
-``REP_FUSE_MISMATCH``.
+the records already in the fuses. A damaged word is skipped, because
+a record written over its blown bits would read back wrong and, after a
+reset, be loaded with a wrong address or not at all.
 
 Fuse handshake
 ~~~~~~~~~~~~~~

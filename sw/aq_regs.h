@@ -124,6 +124,7 @@
 #define AQ_REP_REC_ADDR(v) ((v) & 0x1FFFFu)
 #define AQ_REP_REC_RETIRED (1u << 17)
 #define AQ_REP_REC_VALID (1u << 18)
+#define AQ_REP_REC_DAMAGED (1u << 19)
 
 /* Checker error codes (ERROR.CHK_ERR) */
 enum aq_chk_err {

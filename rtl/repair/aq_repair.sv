@@ -37,7 +37,7 @@ module aq_repair
   localparam int unsigned LINES = CHANNELS * BANKS;
   localparam int unsigned LINE_AW = CH_W + BANK_W;
   localparam int unsigned RECS_W = SPARES * REP_REC_W;
-  localparam int unsigned LINE_W = RECS_W + SPARES;
+  localparam int unsigned LINE_W = RECS_W + 2 * SPARES;
   localparam int unsigned SPARE_W = 4;
   localparam int unsigned BIT_CNT_W = 5;
   localparam int unsigned ISSUE_W = CH_W + 1;
@@ -122,11 +122,13 @@ module aq_repair
   logic [LINES-1:0] line_valid_r;
   rep_rec_t [SPARES-1:0] line_r;
   logic [SPARES-1:0] pend_r;
+  logic [SPARES-1:0] damaged_r;
   logic [SPARES-1:0] word_done_r;
   logic [SPARES-1:0] line_changed;
   logic line_wrote_r;
   logic word_todo;
   rep_rec_t fuse_record;
+  logic fuse_damaged;
   bank_alloc_t alloc_r;
   bank_used_t [CHANNELS-1:0][BANKS-1:0] used_r;
   logic [BANK_W-1:0] alloc_bank_r;
@@ -172,6 +174,7 @@ module aq_repair
   logic [LINE_AW-1:0] fsm_ram_addr;
   rep_rec_t [SPARES-1:0] ram_line;
   logic [SPARES-1:0] ram_pend;
+  logic [SPARES-1:0] ram_damaged;
 
   // Window
   win_state_e win_state_r;
@@ -186,8 +189,12 @@ module aq_repair
   logic [LINE_AW-1:0] sel_line;
 
   assign ram_line = ram_rdata[RECS_W-1:0];
-  assign ram_pend = ram_rdata[LINE_W-1-:SPARES];
+  assign ram_pend = ram_rdata[RECS_W+:SPARES];
+  assign ram_damaged = ram_rdata[LINE_W-1-:SPARES];
   assign fuse_record = i_fuse_rdata[REP_REC_W-1] ? rep_rec_t'(i_fuse_rdata[REP_REC_W-1:0]) : '0;
+
+  // A word without the valid bit but with any other bit blown can never take a record
+  assign fuse_damaged = !i_fuse_rdata[REP_REC_W-1] && (i_fuse_rdata != '0);
   assign sel_line = {sel_ch_r[CH_W-1:0], sel_bank_r[BANK_W-1:0]};
   assign sel_in_range = (32'(sel_spare_r) < SPARES) && (32'(sel_bank_r) < BANKS) &&
       (32'(sel_ch_r) < CHANNELS);
@@ -222,6 +229,7 @@ module aq_repair
   // Merge one allocation entry into the line
   aq_repair_merge u_merge (
       .i_line       (line_r),
+      .i_damaged    (damaged_r),
       .i_alloc      (alloc_r),
       .i_spare      (spare_r),
       .o_entry_valid(entry_valid),
@@ -284,7 +292,7 @@ module aq_repair
   assign ram_en = fsm_ram_en || win_ram;
   assign ram_we = fsm_ram_we;
   assign ram_addr = fsm_ram_en ? fsm_ram_addr : sel_line;
-  assign ram_wdata = {pend_r, line_r};
+  assign ram_wdata = {damaged_r, pend_r, line_r};
 
   // Loaded records, one line per channel and bank
   aq_ram_1rw #(
@@ -308,6 +316,7 @@ module aq_repair
       loading_r <= 1'b1;
       load_fail_r <= 1'b0;
       pend_r <= '0;
+      damaged_r <= '0;
       word_done_r <= '0;
       line_wrote_r <= 1'b0;
       fuse_cmd_r <= 1'b0;
@@ -458,8 +467,9 @@ module aq_repair
         end
 
         RS_M_READ: begin
-          line_r  <= line_valid_r[{ch_r, bank_r}] ? ram_line : '0;
-          pend_r  <= line_valid_r[{ch_r, bank_r}] ? ram_pend : '0;
+          line_r <= line_valid_r[{ch_r, bank_r}] ? ram_line : '0;
+          pend_r <= line_valid_r[{ch_r, bank_r}] ? ram_pend : '0;
+          damaged_r <= line_valid_r[{ch_r, bank_r}] ? ram_damaged : '0;
           alloc_r <= i_alloc[ch_r];
           spare_r <= '0;
           state_r <= RS_M_ENTRY;
@@ -571,6 +581,7 @@ module aq_repair
         RS_F_LINE_DATA: begin
           line_r       <= line_valid_r[{ch_r, bank_r}] ? ram_line : '0;
           pend_r       <= line_valid_r[{ch_r, bank_r}] ? ram_pend : '0;
+          damaged_r    <= line_valid_r[{ch_r, bank_r}] ? ram_damaged : '0;
           word_done_r  <= '0;
           line_wrote_r <= 1'b0;
           spare_r      <= '0;
@@ -697,6 +708,7 @@ module aq_repair
             fuse_req_r <= 1'b0;
             wait_r <= '0;
             line_r[spare_r] <= fuse_record;
+            damaged_r[spare_r] <= fuse_damaged;
             if (spare_r != SPARE_W'(SPARES - 1)) begin
               spare_r     <= spare_r + 1'b1;
               fuse_addr_r <= {ch_r, bank_r, spare_r + 1'b1};
@@ -850,7 +862,7 @@ module aq_repair
 
         WIN_DATA: begin
           if (sel_in_range && line_valid_r[sel_line]) begin
-            rsp_rdata_r <= REG_DW'(ram_line[sel_spare_r]);
+            rsp_rdata_r <= REG_DW'({ram_damaged[sel_spare_r], ram_line[sel_spare_r]});
           end
           rsp_ready_r <= 1'b1;
           win_state_r <= WIN_RESP;

@@ -4,6 +4,7 @@ module aq_repair_merge
   import aq_pkg::*;
 (
     input  rep_rec_t    [         SPARES-1:0] i_line,
+    input  logic        [         SPARES-1:0] i_damaged,
     input  bank_alloc_t                       i_alloc,
     input  logic        [                3:0] i_spare,
     output logic                              o_entry_valid,
@@ -48,7 +49,7 @@ module aq_repair_merge
         if (i_line[s].valid && !i_line[s].retired && (i_line[s].addr == entry_addr)) begin
           merged[s].retired = 1'b1;
         end
-        if (!i_line[s].valid) begin
+        if (!i_line[s].valid && !i_damaged[s]) begin
           free_found = 1'b1;
           free_slot  = SPARE_W'(s);
         end
@@ -66,10 +67,10 @@ module aq_repair_merge
     rows = '0;
     cols = '0;
     for (int s = 0; s < SPARE_ROWS; s++) begin
-      rows = rows + SPARE_ROW_CNT_W'(i_line[s].valid);
+      rows = rows + SPARE_ROW_CNT_W'(i_line[s].valid || i_damaged[s]);
     end
     for (int s = SPARE_ROWS; s < SPARES; s++) begin
-      cols = cols + SPARE_COL_CNT_W'(i_line[s].valid);
+      cols = cols + SPARE_COL_CNT_W'(i_line[s].valid || i_damaged[s]);
     end
   end
 

@@ -58,6 +58,7 @@ module tb_repair;
   bank_alloc_t alloc_tab[CHANNELS][BANKS];
   rep_rec_t ref_rec[CHANNELS][BANKS][SPARES];
   rep_rec_t ref_fused[CHANNELS][BANKS][SPARES];
+  logic [FUSE_DW-1:0] ref_damaged[CHANNELS][BANKS][SPARES];
 
   always #(CLK_HALF) clk = !clk;
 
@@ -185,6 +186,16 @@ module tb_repair;
     return 32'(rec);
   endfunction
 
+  // A damaged fuse word holds its spare without a record
+  function automatic logic spare_used(input int c, input int b, input int s);
+    return ref_rec[c][b][s].valid || (ref_damaged[c][b][s] != '0);
+  endfunction
+
+  // REP_REC_DATA: the record, with the damaged flag in bit 19
+  function automatic logic [31:0] window_bits(input int c, input int b, input int s);
+    return rec_bits(ref_rec[c][b][s]) | (32'(ref_damaged[c][b][s] != '0) << 19);
+  endfunction
+
   // Reference merge written from the merge rules
   function automatic rep_err_e ref_merge(input int c, input int b);
     bank_alloc_t a;
@@ -204,7 +215,8 @@ module tb_repair;
           ref_rec[c][b][s].retired = 1'b1;
       end
       slot = -1;
-      for (int s = hi - 1; s >= lo; s--) if (!ref_rec[c][b][s].valid) slot = s;
+      for (int s = hi - 1; s >= lo; s--)
+      if (!ref_rec[c][b][s].valid && ref_damaged[c][b][s] == '0) slot = s;
       if (slot < 0) return REP_NO_SPARE;
       ref_rec[c][b][slot] = '{valid: 1'b1, retired: 1'b0, addr: addr};
     end
@@ -294,8 +306,8 @@ module tb_repair;
         rows = 0;
         cols = 0;
         for (int s = 0; s < SPARES; s++) begin
-          if (ref_rec[c][b][s].valid && s < SPARE_ROWS) rows++;
-          if (ref_rec[c][b][s].valid && s >= SPARE_ROWS) cols++;
+          if (spare_used(c, b, s) && s < SPARE_ROWS) rows++;
+          if (spare_used(c, b, s) && s >= SPARE_ROWS) cols++;
         end
         if (int'(used[c][b].rows) != rows || int'(used[c][b].cols) != cols) bad++;
       end
@@ -311,7 +323,7 @@ module tb_repair;
       s = $urandom_range(0, SPARES - 1);
       win(1'b1, 8'h04, 32'(s) | (32'(b) << 8) | (32'(c) << 16), value, rsp_err);
       win(1'b0, 8'h08, 0, value, rsp_err);
-      if (rsp_err || value != rec_bits(ref_rec[c][b][s])) bad++;
+      if (rsp_err || value != window_bits(c, b, s)) bad++;
       win(1'b0, 8'h0C, 0, value, rsp_err);
       if (value != (32'(used[c][b].rows) | (32'(used[c][b].cols) << 8))) bad++;
     end
@@ -390,7 +402,7 @@ module tb_repair;
         for (int s = 0; s < SPARES; s++) begin
           int a;
           a = (c << (BANK_W + 4)) | (b << 4) | s;
-          if (fuse_mem[a] != rec_bits(ref_rec[c][b][s])) bad++;
+          if (fuse_mem[a] != (ref_damaged[c][b][s] | rec_bits(ref_rec[c][b][s]))) bad++;
         end
     check({what, ": fuse words hold the records"}, bad == 0);
   endtask
@@ -451,6 +463,7 @@ module tb_repair;
           int a;
           a = (c << (BANK_W + 4)) | (b << 4) | s;
           ref_rec[c][b][s] = fuse_mem[a][18] ? rep_rec_t'(fuse_mem[a][REP_REC_W-1:0]) : '0;
+          ref_damaged[c][b][s] = fuse_mem[a][18] ? '0 : fuse_mem[a];
           ref_fused[c][b][s] = ref_rec[c][b][s];
         end
   endtask
@@ -479,8 +492,9 @@ module tb_repair;
       active[c] = '0;
       for (int b = 0; b < BANKS; b++)
       for (int s = 0; s < SPARES; s++) begin
-        ref_rec[c][b][s]   = '0;
-        ref_fused[c][b][s] = '0;
+        ref_rec[c][b][s]     = '0;
+        ref_fused[c][b][s]   = '0;
+        ref_damaged[c][b][s] = '0;
       end
     end
     for (int a = 0; a < FUSE_WORDS; a++) fuse_mem[a] = '0;
@@ -729,11 +743,63 @@ module tb_repair;
     reset_and_load(REP_OK, "second load");
     check_records("second load");
 
+    $display("test: damaged fuse words are skipped, never loaded or programmed");
+    begin
+      int b;
+      int damaged_row;
+      int damaged_col;
+      // Pick a bank of channel 0 with two free spares of each kind
+      b = -1;
+      for (int bank = 2; bank < BANKS; bank++) begin
+        int free_rows;
+        int free_cols;
+        free_rows = 0;
+        free_cols = 0;
+        for (int s = 0; s < SPARES; s++) begin
+          if (!ref_rec[0][bank][s].valid && s < SPARE_ROWS) free_rows++;
+          if (!ref_rec[0][bank][s].valid && s >= SPARE_ROWS) free_cols++;
+        end
+        if (free_rows >= 2 && free_cols >= 2) b = bank;
+      end
+      check("a bank with two free spares of each kind", b >= 0);
+      if (b < 0) b = BANKS - 1;
+      damaged_row = -1;
+      damaged_col = -1;
+      for (int s = SPARE_ROWS - 1; s >= 0; s--) if (!ref_rec[0][b][s].valid) damaged_row = s;
+      for (int s = SPARES - 1; s >= SPARE_ROWS; s--) if (!ref_rec[0][b][s].valid) damaged_col = s;
+      // Address bits without valid, retired without valid, and a blown bit above the record
+      fuse_mem[(b<<4)|damaged_row] = 32'h0000_1234;
+      fuse_mem[(b<<4)|damaged_col] = 32'h0002_0000;
+      if (fuse_mem[(1<<(BANK_W+4))|(2<<4)|(SPARES-1)] == '0)
+        fuse_mem[(1<<(BANK_W+4))|(2<<4)|(SPARES-1)] = 32'h0100_0000;
+      records_from_fuses();
+      reset_and_load(REP_OK, "load with damaged words");
+      check_records("load with damaged words");
+      new_test();
+      clear_alloc();
+      alloc_tab[0][b].rows = 1;
+      alloc_tab[0][b].row_addr[0] = ROW_W'(17'h1_5555);
+      alloc_tab[0][b].cols = 1;
+      alloc_tab[0][b].col_addr[0] = COL_W'(6'h2A);
+      check("damaged words take no record", ref_merge(0, b) == REP_OK);
+      run_fuse(REP_OK, "fuse around damaged words");
+      check_fuses("fuse around damaged words");
+      run_command(1'b0, REP_OK, "soft repair around damaged words");
+      check_records("soft repair around damaged words");
+      records_from_fuses();
+      reset_and_load(REP_OK, "load after programming around damaged words");
+      check_records("load after programming around damaged words");
+    end
+
     $display("test: a macro that stops answering during the load");
     fuse_dead_after = fuse_reads + 2 * SPARES + 3;
     for (int c = 0; c < CHANNELS; c++)
     for (int b = 0; b < BANKS; b++)
-    for (int s = 0; s < SPARES; s++) if (c != 0 || b > 1) ref_rec[c][b][s] = '0;
+    for (int s = 0; s < SPARES; s++)
+    if (c != 0 || b > 1) begin
+      ref_rec[c][b][s] = '0;
+      ref_damaged[c][b][s] = '0;
+    end
     reset_and_load(REP_FUSE_TIMEOUT, "load with a dead macro");
     check("request dropped after the load timeout", !fuse_req);
     win(1'b0, 8'h00, 0, value, rsp_err);
@@ -755,8 +821,8 @@ module tb_repair;
         rows = 0;
         cols = 0;
         for (int s = 0; s < SPARES; s++) begin
-          if (ref_rec[c][b][s].valid && s < SPARE_ROWS) rows++;
-          if (ref_rec[c][b][s].valid && s >= SPARE_ROWS) cols++;
+          if (spare_used(c, b, s) && s < SPARE_ROWS) rows++;
+          if (spare_used(c, b, s) && s >= SPARE_ROWS) cols++;
         end
         if (int'(used[c][b].rows) != rows || int'(used[c][b].cols) != cols) bad++;
       end
