@@ -91,8 +91,8 @@ Figures measured in this repository, with the command that measured each. None h
 | top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port | at least 97 % of slots, within 3 % of 194N | 99.76 % of column slots, 100.24 % of 194N on every channel at both latencies | `make rate` (`rate_8`, `rate_63`) |
 | column-slot use in the scheduler bench, both builds, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
 | operation counts, every algorithm, 256 words per channel with non-identity scrambles, a true/complement map and row twists, data checked | the thesis formula | exactly the formula on every channel (table below) | `make test` (`algo_*`) |
-| detection, march tests (March C-, A, B: stuck-at, transition, inversion and idempotent coupling; RAW1, RAW: write-opened dynamic read destructive, deceptive read destructive, incorrect read) and tiled Type-1 (static, passive and active NPSF on the physical Type-1 neighborhood), small build, measured before the scheduler, analyzer and address-generator changes of this release were merged | at least 99 % of at least 2,000 instances per class | 2,045 to 2,047 of as many for each of the 21 pairs, no miss | `make detect` (`CLAIMS` set to these pairs) |
-| detection, the other algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build | at least 99 % of at least 2,000 instances per class | 100 % for 15 of 19 pairs (two-group Type-1 static, passive and active NPSF; Delta-type static and passive NPSF; bit-line influence; NLTF static, passive and active; MD2 read destructive, deceptive read destructive, incorrect read, dynamic transition, write destructive). Missed: Delta-type active NPSF 1,775 of 2,046 (86.75 %), word-line sensitive 1,823 of 2,044 (89.19 %) in both variants, resistive opens 1,878 of 2,042 (91.97 %) | `make detect` (`CLAIMS` set to these pairs) |
+| detection, march tests (March C-, A, B: stuck-at, transition, inversion and idempotent coupling; RAW1, RAW: write-opened dynamic read destructive, deceptive read destructive, incorrect read) and tiled Type-1 (static, passive and active NPSF on the physical Type-1 neighborhood), small build | at least 99 % of at least 2,000 instances per class | 2,045 to 2,047 of as many for each of the 21 pairs, no miss | `make detect` (`CLAIMS` set to these pairs) |
+| detection, the other algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build | at least 99 % of at least 2,000 instances per class | 100 % for 17 of 18 pairs (two-group Type-1 static, passive and active NPSF; Delta-type static, passive and active NPSF; bit-line influence; word-line sensitive in both variants; NLTF static, passive and active; MD2 read destructive, deceptive read destructive, incorrect read, dynamic transition, write destructive), 2,016 to 2,048 of as many for each. The resistive-open pair has not been run since the `CFN_RES_OPEN` groups changed. Before the change it reached 1,878 of 2,042 (91.97 %) | `make detect` (`CLAIMS` set to these pairs) |
 | analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search) | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver | `make ra-figure` |
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model | no error | no error in 3,353,122 states (not rerun after the registered port) | `make model` |
@@ -122,9 +122,9 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 
 - Rows are left open across tests (design review DR-15). End, abort, isolation and a bound error issue no PREA, so a test started right after another can begin with an ACT to an open bank.
 - The design-review cases DR-18 (analyzer finalized with reads still in flight), DR-19 (late returns of one test reaching the next), DR-21 (which spare serves the crossing of a spare row and a spare column), DR-22 (a damaged fuse word is reused) and the document conflicts DR-24 to DR-27 have no fix yet.
-- `fault_delta_active`, `fault_nwsf` and `fault_resistive_open` fail: 3, 3 and 2 of 24 injected instances are missed, the same misses as in the detection figure.
+- `fault_resistive_open` failed with 2 of 24 injected instances missed, the same misses as in the detection figure, before the `CFN_RES_OPEN` groups changed. It has not been run since.
 - `wordline_flood` fails its own check that the analyzer input FIFO backs up: the level peaks at 6 of 128, so backpressure is not exercised there. Its other checks (exact counts past the FIFO overflow, must-repair at once, a later column fault still repaired, verdict against the solver) pass.
-- Detection misses its 99 % target for three claims: Delta-type active NPSF (86.75 %), word-line sensitive faults under both word-line tests (89.19 %) and resistive opens under the resistive-open test (91.97 %). The Delta-type and word-line misses are instances that cannot fire: the generator draws Delta-type aggressors outside the array, and word-line coupled cells at the value that keeps the fault from firing (section 5.6.1 of the thesis). The resistive-open misses are opens on the upper word line of a pair in the last column: with Cp specified as a checkerboard of stored charge, the first dummy read of steps 3 and 5 on the folded array pushes the weak cell toward its correct value, against requirement (ii) of section 7.7, so the specification of the `CFN_RES_OPEN` group must change (a checkerboard of logic data removes the misses in a replay of the model's rules). The large-build detection run of the tiled Type-1 classes has not been run, and the march and tiled figures were measured before this release's scheduler and address-generator changes were merged.
+- Detection of resistive opens under the resistive-open test (91.97 %) was measured before the `CFN_RES_OPEN` groups became a checkerboard of sense-amplifier levels and has not been measured since. With the groups as a checkerboard of stored charge, the first dummy read of steps 3 and 5 on the folded array pushed a weak cell on the upper word line of a pair in the last column toward its correct value, against requirement (ii) of section 7.7. The large-build detection run of the tiled Type-1 classes has not been run.
 - The command rate has been measured in the small build only. The large build has not run the rate test, and `make rate` or `make detect` with `BUILD=large` needs the testbench built with `TOP_LARGE_ALL=1`, which has not been done.
 - The large build runs the seven core tests only. Its testbench with every test group (algorithm, fault-class and repair tests) did not fit the compiler in 24 GiB with four files compiled at once, so `algo_delta`, `algo_nltf`, `algo_resistive_open` and `repair_retest` have not run in the large build.
 - March MD2 is written as 66N against the thesis's 70N, because the thesis prints 66 operations per word and no other form of the test.
