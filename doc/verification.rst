@@ -425,7 +425,7 @@ run with the identity layout.
      - ``nwsf``
    * - ``nltf``
      - ``nltfs``, ``nltfp``, ``nltfa``
-   * - ``resistive_open``
+   * - ``resistive_open``, ``resistive_open_reads`` (three reads per word)
      - ``ropen``
    * - ``march_raw1``, ``march_raw``
      - ``drdf``, ``ddrdf``, ``dirf``, each opened by a write

@@ -26,7 +26,7 @@ else
     march_a:cfin march_a:cfid march_b:saf march_b:tf march_b:cfin march_b:cfid
     tiled:snpsf tiled:pnpsf tiled:anpsf two_group:snpsf two_group:pnpsf two_group:anpsf
     delta:dsnpsf delta:dpnpsf delta:danpsf bit_line:bli nwsf:nwsf nwsf_multiple:nwsf
-    nltf:nltfs nltf:nltfp nltf:nltfa resistive_open:ropen
+    nltf:nltfs nltf:nltfp nltf:nltfa resistive_open:ropen resistive_open_reads:ropen
     march_raw1:drdf march_raw1:ddrdf march_raw1:dirf
     march_raw:drdf march_raw:ddrdf march_raw:dirf
     march_md2:drdf march_md2:ddrdf march_md2:dirf march_md2:dtf march_md2:dwdf"}

@@ -92,7 +92,7 @@ Figures measured in this repository, with the command that measured each. None h
 | column-slot use in the scheduler bench, both builds, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
 | operation counts, every algorithm, 256 words per channel with non-identity scrambles, a true/complement map and row twists, data checked | the thesis formula | exactly the formula on every channel (table below) | `make test` (`algo_*`) |
 | detection, march tests (March C-, A, B: stuck-at, transition, inversion and idempotent coupling; RAW1, RAW: write-opened dynamic read destructive, deceptive read destructive, incorrect read) and tiled Type-1 (static, passive and active NPSF on the physical Type-1 neighborhood), small build | at least 99 % of at least 2,000 instances per class | 2,045 to 2,047 of as many for each of the 21 pairs, no miss | `make detect` (`CLAIMS` set to these pairs) |
-| detection, the other algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build | at least 99 % of at least 2,000 instances per class | 100 % for 17 of 18 pairs (two-group Type-1 static, passive and active NPSF; Delta-type static, passive and active NPSF; bit-line influence; word-line sensitive in both variants; NLTF static, passive and active; MD2 read destructive, deceptive read destructive, incorrect read, dynamic transition, write destructive), 2,016 to 2,048 of as many for each. The resistive-open pair has not been run since the `CFN_RES_OPEN` groups changed. Before the change it reached 1,878 of 2,042 (91.97 %) | `make detect` (`CLAIMS` set to these pairs) |
+| detection, the other algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build | at least 99 % of at least 2,000 instances per class | 100 % for 17 of 19 pairs (two-group Type-1 static, passive and active NPSF; Delta-type static, passive and active NPSF; bit-line influence; word-line sensitive in both variants; NLTF static, passive and active; MD2 read destructive, deceptive read destructive, incorrect read, dynamic transition, write destructive), 2,016 to 2,048 of as many for each. The two resistive-open pairs, with one and with three reads per word, have not been run since the `CFN_RES_OPEN` groups changed. Before the change the first reached 1,878 of 2,042 (91.97 %) | `make detect` (`CLAIMS` set to these pairs) |
 | analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search) | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver | `make ra-figure` |
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model | no error | no error in 3,353,122 states (not rerun after the registered port) | `make model` |
