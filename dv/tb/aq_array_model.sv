@@ -101,6 +101,15 @@ module aq_array_model
   int unsigned idle_run = 0;
   bit first_ref_of_test = 1;
 
+  // Refresh progress
+  longint unsigned columns_since_ref = 0;
+  longint idle_refresh_interval = -1;
+
+  // Opening PREA of a test, owed after every reset and whenever a bank is open at the start
+  bit prea_since_reset = 0;
+  bit prea_owed = 0;
+  bit test_commands_seen = 0;
+
   // Tags
   int unsigned rd_issued = 0;
   int unsigned reset_cycles = 0;
@@ -235,6 +244,8 @@ module aq_array_model
   endfunction
 
   // Call just before writing START
+  // The bank state, its timers and the returns still owed are kept, because the array does not
+  // see the start: an ACT to a bank left open by the last test is a violation.
   function automatic void start_test();
     rd_issued = 0;
     errors = 0;
@@ -244,7 +255,10 @@ module aq_array_model
     pause_in_interval = 0;
     refresh_overdue_flagged = 0;
     first_ref_of_test = 1;
-    return_queue.delete();
+    columns_since_ref = 0;
+    idle_refresh_interval = -1;
+    prea_owed = !prea_since_reset || open_banks() != 0;
+    test_commands_seen = 0;
     rd_log.delete();
     return_log.delete();
     acts = 0;
@@ -262,8 +276,23 @@ module aq_array_model
     first_command = -1;
     last_command = -1;
     longest_idle_after_prea = 0;
-    clear_banks();
   endfunction
+
+  function automatic int open_banks();
+    int count = 0;
+    for (int b = 0; b < BANKS; b++) count += bank_open[b];
+    return count;
+  endfunction
+
+  // The first command of a test that owes a PREA must be that PREA
+  task automatic check_opening(bit row_fire, bit col_fire);
+    if (!started || test_commands_seen || !(row_fire || col_fire)) return;
+    test_commands_seen = 1;
+    if (prea_owed && (col_fire || i_row_cmd != ROW_PREA))
+      violation($sformatf("test begins with %s, but %s", col_fire ? "a column command" :
+                          i_row_cmd.name(), prea_since_reset ? "a bank is open" :
+                          "no PREA since reset"));
+  endtask
 
   function automatic int unsigned effective(int unsigned value);
     return (value == 0) ? 1 : value;
@@ -768,6 +797,16 @@ module aq_array_model
                 "refresh early: REF %0d cycles after the last, tREFI %0d", interval, t_refi));
   endtask
 
+  // An accepted tREFI leaves room for an ACT and its column commands after every tRFC, so two
+  // REFs with no column command between them, while operations remain, break that guarantee. An
+  // interval that has a pause or a refused command is exempt.
+  task automatic check_refresh_progress();
+    if (!first_ref_of_test && columns_since_ref == 0 && !pause_in_interval &&
+        blocked_in_interval == 0 && idle_refresh_interval < 0)
+      idle_refresh_interval = cycle;
+    columns_since_ref = 0;
+  endtask
+
   // Soft repair
   // A repaired row or column is served by its spare, and a word on both goes to the cell where
   // the spare row crosses the spare column. Spare cells use keys that no logical word can have.
@@ -849,7 +888,10 @@ module aq_array_model
     reset_cycles = rst_n ? 0 : reset_cycles + 1;
     if (!rst_n) begin
       if (reset_cycles > 3 && (i_row_valid || i_col_valid)) violation("command presented in reset");
-      clear_banks();
+
+      // The array keeps its open rows through the engine's reset
+      prea_since_reset = 0;
+      pair_open = 0;
       return_queue.delete();
       o_row_ready <= 0;
       o_col_ready <= 0;
@@ -873,6 +915,7 @@ module aq_array_model
           longest_idle_after_prea = cycle - last_prea;
       end
 
+      check_opening(row_fire, col_fire);
       if (col_fire || row_fire) begin
         if (first_command < 0) first_command = cycle;
         last_command = cycle;
@@ -882,6 +925,12 @@ module aq_array_model
       // Column lane
       if (col_fire) begin
         check_column(row_fire);
+        columns_since_ref++;
+        if (idle_refresh_interval >= 0) begin
+          violation($sformatf("no column command between the REF at cycle %0d and the one before",
+                              idle_refresh_interval));
+          idle_refresh_interval = -1;
+        end
         if (t_refi != 0 && refresh_base >= 0 && !pause_in_interval && !refresh_overdue_flagged &&
             cycle - refresh_base > refresh_limit()) begin
           violation(
@@ -952,12 +1001,14 @@ module aq_array_model
           end
           ROW_PREA: begin
             preas++;
+            prea_since_reset = 1;
             for (int k = 0; k < BANKS; k++) bank_open[k] = 0;
             t_prea_all = cycle;
             last_prea  = cycle;
           end
           default: begin
             refs++;
+            if (t_refi != 0 && started) check_refresh_progress();
             t_last_ref = cycle;
             refresh_all();
             refresh_base = cycle;

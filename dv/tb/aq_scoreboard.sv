@@ -103,6 +103,13 @@ module aq_scoreboard
   longint pause_length = 0;
   bit pause_armed = 0;
   longint pause_shortfall = 0;
+  bit prea_drained = 0;
+  bit refresh_owed = 0;
+  longint first_command = -1;
+  longint last_ref = -1;
+  int outstanding_before = 0;
+  int classing_before = 0;
+  bit column_was_reread = 0;
 
   function automatic void mismatch(string text);
     errors++;
@@ -139,6 +146,10 @@ module aq_scoreboard
     pause_armed = 0;
     pause_prea = -1;
     pause_shortfall = 0;
+    prea_drained = 0;
+    refresh_owed = 0;
+    first_command = -1;
+    last_ref = -1;
     skip_markers();
   endfunction
 
@@ -192,6 +203,7 @@ module aq_scoreboard
     int col = int'(i_col_addr);
     ref_op_t expected_op;
     bit is_reread = 0;
+    column_was_reread = 0;
 
     if (reread_probe && !is_write && reread_in) begin
       int owed = -1;
@@ -252,6 +264,7 @@ module aq_scoreboard
       p.col = col;
       outstanding.push_back(p);
       reread_issues++;
+      column_was_reread = 1;
       return;
     end
 
@@ -371,6 +384,71 @@ module aq_scoreboard
     end
   endfunction
 
+  // Latest cycle in which the refresh of this test falls due. The start cycle is internal, so the
+  // first interval is taken from the first command, which bounds it from above.
+  function automatic longint refresh_due();
+    if (last_ref >= 0) return last_ref + reference.cfg.t_refi;
+    return first_command + reference.cfg.t_refi;
+  endfunction
+
+  // A PREA seen past a pause marker is the pause's own PREA unless a REF follows it. At the
+  // pause's PREA every read must have returned and every re-read must have been answered.
+  function automatic void pause_prea_seen();
+    pause_prea   = cycle;
+    prea_drained = (outstanding_before == 0) && (classing_before == 0);
+  endfunction
+
+  // First command after the pause PREA confirms it, then the drain, the length and an owed refresh
+  function automatic void pause_confirmed(string command);
+    longint after = pause_prea + pause_length + 1;
+    if (!prea_drained)
+      mismatch($sformatf("pause PREA at cycle %0d with reads or re-reads still owed", pause_prea));
+    if (cycle - pause_prea < pause_length + 1) begin
+      pause_shortfall = pause_length + 1 - (cycle - pause_prea);
+      mismatch(
+          $sformatf(
+          "%s %0d cycles after the pause PREA, pause %0d", command, cycle - pause_prea, pause_length
+          ));
+    end
+    if (reference.cfg.t_refi != 0 && refresh_due() + 1 <= after) begin
+      if (command != "ROW_PREA")
+        mismatch($sformatf(
+                 "refresh owed since cycle %0d, first command after the pause is %s",
+                 refresh_due(),
+                 command
+                 ));
+      else refresh_owed = 1;
+    end
+    pause_prea  = -1;
+    pause_armed = 0;
+  endfunction
+
+  // Row handshake against the pause and the owed refresh
+  function automatic void pause_row();
+    string command = i_row_cmd.name();
+    if (refresh_owed) begin
+      if (i_row_cmd != ROW_REF)
+        mismatch($sformatf("%s before the REF owed after the pause", command));
+      refresh_owed = 0;
+    end
+    if (i_row_cmd == ROW_REF && pause_armed && reference.cfg.t_refi == 0)
+      mismatch("REF in a test with a pause, but the reference has no refresh timing");
+    if (pause_prea >= 0) begin
+      if (i_row_cmd == ROW_REF) pause_prea = -1;
+      else pause_confirmed(command);
+    end else if (pause_armed && i_row_cmd == ROW_PREA) pause_prea_seen();
+    if (i_row_cmd == ROW_REF) last_ref = cycle;
+  endfunction
+
+  // Column handshake against the pause and the owed refresh, before the stream is followed
+  function automatic void pause_column();
+    if (refresh_owed) begin
+      mismatch("column command before the REF owed after the pause");
+      refresh_owed = 0;
+    end
+    if (pause_prea >= 0) pause_confirmed(i_col_write ? "WR" : "RD");
+  endfunction
+
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
@@ -378,6 +456,10 @@ module aq_scoreboard
       classing.delete();
       pair_partner_due = 0;
     end else if (active) begin
+      outstanding_before = outstanding.size();
+      classing_before = classing.size();
+      if (first_command < 0 && (i_row_valid && i_row_ready || i_col_valid && i_col_ready))
+        first_command = cycle;
 
       // Timeout of the head
       if (error == CERR_NONE && outstanding.size() > 0 &&
@@ -388,36 +470,18 @@ module aq_scoreboard
 
       // Row lane
       if (i_row_valid && i_row_ready) begin
-        if (i_row_cmd == ROW_PREA && pause_armed && pause_prea < 0) pause_prea = cycle;
-        if (pause_prea >= 0 && i_row_cmd != ROW_PREA && cycle != pause_prea) begin
-          if (cycle - pause_prea < pause_length + 1) begin
-            pause_shortfall = pause_length + 1 - (cycle - pause_prea);
-            mismatch($sformatf(
-                     "%s %0d cycles after the pause PREA, pause %0d",
-                     i_row_cmd.name(),
-                     cycle - pause_prea,
-                     pause_length
-                     ));
-          end
-          pause_prea  = -1;
-          pause_armed = 0;
-        end
+        if (reference != null) pause_row();
         if (i_row_cmd == ROW_ACT) open_row[int'(i_row_bank)] = int'(i_row_addr);
       end
 
       // Column lane
       if (i_col_valid && i_col_ready) begin
-        if (pause_prea >= 0) begin
-          if (cycle - pause_prea < pause_length + 1)
-            mismatch($sformatf(
-                     "column command %0d cycles after the pause PREA, pause %0d",
-                     cycle - pause_prea,
-                     pause_length
-                     ));
-          pause_prea  = -1;
-          pause_armed = 0;
-        end
+        bit waiting;
+        if (reference != null) pause_column();
+        waiting = pause_armed;
         column(i_col_write);
+        if (waiting && !column_was_reread)
+          mismatch("operation past a pause marker issued with no pause PREA before it");
         pair_partner_due = i_col_pair;
       end else if (pair_partner_due && !(i_col_valid && !i_col_ready)) pair_partner_due = 0;
     end

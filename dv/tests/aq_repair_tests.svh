@@ -719,32 +719,50 @@ task automatic test_fuse_load_timeout();
   expect_equal(value[29], 1, "REP_STATUS.LOAD_FAIL after fuse programming");
 endtask
 
-// A word-line short floods the logger while the analyzer runs, in lockstep with clean channels
+// Word-line shorts in one row of every bank flood the analyzer while its store swaps banks
+// A flood confined to one bank cannot back up the analyzer input FIFO: once the row is promoted
+// (at its fifth fail) every later fail is filtered at one a cycle, as fast as fails can arrive.
+// Reading the shorted row of all banks in column order alternates the bank from one fail to the
+// next, so each of the first five fails of every bank needs the store loaded with its own bank,
+// a swap of 5 to 9 cycles, while the flood goes on at up to one fail a cycle behind them.
 task automatic test_wordline_flood();
   tb_cfg_t c = default_cfg();
   int bank = 1;
+  int flood_row = 10;
   int peak_level = 0;
+  int store_fails;
+  region_t region;
   logic [31:0] status;
   logic [31:0] value;
   logic [2:0] verdict;
   c.lockstep = 1;
   c.col_bits = 6;
-  c.banks_m1 = 1;
+  c.banks_m1 = (BANKS >= 8) ? 7 : BANKS - 1;
   prepare(c);
+  region = full_region();
 
   note("24 sparse cells in columns 40 to 42, rows 0 to 7, of bank 1 on ch0");
   for (int col = 40; col < 43; col++)
     for (int row = 0; row < 8; row++) stuck_cell(0, bank, row, col, row + col % 8, (row + col) % 2);
 
-  // Promoting row 10 leaves 7 spare rows, so columns 40 to 42 follow in a cascade that stalls the
-  // analyzer input FIFO while the flood goes on
-  note("every word of row 10 fails every read, column 20 fails in rows 11 to 15");
-  for (int col = 0; col < 64; col++) begin
-    stuck_cell(0, bank, 10, col, col % DATA_W, 0);
-    stuck_cell(0, bank, 10, col, (col + 1) % DATA_W, 1);
+  // Promoting row 10 of bank 1 leaves 7 spare rows, so columns 40 to 42 follow in a cascade
+  note($sformatf("every word of row %0d fails every read in banks 0 to %0d, column 20 of bank 1 fails in rows 11 to 15",
+                 flood_row, c.banks_m1));
+  for (int flooded = 0; flooded <= c.banks_m1; flooded++) begin
+    for (int col = 0; col < 64; col++) begin
+      stuck_cell(0, flooded, flood_row, col, col % DATA_W, 0);
+      stuck_cell(0, flooded, flood_row, col, (col + 1) % DATA_W, 1);
+    end
   end
   column_line_fail(0, bank, 20, 11, 15);
-  load_march(c.banks_m1);
+
+  // Sparse cells first, then the flood in column order with the bank innermost, then March C-
+  code.delete();
+  element(code, region, '{w0()});
+  element(code, with_rows(region, 0, 7), '{r0(), w1(), r1(), w0()});
+  element(code, with_rows(region, flood_row, flood_row), '{r0()}, 0, ORDER_COL);
+  march_c_minus(code, region);
+  load_program(code);
   alloc_rows.delete();
   alloc_cols.delete();
   bank_repairable.delete();
@@ -763,8 +781,15 @@ task automatic test_wordline_flood();
     reg_read(REG_STATUS, status);
     if (status[3] || status[4]) break;
   end
-  note($sformatf("analyzer input level peaked at %0d of %0d", peak_level, ANA_FIFO_DEPTH));
-  if (peak_level < 16) fail("the analyzer input FIFO never backed up, so backpressure went untested");
+
+  // Each of the first five fails of every bank takes at least 5 cycles of store swap, and fails
+  // arrive at one a read, so the level must pass half the FIFO before the swaps are over
+  store_fails = 5 * (c.banks_m1 + 1);
+  note($sformatf("analyzer input level peaked at %0d of %0d, %0d fails needed a swap", peak_level,
+                 ANA_FIFO_DEPTH, store_fails));
+  if (peak_level < ANA_FIFO_DEPTH / 2)
+    fail($sformatf("the analyzer input FIFO peaked at %0d, below %0d", peak_level,
+                   ANA_FIFO_DEPTH / 2));
   repeat (20) @(posedge clk);
   for (int ch = 0; ch < CHANNELS; ch++) check_channel(ch);
   check_gfail();
@@ -779,7 +804,11 @@ task automatic test_wordline_flood();
   end
   analyzer_read(0, 8'h0C, value);
   expect_equal(value, 0, "ch0 EARLY");
-  if (!holds(alloc_rows[bank_key(0, bank)], 10)) fail("row 10 has no spare row");
+  for (int flooded = 0; flooded <= c.banks_m1; flooded++)
+    if (!holds(alloc_rows[bank_key(0, flooded)], flood_row))
+      fail($sformatf("row %0d of bank %0d has no spare row", flood_row, flooded));
+  for (int col = 40; col < 43; col++)
+    if (!holds(alloc_cols[bank_key(0, bank)], col)) fail($sformatf("column %0d has no spare column", col));
   if (!holds(alloc_cols[bank_key(0, bank)], 20)) fail("column 20 has no spare column");
   soft_repair();
   run_program();

@@ -895,6 +895,267 @@ task automatic test_repairable();
   end
 endtask
 
+// Copy the DRAM timing into the reference model, which checks the refresh interval
+function automatic void reference_timing(tb_cfg_t c);
+  reference.cfg.t_refi = c.t_refi;
+  reference.cfg.t_rfc = c.t_rfc;
+  reference.cfg.t_rp = c.t_rp;
+  reference.cfg.t_ras = c.t_ras;
+  reference.cfg.t_wr = c.t_wr;
+  reference.cfg.t_rcd = c.t_rcd;
+endfunction
+
+// Least refresh interval the checker accepts
+function automatic longint least_refresh(tb_cfg_t c);
+  int longest = (c.t_ras > c.t_wr) ? c.t_ras : c.t_wr;
+  return longint'(c.t_rfc + c.t_rp + longest + c.t_rcd + 16);
+endfunction
+
+// Refresh interval one below the least accepted value is refused, the least one still makes
+// progress: the array model requires a column command between every two REFs while work remains
+task automatic test_refresh_min();
+  tb_cfg_t c = default_cfg();
+  logic [31:0] status;
+  logic [31:0] value;
+  c.t_rcd = 3;
+  c.t_rp = 3;
+  c.t_ras = 7;
+  c.t_wr = 5;
+  c.t_rfc = 12;
+  c.t_refi = least_refresh(c) - 1;
+  configure(c);
+  reference_timing(c);
+  clear_arrays();
+  code.delete();
+  march_c_minus(code, full_region());
+  load_program(code);
+
+  note($sformatf("tREFI %0d, one below the least accepted value", c.t_refi));
+  start_test(0);
+  wait_done(10_000, status);
+  if (!status[4] || status[3]) fail($sformatf("STATUS %08h, expected CHECK_FAIL alone", status));
+  reg_read(REG_ERROR, value);
+  expect_equal(value[3:0], CHK_REFRESH, "ERROR.CHK_ERR");
+  expect_equal(value[3:0], reference.chk_err, "ERROR.CHK_ERR against the reference");
+  expect_equal(value[12:4], 0, "ERROR.CHK_PC");
+  expect_equal(value[16], 1, "ERROR.CHECK_FAIL");
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    longint unsigned commands;
+    `AQ_GET(ch, commands, array.commands())
+    expect_equal(commands, 0, $sformatf("ch%0d commands of a refused test", ch));
+  end
+  reg_write(REG_CTRL, 32'h4);
+
+  note($sformatf("tREFI %0d, the least accepted value", least_refresh(c)));
+  c.t_refi = least_refresh(c);
+  configure(c);
+  reference_timing(c);
+  clear_arrays();
+  inject_march_faults(0);
+  load_program(code);
+  start_test();
+  run_and_check(600_000);
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    longint unsigned refs;
+    longint unsigned columns;
+    longint first;
+    longint last;
+    `AQ_GET(ch, refs, array.refs)
+    `AQ_GET(ch, columns, array.column_commands())
+    `AQ_GET(ch, first, array.first_command)
+    `AQ_GET(ch, last, array.last_command)
+    note($sformatf("ch%0d: %0d REFs, %0d column commands in %0d cycles", ch, refs, columns,
+                   last - first));
+    if (refs == 0) fail($sformatf("ch%0d issued no REF", ch));
+  end
+endtask
+
+// Pauses with re-reads owed just before them and a refresh owed at their end
+task automatic test_pause_refresh();
+  tb_cfg_t c = default_cfg();
+  fault_t f;
+  region_t region = full_region();
+  c.reread = 3;
+  c.t_refi = 200;
+  configure(c);
+  reference_timing(c);
+  clear_arrays();
+
+  note("stuck-at-1 cell in the last word read before the first pause, on every channel");
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    f = empty_fault();
+    f.cls = FLT_SAF;
+    f.bank = cfg.banks_m1;
+    f.prow = (1 << cfg.row_bits) - 1;
+    f.pcol = (1 << cfg.col_bits) - 1;
+    f.bit_index = (3 * ch + 2) % DATA_W;
+    f.value = 1;
+    inject(ch, f);
+    `AQ_ON_CHANNEL(ch, array.pauses_expected = 1)
+    if (ch % 2 == 1) `AQ_ON_CHANNEL(ch, array.set_backpressure(90, 85))
+  end
+
+  note("pauses of 700 and 1 cycles, tREFI 200");
+  code.delete();
+  element(code, region, '{w0()});
+  element(code, region, '{r0()});
+  pause(code, 700);
+  element(code, region, '{r0(), w1()});
+  pause(code, 1);
+  element(code, region, '{r1()});
+  finish(code);
+  load_program(code);
+  start_test();
+  run_and_check(400_000);
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    sb_counts_t counts;
+    `AQ_GET(ch, counts, board.counts())
+    expect_equal(counts.fail_words, 2, $sformatf("ch%0d failing words", ch));
+    expect_equal(counts.reread_issues, 2 * c.reread, $sformatf("ch%0d re-reads issued", ch));
+    `AQ_ON_CHANNEL(ch, array.pauses_expected = 0)
+  end
+endtask
+
+// Poll STATUS until the engine is idle, as fast as the bus allows
+task automatic wait_idle(longint unsigned limit_cycles);
+  logic [31:0] status;
+  longint started = cycle;
+  do reg_read(REG_STATUS, status); while (status[2] && cycle - started < longint'(limit_cycles));
+  if (status[2]) fail($sformatf("engine still busy after %0d cycles", limit_cycles));
+  note($sformatf("idle after %0d cycles, STATUS %08h", cycle - started, status));
+endtask
+
+// Every channel that ended by itself has closed its banks
+task automatic expect_closed(int hung = -1);
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    int open;
+    if (!cfg.chan_enable[ch] || ch == hung) continue;
+    `AQ_GET(ch, open, array.open_banks())
+    expect_equal(open, 0, $sformatf("ch%0d banks open at the end of the test", ch));
+  end
+endtask
+
+// Port rules and the operation stream of the test that just ended, read from the models alone
+task automatic expect_models_clean(string when);
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    int model_errors;
+    sb_counts_t counts;
+    `AQ_GET(ch, model_errors, array.errors)
+    `AQ_GET(ch, counts, board.counts())
+    expect_equal(model_errors, 0, $sformatf("ch%0d array port rule violations %s", ch, when));
+    expect_equal(counts.errors, 0, $sformatf("ch%0d operation stream mismatches %s", ch, when));
+  end
+endtask
+
+// A test started at once after the last one ended normally or by ABORT
+task automatic test_back_to_back(bit abort_first);
+  tb_cfg_t c = default_cfg();
+  configure(c);
+  clear_arrays();
+  for (int ch = 0; ch < CHANNELS; ch++) inject_march_faults(ch);
+  code.delete();
+  march_c_minus(code, full_region());
+  load_program(code);
+  start_test();
+  if (abort_first) begin
+    repeat (1500) @(posedge clk);
+    note("ABORT");
+    reg_write(REG_CTRL, 32'h2);
+  end
+  wait_idle(300_000);
+  expect_closed();
+  expect_models_clean("in the first test");
+
+  note("second test at once");
+  start_test();
+  run_and_check(300_000, 1);
+endtask
+
+// Isolation with reads in flight: every RD accepted before it is compared, logged and analyzed
+// before the analyzer is finalized, and the next test opens with a PREA on the isolated channel
+task automatic test_isolate_in_flight();
+  tb_cfg_t c = default_cfg();
+  logic [31:0] status;
+  logic [31:0] analyzed;
+  logic [31:0] dropped;
+  int hung = CHANNELS - 1;
+  int records;
+  int after_isolation = 0;
+  longint last_column;
+  c.rd_latency = 40;
+  c.hang_limit = 8;
+  configure(c);
+  clear_arrays();
+  `AQ_ON_CHANNEL(hung, array.storm = 1)
+  code.delete();
+  march_c_minus(code, full_region());
+  load_program(code);
+  start_test();
+
+  note($sformatf("ch%0d: every read fails, column lane refused from 700 cycles on, hang limit %0d, latency %0d",
+                 hung, c.hang_limit, c.rd_latency));
+  `AQ_ON_CHANNEL(hung, array.hang_col_from = cycle + 700)
+  wait_done(300_000, status);
+  repeat (20) @(posedge clk);
+  for (int ch = 0; ch < CHANNELS; ch++) if (ch != hung) check_channel(ch);
+  check_channel(hung, int'(CH_HUNG));
+  check_gfail();
+
+  // Returns after the isolation, counted from the last column handshake
+  `AQ_GET(hung, last_column, array.last_command)
+  `AQ_GET(hung, records, board.record_count())
+  for (int i = 0; 1; i++) begin
+    longint at;
+    int size;
+    `AQ_GET(hung, size, array.return_log.size())
+    if (i >= size) break;
+    `AQ_GET(hung, at, array.return_log[i].cycle)
+    if (at > last_column + c.hang_limit + 1) after_isolation++;
+  end
+  note($sformatf("ch%0d: %0d returns after the isolation, %0d records", hung, after_isolation,
+                 records));
+  if (after_isolation == 0) fail("no read was in flight at the isolation");
+  analyzer_read(hung, 8'h50, analyzed);
+  analyzer_read(hung, 8'h54, dropped);
+  expect_equal(analyzed + dropped, records, $sformatf("ch%0d analyzed plus dropped fails", hung));
+
+  note("hang released, a new test at once");
+  `AQ_ON_CHANNEL(hung, array.hang_col_from = -1)
+  `AQ_ON_CHANNEL(hung, array.storm = 0)
+  clear_arrays();
+  start_test();
+  run_and_check(300_000);
+endtask
+
+// A read returns after its timeout, and a new test is started as soon as the engine is idle: no
+// return of the first test may reach the second
+task automatic test_timeout_then_start();
+  tb_cfg_t c = default_cfg();
+  logic [31:0] value;
+  int owed;
+  c.rd_timeout = 64;
+  c.chan_enable = 1;
+  configure(c);
+  clear_arrays();
+  note("ch0 alone, read 20 returns 100 cycles late, rd_timeout 64");
+  g_chan[0].array.late_reads[20] = 100;
+  code.delete();
+  march_c_minus(code, full_region());
+  load_program(code);
+  start_test();
+  wait_idle(300_000);
+  reg_read(REG_CHAN_BASE + CH_STATUS, value);
+  expect_equal(value[2:0], CH_ERROR, "ch0 state after the timeout");
+  expect_equal(value[6:4], CERR_READ_TIMEOUT, "ch0 error after the timeout");
+  `AQ_GET(0, owed, array.return_queue.size())
+  expect_equal(owed, 0, "returns of the first test still owed at the new start");
+  g_chan[0].array.late_reads.delete();
+
+  note("second test at once");
+  start_test();
+  run_and_check(300_000);
+endtask
+
 task automatic run_core_test(string name, output bit found);
   found = 1;
   case (name)
@@ -925,6 +1186,12 @@ task automatic run_core_test(string name, output bit found);
     "rate_8": test_rate(8, 0);
     "rate_63": test_rate(63, 0);
     "rate_refresh": test_rate(8, 3900);
+    "refresh_min": test_refresh_min();
+    "pause_refresh": test_pause_refresh();
+    "end_then_start": test_back_to_back(0);
+    "abort_then_start": test_back_to_back(1);
+    "isolate_in_flight": test_isolate_in_flight();
+    "timeout_then_start": test_timeout_then_start();
     default: found = 0;
   endcase
 endtask
