@@ -1016,12 +1016,15 @@ task automatic test_pause_refresh();
   end
 endtask
 
-// Poll STATUS until the engine is idle, as fast as the bus allows
+// Poll STATUS until the test has ended and the engine is idle, as fast as the bus allows
 task automatic wait_idle(longint unsigned limit_cycles);
   logic [31:0] status;
   longint started = cycle;
-  do reg_read(REG_STATUS, status); while (status[2] && cycle - started < longint'(limit_cycles));
-  if (status[2]) fail($sformatf("engine still busy after %0d cycles", limit_cycles));
+  do
+    reg_read(REG_STATUS, status);
+  while ((status[2] || !(status[3] || status[4])) && cycle - started < longint'(limit_cycles));
+  if (status[2] || !(status[3] || status[4]))
+    fail($sformatf("no idle end within %0d cycles, STATUS %08h", limit_cycles, status));
   note($sformatf("idle after %0d cycles, STATUS %08h", cycle - started, status));
 endtask
 
