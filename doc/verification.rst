@@ -67,9 +67,24 @@ Every handshake is checked against these rules of the Array port section:
 tRCD, tRAS, tRP, tWR and tRFC distances, ACT only to a precharged bank,
 column commands only to an open bank, REF only with every bank precharged,
 the lane rules for the same cycle, the RD tag sequence, the refresh cadence,
-the pair contract and no command during a pause. The drain before a pause
-and the owed refresh after it are not checked yet. A rule that fails is reported with the channel and
-cycle and counted, and every top-level test requires the count to be zero.
+the pair contract and no command during a pause. The bank state and its
+timers are kept across tests and engine resets, because the array sees
+neither, so an ACT to a bank that the last test left open is caught. The
+first command after a reset, and the first of a test that starts with a bank
+open, must be a PREA. Two REFs with no column command between them are a
+violation when a column command follows later in the same test, unless the
+interval held a pause or a refused command. A rule that fails is reported
+with the channel and cycle and counted, and every top-level test requires
+the count to be zero.
+
+The scoreboard checks the pauses against the reference stream. At the PREA
+of a pause every read must have returned and every failing word must have
+had its re-reads answered. The first command after the pause must come no
+earlier than the pause allows, and if a refresh was due before the pause
+ended, that command must be a PREA and the next row command its REF, with no
+ACT or column command between them. The refresh timing comes from the
+reference model's configuration, and a REF in a test with a pause while that
+timing is missing is reported.
 
 The refresh cadence is checked from the first command of a test, because the
 start cycle is internal. The upper bound is therefore exact and the lower
@@ -300,6 +315,34 @@ Tests
    * - ``pause_wrap``
      - A pause of 70,000 cycles, past the wrap of the low counter half
      - DR-12, pause counter wrap
+   * - ``refresh_min``
+     - A refresh interval one below the least accepted value is refused with
+       ``CHK_REFRESH`` at pc 0, as the reference model predicts, and March C-
+       at the least accepted value ends with exact results and a column
+       command between every two REFs
+     - Refresh-interval check, progress under refresh
+   * - ``pause_refresh``
+     - Pauses of 700 and 1 cycles at tREFI 200 with re-read count 3, each
+       right after a failing read, so the re-reads must finish before the
+       pause and a refresh is owed at its end
+     - Pause drain, owed refresh
+   * - ``end_then_start``, ``abort_then_start``
+     - March C- on every channel ends normally or by ABORT, every bank is
+       precharged at the end, and a second test starts as soon as the engine
+       is idle
+     - DR-15
+   * - ``isolate_in_flight``
+     - The last channel fails on every read, its column lane hangs with a
+       hang limit of 8 at read latency 40, and every read accepted before the
+       isolation is compared, logged and analyzed (analyzed plus dropped
+       fails equal the records). The next test opens with a PREA on the
+       isolated channel
+     - DR-18, DR-15
+   * - ``timeout_then_start``
+     - A read on channel 0 returns 100 cycles late at a timeout of 64, the
+       channel ends in error, no return of the test is still owed when the
+       engine is idle, and a test started at once runs clean
+     - DR-19
    * - ``storm``
      - Every bit of every channel fails on every read, with exact counters,
        FIFO overflow and histograms
@@ -558,6 +601,5 @@ broke this rule: they were run before the commit that added them.
 Not yet covered
 ---------------
 
-The drain before a pause and the owed refresh after it are not checked.
 The resistive-open model senses a cell at the ACT of its word line and not
 at a refresh.
