@@ -105,6 +105,11 @@ module aq_array_model
   longint unsigned columns_since_ref = 0;
   longint idle_refresh_interval = -1;
 
+  // Blocked runs and the last presented command, for the isolation cycle
+  longint blocked_run_start = -1;
+  longint last_blocked_run_start = -1;
+  longint last_valid = -1;
+
   // Opening PREA of a test, owed after every reset and whenever a bank is open at the start
   bit prea_since_reset = 0;
   bit prea_owed = 0;
@@ -908,6 +913,13 @@ module aq_array_model
       // Refresh bookkeeping
       if (started && (i_row_valid && !o_row_ready || i_col_valid && !o_col_ready))
         blocked_in_interval++;
+
+      // Blocked runs
+      if (i_row_valid && !o_row_ready || i_col_valid && !o_col_ready) begin
+        if (blocked_run_start < 0) blocked_run_start = cycle;
+        last_blocked_run_start = blocked_run_start;
+      end else blocked_run_start = -1;
+      if (any_valid) last_valid = cycle;
       idle_run = any_valid ? 0 : idle_run + 1;
       if (pauses_expected && idle_run > 16) pause_in_interval = 1;
       if (last_prea >= 0 && !any_valid) begin

@@ -1104,6 +1104,18 @@ task automatic test_isolate_in_flight();
   check_channel(hung, int'(CH_HUNG));
   check_gfail();
 
+  // Isolation cycle from the port: valid is last high L + 1 cycles after the blocked run began
+  begin
+    longint run_start;
+    longint last_valid;
+    `AQ_GET(hung, run_start, array.last_blocked_run_start)
+    `AQ_GET(hung, last_valid, array.last_valid)
+    note($sformatf("ch%0d: blocked from cycle %0d, last valid in cycle %0d", hung, run_start,
+                   last_valid));
+    expect_equal(last_valid - run_start, c.hang_limit + 1, $sformatf(
+                 "ch%0d cycles from the first blocked cycle to the last valid one", hung));
+  end
+
   // Returns after the isolation, counted from the last column handshake
   `AQ_GET(hung, last_column, array.last_command)
   `AQ_GET(hung, records, board.record_count())
