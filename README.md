@@ -123,15 +123,17 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - Rows are left open across tests (design review DR-15). End, abort, isolation and a bound error issue no PREA, so a test started right after another can begin with an ACT to an open bank.
 - The design-review cases DR-18 (analyzer finalized with reads still in flight), DR-19 (late returns of one test reaching the next), DR-21 (which spare serves the crossing of a spare row and a spare column), DR-22 (a damaged fuse word is reused) and the document conflicts DR-24 to DR-27 have no fix yet.
 - `fault_delta_active`, `fault_nwsf` and `fault_resistive_open` fail: 3, 3 and 2 of 24 injected instances are missed, the same misses as in the detection figure.
-- `wordline_flood` fails its own check that the analyzer input FIFO backs up: the level peaks at 6 of 128, so backpressure is not exercised there. Its other checks (exact counts past the FIFO overflow, must-repair at once, a later column fault still repaired, verdict against the solver) pass.
+- `wordline_flood` was changed so that its flood can back up the analyzer input FIFO, and the new stimulus has not run yet. A flood in one bank cannot back it up, because once the row is promoted every fail is filtered at one a cycle. The test now shorts row 10 of all eight banks and reads that row in column order with the bank innermost, so each of the first five fails of every bank needs a store swap of 5 to 9 cycles, and it requires the level to reach 64 of 128.
 - Detection misses its 99 % target for three claims: Delta-type active NPSF (86.75 %), word-line sensitive faults under both word-line tests (89.19 %) and resistive opens under the resistive-open test (91.97 %). The Delta-type and word-line misses are instances that cannot fire: the generator draws Delta-type aggressors outside the array, and word-line coupled cells at the value that keeps the fault from firing (section 5.6.1 of the thesis). The resistive-open misses are opens on the upper word line of a pair in the last column: with Cp specified as a checkerboard of stored charge, the first dummy read of steps 3 and 5 on the folded array pushes the weak cell toward its correct value, against requirement (ii) of section 7.7, so the specification of the `CFN_RES_OPEN` group must change (a checkerboard of logic data removes the misses in a replay of the model's rules). The large-build detection run of the tiled Type-1 classes has not been run, and the march and tiled figures were measured before this release's scheduler and address-generator changes were merged.
 - The command rate has been measured in the small build only. The large build has not run the rate test, and `make rate` or `make detect` with `BUILD=large` needs the testbench built with `TOP_LARGE_ALL=1`, which has not been done.
 - The large build runs the seven core tests only. Its testbench with every test group (algorithm, fault-class and repair tests) did not fit the compiler in 24 GiB with four files compiled at once, so `algo_delta`, `algo_nltf`, `algo_resistive_open` and `repair_retest` have not run in the large build.
 - March MD2 is written as 66N against the thesis's 70N, because the thesis prints 66 operations per word and no other form of the test.
 - The 195.5N two-group count holds when the region's rows and columns are multiples of 4, and the bit-line influence test needs a region that covers every row of the array.
-- The empty-sweep check is not made for tiled word-line selections with a T or C filter over fewer than 5 columns. The engine still carries out no operation for such a token. The progress that the refresh-interval check is meant to guarantee has not been tested at the top level.
-- The reference model does not predict the refresh-interval error in the core tests, because the testbench does not copy the timing into it.
-- The array model does not check the drain before a pause or that an owed refresh comes first after it.
+- The empty-sweep check is not made for tiled word-line selections with a T or C filter over fewer than 5 columns. The engine still carries out no operation for such a token.
+- The testbench's `set_models` does not copy the DRAM timing into the reference model, so only `refresh_min` and `pause_refresh`, which copy it themselves, can predict the refresh-interval error. The copy is on branch tbperf, not yet merged.
+- The new checks of the refresh progress (a column command between every two REFs), the drain before a pause and the owed refresh after it (scoreboard), and the tests `refresh_min`, `pause_refresh`, `end_then_start`, `abort_then_start`, `isolate_in_flight` and `timeout_then_start` have not run yet, because no top-level build got the shared lock in time.
+- No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is covered by the scheduler bench only.
+- The refresh-progress check of the array model does not exempt a channel that waits for the lockstep enable, so it can report a false violation in lockstep mode with refresh on. No test runs that combination.
 - The full 2^32-cycle pause has run through the pause counter alone, not through the whole scheduler.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - `make coverage` and `make mutants` are built but are not in CI, because neither has run end to end and within its time limit yet. Unit benches alone gave 97.9 % of lines and 96.0 % of branches under the coverage wrapper, which is not the `make coverage` figure. M21 is waived by reasoning; M14 is proved equivalent by `dv/mutants/equiv/m14.sby`. Rows M31 to M33 replace M07, M27 and M29, whose lines are gone, and have not run.
