@@ -974,12 +974,13 @@ endtask
 task automatic test_pause_refresh();
   tb_cfg_t c = default_cfg();
   fault_t f;
-  region_t region = full_region();
+  region_t region;
   c.reread = 3;
   c.t_refi = 200;
   configure(c);
   reference_timing(c);
   clear_arrays();
+  region = full_region();
 
   note("stuck-at-1 cell in the last word read before the first pause, on every channel");
   for (int ch = 0; ch < CHANNELS; ch++) begin
