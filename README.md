@@ -130,8 +130,8 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - March MD2 is written as 66N against the thesis's 70N, because the thesis prints 66 operations per word and no other form of the test.
 - The 195.5N two-group count holds when the region's rows and columns are multiples of 4, and the bit-line influence test needs a region that covers every row of the array.
 - The empty-sweep check is not made for tiled word-line selections with a T or C filter over fewer than 5 columns. The engine still carries out no operation for such a token.
-- The testbench's `set_models` does not copy the DRAM timing into the reference model, so only `refresh_min` and `pause_refresh`, which copy it themselves, can predict the refresh-interval error. The copy is on branch tbperf, not yet merged.
-- The new checks of the refresh progress (a column command between every two REFs), the drain before a pause and the owed refresh after it (scoreboard), and the tests `refresh_min`, `pause_refresh`, `end_then_start`, `abort_then_start`, `isolate_in_flight` and `timeout_then_start` have not run yet, because no top-level build got the shared lock in time.
+- `pause_refresh`, the top-level test of the drain before a pause and the refresh owed after it (both checked by the scoreboard), failed on its first run because the test took its region before the configuration was set and swept one word. The test is corrected and has not run again.
+- The new top-level tests have not run on a design without the DR-15, DR-18 and DR-19 fixes, so it is not shown that they fail there.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is covered by the scheduler bench only.
 - The refresh-progress check of the array model does not exempt a channel that waits for the lockstep enable, so it can report a false violation in lockstep mode with refresh on. No test runs that combination.
 - The full 2^32-cycle pause has run through the pause counter alone, not through the whole scheduler.
