@@ -123,7 +123,6 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - Rows are left open across tests (design review DR-15). End, abort, isolation and a bound error issue no PREA, so a test started right after another can begin with an ACT to an open bank.
 - The design-review cases DR-18 (analyzer finalized with reads still in flight), DR-19 (late returns of one test reaching the next), DR-21 (which spare serves the crossing of a spare row and a spare column), DR-22 (a damaged fuse word is reused) and the document conflicts DR-24 to DR-27 have no fix yet.
 - `fault_delta_active`, `fault_nwsf` and `fault_resistive_open` fail: 3, 3 and 2 of 24 injected instances are missed, the same misses as in the detection figure.
-- `wordline_flood` was changed so that its flood can back up the analyzer input FIFO, and the new stimulus has not run yet. A flood in one bank cannot back it up, because once the row is promoted every fail is filtered at one a cycle. The test now shorts row 10 of all eight banks and reads that row in column order with the bank innermost, so each of the first five fails of every bank needs a store swap of 5 to 9 cycles, and it requires the level to reach 64 of 128.
 - Detection misses its 99 % target for three claims: Delta-type active NPSF (86.75 %), word-line sensitive faults under both word-line tests (89.19 %) and resistive opens under the resistive-open test (91.97 %). The Delta-type and word-line misses are instances that cannot fire: the generator draws Delta-type aggressors outside the array, and word-line coupled cells at the value that keeps the fault from firing (section 5.6.1 of the thesis). The resistive-open misses are opens on the upper word line of a pair in the last column: with Cp specified as a checkerboard of stored charge, the first dummy read of steps 3 and 5 on the folded array pushes the weak cell toward its correct value, against requirement (ii) of section 7.7, so the specification of the `CFN_RES_OPEN` group must change (a checkerboard of logic data removes the misses in a replay of the model's rules). The large-build detection run of the tiled Type-1 classes has not been run, and the march and tiled figures were measured before this release's scheduler and address-generator changes were merged.
 - The command rate has been measured in the small build only. The large build has not run the rate test, and `make rate` or `make detect` with `BUILD=large` needs the testbench built with `TOP_LARGE_ALL=1`, which has not been done.
 - The large build runs the seven core tests only. Its testbench with every test group (algorithm, fault-class and repair tests) did not fit the compiler in 24 GiB with four files compiled at once, so `algo_delta`, `algo_nltf`, `algo_resistive_open` and `repair_retest` have not run in the large build.
