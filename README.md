@@ -125,15 +125,16 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - Rows are left open across tests (design review DR-15). End, abort, isolation and a bound error issue no PREA, so a test started right after another can begin with an ACT to an open bank.
 - The design-review cases DR-18 (analyzer finalized with reads still in flight), DR-19 (late returns of one test reaching the next), DR-21 (which spare serves the crossing of a spare row and a spare column), DR-22 (a damaged fuse word is reused) and the document conflicts DR-24 to DR-27 have no fix yet.
 - `fault_resistive_open` failed with 2 of 24 injected instances missed, the same misses as in the detection figure, before the `CFN_RES_OPEN` groups changed. It has not been run since.
-- `wordline_flood` fails its own check that the analyzer input FIFO backs up: the level peaks at 6 of 128, so backpressure is not exercised there. Its other checks (exact counts past the FIFO overflow, must-repair at once, a later column fault still repaired, verdict against the solver) pass.
 - Detection of resistive opens under the resistive-open test (91.97 %) was measured before the `CFN_RES_OPEN` groups became a checkerboard of sense-amplifier levels and has not been measured since. With the groups as a checkerboard of stored charge, the first dummy read of steps 3 and 5 on the folded array pushed a weak cell on the upper word line of a pair in the last column toward its correct value, against requirement (ii) of section 7.7. The large-build detection run of the tiled Type-1 classes has not been run.
 - The command rate has been measured in the small build only. The large build has not run the rate test, and `make rate` or `make detect` with `BUILD=large` needs the testbench built with `TOP_LARGE_ALL=1`, which has not been done.
 - The large build runs the seven core tests only. Its testbench with every test group (algorithm, fault-class and repair tests) did not fit the compiler in 24 GiB with four files compiled at once, so `algo_delta`, `algo_nltf`, `algo_resistive_open` and `repair_retest` have not run in the large build.
 - March MD2 is written as 66N against the thesis's 70N, because the thesis prints 66 operations per word and no other form of the test.
 - The 195.5N two-group count holds when the region's rows and columns are multiples of 4, and the bit-line influence test needs a region that covers every row of the array.
-- The empty-sweep check is not made for tiled word-line selections with a T or C filter over fewer than 5 columns. The engine still carries out no operation for such a token. The progress that the refresh-interval check is meant to guarantee has not been tested at the top level.
-- The reference model does not predict the refresh-interval error in the core tests, because the testbench does not copy the timing into it.
-- The array model does not check the drain before a pause or that an owed refresh comes first after it.
+- The empty-sweep check is not made for tiled word-line selections with a T or C filter over fewer than 5 columns. The engine still carries out no operation for such a token.
+- `pause_refresh`, the top-level test of the drain before a pause and the refresh owed after it (both checked by the scoreboard), failed on its first run because the test took its region before the configuration was set and swept one word. The test is corrected and has not run again.
+- The new top-level tests have not run on a design without the DR-15, DR-18 and DR-19 fixes, so it is not shown that they fail there.
+- No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is covered by the scheduler bench only.
+- The refresh-progress check of the array model does not exempt a channel that waits for the lockstep enable, so it can report a false violation in lockstep mode with refresh on. No test runs that combination.
 - The full 2^32-cycle pause has run through the pause counter alone, not through the whole scheduler.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - `make mutants` took 680 s with 8 rows at a time on a shared 8-core machine, above its ten-minute target. Row M31 ran 305 to 380 s in those runs, because the sequencer bench showed its output only after each seed's run. The bench now streams it, so the runner stops at the first failure, and M31 alone took 168 s; the whole run has not been timed again since. M21 is waived by reasoning.
