@@ -59,15 +59,13 @@ module aq_repair
     RS_F_LINE      = 5'd12,
     RS_F_LINE_DATA = 5'd13,
     RS_F_RECORD    = 5'd14,
-    RS_F_WAIT_LOW  = 5'd15,
-    RS_F_WAIT_ACK  = 5'd16,
+    RS_WAIT_LOW    = 5'd15,
+    RS_WAIT_ACK    = 5'd16,
     RS_FINISH      = 5'd17,
     RS_F_WRITE     = 5'd18,
-    RS_L_WAIT_LOW  = 5'd19,
-    RS_L_WAIT_ACK  = 5'd20,
-    RS_L_WRITE     = 5'd21,
-    RS_L_QUIET     = 5'd22,
-    RS_L_CHAINS    = 5'd23
+    RS_L_WRITE     = 5'd19,
+    RS_L_QUIET     = 5'd20,
+    RS_L_CHAINS    = 5'd21
   } rep_state_e;
 
   typedef enum logic [1:0] {
@@ -162,6 +160,7 @@ module aq_repair
   logic [FUSE_TIMEOUT_W-1:0] quiet_r;
   logic wait_expired;
   logic load_expired;
+  logic hs_timeout;
 
   // RAM port
   logic ram_en;
@@ -263,6 +262,16 @@ module aq_repair
 
   // The load runs before software can set FUSE_TIMEOUT, so it keeps the reset value
   assign load_expired = ((wait_r + 1'b1) >= FUSE_LOAD_TIMEOUT);
+
+  // Time out a fuse wait, with the load's limit while loading
+  always_comb begin
+    unique case (state_r)
+      RS_L_QUIET, RS_WAIT_LOW: hs_timeout = i_fuse_ack;
+      RS_WAIT_ACK: hs_timeout = !i_fuse_ack;
+      default: hs_timeout = 1'b0;
+    endcase
+    hs_timeout = hs_timeout && (loading_r ? load_expired : wait_expired);
+  end
 
   // Use the RAM for the command
   always_comb begin
@@ -594,7 +603,7 @@ module aq_repair
             fuse_addr_r  <= {ch_r, bank_r, spare_r};
             fuse_wdata_r <= FUSE_DW'(line_r[spare_r]);
             wait_r       <= '0;
-            state_r      <= RS_F_WAIT_LOW;
+            state_r      <= RS_WAIT_LOW;
           end else if (spare_r != SPARE_W'(SPARES - 1)) begin
             spare_r <= spare_r + 1'b1;
           end else if (line_wrote_r) begin
@@ -622,45 +631,45 @@ module aq_repair
           state_r <= RS_F_RECORD;
         end
 
-        RS_F_WAIT_LOW: begin
+        // Fuse handshake of a command or of the load
+        RS_WAIT_LOW: begin
           if (!i_fuse_ack) begin
             fuse_req_r <= 1'b1;
             wait_r     <= '0;
-            state_r    <= RS_F_WAIT_ACK;
-          end else if (wait_expired) begin
-            final_err_r <= REP_FUSE_TIMEOUT;
-            err_ch_r    <= 8'(ch_r);
-            err_bank_r  <= 8'(bank_r);
-            err_spare_r <= spare_r;
-            state_r     <= RS_FINISH;
+            state_r    <= RS_WAIT_ACK;
           end else begin
             wait_r <= wait_r + 1'b1;
           end
         end
 
-        RS_F_WAIT_ACK: begin
+        RS_WAIT_ACK: begin
           if (i_fuse_ack) begin
             fuse_req_r <= 1'b0;
             wait_r <= '0;
-            if (fuse_write_r) begin
-              fuse_words_r <= fuse_words_r + 1'b1;
-              pend_r[spare_r] <= 1'b0;
-              line_wrote_r <= 1'b1;
-            end else if ((i_fuse_rdata != fuse_wdata_r) && (final_err_r == REP_OK)) begin
-              final_err_r <= REP_FUSE_MISMATCH;
-              err_ch_r    <= 8'(ch_r);
-              err_bank_r  <= 8'(bank_r);
-              err_spare_r <= spare_r;
+            if (loading_r) begin
+              line_r[spare_r] <= fuse_record;
+              damaged_r[spare_r] <= fuse_damaged;
+              if (spare_r != SPARE_W'(SPARES - 1)) begin
+                spare_r     <= spare_r + 1'b1;
+                fuse_addr_r <= {ch_r, bank_r, spare_r + 1'b1};
+                state_r     <= RS_WAIT_LOW;
+              end else begin
+                state_r <= RS_L_WRITE;
+              end
+            end else begin
+              if (fuse_write_r) begin
+                fuse_words_r <= fuse_words_r + 1'b1;
+                pend_r[spare_r] <= 1'b0;
+                line_wrote_r <= 1'b1;
+              end else if ((i_fuse_rdata != fuse_wdata_r) && (final_err_r == REP_OK)) begin
+                final_err_r <= REP_FUSE_MISMATCH;
+                err_ch_r    <= 8'(ch_r);
+                err_bank_r  <= 8'(bank_r);
+                err_spare_r <= spare_r;
+              end
+              word_done_r[spare_r] <= 1'b1;
+              state_r <= RS_F_RECORD;
             end
-            word_done_r[spare_r] <= 1'b1;
-            state_r <= RS_F_RECORD;
-          end else if (wait_expired) begin
-            fuse_req_r  <= 1'b0;
-            final_err_r <= REP_FUSE_TIMEOUT;
-            err_ch_r    <= 8'(ch_r);
-            err_bank_r  <= 8'(bank_r);
-            err_spare_r <= spare_r;
-            state_r     <= RS_FINISH;
           end else begin
             wait_r <= wait_r + 1'b1;
           end
@@ -671,61 +680,12 @@ module aq_repair
           if (i_fuse_ack) begin
             quiet_r <= '0;
             wait_r  <= wait_r + 1'b1;
-            if (load_expired) begin
-              final_err_r <= REP_FUSE_TIMEOUT;
-              load_fail_r <= 1'b1;
-              state_r     <= RS_L_CHAINS;
-            end
           end else begin
             wait_r  <= '0;
             quiet_r <= quiet_r + 1'b1;
             if ((quiet_r + 1'b1) >= FUSE_LOAD_TIMEOUT) begin
-              state_r <= RS_L_WAIT_LOW;
+              state_r <= RS_WAIT_LOW;
             end
-          end
-        end
-
-        // Read every fuse word after reset
-        RS_L_WAIT_LOW: begin
-          if (!i_fuse_ack) begin
-            fuse_req_r <= 1'b1;
-            wait_r     <= '0;
-            state_r    <= RS_L_WAIT_ACK;
-          end else if (load_expired) begin
-            final_err_r <= REP_FUSE_TIMEOUT;
-            load_fail_r <= 1'b1;
-            err_ch_r    <= 8'(ch_r);
-            err_bank_r  <= 8'(bank_r);
-            err_spare_r <= spare_r;
-            state_r     <= RS_L_CHAINS;
-          end else begin
-            wait_r <= wait_r + 1'b1;
-          end
-        end
-
-        RS_L_WAIT_ACK: begin
-          if (i_fuse_ack) begin
-            fuse_req_r <= 1'b0;
-            wait_r <= '0;
-            line_r[spare_r] <= fuse_record;
-            damaged_r[spare_r] <= fuse_damaged;
-            if (spare_r != SPARE_W'(SPARES - 1)) begin
-              spare_r     <= spare_r + 1'b1;
-              fuse_addr_r <= {ch_r, bank_r, spare_r + 1'b1};
-              state_r     <= RS_L_WAIT_LOW;
-            end else begin
-              state_r <= RS_L_WRITE;
-            end
-          end else if (load_expired) begin
-            fuse_req_r  <= 1'b0;
-            final_err_r <= REP_FUSE_TIMEOUT;
-            load_fail_r <= 1'b1;
-            err_ch_r    <= 8'(ch_r);
-            err_bank_r  <= 8'(bank_r);
-            err_spare_r <= spare_r;
-            state_r     <= RS_L_CHAINS;
-          end else begin
-            wait_r <= wait_r + 1'b1;
           end
         end
 
@@ -735,7 +695,7 @@ module aq_repair
           used_r[ch_r][bank_r].rows <= line_rows;
           used_r[ch_r][bank_r].cols <= line_cols;
           spare_r <= '0;
-          state_r <= RS_L_WAIT_LOW;
+          state_r <= RS_WAIT_LOW;
           if (bank_r != BANK_W'(BANKS - 1)) begin
             bank_r      <= bank_r + 1'b1;
             fuse_addr_r <= {ch_r, bank_r + 1'b1, SPARE_W'(0)};
@@ -768,6 +728,21 @@ module aq_repair
 
         default: state_r <= RS_IDLE;
       endcase
+
+      // Give up a timed-out fuse wait, keeping what the load has read so far
+      if (hs_timeout) begin
+        fuse_req_r  <= 1'b0;
+        final_err_r <= REP_FUSE_TIMEOUT;
+        err_ch_r    <= 8'(ch_r);
+        err_bank_r  <= 8'(bank_r);
+        err_spare_r <= spare_r;
+        if (loading_r) begin
+          load_fail_r <= 1'b1;
+          state_r     <= RS_L_CHAINS;
+        end else begin
+          state_r <= RS_FINISH;
+        end
+      end
 
       // Clear the word count when a fuse command starts
       if ((state_r == RS_IDLE) && i_fuse) begin

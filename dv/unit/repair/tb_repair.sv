@@ -191,6 +191,25 @@ module tb_repair;
     return ref_rec[c][b][s].valid || (ref_damaged[c][b][s] != '0);
   endfunction
 
+  // Banks whose spares in use differ from the reference records
+  function automatic int used_mismatches();
+    int bad;
+    bad = 0;
+    for (int c = 0; c < CHANNELS; c++)
+    for (int b = 0; b < BANKS; b++) begin
+      int rows;
+      int cols;
+      rows = 0;
+      cols = 0;
+      for (int s = 0; s < SPARES; s++) begin
+        if (spare_used(c, b, s) && s < SPARE_ROWS) rows++;
+        if (spare_used(c, b, s) && s >= SPARE_ROWS) cols++;
+      end
+      if (int'(used[c][b].rows) != rows || int'(used[c][b].cols) != cols) bad++;
+    end
+    return bad;
+  endfunction
+
   // REP_REC_DATA: the record, with the damaged flag in bit 19
   function automatic logic [31:0] window_bits(input int c, input int b, input int s);
     return rec_bits(ref_rec[c][b][s]) | (32'(ref_damaged[c][b][s] != '0) << 19);
@@ -297,21 +316,7 @@ module tb_repair;
           end
         end
     check({what, ": active chain settings"}, bad == 0);
-    // Spares in use count every valid record
-    bad = 0;
-    for (int c = 0; c < CHANNELS; c++)
-      for (int b = 0; b < BANKS; b++) begin
-        int rows;
-        int cols;
-        rows = 0;
-        cols = 0;
-        for (int s = 0; s < SPARES; s++) begin
-          if (spare_used(c, b, s) && s < SPARE_ROWS) rows++;
-          if (spare_used(c, b, s) && s >= SPARE_ROWS) cols++;
-        end
-        if (int'(used[c][b].rows) != rows || int'(used[c][b].cols) != cols) bad++;
-      end
-    check({what, ": spares in use"}, bad == 0);
+    check({what, ": spares in use"}, used_mismatches() == 0);
     // Spot-check records through the window
     bad = 0;
     for (int n = 0; n < 12; n++) begin
@@ -811,23 +816,7 @@ module tb_repair;
     reads = fuse_reads;
     run_command(1'b1, REP_FUSE_TIMEOUT, "fuse after a failed load");
     check("no fuse access after a failed load", fuse_writes == writes && fuse_reads == reads);
-    begin
-      int bad;
-      bad = 0;
-      for (int c = 0; c < CHANNELS; c++)
-      for (int b = 0; b < BANKS; b++) begin
-        int rows;
-        int cols;
-        rows = 0;
-        cols = 0;
-        for (int s = 0; s < SPARES; s++) begin
-          if (spare_used(c, b, s) && s < SPARE_ROWS) rows++;
-          if (spare_used(c, b, s) && s >= SPARE_ROWS) cols++;
-        end
-        if (int'(used[c][b].rows) != rows || int'(used[c][b].cols) != cols) bad++;
-      end
-      check("banks read before the timeout are kept", bad == 0);
-    end
+    check("banks read before the timeout are kept", used_mismatches() == 0);
     new_test();
     clear_alloc();
     run_command(1'b0, REP_OK, "soft repair after a failed load");
