@@ -482,13 +482,13 @@ the zigzag order over word-line pairs, so that each access to a column is
 followed by an access with the other value on the same bit line.
 
 Requirement (ii) of section 7.7 asks that every dummy read between the write
-and the read of a cell senses with a bias toward the wrong value. A dummy
-read of the word line ``2k`` in steps 3 and 5 before its own read follows
-the last access of each sense amplifier, which is the word line ``2k - 1``
-of the previous pair. The groups of ``CFN_RES_OPEN`` are therefore a
-checkerboard of sense-amplifier levels, so that this access leaves the bit
-line of the cell at the complement of its stored state in both the open and
-the folded layout. This matters most for the last column of an upper word
+and the read of a cell senses with a bias toward the wrong value. In steps 3
+and 5 the first activation of the word line ``2k`` comes right after the
+previous pair, so every sense amplifier was last moved by the word line
+``2k - 1``. The groups of ``CFN_RES_OPEN`` are therefore a checkerboard of
+sense-amplifier levels, so that this access leaves the bit line of each cell
+at the complement of its stored state in both the open and the folded
+layout. This matters most for the last column of an upper word
 line, whose first dummy read comes only in the next step. A checkerboard of
 stored states would bias that read toward the correct value on a folded
 array and strengthen a weak cell instead of flipping it. Because the class
