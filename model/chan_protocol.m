@@ -60,6 +60,15 @@ type
     since_pre: 0..T_RP;
     since_wr: 0..T_WR;
   end;
+  col_reg_t: record
+    kind: kind_t;
+    bank: bank_t;
+    row: row_t;
+    tag: tag_t;
+    reread: boolean;
+    reread_ok: boolean;
+  end;
+  pair_state_t: enum { PAIR_NONE, PAIR_FIRST, PAIR_PARTNER };
   ref_state_t: enum { R_IDLE, R_PREA };
   pause_state_t: enum { P_IDLE, P_COUNT };
 
@@ -77,9 +86,11 @@ var
   banks: array [bank_t] of bank_state_t;
   since_ref: 0..T_RFC;
   tag: tag_t;
-  pair_open: boolean;
-  pair_first_cycle: boolean;
+  pair_state: pair_state_t;
   broken: boolean;
+  start_prea: boolean;
+  closing: boolean;
+  closed: boolean;
   ref_timer: 0..T_REFI;
   ref_due: boolean;
   ref_state: ref_state_t;
@@ -94,6 +105,12 @@ var
   row_bank: bank_t;
   col_used: boolean;
   col_bank: bank_t;
+  rd_taken: boolean;
+
+  -- column lane register
+  col_valid: boolean;
+  col_fresh: boolean;
+  col: col_reg_t;
 
   -- array
   flight: array [0..CAP-1] of flight_t;
@@ -118,12 +135,19 @@ begin
   return banks[b].open & banks[b].row = r;
 end;
 
+-- The comparator counts a RD from the cycle after its handshake
 function room(): boolean;
+var
+  free: 0..CAP+1;
 begin
-  if ROOM_FOR_TWO then
-    return CAP - expect_cnt >= 2;
+  free := CAP - expect_cnt;
+  if rd_taken then
+    free := free + 1;
   endif;
-  return CAP - expect_cnt >= 1;
+  if ROOM_FOR_TWO then
+    return free >= 2;
+  endif;
+  return free >= 1;
 end;
 
 function drained(): boolean;
@@ -133,7 +157,7 @@ end;
 
 function quiet(): boolean;
 begin
-  return ref_due | ref_state != R_IDLE | pause_state != P_IDLE | ended;
+  return ref_due | ref_state != R_IDLE | pause_state != P_IDLE | ended | closing | start_prea;
 end;
 
 function is_access(k: kind_t): boolean;
@@ -166,7 +190,9 @@ begin
   if banks[b].since_pre < T_RP then error "PRE to ACT below tRP" endif;
   if since_ref < T_RFC then error "REF to ACT below tRFC" endif;
   if pause_state = P_COUNT then error "ACT during a pause" endif;
-  if pair_open then error "ACT inside a pair" endif;
+  if pair_state != PAIR_NONE then error "ACT inside a pair" endif;
+  if start_prea then error "ACT before the start PREA" endif;
+  if closing then error "ACT after the test closed" endif;
 end;
 
 procedure check_pre(b: bank_t);
@@ -174,7 +200,10 @@ begin
   if banks[b].since_act < T_RAS then error "ACT to PRE below tRAS" endif;
   if banks[b].since_wr < T_WR then error "WR to PRE below tWR" endif;
   if since_ref < T_RFC then error "REF to PRE below tRFC" endif;
-  if pair_open then error "PRE inside a pair" endif;
+  if pair_state != PAIR_NONE then error "PRE inside a pair" endif;
+  if col_valid & col.bank = b then error "PRE to a bank with a presented column command" endif;
+  if start_prea then error "PRE before the start PREA" endif;
+  if closing then error "PRE after the test closed" endif;
 end;
 
 procedure check_prea();
@@ -184,8 +213,9 @@ begin
     if banks[b].since_wr < T_WR then error "WR to PREA below tWR" endif;
   endfor;
   if since_ref < T_RFC then error "REF to PREA below tRFC" endif;
-  if col_used then error "PREA with a column command" endif;
-  if pair_open then error "PREA inside a pair" endif;
+  if col_used | col_valid then error "PREA with a column command" endif;
+  if pair_state != PAIR_NONE then error "PREA inside a pair" endif;
+  if closed then error "PREA after the closing PREA" endif;
 end;
 
 procedure check_col(b: bank_t; r: row_t; rd: boolean);
@@ -196,6 +226,8 @@ begin
   if row_used & (row_all | row_bank = b) then error "lanes collide" endif;
   if pause_state = P_COUNT then error "column command during a pause" endif;
   if rd & expect_cnt = CAP then error "read without credit" endif;
+  if start_prea then error "column command before the start PREA" endif;
+  if closing then error "column command after the test closed" endif;
 end;
 
 -- Lane bookkeeping
@@ -207,21 +239,19 @@ begin
   row_bank := b;
 end;
 
-procedure issue_read(b: bank_t; r: row_t; rereading: boolean; can_reread: boolean);
+-- Column decisions load the lane register, presented from the next cycle
+
+procedure decide_read(b: bank_t; r: row_t; rereading: boolean; can_reread: boolean);
 begin
-  check_col(b, r, true);
-  col_used := true;
-  col_bank := b;
-  flight[flight_cnt].tag := tag;
-  flight[flight_cnt].age := 0;
-  flight_cnt := flight_cnt + 1;
-  expect[expect_cnt].tag := tag;
-  expect[expect_cnt].bank := b;
-  expect[expect_cnt].row := r;
-  expect[expect_cnt].reread := rereading;
-  expect[expect_cnt].reread_ok := can_reread;
-  expect[expect_cnt].version := version[b][r];
-  expect_cnt := expect_cnt + 1;
+  if col_valid then error "column register overwritten" endif;
+  col_valid := true;
+  col_fresh := true;
+  col.kind := K_RD;
+  col.bank := b;
+  col.row := r;
+  col.tag := tag;
+  col.reread := rereading;
+  col.reread_ok := can_reread;
   tag := (tag + 1) % TAGS;
   if issued = MAX_READS then error "read budget too small" endif;
   issued := issued + 1;
@@ -230,13 +260,17 @@ begin
   endif;
 end;
 
-procedure issue_write(b: bank_t; r: row_t);
+procedure decide_write(b: bank_t; r: row_t);
 begin
-  check_col(b, r, false);
-  col_used := true;
-  col_bank := b;
-  banks[b].since_wr := 0;
-  version[b][r] := (version[b][r] + 1) % 4;
+  if col_valid then error "column register overwritten" endif;
+  col_valid := true;
+  col_fresh := true;
+  col.kind := K_WR;
+  col.bank := b;
+  col.row := r;
+  undefine col.tag;
+  col.reread := false;
+  col.reread_ok := false;
 end;
 
 procedure pop_window();
@@ -246,6 +280,16 @@ begin
   endfor;
   undefine win[WINDOW-1];
   win_cnt := win_cnt - 1;
+end;
+
+procedure decide_head();
+begin
+  if win[0].kind = K_RD then
+    decide_read(win[0].bank, win[0].row, false, win[0].reread_ok);
+  else
+    decide_write(win[0].bank, win[0].row);
+  endif;
+  pop_window();
 end;
 
 procedure release(b: bank_t; r: row_t);
@@ -347,7 +391,7 @@ endruleset;
 
 function row_wanted(): boolean;
 begin
-  return !quiet() & !pair_open & !row_used
+  return !quiet() & pair_state = PAIR_NONE & !row_used
          & (rr_needs_row() | (!rr_pending & row_target_index() < WINDOW));
 end;
 
@@ -392,6 +436,7 @@ rule "PRE for the window or a re-read"
   & banks[target_bank()].open & banks[target_bank()].since_act >= T_RAS
   & banks[target_bank()].since_wr >= T_WR & since_ref >= T_RFC
   & row_lane_free(target_bank())
+  & !(col_valid & col.bank = target_bank())
 ==>
 var
   b: bank_t;
@@ -404,99 +449,133 @@ begin
   use_row(b, false);
 end;
 
--- Column lane
+-- Column lane decisions, legal from the next cycle on
 
 rule "single RD or WR at the head"
-  !quiet() & !pair_open & !rr_pending & win_cnt > 0
+  !quiet() & pair_state = PAIR_NONE & !rr_pending & win_cnt > 0 & !col_valid
   & is_access(win[0].kind)
   & !win[0].pair
   & is_open(win[0].bank, win[0].row)
-  & banks[win[0].bank].since_act >= T_RCD & since_ref >= T_RFC
-  & col_lane_free(win[0].bank)
+  & banks[win[0].bank].since_act + 1 >= T_RCD & since_ref + 1 >= T_RFC
   & (win[0].kind = K_WR | room())
   & (win[0].kind = K_RD | hold_free(win[0].bank, win[0].row))
 ==>
 begin
-  if win[0].kind = K_RD then
-    issue_read(win[0].bank, win[0].row, false, win[0].reread_ok);
-  else
-    issue_write(win[0].bank, win[0].row);
+  decide_head();
+end;
+
+function pair_room(): boolean;
+begin
+  if win[0].kind = K_WR & win[1].kind = K_WR then
+    return true;
   endif;
-  pop_window();
+  if win[0].kind = K_RD & win[1].kind = K_RD then
+    return room() & !rd_taken;
+  endif;
+  return room();
 end;
 
 rule "first command of a pair"
-  !quiet() & !pair_open & !rr_pending & !row_used & win_cnt = WINDOW
+  !quiet() & pair_state = PAIR_NONE & !rr_pending & win_cnt = WINDOW & !col_valid
   & is_access(win[0].kind) & win[0].pair & is_access(win[1].kind)
   & is_open(win[0].bank, win[0].row) & is_open(win[1].bank, win[1].row)
-  & banks[win[0].bank].since_act >= T_RCD
-  & banks[win[1].bank].since_act + 1 >= T_RCD
-  & since_ref >= T_RFC & !col_used
-  & ((win[0].kind = K_WR & win[1].kind = K_WR) | room())
+  & banks[win[0].bank].since_act + 1 >= T_RCD
+  & banks[win[1].bank].since_act + 2 >= T_RCD
+  & since_ref + 1 >= T_RFC
+  & pair_room()
   & (win[0].kind = K_RD | hold_free(win[0].bank, win[0].row))
   & (win[1].kind = K_RD | hold_free(win[1].bank, win[1].row))
 ==>
 begin
-  if win[0].kind = K_RD then
-    issue_read(win[0].bank, win[0].row, false, win[0].reread_ok);
-  else
-    issue_write(win[0].bank, win[0].row);
-  endif;
-  pop_window();
-  pair_open := true;
-  pair_first_cycle := true;
+  decide_head();
+  pair_state := PAIR_FIRST;
+end;
+
+rule "re-read"
+  rr_pending & !quiet() & pair_state = PAIR_NONE & !col_valid
+  & is_open(class_bank, class_row)
+  & banks[class_bank].since_act + 1 >= T_RCD & since_ref + 1 >= T_RFC
+  & room()
+==>
+begin
+  decide_read(class_bank, class_row, true, false);
+  rr_pending := false;
 end;
 
 function partner_legal(): boolean;
 begin
-  if win_cnt = 0 then
+  if !is_open(col.bank, col.row) then
     return false;
   endif;
-  if !is_open(win[0].bank, win[0].row) then
+  if banks[col.bank].since_act < T_RCD | since_ref < T_RFC then
     return false;
   endif;
-  if banks[win[0].bank].since_act < T_RCD | since_ref < T_RFC then
-    return false;
-  endif;
-  if win[0].kind = K_RD then
+  if col.kind = K_RD then
     return expect_cnt < CAP;
   endif;
-  return PAIR_WRITE_EXEMPT | hold_free(win[0].bank, win[0].row);
+  return PAIR_WRITE_EXEMPT | hold_free(col.bank, col.row);
 end;
 
-rule "second command of a pair"
-  pair_open & !pair_first_cycle & !col_used & !ended & partner_legal()
+-- Column handshake; the array may refuse in any cycle
+
+rule "column handshake"
+  col_valid & !col_fresh
 ==>
+var
+  b: bank_t;
+  r: row_t;
 begin
-  if win_cnt = 0 then error "pair partner missing" endif;
-  if win[0].kind = K_RD then
-    issue_read(win[0].bank, win[0].row, false, win[0].reread_ok);
+  b := col.bank;
+  r := col.row;
+  if pair_state = PAIR_PARTNER & !partner_legal() then
+    error "pair split by the scheduler";
+  endif;
+  check_col(b, r, col.kind = K_RD);
+  col_used := true;
+  col_bank := b;
+  if col.kind = K_RD then
+    flight[flight_cnt].tag := col.tag;
+    flight[flight_cnt].age := 0;
+    flight_cnt := flight_cnt + 1;
+    expect[expect_cnt].tag := col.tag;
+    expect[expect_cnt].bank := b;
+    expect[expect_cnt].row := r;
+    expect[expect_cnt].reread := col.reread;
+    expect[expect_cnt].reread_ok := col.reread_ok;
+    expect[expect_cnt].version := version[b][r];
+    expect_cnt := expect_cnt + 1;
+    rd_taken := true;
+    if col.reread then
+      if version[b][r] != class_version then
+        error "re-read sees a write made after the failing read";
+      endif;
+      release(b, r);
+    endif;
   else
-    issue_write(win[0].bank, win[0].row);
+    banks[b].since_wr := 0;
+    version[b][r] := (version[b][r] + 1) % 4;
   endif;
-  pop_window();
-  pair_open := false;
-end;
+  col_valid := false;
+  undefine col;
 
-rule "re-read"
-  rr_pending & !quiet() & !pair_open
-  & is_open(class_bank, class_row)
-  & banks[class_bank].since_act >= T_RCD & since_ref >= T_RFC
-  & col_lane_free(class_bank) & room()
-==>
-begin
-  if version[class_bank][class_row] != class_version then
-    error "re-read sees a write made after the failing read";
+  -- Load the partner in the cycle its first is taken
+  if pair_state = PAIR_FIRST then
+    if win_cnt = 0 then error "pair partner missing" endif;
+    if win[0].kind = K_WR & !PAIR_WRITE_EXEMPT & !hold_free(win[0].bank, win[0].row) then
+      error "pair split by the scheduler";
+    endif;
+    decide_head();
+    pair_state := PAIR_PARTNER;
+  elsif pair_state = PAIR_PARTNER then
+    pair_state := PAIR_NONE;
   endif;
-  issue_read(class_bank, class_row, true, false);
-  rr_pending := false;
-  release(class_bank, class_row);
 end;
 
 -- Refresh
 
 rule "refresh PREA"
-  ref_due & ref_state = R_IDLE & pause_state = P_IDLE & !pair_open & !ended
+  ref_due & ref_state = R_IDLE & pause_state = P_IDLE & pair_state = PAIR_NONE
+  & !ended & !closing & !start_prea & !col_valid
   & !row_used & !col_used & since_ref >= T_RFC
 ==>
 var
@@ -526,6 +605,8 @@ begin
     if banks[b].open then error "REF with an open bank" endif;
     if banks[b].since_pre < T_RP then error "PREA to REF below tRP" endif;
   endfor;
+  if closing then error "REF after the test closed" endif;
+  if col_valid then error "REF with a column command" endif;
   use_row(0, true);
   since_ref := 0;
   ref_due := false;
@@ -537,8 +618,8 @@ end;
 
 rule "pause PREA"
   win_cnt > 0 & win[0].kind = K_PAUSE & pause_state = P_IDLE
-  & !ref_due & ref_state = R_IDLE & drained() & !rr_pending
-  & !row_used & !col_used & since_ref >= T_RFC
+  & !ref_due & ref_state = R_IDLE & drained() & !rr_pending & !col_valid
+  & !start_prea & !row_used & !col_used & since_ref >= T_RFC
 ==>
 var
   ok: boolean;
@@ -561,13 +642,54 @@ begin
   endif;
 end;
 
+rule "close the test"
+  win_cnt > 0 & win[0].kind = K_END & !closing & drained() & !rr_pending
+  & ref_state = R_IDLE & pair_state = PAIR_NONE & !col_valid & !start_prea
+==>
+begin
+  closing := true;
+end;
+
+rule "closing PREA"
+  closing & !closed & exists b: bank_t do banks[b].open endexists
+  & !row_used & !col_used & since_ref >= T_RFC
+  & forall b: bank_t do banks[b].since_act >= T_RAS & banks[b].since_wr >= T_WR endforall
+==>
+begin
+  check_prea();
+  for b: bank_t do
+    banks[b].open := false;
+    undefine banks[b].row;
+    banks[b].since_pre := 0;
+  endfor;
+  use_row(0, true);
+  closed := true;
+end;
+
 rule "end"
-  win_cnt > 0 & win[0].kind = K_END & !ended & drained() & !rr_pending
-  & ref_state = R_IDLE & !pair_open
+  closing & !ended & since_ref >= T_RFC
+  & forall b: bank_t do !banks[b].open & banks[b].since_pre >= T_RP endforall
 ==>
 begin
   if issued != compared then error "a read was not compared" endif;
   ended := true;
+end;
+
+-- The first command after reset is a PREA, because the array may hold open rows
+
+rule "start PREA"
+  start_prea & !row_used & !col_used & since_ref >= T_RFC
+  & forall b: bank_t do banks[b].since_act >= T_RAS & banks[b].since_wr >= T_WR endforall
+==>
+begin
+  check_prea();
+  for b: bank_t do
+    banks[b].open := false;
+    undefine banks[b].row;
+    banks[b].since_pre := 0;
+  endfor;
+  use_row(0, true);
+  start_prea := false;
 end;
 
 -- Array returns and comparator
@@ -626,13 +748,14 @@ rule "tick"
 ==>
 begin
   -- The array may split a pair, the scheduler never does
-  if pair_open & !pair_first_cycle then
+  if pair_state = PAIR_PARTNER & col_valid & !col_fresh then
     if !partner_legal() then
       error "pair split by the scheduler";
     endif;
     broken := true;
   endif;
-  pair_first_cycle := false;
+  col_fresh := false;
+  rd_taken := false;
 
   for b: bank_t do
     if banks[b].since_act < T_RAS then banks[b].since_act := banks[b].since_act + 1 endif;
@@ -671,7 +794,7 @@ begin
   undefine col_bank;
 end;
 
-startstate
+ruleset open_banks: 0..BANKS do startstate
 begin
   remaining := MAX_OPS;
   need_partner := false;
@@ -681,8 +804,13 @@ begin
   undefine win;
   win_cnt := 0;
   for b: bank_t do
-    banks[b].open := false;
-    undefine banks[b].row;
+    if b < open_banks then
+      banks[b].open := true;
+      banks[b].row := 0;
+    else
+      banks[b].open := false;
+      undefine banks[b].row;
+    endif;
     banks[b].since_act := T_RAS;
     banks[b].since_pre := T_RP;
     banks[b].since_wr := T_WR;
@@ -693,9 +821,11 @@ begin
   endfor;
   since_ref := T_RFC;
   tag := 0;
-  pair_open := false;
-  pair_first_cycle := false;
+  pair_state := PAIR_NONE;
   broken := false;
+  start_prea := true;
+  closing := false;
+  closed := false;
   ref_timer := T_REFI;
   ref_due := false;
   ref_state := R_IDLE;
@@ -707,6 +837,10 @@ begin
   undefine row_bank;
   col_used := false;
   undefine col_bank;
+  rd_taken := false;
+  col_valid := false;
+  col_fresh := false;
+  undefine col;
   undefine flight;
   flight_cnt := 0;
   undefine expect;
@@ -719,11 +853,16 @@ begin
   issued := 0;
   compared := 0;
 end;
+endruleset;
 
 -- Properties
 
 invariant "every issued read compared exactly once at the end"
-  ended -> (issued = compared & expect_cnt = 0 & flight_cnt = 0);
+  ended -> (issued = compared & expect_cnt = 0 & flight_cnt = 0 & !col_valid);
+
+invariant "every bank precharged and settled at the end"
+  ended -> (since_ref >= T_RFC
+            & forall b: bank_t do !banks[b].open & banks[b].since_pre >= T_RP endforall);
 
 invariant "credits never exceeded"
   expect_cnt <= CAP & flight_cnt <= expect_cnt;
@@ -732,7 +871,7 @@ invariant "no row held open through a pause"
   pause_state = P_COUNT -> forall b: bank_t do !banks[b].open endforall;
 
 invariant "hold table empty when drained"
-  drained() & !rr_pending -> forall b: bank_t do forall r: row_t do held[b][r] = 0 endforall endforall;
+  drained() & !rr_pending & !col_valid -> forall b: bank_t do forall r: row_t do held[b][r] = 0 endforall endforall;
 
 liveness "the test ends"
   ended;

@@ -23,7 +23,7 @@ check() {
   local name=$1 edit=$2 expect=$3
   local src="$out/$name.m"
   if [ -n "$edit" ]; then sed -e "$edit" "$model" >"$src"; else cp "$model" "$src"; fi
-  rumur --deadlock-detection off "$src" -o "$out/$name.c" >"$out/$name.gen.log" 2>&1
+  rumur --deadlock-detection off --threads 2 "$src" -o "$out/$name.c" >"$out/$name.gen.log" 2>&1
   cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread >"$out/$name.cc.log" 2>&1
   local rc=0
   timeout "$limit" "$out/$name" >"$out/$name.log" 2>&1 || rc=$?
