@@ -1,15 +1,14 @@
 [tasks]
-bmc
+prove
 
 [options]
-bmc: mode bmc
-bmc: depth 64
+prove: mode prove
 
 [engines]
-smtbmc bitwuzla
+abc pdr
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -D AQ_BUILD_SMALL aq_pkg.sv aq_sync.sv aq_tap_cdc.sv aq_tap_cdc_formal.sv --top aq_tap_cdc_formal
+read_slang -D FORMAL -D SYNTHESIS -D AQ_BUILD_SMALL -D TAP_CDC_SAFETY aq_pkg.sv aq_sync.sv aq_tap_cdc.sv aq_tap_cdc_formal.sv --top aq_tap_cdc_formal
 prep -top aq_tap_cdc_formal
 
 [files]

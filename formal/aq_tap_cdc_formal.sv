@@ -4,9 +4,9 @@ module aq_tap_cdc_formal
   import aq_pkg::*;
 #(
     parameter int unsigned TCK_MIN = 4,
-    parameter int unsigned TCK_MAX = 6,
-    parameter int unsigned ENGINE_MAX = 8,
-    parameter int unsigned RESPONSE_MAX = 40,
+    parameter int unsigned TCK_MAX = 8,
+    parameter int unsigned ENGINE_MAX = 48,
+    parameter int unsigned RESPONSE_MAX = 128,
     parameter int unsigned TAG_W = 8
 ) (
     input logic              clk,
@@ -200,7 +200,7 @@ module aq_tap_cdc_formal
 
   // Record launches, deliveries and results
   assign valid_rise = o_valid && !valid_before_r;
-  assign fresh = (o_wdata == REG_DW'(launched_r)) && (launched_r > delivered_r) &&
+  assign fresh = (o_wdata == REG_DW'(launched_r)) && (launched_r != delivered_r) &&
       (o_addr == req_addr_r) && (o_write == req_write_r);
   assign result_ok = (o_rsp_status == ST_NOT_READY) ||
       ((delivered_r == tag_r) && (result_tag_r == tag_r) && (o_rsp_status == result_status_r) &&
@@ -248,19 +248,24 @@ module aq_tap_cdc_formal
   assume property (@(posedge clk) !o_valid || !rst_n || i_done ||
                    (engine_wait_r < COUNT_W'(ENGINE_MAX)));
 
+`ifndef TAP_CDC_TIME
   // Every access reaches the engine at most once, and only for a launched request
   a_fresh :
   assert property (@(posedge clk) first_r || !valid_rise || fresh);
   // A completed access returns the result of its own single delivery
   a_result :
   assert property (@(posedge clk) first_r || !complete || result_ok);
-  // An access that meets no reset completes, in time and performed
+  // An access that meets no reset completes performed
   a_clean_done :
   assert property (@(posedge clk) first_r || !complete || !clean_r ||
                    (o_rsp_status != ST_NOT_READY));
+`endif
+`ifndef TAP_CDC_SAFETY
+  // An access that meets no reset completes in time
   a_clean_time :
   assert property (@(posedge clk) first_r || !clean_r || (acc_state_r != ACC_REQ) ||
                    (flight_r < COUNT_W'(RESPONSE_MAX)));
+`endif
 `else
   a_fresh :
   assert property (@(posedge clk) valid_rise |-> fresh);

@@ -25,6 +25,7 @@ module aq_tap_cdc_formal_tb;
   int unsigned not_ready;
   int unsigned clean;
   int unsigned resets;
+  int unsigned slow;
   int unsigned tap_resets;
 
   aq_tap_cdc_formal #(
@@ -53,6 +54,7 @@ module aq_tap_cdc_formal_tb;
     not_ready = 0;
     clean = 0;
     resets = 0;
+    slow = 0;
     tap_resets = 0;
     rst_n = 1'b0;
     i_trst_n = 1'b0;
@@ -70,7 +72,7 @@ module aq_tap_cdc_formal_tb;
     rst_left = 3;
     trst_left = 3;
 
-    // Drive TCK at 4 to 6 clk cycles, rare resets of either side and a slow engine
+    // Drive TCK at 4 to 8 clk cycles, rare resets of either side and a slow engine
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       if (rst_left != 0) begin
@@ -92,7 +94,7 @@ module aq_tap_cdc_formal_tb;
       i_tck = (tck_gap >= tck_period);
       if (i_tck) begin
         tck_gap = 0;
-        tck_period = $urandom_range(4, 6);
+        tck_period = $urandom_range(4, 8);
       end
       i_update = i_tck && ($urandom_range(99) < 60);
       i_update_write = 1'($urandom_range(1));
@@ -101,9 +103,12 @@ module aq_tap_cdc_formal_tb;
       // Answer an access within the engine limit
       if (u_dut.o_valid && rst_n) begin
         if (engine_wait == 0) begin
-          engine_delay = $urandom_range(0, 7);
+          engine_delay = ($urandom_range(3) == 0) ? $urandom_range(8, 47) : $urandom_range(0, 7);
         end
         i_done = (engine_wait >= engine_delay);
+        if (i_done && (engine_wait >= 40)) begin
+          slow++;
+        end
         engine_wait = i_done ? 0 : engine_wait + 1;
       end else begin
         i_done = 1'b0;
@@ -124,13 +129,14 @@ module aq_tap_cdc_formal_tb;
         end
       end
       if ((cycle + 1) % 50000 == 0) begin
-        $display("tap_cdc: %0d cycles, %0d answered, %0d not ready, %0d resets, %0d TAP resets",
-                 cycle + 1, performed, not_ready, resets, tap_resets);
+        $display("tap_cdc: %0d cycles, %0d answered, %0d not ready, %0d slow, %0d resets, %0d TAP resets",
+                 cycle + 1, performed, not_ready, slow, resets, tap_resets);
       end
     end
 
     // Require the checks to have fired on every path
-    if (performed < 1000 || not_ready < 20 || clean < 1000 || resets < 50 || tap_resets < 50) begin
+    if (performed < 1000 || not_ready < 20 || clean < 1000 || slow < 50 || resets < 50 ||
+        tap_resets < 50) begin
       $display("tap_cdc: too few events checked");
       $display("0 passed, 1 failed");
       $fatal(1);
