@@ -506,7 +506,12 @@ operations including the end marker, and one word classed by one re-read. Its
 timing values are tRCD 2, tRP 1, tRAS 2, tWR 2, tRFC 2, tREFI 7, a read latency
 of 2 and a pause of 2 cycles. The operation stream may stall in any cycle,
 which also covers the lockstep stall, and the array may refuse any command in
-any cycle. The full check explores about 3.4 million states in about a minute.
+any cycle. The column lane is a register. A column decision pops the window,
+takes the tag and counts the write hold, and the command is handshaked in a
+later cycle, when the array accepts it. The model starts with any bank open,
+so the first command must be the start PREA, and it ends the test through the
+closing PREA. The full check explores about 5.8 million states in about three
+and a half minutes on two threads.
 
 The model checks the following:
 
@@ -515,6 +520,10 @@ The model checks the following:
 * returns arrive in issue order with the expected tag, and a return never
   arrives with no read outstanding,
 * every issued read is compared exactly once by the time the end is reached,
+* the test ends with every bank precharged, tRP after the closing PREA and
+  tRFC after the last REF, nothing presented and no read outstanding, and no
+  command follows the closing PREA or comes before the start PREA,
+* no PRE goes to a bank whose column command is still presented,
 * the result entries are never exceeded,
 * a re-read sees the word exactly as its failing read saw it,
 * the scheduler never delays the partner of a pair by itself,
@@ -522,9 +531,11 @@ The model checks the following:
 * the end can be reached from every state, which rules out deadlock and
   livelock.
 
-The model leaves out the cycle-level presentation of commands (a command
-exists only at its handshake), the hash collisions of the hold table (it keeps
-exact counts per word), abort and isolation, read timeouts and late,
+The model leaves out the cycle-level presentation of row commands (a row
+command exists only at its handshake), the hash collisions of the hold table
+(it keeps exact counts per word), abort, stop and isolation, a second test
+(tags restarting at a start are covered only by the empty return lane at the
+end), read timeouts and late,
 spurious or parity-failing returns, more than one word in classing at a time,
 the compare pipeline (a result is known in its return cycle) and the
 ``i_drained`` delay. The split counters are covered by the formal proof
@@ -569,8 +580,8 @@ model to fail. Each counterexample is a directed test in the scheduler bench.
        re-read sees the written data.
      - pair read not re-read
    * - ``i_rd_room`` for one read
-     - Two RD pairs back to back with three entries: the second partner has no
-       entry in the next cycle, so the pair is split.
+     - RDs back to back with three entries: the RD taken in the cycle of the
+       next decision is not yet counted, so the next RD finds no entry.
      - pair of reads with little room
 
 Formal proof

@@ -64,7 +64,7 @@ echo "model: checking each decision against its counterexample"
 run no_write_hold 's/^  HOLD_WRITES: true;/  HOLD_WRITES: false;/' "re-read sees a write made after the failing read"
 run pair_write_held 's/^  PAIR_WRITE_EXEMPT: true;/  PAIR_WRITE_EXEMPT: false;/' "pair split by the scheduler"
 run pair_read_reread 's/^  PAIR_READ_REREAD: false;/  PAIR_READ_REREAD: true;/' "re-read sees a write made after the failing read"
-run room_for_one "s/^  ROOM_FOR_TWO: true;/  ROOM_FOR_TWO: false;/; s/^  LAT: 2;/  LAT: 4;/" "pair split by the scheduler"
+run room_for_one "s/^  ROOM_FOR_TWO: true;/  ROOM_FOR_TWO: false;/; s/^  LAT: 2;/  LAT: 4;/" "read without credit"
 
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ]
