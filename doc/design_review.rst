@@ -356,5 +356,13 @@ list.
        answers within 8 cycles, while the product runs TCK at 8 and a window
        read can wait about 40 cycles during the fuse load.
      - low
-     - The gap is stated with the proof.
-     - ``make formal`` (``tap_cdc``, bounded to 64 cycles).
+     - The harness allows TCK periods of 4 to 8 ``clk`` cycles and register
+       answers within 48 cycles. The response bound of 128 cycles from the
+       request is proved for every reachable state. The delivery and result
+       properties are bounded to 96 cycles, which does not reach an access
+       queued behind a dropped one. TCK periods above 8 cycles are still
+       outside the proof.
+     - ``make formal``: ``access_tap_cdc_time`` proved with ``abc pdr``,
+       ``access_tap_cdc`` by BMC to 96 cycles, and the ``tap_cdc``
+       simulation with TCK periods of 4 to 8 and answers after up to 47
+       cycles.

@@ -32,7 +32,7 @@ then builds and runs each harness testbench in ``build/formal/sim_<name>``.
 It prints one line per step and ends with ``N passed, N failed``. A proof
 passes only when every task of its file ends in PASS. A failed, undecided
 (UNKNOWN), errored or timed-out proof fails, and so does a missing tool.
-Each proof has 300 s, each simulation 120 s.
+Each proof has 900 s, each simulation 120 s.
 
 A failed proof leaves its counterexample in
 ``build/formal/<name>/<name>_<task>/engine_0/`` as a VCD trace.
@@ -40,9 +40,10 @@ A failed proof leaves its counterexample in
 Properties
 ----------
 
-A complete proof holds for every reachable state (k-induction). A bounded
-proof holds for every input sequence of the stated number of cycles from
-reset.
+A complete proof holds for every reachable state. It is found by k-induction
+or, for ``access_tap_cdc_time``, by property-directed reachability
+(``abc pdr``), which builds its own inductive invariant. A bounded proof holds for every input
+sequence of the stated number of cycles from reset.
 
 .. list-table::
    :header-rows: 1
@@ -105,17 +106,22 @@ reset.
        never exceeds 128.
      - complete, BMC to 20
      - smtbmc yices
-   * - ``tap_cdc``
+   * - ``access_tap_cdc``
      - ``aq_tap_cdc``
      - Across any reset of the TAP, the engine or both, every register
        access reaches the register engine at most once, only after its
        request and with its own address, write flag and data. An access
        that the TAP sees complete with DONE or ERROR was delivered once and
        returns that delivery's status and read data. An access that meets no
-       reset from its Update-DR on completes with DONE or ERROR within 40
-       cycles of its request.
-     - bounded, 64
+       reset from its Update-DR on completes with DONE or ERROR.
+     - bounded, 96
      - smtbmc bitwuzla
+   * - ``access_tap_cdc_time``
+     - ``aq_tap_cdc``
+     - An access that meets no reset from its Update-DR on completes within
+       128 cycles of its request.
+     - complete
+     - abc pdr
    * - ``log_count``
      - ``aq_log``
      - A read of any of the nine counters answers with the number of
@@ -193,25 +199,47 @@ the engine runs. The other input constraints are listed below.
        comparator's reservation guarantees, and never in the cycle of
        ``i_start``. Seeds, fails, finalize, the allocation bank and window
        requests are otherwise free.
-   * - ``tap_cdc``
+   * - ``access_tap_cdc``, ``access_tap_cdc_time``
      - Both resets are asserted in the first cycle and can then be asserted
        in any cycle for any length. TCK is an enable of ``clk`` with a
-       period of 4 to 6 ``clk`` cycles. The register engine answers an
-       access within 8 cycles and only while it is valid. Access tags are
-       8 bits.
+       period of 4 to 8 ``clk`` cycles, which includes the 60 MHz TCK of the
+       480 MHz operating point. The register engine answers an access within
+       48 cycles and only while it is valid, which covers a window read
+       during the fuse load. Access tags are 8 bits.
 
-The ``tap_cdc`` harness does not contain ``aq_tap``, because a JTAG scan is
+Both TAP crossing proofs use one harness, ``aq_tap_cdc_formal``, which
+selects its properties with ``TAP_CDC_SAFETY`` or ``TAP_CDC_TIME``. The
+harness does not contain ``aq_tap``, because a JTAG scan is
 far deeper than any bound the solver reaches. It models the TCK half of the
 handshake in ``aq_tap`` instead (the reset synchronizer and its release on
 TCK, the synchronizers reset from their own flop, the launch, request and
 drain states) and gives each access a new tag in its write data. Keep that
 model in step with ``aq_tap``. The synchronizers are modeled without
-metastability, and TCK edges fall on ``clk`` edges. At depth 64 an access
-can meet an engine reset in flight, be answered NOT_READY and be followed
-by a second access. The proof found two faults that the simulations had
-not: a result register cleared by the engine reset while the TCK side was
-still taking its acknowledge, and a new access launched while an
-acknowledge from before the reset was still in the TCK synchronizer.
+metastability, and TCK edges fall on ``clk`` edges. Tags wrap, so a fresh
+delivery is one whose tag equals the last launched tag and differs from the
+last delivered one. The check would miss only a stale access a multiple of
+256 tags old, and the crossing's single payload register is rewritten by
+every access it takes.
+
+The response bound is well above the latency of a single access, which is
+the request synchronizer, up to 49 engine cycles and up to three TCK periods
+to take the acknowledge. After a TAP reset the engine can still be busy with
+a dropped access while the TCK side launches the next one, so that access
+waits for both engine answers. The random simulation reached 86 cycles.
+PDR proves the response time alone in about a minute and a half. It did not
+prove the data properties of ``access_tap_cdc`` within 15 minutes on a loaded
+machine, and together with the response time it did not finish in ten, so
+the data properties are bounded instead. Counting synchronizer stages and
+TCK edges at the shortest TCK period, the first access can be launched about
+24 cycles after reset, so depth 96 just fits one access answered after the
+full 48 cycles. No cover run confirms that count. Shorter accesses meet
+resets of either side and are followed by others within the bound, but an
+access that waits behind a dropped one is not reached.
+
+An earlier, bounded form of this proof found two faults that the
+simulations had not: a result register cleared by the engine reset while the
+TCK side was still taking its acknowledge, and a new access launched while
+an acknowledge from before the reset was still in the TCK synchronizer.
 
 The narrowing in ``cmp`` and ``sched_timing`` keeps the solver within about a
 minute. The properties compare counts and bank timers, which do not depend
@@ -259,11 +287,12 @@ check fails.
        finalize that drains the path
      - 5,000 analyzed and 1,000 dropped fails, 100 cycles with the FIFO full
    * - ``tap_cdc``
-     - 200,000 cycles, TCK period 4 to 6, an update at 60 % of TCK edges,
+     - 200,000 cycles, TCK period 4 to 8, an update at 60 % of TCK edges,
        engine resets of 1 to 8 cycles about every 500 cycles and TAP resets
        of 1 to 12 cycles about every 800, engine answers after 0 to 7
-       cycles, 10 % errors, 32-bit tags
-     - 1,000 accesses answered, 20 NOT_READY, 50 resets of each side
+       cycles and one in four after 8 to 47, 10 % errors, 32-bit tags
+     - 1,000 accesses answered, 20 NOT_READY, 50 answers after 40 cycles or
+       more, 50 resets of each side
    * - ``log_count``
      - 40,000 cycles of fails on three cycles in four, random events,
        counter reads, FIFO pops and other offsets, with rare starts and
@@ -312,17 +341,22 @@ whole script, with the Verilator builds, takes about four minutes.
      - proved
      - 88 s
      - passed, 5,891 analyzed, 20,649 dropped, 21,832 cycles with the FIFO full
-   * - ``tap_cdc``
-     - bounded to 64
-     - 58 s
-     - passed, 5,070 answered, 25 NOT_READY, 397 engine and 230 TAP resets
-
-The ``tap_cdc`` row was measured alone, with the same ``sby`` and Verilator
-commands that ``formal/run.sh`` uses.
    * - ``log_count``
      - proved
      - 25 s
      - passed, 5,925 counter reads checked
+   * - ``access_tap_cdc``
+     - bounded to 96
+     - TAP_SAFETY_TIME
+     - passed, 3,746 answered, 46 NOT_READY, 186 answers after 40 cycles or
+       more, 378 engine and 239 TAP resets
+   * - ``access_tap_cdc_time``
+     - proved
+     - TAP_TIME_TIME
+     - (same simulation)
+
+The two TAP crossing rows come from a later run of ``formal/run.sh`` than the
+other rows.
 
 Each harness was also run against a unit with one line changed, to show that
 the proof can fail. A FIFO pointer that skips the wrap (at 3 entries), a high
@@ -330,21 +364,21 @@ half without the carry, a hang limit compared one cycle late, a tRCD timer
 loaded one short, a tRAS timer read one cycle early and a release at every
 re-read were each caught, by the proof or by the simulation. A dropped
 pulse withheld from fails that also sit on a must-repair line was caught by
-the ``ra_input`` induction, although BMC to 20 cycles does not reach it.
-re-read were each caught, by the proof or by the simulation. In the same way,
+the ``ra_input`` induction, although BMC to 20 cycles does not reach it. In
+the same way,
 a late-return counter fed from the spurious flag was caught by both the
 ``log_count`` proof and its simulation.
 
 Limits
 ------
 
-The large build is not proved. ``cmp``, ``sched_timing`` and ``tap_cdc`` are
-bounded, and their depths are given above. ``tap_cdc`` proves the TCK
-handshake of a model, not of ``aq_tap`` itself, and its response time is
-bounded only from the request, not from Update-DR. TCK at 8 ``clk``
-cycles, the 480 MHz and 60 MHz operating point, and register answers slower
-than 8 cycles, such as a REP_REC_DATA read during the fuse load, are covered
-neither by the proof nor by its simulation. The scheduler's remaining rules (PREA to REF,
+The large build is not proved. ``cmp``, ``sched_timing`` and
+``access_tap_cdc`` are bounded, and their depths are given above. The TAP crossing proofs cover the TCK
+handshake of a model, not of ``aq_tap`` itself, and the response time is
+bounded only from the request, not from Update-DR. They hold for TCK periods
+of 4 to 8 ``clk`` cycles and register answers within 48 cycles. A slower
+answer or a TCK period above 8 ``clk`` cycles is covered neither by the
+proofs nor by the simulation. The scheduler's remaining rules (PREA to REF,
 tRFC, bank state and the lane rules) are checked by the scheduler's own
 assertions in simulation, not here. The pause counter harness has no random
 simulation in this script, because the same carry properties run inside

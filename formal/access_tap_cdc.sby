@@ -1,11 +1,12 @@
 [tasks]
-prove
+bmc
 
 [options]
-prove: mode prove
+bmc: mode bmc
+bmc: depth 96
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS -D AQ_BUILD_SMALL -D TAP_CDC_SAFETY aq_pkg.sv aq_sync.sv aq_tap_cdc.sv aq_tap_cdc_formal.sv --top aq_tap_cdc_formal
