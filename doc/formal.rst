@@ -347,16 +347,17 @@ whole script, with the Verilator builds, takes about four minutes.
      - passed, 5,925 counter reads checked
    * - ``access_tap_cdc``
      - bounded to 96
-     - TAP_SAFETY_TIME
+     - 154 s
      - passed, 3,746 answered, 46 NOT_READY, 186 answers after 40 cycles or
        more, 378 engine and 239 TAP resets
    * - ``access_tap_cdc_time``
      - proved
-     - TAP_TIME_TIME
+     - 68 s
      - (same simulation)
 
-The two TAP crossing rows come from a later run of ``formal/run.sh`` than the
-other rows.
+The two TAP crossing rows come from a later run of ``make formal`` than the
+other rows, on a machine shared with other builds. That whole run took about
+ten minutes.
 
 Each harness was also run against a unit with one line changed, to show that
 the proof can fail. A FIFO pointer that skips the wrap (at 3 entries), a high

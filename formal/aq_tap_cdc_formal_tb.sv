@@ -129,8 +129,9 @@ module aq_tap_cdc_formal_tb;
         end
       end
       if ((cycle + 1) % 50000 == 0) begin
-        $display("tap_cdc: %0d cycles, %0d answered, %0d not ready, %0d slow, %0d resets, %0d TAP resets",
-                 cycle + 1, performed, not_ready, slow, resets, tap_resets);
+        $display(
+            "tap_cdc: %0d cycles, %0d answered, %0d not ready, %0d slow, %0d resets, %0d TAP resets",
+            cycle + 1, performed, not_ready, slow, resets, tap_resets);
       end
     end
 
