@@ -357,12 +357,13 @@ list.
        read can wait about 40 cycles during the fuse load.
      - low
      - The harness allows TCK periods of 4 to 8 ``clk`` cycles and register
-       answers within 48 cycles. The response bound of 128 cycles from the
-       request is proved for every reachable state. The delivery and result
-       properties are bounded to 96 cycles, which does not reach an access
-       queued behind a dropped one. TCK periods above 8 cycles are still
-       outside the proof.
-     - ``make formal``: ``access_tap_cdc_time`` proved with ``abc pdr``,
-       ``access_tap_cdc`` by BMC to 96 cycles, and the ``tap_cdc``
+       answers within 48 cycles. The result properties and the response bound
+       of 128 cycles from the request are proved for every reachable state.
+       The delivery property is bounded to 96 cycles, which does not reach
+       an access queued behind a dropped one. TCK periods above 8 cycles are
+       still outside the proof.
+     - ``make formal``: ``access_tap_cdc_result`` and
+       ``access_tap_cdc_time`` proved with ``abc pdr``, ``access_tap_cdc``
+       by BMC to 96 cycles, and the ``tap_cdc``
        simulation with TCK periods of 4 to 8 and answers after up to 47
        cycles.

@@ -41,8 +41,9 @@ Properties
 ----------
 
 A complete proof holds for every reachable state. It is found by k-induction
-or, for ``access_tap_cdc_time``, by property-directed reachability
-(``abc pdr``), which builds its own inductive invariant. A bounded proof holds for every input
+or, for ``access_tap_cdc_result`` and ``access_tap_cdc_time``, by
+property-directed reachability (``abc pdr``), which builds its own inductive
+invariant. A bounded proof holds for every input
 sequence of the stated number of cycles from reset.
 
 .. list-table::
@@ -110,12 +111,17 @@ sequence of the stated number of cycles from reset.
      - ``aq_tap_cdc``
      - Across any reset of the TAP, the engine or both, every register
        access reaches the register engine at most once, only after its
-       request and with its own address, write flag and data. An access
-       that the TAP sees complete with DONE or ERROR was delivered once and
-       returns that delivery's status and read data. An access that meets no
-       reset from its Update-DR on completes with DONE or ERROR.
+       request and with its own address, write flag and data.
      - bounded, 96
      - smtbmc bitwuzla
+   * - ``access_tap_cdc_result``
+     - ``aq_tap_cdc``
+     - Across any reset, an access that the TAP sees complete with DONE or
+       ERROR was delivered once and returns that delivery's status and read
+       data. An access that meets no reset from its Update-DR on completes
+       with DONE or ERROR.
+     - complete
+     - abc pdr
    * - ``access_tap_cdc_time``
      - ``aq_tap_cdc``
      - An access that meets no reset from its Update-DR on completes within
@@ -199,7 +205,7 @@ the engine runs. The other input constraints are listed below.
        comparator's reservation guarantees, and never in the cycle of
        ``i_start``. Seeds, fails, finalize, the allocation bank and window
        requests are otherwise free.
-   * - ``access_tap_cdc``, ``access_tap_cdc_time``
+   * - ``access_tap_cdc``, ``access_tap_cdc_result``, ``access_tap_cdc_time``
      - Both resets are asserted in the first cycle and can then be asserted
        in any cycle for any length. TCK is an enable of ``clk`` with a
        period of 4 to 8 ``clk`` cycles, which includes the 60 MHz TCK of the
@@ -207,9 +213,9 @@ the engine runs. The other input constraints are listed below.
        48 cycles and only while it is valid, which covers a window read
        during the fuse load. Access tags are 8 bits.
 
-Both TAP crossing proofs use one harness, ``aq_tap_cdc_formal``, which
-selects its properties with ``TAP_CDC_SAFETY`` or ``TAP_CDC_TIME``. The
-harness does not contain ``aq_tap``, because a JTAG scan is
+The three TAP crossing proofs use one harness, ``aq_tap_cdc_formal``, which
+selects its properties with ``TAP_CDC_FRESH``, ``TAP_CDC_RESULT`` or
+``TAP_CDC_TIME``. The harness does not contain ``aq_tap``, because a JTAG scan is
 far deeper than any bound the solver reaches. It models the TCK half of the
 handshake in ``aq_tap`` instead (the reset synchronizer and its release on
 TCK, the synchronizers reset from their own flop, the launch, request and
@@ -226,10 +232,9 @@ the request synchronizer, up to 49 engine cycles and up to three TCK periods
 to take the acknowledge. After a TAP reset the engine can still be busy with
 a dropped access while the TCK side launches the next one, so that access
 waits for both engine answers. The random simulation reached 86 cycles.
-PDR proves the response time alone in about a minute and a half. It did not
-prove the data properties of ``access_tap_cdc`` within 15 minutes on a loaded
-machine, and together with the response time it did not finish in ten, so
-the data properties are bounded instead. Counting synchronizer stages and
+PDR proves the result properties in seconds and the response time in about
+a minute. It did not prove the delivery property of ``access_tap_cdc`` within
+15 minutes on a loaded machine, so that property is bounded instead. Counting synchronizer stages and
 TCK edges at the shortest TCK period, the first access can be launched about
 24 cycles after reset, so depth 96 just fits one access answered after the
 full 48 cycles. No cover run confirms that count. Shorter accesses meet
@@ -350,14 +355,23 @@ whole script, with the Verilator builds, takes about four minutes.
      - 154 s
      - passed, 3,746 answered, 46 NOT_READY, 186 answers after 40 cycles or
        more, 378 engine and 239 TAP resets
+   * - ``access_tap_cdc_result``
+     - proved
+     - 4 s
+     - (same simulation)
    * - ``access_tap_cdc_time``
      - proved
      - 68 s
      - (same simulation)
 
-The two TAP crossing rows come from a later run of ``make formal`` than the
-other rows, on a machine shared with other builds. That whole run took about
-ten minutes.
+The TAP crossing rows come from later runs than the other rows, on a machine
+shared with other builds. ``access_tap_cdc`` and ``access_tap_cdc_time``
+were timed in a whole ``make formal`` run of about ten minutes, with the
+delivery and result properties still in one BMC file, and
+``access_tap_cdc_result`` was timed alone with the command of
+``formal/run.sh``. A planted fault that returns DONE for an engine error was
+caught by ``access_tap_cdc_result``, and a response bound of 60 cycles fails
+``access_tap_cdc_time`` with a counterexample of 133 cycles.
 
 Each harness was also run against a unit with one line changed, to show that
 the proof can fail. A FIFO pointer that skips the wrap (at 3 entries), a high

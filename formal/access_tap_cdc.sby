@@ -9,7 +9,7 @@ bmc: depth 96
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -D AQ_BUILD_SMALL -D TAP_CDC_SAFETY aq_pkg.sv aq_sync.sv aq_tap_cdc.sv aq_tap_cdc_formal.sv --top aq_tap_cdc_formal
+read_slang -D FORMAL -D SYNTHESIS -D AQ_BUILD_SMALL -D TAP_CDC_FRESH aq_pkg.sv aq_sync.sv aq_tap_cdc.sv aq_tap_cdc_formal.sv --top aq_tap_cdc_formal
 prep -top aq_tap_cdc_formal
 
 [files]

@@ -248,10 +248,12 @@ module aq_tap_cdc_formal
   assume property (@(posedge clk) !o_valid || !rst_n || i_done ||
                    (engine_wait_r < COUNT_W'(ENGINE_MAX)));
 
-`ifndef TAP_CDC_TIME
+`ifdef TAP_CDC_FRESH
   // Every access reaches the engine at most once, and only for a launched request
   a_fresh :
   assert property (@(posedge clk) first_r || !valid_rise || fresh);
+`endif
+`ifdef TAP_CDC_RESULT
   // A completed access returns the result of its own single delivery
   a_result :
   assert property (@(posedge clk) first_r || !complete || result_ok);
@@ -260,7 +262,7 @@ module aq_tap_cdc_formal
   assert property (@(posedge clk) first_r || !complete || !clean_r ||
                    (o_rsp_status != ST_NOT_READY));
 `endif
-`ifndef TAP_CDC_SAFETY
+`ifdef TAP_CDC_TIME
   // An access that meets no reset completes in time
   a_clean_time :
   assert property (@(posedge clk) first_r || !clean_r || (acc_state_r != ACC_REQ) ||

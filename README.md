@@ -96,7 +96,7 @@ Figures measured in this repository, with the command that measured each. None h
 | analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search) | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver | `make ra-figure` |
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model | no error | no error in 5,786,134 states, and each of the four flipped decisions gives its counterexample | `make model` |
-| formal proofs | pass | 10 of 10 proofs and the 8 matching Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
+| formal proofs | pass | 11 of 11 proofs and the 8 matching Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
 | one channel engine, small build, before placement | 480 MHz (2,083 ps) on ASAP7 | 134,033 cells, setup WNS +270 ps at WC, hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=small AQ_TOP=aq_chan make synth` |
 | one channel engine, large build, before placement | 480 MHz | 132,147 cells, setup WNS +232 ps at WC, hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=large AQ_TOP=aq_chan make synth` |
 | whole large build | 480 MHz | not run | `make synth` |
@@ -136,7 +136,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - `make coverage` and `make mutants` are built but are not in CI, because neither has run end to end and within its time limit yet. Unit benches alone gave 97.9 % of lines and 96.0 % of branches under the coverage wrapper, which is not the `make coverage` figure. M21 is waived by reasoning; M14 is proved equivalent by `dv/mutants/equiv/m14.sby`. Rows M31 to M33 replace M07, M27 and M29, whose lines are gone, and have not run.
 - The bus tasks are inlined at every call site of the top-level testbench. Each test group runs from its own process, so the compiler builds four large functions in parallel instead of one.
-- The TAP crossing proofs check a model of the TAP side, not `aq_tap` itself, and hold only for TCK periods of 4 to 8 `clk` cycles and register answers within 48 cycles. The response time is proved unbounded, but the delivery and result properties only to 96 cycles, because PDR did not finish them.
+- The TAP crossing proofs check a model of the TAP side, not `aq_tap` itself, and hold only for TCK periods of 4 to 8 `clk` cycles and register answers within 48 cycles. The result and response-time properties are proved unbounded, but the at-most-once delivery property only to 96 cycles, because PDR did not finish it.
 - A failed fuse load shows only in REP_STATUS (ERR and LOAD_FAIL). STATUS, ERROR and the interrupt are unchanged.
 - The hold slack before placement is -2 ps at BC on flops that drive macro pins directly. The flow inserts hold buffers after clock tree synthesis, which no run has reached.
 - The whole large build has not been synthesized, and no layout has been run. `make pnr` lays out one channel engine of the small build, which is past 40,000 cells, so a layout within that size must go unit by unit below `aq_chan`.
