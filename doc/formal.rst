@@ -231,15 +231,16 @@ The response bound is well above the latency of a single access, which is
 the request synchronizer, up to 49 engine cycles and up to three TCK periods
 to take the acknowledge. After a TAP reset the engine can still be busy with
 a dropped access while the TCK side launches the next one, so that access
-waits for both engine answers. The random simulation reached 86 cycles.
-PDR proves the result properties in seconds and the response time in about
-a minute. It did not prove the delivery property of ``access_tap_cdc`` within
-15 minutes on a loaded machine, so that property is bounded instead. Counting synchronizer stages and
-TCK edges at the shortest TCK period, the first access can be launched about
-24 cycles after reset, so depth 96 just fits one access answered after the
-full 48 cycles. No cover run confirms that count. Shorter accesses meet
-resets of either side and are followed by others within the bound, but an
-access that waits behind a dropped one is not reached.
+waits for both engine answers. The random simulation reached 86 cycles. PDR
+proves the result properties in seconds and the response time in a few
+minutes. It did not prove the delivery property of ``access_tap_cdc`` within
+15 minutes on a loaded machine, so that property is bounded instead.
+Counting synchronizer stages and TCK edges at the shortest TCK period, the
+first access can be launched about 24 cycles after reset, so depth 96 just
+fits one access answered after the full 48 cycles. No cover run confirms
+that count. Shorter accesses meet resets of either side and are followed by
+others within the bound, but an access that waits behind a dropped one is
+not reached.
 
 An earlier, bounded form of this proof found two faults that the
 simulations had not: a result register cleared by the engine reset while the
@@ -352,49 +353,48 @@ whole script, with the Verilator builds, takes about four minutes.
      - passed, 5,925 counter reads checked
    * - ``access_tap_cdc``
      - bounded to 96
-     - 154 s
+     - 47 s
      - passed, 3,746 answered, 46 NOT_READY, 186 answers after 40 cycles or
        more, 378 engine and 239 TAP resets
    * - ``access_tap_cdc_result``
      - proved
-     - 4 s
+     - 5 s
      - (same simulation)
    * - ``access_tap_cdc_time``
      - proved
-     - 68 s
+     - 253 s
      - (same simulation)
 
-The TAP crossing rows come from later runs than the other rows, on a machine
-shared with other builds. ``access_tap_cdc`` and ``access_tap_cdc_time``
-were timed in a whole ``make formal`` run of about ten minutes, with the
-delivery and result properties still in one BMC file, and
-``access_tap_cdc_result`` was timed alone with the command of
-``formal/run.sh``. A planted fault that returns DONE for an engine error was
+The TAP crossing rows come from a later ``make formal`` run than the other
+rows, on a machine shared with other builds. The PDR time varies from run to
+run, and ``access_tap_cdc_time`` took 68 s in an earlier run.
+``access_tap_cdc`` also passed BMC to 128 cycles in 255 s, run alone outside
+``make formal``. A planted fault that returns DONE for an engine error was
 caught by ``access_tap_cdc_result``, and a response bound of 60 cycles fails
 ``access_tap_cdc_time`` with a counterexample of 133 cycles.
 
 Each harness was also run against a unit with one line changed, to show that
-the proof can fail. A FIFO pointer that skips the wrap (at 3 entries), a high
-half without the carry, a hang limit compared one cycle late, a tRCD timer
-loaded one short, a tRAS timer read one cycle early and a release at every
-re-read were each caught, by the proof or by the simulation. A dropped
+the proof can fail. A FIFO pointer that skips the wrap (at 3 entries), a
+high half without the carry, a hang limit compared one cycle late, a tRCD
+timer loaded one short, a tRAS timer read one cycle early and a release at
+every re-read were each caught, by the proof or by the simulation. A dropped
 pulse withheld from fails that also sit on a must-repair line was caught by
 the ``ra_input`` induction, although BMC to 20 cycles does not reach it. In
-the same way,
-a late-return counter fed from the spurious flag was caught by both the
-``log_count`` proof and its simulation.
+the same way, a late-return counter fed from the spurious flag was caught by
+both the ``log_count`` proof and its simulation.
 
 Limits
 ------
 
 The large build is not proved. ``cmp``, ``sched_timing`` and
-``access_tap_cdc`` are bounded, and their depths are given above. The TAP crossing proofs cover the TCK
-handshake of a model, not of ``aq_tap`` itself, and the response time is
-bounded only from the request, not from Update-DR. They hold for TCK periods
-of 4 to 8 ``clk`` cycles and register answers within 48 cycles. A slower
-answer or a TCK period above 8 ``clk`` cycles is covered neither by the
-proofs nor by the simulation. The scheduler's remaining rules (PREA to REF,
-tRFC, bank state and the lane rules) are checked by the scheduler's own
-assertions in simulation, not here. The pause counter harness has no random
-simulation in this script, because the same carry properties run inside
-``aq_sched_split_cnt`` in every scheduler simulation.
+``access_tap_cdc`` are bounded, and their depths are given above. The TAP
+crossing proofs cover the TCK handshake of a model, not of ``aq_tap``
+itself, and the response time is bounded only from the request, not from
+Update-DR. They hold for TCK periods of 4 to 8 ``clk`` cycles and register
+answers within 48 cycles. A slower answer or a TCK period above 8 ``clk``
+cycles is covered neither by the proofs nor by the simulation. The
+scheduler's remaining rules (PREA to REF, tRFC, bank state and the lane
+rules) are checked by the scheduler's own assertions in simulation, not
+here. The pause counter harness has no random simulation in this script,
+because the same carry properties run inside ``aq_sched_split_cnt`` in every
+scheduler simulation.
