@@ -23,7 +23,7 @@ check() {
   local name=$1 edit=$2 expect=$3
   local src="$out/$name.m"
   if [ -n "$edit" ]; then sed -e "$edit" "$model" >"$src"; else cp "$model" "$src"; fi
-  rumur --deadlock-detection off "$src" -o "$out/$name.c" >"$out/$name.gen.log" 2>&1
+  rumur --deadlock-detection off --threads 2 "$src" -o "$out/$name.c" >"$out/$name.gen.log" 2>&1
   cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread >"$out/$name.cc.log" 2>&1
   local rc=0
   timeout "$limit" "$out/$name" >"$out/$name.log" 2>&1 || rc=$?
@@ -64,7 +64,7 @@ echo "model: checking each decision against its counterexample"
 run no_write_hold 's/^  HOLD_WRITES: true;/  HOLD_WRITES: false;/' "re-read sees a write made after the failing read"
 run pair_write_held 's/^  PAIR_WRITE_EXEMPT: true;/  PAIR_WRITE_EXEMPT: false;/' "pair split by the scheduler"
 run pair_read_reread 's/^  PAIR_READ_REREAD: false;/  PAIR_READ_REREAD: true;/' "re-read sees a write made after the failing read"
-run room_for_one "s/^  ROOM_FOR_TWO: true;/  ROOM_FOR_TWO: false;/; s/^  LAT: 2;/  LAT: 4;/" "pair split by the scheduler"
+run room_for_one "s/^  ROOM_FOR_TWO: true;/  ROOM_FOR_TWO: false;/; s/^  LAT: 2;/  LAT: 4;/" "read without credit"
 
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ]

@@ -96,8 +96,8 @@ Figures measured in this repository, with the command that measured each. None h
 | detection, the other algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build | at least 99 % of at least 2,000 instances per class | 100 % for 17 of 19 pairs (two-group Type-1 static, passive and active NPSF; Delta-type static, passive and active NPSF; bit-line influence; word-line sensitive in both variants; NLTF static, passive and active; MD2 read destructive, deceptive read destructive, incorrect read, dynamic transition, write destructive), 2,016 to 2,048 of as many for each. The two resistive-open pairs, with one and with three reads per word, have not been run since the `CFN_RES_OPEN` groups changed. Before the change the first reached 1,878 of 2,042 (91.97 %) | `make detect` (`CLAIMS` set to these pairs) |
 | analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search) | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver | `make ra-figure` |
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
-| channel protocol model | no error | no error in 3,353,122 states (not rerun after the registered port) | `make model` |
-| formal proofs | pass | 9 of 9 proofs and the 8 matching Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
+| channel protocol model | no error | no error in 5,786,134 states, and each of the four flipped decisions gives its counterexample | `make model` |
+| formal proofs | pass | 11 of 11 proofs and the 8 matching Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
 | one channel engine, small build, before placement | 480 MHz (2,083 ps) on ASAP7 | 103,722 cells, setup WNS +294 ps at WC (register to register +527 ps), hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=small AQ_TOP=aq_chan make synth` |
 | one channel engine, large build, before placement | 480 MHz | 132,147 cells, setup WNS +232 ps at WC (register to register +433 ps), hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=large AQ_TOP=aq_chan make synth` |
 | top without channel engines, large build, channel engines timed through their extracted models, before placement | 480 MHz | 55,975 cells, setup WNS +508 ps at WC (register to register +711 ps), hold WNS -1 ps at BC before hold buffering | `AQ_BUILD=large AQ_BLACKBOX=aq_chan make synth` after the large `aq_chan` run |
@@ -140,7 +140,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - `make mutants` took 680 s with 8 rows at a time on a shared 8-core machine, above its ten-minute target. Row M31 ran 305 to 380 s in those runs, because the sequencer bench showed its output only after each seed's run. The bench now streams it, so the runner stops at the first failure, and M31 alone took 168 s; the whole run has not been timed again since. M21 is waived by reasoning.
 - `make coverage` has not run end to end. The unit part gave 98.20 % of lines and 96.64 % of branches of the RTL it reaches, which is not the `make coverage` figure, and the top-level part, which is the only one to reach `aq_top`, `aq_chan`, `aq_access` and the clock gate, has not finished a run.
 - The bus tasks are inlined at every call site of the top-level testbench. Each test group runs from its own process, so the compiler builds four large functions in parallel instead of one.
-- The `tap_cdc` proof is bounded to 64 cycles and checks a model of the TAP side with TCK at 4 to 6 `clk` cycles, not the 8 of the product.
+- The TAP crossing proofs check a model of the TAP side, not `aq_tap` itself, and hold only for TCK periods of 4 to 8 `clk` cycles and register answers within 48 cycles. The result and response-time properties are proved unbounded, but the at-most-once delivery property only to 96 cycles, because PDR did not finish it.
 - A failed fuse load shows only in REP_STATUS (ERR and LOAD_FAIL). STATUS, ERROR and the interrupt are unchanged.
 - The hold slack before placement is -2 ps at BC on flops that drive macro pins directly. The flow inserts hold buffers after clock tree synthesis, which no run has reached.
 - The whole large build has not been synthesized, and no layout has been run. `make pnr` lays out one channel engine of the small build, which is past 40,000 cells, so a layout within that size must go unit by unit below `aq_chan`.
