@@ -201,8 +201,9 @@ The fault generator places only faults that their definition lets fire. An
 active Delta-type fault is placed only where the tile has a cell inside the
 array to act as aggressor. A word-line sensitive fault on the folded layout
 holds its coupled cell at the victim's state, because the coupled cell
-drives the complement bit line (section 5.6.1 of "Fault Models, Algorithms and Built-in Techniques for Testing DRAM Memory Circuits"). The
-detection and fault-class tests use the folded layout only.
+drives the complement bit line (section 5.6.1 of "Fault Models, Algorithms
+and Built-in Techniques for Testing DRAM Memory Circuits"). The detection
+and fault-class tests use the folded layout only.
 
 A dynamic fault can name the first operation (read or write) and the state
 of the cell before the second one. March RAW1 and March RAW are measured with
