@@ -205,39 +205,39 @@ ports and the channel models on the black boxes.
    * - ``aq_chan``
      - small
      - ``AQ_BUILD=small AQ_TOP=aq_chan make synth``
-     - 103,722
-     - 23,481
-     - 294
-     - 527
+     - 104,642
+     - 23,641
+     - 279
+     - 279
      - -2
    * - ``aq_chan``
      - large
      - ``AQ_BUILD=large AQ_TOP=aq_chan make synth``
-     - 132,147
-     - 29,447
-     - 232
-     - 433
+     - 132,314
+     - 29,567
+     - 114
+     - 356
      - -2
    * - ``aq_top`` without channel engines
      - small
      - ``AQ_BUILD=small AQ_BLACKBOX=aq_chan make synth``
-     - 30,079
-     - 9,314
-     - 539
-     - 657
-     - -1
+     - 30,237
+     - 9,329
+     - 537
+     - 759
+     - -2
    * - ``aq_top`` without channel engines
      - large
      - ``AQ_BUILD=large AQ_BLACKBOX=aq_chan make synth``
-     - 55,975
-     - 12,350
-     - 508
-     - 711
-     - -1
+     - 56,080
+     - 12,364
+     - 530
+     - 684
+     - -2
 
 The internal view gives the same worst slack as the register to register
 column in all four runs. With the reset tree included, the large top without
-channel engines has -963 ps, all of it on the unbuffered synchronized reset.
+channel engines has -984 ps, all of it on the unbuffered synchronized reset.
 Before the registered array port, the small channel engine had 137,638 cells
 and -531 ps of setup slack.
 
@@ -271,24 +271,24 @@ counted with the top's own logic.
    * - Sequencer
      - ``u_seq``
      - ``AQ_TOP=aq_chan make synth``
-     - 10,450
-     - 1,423
-     - 10,342
-     - 1,412
+     - 10,309
+     - 1,406
+     - 10,257
+     - 1,410
    * - Address generator
      - ``u_agen``
      - ``AQ_TOP=aq_chan make synth``
-     - 16,844
-     - 1,934
-     - 16,838
-     - 1,929
+     - 16,985
+     - 1,950
+     - 16,916
+     - 1,943
    * - Data generator and channel control
      - ``u_dgen``, ``aq_chan``
      - ``AQ_TOP=aq_chan make synth``
-     - 1,018
-     - 226
-     - 813
-     - 191
+     - 1,014
+     - 227
+     - 839
+     - 196
    * - Operation FIFO
      - ``u_op_fifo``
      - ``AQ_TOP=aq_chan make synth``
@@ -299,66 +299,66 @@ counted with the top's own logic.
    * - Scheduler
      - ``u_sched``
      - ``AQ_TOP=aq_chan make synth``
-     - 21,204
-     - 2,654
-     - 15,196
-     - 1,931
+     - 21,190
+     - 2,649
+     - 15,255
+     - 1,939
    * - Comparator
      - ``u_cmp``
      - ``AQ_TOP=aq_chan make synth``
-     - 8,022
-     - 2,760
-     - 5,698
-     - 2,166
+     - 8,116
+     - 2,773
+     - 5,876
+     - 2,188
    * - Logger
      - ``u_log``
      - ``AQ_TOP=aq_chan make synth``
-     - 19,501
-     - 8,551
-     - 14,501
-     - 5,728
+     - 19,395
+     - 8,541
+     - 14,681
+     - 5,740
    * - Analyzer front end
      - ``u_ra.u_front``
      - ``AQ_TOP=aq_chan make synth``
-     - 33,053
-     - 8,636
-     - 24,452
-     - 7,434
+     - 33,133
+     - 8,743
+     - 24,759
+     - 7,494
    * - Analyzer input FIFO
      - ``u_ra.u_fifo``
      - ``AQ_TOP=aq_chan make synth``
-     - 611
-     - 356
-     - 617
+     - 607
+     - 357
+     - 600
      - 355
    * - Allocator
      - ``u_ra.u_alloc``
      - ``AQ_TOP=aq_chan make synth``
-     - 6,905
-     - 945
-     - 6,905
-     - 945
+     - 7,015
+     - 970
+     - 7,015
+     - 970
    * - Analyzer, other logic
      - ``u_ra``
      - ``AQ_TOP=aq_chan make synth``
-     - 12,862
-     - 1,281
-     - 7,121
-     - 770
+     - 12,873
+     - 1,273
+     - 7,205
+     - 784
    * - Channel engine
      - ``aq_chan``
      - ``AQ_TOP=aq_chan make synth``
-     - 132,147
-     - 29,447
-     - 103,722
-     - 23,481
+     - 132,314
+     - 29,567
+     - 104,642
+     - 23,641
    * - Register access (APB, registers, TAP)
      - ``u_access``
      - ``AQ_BLACKBOX=aq_chan make synth``
-     - 9,644
-     - 1,142
-     - 6,548
-     - 879
+     - 9,707
+     - 1,149
+     - 6,517
+     - 878
    * - Program store
      - ``u_prog_store``
      - ``AQ_BLACKBOX=aq_chan make synth``
@@ -369,10 +369,10 @@ counted with the top's own logic.
    * - Program checker
      - ``u_prog_check``
      - ``AQ_BLACKBOX=aq_chan make synth``
-     - 11,866
-     - 1,472
-     - 11,841
-     - 1,468
+     - 11,820
+     - 1,471
+     - 11,811
+     - 1,465
    * - Dispatcher
      - ``u_disp``
      - ``AQ_BLACKBOX=aq_chan make synth``
@@ -383,10 +383,10 @@ counted with the top's own logic.
    * - Repair
      - ``u_repair``
      - ``AQ_BLACKBOX=aq_chan make synth``
-     - 27,526
-     - 6,092
-     - 9,651
-     - 3,946
+     - 27,614
+     - 6,100
+     - 9,870
+     - 3,965
    * - Top's own logic
      - ``aq_top``
      - ``AQ_BLACKBOX=aq_chan make synth``
@@ -397,10 +397,10 @@ counted with the top's own logic.
    * - Top without channel engines
      - ``aq_top``
      - ``AQ_BLACKBOX=aq_chan make synth``
-     - 55,975
-     - 12,350
-     - 30,079
-     - 9,314
+     - 56,080
+     - 12,364
+     - 30,237
+     - 9,329
 
 A channel engine holds 34 macros in the large build and 25 in the small one,
 and the top without channel engines holds 4 in either build.
@@ -408,22 +408,20 @@ and the top without channel engines holds 4 in either build.
 Worst paths
 ~~~~~~~~~~~
 
-The worst path of a lone channel engine is the input ``i_isolate`` to the
-scheduler's hold table (232 ps in the large build and 294 ps in the small
-one, under the 40 % input budget). At the top the same pin is driven by a
-dispatcher flop and has 970 ps of slack in the large build. The worst
+The worst data path of a lone channel engine in the large build is the input
+``i_isolate`` to the scheduler's hold table (114 ps, under the 40 % input
+budget). At the top the same pin is driven by a dispatcher flop. The worst
 register to register paths of the channel engine run from the address
-generator's sweep register to its token register (433 ps large, 527 ps
-small).
+generator's sweep register through its walker to its token register (356 ps
+large, 279 ps small). The small build's figure is 21 ps short of the 15 %
+of the period (312 ps) aimed at before placement. That path had 527 ps
+before the end-of-test closing, the resistive-open class and the shared
+row-limit functions were merged, and no path was cut for it yet.
 
-In the top without channel engines, the worst register to register path runs
-from the program checker's sweep unit to its sum register (711 ps large,
-657 ps small). The worst data paths are the array-port inputs that go
-straight into the channel engines (``i_col_ready``, 518 ps large and 539 ps
-small) and a fuse input into the repair unit (508 ps large).
-
-Every register to register path has more than 15 % of the period (312 ps)
-of slack at WC in both builds, so no path was cut in the RTL.
+In the top without channel engines, the worst register to register slack is
+684 ps in the large build and 759 ps in the small one, and the worst data
+path has 530 ps and 537 ps. These two runs were timed with the data-only
+view only, and their path lists were not read after the last change.
 
 Hold before buffering
 ~~~~~~~~~~~~~~~~~~~~~
@@ -432,7 +430,9 @@ Every endpoint with negative hold slack at BC is an address or data pin of
 a macro driven straight from a flop (clock-to-output 48 ps against a macro
 hold time of 50 ps). There are 819 such endpoints in the large channel
 engine, 704 in the small one, and 107 and 75 in the top without channel
-engines. No flop endpoint has negative hold slack. These paths have well
+engines, counted on the runs before the last RTL change (the latest runs
+have a hold TNS of -739, -600, -46 and -62 ps in the same order). No flop
+endpoint has negative hold slack. These paths have well
 over a nanosecond of setup slack, so the hold repair of ``repair_timing``
 after clock tree synthesis is expected to fix each of them with one delay
 cell. That step has not been run, and the skew of the real clock tree will
