@@ -91,7 +91,7 @@ Figures measured in this repository, with the command that measured each. None h
 | unit benches | all pass | 11 of 11 benches pass | `make test` |
 | top-level tests, small build | all pass | 67 of 67 | `make test` (`dv/top/run.sh`) |
 | CI time, `bash .ci/run` on 8 cores | 30 minutes for lint, test, elab, coverage, formal and mutants | not measured end to end since the testbench moved to classes. The top-level testbench build (C++ at -O0, two files at a time per build) took 169 s for the small build (36 s in Verilator) and 375 s for the large build with every test group (115 s in Verilator), at most 4.1 GB in one process, on a shared 8-core machine. Before, Verilator alone took 506 s on the small build and one C++ file of it took 10.8 GB | `dv/top/run.sh` |
-| top-level tests, large build, every test group | all pass | 11 of 11 (small build compiled in 215 s and large in 457 s side by side, 7 tests at a time on a loaded 8-core machine; longest test `algo_delta` 768 s) | `make test` (`dv/top/run.sh`) |
+| top-level tests, large build, every test group | all pass | 11 of 11 (small build compiled in 215 s and large in 457 s side by side, 7 tests at a time on a loaded 8-core machine). `algo_delta` passed in 768 s there and in 893 s in a `.ci/run` on a loaded machine, against the runner's 900 s limit per test, so it now runs outside the CI list | `make test` (`dv/top/run.sh`); `BUILDS=large TOP_TESTS=algo_delta dv/top/run.sh` |
 | top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port | at least 97 % of slots, within 3 % of 194N | 99.76 % of column slots, 100.24 % of 194N on every channel at both latencies | `make rate` (`rate_8`, `rate_63`) |
 | column-slot use in the scheduler bench, both builds, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
 | operation counts, every algorithm, 256 words per channel with non-identity scrambles, a true/complement map and row twists, data checked | the thesis formula | exactly the formula on every channel (table below) | `make test` (`algo_*`) |
@@ -140,7 +140,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The array model's refresh-progress check does not exempt a channel that waits for the lockstep enable, so it can report a false violation in lockstep mode with refresh on. No test runs that combination. Two pauses in a row, and an abort during a pause, are not handled by the scoreboard's pause checks.
 - The TAP crossing proofs check a model of the TAP side, not `aq_tap` itself, and hold only for TCK periods of 4 to 8 `clk` cycles and register answers within 48 cycles. The result and response-time properties are proved unbounded, but the at-most-once delivery property only to 96 cycles, because PDR did not finish it.
 - The channel protocol model leaves out abort, stop, isolation and a second test, and row commands exist in it only at their handshake, because the full state space already takes about 200 s of its 300 s limit.
-- `algo_delta` in the large build took 768 s of the 900 s that `dv/top/run.sh` allows a test, on a loaded machine, so it can time out on a slower one.
+- `algo_delta` of the large build is not in the CI test list. It passed in 768 s and in 893 s on a loaded machine, against the 900 s that `dv/top/run.sh` allows a test, so it runs by hand with `BUILDS=large TOP_TESTS=algo_delta dv/top/run.sh`. The other large-build tests take up to 657 s there.
 - The word-line sensitive fault rule for the coupled cell holds for the folded layout only, and the detection and fault-class tests use only that layout.
 - March MD2 is written as 66N against the thesis's 70N, because the thesis prints 66 operations per word and no other form of the test.
 - The 195.5N two-group count holds when the region's rows and columns are multiples of 4, and the bit-line influence test needs a region that covers every row of the array. The resistive-open test's wrap from the last word-line pair of one step to the first of the next is right only when the region starts on a multiple of 4 rows and ends one row below one.
