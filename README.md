@@ -128,6 +128,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - Register-to-register slack of the small build's channel engine is 279 ps at WC before placement, 21 ps short of the 300 ps (15 % of the period) aimed at to leave room for wires and the clock tree. The worst path runs from the address generator's sweep register through its walker to the token register. The large build's channel engine has 356 ps, and nothing fails at 480 MHz in either build.
 - The whole large build has not been synthesized, because its 16 channel engines would take about three hours of single-threaded synthesis. One channel engine and the top without channel engines were synthesized and timed instead, and the top is timed through a model of the channel engine taken before placement (the model of channel 0 stands for all 16). No layout has been run, and `make pnr` lays out one channel engine of the small build, which is past 40,000 cells, so a layout within that size must go unit by unit below `aq_chan`.
 - Hold slack before placement is -2 ps at BC on the macro address and data pins of the channel engine that flops drive directly (819 pins large, 704 small) and -1 ps on 107 pins of the large top without channel engines. No flop endpoint violates. The hold repair after clock tree synthesis is expected to add one delay cell each, but no run has reached it.
+- The large build's command rate (`rate_8`, `rate_63`) and its tiled Type-1 detection figure have not been measured. `rate_8` ran for more than 30 minutes beside other work without finishing and was stopped, and the three detection runs were stopped unfinished to keep the release check's timing clean. `BUILD=large make rate` and `BUILD=large make detect` run them.
 - The march, tiled Type-1, two-group, Delta-type, bit-line, word-line sensitive, NLTF and MD2 detection figures were measured on the RTL before this release's end-of-test closing, comparator settling and resistive-open class change were merged. Only the two resistive-open pairs were measured on the released RTL.
 - DR-21 has no test: a bad cell of a spare row covered by a spare column, and a bad crossing cell, are specified but not exercised at the top level.
 - A fuse word whose valid bit is set and any of bits 31 to 19 is blown mismatches on every later FUSE_PROGRAM read-back, because the read-back compares all 32 bits. Such bits are ignored on load and the word is not marked damaged. Found by reasoning and not changed.
