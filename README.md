@@ -127,7 +127,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 
 - Register-to-register slack of the small build's channel engine is 279 ps at WC before placement, 21 ps short of the 300 ps (15 % of the period) aimed at to leave room for wires and the clock tree. The worst path runs from the address generator's sweep register through its walker to the token register. The large build's channel engine has 356 ps, and nothing fails at 480 MHz in either build.
 - The whole large build has not been synthesized, because its 16 channel engines would take about three hours of single-threaded synthesis. One channel engine and the top without channel engines were synthesized and timed instead, and the top is timed through a model of the channel engine taken before placement (the model of channel 0 stands for all 16). No layout has been run, and `make pnr` lays out one channel engine of the small build, which is past 40,000 cells, so a layout within that size must go unit by unit below `aq_chan`.
-- Hold slack before placement is -2 ps at BC on the macro address and data pins of the channel engine that flops drive directly (819 pins large, 704 small) and -1 ps on 107 pins of the large top without channel engines. No flop endpoint violates. The hold repair after clock tree synthesis is expected to add one delay cell each, but no run has reached it.
+- Hold slack before placement is -2 ps at BC on macro address and data pins that flops drive directly, in the channel engine (819 pins large and 704 small, counted before the last RTL change) and in the top without channel engines. No flop endpoint violates. The hold repair after clock tree synthesis is expected to add one delay cell each, but no run has reached it.
 - The large build's command rate (`rate_8`, `rate_63`) and its tiled Type-1 detection figure have not been measured. `rate_8` ran for more than 30 minutes beside other work without finishing and was stopped, and the three detection runs were stopped unfinished to keep the release check's timing clean. `BUILD=large make rate` and `BUILD=large make detect` run them.
 - The march, tiled Type-1, two-group, Delta-type, bit-line, word-line sensitive, NLTF and MD2 detection figures were measured on the RTL before this release's end-of-test closing, comparator settling and resistive-open class change were merged. Only the two resistive-open pairs were measured on the released RTL.
 - DR-21 has no test: a bad cell of a spare row covered by a spare column, and a bad crossing cell, are specified but not exercised at the top level.
@@ -150,5 +150,6 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - A failed fuse load shows only in REP_STATUS (ERR and LOAD_FAIL). STATUS, ERROR and the interrupt are unchanged.
 - `make coverage` fails and is not in CI. Every channel error raised in the top-level suite is the tag error (`CERR_TAG`), also in `return_never` and `timeout_then_start`, whose stimulus the specification would end with the read-timeout error, so the `read_timeout` bin of the logger's channel-error cover point is never reached. The scoreboard predicts the tag error from the returns the array model gives, so the array model's ordering of late and missing returns is suspect; it has not been analyzed. The report also fails on four files that get no coverage data (`aq_top`, `aq_access`, `aq_clock_gate`, `aq_ram_1rw`). Line and branch figures meet the target.
+- `.ci/run` took 34 minutes against the 30 aimed at, without coverage. Most of it is `make test` (1,471 s), whose longest large-build tests run 650 to 900 s each.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
 - The testbench self-test (`dv/tb/selftest`) fails its dynamic incorrect-read check, as it did before the bus models moved into classes. It is not part of `make test`.
