@@ -149,7 +149,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The full 2^32-cycle pause has run through the pause counter alone, not through the whole scheduler.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - A failed fuse load shows only in REP_STATUS (ERR and LOAD_FAIL). STATUS, ERROR and the interrupt are unchanged.
-- `make coverage` fails and is not in CI. Every channel error raised in the top-level suite is the tag error (`CERR_TAG`), also in `return_never` and `timeout_then_start`, whose stimulus the specification would end with the read-timeout error, so the `read_timeout` bin of the logger's channel-error cover point is never reached. The scoreboard predicts the tag error from the returns the array model gives, so the array model's ordering of late and missing returns is suspect; it has not been analyzed. The report also fails on four files that get no coverage data (`aq_top`, `aq_access`, `aq_clock_gate`, `aq_ram_1rw`). Line and branch figures meet the target.
+- `make coverage` fails and is not in CI. The `read_timeout` bin of the logger's channel-error cover point has no hit in the merged data, although `timeout_then_start` reads `CERR_READ_TIMEOUT` from the channel status register and passes under coverage, so the cover point's sampling or its collection is suspect; it has not been analyzed. Every other error bin and state bin is hit. The report also fails on four files that get no coverage data (`aq_top`, `aq_access`, `aq_clock_gate`, `aq_ram_1rw`). Line and branch figures meet the target.
 - `.ci/run` took 34 minutes against the 30 aimed at, without coverage. Most of it is `make test` (1,471 s), whose longest large-build tests run 650 to 900 s each.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
 - The testbench self-test (`dv/tb/selftest`) fails its dynamic incorrect-read check, as it did before the bus models moved into classes. It is not part of `make test`.
