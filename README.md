@@ -84,13 +84,13 @@ Figures measured in this repository, with the command that measured each. None h
 
 | figure | target | measured | command |
 |---|---|---|---|
-| mutants, 30 rows | every row killed or waived, at most two waivers, within ten minutes on eight cores | 29 killed, M21 waived, none failing, in 514 s with 8 rows at a time | `make mutants` (in `.ci/run`) |
+| mutants, 30 rows | every row killed or waived, at most two waivers, within ten minutes on eight cores | 29 killed, M21 waived, none failing, in 548 s with 8 rows at a time (514 s in an earlier run) | `make mutants` (in `.ci/run`) |
 | coverage, unit benches and small-build top-level suite merged | at least 90 % of lines and of branches, every cover point reached or listed | 98.65 % of lines (4,371 of 4,431), 97.01 % of branches (1,885 of 1,943); 115 of 118 cover-point bins reached, 2 listed, 1 not reached and not listed, so the target fails (see known issues) | `make coverage` (run in two parts, `COVERAGE_PARTS=unit` then `COVERAGE_PARTS=top`) |
 | lint, both builds | clean | clean (Verilator `-Wall`, slang) | `make lint` |
 | elaboration, both builds | no latch, loop, undriven or multiply driven net | none found | `make elab` |
 | unit benches | all pass | 11 of 11 benches pass | `make test` |
 | top-level tests, small build | all pass | 67 of 67 | `make test` (`dv/top/run.sh`) |
-| CI time, `bash .ci/run` on 8 cores | 30 minutes for lint, test, elab, coverage, formal and mutants | 2,036 s (34 minutes) for lint 51 s, test 1,471 s, mutants 514 s, with formal (706 s) and elab (238 s) beside lint and test, in a clean clone with an empty HOME, with the large build's `algo_delta` still in the list and another simulation running beside it for part of the time. Coverage is not in it. The top-level builds took 194 s (small) and 422 s (large) side by side | `bash .ci/run` |
+| CI time, `bash .ci/run` on 8 cores | 30 minutes for lint, test, elab, coverage, formal and mutants | 2,123 s (35 minutes) for lint 73 s, test 1,502 s, mutants 548 s, with formal (1,077 s) and elab (278 s) beside lint and test, in a clean clone with an empty HOME, on the released test lists. Coverage is not in it. An earlier run with the large build's `algo_delta` still in the list took 2,036 s | `bash .ci/run` |
 | top-level tests, large build, every test group | all pass | 11 of 11 (small build compiled in 215 s and large in 457 s side by side, 7 tests at a time on a loaded 8-core machine). `algo_delta` passed in 768 s there and in 893 s in a `.ci/run` on a loaded machine, against the runner's 900 s limit per test, so it now runs outside the CI list | `make test` (`dv/top/run.sh`); `BUILDS=large TOP_TESTS=algo_delta dv/top/run.sh` |
 | top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port | at least 97 % of slots, within 3 % of 194N | 99.76 % of column slots, 100.24 % of 194N on every channel at both latencies | `make rate` (`rate_8`, `rate_63`) |
 | column-slot use in the scheduler bench, both builds, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
@@ -150,6 +150,6 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - A failed fuse load shows only in REP_STATUS (ERR and LOAD_FAIL). STATUS, ERROR and the interrupt are unchanged.
 - `make coverage` fails and is not in CI. The `read_timeout` bin of the logger's channel-error cover point has no hit in the merged data, although `timeout_then_start` reads `CERR_READ_TIMEOUT` from the channel status register and passes under coverage, so the cover point's sampling or its collection is suspect; it has not been analyzed. Every other error bin and state bin is hit. The report also fails on four files that get no coverage data (`aq_top`, `aq_access`, `aq_clock_gate`, `aq_ram_1rw`). Line and branch figures meet the target.
-- `.ci/run` took 34 minutes against the 30 aimed at, without coverage. Most of it is `make test` (1,471 s), whose longest large-build tests run 650 to 900 s each.
+- `.ci/run` took 35 minutes against the 30 aimed at, without coverage. Most of it is `make test` (1,502 s), whose longest large-build tests run 600 to 680 s each.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
 - The testbench self-test (`dv/tb/selftest`) fails its dynamic incorrect-read check, as it did before the bus models moved into classes. It is not part of `make test`.
