@@ -193,6 +193,21 @@ module aq_selftest_tb;
     drv_tag  = 0;
   endtask
 
+  // Open a run with a PREA once tRAS, tWR and tRFC allow
+  // The array keeps its banks across runs, so a run that follows an open bank, or the reset,
+  // must begin with a PREA like a test of the engine.
+  task automatic open_run();
+    longint ready_at = later(now, now + array.t_last_ref + array.t_rfc - array.cycle);
+    for (int b = 0; b < BANKS; b++) begin
+      if (drv_open[b]) ready_at = later(ready_at, drv_act[b] + array.t_ras);
+      ready_at = later(ready_at, drv_wr[b] + array.t_wr);
+    end
+    wait_for(ready_at);
+    row_command(ROW_PREA, 0, 0);
+    reset_driver();
+    drv_prea = now;
+  endtask
+
   // Run the reference stream through the driver like an in-order scheduler
   task automatic drive_stream(aq_ref_model model);
     int i = 0;
@@ -235,11 +250,11 @@ module aq_selftest_tb;
 
   // Common start of a model run
   task automatic begin_run(aq_ref_model model, int unsigned reread);
-    reset_driver();
     array.start_test();
     array.errors = 0;
     board.errors = 0;
     board.start(model, reread, array.rd_latency, 255);
+    open_run();
   endtask
 
   function automatic aq_ref_model small_model();
@@ -352,6 +367,11 @@ module aq_selftest_tb;
     array.clear_memory();
     f = random_fault(rng, cls, 2, 8, 8, DATA_W, 1);
     f.care = 4'h0;
+
+    // Give a dynamic fault a write as its first operation under March RAW1
+    // A dynamic fault may be opened by a read or by a write, but March RAW1 reads a word back to
+    // back only right after writing it, so it detects only the write-opened ones.
+    if (which == 1) f.first_op = 1;
     array.add_fault(f);
     begin_run(model, 0);
     drive_stream(model);
@@ -362,11 +382,12 @@ module aq_selftest_tb;
   // Timing rule violations must each be flagged once
   task automatic test_violations();
     int errors_before;
-    reset_driver();
     array.start_test();
     array.errors = 0;
     array.quiet  = 1;
     board.active = 0;
+    open_run();
+    repeat (array.t_rp) tick();
 
     row_command(ROW_ACT, 0, 1);
     drv_act[0] = now;
