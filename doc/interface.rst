@@ -82,8 +82,10 @@ A reset of one domain alone never corrupts the other domain:
 - After every engine reset the repair interface reads the fuse records back
   and loads them into the soft-repair chains. START and the repair commands
   are refused until REP_STATUS.LOADING falls (see the repair section). A
-  fuse word read with its valid bit clear and another bit set is damaged,
-  and its spare is never used.
+  fuse word read with its valid bit clear and another bit set, or with its
+  valid bit and any of bits [31:19] set, is damaged, and its spare is never
+  used. A load that times out or miscompares sets ERROR.REPAIR_ERROR and
+  STATUS.REP_ERR when LOADING falls.
 
 Ports
 -----

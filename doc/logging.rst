@@ -153,6 +153,30 @@ re-read returns produce no record. After the error ``o_drained`` is high and
 A return in a cycle when no read is outstanding, and no error is pending, is
 spurious and does not stop the channel.
 
+Discarded reads
+~~~~~~~~~~~~~~~
+
+The original reads that an error leaves without a result are counted as
+discarded. After a read-timeout or tag error raised in port cycle p, these
+are:
+
+* every original read, dummy reads included, issued up to cycle p + 1 whose
+  return was not accepted before the error,
+* every word in classing that will produce no record, including a word that
+  enters classing from a return accepted before the error,
+* every original read whose RD handshake comes in cycle p + 2 or later.
+
+So every original read of a test ends in exactly one way. It is released in
+its report cycle without a record (a passing or dummy read), it produces a
+record, or it is discarded. Re-reads are never counted, because their word
+is counted once.
+
+``o_discard`` carries the number of reads discarded in a cycle and is 0
+otherwise. The reads outstanding and the words in classing are presented
+together in cycle p + 3, and an original read handshaked in cycle p + 2 or
+later adds one in the cycle after its handshake. An isolation without an
+error discards nothing, because its words in classing are logged unclassed.
+
 Release and drain
 -----------------
 
@@ -239,7 +263,9 @@ Counters
 
 The counters are 64 bits wide and never saturate. Each is held as two 32-bit
 halves, and the carry out of the low half is registered and added to the high
-half in the next cycle. ``i_start`` clears them.
+half in the next cycle. The discarded-read counter is the exception. It is
+32 bits wide, adds ``i_discard`` and stays at 2^32 - 1 once it gets there.
+``i_start`` clears every counter.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -267,8 +293,10 @@ half in the next cycle. ``i_start`` clears them.
      - ``intermittent`` events
    * - Re-reads
      - ``reread`` events
+   * - Discarded reads
+     - Sum of ``i_discard``
 
-You read a counter low word first. A read of the LO register returns the low
+You read a 64-bit counter low word first. A read of the LO register returns the low
 half and captures the high half, with any registered carry added, into the
 counter's own snapshot. A read of the HI register returns that snapshot, so the
 two words form the exact value at the cycle of the LO read. A HI read without a
@@ -404,6 +432,10 @@ the next cycle, or two cycles after it for ``CH_HIST_DATA``. All registers are
      - ``CH_HIST_DATA_HI``
      - R
      - Bits 47:32 of the bin of the last ``CH_HIST_DATA`` read
+   * - 0x84
+     - ``CH_DISCARDED``
+     - R
+     - Discarded reads, saturating at 0xFFFFFFFF (0)
 
 The head registers read 0 while the FIFO is empty. Unused bits read 0. The bin
 index uses its low bits only (10 bits for the column histogram of the large

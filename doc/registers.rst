@@ -67,7 +67,8 @@ Global block
      - no
      - [1:0] STATE (0 idle, 1 checking, 2 running, 3 repairing), [2] BUSY,
        [3] TEST_DONE, [4] CHECK_FAIL, [5] REPAIR_DONE,
-       [11:8] REP_ERR (``rep_err_e`` of the last repair command), all 0
+       [11:8] REP_ERR (``rep_err_e`` of the last repair command, or of
+       a failed fuse load), all 0
    * - 0x000C
      - ERROR
      - RO
@@ -161,6 +162,10 @@ register, ABORT is passed to the dispatcher, and then at most one command
   starts the repair command (see the repair section). When it ends,
   STATUS.REPAIR_DONE is set and STATUS.REP_ERR holds its result. A result
   other than ``REP_OK`` also sets ERROR.REPAIR_ERROR.
+- A fuse load after reset that ends with a result other than ``REP_OK``
+  places it in STATUS.REP_ERR and sets ERROR.REPAIR_ERROR when
+  REP_STATUS.LOADING falls, and leaves STATUS.REPAIR_DONE at 0 (see the
+  repair section).
 
 CHAN_ABORT aborts the channels whose bits are 1, and is always allowed. A
 channel that has already ended keeps its state. When ABORT or CHAN_ABORT
@@ -177,6 +182,8 @@ STATUS.BUSY is 1 exactly when STATE is not idle.
 ERROR holds sticky bits. A bit is set by its event and cleared only by
 CTRL.ERROR_CLEAR or reset. CHK_ERR and CHK_PC are overwritten by every failed
 check. CHAN_ERROR is set when an enabled channel ends in error or hung.
+REPAIR_ERROR is set when a repair command or the fuse load after reset ends
+with a result other than ``REP_OK``.
 
 An IRQ_STATUS bit is set by its event whatever IRQ_ENABLE holds: TEST_DONE
 when STATUS.TEST_DONE is set, CHECK_FAIL when a check fails, REPAIR_DONE
@@ -359,8 +366,8 @@ Repair window
      - REP_REC_DATA
      - RO
      - Loaded record selected by REP_REC_SEL: [16:0] address, [17] retired,
-       [18] valid, [19] damaged (the spare's fuse word read at reset with
-       valid clear and another bit set)
+       [18] valid, [19] damaged (the spare's fuse word read at reset was
+       neither 0 nor a word with valid set and bits [31:19] all 0)
    * - 0x0C
      - REP_USED
      - RO

@@ -54,12 +54,13 @@ in the first test.
    channels that are not enabled and banks above banks_m1, so
    CH x BANKS x 12 words are read (384 in the small build, 3,072 in the
    large build).
-#. A word with bit 18 (valid) set is loaded as the record of its spare,
-   with bits [18:0] as read. Bits [31:19] are ignored. A word that reads
+#. A word with bit 18 (valid) set and bits [31:19] all 0 is loaded as
+   the record of its spare, with bits [18:0] as read. A word that reads
    0 leaves its spare free.
-#. A word with bit 18 clear and any other bit set is damaged. Its record
-   stays 0, so it goes into the chains as 0 and the spare does not
-   respond. The spare counts as used in ``o_used`` and REP_USED, never
+#. Every other word is damaged. That is a word with bit 18 clear and any
+   other bit set, and a word with bit 18 set and any of bits [31:19] set.
+   Its record stays 0, so it goes into the chains as 0 and the spare does
+   not respond. The spare counts as used in ``o_used`` and REP_USED, never
    receives a record in a merge, and its word is never written or read
    back by FUSE_PROGRAM. REP_REC_DATA shows the spare with bit 19 set.
    The mark lasts until the next reset, which reads the word again.
@@ -91,8 +92,20 @@ you start a test or a repair command.
 
 When the load ends, LOADING falls, REP_STATUS.DONE is set and
 REP_STATUS.ERR holds its result, ``REP_OK``, ``REP_FUSE_TIMEOUT`` or
-``REP_CHAIN_MISMATCH``, until the first command. STATUS, ERROR and
-IRQ_STATUS are not changed by the load.
+``REP_CHAIN_MISMATCH``, until the first command. A load that ends with
+``REP_OK`` changes nothing in STATUS, ERROR or IRQ_STATUS.
+
+A load that ends with ``REP_FUSE_TIMEOUT`` or ``REP_CHAIN_MISMATCH`` has
+left the active repair settings incomplete or unconfirmed, so it is also
+reported as a repair error. In the first cycle in which LOADING reads 0,
+STATUS.REP_ERR takes the result and ERROR.REPAIR_ERROR is set. IRQ_STATUS.ERROR
+is then set as for every new ERROR bit, and ``o_irq`` follows IRQ_ENABLE as
+usual. STATUS.REPAIR_DONE and IRQ_STATUS.REPAIR_DONE are not set, because no
+command has run. STATUS.REP_ERR keeps the result until a repair command ends,
+and ERROR.REPAIR_ERROR until CTRL.ERROR_CLEAR. A register access served
+before LOADING falls sees neither, and an ERROR_CLEAR written during the load
+does not clear an error that the load reports later. You therefore read
+STATUS and ERROR, or wait for the interrupt, after LOADING has fallen.
 
 A handshake timeout ends the reads at once, and so does ``i_fuse_ack``
 staying 1 for 1,024 cycles in step 1. The records of the banks read
@@ -244,7 +257,10 @@ again when its spare is retired. Because the records are read back at
 reset, a new record always goes to a spare whose word was read blank, after
 the records already in the fuses. A damaged word is skipped, because
 a record written over its blown bits would read back wrong and, after a
-reset, be loaded with a wrong address or not at all.
+reset, be loaded with a wrong address or not at all. For the same reason a
+word with the valid bit and any of bits [31:19] blown is damaged rather than
+loaded, because FUSE_PROGRAM compares all 32 bits of every word it reads
+back and would report ``REP_FUSE_MISMATCH`` on it after every reset.
 
 Fuse handshake
 ~~~~~~~~~~~~~~
