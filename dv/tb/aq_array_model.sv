@@ -104,6 +104,9 @@ module aq_array_model
   // Refresh progress
   longint unsigned columns_since_ref = 0;
   longint idle_refresh_interval = -1;
+  bit lockstep_wait = 0;
+  bit lockstep_wait_in_interval = 0;
+  longint unsigned lockstep_exempt = 0;
 
   // Blocked runs and the last presented command, for the isolation cycle
   longint blocked_run_start = -1;
@@ -262,6 +265,8 @@ module aq_array_model
     first_ref_of_test = 1;
     columns_since_ref = 0;
     idle_refresh_interval = -1;
+    lockstep_wait_in_interval = 0;
+    lockstep_exempt = 0;
     prea_owed = !prea_since_reset || open_banks() != 0;
     test_commands_seen = 0;
     rd_log.delete();
@@ -804,11 +809,14 @@ module aq_array_model
 
   // An accepted tREFI leaves room for an ACT and its column commands after every tRFC, so two
   // REFs with no column command between them, while operations remain, break that guarantee. An
-  // interval that has a pause or a refused command is exempt.
+  // interval that has a pause, a refused command or a cycle of waiting for the lockstep enable is
+  // exempt, because each of these can leave the operation FIFO empty for the whole interval.
   task automatic check_refresh_progress();
     if (!first_ref_of_test && columns_since_ref == 0 && !pause_in_interval &&
-        blocked_in_interval == 0 && idle_refresh_interval < 0)
-      idle_refresh_interval = cycle;
+        blocked_in_interval == 0 && idle_refresh_interval < 0) begin
+      if (lockstep_wait_in_interval) lockstep_exempt++;
+      else idle_refresh_interval = cycle;
+    end
     columns_since_ref = 0;
   endtask
 
@@ -913,6 +921,7 @@ module aq_array_model
       // Refresh bookkeeping
       if (started && (i_row_valid && !o_row_ready || i_col_valid && !o_col_ready))
         blocked_in_interval++;
+      if (started && lockstep_wait) lockstep_wait_in_interval = 1;
 
       // Blocked runs
       if (i_row_valid && !o_row_ready || i_col_valid && !o_col_ready) begin
@@ -1025,6 +1034,7 @@ module aq_array_model
             refresh_all();
             refresh_base = cycle;
             blocked_in_interval = 0;
+            lockstep_wait_in_interval = 0;
             pause_in_interval = 0;
             refresh_overdue_flagged = 0;
             first_ref_of_test = 0;

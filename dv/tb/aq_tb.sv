@@ -211,6 +211,14 @@ module aq_tb;
   aq_ref_model reference;
   insn_word_t code[$];
 
+  // Show each array model when its channel waits for the lockstep enable
+  // The enable and the room are dispatcher ports inside aq_top, probed because an operation FIFO
+  // that the enable leaves empty looks at the array port like an engine with nothing to do.
+  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_lockstep_wait
+    always @* g_chan[ch].array.lockstep_wait = cfg.lockstep && !dut.u_disp.o_ch_adv_en[ch] &&
+        dut.u_disp.i_ch_room[ch];
+  end
+
   // TAP instructions
   localparam int unsigned TAP_REG_ACCESS = 4'h8;
   localparam int unsigned TAP_STATUS = 4'h9;
