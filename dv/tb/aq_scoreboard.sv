@@ -94,14 +94,18 @@ module aq_scoreboard
   longint unsigned rereads = 0;
   longint unsigned reread_issues = 0;
   longint unsigned originals = 0;
+  longint unsigned passed_originals = 0;
   longint unsigned writes_seen = 0;
   longint unsigned pauses_seen = 0;
+  longint unsigned pauses_checked = 0;
   longint unsigned stream_mismatches = 0;
 
   // Pause window check
   longint pause_prea = -1;
-  longint pause_length = 0;
+  longint pause_lengths[$];
   bit pause_armed = 0;
+  bit aborted = 0;
+  longint abort_cycle = -1;
   longint pause_shortfall = 0;
   bit prea_drained = 0;
   bit refresh_owed = 0;
@@ -139,11 +143,16 @@ module aq_scoreboard
     rereads = 0;
     reread_issues = 0;
     originals = 0;
+    passed_originals = 0;
     writes_seen = 0;
     pauses_seen = 0;
+    pauses_checked = 0;
     stream_mismatches = 0;
     pair_partner_due = 0;
     pause_armed = 0;
+    pause_lengths.delete();
+    aborted = 0;
+    abort_cycle = -1;
     pause_prea = -1;
     pause_shortfall = 0;
     prea_drained = 0;
@@ -164,8 +173,8 @@ module aq_scoreboard
     while (reference != null && op_index < reference.ops.size() &&
            reference.ops[op_index].kind inside {OPK_PAUSE, OPK_END}) begin
       if (reference.ops[op_index].kind == OPK_PAUSE) begin
-        pause_armed  = 1;
-        pause_length = reference.ops[op_index].pause_m1 + 1;
+        pause_armed = 1;
+        pause_lengths.push_back(reference.ops[op_index].pause_m1 + 1);
         pauses_seen++;
       end else ended = 1;
       op_index++;
@@ -360,7 +369,10 @@ module aq_scoreboard
       return;
     end
 
-    if (!head.compare || mask == '0 || !check_data) return;
+    if (!head.compare || mask == '0 || !check_data) begin
+      passed_originals++;
+      return;
+    end
     if (reread_count == 0)
       add_record(head.bank, head.row, head.col, mask, head.pattern, head.pc, CLS_NONE, parity_bad);
     else if (!head.reread_ok)
@@ -398,17 +410,33 @@ module aq_scoreboard
     prea_drained = (outstanding_before == 0) && (classing_before == 0);
   endfunction
 
+  // An ABORT ends a pause at once and drops the pauses not yet reached, so from then on only the
+  // drain at a pause PREA is checked
+  function automatic void abort_requested();
+    aborted = 1;
+    abort_cycle = cycle;
+  endfunction
+
   // First command after the pause PREA confirms it, then the drain, the length and an owed refresh
   function automatic void pause_confirmed(string command);
-    longint after = pause_prea + pause_length + 1;
+    longint prea = pause_prea;
+    longint pause_length = pause_lengths.pop_front();
+    longint after = prea + pause_length + 1;
     if (!prea_drained)
-      mismatch($sformatf("pause PREA at cycle %0d with reads or re-reads still owed", pause_prea));
-    if (cycle - pause_prea < pause_length + 1) begin
-      pause_shortfall = pause_length + 1 - (cycle - pause_prea);
-      mismatch(
-          $sformatf(
-          "%s %0d cycles after the pause PREA, pause %0d", command, cycle - pause_prea, pause_length
-          ));
+      mismatch($sformatf("pause PREA at cycle %0d with reads or re-reads still owed", prea));
+    pauses_checked++;
+    pause_prea  = -1;
+    pause_armed = pause_lengths.size() > 0;
+    if (aborted) begin
+      pause_lengths.delete();
+      pause_armed = 0;
+      return;
+    end
+    if (cycle < after) begin
+      pause_shortfall = after - cycle;
+      mismatch($sformatf(
+               "%s %0d cycles after the pause PREA, pause %0d", command, cycle - prea, pause_length
+               ));
     end
     if (reference.cfg.t_refi != 0 && refresh_due() + 1 <= after) begin
       if (command != "ROW_PREA")
@@ -419,8 +447,6 @@ module aq_scoreboard
                  ));
       else refresh_owed = 1;
     end
-    pause_prea  = -1;
-    pause_armed = 0;
   endfunction
 
   // Row handshake against the pause and the owed refresh
@@ -435,7 +461,12 @@ module aq_scoreboard
       mismatch("REF in a test with a pause, but the reference has no refresh timing");
     if (pause_prea >= 0) begin
       if (i_row_cmd == ROW_REF) pause_prea = -1;
-      else pause_confirmed(command);
+      else begin
+        pause_confirmed(command);
+
+        // Open the next pause of a run of pauses with this PREA
+        if (pause_armed && i_row_cmd == ROW_PREA) pause_prea_seen();
+      end
     end else if (pause_armed && i_row_cmd == ROW_PREA) pause_prea_seen();
     if (i_row_cmd == ROW_REF) last_ref = cycle;
   endfunction
@@ -507,6 +538,11 @@ module aq_scoreboard
     c.errors = errors;
     c.complete = stream_complete();
     return c;
+  endfunction
+
+  // Original reads that end with neither a pass nor a record, which only an error leaves
+  function automatic longint unsigned discarded();
+    return originals - passed_originals - records.size();
   endfunction
 
   function automatic fail_record_t record_at(int index);
