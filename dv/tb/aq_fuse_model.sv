@@ -73,6 +73,11 @@ module aq_fuse_model
     return fuses.exists(address) ? fuses[address] : '0;
   endfunction
 
+  // A word that is neither blank nor a record with bits 31 to 19 clear
+  function automatic bit damaged(logic [FUSE_DW-1:0] value);
+    return value != '0 && (!value[REP_REC_W-1] || value[FUSE_DW-1:REP_REC_W] != '0);
+  endfunction
+
   always @(posedge clk) begin
     cycle++;
     reset_cycles = rst_n ? 0 : reset_cycles + 1;
@@ -98,6 +103,9 @@ module aq_fuse_model
       wait_left--;
       if (wait_left == 0 && !silent) begin
         if (i_write) begin
+          if (damaged(word(i_addr)))
+            violation($sformatf("write of %08h to damaged word %0h (%08h)", i_wdata, i_addr,
+                                word(i_addr)));
           fuses[i_addr] = word(i_addr) | (i_wdata & ~stuck_zero);
           writes++;
         end else begin
