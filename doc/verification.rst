@@ -73,7 +73,11 @@ neither, so an ACT to a bank that the last test left open is caught. The
 first command after a reset, and the first of a test that starts with a bank
 open, must be a PREA. Two REFs with no column command between them are a
 violation when a column command follows later in the same test, unless the
-interval held a pause or a refused command. A rule that fails is reported
+interval held a pause, a refused command or a cycle in which the channel
+waited for the lockstep enable. The testbench takes that wait from the
+dispatcher's ``o_ch_adv_en`` and ``i_ch_room`` (instance ``u_disp``),
+because an operation FIFO that the enable leaves empty looks at the array
+port like a channel with nothing to do. A rule that fails is reported
 with the channel and cycle and counted, and every top-level test requires
 the count to be zero.
 
@@ -82,9 +86,11 @@ of a pause every read must have returned and every failing word must have
 had its re-reads answered. The first command after the pause must come no
 earlier than the pause allows, and if a refresh was due before the pause
 ended, that command must be a PREA and the next row command its REF, with no
-ACT or column command between them. The refresh timing comes from the
-reference model's configuration, and a REF in a test with a pause while that
-timing is missing is reported.
+ACT or column command between them. Each pause of a run of pauses needs its
+own PREA and its own length. A test that writes ABORT tells the scoreboard,
+and from then on a pause may end at once, so only the drain at its PREA is
+checked. The refresh timing comes from the reference model's configuration,
+and a REF in a test with a pause while that timing is missing is reported.
 
 The refresh cadence is checked from the first command of a test, because the
 start cycle is internal. The upper bound is therefore exact and the lower
@@ -336,6 +342,25 @@ Tests
        right after a failing read, so the re-reads must finish before the
        pause and a refresh is owed at its end
      - Pause drain, owed refresh
+   * - ``pause_twice``
+     - Two pauses in a row (300 and 250 cycles, then 1 and 1) at tREFI 200
+       with re-read count 2 and backpressure on half the channels. Each of
+       the four pauses needs its own PREA and length, the refresh owed after
+       each goes first, and the failing words and re-reads are exact
+     - Pause drain, owed refresh, pauses in a row
+   * - ``abort_in_pause``
+     - ABORT 500 cycles into a pause of 200,000 cycles on every channel. The
+       test must end within 2,000 cycles of the ABORT with every channel
+       aborted, no command after the pause PREA and exact records, and a
+       March C- started at once runs clean
+     - Abort during a pause
+   * - ``lockstep_refresh``
+     - March C- on every channel in lockstep at the least accepted refresh
+       interval, first with random backpressure on every channel, then with
+       channel 0 ready a quarter of the time. Every record and counter is
+       exact and every channel issues at least 10 REFs. The test prints the
+       refresh intervals that the lockstep wait exempted
+     - Lockstep mode with refresh
    * - ``end_then_start``, ``abort_then_start``
      - March C- on every channel ends normally or by ABORT, every bank is
        precharged at the end, and a second test starts as soon as the engine
@@ -408,6 +433,43 @@ Tests
        records into every chain, and each chain and the repair window must
        hold them
      - Analyzer allocation, soft repair
+   * - ``spare_crossing``
+     - Bank 1 of every channel gets a word-line and a bit-line fault, which
+       must be repaired with spare row 0 (row 5) and spare column 0 (column
+       3). Then channel 0 gets a bad cell on the spare row and a main-array
+       cell in the same column, which only a new spare column covers
+       minimally. Channels 1 and 2 get a bad crossing cell of the two spares
+       with a second bad cell that forces a new spare column or a new spare
+       row, and the last channel the crossing cell alone. The failing words,
+       the allocation, the complete repairable verdicts and the merged
+       records (retired spares included) are checked against values worked
+       out in the test, the retest has no fail, the spares that must serve
+       the retest do and the retired ones do not, and the fuses are
+       programmed
+     - DR-21, spare faults and crossing cells
+   * - ``fuse_damaged_upper``
+     - Fuse words with the valid bit and bit 19 or bit 31 blown, and a word
+       with the valid bit clear and another bit blown, are loaded at reset as
+       damaged (no record, REP_REC_DATA bit 19, counted in REP_USED, 0 in the
+       chains). New rows and a column are merged past them, a preloaded
+       record is retired, the retest has no fail, and FUSE_PROGRAM ends with
+       ``REP_OK`` without touching a damaged word. A second reset loads the
+       same records
+     - Fuse records at reset, damaged words
+   * - ``fuse_load_timeout``, ``fuse_load_mismatch``
+     - A fuse macro that never answers, or a chain that returns every bit
+       inverted, during the load after reset. While the load runs, STATUS and
+       ERROR show no error. Once LOADING has fallen, REP_STATUS.ERR,
+       STATUS.REP_ERR and ERROR.REPAIR_ERROR hold the result,
+       IRQ_STATUS.ERROR and ``o_irq`` are set and REPAIR_DONE is not
+     - Failed fuse load
+   * - ``discarded_reads``
+     - Re-read count 2. Channel 0 fails every read and stops returning at
+       read 300, channel 1 loses return 150. CH_DISCARDED of every channel
+       equals the original reads that neither passed nor produced a record,
+       as the scoreboard counts them, and is nonzero on both failing
+       channels. A second test reads 0 on every channel
+     - Discarded reads
    * - ``fault_delta_static``, ``fault_delta_passive``,
        ``fault_delta_active``, ``fault_bit_line``, ``fault_nwsf``,
        ``fault_nltf_static``, ``fault_nltf_passive``, ``fault_nltf_active``,

@@ -16,6 +16,7 @@ end
 // Records as the repair interface must hold them, kept by the testbench
 rep_rec_t expected_rec[CHANNELS][BANKS][SPARES];
 bit in_fuse[CHANNELS][BANKS][SPARES];
+bit damaged[CHANNELS][BANKS][SPARES];
 bit allocation_merged = 0;
 int alloc_rows[int][$];
 int alloc_cols[int][$];
@@ -31,13 +32,15 @@ endfunction
 
 function automatic int used_rows(int ch, int bank);
   int count = 0;
-  for (int s = 0; s < SPARE_ROWS; s++) count += expected_rec[ch][bank][s].valid;
+  for (int s = 0; s < SPARE_ROWS; s++)
+    count += expected_rec[ch][bank][s].valid || damaged[ch][bank][s];
   return count;
 endfunction
 
 function automatic int used_cols(int ch, int bank);
   int count = 0;
-  for (int s = SPARE_ROWS; s < SPARES; s++) count += expected_rec[ch][bank][s].valid;
+  for (int s = SPARE_ROWS; s < SPARES; s++)
+    count += expected_rec[ch][bank][s].valid || damaged[ch][bank][s];
   return count;
 endfunction
 
@@ -215,8 +218,10 @@ task automatic merge_model();
       bit full = 0;
       if (!bank_repairable.exists(key) || !bank_repairable[key]) continue;
       line = expected_rec[ch][bank];
-      foreach (alloc_rows[key][i]) merge_address(line, 0, alloc_rows[key][i], full);
-      foreach (alloc_cols[key][i]) merge_address(line, SPARE_ROWS, alloc_cols[key][i], full);
+      foreach (alloc_rows[key][i])
+        merge_address(line, damaged[ch][bank], 0, alloc_rows[key][i], full);
+      foreach (alloc_cols[key][i])
+        merge_address(line, damaged[ch][bank], SPARE_ROWS, alloc_cols[key][i], full);
       if (full) begin
         fail($sformatf("ch%0d bank %0d: the testbench finds no spare for the merge", ch, bank));
         continue;
@@ -228,14 +233,15 @@ task automatic merge_model();
   end
 endtask
 
-// Retire the spares of this address, then take the lowest unused spare of its kind
-function automatic void merge_address(inout rep_rec_t line[SPARES], input int first,
-                                      input int address, inout bit full);
+// Retire the spares of this address, then take the lowest unused spare of its kind that is not
+// damaged
+function automatic void merge_address(inout rep_rec_t line[SPARES], input bit skip[SPARES],
+                                      input int first, input int address, inout bit full);
   int last = (first == 0) ? SPARE_ROWS : SPARES;
   for (int s = first; s < last; s++)
     if (line[s].valid && !line[s].retired && int'(line[s].addr) == address) line[s].retired = 1;
   for (int s = first; s < last; s++) begin
-    if (!line[s].valid) begin
+    if (!line[s].valid && !skip[s]) begin
       line[s] = record_of(address);
       return;
     end
@@ -258,8 +264,8 @@ task automatic check_records(bit check_chains = 1);
         rep_rec_t seen;
         rep_rec_t expected = expected_rec[ch][bank][spare];
         repair_record(ch, bank, spare, value);
-        expect_equal(value, 32'(expected), $sformatf("ch%0d bank %0d spare %0d REP_REC_DATA", ch,
-                     bank, spare));
+        expect_equal(value, 32'(expected) | (32'(damaged[ch][bank][spare]) << 19), $sformatf(
+                     "ch%0d bank %0d spare %0d REP_REC_DATA", ch, bank, spare));
         if (check_chains) begin
           `AQ_GET(ch, seen, chain.record(bank, spare))
           if (seen !== expected)
@@ -423,6 +429,7 @@ function automatic void clear_expected_records();
       for (int spare = 0; spare < SPARES; spare++) begin
         expected_rec[ch][bank][spare] = '0;
         in_fuse[ch][bank][spare] = 0;
+        damaged[ch][bank][spare] = 0;
       end
 endfunction
 
@@ -626,6 +633,14 @@ task automatic preload(int ch, int bank, int spare, rep_rec_t record);
   in_fuse[ch][bank][spare] = 1;
 endtask
 
+// Place a damaged word in the fuses before a reset, its spare then holds no record
+task automatic preload_damaged(int ch, int bank, int spare, logic [FUSE_DW-1:0] word);
+  fuse.preload(fuse_address(ch, bank, spare), word);
+  expected_rec[ch][bank][spare] = '0;
+  in_fuse[ch][bank][spare] = 0;
+  damaged[ch][bank][spare] = 1;
+endtask
+
 // Reset the engine and check the fuse read-back, the refusals meanwhile and the loaded records
 task automatic reset_and_load(tb_cfg_t c);
   int unsigned shifts_before[CHANNELS];
@@ -661,6 +676,10 @@ task automatic reset_and_load(tb_cfg_t c);
   expect_equal(value[29], 0, "REP_STATUS.LOAD_FAIL");
   reg_read(REG_ERROR, value);
   expect_equal(value, 0, "ERROR after the fuse load");
+  reg_read(REG_STATUS, value);
+  expect_equal(value[11:8], REP_OK, "STATUS.REP_ERR after the fuse load");
+  reg_read(REG_IRQ_STATUS, value);
+  expect_equal(value, 0, "IRQ_STATUS after the fuse load");
   note($sformatf("fuse load read %0d words", fuse.reads));
 
   // Every word is read once, in channel, bank and spare order
@@ -686,6 +705,42 @@ task automatic reset_and_load(tb_cfg_t c);
   check_records();
 endtask
 
+// A fuse load that is still running shows no repair error yet
+task automatic expect_no_load_error(string when);
+  logic [31:0] value;
+  reg_read(REG_REPAIR_BASE, value);
+  expect_equal(value[28], 1, $sformatf("REP_STATUS.LOADING %s", when));
+  reg_read(REG_STATUS, value);
+  expect_equal(value[11:8], REP_OK, $sformatf("STATUS.REP_ERR %s", when));
+  reg_read(REG_ERROR, value);
+  expect_equal(value[21], 0, $sformatf("ERROR.REPAIR_ERROR %s", when));
+endtask
+
+// A failed fuse load is a repair error, with the error interrupt and no REPAIR_DONE, and
+// ERROR_CLEAR with the W1C of IRQ_STATUS drops the interrupt, the result stays in STATUS
+task automatic expect_load_error(rep_err_e code);
+  logic [31:0] value;
+  reg_read(REG_STATUS, value);
+  expect_equal(value[11:8], code, "STATUS.REP_ERR after the failed load");
+  expect_equal(value[5], 0, "STATUS.REPAIR_DONE after the failed load");
+  reg_read(REG_ERROR, value);
+  expect_equal(value[21], 1, "ERROR.REPAIR_ERROR after the failed load");
+  reg_read(REG_IRQ_STATUS, value);
+  expect_equal(value[3], 1, "IRQ_STATUS.ERROR after the failed load");
+  expect_equal(value[2], 0, "IRQ_STATUS.REPAIR_DONE after the failed load");
+  expect_equal(irq, 1, "o_irq with IRQ_ENABLE.ERROR after the failed load");
+  reg_write(REG_CTRL, 32'h4);
+  reg_write(REG_IRQ_STATUS, 32'hF);
+  repeat (2) @(posedge clk);
+  expect_equal(irq, 0, "o_irq after ERROR_CLEAR and the IRQ_STATUS write");
+  reg_read(REG_ERROR, value);
+  expect_equal(value, 0, "ERROR after ERROR_CLEAR");
+  reg_read(REG_STATUS, value);
+  expect_equal(value[11:8], code, "STATUS.REP_ERR after ERROR_CLEAR");
+  reg_write(REG_IRQ_ENABLE, 32'h0);
+  note($sformatf("failed fuse load reported as %s", code.name()));
+endtask
+
 // The fuse macro does not answer the read-back at reset
 task automatic test_fuse_load_timeout();
   tb_cfg_t c = default_cfg();
@@ -699,6 +754,8 @@ task automatic test_fuse_load_timeout();
   fuse.clear_counts();
   shifts_before = g_chan[0].chain.shifts;
   engine_reset();
+  expect_no_load_error("while the fuse load runs");
+  reg_write(REG_IRQ_ENABLE, 32'h8);
   configure(c);
   load_result(value);
   expect_equal(value[3:0], REP_FUSE_TIMEOUT, "REP_STATUS.ERR of the fuse load");
@@ -708,6 +765,7 @@ task automatic test_fuse_load_timeout();
   expect_equal(g_chan[0].chain.shifts - shifts_before, 2 * REP_CHAIN_LEN,
                "chain shifts after the failed load");
   fuse.silent = 0;
+  expect_load_error(REP_FUSE_TIMEOUT);
 
   note("soft repair is allowed, fuse programming is refused");
   load_march(c.banks_m1);

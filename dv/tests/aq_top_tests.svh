@@ -1208,6 +1208,479 @@ task automatic run_core_test(string name, output bit found);
     "abort_then_start": test_back_to_back(1);
     "isolate_in_flight": test_isolate_in_flight();
     "timeout_then_start": test_timeout_then_start();
+    "spare_crossing": test_spare_crossing();
+    "lockstep_refresh": test_lockstep_refresh();
+    "pause_twice": test_pause_twice();
+    "abort_in_pause": test_abort_in_pause();
+    "fuse_damaged_upper": test_fuse_damaged_upper();
+    "fuse_load_mismatch": test_fuse_load_mismatch();
+    "discarded_reads": test_discarded_reads();
     default: found = 0;
   endcase
+endtask
+
+// Failing words of a bank against the words the injected faults must fail
+task automatic expect_cells(int ch, int bank, int want_rows[$], int want_cols[$]);
+  int rows[$];
+  int cols[$];
+  bank_cells(ch, bank, rows, cols);
+  expect_equal(rows.size(), want_rows.size(), $sformatf("ch%0d bank %0d failing words", ch, bank));
+  foreach (want_rows[i]) begin
+    bit found = 0;
+    foreach (rows[k]) if (rows[k] == want_rows[i] && cols[k] == want_cols[i]) found = 1;
+    if (!found)
+      fail($sformatf("ch%0d bank %0d: word at row %0d column %0d does not fail", ch, bank,
+                     want_rows[i], want_cols[i]));
+  end
+endtask
+
+function automatic bit same_list(int a[$], int b[$]);
+  if (a.size() != b.size()) return 0;
+  foreach (a[i]) if (a[i] != b[i]) return 0;
+  return 1;
+endfunction
+
+// Allocation of a bank against the one cover the fails allow
+task automatic expect_allocation(int ch, int bank, int want_rows[$], int want_cols[$]);
+  int key = bank_key(ch, bank);
+  logic [2:0] verdict;
+  read_verdict(ch, bank, verdict);
+  expect_equal(verdict, {1'b1, VERDICT_REPAIRABLE}, $sformatf("ch%0d bank %0d verdict", ch, bank));
+  if (!same_list(alloc_rows[key], want_rows) || !same_list(alloc_cols[key], want_cols))
+    fail($sformatf("ch%0d bank %0d allocated rows %p columns %p, expected rows %p columns %p", ch,
+                   bank, alloc_rows[key], alloc_cols[key], want_rows, want_cols));
+endtask
+
+// Records of a bank after a merge against the records worked out by the test
+task automatic expect_bank_records(int ch, int bank, rep_rec_t want[SPARES]);
+  for (int s = 0; s < SPARES; s++)
+    if (expected_rec[ch][bank][s] !== want[s])
+      fail($sformatf("ch%0d bank %0d spare %0d record %h, expected %h", ch, bank, s,
+                     expected_rec[ch][bank][s], want[s]));
+endtask
+
+// Spare rows and columns that a retest must or must not reach
+task automatic expect_spare_use(int ch, int bank, int serving[$], int silent[$]);
+  longint unsigned hits;
+  foreach (serving[i]) begin
+    `AQ_GET(ch, hits, array.spare_hits[bank][serving[i]])
+    if (hits == 0) fail($sformatf("ch%0d bank %0d spare %0d served no access", ch, bank, serving[i]));
+  end
+  foreach (silent[i]) begin
+    `AQ_GET(ch, hits, array.spare_hits[bank][silent[i]])
+    if (hits != 0)
+      fail($sformatf("ch%0d bank %0d spare %0d served %0d accesses", ch, bank, silent[i], hits));
+  end
+endtask
+
+// A bad cell on a spare row covered by a spare column, and bad crossing cells of a spare row and
+// a spare column, covered by a new spare column and by a new spare row
+task automatic test_spare_crossing();
+  tb_cfg_t c = default_cfg();
+  int bank = 1;
+  int last = CHANNELS - 1;
+  int col_spare0 = SPARE_ROWS;
+  int col_spare1 = SPARE_ROWS + 1;
+  rep_rec_t want[CHANNELS][SPARES];
+  rep_rec_t retired_row5 = '{valid: 1, retired: 1, addr: 5};
+  rep_rec_t retired_col3 = '{valid: 1, retired: 1, addr: 3};
+  prepare(c);
+
+  note("every channel: word line at row 5 and bit line at column 3 of bank 1");
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    word_line(ch, bank, 5);
+    column_line_fail(ch, bank, 3, 0, 15);
+  end
+  load_march(c.banks_m1);
+  run_program();
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    int rows[$];
+    int cols[$];
+    for (int r = 0; r < 16; r++) begin
+      rows.push_back(r);
+      cols.push_back(3);
+    end
+    for (int col = 0; col < 8; col++) begin
+      if (col == 3) continue;
+      rows.push_back(5);
+      cols.push_back(col);
+    end
+    expect_cells(ch, bank, rows, cols);
+    expect_allocation(ch, bank, {5}, {3});
+  end
+  soft_repair();
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    want[ch] = '{default: '0};
+    want[ch][0] = record_of(5);
+    want[ch][col_spare0] = record_of(3);
+    expect_bank_records(ch, bank, want[ch]);
+  end
+
+  note("retest through spare row 0 and spare column 0");
+  for (int ch = 0; ch < CHANNELS; ch++) `AQ_ON_CHANNEL(ch, array.clear_spare_hits())
+  run_program();
+  expect_no_fails("through the first spares");
+  for (int ch = 0; ch < CHANNELS; ch++) expect_spare_use(ch, bank, {0, col_spare0}, {1, col_spare1});
+
+  // Cell faults on the spares, placed so that exactly one cover is minimal on channels 0 to 2
+  note("ch0: spare row 0 bad at column 6, main cell at row 9 column 6 bad");
+  spare_stuck(0, bank, 0, -1, 5, 6, 4, 1);
+  stuck_cell(0, bank, 9, 6, 7, 0);
+  note("ch1: crossing of spare row 0 and spare column 0 bad, spare column 0 bad at row 10");
+  spare_stuck(1, bank, 0, 0, 5, 3, 9, 1);
+  spare_stuck(1, bank, -1, 0, 10, 3, 11, 0);
+  note("ch2: crossing bad, spare row 0 bad at column 7");
+  spare_stuck(2, bank, 0, 0, 5, 3, 2, 0);
+  spare_stuck(2, bank, 0, -1, 5, 7, 5, 1);
+  note($sformatf("ch%0d: crossing bad alone", last));
+  spare_stuck(last, bank, 0, 0, 5, 3, 1, 1);
+  run_program();
+
+  expect_cells(0, bank, {5, 9}, {6, 6});
+  expect_allocation(0, bank, {}, {6});
+  expect_cells(1, bank, {5, 10}, {3, 3});
+  expect_allocation(1, bank, {}, {3});
+  expect_cells(2, bank, {5, 5}, {3, 7});
+  expect_allocation(2, bank, {5}, {});
+  expect_cells(last, bank, {5}, {3});
+  for (int ch = 0; ch < CHANNELS; ch++) expect_cells(ch, 0, {}, {});
+  for (int ch = 3; ch < last; ch++) expect_cells(ch, bank, {}, {});
+  begin
+    int key = bank_key(last, bank);
+    if (!(same_list(alloc_rows[key], {5}) && alloc_cols[key].size() == 0) &&
+        !(same_list(alloc_cols[key], {3}) && alloc_rows[key].size() == 0))
+      fail($sformatf("ch%0d allocated rows %p columns %p, expected row 5 or column 3", last,
+                     alloc_rows[key], alloc_cols[key]));
+  end
+  soft_repair();
+
+  // A new column goes to the lowest free spare column, an address repaired again retires its spare
+  want[0][col_spare1] = record_of(6);
+  want[1][col_spare0] = retired_col3;
+  want[1][col_spare1] = record_of(3);
+  want[2][0] = retired_row5;
+  want[2][1] = record_of(5);
+  if (alloc_rows[bank_key(last, bank)].size() == 1) begin
+    want[last][0] = retired_row5;
+    want[last][1] = record_of(5);
+  end else begin
+    want[last][col_spare0] = retired_col3;
+    want[last][col_spare1] = record_of(3);
+  end
+  for (int ch = 0; ch < CHANNELS; ch++) expect_bank_records(ch, bank, want[ch]);
+
+  note("retest, the faulty words now sit on new crossings or spares");
+  for (int ch = 0; ch < CHANNELS; ch++) `AQ_ON_CHANNEL(ch, array.clear_spare_hits())
+  run_program();
+  expect_no_fails("after the second repair");
+  expect_spare_use(0, bank, {0, col_spare0, col_spare1}, {1});
+  expect_spare_use(1, bank, {0, col_spare1}, {col_spare0, 1});
+  expect_spare_use(2, bank, {1, col_spare0}, {0, col_spare1});
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    logic [2:0] verdict;
+    read_verdict(ch, bank, verdict);
+    expect_equal(verdict, {1'b1, VERDICT_REPAIRABLE}, $sformatf("ch%0d bank %0d retest verdict", ch,
+                 bank));
+  end
+  fuse_program();
+endtask
+
+// March C- on every channel in lockstep with refresh at the least accepted interval, under
+// random backpressure and then with one channel far slower than the others
+task automatic test_lockstep_refresh();
+  tb_cfg_t c = default_cfg();
+  c.lockstep = 1;
+  c.t_refi = least_refresh(c);
+
+  for (int round = 0; round < 2; round++) begin
+    configure(c);
+    clear_arrays();
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      inject_march_faults(ch);
+      if (round == 0) `AQ_ON_CHANNEL(ch, array.set_backpressure(70 + 5 * (ch % 4), 60 + 10 * (ch % 4)))
+      else if (ch == 0) `AQ_ON_CHANNEL(ch, array.set_backpressure(30, 25))
+      else `AQ_ON_CHANNEL(ch, array.set_backpressure(100, 100))
+    end
+    note($sformatf("tREFI %0d, %s", c.t_refi, (round == 0) ?
+                   "random backpressure on every channel" : "ch0 ready a quarter of the time"));
+    code.delete();
+    march_c_minus(code, full_region());
+    load_program(code);
+    start_test();
+    run_and_check(1_000_000, 1);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      longint unsigned refs;
+      longint unsigned columns;
+      longint unsigned exempt;
+      longint first;
+      longint last;
+      `AQ_GET(ch, refs, array.refs)
+      `AQ_GET(ch, columns, array.column_commands())
+      `AQ_GET(ch, exempt, array.lockstep_exempt)
+      `AQ_GET(ch, first, array.first_command)
+      `AQ_GET(ch, last, array.last_command)
+      note($sformatf(
+           "ch%0d: %0d REFs, %0d column commands in %0d cycles, %0d refresh intervals without a column command while waiting for the enable",
+           ch, refs, columns, last - first, exempt));
+      if (refs < 10) fail($sformatf("ch%0d issued %0d REFs, fewer than 10", ch, refs));
+      `AQ_ON_CHANNEL(ch, array.set_backpressure(100, 100))
+    end
+  end
+endtask
+
+// Two pauses in a row twice, with re-reads owed before the first and a refresh owed after each
+task automatic test_pause_twice();
+  tb_cfg_t c = default_cfg();
+  fault_t f;
+  region_t region;
+  c.reread = 2;
+  c.t_refi = 200;
+  configure(c);
+  clear_arrays();
+  region = full_region();
+
+  note("stuck-at-0 cell in the last word read before the first pause, on every channel");
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    f = empty_fault();
+    f.cls = FLT_SAF;
+    f.bank = cfg.banks_m1;
+    f.prow = (1 << cfg.row_bits) - 1;
+    f.pcol = (1 << cfg.col_bits) - 1;
+    f.bit_index = (5 * ch + 1) % DATA_W;
+    f.value = 0;
+    inject(ch, f);
+    `AQ_ON_CHANNEL(ch, array.pauses_expected = 1)
+    if (ch % 2 == 0) `AQ_ON_CHANNEL(ch, array.set_backpressure(85, 90))
+  end
+
+  note("pauses of 300 and 250 cycles, then of 1 and 1 cycle, tREFI 200");
+  code.delete();
+  element(code, region, '{w1()});
+  element(code, region, '{r1()});
+  pause(code, 300);
+  pause(code, 250);
+  element(code, region, '{r1(), w0()});
+  pause(code, 1);
+  pause(code, 1);
+  element(code, region, '{r0()});
+  finish(code);
+  load_program(code);
+  start_test();
+  run_and_check(400_000);
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    sb_counts_t counts;
+    longint unsigned checked;
+    longint unsigned refs;
+    `AQ_GET(ch, counts, board.counts())
+    `AQ_GET(ch, checked, board.pauses_checked)
+    `AQ_GET(ch, refs, array.refs)
+    expect_equal(counts.fail_words, 2, $sformatf("ch%0d failing words", ch));
+    expect_equal(counts.reread_issues, 2 * c.reread, $sformatf("ch%0d re-reads issued", ch));
+    expect_equal(checked, 4, $sformatf("ch%0d pauses with their own PREA and length", ch));
+    if (refs < 2) fail($sformatf("ch%0d issued %0d REFs", ch, refs));
+    `AQ_ON_CHANNEL(ch, array.pauses_expected = 0)
+    `AQ_ON_CHANNEL(ch, array.set_backpressure(100, 100))
+  end
+endtask
+
+// ABORT in the middle of a long pause ends the pause at once, then a new test runs
+task automatic test_abort_in_pause();
+  tb_cfg_t c = default_cfg();
+  region_t region;
+  longint pause_cycles = 200_000;
+  longint aborted_at;
+  longint ended_at;
+  c.reread = 1;
+  configure(c);
+  clear_arrays();
+  region = full_region();
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    inject_march_faults(ch);
+    `AQ_ON_CHANNEL(ch, array.pauses_expected = 1)
+  end
+
+  code.delete();
+  element(code, region, '{w0()});
+  element(code, region, '{r0(), w1()});
+  pause(code, pause_cycles);
+  element(code, region, '{r1()});
+  finish(code);
+  load_program(code);
+  start_test();
+
+  // Wait until every channel has issued its pause PREA
+  for (int polls = 0; 1; polls++) begin
+    int waiting = 0;
+    repeat (32) @(posedge clk);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      longint prea;
+      `AQ_GET(ch, prea, board.pause_prea)
+      if (prea < 0) waiting++;
+    end
+    if (waiting == 0) break;
+    if (polls > 2000) begin
+      fail($sformatf("%0d channels never began the pause", waiting));
+      break;
+    end
+  end
+  repeat (500) @(posedge clk);
+  note($sformatf("every channel in its pause of %0d cycles, ABORT", pause_cycles));
+  reg_write(REG_CTRL, 32'h2);
+  aborted_at = cycle;
+  for (int ch = 0; ch < CHANNELS; ch++) `AQ_ON_CHANNEL(ch, board.abort_requested())
+  wait_idle(20_000);
+  ended_at = cycle;
+  note($sformatf("idle %0d cycles after the ABORT", ended_at - aborted_at));
+  if (ended_at - aborted_at > 2_000)
+    fail($sformatf("the test ended %0d cycles after the ABORT, the pause was not cut short",
+                   ended_at - aborted_at));
+  repeat (20) @(posedge clk);
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    longint prea;
+    longint last;
+    check_channel(ch, int'(CH_ABORTED));
+    `AQ_GET(ch, prea, board.pause_prea)
+    `AQ_GET(ch, last, array.last_command)
+    expect_equal(last, prea, $sformatf("ch%0d last command against its pause PREA", ch));
+  end
+  expect_closed();
+
+  note("new test at once, March C-");
+  for (int ch = 0; ch < CHANNELS; ch++) `AQ_ON_CHANNEL(ch, array.pauses_expected = 0)
+  code.delete();
+  march_c_minus(code, region);
+  load_program(code);
+  start_test();
+  run_and_check(300_000);
+endtask
+
+// Fuse words with the valid bit and upper bits blown are damaged: no record, the spare counts as
+// used, a merge passes it over and fuse programming neither writes nor reads it back
+task automatic test_fuse_damaged_upper();
+  tb_cfg_t c = default_cfg();
+  int other = 1 % CHANNELS;
+  logic [FUSE_DW-1:0] upper_row = 32'h0008_0000 | 32'h4_0000 | 32'd6;
+  logic [FUSE_DW-1:0] upper_col = 32'h8000_0000 | 32'h4_0000 | 32'd4;
+  logic [FUSE_DW-1:0] blank_valid = 32'h0000_0040;
+  prepare(c);
+
+  note("ch0 bank 1: spare row 0 and spare column 0 with bits 19 and 31 blown beside valid");
+  preload_damaged(0, 1, 0, upper_row);
+  preload_damaged(0, 1, SPARE_ROWS, upper_col);
+  preload(0, 1, 1, record_of(12));
+  note($sformatf("ch%0d bank 0: spare row 0 with valid clear and bit 6 blown", other));
+  preload_damaged(other, 0, 0, blank_valid);
+  reset_and_load(c);
+
+  note("word line at row 6 and bit line at column 4 of ch0 bank 1, a cell under row 12");
+  word_line(0, 1, 6);
+  column_line_fail(0, 1, 4, 0, 15);
+  for (int col = 0; col < 3; col++) spare_stuck(0, 1, 1, -1, 12, col, col + 3, col % 2);
+  word_line(other, 0, 9);
+  load_march(c.banks_m1);
+  run_program();
+  // Rows 6 and 12 and column 4 are must-repair lines, in an order the specification leaves open
+  begin
+    int key = bank_key(0, 1);
+    int rows[$] = alloc_rows[key];
+    rows.sort();
+    if (!same_list(rows, {6, 12}) || !same_list(alloc_cols[key], {4}))
+      fail($sformatf("ch0 bank 1 allocated rows %p columns %p, expected rows 6 and 12, column 4",
+                     alloc_rows[key], alloc_cols[key]));
+  end
+  soft_repair();
+
+  // The rows take spare rows 2 and 3 in allocation order, row 12 retires spare row 1, column 4
+  // takes spare column 1, and row 9 of the other channel takes spare row 1
+  begin
+    rep_rec_t want[SPARES] = '{default: '0};
+    int key = bank_key(0, 1);
+    want[1] = '{valid: 1, retired: 1, addr: 12};
+    foreach (alloc_rows[key][i]) if (i < 2) want[2+i] = record_of(alloc_rows[key][i]);
+    want[SPARE_ROWS+1] = record_of(4);
+    expect_bank_records(0, 1, want);
+    want = '{default: '0};
+    want[1] = record_of(9);
+    expect_bank_records(other, 0, want);
+  end
+
+  note("retest, then fuse programming around the damaged words");
+  `AQ_ON_CHANNEL(0, array.clear_spare_hits())
+  run_program();
+  expect_no_fails("after soft repair");
+  expect_spare_use(0, 1, {2, 3, SPARE_ROWS + 1}, {0, 1, SPARE_ROWS});
+  fuse_program();
+  expect_equal(fuse.word(fuse_address(0, 1, 0)), upper_row, "damaged row word after programming");
+  expect_equal(fuse.word(fuse_address(0, 1, SPARE_ROWS)), upper_col,
+               "damaged column word after programming");
+  expect_equal(fuse.word(fuse_address(other, 0, 2)), blank_valid,
+               "damaged blank word after programming");
+
+  note("engine reset, the records come back and the words stay damaged");
+  reset_and_load(c);
+  load_march(c.banks_m1);
+  run_program();
+  expect_no_fails("after the reset");
+endtask
+
+// A chain that miscompares during the fuse load is a repair error
+task automatic test_fuse_load_mismatch();
+  tb_cfg_t c = default_cfg();
+  logic [31:0] value;
+  prepare(c);
+
+  note("ch0 chain returns every bit inverted through an engine reset");
+  g_chan[0].chain.corrupt = 1;
+  engine_reset();
+  expect_no_load_error("while the fuse load runs");
+  reg_write(REG_IRQ_ENABLE, 32'h8);
+  configure(c);
+  load_result(value);
+  g_chan[0].chain.corrupt = 0;
+  expect_equal(value[3:0], REP_CHAIN_MISMATCH, "REP_STATUS.ERR of the fuse load");
+  expect_equal(value[29], 0, "REP_STATUS.LOAD_FAIL after a miscompare");
+  expect_load_error(REP_CHAIN_MISMATCH);
+
+  note("a clean reset loads without error");
+  reset_and_load(c);
+  load_march(c.banks_m1);
+  run_program();
+endtask
+
+// Reads left without a result by a read-timeout and by a tag error are counted in CH_DISCARDED
+task automatic test_discarded_reads();
+  tb_cfg_t c = default_cfg();
+  logic [31:0] status;
+  logic [7:0] discarded_offset = 8'h84;
+  c.reread = 2;
+  c.rd_timeout = 64;
+  configure(c);
+  clear_arrays();
+  for (int ch = 0; ch < CHANNELS; ch++) inject_march_faults(ch);
+  note("ch0 fails every read and stops returning at read 300, ch1 drops return 150");
+  `AQ_ON_CHANNEL(0, array.storm = 1)
+  `AQ_ON_CHANNEL(0, array.hang_returns_from = 300)
+  if (CHANNELS > 1) `AQ_ON_CHANNEL(1, array.drop_reads = '{150})
+  code.delete();
+  march_c_minus(code, full_region());
+  load_program(code);
+
+  for (int round = 0; round < 2; round++) begin
+    start_test();
+    wait_done(300_000, status);
+    repeat (20) @(posedge clk);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      logic [31:0] value;
+      longint unsigned expected;
+      bit stopped = round == 0 && ch < 2;
+      `AQ_GET(ch, expected, board.discarded())
+      check_channel(ch, stopped ? int'(CH_ERROR) : int'(CH_DONE));
+      reg_read(REG_CHAN_BASE + 16'(ch * CHAN_WINDOW) + 16'(discarded_offset), value);
+      expect_equal(value, expected, $sformatf("ch%0d CH_DISCARDED", ch));
+      if (stopped && expected == 0) fail($sformatf("ch%0d: the error left no read to discard", ch));
+      if (stopped || ch == 2) note($sformatf("ch%0d: %0d reads discarded", ch, expected));
+    end
+    note("second test, every return on time");
+    for (int ch = 0; ch < CHANNELS; ch++) `AQ_ON_CHANNEL(ch, array.clear_return_faults())
+  end
 endtask
