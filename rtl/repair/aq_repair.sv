@@ -126,6 +126,7 @@ module aq_repair
   logic line_wrote_r;
   logic word_todo;
   rep_rec_t fuse_record;
+  logic fuse_loadable;
   logic fuse_damaged;
   bank_alloc_t alloc_r;
   bank_used_t [CHANNELS-1:0][BANKS-1:0] used_r;
@@ -190,10 +191,11 @@ module aq_repair
   assign ram_line = ram_rdata[RECS_W-1:0];
   assign ram_pend = ram_rdata[RECS_W+:SPARES];
   assign ram_damaged = ram_rdata[LINE_W-1-:SPARES];
-  assign fuse_record = i_fuse_rdata[REP_REC_W-1] ? rep_rec_t'(i_fuse_rdata[REP_REC_W-1:0]) : '0;
-
-  // A word without the valid bit but with any other bit blown can never take a record
-  assign fuse_damaged = !i_fuse_rdata[REP_REC_W-1] && (i_fuse_rdata != '0);
+  // Take a word as a record only if nothing outside the record is blown. A word with any
+  // other bit pattern would miscompare on every later read-back, so it holds its spare instead.
+  assign fuse_loadable = i_fuse_rdata[REP_REC_W-1] && (i_fuse_rdata[FUSE_DW-1:REP_REC_W] == '0);
+  assign fuse_record = fuse_loadable ? rep_rec_t'(i_fuse_rdata[REP_REC_W-1:0]) : '0;
+  assign fuse_damaged = !fuse_loadable && (i_fuse_rdata != '0);
   assign sel_line = {sel_ch_r[CH_W-1:0], sel_bank_r[BANK_W-1:0]};
   assign sel_in_range = (32'(sel_spare_r) < SPARES) && (32'(sel_bank_r) < BANKS) &&
       (32'(sel_ch_r) < CHANNELS);
@@ -883,6 +885,12 @@ module aq_repair
   assert property (@(posedge clk) disable iff (!rst_n) done_r |-> !busy_r);
   a_one_ram_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !(fsm_ram_en && win_ram));
+  a_loaded_word_blank_above :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fuse_record.valid |-> (i_fuse_rdata == FUSE_DW'(fuse_record)));
+  a_loaded_or_damaged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (i_fuse_rdata != '0) |-> (fuse_record.valid != fuse_damaged));
 `endif
 
 endmodule

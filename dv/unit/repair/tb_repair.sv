@@ -460,15 +460,20 @@ module tb_repair;
     check({what, ": one chain update"}, update_count - updates == 1);
   endtask
 
-  // Reference records after a reset: every valid fuse word
+  // Reference records after a reset: every valid fuse word with nothing blown above the record
   task automatic records_from_fuses();
     for (int c = 0; c < CHANNELS; c++)
       for (int b = 0; b < BANKS; b++)
         for (int s = 0; s < SPARES; s++) begin
           int a;
           a = (c << (BANK_W + 4)) | (b << 4) | s;
-          ref_rec[c][b][s] = fuse_mem[a][18] ? rep_rec_t'(fuse_mem[a][REP_REC_W-1:0]) : '0;
-          ref_damaged[c][b][s] = fuse_mem[a][18] ? '0 : fuse_mem[a];
+          if (fuse_mem[a][18] && fuse_mem[a][31:REP_REC_W] == '0) begin
+            ref_rec[c][b][s] = rep_rec_t'(fuse_mem[a][REP_REC_W-1:0]);
+            ref_damaged[c][b][s] = '0;
+          end else begin
+            ref_rec[c][b][s] = '0;
+            ref_damaged[c][b][s] = fuse_mem[a];
+          end
           ref_fused[c][b][s] = ref_rec[c][b][s];
         end
   endtask
@@ -794,6 +799,83 @@ module tb_repair;
       records_from_fuses();
       reset_and_load(REP_OK, "load after programming around damaged words");
       check_records("load after programming around damaged words");
+    end
+
+    $display("test: valid fuse words with bits above the record blown are damaged");
+    begin
+      int c;
+      int b;
+      int row_spare;
+      int col_spare;
+      int row_word;
+      int col_word;
+      int reads;
+      c = CHANNELS - 1;
+
+      // Pick a bank of the last channel with two free spares of each kind
+      b = -1;
+      for (int bank = BANKS - 1; bank >= 0; bank--) begin
+        int free_rows;
+        int free_cols;
+        free_rows = 0;
+        free_cols = 0;
+        for (int s = 0; s < SPARES; s++) begin
+          if (!spare_used(c, bank, s) && s < SPARE_ROWS) free_rows++;
+          if (!spare_used(c, bank, s) && s >= SPARE_ROWS) free_cols++;
+        end
+        if (free_rows >= 2 && free_cols >= 2) b = bank;
+      end
+      check("a bank of the last channel with two free spares of each kind", b >= 0);
+      if (b < 0) b = 0;
+      row_spare = -1;
+      col_spare = -1;
+      for (int s = SPARE_ROWS - 1; s >= 0; s--) if (!spare_used(c, b, s)) row_spare = s;
+      for (int s = SPARES - 1; s >= SPARE_ROWS; s--) if (!spare_used(c, b, s)) col_spare = s;
+      row_word = (c << (BANK_W + 4)) | (b << 4) | row_spare;
+      col_word = (c << (BANK_W + 4)) | (b << 4) | col_spare;
+
+      // Valid row record with bit 31 blown, valid column record with bit 19 blown
+      fuse_mem[row_word] = 32'h8004_0155;
+      fuse_mem[col_word] = 32'h000C_002A;
+      records_from_fuses();
+      check("reference marks both words damaged",
+            ref_damaged[c][b][row_spare] != '0 && ref_damaged[c][b][col_spare] != '0 &&
+            !ref_rec[c][b][row_spare].valid && !ref_rec[c][b][col_spare].valid);
+      reset_and_load(REP_OK, "load with bits above valid records");
+      check_records("load with bits above valid records");
+      win(1'b1, 8'h04, 32'(row_spare) | (32'(b) << 8) | (32'(c) << 16), value, rsp_err);
+      win(1'b0, 8'h08, 0, value, rsp_err);
+      check($sformatf("REP_REC_DATA of the row word shows damaged, no record (seen %08x)", value),
+            !rsp_err && value == 32'h0008_0000);
+      win(1'b1, 8'h04, 32'(col_spare) | (32'(b) << 8) | (32'(c) << 16), value, rsp_err);
+      win(1'b0, 8'h08, 0, value, rsp_err);
+      check($sformatf("REP_REC_DATA of the column word shows damaged, no record (seen %08x)",
+                      value), !rsp_err && value == 32'h0008_0000);
+
+      // The same addresses allocated again go to other spares
+      new_test();
+      clear_alloc();
+      alloc_tab[c][b].rows = 1;
+      alloc_tab[c][b].row_addr[0] = ROW_W'(17'h155);
+      alloc_tab[c][b].cols = 1;
+      alloc_tab[c][b].col_addr[0] = COL_W'(6'h2A);
+      check("the merge skips the damaged spares", ref_merge(c, b) == REP_OK);
+      check("the new records avoid the damaged spares",
+            !ref_rec[c][b][row_spare].valid && !ref_rec[c][b][col_spare].valid);
+      run_fuse(REP_OK, "fuse beside valid words with blown upper bits");
+      check_fuses("fuse beside valid words with blown upper bits");
+      check("the damaged words keep their bits",
+            fuse_mem[row_word] == 32'h8004_0155 && fuse_mem[col_word] == 32'h000C_002A);
+
+      // A second command writes nothing and reads back only the records
+      new_test();
+      clear_alloc();
+      reads = fuse_reads;
+      run_fuse(REP_OK, "second fuse beside valid words with blown upper bits");
+      check("no read-back of a damaged word", fuse_reads - reads == record_words());
+      records_from_fuses();
+      reset_and_load(REP_OK, "reload with bits above valid records");
+      check_records("reload with bits above valid records");
     end
 
     $display("test: a macro that stops answering during the load");
