@@ -112,6 +112,8 @@ module aq_regs
   logic rep_fuse_r;
   logic busy;
   logic cmd_locked;
+  logic rep_loading_r;
+  logic load_failed;
 
   // Error and interrupt
   chk_err_e chk_err_r;
@@ -296,6 +298,9 @@ module aq_regs
     end
   end
 
+  // Report a fuse load that ends badly as a repair error, in the cycle LOADING falls
+  assign load_failed = rep_loading_r && !i_rep_loading && (i_rep_err != REP_OK);
+
   // Collect error events
   always_comb begin
     err_set   = '0;
@@ -307,6 +312,9 @@ module aq_regs
       err_set[ERR_CHAN-16] = 1'b1;
     end
     if (i_rep_done && (i_rep_err != REP_OK) && (eng_state_r == ENG_REPAIRING)) begin
+      err_set[ERR_REPAIR-16] = 1'b1;
+    end
+    if (load_failed) begin
       err_set[ERR_REPAIR-16] = 1'b1;
     end
     if ((acc_state_r == ACC_EXEC) && op_write_r && busy) begin
@@ -352,15 +360,17 @@ module aq_regs
       irq_status_r    <= '0;
       irq_r           <= 1'b0;
       ch_fault_r      <= '0;
+      rep_loading_r   <= 1'b0;
     end else begin
-      start_r      <= 1'b0;
-      test_start_r <= 1'b0;
-      abort_r      <= 1'b0;
-      chan_abort_r <= '0;
-      rep_soft_r   <= 1'b0;
-      rep_fuse_r   <= 1'b0;
-      ch_fault_r   <= ch_fault;
-      err_flags_r  <= err_flags_nxt;
+      start_r       <= 1'b0;
+      test_start_r  <= 1'b0;
+      abort_r       <= 1'b0;
+      chan_abort_r  <= '0;
+      rep_soft_r    <= 1'b0;
+      rep_fuse_r    <= 1'b0;
+      ch_fault_r    <= ch_fault;
+      err_flags_r   <= err_flags_nxt;
+      rep_loading_r <= i_rep_loading;
 
       // Write the IRQ and channel abort registers. A W1C clear comes first,
       // so an event in the same cycle still sets its bit.
@@ -408,6 +418,11 @@ module aq_regs
         end
         default: ;
       endcase
+
+      // Show a failed fuse load until a repair command ends
+      if (load_failed) begin
+        rep_err_r <= i_rep_err;
+      end
 
       // Apply a CTRL write
       if (err_clear && !(i_chk_done && (eng_state_r == ENG_CHECKING))) begin
@@ -666,6 +681,14 @@ module aq_regs
                    (prog_req_r && !i_prog_gnt) |=> (prog_req_r && $stable(
       {prog_write_r, prog_addr_r, prog_wdata_r}
   )));
+  a_load_error_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_failed |=> (err_flags_r[ERR_REPAIR-16] && (rep_err_r == $past(
+      i_rep_err
+  ))));
+  a_load_before_commands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_failed |-> (eng_state_r != ENG_REPAIRING));
   a_rbus_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (rbus_valid_r && !rbus_rsp.ready && (rbus_wait_r != '1)) |=> rbus_valid_r);

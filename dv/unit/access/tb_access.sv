@@ -853,6 +853,49 @@ module tb_access;
     apb_expect(REG_STATUS, 32'h28);
     apb_expect(REG_ERROR, 0);
     apb_write(REG_IRQ_STATUS, 32'hF);
+
+    $display("test: a failed fuse load is a repair error");
+    apb_read(REG_IRQ_ENABLE, value);
+    apb_write(REG_IRQ_ENABLE, 32'h8);
+    rep_loading = 1'b1;
+    rep_err = REP_FUSE_TIMEOUT;
+    apb_write(REG_CTRL, 32'h4);
+    apb_expect(REG_ERROR, 0);
+    apb_expect(REG_STATUS, 32'h28);
+    check("no interrupt while loading", !irq);
+    repeat (2) @(negedge clk);
+    rep_loading = 1'b0;
+    apb_expect(REG_ERROR, 32'(1) << 21);
+    apb_expect(REG_STATUS, 32'h728);
+    apb_expect(REG_IRQ_STATUS, 32'h8);
+    check("error interrupt after a failed load", irq);
+    apb_write(REG_IRQ_STATUS, 32'h8);
+    check("interrupt cleared by W1C", !irq);
+    apb_expect(REG_ERROR, 32'(1) << 21);
+    apb_write(REG_CTRL, 32'h4);
+    apb_expect(REG_ERROR, 0);
+    apb_expect(REG_STATUS, 32'h728);
+
+    // A chain mismatch of the load, with the interrupt disabled
+    apb_write(REG_IRQ_ENABLE, 32'h0);
+    rep_loading = 1'b1;
+    rep_err = REP_CHAIN_MISMATCH;
+    repeat (2) @(negedge clk);
+    rep_loading = 1'b0;
+    apb_expect(REG_ERROR, 32'(1) << 21);
+    apb_expect(REG_STATUS, 32'h528);
+    apb_expect(REG_IRQ_STATUS, 32'h8);
+    check("no interrupt output while disabled", !irq);
+    apb_write(REG_CTRL, 32'h4);
+    apb_write(REG_IRQ_STATUS, 32'hF);
+
+    // A repair command replaces the load's result
+    apb_write(REG_CTRL, 32'h8);
+    pulse_rep(REP_OK);
+    apb_expect(REG_STATUS, 32'h28);
+    apb_expect(REG_ERROR, 0);
+    apb_write(REG_IRQ_STATUS, 32'hF);
+    apb_write(REG_IRQ_ENABLE, value);
     check_cfg_all("after the fuse load test");
   endtask
 
