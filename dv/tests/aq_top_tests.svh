@@ -1284,6 +1284,7 @@ task automatic test_spare_crossing();
   rep_rec_t want[CHANNELS][SPARES];
   rep_rec_t retired_row5 = '{valid: 1, retired: 1, addr: 5};
   rep_rec_t retired_col3 = '{valid: 1, retired: 1, addr: 3};
+  int none[$];
   prepare(c);
 
   note("every channel: word line at row 5 and bit line at column 3 of bank 1");
@@ -1337,14 +1338,14 @@ task automatic test_spare_crossing();
   run_program();
 
   expect_cells(0, bank, {5, 9}, {6, 6});
-  expect_allocation(0, bank, {}, {6});
+  expect_allocation(0, bank, none, {6});
   expect_cells(1, bank, {5, 10}, {3, 3});
-  expect_allocation(1, bank, {}, {3});
+  expect_allocation(1, bank, none, {3});
   expect_cells(2, bank, {5, 5}, {3, 7});
-  expect_allocation(2, bank, {5}, {});
+  expect_allocation(2, bank, {5}, none);
   expect_cells(last, bank, {5}, {3});
-  for (int ch = 0; ch < CHANNELS; ch++) expect_cells(ch, 0, {}, {});
-  for (int ch = 3; ch < last; ch++) expect_cells(ch, bank, {}, {});
+  for (int ch = 0; ch < CHANNELS; ch++) expect_cells(ch, 0, none, none);
+  for (int ch = 3; ch < last; ch++) expect_cells(ch, bank, none, none);
   begin
     int key = bank_key(last, bank);
     if (!(same_list(alloc_rows[key], {5}) && alloc_cols[key].size() == 0) &&
