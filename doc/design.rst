@@ -180,7 +180,8 @@ Channel units
      output fail_rec_t o_fail,
      output chan_evt_t o_evt,              // pulses (broken_pair is 0 here)
      output logic o_stop,                  // read timeout or tag mismatch (level)
-     output ch_err_e o_err
+     output ch_err_e o_err,
+     output logic [DISCARD_W-1:0] o_discard // reads left without a result by the error
    );
 
    module aq_log (
@@ -194,6 +195,7 @@ Channel units
      input  ch_err_e i_err,
      input  logic [BOUND_W-1:0] i_steps,
      input  logic i_isolated,
+     input  logic [DISCARD_W-1:0] i_discard,
      input  rbus_req_t i_rbus,
      output rbus_rsp_t o_rbus
    );

@@ -516,11 +516,14 @@ own model.
        stable and intermittent faults, unclassed pairs, a slow analyzer and a
        slow array that exhaust both credit terms, reset in mid-traffic,
        settling after a read timeout with late returns, isolation with reads
-       in flight and words in classing
-     - 16 of 16 scenarios pass in each build
+       in flight and words in classing, discarded reads after tag errors and
+       timeouts (with pairs, words in classing and reads handed over after
+       the stop)
+     - 18 of 18 scenarios pass in each build
    * - Logger
      - Full-mask storms to one bin and to many bins, counter and histogram
        reads during storms, pops during traffic, carries across both counter
        halves and both bin halves, the register map and its errors, reset in
-       mid-storm with a read in the first cycle after it
-     - 8 of 8 tests pass in each build
+       mid-storm with a read in the first cycle after it, histogram bins read
+       in a row, the discarded-read counter at its top and after a start
+     - 10 of 10 tests pass in each build

@@ -92,7 +92,8 @@ module aq_cmp_formal
       .o_fail          (fail),
       .o_evt           (evt),
       .o_stop          (stop),
-      .o_err           (err)
+      .o_err           (err),
+      .o_discard       ()
   );
 
   assign checking = reset_seen_r && rst_n;

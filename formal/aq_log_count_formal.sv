@@ -63,6 +63,7 @@ module aq_log_count_formal
       .i_err       (CERR_NONE),
       .i_steps     ('0),
       .i_isolated  (1'b0),
+      .i_discard   ('0),
       .i_rbus      (rbus),
       .o_rbus      (rsp)
   );

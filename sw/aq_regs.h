@@ -52,6 +52,39 @@
 #define AQ_REP_USED 0x0Cu
 #define AQ_REP_FUSE_WORDS 0x10u
 
+/* Channel window offsets */
+#define AQ_CH_STATUS 0x00u
+#define AQ_CH_STEPS_LO 0x08u
+#define AQ_CH_STEPS_HI 0x0Cu
+#define AQ_CH_FAIL_WORDS_LO 0x10u
+#define AQ_CH_FAIL_WORDS_HI 0x14u
+#define AQ_CH_FAIL_BITS_LO 0x18u
+#define AQ_CH_FAIL_BITS_HI 0x1Cu
+#define AQ_CH_PARITY_LO 0x20u
+#define AQ_CH_PARITY_HI 0x24u
+#define AQ_CH_LATE_LO 0x28u
+#define AQ_CH_LATE_HI 0x2Cu
+#define AQ_CH_SPURIOUS_LO 0x30u
+#define AQ_CH_SPURIOUS_HI 0x34u
+#define AQ_CH_BROKEN_LO 0x38u
+#define AQ_CH_BROKEN_HI 0x3Cu
+#define AQ_CH_DROPPED_LO 0x40u
+#define AQ_CH_DROPPED_HI 0x44u
+#define AQ_CH_INTERMIT_LO 0x48u
+#define AQ_CH_INTERMIT_HI 0x4Cu
+#define AQ_CH_REREADS_LO 0x50u
+#define AQ_CH_REREADS_HI 0x54u
+#define AQ_CH_FIFO_STATUS 0x60u
+#define AQ_CH_FIFO_POP 0x64u
+#define AQ_CH_HEAD0 0x68u
+#define AQ_CH_HEAD1 0x6Cu
+#define AQ_CH_HEAD2 0x70u
+#define AQ_CH_HEAD3 0x74u
+#define AQ_CH_HIST_ADDR 0x78u
+#define AQ_CH_HIST_DATA 0x7Cu
+#define AQ_CH_HIST_DATA_HI 0x80u
+#define AQ_CH_DISCARDED 0x84u
+
 /* CTRL bits */
 #define AQ_CTRL_START (1u << 0)
 #define AQ_CTRL_ABORT (1u << 1)

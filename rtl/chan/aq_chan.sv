@@ -121,6 +121,7 @@ module aq_chan
   logic cmp_settled;
   logic cmp_stop;
   ch_err_e cmp_err;
+  logic [DISCARD_W-1:0] cmp_discard;
   col_cmd_e sched_col_cmd;
   logic sched_ended;
   logic sched_aborted;
@@ -398,7 +399,8 @@ module aq_chan
       .o_fail(cmp_fail),
       .o_evt(cmp_evt),
       .o_stop(cmp_stop),
-      .o_err(cmp_err)
+      .o_err(cmp_err),
+      .o_discard(cmp_discard)
   );
 
   // Merge the scheduler's broken-pair pulse into the event bundle
@@ -435,6 +437,7 @@ module aq_chan
       .i_err(err_r),
       .i_steps(seq_steps),
       .i_isolated(state_r == CH_HUNG),
+      .i_discard(cmp_discard),
       .i_rbus(i_ch_rbus),
       .o_rbus(o_ch_rbus)
   );

@@ -29,7 +29,8 @@ module aq_cmp
     output fail_rec_t                     o_fail,
     output chan_evt_t                     o_evt,
     output logic                          o_stop,
-    output ch_err_e                       o_err
+    output ch_err_e                       o_err,
+    output logic        [  DISCARD_W-1:0] o_discard
 );
 
   localparam int unsigned TIME_W = TIMEOUT_W + 1;
@@ -153,6 +154,13 @@ module aq_cmp
   logic queue_ok_r;
   logic analyzer_ok_r;
   logic issue_original;
+
+  // Discarded reads
+  logic [CREDIT_W-1:0] originals_r;
+  logic stop_seen_r;
+  logic late_original;
+  logic [DISCARD_W-1:0] discard_nxt;
+  logic [DISCARD_W-1:0] discard_r;
 
   // Stamp every cycle
   always_ff @(posedge clk) begin
@@ -537,6 +545,36 @@ module aq_cmp
   assign o_drained = stop_r || ((q_level == '0) && !ret_valid_r && !s2_valid_r && !class_valid
                                 && !release_pending_r);
 
+  // Count the original reads still in the queue
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_start) begin
+      originals_r <= '0;
+    end else begin
+      originals_r <= originals_r + CREDIT_W'(issue_original) - CREDIT_W'(accept && !head.reread);
+    end
+  end
+
+  // Count what the error leaves without a result. By the first stop cycle the last accepted
+  // return has reached the class FIFO, and later RDs are no longer queued.
+  assign late_original = i_rd_issue_valid && stop_r && !i_rd_issue.reread;
+
+  always_comb begin
+    discard_nxt = DISCARD_W'(late_original);
+    if (stop_r && !stop_seen_r) begin
+      discard_nxt = discard_nxt + DISCARD_W'(originals_r) + DISCARD_W'(class_level);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_start) begin
+      stop_seen_r <= 1'b0;
+      discard_r   <= '0;
+    end else begin
+      stop_seen_r <= stop_r;
+      discard_r   <= discard_nxt;
+    end
+  end
+
   // Count rd_timeout + 1 quiet cycles after every RD handshake and return
   always_ff @(posedge clk) begin
     if (!rst_n || i_start) begin
@@ -559,6 +597,7 @@ module aq_cmp
   assign o_release_addr = release_addr_r;
   assign o_stop = stop_r;
   assign o_err = err_r;
+  assign o_discard = discard_r;
 
 `ifndef SYNTHESIS
   logic [CREDIT_W-1:0] unreleased_r;
@@ -607,6 +646,13 @@ module aq_cmp
                    (o_reread_valid && !i_reread_ready) |=> isolated_r || (o_reread_valid && $stable(
       o_reread
   )));
+  a_originals_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) originals_r <= CREDIT_W'(q_level));
+  a_discard_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) (discard_r != '0) |-> stop_r);
+  a_discard_within_reservations :
+  assert property (@(posedge clk) disable iff (!rst_n || i_start)
+                   (stop_r && !stop_seen_r) |-> ((originals_r + CREDIT_W'(class_level)) <= reserved_r));
   a_flush_after_compare :
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> (req_level == class_level));
 `endif

@@ -3,21 +3,22 @@
 module aq_log
   import aq_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input  logic                      clk,
+    input  logic                      rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // only the row bin shift is used
-    input  cfg_t                    i_cfg,
+    input  cfg_t                      i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    i_start,
-    input  logic                    i_fail_valid,
-    input  fail_rec_t               i_fail,
-    input  chan_evt_t               i_evt,
-    input  ch_state_e               i_state,
-    input  ch_err_e                 i_err,
-    input  logic      [BOUND_W-1:0] i_steps,
-    input  logic                    i_isolated,
-    input  rbus_req_t               i_rbus,
-    output rbus_rsp_t               o_rbus
+    input  logic                      i_start,
+    input  logic                      i_fail_valid,
+    input  fail_rec_t                 i_fail,
+    input  chan_evt_t                 i_evt,
+    input  ch_state_e                 i_state,
+    input  ch_err_e                   i_err,
+    input  logic      [  BOUND_W-1:0] i_steps,
+    input  logic                      i_isolated,
+    input  logic      [DISCARD_W-1:0] i_discard,
+    input  rbus_req_t                 i_rbus,
+    output rbus_rsp_t                 o_rbus
 );
 
   localparam int unsigned COUNTERS = 9;
@@ -47,6 +48,7 @@ module aq_log
   logic rec_valid_r;
   fail_rec_t rec_r;
   chan_evt_t evt_r;
+  logic [DISCARD_W-1:0] discard_r;
 
   // Counters
   logic [COUNTERS-1:0][POP_W-1:0] counter_inc;
@@ -54,6 +56,8 @@ module aq_log
   logic [COUNTERS-1:0][31:0] counter_lo;
   logic [COUNTERS-1:0][31:0] counter_hi;
   logic [31:0] steps_hi_r;
+  logic [32:0] discarded_sum;
+  logic [31:0] discarded_r;
 
   // Fail FIFO
   logic fifo_ready;
@@ -104,9 +108,11 @@ module aq_log
     if (!rst_n || i_start) begin
       rec_valid_r <= 1'b0;
       evt_r <= '0;
+      discard_r <= '0;
     end else begin
       rec_valid_r <= i_fail_valid;
       evt_r <= i_evt;
+      discard_r <= i_discard;
     end
   end
 
@@ -161,6 +167,17 @@ module aq_log
       logic [POP_W-1:0] unused_inc;
       /* verilator lint_on UNUSEDSIGNAL */
       assign unused_inc = counter_inc[k];
+    end
+  end
+
+  // Count discarded reads, holding at the top
+  assign discarded_sum = {1'b0, discarded_r} + 33'(discard_r);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_start) begin
+      discarded_r <= '0;
+    end else begin
+      discarded_r <= discarded_sum[32] ? '1 : discarded_sum[31:0];
     end
   end
 
@@ -304,6 +321,7 @@ module aq_log
           read_data[HIST_SELECT_BIT]  = hist_row_r;
         end
         CH_HIST_DATA_HI: read_data = hist_hi_r;
+        CH_DISCARDED: read_data = discarded_r;
         default: read_err = 1'b1;
       endcase
     end
@@ -375,6 +393,10 @@ module aq_log
   assert property (@(posedge clk) disable iff (!rst_n) fifo_level <= FIFO_LEVEL_W'(FAIL_FIFO_DEPTH));
   a_fifo_valid_level :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_valid == (fifo_level != '0));
+  a_discarded_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n) !i_start |=> (discarded_r >= $past(
+      discarded_r
+  )));
   a_hist_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) hist_done |-> busy_r);
 `endif

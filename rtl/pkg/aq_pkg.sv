@@ -643,4 +643,8 @@ package aq_pkg;
     return par;
   endfunction
 
+  // Reads discarded by a comparator error
+  localparam int unsigned DISCARD_W = OUTSTANDING_W + 1;
+  localparam logic [7:0] CH_DISCARDED = 8'h84;
+
 endpackage

@@ -36,6 +36,7 @@ module tb_cmp;
     int unsigned cut_at;
     int unsigned isolate_at;
     error_kind_e error;
+    bit          late_discard;
   } scenario_t;
 
   typedef struct {
@@ -95,6 +96,7 @@ module tb_cmp;
   chan_evt_t evt;
   logic stop;
   ch_err_e err;
+  logic [DISCARD_W-1:0] discard;
 
   aq_cmp dut (
       .clk(clk),
@@ -121,7 +123,8 @@ module tb_cmp;
       .o_fail(fail),
       .o_evt(evt),
       .o_stop(stop),
-      .o_err(err)
+      .o_err(err),
+      .o_discard(discard)
   );
 
   initial clk = 1'b0;
@@ -151,6 +154,7 @@ module tb_cmp;
   int unsigned issued_total;
   int unsigned drop_at;
   bit array_silent;
+  bit late_sent;
 
   // Array stand-in
   return_t returns[$];
@@ -196,6 +200,10 @@ module tb_cmp;
   bit isolated;
   int unsigned flushed;
   int unsigned settled_checks;
+  int exp_discard[longint];
+  int unsigned originals_handshaked;
+  int unsigned discard_seen;
+  int unsigned late_originals;
 
   function automatic int unsigned pct();
     return $urandom_range(99, 0);
@@ -293,6 +301,14 @@ module tb_cmp;
           present_valid  = 1'b1;
           present_reread = 1'b0;
         end
+      end
+
+      // A scheduler that decided a cycle ahead still hands over one read after the stop
+      if (!present_valid && stop && sc.late_discard && !late_sent) begin
+        present = new_read(1'b0);
+        present_valid = 1'b1;
+        present_reread = 1'b0;
+        late_sent = 1'b1;
       end
 
       // Hand over the presented read
@@ -445,6 +461,25 @@ module tb_cmp;
       if (release_valid) releases_seen++;
       ended += exp_end.exists(cycle) ? exp_end[cycle] : 0;
       check(stop == (stopped && cycle >= error_port + 2), $sformatf("stop %0b", stop));
+
+      // Reads left without a result by the error: the queue and classing at once, later
+      // originals one by one
+      if (stopped && cycle == error_port + 2) begin
+        int left;
+        left = words.size();
+        foreach (mq[i]) if (!mq[i].reread) left++;
+        exp_discard[cycle+1] = (exp_discard.exists(cycle + 1) ? exp_discard[cycle+1] : 0) + left;
+      end
+      if (rd_issue_valid && !rd_issue.reread) begin
+        originals_handshaked++;
+        if (stopped && cycle >= error_port + 2) begin
+          exp_discard[cycle+1] = (exp_discard.exists(cycle + 1) ? exp_discard[cycle+1] : 0) + 1;
+          late_originals++;
+        end
+      end
+      check(int'(discard) == (exp_discard.exists(cycle) ? exp_discard[cycle] : 0), $sformatf(
+            "discard %0d, expected %0d", discard, exp_discard.exists(cycle) ? exp_discard[cycle] : 0));
+      discard_seen += discard;
       if (stop)
         check(err == error_code, $sformatf("error %s, expected %s", err.name(), error_code.name()));
 
@@ -648,6 +683,10 @@ module tb_cmp;
     exp_rel_addr.delete();
     exp_end.delete();
     exp_class_delta.delete();
+    exp_discard.delete();
+    originals_handshaked = 0;
+    discard_seen = 0;
+    late_originals = 0;
     stopped = 1'b0;
     error_port = 0;
     error_code = CERR_NONE;
@@ -670,6 +709,7 @@ module tb_cmp;
     issued_total = 0;
     drop_at = s.reads / 2;
     array_silent = 1'b0;
+    late_sent = 1'b0;
     last_return = 0;
     records_seen = 0;
     room_low_cycles = 0;
@@ -727,8 +767,8 @@ module tb_cmp;
       @(posedge clk);
       for (int i = 0; i < 4; i++) begin
         @(posedge clk);
-        check(!rd_room && !reread_valid && !fail_valid && !release_valid && evt == '0 && !stop,
-              "outputs not idle in reset");
+        check(!rd_room && !reread_valid && !fail_valid && !release_valid && evt == '0 && !stop
+                && discard == '0, "outputs not idle in reset");
         @(negedge clk);
       end
       rst_n <= 1'b1;
@@ -744,15 +784,25 @@ module tb_cmp;
       check(mq.size() == 0 && words.size() == 0, "words left after the isolation");
       check(flushed > 0, "no word was left in classing by the isolation");
       check(settled, "not settled after the isolation");
+      check(discard_seen == 0, "reads discarded without an error");
+      check(originals_handshaked == ended + flushed, $sformatf(
+            "%0d originals, %0d ended and %0d logged after the isolation", originals_handshaked,
+            ended, flushed));
     end else if (s.error == FAULT_NONE) begin
       check(!stopped && !stop, "unexpected stop");
       check(mq.size() == 0 && words.size() == 0, "model not empty at the end");
       check(releases_seen == originals_pushed, $sformatf(
             "%0d releases for %0d original reads", releases_seen, originals_pushed));
+      check(discard_seen == 0, "reads discarded without an error");
     end else begin
       check(stopped && stop, "error not raised");
       check(err == ((s.error == FAULT_TIMEOUT) ? CERR_READ_TIMEOUT : CERR_TAG), $sformatf(
             "error code %s", err.name()));
+      check(discard_seen > 0, "no read discarded by the error");
+      if (s.late_discard) check(late_originals > 0, "no original handshaked after the error");
+      check(discard_seen + ended == originals_handshaked, $sformatf(
+            "%0d discarded and %0d ended of %0d originals", discard_seen, ended,
+            originals_handshaked));
     end
     $display(
         "  %0d cycles, %0d reads, %0d records (none %0d, stable %0d, intermittent %0d, unclassed %0d)",
@@ -764,6 +814,8 @@ module tb_cmp;
              room_low_cycles, queue_full_cycles, bypass_cycles);
     $display("  settling: %0d cycles checked, %0d words logged after the isolation",
              settled_checks, flushed);
+    $display("  discarded: %0d reads, %0d of them handshaked after the error", discard_seen,
+             late_originals);
     if (failed == failed_before) begin
       passed++;
       $display("  pass");
@@ -796,6 +848,7 @@ module tb_cmp;
     s.cut_at = 0;
     s.isolate_at = 0;
     s.error = FAULT_NONE;
+    s.late_discard = 1'b0;
     return s;
   endfunction
 
@@ -921,6 +974,25 @@ module tb_cmp;
     s.late_pct = 30;
     s.late_max = 200;
     s.error = FAULT_TIMEOUT;
+    run(s);
+
+    s = base("tag mismatch with pairs and words in classing R=7");
+    s.reread = 7;
+    s.latency = 40;
+    s.pair_pct = 40;
+    s.stall_pct = 0;
+    s.issue_pct = 100;
+    s.stable_pct = 50;
+    s.error = FAULT_MISTAG;
+    run(s);
+
+    // A read presented before the stop and handed over after it is discarded on its own
+    s = base("stalled reads handed over after a read timeout R=3");
+    s.reread = 3;
+    s.stall_pct = 70;
+    s.issue_pct = 100;
+    s.error = FAULT_TIMEOUT;
+    s.late_discard = 1'b1;
     run(s);
 
     s = base("isolation with reads in flight and words in classing R=15");

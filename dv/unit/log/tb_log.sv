@@ -34,6 +34,7 @@ module tb_log;
   ch_err_e chan_err;
   logic [BOUND_W-1:0] steps;
   logic isolated;
+  logic [DISCARD_W-1:0] discard;
   rbus_req_t rbus;
   rbus_rsp_t rsp;
 
@@ -49,6 +50,7 @@ module tb_log;
       .i_err(chan_err),
       .i_steps(steps),
       .i_isolated(isolated),
+      .i_discard(discard),
       .i_rbus(rbus),
       .o_rbus(rsp)
   );
@@ -80,6 +82,8 @@ module tb_log;
   bit rec_prev;
   fail_rec_t rec_prev_data;
   chan_evt_t evt_prev;
+  logic [DISCARD_W-1:0] discard_prev;
+  longint unsigned discarded;
   bit model_on;
 
   function automatic int col_bin_of(fail_rec_t r);
@@ -167,6 +171,7 @@ module tb_log;
           hist_index = (hist_index + 1) % 1024;
         end
         CH_HIST_DATA_HI: e.check = 1'b0;
+        CH_DISCARDED: e.data = discarded[31:0];
         default: e.err = 1'b1;
       endcase
     end
@@ -218,6 +223,8 @@ module tb_log;
       if (evt_prev.broken_pair) count[5]++;
       if (evt_prev.intermittent) count[7]++;
       if (evt_prev.reread) count[8]++;
+      discarded += discard_prev;
+      if (discarded > 64'hFFFF_FFFF) discarded = 64'hFFFF_FFFF;
 
       // Pop before the push, a push into a full FIFO is dropped
       if (take && rbus.write && rbus.addr == CH_FIFO_POP && fifo.size() > 0)
@@ -233,6 +240,7 @@ module tb_log;
     rec_prev <= fail_valid;
     rec_prev_data <= fail;
     evt_prev <= evt;
+    discard_prev <= discard;
     cycle <= cycle + 1;
   end
 
@@ -349,6 +357,7 @@ module tb_log;
     recent.delete();
     expected.delete();
     overflow = 1'b0;
+    discarded = 0;
     steps_snap = '0;
     hist_hi = '0;
   endfunction
@@ -379,11 +388,13 @@ module tb_log;
       fail <= r;
       if (all_events) evt <= '1;
       else evt <= chan_evt_t'($urandom);
+      discard <= ($urandom_range(7, 0) == 0) ? DISCARD_W'($urandom) : '0;
       steps <= steps + BOUND_W'(3);
     end
     @(negedge clk);
     fail_valid <= 1'b0;
     evt <= '0;
+    discard <= '0;
   endtask
 
   // Let the pipelines empty
@@ -403,7 +414,9 @@ module tb_log;
         "intermittent",
         "re-reads"
     };
+    logic [31:0] d;
     for (int k = 0; k < COUNTERS; k++) counter_read(k, names[k]);
+    reg_read(CH_DISCARDED, d);
   endtask
 
   task automatic check_fifo_drain(input int expect_level);
@@ -455,6 +468,7 @@ module tb_log;
     chan_err = CERR_NONE;
     steps = BOUND_W'(48'h0001_2345_6789);
     isolated = 1'b0;
+    discard = '0;
     rbus = '0;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
@@ -682,6 +696,53 @@ module tb_log;
       reg_read(CH_HIST_ADDR, d);
     end
     finish_test("histogram in a row", failed_before);
+
+    // Discarded reads hold at the top and clear at the start
+    $display("test 10: discarded-read counter saturates and clears");
+    failed_before = checks_failed;
+    start_test();
+    $assertoff(0, dut);
+    discarded = 64'hFFFF_FE00;
+    dut.discarded_r = 32'hFFFF_FE00;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, dut);
+    reg_read(CH_DISCARDED, d);
+    check(d == 32'hFFFF_FE00, $sformatf("discarded preset reads 0x%08h", d));
+    fork
+      begin
+        for (int i = 0; i < 40; i++) begin
+          @(negedge clk);
+          discard <= DISCARD_W'($urandom_range(2 ** DISCARD_W - 1, 0));
+        end
+        @(negedge clk);
+        discard <= '0;
+      end
+      repeat (10) reg_read(CH_DISCARDED, d);
+    join
+    settle();
+    reg_read(CH_DISCARDED, d);
+    check(d == 32'hFFFF_FFFF, $sformatf("discarded reads 0x%08h after the top", d));
+    @(negedge clk);
+    discard <= DISCARD_W'(3);
+    @(negedge clk);
+    discard <= '0;
+    settle();
+    reg_read(CH_DISCARDED, d);
+    check(d == 32'hFFFF_FFFF, "discarded left the top");
+    start_test();
+    reg_read(CH_DISCARDED, d);
+    check(d == 0, "discarded not cleared by the start");
+    @(negedge clk);
+    discard <= DISCARD_W'(129);
+    @(negedge clk);
+    discard <= DISCARD_W'(1);
+    @(negedge clk);
+    discard <= '0;
+    settle();
+    reg_read(CH_DISCARDED, d);
+    check(d == 130, $sformatf("discarded reads %0d, expected 130", d));
+    finish_test("discarded reads", failed_before);
 
     $display("%0d checks passed, %0d checks failed", checks_passed, checks_failed);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
