@@ -381,3 +381,37 @@ list.
        by BMC to 96 cycles, and the ``tap_cdc``
        simulation with TCK periods of 4 to 8 and answers after up to 47
        cycles.
+   * - DR-29
+     - A fuse word has its valid bit and one of bits 31 to 19 blown. The load
+       takes bits 18 to 0 as a record, and every later FUSE_PROGRAM reads the
+       word back with all 32 bits and reports ``REP_FUSE_MISMATCH``.
+     - medium
+     - Such a word is damaged, like a word with the valid bit clear and
+       another bit blown. Its spare counts as used, and the word is never
+       written or read back.
+     - Repair bench in both builds: valid words with bit 31 and with bit 19
+       blown read back as damaged in REP_REC_DATA, a merge of the same
+       addresses takes other spares, and two fuse commands end ``REP_OK``
+       without reading them.
+   * - DR-30
+     - The fuse load times out or miscompares, and only REP_STATUS shows it.
+       A host that polls STATUS or waits for the interrupt works on with
+       incomplete repair settings.
+     - medium
+     - A load that ends with an error places it in STATUS.REP_ERR and sets
+       ERROR.REPAIR_ERROR when LOADING falls, so IRQ_STATUS.ERROR follows the
+       usual rule.
+     - Access bench in both builds: a timed-out and a miscomparing load,
+       with the interrupt enabled and disabled, ERROR_CLEAR during the load,
+       the W1C clear and a later command replacing REP_ERR.
+   * - DR-31
+     - After a read-timeout or tag error, the reads still outstanding and
+       the words in classing are neither logged nor counted, so the fail
+       counts of the test look complete.
+     - low
+     - Each channel counts them in CH_DISCARDED, 32 bits wide and
+       saturating, cleared at the start of a test.
+     - Comparator bench in both builds: ``o_discard`` checked in every cycle,
+       and every original read of the six error scenarios ends released,
+       recorded or discarded. Logger bench: the counter, its saturation and
+       its clear.
