@@ -97,10 +97,9 @@ REP_STATUS.ERR holds its result, ``REP_OK``, ``REP_FUSE_TIMEOUT`` or
 
 A load that ends with ``REP_FUSE_TIMEOUT`` or ``REP_CHAIN_MISMATCH`` has
 left the active repair settings incomplete or unconfirmed, so it is also
-reported as a repair error. In the first cycle in which LOADING reads 0,
-STATUS.REP_ERR takes the result and ERROR.REPAIR_ERROR is set. IRQ_STATUS.ERROR
-is then set as for every new ERROR bit, and ``o_irq`` follows IRQ_ENABLE as
-usual. STATUS.REPAIR_DONE and IRQ_STATUS.REPAIR_DONE are not set, because no
+reported as a repair error. One cycle after LOADING falls, STATUS.REP_ERR
+takes the result and ERROR.REPAIR_ERROR is set. IRQ_STATUS.ERROR is then set
+as for every new ERROR bit, and ``o_irq`` follows IRQ_ENABLE as usual. STATUS.REPAIR_DONE and IRQ_STATUS.REPAIR_DONE are not set, because no
 command has run. STATUS.REP_ERR keeps the result until a repair command ends,
 and ERROR.REPAIR_ERROR until CTRL.ERROR_CLEAR. A register access served
 before LOADING falls sees neither, and an ERROR_CLEAR written during the load
