@@ -1652,7 +1652,6 @@ endtask
 task automatic test_discarded_reads();
   tb_cfg_t c = default_cfg();
   logic [31:0] status;
-  logic [7:0] discarded_offset = 8'h84;
   c.reread = 2;
   c.rd_timeout = 64;
   configure(c);
@@ -1676,7 +1675,7 @@ task automatic test_discarded_reads();
       bit stopped = round == 0 && ch < 2;
       `AQ_GET(ch, expected, board.discarded())
       check_channel(ch, stopped ? int'(CH_ERROR) : int'(CH_DONE));
-      reg_read(REG_CHAN_BASE + 16'(ch * CHAN_WINDOW) + 16'(discarded_offset), value);
+      reg_read(REG_CHAN_BASE + 16'(ch * CHAN_WINDOW) + 16'(CH_DISCARDED), value);
       expect_equal(value, expected, $sformatf("ch%0d CH_DISCARDED", ch));
       if (stopped && expected == 0) fail($sformatf("ch%0d: the error left no read to discard", ch));
       if (stopped || ch == 2) note($sformatf("ch%0d: %0d reads discarded", ch, expected));
