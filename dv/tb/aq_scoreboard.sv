@@ -81,6 +81,8 @@ module aq_scoreboard
   fail_record_t records[$];
   ch_err_e error = CERR_NONE;
   longint error_cycle = -1;
+  int outstanding_at_error = 0;
+  int classing_at_error = 0;
   int unsigned errors = 0;
   bit ended = 0;
 
@@ -133,6 +135,8 @@ module aq_scoreboard
     records.delete();
     error = CERR_NONE;
     error_cycle = -1;
+    outstanding_at_error = 0;
+    classing_at_error = 0;
     ended = 0;
     fail_words = 0;
     fail_bits = 0;
@@ -203,6 +207,8 @@ module aq_scoreboard
     if (error != CERR_NONE) return;
     error = code;
     error_cycle = cycle;
+    outstanding_at_error = outstanding.size();
+    classing_at_error = classing.size();
   endfunction
 
   // Column handshake

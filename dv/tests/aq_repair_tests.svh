@@ -669,6 +669,7 @@ task automatic reset_and_load(tb_cfg_t c);
   reg_read(REG_ERROR, value);
   expect_equal(value[18:17], 2'b11, "ERROR START_REFUSED and WRITE_REFUSED while loading");
   reg_write(REG_CTRL, 32'h4);
+  reg_write(REG_IRQ_STATUS, 32'hF);
   configure(c);
   load_result(value);
   expect_equal(value[3:0], REP_OK, "REP_STATUS.ERR of the fuse load");

@@ -1614,7 +1614,7 @@ task automatic test_fuse_damaged_upper();
   expect_equal(fuse.word(fuse_address(0, 1, 0)), upper_row, "damaged row word after programming");
   expect_equal(fuse.word(fuse_address(0, 1, SPARE_ROWS)), upper_col,
                "damaged column word after programming");
-  expect_equal(fuse.word(fuse_address(other, 0, 2)), blank_valid,
+  expect_equal(fuse.word(fuse_address(other, 0, 0)), blank_valid,
                "damaged blank word after programming");
 
   note("engine reset, the records come back and the words stay damaged");
@@ -1649,20 +1649,30 @@ task automatic test_fuse_load_mismatch();
 endtask
 
 // Reads left without a result by a read-timeout and by a tag error are counted in CH_DISCARDED
+// The reads sweep without writes between them, so no write hold stops the reads that follow a
+// lost return, and several reads and words in classing are left when the error comes.
 task automatic test_discarded_reads();
   tb_cfg_t c = default_cfg();
   logic [31:0] status;
+  region_t region;
   c.reread = 2;
   c.rd_timeout = 64;
   configure(c);
   clear_arrays();
+  region = full_region();
   for (int ch = 0; ch < CHANNELS; ch++) inject_march_faults(ch);
-  note("ch0 fails every read and stops returning at read 300, ch1 drops return 150");
+  note("ch0 and ch1 fail every read, ch0 stops returning at read 120, ch1 drops return 150");
   `AQ_ON_CHANNEL(0, array.storm = 1)
-  `AQ_ON_CHANNEL(0, array.hang_returns_from = 300)
-  if (CHANNELS > 1) `AQ_ON_CHANNEL(1, array.drop_reads = '{150})
+  `AQ_ON_CHANNEL(0, array.hang_returns_from = 120)
+  if (CHANNELS > 1) begin
+    `AQ_ON_CHANNEL(1, array.storm = 1)
+    `AQ_ON_CHANNEL(1, array.drop_reads = '{150})
+  end
   code.delete();
-  march_c_minus(code, full_region());
+  element(code, region, '{w0()});
+  element(code, region, '{r0()});
+  element(code, region, '{r0()}, 1);
+  finish(code);
   load_program(code);
 
   for (int round = 0; round < 2; round++) begin
@@ -1672,13 +1682,21 @@ task automatic test_discarded_reads();
     for (int ch = 0; ch < CHANNELS; ch++) begin
       logic [31:0] value;
       longint unsigned expected;
+      int in_flight;
+      int in_classing;
       bit stopped = round == 0 && ch < 2;
       `AQ_GET(ch, expected, board.discarded())
+      `AQ_GET(ch, in_flight, board.outstanding_at_error)
+      `AQ_GET(ch, in_classing, board.classing_at_error)
       check_channel(ch, stopped ? int'(CH_ERROR) : int'(CH_DONE));
       reg_read(REG_CHAN_BASE + 16'(ch * CHAN_WINDOW) + 16'(CH_DISCARDED), value);
       expect_equal(value, expected, $sformatf("ch%0d CH_DISCARDED", ch));
-      if (stopped && expected == 0) fail($sformatf("ch%0d: the error left no read to discard", ch));
-      if (stopped || ch == 2) note($sformatf("ch%0d: %0d reads discarded", ch, expected));
+      if (stopped) begin
+        note($sformatf("ch%0d: %0d reads discarded, %0d reads outstanding and %0d words in classing at the error",
+                       ch, expected, in_flight, in_classing));
+        if (in_flight < 2 || in_classing == 0)
+          fail($sformatf("ch%0d: the error left too little to discard", ch));
+      end
     end
     note("second test, every return on time");
     for (int ch = 0; ch < CHANNELS; ch++) `AQ_ON_CHANNEL(ch, array.clear_return_faults())
