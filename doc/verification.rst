@@ -464,11 +464,13 @@ Tests
        IRQ_STATUS.ERROR and ``o_irq`` are set and REPAIR_DONE is not
      - Failed fuse load
    * - ``discarded_reads``
-     - Re-read count 2. Channel 0 fails every read and stops returning at
-       read 300, channel 1 loses return 150. CH_DISCARDED of every channel
-       equals the original reads that neither passed nor produced a record,
-       as the scoreboard counts them, and is nonzero on both failing
-       channels. A second test reads 0 on every channel
+     - Re-read count 2 and read-only sweeps, so no write hold stops the
+       reads after a lost return. Channels 0 and 1 fail every read, channel 0
+       stops returning at read 120 and channel 1 loses return 150. At each
+       error at least two reads must be outstanding and a word in classing.
+       CH_DISCARDED of every channel equals the original reads that neither
+       passed nor produced a record, as the scoreboard counts them, and a
+       second test reads 0 on every channel
      - Discarded reads
    * - ``fault_delta_static``, ``fault_delta_passive``,
        ``fault_delta_active``, ``fault_bit_line``, ``fault_nwsf``,
