@@ -40,6 +40,8 @@ module aq_agen
   logic                                    tok_valid_r;
   addr_tok_t                               tok_r;
   addr_tok_t                               tok_nxt;
+  logic        [ROW_W-1:0]                 tok_row_max_r;
+  logic        [ROW_W-1:0]                 conj_prow;
   logic                                    out_valid_r;
   addr_tok_t                               out_r;
   logic        [ROW_W-1:0][ROW_PERM_W-1:0] row_from_r;
@@ -428,14 +430,8 @@ module aq_agen
     // Targets
     tok_nxt.dummy_prow = upper_half ? sweep_r.first_tc : sweep_r.last_tc;
     tok_nxt.adj_prow = (prow ^ ROW_W'(1)) & sweep_r.row_max;
-    if (prow[0]) begin
-      tok_nxt.conj_prow = (prow + ROW_W'(3) <= sweep_r.row_max && prow + ROW_W'(3) > prow) ?
-          prow + ROW_W'(3) : prow ^ ROW_W'(1);
-    end else begin
-      tok_nxt.conj_prow = (prow >= ROW_W'(3)) ? prow - ROW_W'(3) : prow ^ ROW_W'(1);
-    end
-    tok_nxt.conj_prow = tok_nxt.conj_prow & sweep_r.row_max;
     tok_nxt.dummy_row = upper_half ? first_tc_row_r : last_tc_row_r;
+    tok_nxt.conj_prow = '0;
     tok_nxt.conj_row = '0;
     tok_nxt.adj_row = '0;
 
@@ -473,10 +469,27 @@ module aq_agen
     end
   end
 
+  // The next sweep can be loaded while a stalled token waits here, so the row limit of the
+  // token's own sweep is kept beside it.
   always_ff @(posedge clk) begin
     if (adv && pos_valid) begin
       tok_r <= tok_nxt;
+      tok_row_max_r <= sweep_r.row_max;
     end
+  end
+
+  // Find the conjugate row one stage after the walk
+  // Its adder and limit compare would otherwise follow the walker's position mux.
+  always_comb begin
+    logic [ROW_W-1:0] prow;
+    prow = tok_r.prow;
+    if (prow[0]) begin
+      conj_prow = (prow + ROW_W'(3) <= tok_row_max_r && prow + ROW_W'(3) > prow) ?
+          prow + ROW_W'(3) : prow ^ ROW_W'(1);
+    end else begin
+      conj_prow = (prow >= ROW_W'(3)) ? prow - ROW_W'(3) : prow ^ ROW_W'(1);
+    end
+    conj_prow = conj_prow & tok_row_max_r;
   end
 
   // Logical addresses through the inverse scrambles
@@ -488,7 +501,8 @@ module aq_agen
       out_r <= tok_r;
       out_r.row <= tok_row;
       out_r.col <= logical_col(tok_r.pcol);
-      out_r.conj_row <= logical_row(tok_r.conj_prow);
+      out_r.conj_prow <= conj_prow;
+      out_r.conj_row <= logical_row(conj_prow);
       out_r.adj_row <= tok_row ^ row_bit0_r;
     end
   end
