@@ -205,18 +205,18 @@ ports and the channel models on the black boxes.
    * - ``aq_chan``
      - small
      - ``AQ_BUILD=small AQ_TOP=aq_chan make synth``
-     - 104,642
-     - 23,641
-     - 279
-     - 279
+     - 104,746
+     - 23,646
+     - 157
+     - 530
      - -2
    * - ``aq_chan``
      - large
      - ``AQ_BUILD=large AQ_TOP=aq_chan make synth``
-     - 132,314
-     - 29,567
-     - 114
-     - 356
+     - 132,337
+     - 29,573
+     - 232
+     - 478
      - -2
    * - ``aq_top`` without channel engines
      - small
@@ -271,17 +271,17 @@ counted with the top's own logic.
    * - Sequencer
      - ``u_seq``
      - ``AQ_TOP=aq_chan make synth``
-     - 10,309
-     - 1,406
+     - 10,230
+     - 1,398
      - 10,257
      - 1,410
    * - Address generator
      - ``u_agen``
      - ``AQ_TOP=aq_chan make synth``
-     - 16,985
-     - 1,950
-     - 16,916
-     - 1,943
+     - 16,817
+     - 1,932
+     - 17,055
+     - 1,956
    * - Data generator and channel control
      - ``u_dgen``, ``aq_chan``
      - ``AQ_TOP=aq_chan make synth``
@@ -299,10 +299,10 @@ counted with the top's own logic.
    * - Scheduler
      - ``u_sched``
      - ``AQ_TOP=aq_chan make synth``
-     - 21,190
-     - 2,649
-     - 15,255
-     - 1,939
+     - 21,460
+     - 2,681
+     - 15,220
+     - 1,932
    * - Comparator
      - ``u_cmp``
      - ``AQ_TOP=aq_chan make synth``
@@ -348,10 +348,10 @@ counted with the top's own logic.
    * - Channel engine
      - ``aq_chan``
      - ``AQ_TOP=aq_chan make synth``
-     - 132,314
-     - 29,567
-     - 104,642
-     - 23,641
+     - 132,337
+     - 29,573
+     - 104,746
+     - 23,646
    * - Register access (APB, registers, TAP)
      - ``u_access``
      - ``AQ_BLACKBOX=aq_chan make synth``
@@ -408,15 +408,27 @@ and the top without channel engines holds 4 in either build.
 Worst paths
 ~~~~~~~~~~~
 
-The worst data path of a lone channel engine in the large build is the input
-``i_isolate`` to the scheduler's hold table (114 ps, under the 40 % input
-budget). At the top the same pin is driven by a dispatcher flop. The worst
-register to register paths of the channel engine run from the address
-generator's sweep register through its walker to its token register (356 ps
-large, 279 ps small). The small build's figure is 21 ps short of the 15 %
-of the period (312 ps) aimed at before placement. That path had 527 ps
-before the end-of-test closing, the resistive-open class and the shared
-row-limit functions were merged, and no path was cut for it yet.
+The worst data path of a lone channel engine is the input ``i_isolate`` to
+the scheduler's hold table in both builds (232 ps large, 157 ps small), which
+starts at the end of the 40 % input budget. At the top the same pin is driven
+by a dispatcher flop. This path moves with unrelated changes. The small build
+had 372 ps on it before the last address generator change, which touched no
+scheduler RTL, and the two runs map the scheduler to different netlists.
+
+The worst register to register paths of the channel engine clear the 15 % of
+the period (312 ps) aimed at before placement. In the large build they run
+inside the analyzer front end, from its probe compare flops to its sparse-line
+flops (478 ps). In the small build they run from the sequencer's fetch queue
+read pointer to its changed-class flops (530 ps).
+
+The address generator held the worst paths before (356 ps large, 279 ps
+small). They started at the order field of the sweep register, which fans out
+through a deep buffer tree, and went through the walker's position mux and the
+conjugate-row adder into the token register. The conjugate row is now computed
+from the token register in the output stage, which has slack to spare. The
+generator's worst path ends at the word-line events of the token register,
+with 602 ps in the small build. In the large build no address generator path
+is among the 300 worst register to register endpoints (590 ps and more).
 
 In the top without channel engines, the worst register to register slack is
 684 ps in the large build and 759 ps in the small one, and the worst data
