@@ -578,6 +578,70 @@ module tb_agen;
     end
   endtask
 
+  // Hand over a second sweep while the first one's tokens wait at a stalled output
+  task automatic run_overlap(input int first_index);
+    sweep_t first;
+    sweep_t second;
+    addr_tok_t expected[$];
+    addr_tok_t more[$];
+    int got;
+    int timeout;
+    bit mismatch;
+    int overlaps = 0;
+    for (int pair = 0; pair < 40; pair++) begin
+      if (pair % 10 == 0) begin
+        random_cfg();
+        repeat (2) @(negedge clk);
+      end
+      first  = random_sweep();
+      second = random_sweep();
+      expect_tokens(first, expected);
+      expect_tokens(second, more);
+      expected = {expected, more};
+      got = 0;
+      timeout = 0;
+      mismatch = 0;
+      fork
+        begin
+          @(negedge clk);
+          sweep_valid = 1;
+          sweep = first;
+          wait_ready(first_index + pair);
+          @(negedge clk);
+          sweep = second;
+          wait_ready(first_index + pair);
+          if (tok_valid) overlaps++;
+          @(negedge clk);
+          sweep_valid = 0;
+        end
+        begin
+          while (got < expected.size() && timeout < 16 * expected.size() + 2000) begin
+            tok_ready = 1'($urandom_range(0, 3) == 0);
+            @(posedge clk);
+            if (tok_valid && tok_ready) begin
+              if (tok !== expected[got] && !mismatch) begin
+                mismatch = 1;
+                $display("  overlap %0d token %0d: expected %s", pair, got, show(expected[got]));
+                $display("  overlap %0d token %0d: seen     %s", pair, got, show(tok));
+              end
+              check(tok === expected[got], $sformatf("overlap %0d token %0d fields", pair, got));
+              got++;
+            end
+            @(negedge clk);
+            timeout++;
+          end
+        end
+      join
+      tok_ready = 1;
+      check(got == expected.size(), $sformatf(
+            "overlap %0d token count %0d, expected %0d", pair, got, expected.size()));
+      repeat (3) @(negedge clk);
+      check(!tok_valid, $sformatf("overlap %0d: no token after the second sweep", pair));
+    end
+    $display("overlapped sweeps: %0d of 40 second sweeps taken with a token waiting", overlaps);
+    check(overlaps >= 10, "overlapped sweeps: too few second sweeps taken with a token waiting");
+  endtask
+
   initial begin
     sweep_t s;
     void'($urandom(SEED));
@@ -609,6 +673,9 @@ module tb_agen;
 
     $display("resistive-open classes, %0d passed, %0d failed", passed, failed);
     run_res_open(SWEEPS + 12);
+
+    $display("overlapped sweeps, %0d passed, %0d failed", passed, failed);
+    run_overlap(SWEEPS + 14);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "agen bench failed");
