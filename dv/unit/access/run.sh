@@ -17,6 +17,7 @@ for build in ${ACCESS_BUILDS:-large small}; do
   mkdir -p "$dir"
   echo "run: building the access bench, $build build"
   if ! verilator --binary --timing --assert -O1 -Wno-fatal -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
+    --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     "${define[@]}" --top-module tb_access -Mdir "$dir/obj" -o tb_access "${sources[@]}" \
     >"$dir/build.log" 2>&1; then
     tail -30 "$dir/build.log"

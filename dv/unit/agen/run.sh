@@ -10,6 +10,7 @@ for build in ${BUILDS:-large small}; do
   mkdir -p "$out"
   echo "agen: building the $build build"
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $define \
+    --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     --top-module tb_agen --Mdir "$out" -o tb_agen \
     rtl/pkg/aq_pkg.sv rtl/agen/aq_agen_pkg.sv rtl/agen/aq_agen_walk.sv rtl/agen/aq_agen.sv \
     dv/unit/agen/tb_agen.sv >"$out/build.log" 2>&1 || {

@@ -23,6 +23,7 @@ for build in ${BUILDS:-large small}; do
   fi
   echo "dgen: building the $build build"
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $define \
+    --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     --top-module tb_dgen --Mdir "$out" -o tb_dgen \
     rtl/pkg/aq_pkg.sv rtl/dgen/aq_dgen.sv rtl/dgen/aq_euler5_table.sv rtl/dgen/aq_euler_rom.sv \
     rtl/dgen/aq_two_group_table.sv dv/unit/dgen/tb_dgen.sv >"$out/build.log" 2>&1 || {

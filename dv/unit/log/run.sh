@@ -14,6 +14,7 @@ for build in ${BUILDS:-large small}; do
   mkdir -p "$out"
   echo "log: building the $build build"
   if ! $VERILATOR --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $define \
+      --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
       --top-module tb_log -Mdir "$out" -o tb_log $RTL dv/unit/log/tb_log.sv \
       > "$out/build.log" 2>&1; then
     echo "log: $build build failed, see $out/build.log"

@@ -15,6 +15,7 @@ for build in ${REPAIR_BUILDS:-large small}; do
   mkdir -p "$dir"
   echo "run: building the repair bench, $build build"
   if ! verilator --binary --timing --assert -O1 -Wno-fatal -Wno-UNUSEDPARAM "${define[@]}" \
+    --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     --top-module tb_repair -Mdir "$dir/obj" -o tb_repair "${sources[@]}" \
     >"$dir/build.log" 2>&1; then
     tail -30 "$dir/build.log"

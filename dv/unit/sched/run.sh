@@ -17,6 +17,7 @@ for build in ${SCHED_BUILDS:-large small}; do
   mkdir -p "$dir"
   echo "run: building the scheduler bench, $build build"
   if ! verilator --binary --timing --assert -O2 -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     "${define[@]}" --top-module tb_sched -Mdir "$dir/obj" -o tb_sched "${sources[@]}" \
     >"$dir/build.log" 2>&1; then
     tail -30 "$dir/build.log"
