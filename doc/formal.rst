@@ -28,7 +28,8 @@ Running the proofs
 You run every proof and every simulation with ``make formal`` or
 ``bash formal/run.sh`` from the repository root. The script runs each
 ``.sby`` file in ``formal/`` in its own folder ``build/formal/<name>``,
-then builds and runs each harness testbench in ``build/formal/sim_<name>``.
+and builds and runs each harness testbench in ``build/formal/sim_<name>``,
+two steps at a time (``FORMAL_JOBS``) with the longest proofs first.
 It prints one line per step and ends with ``N passed, N failed``. A proof
 passes only when every task of its file ends in PASS. A failed, undecided
 (UNKNOWN), errored or timed-out proof fails, and so does a missing tool.

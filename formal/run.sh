@@ -30,33 +30,37 @@ if [ "$failed" -ne 0 ]; then
   report
 fi
 
-# Run every proof, each in its own folder
-for sby_file in formal/*.sby; do
-  name=$(basename "$sby_file" .sby)
-  work="$build/$name"
+# Run one proof in its own folder; the result goes to a file, because proofs run side by side
+prove() {
+  local name=$1
+  local work="$build/$name"
   rm -rf "$work"
   mkdir -p "$work"
   echo "formal: proving $name"
-  start=$SECONDS
+  local start=$SECONDS
   (cd formal && timeout "$proof_timeout" sby -f --prefix "../$work/$name" "$name.sby") \
     >"$work/sby.log" 2>&1
-  rc=$?
-  seconds=$((SECONDS - start))
+  local rc=$?
+  local seconds=$((SECONDS - start))
 
   # Accept only PASS from every task; an undecided or timed-out proof fails
+  local done_lines
   done_lines=$(grep -E "DONE \(" "$work/sby.log" | sed -E 's/.*\[([^]]*)\] DONE \(([A-Z]*).*/\1 \2/')
   if [ "$rc" -eq 0 ] && [ -n "$done_lines" ] && ! echo "$done_lines" | grep -qv " PASS$"; then
     echo "formal: $name passed in ${seconds} s"
-    passed=$((passed + 1))
+    echo pass >"$work/result"
   else
-    echo "formal: $name FAILED in ${seconds} s (sby exit $rc)"
-    if [ -n "$done_lines" ]; then
-      echo "$done_lines" | sed 's/^/formal:   /'
-    fi
-    grep -E "failed assertion|ERROR|Assert failed" "$work/sby.log" | head -5 | sed 's/^/formal:   /'
-    failed=$((failed + 1))
+    {
+      echo "formal: $name FAILED in ${seconds} s (sby exit $rc)"
+      if [ -n "$done_lines" ]; then
+        echo "$done_lines" | sed 's/^/formal:   /'
+      fi
+      grep -E "failed assertion|ERROR|Assert failed" "$work/sby.log" | head -5 | sed 's/^/formal:   /'
+    } >"$work/failure"
+    cat "$work/failure"
+    echo fail >"$work/result"
   fi
-done
+}
 
 # Build and run one harness with its random stimulus in Verilator
 run_sim() {
@@ -69,9 +73,12 @@ run_sim() {
   if ! verilator --binary --timing --assert -DAQ_BUILD_SMALL \
     --top-module "aq_${name}_formal_tb" -Mdir "$work" -o sim "$@" \
     "formal/aq_${name}_formal.sv" "formal/aq_${name}_formal_tb.sv" >"$work/build.log" 2>&1; then
-    echo "formal: $name simulation FAILED to build"
-    grep -E "%Error|%Warning" "$work/build.log" | head -5 | sed 's/^/formal:   /'
-    failed=$((failed + 1))
+    {
+      echo "formal: $name simulation FAILED to build"
+      grep -E "%Error|%Warning" "$work/build.log" | head -5 | sed 's/^/formal:   /'
+    } >"$work/failure"
+    cat "$work/failure"
+    echo fail >"$work/result"
     return
   fi
   timeout "$sim_timeout" "$work/sim" >"$work/sim.log" 2>&1
@@ -79,11 +86,14 @@ run_sim() {
   grep -E "^(fifo|disp|cmp|sched|ra_|log|tap)" "$work/sim.log" | sed 's/^/formal:   /'
   if [ "$rc" -eq 0 ] && grep -q "^1 passed, 0 failed" "$work/sim.log"; then
     echo "formal: $name simulation passed"
-    passed=$((passed + 1))
+    echo pass >"$work/result"
   else
-    echo "formal: $name simulation FAILED (exit $rc)"
-    grep -E "%Error|%Fatal" "$work/sim.log" | head -5 | sed 's/^/formal:   /'
-    failed=$((failed + 1))
+    {
+      echo "formal: $name simulation FAILED (exit $rc)"
+      grep -E "%Error|%Fatal" "$work/sim.log" | head -5 | sed 's/^/formal:   /'
+    } >"$work/failure"
+    cat "$work/failure"
+    echo fail >"$work/result"
   fi
 }
 
@@ -99,17 +109,61 @@ ra_units="rtl/common/aq_ram_1r1w.sv rtl/common/aq_ram_1rw.sv rtl/common/aq_ram_t
   rtl/ra/aq_ra.sv"
 log_units="rtl/models/fakeregfile_64x64.sv rtl/models/fakeregfile_128x64.sv rtl/common/aq_ram_1r1w.sv rtl/cmp/aq_cmp_fifo.sv rtl/log/aq_log_counter.sv rtl/log/aq_log_hist.sv rtl/log/aq_log.sv"
 
-# Run the concurrent forms of the same properties
+# Run every proof and the concurrent forms of the same properties in Verilator, a few at a time
+# The longest proofs start first. Each entry is a proof name or "sim" with its arguments.
 # shellcheck disable=SC2086
-{
-  run_sim fifo rtl/common/aq_fifo.sv
-  run_sim disp_gfail rtl/pkg/aq_pkg.sv $disp_units
-  run_sim disp_hang rtl/pkg/aq_pkg.sv $disp_units
-  run_sim cmp rtl/pkg/aq_pkg.sv $cmp_units
-  run_sim sched_timing rtl/pkg/aq_pkg.sv $sched_units
-  run_sim ra_input rtl/pkg/aq_pkg.sv $ra_units
-  run_sim tap_cdc rtl/pkg/aq_pkg.sv rtl/common/aq_sync.sv rtl/access/aq_tap_cdc.sv
-  run_sim log_count rtl/pkg/aq_pkg.sv $log_units
-}
+steps=(
+  "access_tap_cdc_time" "ra_input" "sched_timing" "access_tap_cdc" "log_count"
+  "sim sched_timing rtl/pkg/aq_pkg.sv $sched_units"
+  "sim ra_input rtl/pkg/aq_pkg.sv $ra_units"
+  "sim cmp rtl/pkg/aq_pkg.sv $cmp_units"
+  "sim log_count rtl/pkg/aq_pkg.sv $log_units"
+  "sim tap_cdc rtl/pkg/aq_pkg.sv rtl/common/aq_sync.sv rtl/access/aq_tap_cdc.sv"
+  "sim disp_gfail rtl/pkg/aq_pkg.sv $disp_units"
+  "sim disp_hang rtl/pkg/aq_pkg.sv $disp_units"
+  "sim fifo rtl/common/aq_fifo.sv"
+)
+longest=" ${steps[*]:0:5} "
+for sby_file in formal/*.sby; do
+  name=$(basename "$sby_file" .sby)
+  [[ "$longest" == *" $name "* ]] || steps+=("$name")
+done
+results=()
+for step in "${steps[@]}"; do
+  read -r -d "" -a words <<<"$step"
+  if [ "${words[0]}" = sim ]; then
+    results+=("$build/sim_${words[1]}")
+  else
+    results+=("$build/${words[0]}")
+  fi
+done
+rm -f "${results[@]/%//result}"
+
+jobs=${FORMAL_JOBS:-2}
+running=0
+for step in "${steps[@]}"; do
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+  read -r -d "" -a words <<<"$step"
+  if [ "${words[0]}" = sim ]; then
+    run_sim "${words[@]:1}" &
+  else
+    prove "${words[0]}" &
+  fi
+  running=$((running + 1))
+done
+wait
+
+# Count every result; a missing one is a failure
+for result in "${results[@]}"; do
+  if [ "$(cat "$result/result" 2>/dev/null)" = pass ]; then
+    passed=$((passed + 1))
+  else
+    [ -f "$result/result" ] || echo "formal: no result in $result"
+    failed=$((failed + 1))
+  fi
+done
 
 report
