@@ -12,9 +12,24 @@ list_tests() {
 builds=${BUILDS:-"large small"}
 cores=$(nproc)
 jobs=${TOP_JOBS:-$cores}
-opt=${TOP_OPT:--O0}
+opt=${TOP_OPT:--O1}
 # C++ files compiled at a time in each build
-build_jobs=${BUILD_JOBS:-2}
+build_jobs=${BUILD_JOBS:-4}
+
+# Give the first build the cores first
+# Its compile and its tests are the longest path of the run, so the other builds compile and
+# run at a lower priority and take the cores it leaves.
+read -r first_build _ <<<"$builds"
+priority() {
+  if [ "$1" = "$first_build" ]; then
+    echo 0
+  else
+    echo 5
+  fi
+}
+
+# The longest tests of the last release run, started first within their build
+longest="repair_retest storm algo_nltf algo_resistive_open march_all engine_reset"
 
 # Build the testbench against one file list
 build() {
@@ -30,9 +45,11 @@ build() {
   [ -f rtl/aq_models.f ] && models="-f rtl/aq_models.f"
   mkdir -p "$out"
   echo "top: building the $build build into $out ($build_jobs jobs, C++ $opt)"
+  # Compile file by file, so that dv/top/opt.mk leaves the test sequences unoptimized
   # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert --build-jobs "$build_jobs" \
-    -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+  if ! nice -n "$(priority "$build")" verilator --binary --timing --assert \
+    --build-jobs "$build_jobs" --output-groups 0 \
+    -MAKEFLAGS "-f $PWD/dv/top/opt.mk AQ_OPT=$opt" \
     -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -Wno-TIMESCALEMOD -Wno-IMPLICITSTATIC \
     -Wno-UNUSED -Wno-UNDRIVEN -Wno-PINCONNECTEMPTY \
     -f "$list" $models -Idv/tests -Idv/tb --top-module aq_tb -Mdir "$out" -o aq_tb \
@@ -41,7 +58,7 @@ build() {
     dv/tb/aq_apb_bfm_pkg.sv dv/tb/aq_jtag_bfm_pkg.sv \
     dv/tb/aq_chain_model.sv dv/tb/aq_fuse_model.sv dv/tb/aq_rbb.c dv/tb/aq_tb.sv \
     >"$out/build.log" 2>&1; then
-    grep -E "%Error" "$out/build.log" | head -20
+    grep -E "%Error|error:|Error [0-9]" "$out/build.log" | head -20
     echo "top: $build build FAILED after $((SECONDS - start)) s, see $out/build.log"
     return 1
   fi
@@ -66,7 +83,7 @@ run_one() {
       echo fail >"$out/$test.status"
       return 1
     fi
-    timeout 300 "$out/aq_tb" +TEST=openocd +seed=1 >"$log" 2>&1 &
+    nice -n "$(priority "$build")" timeout 300 "$out/aq_tb" +TEST=openocd +seed=1 >"$log" 2>&1 &
     local sim=$!
     for _ in $(seq 1 100); do
       grep -q "remote_bitbang listening" "$log" && break
@@ -77,7 +94,8 @@ run_one() {
     grep -q "OPENOCD PASS" "$out/openocd_client.log" || status=1
     cat "$out/openocd_client.log" >>"$log"
   else
-    timeout "${TOP_TIMEOUT:-900}" "$out/aq_tb" +TEST="$test" +seed=1 >"$log" 2>&1 || status=1
+    nice -n "$(priority "$build")" timeout "${TOP_TIMEOUT:-900}" "$out/aq_tb" +TEST="$test" +seed=1 \
+      >"$log" 2>&1 || status=1
   fi
   grep -q "^1 passed, 0 failed" "$log" || status=1
   if [ "$status" -eq 0 ]; then
@@ -90,43 +108,75 @@ run_one() {
   fi
   return "$status"
 }
-export -f run_one
-export TOP_TIMEOUT
-
-# Compile the builds side by side
-# A C++ file of the testbench takes at most about 4 GB, so both builds fit in 24 GiB together.
-built=()
-failures=()
-declare -A build_pid
-for build in $builds; do
-  build "$build" &
-  build_pid[$build]=$!
-done
-for build in $builds; do
-  if wait "${build_pid[$build]}"; then
-    built+=("$build")
-  else
-    failures+=("$build:build")
-  fi
-done
-
-# Run the tests of every build from one queue, the large build's first because they run longest
-pairs=()
-for build in "${built[@]}"; do
-  rm -f "build/top_$build"/*.status
+# Order the tests of one build, the longest known first, then the rest in list order
+ordered_tests() {
+  local build=$1
+  local tests=()
+  local test
   if [ -n "${TOP_TESTS:-}" ]; then
     read -r -a tests <<<"$TOP_TESTS"
   else
     mapfile -t tests < <(list_tests "$build")
   fi
-  for test in "${tests[@]}"; do
-    pairs+=("$build" "$test")
+  for test in $longest; do
+    [[ " ${tests[*]} " == *" $test "* ]] && echo "$test"
   done
+  for test in "${tests[@]}"; do
+    [[ " $longest " == *" $test "* ]] || echo "$test"
+  done
+}
+
+# Compile the builds side by side and run each build's tests as soon as it is built
+# A C++ file of the testbench takes at most about 4 GB, so both builds fit in 24 GiB together.
+# Tests take the cores that the compilers leave, the large build's tests first whenever they are
+# ready, because they run longest.
+built=()
+failures=()
+pairs=()
+declare -A build_of_pid ready
+compiling=0
+running=0
+for build in $builds; do
+  build "$build" &
+  build_of_pid[$!]=$build
+  compiling=$((compiling + 1))
 done
-echo "top: running $((${#pairs[@]} / 2)) tests, $jobs at a time"
-if [ "${#pairs[@]}" -gt 0 ]; then
-  printf '%s\0' "${pairs[@]}" | xargs -0 -n 2 -P "$jobs" bash -c 'run_one "$1" "$2"' _
-fi
+while true; do
+  # Start tests on the free cores
+  for build in $builds; do
+    read -r -a queue <<<"${ready[$build]:-}"
+    while [ "${#queue[@]}" -gt 0 ] && [ $((running + compiling * build_jobs)) -lt "$jobs" ]; do
+      run_one "$build" "${queue[0]}" &
+      running=$((running + 1))
+      queue=("${queue[@]:1}")
+    done
+    ready[$build]="${queue[*]}"
+  done
+  [ "$compiling" -eq 0 ] && [ "$running" -eq 0 ] && break
+
+  # Wait for a build or a test to end
+  finished=""
+  wait -n -p finished
+  status=$?
+  if [ -n "$finished" ] && [ -n "${build_of_pid[$finished]:-}" ]; then
+    build=${build_of_pid[$finished]}
+    compiling=$((compiling - 1))
+    if [ "$status" -eq 0 ]; then
+      built+=("$build")
+      rm -f "build/top_$build"/*.status
+      mapfile -t tests < <(ordered_tests "$build")
+      for test in "${tests[@]}"; do
+        pairs+=("$build" "$test")
+      done
+      ready[$build]="${tests[*]}"
+      echo "top: queued ${#tests[@]} tests of the $build build, $jobs at a time"
+    else
+      failures+=("$build:build")
+    fi
+  elif [ -n "$finished" ]; then
+    running=$((running - 1))
+  fi
+done
 
 # Tally in list order
 # A failing test listed in dv/top/known_failures.txt ("build test<TAB>reason") is reported and
