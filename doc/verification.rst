@@ -253,10 +253,14 @@ You run the tests of both builds from the repository root:
    BUILDS=small dv/top/run.sh
 
 The script builds ``build/top_large`` and ``build/top_small`` side by side
-with Verilator (``--binary --timing --assert``), two C++ files at a time in
-each (``BUILD_JOBS``), then runs the tests of both lists from one queue on
-seed 1, as many at a time as there are cores (``TOP_JOBS``), and prints ``N
-passed, N failed``. Each test group (core, algorithm, fault-class and repair
+with Verilator (``--binary --timing --assert``), four C++ files at a time in
+each (``BUILD_JOBS``). Each build's tests start on seed 1 as soon as that
+build is ready, on the cores that the compilers leave, up to one test per
+core (``TOP_JOBS``), and the script prints ``N passed, N failed``. The large
+build and its tests are the longest path of a run, so they take the cores
+first and the small build compiles and runs at a lower priority (``nice
+5``). Within a build, the tests that ran longest in the last release run
+start first. Each test group (core, algorithm, fault-class and repair
 tests) runs from a process of its own, so its tests compile into a file of
 their own. The bus models, the register and check tasks of ``aq_tb`` and the
 program builders are class methods, because Verilator inlines a module task
@@ -265,12 +269,68 @@ When you add a testbench task with a long body, put the body in the
 ``aq_tb_host`` class and leave a one-line task in the module. A failing test
 named in ``dv/top/known_failures.txt`` is reported apart and does not fail
 the run. ``TOP_TESTS`` runs the tests you name instead of the lists, and
-``TOP_OPT`` sets the C++ optimization of the model. It fails at once when a
-file list or ``aq_top`` is missing. The model self-test runs without the RTL:
+``TOP_OPT`` sets the C++ optimization of the model (``-O1`` by default). It
+fails at once when a file list or ``aq_top`` is missing. The model self-test
+runs without the RTL:
 
 .. code-block:: text
 
    dv/tb/selftest/run.sh
+
+Run time
+~~~~~~~~
+
+In a profile of the small build's ``storm`` test at ``-O0``, almost all the
+run time is spent in the evaluation of the RTL and the testbench models, and
+a third of it in calls to Verilator's word accessors that the compiler
+inlines from ``-O1`` up. The test sequences (the initial blocks of the test
+groups) take 0.2 % of the run time but about a fifth of the C++ of the large
+build, in its biggest files. The
+build therefore compiles every C++ file on its own (``--output-groups 0``),
+and ``dv/top/opt.mk``, which Verilator's make reads after its own makefile,
+compiles the files that ``dv/top/sequence_files.awk`` finds to hold the test
+sequences at ``-O0`` with the constructors and everything else at
+``TOP_OPT``. The unit benches run for seconds, so they compile without
+optimization, two files at a time, except the scheduler bench at ``-O1``.
+
+The figures below come from single runs on a shared 8-core machine (load
+average 6 to 10), with ``BUILDS=large BUILD_JOBS=2 TOP_JOBS=1
+TOP_TESTS=id_reset dv/top/run.sh`` for the builds and the two binaries run
+side by side for each test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Large build
+     - ``-O0``, release script
+     - ``-O1``, sequences at ``-O0``
+   * - Verilator
+     - 136 s
+     - 138 s
+   * - C++ at two jobs
+     - 296 s
+     - 608 s
+   * - CPU time of the build
+     - 667 s
+     - 1,286 s
+   * - Biggest process
+     - 4.1 GB
+     - 2.8 GB
+   * - ``id_reset``
+     - 10 s
+     - 1 s
+   * - ``busy_lock``
+     - 220 s
+     - 30 s
+   * - ``engine_reset``
+     - 461 s
+     - 66 s
+
+One file of the large build (1.9 MB of C++) compiled in 12 s at ``-O0``,
+17 s at ``-O1`` and 27 s at ``-O2``, of which 8 s is the header that the
+precompiled header saves, so ``-O2`` doubles the compile of ``-O1`` for a
+run time that was not measured.
 
 Tests
 -----
