@@ -108,6 +108,7 @@ run_one() {
   fi
   return "$status"
 }
+
 # Order the tests of one build, the longest known first, then the rest in list order
 ordered_tests() {
   local build=$1
@@ -127,7 +128,8 @@ ordered_tests() {
 }
 
 # Compile the builds side by side and run each build's tests as soon as it is built
-# A C++ file of the testbench takes at most about 4 GB, so both builds fit in 24 GiB together.
+# The biggest C++ compile of the large build took 2.8 GB and most take under 0.5 GB, so both builds
+# fit in 24 GiB at four jobs each.
 # Tests take the cores that the compilers leave, the large build's tests first whenever they are
 # ready, because they run longest.
 built=()
