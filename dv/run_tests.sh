@@ -6,6 +6,19 @@ known_file=dv/known_failures.txt
 jobs="${TEST_JOBS:-4}"
 mkdir -p build/logs
 
+# Build the small build's benches under the coverage wrapper, so that make coverage can report
+# from this run's data instead of running the suite again (TEST_COVERAGE=0 leaves it out)
+coverage=${TEST_COVERAGE:-1}
+if [ "$coverage" != 0 ]; then
+  rm -rf build/coverage/data
+  tree=$(python3 scripts/coverage_wrap.py fingerprint .) || exit 1
+  wrapper=$(python3 scripts/coverage_wrap.py install .) || exit 1
+  PATH="$(dirname "$wrapper"):$PATH"
+  export PATH
+  export VERILATOR=$wrapper
+  echo "test: small-build benches are built with coverage, data in build/coverage/data"
+fi
+
 # Collect the test list: the top-level suite of both builds first, because it runs longest and
 # spreads its own tests over the cores, then the unit benches
 names=(top)
@@ -23,7 +36,7 @@ run_one() {
   local log="build/logs/${name}.log"
   local start=$SECONDS
   echo "test: $name started"
-  if bash "$script" >"$log" 2>&1; then
+  if AQ_COVERAGE_NAME=$name bash "$script" >"$log" 2>&1; then
     echo pass >"build/logs/${name}.status"
   else
     echo fail >"build/logs/${name}.status"
@@ -56,6 +69,30 @@ for name in "${names[@]}"; do
     tail -15 "$log" 2>/dev/null
   fi
 done
+
+# Stamp the coverage data with the tree, whether the whole suite ran, and every result
+if [ "$coverage" != 0 ]; then
+  unit_incomplete=""
+  top_incomplete=""
+  for variable in BUILDS ACCESS_BUILDS RA_BUILDS REPAIR_BUILDS SCHED_BUILDS; do
+    if [ -n "${!variable+set}" ] && ! grep -qw small <<<"${!variable}"; then
+      unit_incomplete="$variable was set to ${!variable}"
+    fi
+  done
+  if [ -n "${BUILDS+set}" ] && ! grep -qw small <<<"$BUILDS"; then
+    top_incomplete="BUILDS was set to $BUILDS"
+  fi
+  [ -n "${TOP_TESTS:-}" ] && top_incomplete="TOP_TESTS was set to $TOP_TESTS"
+  unit_results=()
+  for name in "${names[@]}"; do
+    [ "$name" = top ] && continue
+    unit_results+=("$name=$(cat "build/logs/${name}.status" 2>/dev/null || echo missing)")
+  done
+  python3 scripts/coverage_wrap.py stamp . unit "$tree" "$unit_incomplete" "${unit_results[@]}"
+  python3 scripts/coverage_wrap.py stamp . top "$tree" "$top_incomplete" \
+    "top=$(cat build/logs/top.status 2>/dev/null || echo missing)"
+fi
+
 if [ "$expected" -gt 0 ]; then
   echo "test: $expected listed known issues failed as expected"
 fi

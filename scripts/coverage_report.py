@@ -20,6 +20,7 @@ EXCLUSIONS = os.path.join(ROOT, "dv", "cov", "exclusions.tsv")
 UNREACHED = os.path.join(ROOT, "dv", "cov", "unreached.tsv")
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
+NO_POINTS = "no points"
 
 
 def read_table(path, fields):
@@ -112,12 +113,24 @@ def main():
         return 1
 
     # Every module file of the small build must have data, else a bench ran without coverage
+    # A file listed with "no points" must have none, so that the row goes when code arrives.
     absent = []
+    empty = {pattern: reason for pattern, text, reason in exclusions if text == NO_POINTS}
+    for pattern in sorted(empty):
+        if pattern in lines:
+            print(f"coverage: {pattern} is listed as holding no coverage point, yet has"
+                  f" {len(lines[pattern])} lines with points")
+            absent.append(pattern)
+        elif not os.path.isfile(os.path.join(ROOT, pattern)):
+            print(f"coverage: {pattern} is listed as holding no coverage point but does not exist")
+            absent.append(pattern)
+        else:
+            print(f"coverage: no coverage point in {pattern}, as listed: {empty[pattern]}")
     with open(os.path.join(ROOT, "rtl", "aq_small.f")) as handle:
         names = [name for name in handle.read().split() if name.startswith("rtl/")]
     for name in names:
-        if name in lines or any(text == "*" and fnmatch.fnmatch(name, pattern)
-                                for pattern, text, _reason in exclusions):
+        if name in lines or name in empty or any(text == "*" and fnmatch.fnmatch(name, pattern)
+                                                 for pattern, text, _reason in exclusions):
             continue
         with open(os.path.join(ROOT, name)) as handle:
             if not re.search(r"^\s*module\s", handle.read(), flags=re.M):
@@ -134,7 +147,7 @@ def main():
         source = open(os.path.join(ROOT, path)).read().split("\n")
         skip = set()
         for pattern, text, _reason in exclusions:
-            if not fnmatch.fnmatch(path, pattern):
+            if text == NO_POINTS or not fnmatch.fnmatch(path, pattern):
                 continue
             for number in set(lines[path]) | {arm[0] for arm in branches[path]}:
                 if text == "*" or (number <= len(source) and text in source[number - 1]):
@@ -159,6 +172,8 @@ def main():
         print(f"coverage:   {path} {file_hit}/{file_total} lines, {arm_hit}/{arm_total} branches"
               + (f", lines not hit: {shown}" if missed else ""))
     for pattern, text, reason in exclusions:
+        if text == NO_POINTS:
+            continue
         count = excluded_lines[(pattern, text)]
         print(f"coverage: excluded {count} lines of {pattern} ({text}): {reason}")
 

@@ -10,8 +10,8 @@ module aq_cov_agen
     input sweep_t i_sweep
 );
 
-  covergroup cg_sweep @(posedge clk iff (rst_n && i_sweep_valid && i_sweep_ready));
-    cp_sel: coverpoint i_sweep.sel {
+  covergroup cg_sweep with function sample (sweep_t sweep);
+    cp_sel: coverpoint sweep.sel {
       bins all = {SEL_ALL};
       bins by_class = {SEL_CLASS};
       bins class_changed = {SEL_CLASS_CHANGED};
@@ -25,7 +25,7 @@ module aq_cov_agen
       bins wl_last_tc = {SEL_WL_LAST_TC};
       bins changed_bases = {SEL_CHANGED_BASES};
     }
-    cp_class_fn: coverpoint i_sweep.class_fn {
+    cp_class_fn: coverpoint sweep.class_fn {
       bins none = {CFN_NONE};
       bins tile5 = {CFN_TILE5};
       bins two_group = {CFN_TWO_GROUP};
@@ -36,14 +36,18 @@ module aq_cov_agen
       bins col_stripe = {CFN_COL_STRIPE};
       bins res_open = {CFN_RES_OPEN};
     }
-    cp_order: coverpoint i_sweep.order {
-      bins row = {ORDER_ROW};
-      bins col = {ORDER_COL};
-      bins zigzag = {ORDER_ZIGZAG};
+    cp_order: coverpoint sweep.order {
+      bins row = {ORDER_ROW}; bins col = {ORDER_COL}; bins zigzag = {ORDER_ZIGZAG};
     }
   endgroup
 
   cg_sweep sweep_cov = new();
+
+  // Sample through arguments, because Verilator resolves a covergroup's own signal references
+  // to one instance of the module and would count that instance for every channel
+  always @(posedge clk) begin
+    if (rst_n && i_sweep_valid && i_sweep_ready) sweep_cov.sample(i_sweep);
+  end
 
 endmodule
 

@@ -9,8 +9,8 @@ module aq_cov_check
     input chk_err_e i_err
 );
 
-  covergroup cg_check @(posedge clk iff (rst_n && i_done));
-    cp_err: coverpoint i_err {
+  covergroup cg_check with function sample (chk_err_e err);
+    cp_err: coverpoint err {
       bins ok = {CHK_OK};
       bins illegal_opcode = {CHK_ILLEGAL_OPCODE};
       bins loop_unbalanced = {CHK_LOOP_UNBALANCED};
@@ -31,6 +31,12 @@ module aq_cov_check
   endgroup
 
   cg_check check_cov = new();
+
+  // Sample through arguments, as in every cover module, because Verilator resolves a
+  // covergroup's own signal references to one instance of the module
+  always @(posedge clk) begin
+    if (rst_n && i_done) check_cov.sample(i_err);
+  end
 
 endmodule
 

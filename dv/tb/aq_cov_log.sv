@@ -14,8 +14,8 @@ module aq_cov_log
     input logic      i_dropped
 );
 
-  covergroup cg_channel @(posedge clk iff rst_n);
-    cp_state: coverpoint i_state {
+  covergroup cg_channel with function sample (ch_state_e state, ch_err_e err);
+    cp_state: coverpoint state {
       bins idle = {CH_IDLE};
       bins running = {CH_RUNNING};
       bins done = {CH_DONE};
@@ -24,7 +24,7 @@ module aq_cov_log
       bins hung = {CH_HUNG};
       bins disabled = {CH_DISABLED};
     }
-    cp_err: coverpoint i_err {
+    cp_err: coverpoint err {
       bins none = {CERR_NONE};
       bins bound = {CERR_BOUND};
       bins read_timeout = {CERR_READ_TIMEOUT};
@@ -33,19 +33,19 @@ module aq_cov_log
     }
   endgroup
 
-  covergroup cg_events @(posedge clk iff rst_n);
-    cp_fifo_full: coverpoint i_fifo_full {bins full = {1};}
-    cp_overflow: coverpoint i_dropped {bins overflow = {1};}
-    cp_broken_pair: coverpoint i_evt.broken_pair {bins broken = {1};}
-    cp_parity: coverpoint i_evt.parity_err {bins flipped = {1};}
-    cp_late: coverpoint i_evt.late {bins late = {1};}
-    cp_spurious: coverpoint i_evt.spurious {bins spurious = {1};}
-    cp_reread: coverpoint i_evt.reread {bins reread = {1};}
-    cp_intermittent: coverpoint i_evt.intermittent {bins intermittent = {1};}
+  covergroup cg_events with function sample (chan_evt_t evt, logic fifo_full, logic dropped);
+    cp_fifo_full: coverpoint fifo_full {bins full = {1};}
+    cp_overflow: coverpoint dropped {bins overflow = {1};}
+    cp_broken_pair: coverpoint evt.broken_pair {bins broken = {1};}
+    cp_parity: coverpoint evt.parity_err {bins flipped = {1};}
+    cp_late: coverpoint evt.late {bins late = {1};}
+    cp_spurious: coverpoint evt.spurious {bins spurious = {1};}
+    cp_reread: coverpoint evt.reread {bins reread = {1};}
+    cp_intermittent: coverpoint evt.intermittent {bins intermittent = {1};}
   endgroup
 
-  covergroup cg_record @(posedge clk iff (rst_n && i_fail_valid));
-    cp_class: coverpoint i_fail.fclass {
+  covergroup cg_record with function sample (fail_rec_t fail);
+    cp_class: coverpoint fail.fclass {
       bins not_classed = {CLS_NONE};
       bins stable = {CLS_STABLE};
       bins intermittent = {CLS_INTERMITTENT};
@@ -54,8 +54,18 @@ module aq_cov_log
   endgroup
 
   cg_channel channel_cov = new();
-  cg_events events_cov = new();
-  cg_record record_cov = new();
+  cg_events  events_cov = new();
+  cg_record  record_cov = new();
+
+  // Sample through arguments, because Verilator resolves a covergroup's own signal references
+  // to one instance of the module and would count that instance for every channel
+  always @(posedge clk) begin
+    if (rst_n) begin
+      channel_cov.sample(i_state, i_err);
+      events_cov.sample(i_evt, i_fifo_full, i_dropped);
+      if (i_fail_valid) record_cov.sample(i_fail);
+    end
+  end
 
 endmodule
 
