@@ -494,20 +494,50 @@ narrow a run with ``CLAIMS`` (for example ``CLAIMS="delta:dsnpsf"``).
 Coverage
 --------
 
-You measure coverage with ``make coverage``. The script runs every unit
-bench in the small build and then the small build's top-level suite from one
-top-level build, with every binary compiled with ``--coverage-line
---coverage-user``. It merges the data files of every run with
-``verilator_coverage`` and prints the figures of the RTL under ``rtl/``. It
-fails when a bench or a top-level test fails (a test listed in
-``dv/top/known_failures.txt`` excepted), when either part gives no data,
-when the line or the branch figure is below its target, or when a
-cover-point bin is not reached and not listed. ``COVERAGE_PARTS=unit`` or
-``COVERAGE_PARTS=top`` reruns one part and merges it with the data the
-other part left in ``build/coverage/data``, and ``COVERAGE_BENCHES="cmp
-log"`` reruns only the named unit benches. Every module file of
-``rtl/aq_small.f`` must have data in the merged file, so a bench that
-bypassed the wrapper fails the run.
+Coverage is measured on the small build only, from the unit benches and
+the top-level suite. Every binary of the small build is compiled with
+``--coverage-line --coverage-user`` and writes its own data file.
+``make coverage`` merges those files with ``verilator_coverage`` and prints
+the figures of the RTL under ``rtl/``.
+
+``make test`` collects the data itself. It puts a wrapper in front of
+Verilator (``scripts/coverage_wrap.py``), which instruments every build that
+defines ``AQ_BUILD_SMALL`` and leaves the large build untouched, and it
+stamps the data in ``build/coverage/data`` with a hash of ``rtl/`` and
+``dv/`` (``dv/cov/`` left out) and with the result of every test.
+``make coverage`` then reports from that data when the stamp matches the
+tree. Otherwise it runs the missing or stale part itself, so you can still
+run ``make coverage`` alone. ``TEST_COVERAGE=0 make test`` runs the suite
+without the wrapper.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Setting
+     - Effect on ``make coverage``
+   * - ``COVERAGE_REUSE=auto`` (default)
+     - Reuses a part whose stamp matches the tree and runs the others
+   * - ``COVERAGE_REUSE=require``
+     - Fails unless ``make test`` left usable data for both parts.
+       ``.ci/run`` sets it, so that the CI never runs the suite twice
+   * - ``COVERAGE_REUSE=never``
+     - Runs both parts again
+   * - ``COVERAGE_PARTS="unit"``, ``"top"``
+     - Runs the named parts and reuses the other, which must be current
+   * - ``COVERAGE_BENCHES="cmp log"``
+     - With ``COVERAGE_PARTS=unit``, reruns only the named benches and
+       keeps the stamp of the run it completes
+
+Data is never used when it is stale, when it comes from part of the suite
+(``TOP_TESTS`` set, or a ``BUILDS`` variable without ``small``), or when a
+test failed that is not listed in ``dv/known_failures.txt`` (top-level
+tests listed in ``dv/top/known_failures.txt`` do not fail the top-level
+part). A run that has no stamp, because it stopped early, counts as
+missing. The report also fails when the line or the branch figure is below
+its target, when a cover-point bin is not reached and not listed, and when a
+module file of ``rtl/aq_small.f`` has no data and is not listed as holding
+no coverage point.
 
 .. list-table::
    :header-rows: 1
@@ -528,16 +558,44 @@ bypassed the wrapper fails the run.
      - every bin
      - Bins of the cover modules below, summed over instances
 
-A wrapper in front of Verilator (``scripts/coverage_wrap.py``) adds the
-coverage options and the cover module of each RTL unit in the build, and
-makes every run write its own data file, so that the benches need no
-change. It also turns line coverage off for every file under ``dv/``,
-because counters in the top-level testbench's test code make its C++
-files and their compile much larger. The covergroups of the cover modules are kept. The data and the report are in ``build/coverage``.
+The wrapper adds the cover module of each RTL unit in the build, so that the
+benches need no change. It turns line coverage off for every file under
+``dv/``, because counters in the top-level testbench's test code make its
+C++ files and their compile much larger. The data and the report are in
+``build/coverage``.
+
+The data is collected in the test step because a second run of the small
+suite costs far more than the instrumentation. The figures below were
+measured with ``scripts/coverage.sh`` and ``dv/top/run.sh`` on the shared
+8-core machine while other builds ran, so they carry its noise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run, small build only
+     - Without coverage
+     - With coverage
+   * - Unit benches, two at a time, wall time (sum of bench times)
+     - 858 s (1,389 s)
+     - 936 s (1,560 s), and 790 s (1,280 s) in a later run
+   * - Top-level testbench compile, two C++ jobs
+     - 210 s in the last ``.ci/run``
+     - 224 s (Verilator 46 s, C++ 170 s)
+
+A separate coverage run would repeat all of the right-hand column, about
+15 minutes of unit benches at two jobs and the whole small top-level suite.
+Inside ``make test`` the small build compiles beside the large build, which
+takes longer, and its tests share the cores with the large build's tests.
 
 Exclusions are listed in ``dv/cov/exclusions.tsv`` with their reason, as a
-file pattern and the text of the excluded lines. Only the simulation models
-of the memory macros are excluded.
+file pattern and the text of the excluded lines. The simulation models of
+the memory macros are excluded. Four files are listed with ``no points``
+because Verilator places no line or branch point in them: ``aq_top`` and
+``aq_access`` hold only instances, concurrent assertions and one continuous
+assignment, ``aq_ram_1rw`` only the instance of the tiling it selects, and
+``aq_clock_gate`` is instantiated by no unit of either build. The report
+fails if such a file gets a point, so the row must go when code is added.
 
 The cover points of the test plan are covergroups in modules of their own,
 each bound into one unit and observing only its ports and named signals.
@@ -572,6 +630,13 @@ each bound into one unit and observing only its ports and named signals.
      - ``aq_ra``
      - Every bank with spares allocated, and every count of spare rows and
        spare columns
+
+Every covergroup takes its values as arguments of ``sample()``, which an
+``always`` block of the cover module calls on the clock edge. Verilator
+5.052 resolves the signals that a covergroup names directly to one instance
+of the module, so every instance would count that one instance's signals.
+With the four channels of the small build, a read timeout raised on
+channel 0 alone was never counted in this way.
 
 A bin that no test reaches is listed in ``dv/cov/unreached.tsv`` with its
 reason. Every figure is read from the merged data file, because Verilator
