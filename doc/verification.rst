@@ -580,8 +580,11 @@ measured with ``scripts/coverage.sh`` and ``dv/top/run.sh`` on the shared
      - 858 s (1,389 s)
      - 936 s (1,560 s), and 790 s (1,280 s) in a later run
    * - Top-level testbench compile, two C++ jobs
-     - 210 s in the last ``.ci/run``
+     - 150 s (Verilator 32 s, C++ 114 s)
      - 224 s (Verilator 46 s, C++ 170 s)
+   * - Eight ``algo_*`` top-level tests, simulation CPU time
+     - 278 s
+     - 308 s (10.5 % more)
 
 A separate coverage run would repeat all of the right-hand column, about
 15 minutes of unit benches at two jobs and the whole small top-level suite.
