@@ -111,16 +111,16 @@ if [ -n "$parts" ]; then
   done
 else
   for part in unit top; do
-    if [ "$reuse" != never ] && python3 scripts/coverage_wrap.py check "$root" "$part" >"$out/$part.check"; then
-      echo "coverage: using the $part data that an earlier run (make test) left for this tree"
+    [ "$reuse" = never ] && parts="$parts $part" && continue
+    if python3 scripts/coverage_wrap.py check "$root" "$part" >"$out/$part.check"; then
+      echo "coverage: using the $part data that make test or an earlier make coverage left"
       continue
     fi
-    if [ "$reuse" != never ]; then
-      sed 's/$/, so it is run again/' "$out/$part.check"
-    fi
+    cat "$out/$part.check"
     if [ "$reuse" = require ]; then
       fail "COVERAGE_REUSE=require and the $part part has no usable data from this tree"
     fi
+    echo "coverage: running the $part part again"
     parts="$parts $part"
   done
 fi
