@@ -38,14 +38,15 @@ run_one() {
   local class=${1##*:}
   local seed=$2
   local log=$out/detect_${algorithm}_${class}_$seed.log
+  local start=$SECONDS
   timeout 3600 "$out/aq_tb" +TEST=detect +ALG="$algorithm" +CLASS="$class" +COUNT="$count" \
     +seed="$seed" > "$log" 2>&1
   local line
   line=$(grep "^DETECT" "$log")
   if [ -z "$line" ] || ! grep -q "^1 passed, 0 failed" "$log"; then
-    echo "detect: $algorithm $class seed $seed FAILED, see $log"
+    echo "detect: $algorithm $class seed $seed FAILED after $((SECONDS - start)) s, see $log"
   else
-    echo "detect: $algorithm $class seed $seed: $(echo "$line" | cut -d' ' -f4-)"
+    echo "detect: $algorithm $class seed $seed: $(echo "$line" | cut -d' ' -f4-) ($((SECONDS - start)) s)"
   fi
   grep "^MISS" "$log"
 }
