@@ -438,7 +438,13 @@ interval of 3,900 cycles. For every channel it prints the column commands,
 the cycles from the first to the last command, the share of column slots
 used and the cycles as a share of 194N. Because the specification does not
 list the 5-bit Eulerian sequence of the pattern ROM, this run checks the
-address, kind and count of every column command but not its data.
+address, kind and count of every column command but not its data. The script
+fails when a test fails its own checks, when a channel prints no figure, or
+when a channel of the runs without refresh issues other than 194N column
+commands, uses less than 97 % of the column slots or takes more than 103 % of
+194N cycles. The refresh run is printed only, because refresh takes slots.
+``RATE_TESTS`` names the tests to run and ``JOBS`` how many run side by side
+(one by default, one core each).
 
 ``dv/top/run_detect.sh`` (``make detect``) measures detection. For every
 algorithm and every fault class that it claims, it runs the ``detect`` test

@@ -487,6 +487,8 @@ task automatic test_rate(int latency, longint refresh);
   tb_cfg_t c = default_cfg();
   logic [31:0] status;
   longint unsigned words;
+  longint started;
+  longint report;
   c.row_bits = 5;
   c.col_bits = 6;
   c.banks_m1 = 1;
@@ -499,7 +501,24 @@ task automatic test_rate(int latency, longint refresh);
   tiled_type1(code, full_region());
   load_program(code);
   start_test();
-  wait_done(64'd20_000_000, status);
+
+  // Wait for the end, noting channel 0's progress every 100,000 cycles
+  started = cycle;
+  report = 100_000;
+  do begin
+    repeat (64) @(posedge clk);
+    reg_read(REG_STATUS, status);
+    if (cycle - started >= report) begin
+      longint unsigned columns;
+      `AQ_GET(0, columns, array.column_commands())
+      note($sformatf("%0d cycles, ch0 %0d of %0d column commands", cycle - started, columns,
+                     194 * 4096));
+      $fflush();
+      report += 100_000;
+    end
+  end while (!status[3] && !status[4] && cycle - started < 20_000_000);
+  if (!status[3] && !status[4]) fail("no end within 20,000,000 cycles");
+  note($sformatf("ended after %0d cycles, STATUS %08h", cycle - started, status));
   words = 4096;
   for (int ch = 0; ch < CHANNELS; ch++) begin
     longint unsigned columns;
