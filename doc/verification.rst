@@ -497,6 +497,61 @@ the large build, with one seed of 128 faults per channel, which holds 2,048
 faults (16 channels). You can
 narrow a run with ``CLAIMS`` (for example ``CLAIMS="delta:dsnpsf"``).
 
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below were measured on the RTL of commit ``6b1f005`` of
+``main``, with both testbenches built by ``dv/top/run.sh`` at its default C++
+optimization (``-O0``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 30 20
+
+   * - Figure
+     - Target
+     - Result
+     - Command
+   * - Command rate, large build, tiled Type-1 on 4,096 words per channel,
+       latency 8
+     - 97 % of column slots and within 3 % of 194N on every channel
+     - Running. After 500,043 cycles channel 0 had issued 498,637 of its
+       794,624 column commands
+     - ``BUILD=large JOBS=2 RATE_TESTS="rate_8 rate_63" make rate``
+   * - Command rate, large build, as above at latency 63
+     - 97 % of column slots and within 3 % of 194N on every channel
+     - Running, at the same point as latency 8
+     - As above
+   * - Detection, large build, tiled Type-1, static, passive and active
+       NPSF
+     - 99 % of at least 2,000 instances per class
+     - 2,048 of 2,048 in each class, no miss
+     - ``BUILD=large make detect``
+   * - Detection, small build, March C-, A and B, stuck-at, transition,
+       inversion and idempotent coupling
+     - 99 % of at least 2,000 instances per class
+     - 2,047 of 2,047 for each of the 12 pairs, no miss
+     - ``make detect`` with ``CLAIMS`` set to these pairs
+   * - Detection, small build, March RAW1 and RAW (read destructive,
+       deceptive read destructive, incorrect read) and MD2 (the same three,
+       dynamic transition, write destructive)
+     - 99 % of at least 2,000 instances per class
+     - 2,045 of 2,045 for each pair and 2,048 of 2,048 for MD2 dynamic
+       transition, no miss
+     - As above
+   * - Detection, small build, tiled Type-1 and two-group (static, passive,
+       active NPSF), Delta-type NPSF, bit-line influence, word-line sensitive
+       in both variants, NLTF
+     - 99 % of at least 2,000 instances per class
+     - 2,045 of 2,045 for each tiled and two-group pair, no miss. The other
+       pairs are running
+     - As above
+
+The large build simulates about 200 cycles a second at ``-O0``, so one
+rate test runs for more than an hour and one large-build detection run for
+8 to 10 minutes. A small-build detection run takes 6 to 16 seconds for the
+march tests and about a minute for the tiled Type-1 test.
+
 Coverage
 --------
 
