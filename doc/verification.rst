@@ -586,10 +586,14 @@ measured with ``scripts/coverage.sh`` and ``dv/top/run.sh`` on the shared
      - 278 s
      - 308 s (10.5 % more)
 
-A separate coverage run would repeat all of the right-hand column, about
-15 minutes of unit benches at two jobs and the whole small top-level suite.
-Inside ``make test`` the small build compiles beside the large build, which
-takes longer, and its tests share the cores with the large build's tests.
+The 67 small-build top-level tests took 1,951 s of simulation CPU time
+with coverage, so the instrumentation adds roughly 190 CPU seconds to
+``make test``, about 25 s of wall time on eight busy cores. The longer
+compile is hidden while the small build compiles beside the large build,
+which takes longer. A separate coverage run would instead repeat all of
+the right-hand column: about 15 minutes of unit benches at two jobs, the
+compile and the whole small top-level suite. No ``make test`` was timed
+with and without the wrapper.
 
 Exclusions are listed in ``dv/cov/exclusions.tsv`` with their reason, as a
 file pattern and the text of the excluded lines. The simulation models of
