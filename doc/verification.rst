@@ -294,38 +294,48 @@ sequences at ``-O0`` with the constructors and everything else at
 optimization, two files at a time, except the scheduler bench at ``-O1``.
 
 The figures below come from single runs on a shared 8-core machine (load
-average 6 to 10), with ``BUILDS=large BUILD_JOBS=2 TOP_JOBS=1
-TOP_TESTS=id_reset dv/top/run.sh`` for the builds and the two binaries run
-side by side for each test.
+average 4 to 10), with ``BUILDS=large BUILD_JOBS=2 TOP_JOBS=1
+TOP_TESTS=id_reset dv/top/run.sh`` for the large build, the same with
+``BUILDS=small`` and ``TOP_TESTS=storm`` for the small build, and the two
+large binaries run side by side for each large test.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Large build
+   * - Build and test
      - ``-O0``, release script
      - ``-O1``, sequences at ``-O0``
-   * - Verilator
+   * - Large build, Verilator
      - 136 s
      - 138 s
-   * - C++ at two jobs
+   * - Large build, C++ at two jobs
      - 296 s
      - 608 s
-   * - CPU time of the build
+   * - Large build, CPU time
      - 667 s
      - 1,286 s
-   * - Biggest process
+   * - Large build, biggest process
      - 4.1 GB
      - 2.8 GB
-   * - ``id_reset``
+   * - Large ``id_reset``
      - 10 s
      - 1 s
-   * - ``busy_lock``
+   * - Large ``busy_lock``
      - 220 s
      - 30 s
-   * - ``engine_reset``
+   * - Large ``engine_reset``
      - 461 s
      - 66 s
+   * - Small build, Verilator and C++ at two jobs
+     - 166 s
+     - 262 s
+   * - Small build, CPU time
+     - 263 s
+     - 426 s
+   * - Small ``storm``
+     - 17 s
+     - 3 s
 
 One file of the large build (1.9 MB of C++) compiled in 12 s at ``-O0``,
 17 s at ``-O1`` and 27 s at ``-O2``, of which 8 s is the header that the
