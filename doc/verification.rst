@@ -515,12 +515,14 @@ optimization (``-O0``).
    * - Command rate, large build, tiled Type-1 on 4,096 words per channel,
        latency 8
      - 97 % of column slots and within 3 % of 194N on every channel
-     - Running. After 500,043 cycles channel 0 had issued 498,637 of its
-       794,624 column commands
+     - 794,624 column commands (194N) in 796,616 to 796,631 cycles per
+       channel, 99.75 % of column slots and 100.25 % of 194N on every
+       channel
      - ``BUILD=large JOBS=2 RATE_TESTS="rate_8 rate_63" make rate``
    * - Command rate, large build, as above at latency 63
      - 97 % of column slots and within 3 % of 194N on every channel
-     - Running, at the same point as latency 8
+     - 794,624 column commands in 796,671 to 796,686 cycles per channel,
+       99.74 % of column slots and 100.26 % of 194N on every channel
      - As above
    * - Detection, large build, tiled Type-1, static, passive and active
        NPSF
@@ -536,20 +538,20 @@ optimization (``-O0``).
        deceptive read destructive, incorrect read) and MD2 (the same three,
        dynamic transition, write destructive)
      - 99 % of at least 2,000 instances per class
-     - 2,045 of 2,045 for each pair and 2,048 of 2,048 for MD2 dynamic
-       transition, no miss
+     - 2,048 of 2,048 for MD2 dynamic transition and 2,045 of 2,045 for
+       each of the other 10 pairs, no miss
      - As above
    * - Detection, small build, tiled Type-1 and two-group (static, passive,
        active NPSF), Delta-type NPSF, bit-line influence, word-line sensitive
        in both variants, NLTF
      - 99 % of at least 2,000 instances per class
-     - 2,045 of 2,045 for each tiled and two-group pair, no miss. The other
-       pairs are running
+     - Every instance detected for each of the 15 pairs, no miss: 2,016
+       (active Delta-type NPSF) to 2,046 instances per pair
      - As above
 
 The large build simulates about 200 cycles a second at ``-O0``, so one
-rate test runs for more than an hour and one large-build detection run for
-8 to 10 minutes. A small-build detection run takes 6 to 16 seconds for the
+rate test runs for about 67 minutes (two side by side) and one large-build
+detection run for 8 to 10 minutes. A small-build detection run takes 6 to 16 seconds for the
 march tests and about a minute for the tiled Type-1 test.
 
 Coverage
