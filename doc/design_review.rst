@@ -302,10 +302,11 @@ list.
        model does (``doc/repair.rst``, chain protocol). The analyzer treats
        the fail as an ordinary fault, and both covers are then correct
        (``doc/analyzer.rst``, seeds and free spares). No RTL change.
-     - None yet. ``faulty_spare`` covers a bad spare row with a new spare
-       row only. A top-level case with a bad spare-row cell covered by a
-       spare column, and one with a bad crossing cell, has not been
-       written.
+     - ``spare_crossing`` (small build): a bad cell of a spare row that only
+       a new spare column can cover, a bad crossing cell that forces a new
+       spare column and retires the old one, one that forces a new spare
+       row, and a lone crossing cell, each checked through the verdict, the
+       merged records, the retest and fuse programming.
    * - DR-22
      - A fuse word with its valid bit clear and other bits blown is read as
        blank and reused, so every later programming ends in a mismatch, and

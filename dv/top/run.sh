@@ -29,7 +29,7 @@ priority() {
 }
 
 # The longest tests of the last release run, started first within their build
-longest="repair_retest storm algo_nltf algo_resistive_open march_all engine_reset"
+longest="algo_delta repair_retest storm algo_nltf algo_resistive_open march_all engine_reset"
 
 # Build the testbench against one file list
 build() {
