@@ -205,17 +205,17 @@ ports and the channel models on the black boxes.
    * - ``aq_chan``
      - small
      - ``AQ_BUILD=small AQ_TOP=aq_chan make synth``
-     - 104,746
-     - 23,646
-     - 157
+     - 105,503
+     - 23,733
+     - 173
      - 530
      - -2
    * - ``aq_chan``
      - large
      - ``AQ_BUILD=large AQ_TOP=aq_chan make synth``
-     - 132,337
-     - 29,573
-     - 232
+     - 132,840
+     - 29,642
+     - 180
      - 478
      - -2
    * - ``aq_top`` without channel engines
@@ -271,10 +271,10 @@ counted with the top's own logic.
    * - Sequencer
      - ``u_seq``
      - ``AQ_TOP=aq_chan make synth``
-     - 10,230
-     - 1,398
-     - 10,257
-     - 1,410
+     - 10,231
+     - 1,404
+     - 10,386
+     - 1,419
    * - Address generator
      - ``u_agen``
      - ``AQ_TOP=aq_chan make synth``
@@ -299,24 +299,24 @@ counted with the top's own logic.
    * - Scheduler
      - ``u_sched``
      - ``AQ_TOP=aq_chan make synth``
-     - 21,460
-     - 2,681
-     - 15,220
-     - 1,932
+     - 21,468
+     - 2,677
+     - 15,223
+     - 1,934
    * - Comparator
      - ``u_cmp``
      - ``AQ_TOP=aq_chan make synth``
-     - 8,116
-     - 2,773
-     - 5,876
-     - 2,188
+     - 8,182
+     - 2,787
+     - 6,139
+     - 2,220
    * - Logger
      - ``u_log``
      - ``AQ_TOP=aq_chan make synth``
-     - 19,395
-     - 8,541
-     - 14,681
-     - 5,740
+     - 19,823
+     - 8,592
+     - 15,043
+     - 5,786
    * - Analyzer front end
      - ``u_ra.u_front``
      - ``AQ_TOP=aq_chan make synth``
@@ -348,10 +348,10 @@ counted with the top's own logic.
    * - Channel engine
      - ``aq_chan``
      - ``AQ_TOP=aq_chan make synth``
-     - 132,337
-     - 29,573
-     - 104,746
-     - 23,646
+     - 132,840
+     - 29,642
+     - 105,503
+     - 23,733
    * - Register access (APB, registers, TAP)
      - ``u_access``
      - ``AQ_BLACKBOX=aq_chan make synth``
@@ -409,11 +409,12 @@ Worst paths
 ~~~~~~~~~~~
 
 The worst data path of a lone channel engine is the input ``i_isolate`` to
-the scheduler's hold table in both builds (232 ps large, 157 ps small), which
+the scheduler's hold table in both builds (180 ps large, 173 ps small), which
 starts at the end of the 40 % input budget. At the top the same pin is driven
-by a dispatcher flop. This path moves with unrelated changes. The small build
-had 372 ps on it before the last address generator change, which touched no
-scheduler RTL, and the two runs map the scheduler to different netlists.
+by a dispatcher flop. This path moves with unrelated changes. In the small
+build it had 372 ps before the address generator change of this release and
+157 ps after it, although that change touched no scheduler RTL, because the
+runs map the scheduler to different netlists.
 
 The worst register to register paths of the channel engine clear the 15 % of
 the period (312 ps) aimed at before placement. In the large build they run
@@ -433,7 +434,9 @@ is among the 300 worst register to register endpoints (590 ps and more).
 In the top without channel engines, the worst register to register slack is
 684 ps in the large build and 759 ps in the small one, and the worst data
 path has 530 ps and 537 ps. These two runs were timed with the data-only
-view only, and their path lists were not read after the last change.
+view only, and their path lists were not read after the last change. They were
+run before the register file gained the failed fuse-load report, and were not
+run again.
 
 Hold before buffering
 ~~~~~~~~~~~~~~~~~~~~~

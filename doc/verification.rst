@@ -688,6 +688,15 @@ rate test runs for about 67 minutes (two side by side) and one large-build
 detection run for 8 to 10 minutes. A small-build detection run takes 6 to 16 seconds for the
 march tests and about a minute for the tiled Type-1 test.
 
+The rate tests were run again on the released RTL, with the testbench that
+``dv/top/run.sh`` builds at ``-O1`` (``BUILD=large JOBS=3 make rate`` and
+``BUILD=small JOBS=2 RATE_TESTS="rate_8 rate_63" make rate``). The large
+build gave the same cycle counts as above at both latencies, each test in
+about 575 s, and ``rate_refresh`` took 797,362 to 797,397 cycles per channel
+(99.65 % of column slots). The small build took 796,592 to 796,595 cycles
+per channel at latency 8 and 796,647 to 796,650 at latency 63 (99.75 % of
+column slots, 100.25 % of 194N).
+
 Coverage
 --------
 
