@@ -133,11 +133,25 @@ Timing rules
 ------------
 
 A rule "A to B, T" means that t(B) - t(A) >= T must hold. The values come from
-``i_cfg.timing`` and are read as unsigned cycle counts. The scheduler loads
-each of its timers at the handshake of the command that starts it, and treats a
-programmed value of 0 like 1. The timers run on across the start of a test, so
-a distance from a command of the previous test is counted with the value
-programmed when that command was handshaked.
+``i_cfg.timing`` and are read as unsigned cycle counts, and a programmed value
+of 0 counts as 1. Every distance is checked against the values in force when
+command B is handshaked, including a distance from a command of an earlier
+test. The timing registers can change only between tests, so within a test
+one set of values applies.
+
+The scheduler loads each bank timer and its tRFC timer at the handshake of the
+command that starts it. Across a start it cannot rely on these timers, because
+they were loaded with the values of the previous test. It therefore keeps the
+start gap, the number of cycles since the last row or column handshake of the
+channel, saturating at 1,023. The counter is cleared by reset and by every
+handshake on either lane. The first command of a test is handshaked no earlier
+than the cycle in which the start gap reaches the largest of tRCD, tRP, tRAS,
+tWR and tRFC of the new test (each 0 counted as 1), so every distance from a
+command of the previous test meets the new values. Because the start gap is
+cleared by reset, the first test after a reset also waits that long after the
+end of reset. The old timers keep running as well, so a lowered value never
+shortens a distance below the old value within the cycles it still runs. This
+only delays the first command, by at most 1,023 cycles.
 
 .. list-table:: Minimum distances between handshakes
    :header-rows: 1
@@ -289,9 +303,23 @@ alone with ``o_col_pair`` = 0.
 Tags and read return
 --------------------
 
-Every RD handshake takes the next tag, its issue number modulo 128, starting at
-0 at each ``i_start``. Re-reads are RDs and take tags too. ``o_col_tag`` carries
-no meaning for a WR.
+Every RD handshake takes the next tag. A tag has 11 bits. Bits 6 to 0 hold
+the RD's issue number within the test modulo 128, starting at 0 at each
+``i_start``. Bits 10 to 7 hold the test generation, the number of
+``i_start`` pulses the channel has seen since reset, modulo 16. Re-reads are
+RDs and take tags too. ``o_col_tag`` carries no meaning for a WR, and the array
+returns the whole 11-bit tag of the RD unchanged on ``i_rd_tag``.
+
+A return whose generation differs from the current test's is a stale return of
+an earlier test. It is never compared, raises no error, does not count as the
+return of any outstanding read and does not stop the channel. It is counted as
+spurious in the current test's counters (or, between tests, in the counters of
+the test that ran last, which hold until the next ``i_start``), and it counts
+as activity on the return lane for the settle rule below. Only the generation
+tells a stale return apart, so a return that is a multiple of 16 tests late, or
+that was issued before an engine reset and arrives in the test with the same
+generation after it, is treated like a return of the current test. The array
+contract below rules out every such return.
 
 The array returns each RD's data in issue order with its tag, nominally exactly
 ``rd_latency`` (1 to 63) cycles after the RD handshake, and no later than
@@ -304,8 +332,9 @@ handshake, raises the read-timeout error (``CERR_READ_TIMEOUT``, or
 asserts ``i_stop``, and every later return of the test is counted as spurious
 and discarded. A return with no read outstanding is spurious.
 
-Because tags restart at 0, a return of one test must never reach the next.
-The channel therefore finishes a test only when its return lane has settled:
+A return of one test should never reach the next, and the generation catches
+it when it does. The channel finishes a test only when its return lane has
+settled:
 
 * after a normal end, an abort or a bound error, every RD of the test has
   returned, because the scheduler waits for ``i_drained``,
@@ -448,21 +477,23 @@ dispatcher uses it to detect a hung port.
 Start and reset
 ---------------
 
-``i_start`` clears the scheduler. It drops the window, clears the tag counter
-and the write-hold table and restarts the refresh timer. The bank state and the
-bank, tRFC and refresh-interval timers are kept, because they follow the
-handshakes at the port, which a start does not change. Nothing is presented at
+``i_start`` clears the scheduler. It drops the window, clears the issue number
+of the tag counter, advances the tag generation, clears the write-hold table
+and restarts the refresh timer. The bank state, the start gap and the bank,
+tRFC and refresh-interval timers are kept, because they follow the handshakes
+at the port, which a start does not change. Nothing is presented at
 a start, because every way to end a test leaves both lanes empty. Operations
 are accepted from the cycle after ``i_start``.
 
 If any bank is open at ``i_start``, which only an isolation leaves behind, or
 if no PREA has been handshaked since reset, the first command of the test is a
-PREA. It is presented once tRAS, tWR and tRFC allow, and nothing else is
-decided until its handshake. The first ACT follows it by tRP or more. After an
-engine reset the array may hold open rows that the scheduler knows nothing of,
-so the first test after every reset begins with this PREA. The timers count
-from reset as expired, which is safe because START is refused for far longer
-than any timing value while the fuse records are read back.
+PREA. It is presented once tRAS, tWR, tRFC and the start gap allow, and
+nothing else is decided until its handshake. The first ACT follows it by tRP
+or more. After an engine reset the array may hold open rows that the scheduler
+knows nothing of, so the first test after every reset begins with this PREA.
+The bank and tRFC timers count from reset as expired, and the start gap counts
+from the end of reset, so the PREA keeps every distance from a command handed
+over before the reset.
 
 From the first clock edge with ``rst_n`` low, every valid and ready output of
 the scheduler is low (``o_row_valid``, ``o_col_valid``, ``o_rd_issue_valid``,

@@ -205,9 +205,10 @@ maximum delays.
      - Write data
    * - ``o_col_tag``
      - out
-     - CH x 7
+     - CH x 11
      - clk
-     - Tag of a RD
+     - Tag of a RD: issue number (bits 6 to 0) and test generation (bits 10
+       to 7)
    * - ``o_col_pair``
      - out
      - CH
@@ -230,7 +231,7 @@ maximum delays.
      - Even parity per byte
    * - ``i_rd_tag``
      - in
-     - CH x 7
+     - CH x 11
      - clk
      - Tag of the returned read
    * - ``o_rep_shift``, ``o_rep_update``
