@@ -55,6 +55,8 @@ package aq_pkg;
 
   // Channel datapath
   localparam int unsigned TAG_W = 7;
+  localparam int unsigned GEN_W = 4;
+  localparam int unsigned PORT_TAG_W = TAG_W + GEN_W;
   localparam int unsigned OUTSTANDING = 128;
   localparam int unsigned OUTSTANDING_W = 8;
   localparam int unsigned OP_FIFO_DEPTH = 16;
