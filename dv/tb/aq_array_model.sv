@@ -62,6 +62,13 @@ module aq_array_model
   int break_pairs = 0;
   bit storm = 0;
 
+  // Refused column run: armed from block_col_from, the column lane is not ready until a column
+  // command is presented in block_run_first, and then for block_col_cycles cycles in all (-1 for
+  // good)
+  longint block_col_from = -1;
+  int block_col_cycles = -1;
+  longint block_run_first = -1;
+
   // Results seen at the port
   longint cycle = 0;
   int unsigned errors = 0;
@@ -104,9 +111,17 @@ module aq_array_model
   // Refresh progress
   longint unsigned columns_since_ref = 0;
   longint idle_refresh_interval = -1;
+  longint unsigned idle_interval_stalls = 0;
   bit lockstep_wait = 0;
-  bit lockstep_wait_in_interval = 0;
-  longint unsigned lockstep_exempt = 0;
+  longint unsigned stalls_before_due = 0;
+  longint unsigned intervals_checked = 0;
+  longint unsigned intervals_stalled = 0;
+
+  // Start gap, counted from the last handshake on either lane or the last cycle in reset
+  longint last_handshake = NEVER;
+  longint last_reset = NEVER;
+  longint gap_base = -1;
+  longint gap_earliest = -1;
 
   // Blocked runs and the last presented command, for the isolation cycle
   longint blocked_run_start = -1;
@@ -241,6 +256,9 @@ module aq_array_model
     hang_col_from = -1;
     break_pairs = 0;
     storm = 0;
+    block_col_from = -1;
+    block_col_cycles = -1;
+    block_run_first = -1;
   endfunction
 
   function automatic longint unsigned commands();
@@ -265,8 +283,11 @@ module aq_array_model
     first_ref_of_test = 1;
     columns_since_ref = 0;
     idle_refresh_interval = -1;
-    lockstep_wait_in_interval = 0;
-    lockstep_exempt = 0;
+    stalls_before_due = 0;
+    intervals_checked = 0;
+    intervals_stalled = 0;
+    gap_base = -1;
+    gap_earliest = -1;
     prea_owed = !prea_since_reset || open_banks() != 0;
     test_commands_seen = 0;
     rd_log.delete();
@@ -294,10 +315,25 @@ module aq_array_model
     return count;
   endfunction
 
-  // The first command of a test that owes a PREA must be that PREA
+  // Largest of the five distances, the start gap that the first command of a test must wait
+  function automatic int unsigned start_gap_need();
+    int unsigned need = effective(t_rcd);
+    if (effective(t_rp) > need) need = effective(t_rp);
+    if (effective(t_ras) > need) need = effective(t_ras);
+    if (effective(t_wr) > need) need = effective(t_wr);
+    if (effective(t_rfc) > need) need = effective(t_rfc);
+    return need;
+  endfunction
+
+  // The first command of a test keeps the start gap, and if the test owes a PREA it is that PREA
   task automatic check_opening(bit row_fire, bit col_fire);
     if (!started || test_commands_seen || !(row_fire || col_fire)) return;
     test_commands_seen = 1;
+    gap_base = (last_handshake > last_reset) ? last_handshake : last_reset;
+    gap_earliest = gap_base + start_gap_need();
+    if (cycle < gap_earliest)
+      violation($sformatf("first command of the test %0d cycles after cycle %0d, start gap %0d",
+                          cycle - gap_base, gap_base, start_gap_need()));
     if (prea_owed && (col_fire || i_row_cmd != ROW_PREA))
       violation($sformatf("test begins with %s, but %s", col_fire ? "a column command" :
                           i_row_cmd.name(), prea_since_reset ? "a bank is open" :
@@ -807,17 +843,34 @@ module aq_array_model
                 "refresh early: REF %0d cycles after the last, tREFI %0d", interval, t_refi));
   endtask
 
-  // An accepted tREFI leaves room for an ACT and its column commands after every tRFC, so two
-  // REFs with no column command between them, while operations remain, break that guarantee. An
-  // interval that has a pause, a refused command or a cycle of waiting for the lockstep enable is
-  // exempt, because each of these can leave the operation FIFO empty for the whole interval.
+  // Room that an interval leaves for stalls before its first column command must be late
+  // An accepted tREFI leaves tREFI - tRFC cycles after the REF's tRFC for an ACT, tRCD and the
+  // column command. Each cycle of waiting for the lockstep enable withholds one operation and
+  // each refused command holds its lane for one cycle, so the column command may slip by one
+  // cycle for each. PROGRESS_LATENCY covers the path from the enable to a presented ACT (enable
+  // register, sequencer output, data generator, FIFO head, scheduler decision and lane register).
+  localparam int PROGRESS_LATENCY = 8;
+
+  function automatic longint progress_room();
+    return longint'(t_refi) - effective(t_rfc) - effective(t_rcd) - PROGRESS_LATENCY;
+  endfunction
+
+  // Two REFs with no column command between them, while operations remain, break that guarantee
+  // unless the stalls before the refresh fell due used up the room. An interval with a pause is
+  // left out, because a pause suppresses refresh and issues nothing.
   task automatic check_refresh_progress();
-    if (!first_ref_of_test && columns_since_ref == 0 && !pause_in_interval &&
-        blocked_in_interval == 0 && idle_refresh_interval < 0) begin
-      if (lockstep_wait_in_interval) lockstep_exempt++;
-      else idle_refresh_interval = cycle;
+    if (!first_ref_of_test && !pause_in_interval) begin
+      intervals_checked++;
+      if (columns_since_ref == 0) begin
+        if (longint'(stalls_before_due) >= progress_room()) intervals_stalled++;
+        else if (idle_refresh_interval < 0) begin
+          idle_refresh_interval = cycle;
+          idle_interval_stalls  = stalls_before_due;
+        end
+      end
     end
     columns_since_ref = 0;
+    stalls_before_due = 0;
   endtask
 
   // Soft repair
@@ -904,6 +957,7 @@ module aq_array_model
 
       // The array keeps its open rows through the engine's reset
       prea_since_reset = 0;
+      last_reset = cycle;
       pair_open = 0;
       return_queue.delete();
       o_row_ready <= 0;
@@ -921,7 +975,9 @@ module aq_array_model
       // Refresh bookkeeping
       if (started && (i_row_valid && !o_row_ready || i_col_valid && !o_col_ready))
         blocked_in_interval++;
-      if (started && lockstep_wait) lockstep_wait_in_interval = 1;
+      if (started && refresh_base >= 0 && cycle < refresh_base + longint'(t_refi) &&
+          (lockstep_wait || i_row_valid && !o_row_ready || i_col_valid && !o_col_ready))
+        stalls_before_due++;
 
       // Blocked runs
       if (i_row_valid && !o_row_ready || i_col_valid && !o_col_ready) begin
@@ -940,6 +996,7 @@ module aq_array_model
       if (col_fire || row_fire) begin
         if (first_command < 0) first_command = cycle;
         last_command = cycle;
+        last_handshake = cycle;
         if (started && refresh_base < 0) refresh_base = cycle;
       end
 
@@ -948,8 +1005,9 @@ module aq_array_model
         check_column(row_fire);
         columns_since_ref++;
         if (idle_refresh_interval >= 0) begin
-          violation($sformatf("no column command between the REF at cycle %0d and the one before",
-                              idle_refresh_interval));
+          violation($sformatf(
+                    "no column command between the REF at cycle %0d and the one before, %0d stall cycles, room %0d",
+                    idle_refresh_interval, idle_interval_stalls, progress_room()));
           idle_refresh_interval = -1;
         end
         if (t_refi != 0 && refresh_base >= 0 && !pause_in_interval && !refresh_overdue_flagged &&
@@ -1034,7 +1092,6 @@ module aq_array_model
             refresh_all();
             refresh_base = cycle;
             blocked_in_interval = 0;
-            lockstep_wait_in_interval = 0;
             pause_in_interval = 0;
             refresh_overdue_flagged = 0;
             first_ref_of_test = 0;
@@ -1057,6 +1114,14 @@ module aq_array_model
         end
         if (hang_row_from >= 0 && cycle + 1 >= hang_row_from) row_ready = 0;
         if (hang_col_from >= 0 && cycle + 1 >= hang_col_from) col_ready = 0;
+        if (block_col_from >= 0 && cycle + 1 >= block_col_from) begin
+          if (block_run_first < 0 && cycle >= block_col_from && i_col_valid && !o_col_ready)
+            block_run_first = cycle;
+          if (block_run_first < 0 || block_col_cycles < 0 ||
+              cycle + 1 < block_run_first + block_col_cycles)
+            col_ready = 0;
+          else block_col_from = -1;
+        end
         o_row_ready <= row_ready;
         o_col_ready <= col_ready;
       end

@@ -1431,18 +1431,21 @@ task automatic test_lockstep_refresh();
     for (int ch = 0; ch < CHANNELS; ch++) begin
       longint unsigned refs;
       longint unsigned columns;
-      longint unsigned exempt;
+      longint unsigned checked;
+      longint unsigned stalled;
       longint first;
       longint last;
       `AQ_GET(ch, refs, array.refs)
       `AQ_GET(ch, columns, array.column_commands())
-      `AQ_GET(ch, exempt, array.lockstep_exempt)
+      `AQ_GET(ch, checked, array.intervals_checked)
+      `AQ_GET(ch, stalled, array.intervals_stalled)
       `AQ_GET(ch, first, array.first_command)
       `AQ_GET(ch, last, array.last_command)
       note($sformatf(
-           "ch%0d: %0d REFs, %0d column commands in %0d cycles, %0d refresh intervals without a column command while waiting for the enable",
-           ch, refs, columns, last - first, exempt));
+           "ch%0d: %0d REFs, %0d column commands in %0d cycles, %0d refresh intervals checked for progress, %0d of them without a column command after stalls that used up the room",
+           ch, refs, columns, last - first, checked, stalled));
       if (refs < 10) fail($sformatf("ch%0d issued %0d REFs, fewer than 10", ch, refs));
+      expect_equal(checked, refs - 1, $sformatf("ch%0d refresh intervals checked", ch));
       `AQ_ON_CHANNEL(ch, array.set_backpressure(100, 100))
     end
   end
