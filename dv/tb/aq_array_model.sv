@@ -86,6 +86,7 @@ module aq_array_model
   longint unsigned broken_pairs = 0;
   longint first_command = -1;
   longint last_command = -1;
+  longint last_column = -1;
   longint last_prea = -1;
   longint longest_idle_after_prea = 0;
   bit act_in_idle_window = 0;
@@ -306,6 +307,7 @@ module aq_array_model
     broken_pairs = 0;
     first_command = -1;
     last_command = -1;
+    last_column = -1;
     longest_idle_after_prea = 0;
   endfunction
 
@@ -1004,6 +1006,7 @@ module aq_array_model
       if (col_fire) begin
         check_column(row_fire);
         columns_since_ref++;
+        last_column = cycle;
         if (idle_refresh_interval >= 0) begin
           violation($sformatf(
                     "no column command between the REF at cycle %0d and the one before, %0d stall cycles, room %0d",

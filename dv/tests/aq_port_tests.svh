@@ -51,6 +51,16 @@ function automatic tb_cfg_t with_timing(tb_cfg_t c, int field, int value);
   return c;
 endfunction
 
+function automatic int timing_value(tb_cfg_t c, int field);
+  case (field)
+    0: return c.t_rcd;
+    1: return c.t_rp;
+    2: return c.t_ras;
+    3: return c.t_wr;
+    default: return c.t_rfc;
+  endcase
+endfunction
+
 // Largest of the five distances, each 0 counted as 1
 function automatic int start_gap(tb_cfg_t c);
   int need = 1;
@@ -144,14 +154,16 @@ task automatic test_timing_change(bit raise);
         fail($sformatf("ch%0d: first command in cycle %0d, more than %0d cycles after %0d", ch,
                        first[ch], SLACK, expected));
 
-      // The changed value must decide the cycle, or the test cannot tell old values from new
-      if (raise && earliest <= natural)
-        fail($sformatf("ch%0d: raised %s does not delay the first command", ch,
-                       timing_name(field)));
-      if (!raise && old_earliest <= natural)
-        fail($sformatf("ch%0d: the old %s would not have delayed the first command", ch,
-                       timing_name(field)));
+      // Require tRFC to decide the cycle, so that old and new values give different results
+      // The other four are at most 63 cycles, less than the engine takes from the end of one
+      // test to the first command of the next, so they cannot decide it at the top level.
+      if (field == 4 && (raise ? earliest : old_earliest) <= natural)
+        fail($sformatf("ch%0d: tRFC %0d does not decide the first command", ch,
+                       timing_value(raise ? new_cfg : old_cfg, field)));
     end
+    if (field != 4)
+      note($sformatf("%s of %0d cannot hold the first command, which comes %0d cycles after the last handshake",
+                     timing_name(field), timing_value(high, field), first[0] - last_handshake[0]));
     check_results();
   end
 endtask
@@ -295,6 +307,7 @@ task automatic test_isolate_count();
     longint p;
     longint last_valid;
     longint last_command;
+    longint last_column;
     longint started;
     clear_arrays();
     for (int ch = 0; ch < CHANNELS; ch++) inject_march_faults(ch);
@@ -322,22 +335,26 @@ task automatic test_isolate_count();
     for (int ch = 0; ch < CHANNELS; ch++) if (ch != hung) check_channel(ch);
     `AQ_GET(hung, last_valid, array.last_valid)
     `AQ_GET(hung, last_command, array.last_command)
-    note($sformatf("ch%0d: first blocked cycle %0d, last valid %0d, last handshake %0d", hung, p,
-                   last_valid, last_command));
+    `AQ_GET(hung, last_column, array.last_column)
+    note($sformatf("ch%0d: first blocked cycle %0d, last valid %0d, last handshake %0d, last column handshake %0d",
+                   hung, p, last_valid, last_command, last_column));
     if (runs[r] == LIMIT - 1) check_channel(hung);
     else begin
       check_channel(hung, int'(CH_HUNG));
       expect_equal(last_valid, p + LIMIT + 1, $sformatf("ch%0d last presented cycle", hung));
+      if (last_command > p + LIMIT + 1)
+        fail($sformatf("ch%0d: handshake in cycle %0d, after the isolation", hung, last_command));
       if (runs[r] > 0)
-        expect_equal(last_command, p + LIMIT + 1, $sformatf("ch%0d last handshake", hung));
-      else if (last_command >= p)
-        fail($sformatf("ch%0d: handshake in cycle %0d, after the lane hung in %0d", hung,
-                       last_command, p));
+        expect_equal(last_column, p + LIMIT + 1, $sformatf("ch%0d last column handshake", hung));
+      else if (last_column >= p)
+        fail($sformatf("ch%0d: column handshake in cycle %0d, after the lane hung in %0d", hung,
+                       last_column, p));
     end
     check_gfail();
     `AQ_ON_CHANNEL(hung, array.block_col_from = -1)
   end
 endtask
+
 
 task automatic run_port_test(string name, output bit found);
   found = 1;

@@ -193,11 +193,13 @@ module aq_selftest_tb;
     drv_tag  = 0;
   endtask
 
-  // Open a run with a PREA once tRAS, tWR and tRFC allow
+  // Open a run with a PREA once tRAS, tWR, tRFC and the start gap allow
   // The array keeps its banks across runs, so a run that follows an open bank, or the reset,
   // must begin with a PREA like a test of the engine.
   task automatic open_run();
+    longint gap_base = later(array.last_handshake, array.last_reset);
     longint ready_at = later(now, now + array.t_last_ref + array.t_rfc - array.cycle);
+    ready_at = later(ready_at, now + gap_base + array.start_gap_need() - array.cycle);
     for (int b = 0; b < BANKS; b++) begin
       if (drv_open[b]) ready_at = later(ready_at, drv_act[b] + array.t_ras);
       ready_at = later(ready_at, drv_wr[b] + array.t_wr);
@@ -426,6 +428,14 @@ module aq_selftest_tb;
       column_command(1, 0, 1, '0, 0);
     join
     check(array.errors >= errors_before + 1, "row and column to one bank in one cycle flagged");
+
+    // Start a run five cycles after the last handshake, inside the start gap of tRFC alone
+    array.start_test();
+    repeat (4) tick();
+    errors_before = array.errors;
+    row_command(ROW_PREA, 0, 0);
+    check(array.errors == errors_before + 1 && array.t_rfc > 5,
+          "first command inside the start gap flagged");
     array.quiet  = 0;
     array.errors = 0;
     board.active = 1;
