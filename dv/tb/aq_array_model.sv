@@ -21,12 +21,12 @@ module aq_array_model
     input  logic     [BANK_W-1:0] i_col_bank,
     input  logic     [ COL_W-1:0] i_col_addr,
     input  logic     [DATA_W-1:0] i_col_wdata,
-    input  logic     [ TAG_W-1:0] i_col_tag,
+    input  logic     [PORT_TAG_W-1:0] i_col_tag,
     input  logic                  i_col_pair,
     output logic                  o_rd_valid,
     output logic     [DATA_W-1:0] o_rd_data,
     output logic     [ PAR_W-1:0] o_rd_par,
-    output logic     [ TAG_W-1:0] o_rd_tag
+    output logic     [PORT_TAG_W-1:0] o_rd_tag
 );
 
   localparam longint NEVER = -64'sd1_000_000_000;
@@ -54,6 +54,7 @@ module aq_array_model
   int drop_reads[$];
   int parity_reads[$];
   int tag_reads[$];
+  int generation_reads[$];
   int late_reads[int];
   longint spurious_cycles[$];
   int hang_returns_from = -1;
@@ -134,9 +135,17 @@ module aq_array_model
   bit prea_owed = 0;
   bit test_commands_seen = 0;
 
-  // Tags
+  // Tags, the issue number under the test generation (starts since reset, modulo 16)
   int unsigned rd_issued = 0;
+  int unsigned generation = 0;
   int unsigned reset_cycles = 0;
+
+  // Stale returns: the reads of stale_reads are held past the end of their test and delivered in
+  // the next one, while a read with the same issue bits is outstanding there
+  int stale_reads[$];
+  longint unsigned stale_returns = 0;
+  longint stale_delivered_at = -1;
+  longint stale_match_issued_at = -1;
 
   // Pair tracking
   bit pair_open = 0;
@@ -147,10 +156,13 @@ module aq_array_model
     longint due;
     logic [DATA_W-1:0] data;
     logic [PAR_W-1:0] par;
-    logic [TAG_W-1:0] tag;
+    logic [PORT_TAG_W-1:0] tag;
     bit drop;
+    bit stale;
+    longint issued;
   } rd_return_t;
   rd_return_t return_queue[$];
+  rd_return_t held_returns[$];
 
   // Log of every RD handshake and every return, read by the scoreboard
   typedef struct {
@@ -158,7 +170,7 @@ module aq_array_model
     int bank;
     int row;
     int col;
-    logic [TAG_W-1:0] tag;
+    logic [PORT_TAG_W-1:0] tag;
     logic [DATA_W-1:0] data;
     logic [PAR_W-1:0] par;
     bit reread;
@@ -250,8 +262,10 @@ module aq_array_model
     drop_reads.delete();
     parity_reads.delete();
     tag_reads.delete();
+    generation_reads.delete();
     late_reads.delete();
     spurious_cycles.delete();
+    stale_reads.delete();
     hang_returns_from = -1;
     hang_row_from = -1;
     hang_col_from = -1;
@@ -270,10 +284,11 @@ module aq_array_model
     return reads + writes;
   endfunction
 
-  // Call just before writing START
+  // Call just before writing START, with launched set when the channel will be started
   // The bank state, its timers and the returns still owed are kept, because the array does not
   // see the start: an ACT to a bank left open by the last test is a violation.
-  function automatic void start_test();
+  function automatic void start_test(bit launched = 1);
+    if (launched) generation = (generation + 1) % (1 << GEN_W);
     rd_issued = 0;
     errors = 0;
     started = 1;
@@ -303,6 +318,7 @@ module aq_array_model
     late_returns = 0;
     spurious_returns = 0;
     dropped_returns = 0;
+    stale_returns = 0;
     pairs = 0;
     broken_pairs = 0;
     first_command = -1;
@@ -763,6 +779,19 @@ module aq_array_model
     return memory.num();
   endfunction
 
+  function automatic logic [PORT_TAG_W-1:0] current_tag(int unsigned issue);
+    return {GEN_W'(generation), TAG_W'(issue)};
+  endfunction
+
+  // Position of the outstanding read of the current test that a held return can shadow
+  function automatic int stale_match(logic [PORT_TAG_W-1:0] tag);
+    if (tag[PORT_TAG_W-1:TAG_W] == GEN_W'(generation)) return -1;
+    foreach (return_queue[i])
+      if (!return_queue[i].drop && !return_queue[i].stale && return_queue[i].tag == current_tag(tag[TAG_W-1:0]))
+        return i;
+    return -1;
+  endfunction
+
   function automatic bit in_list(ref int list[$], input int value);
     foreach (list[i]) if (list[i] == value) return 1;
     return 0;
@@ -960,8 +989,10 @@ module aq_array_model
       // The array keeps its open rows through the engine's reset
       prea_since_reset = 0;
       last_reset = cycle;
+      generation = 0;
       pair_open = 0;
       return_queue.delete();
+      held_returns.delete();
       o_row_ready <= 0;
       o_col_ready <= 0;
       o_rd_valid  <= 0;
@@ -1032,14 +1063,20 @@ module aq_array_model
         end else begin
           rd_return_t  entry;
           port_event_t event_entry;
-          if (i_col_tag != TAG_W'(rd_issued))
-            violation($sformatf("RD tag %0d, expected %0d", i_col_tag, TAG_W'(rd_issued)));
+          if (i_col_tag != current_tag(rd_issued))
+            violation($sformatf("RD tag %0d:%0d, expected %0d:%0d", i_col_tag[PORT_TAG_W-1:TAG_W],
+                                i_col_tag[TAG_W-1:0], generation, TAG_W'(rd_issued)));
           entry.data = column_read(int'(i_col_bank), bank_row[int'(i_col_bank)], int'(i_col_addr));
           if (storm) entry.data = ~entry.data;
           entry.par = byte_parity(entry.data);
           if (in_list(parity_reads, int'(rd_issued))) entry.par[0] = !entry.par[0];
           entry.tag = i_col_tag;
-          if (in_list(tag_reads, int'(rd_issued))) entry.tag = entry.tag + 7'd1;
+
+          // Corrupt the issue number (bits 6 to 0) or the generation (bit 7) of the returned tag
+          if (in_list(tag_reads, int'(rd_issued))) entry.tag[TAG_W-1:0] = entry.tag[TAG_W-1:0] + 1;
+          if (in_list(generation_reads, int'(rd_issued))) entry.tag[TAG_W] = !entry.tag[TAG_W];
+          entry.stale = in_list(stale_reads, int'(rd_issued));
+          entry.issued = cycle;
           entry.nominal = cycle + rd_latency;
           entry.due = entry.nominal;
           if (late_reads.exists(int'(rd_issued))) entry.due += late_reads[int'(rd_issued)];
@@ -1132,12 +1169,46 @@ module aq_array_model
       // Return for the next cycle
       begin
         bit sent;
+        int match;
         sent = 0;
-        while (return_queue.size() > 0 && return_queue[0].drop && return_queue[0].due <= cycle + 1) begin
-          void'(return_queue.pop_front());
-          dropped_returns++;
+        while (return_queue.size() > 0 && (return_queue[0].drop || return_queue[0].stale) &&
+               return_queue[0].due <= cycle + 1) begin
+          rd_return_t entry;
+          entry = return_queue.pop_front();
+          if (entry.stale) held_returns.push_back(entry);
+          else dropped_returns++;
         end
-        if (return_queue.size() > 0 && return_queue[0].due <= cycle + 1) begin
+
+        // A held return goes out as soon as a read of a later test with the same issue bits is
+        // outstanding, ahead of that read's own return
+        match = held_returns.size() > 0 ? stale_match(held_returns[0].tag) : -1;
+        if (match >= 0 && (return_queue[match].due <= cycle + 1 || !(return_queue.size() > 0 &&
+                                                                     return_queue[0].due <= cycle + 1))) begin
+          rd_return_t  entry;
+          port_event_t event_entry;
+          entry = held_returns.pop_front();
+          o_rd_valid <= 1;
+          o_rd_data  <= entry.data;
+          o_rd_par   <= entry.par;
+          o_rd_tag   <= entry.tag;
+          stale_returns++;
+          stale_delivered_at = cycle + 1;
+          stale_match_issued_at = return_queue[match].issued;
+          if (keep_log) begin
+            event_entry = '{
+                cycle: cycle + 1,
+                bank: -2,
+                row: 0,
+                col: 0,
+                tag: entry.tag,
+                data: entry.data,
+                par: entry.par,
+                reread: 0
+            };
+            return_log.push_back(event_entry);
+          end
+          sent = 1;
+        end else if (return_queue.size() > 0 && return_queue[0].due <= cycle + 1) begin
           rd_return_t  entry;
           port_event_t event_entry;
           entry = return_queue.pop_front();
@@ -1167,7 +1238,7 @@ module aq_array_model
           o_rd_valid <= 1;
           o_rd_data  <= '1;
           o_rd_par   <= byte_parity('1);
-          o_rd_tag   <= TAG_W'(rd_issued + 64);
+          o_rd_tag   <= current_tag(rd_issued + 64);
           spurious_returns++;
           if (keep_log) begin
             event_entry = '{
@@ -1175,7 +1246,7 @@ module aq_array_model
                 bank: -1,
                 row: 0,
                 col: 0,
-                tag: TAG_W'(rd_issued + 64),
+                tag: current_tag(rd_issued + 64),
                 data: '1,
                 par: byte_parity('1),
                 reread: 0

@@ -21,18 +21,18 @@ module aq_scoreboard
     input logic     [BANK_W-1:0] i_col_bank,
     input logic     [ COL_W-1:0] i_col_addr,
     input logic     [DATA_W-1:0] i_col_wdata,
-    input logic     [ TAG_W-1:0] i_col_tag,
+    input logic     [PORT_TAG_W-1:0] i_col_tag,
     input logic                  i_col_pair,
     input logic                  i_rd_valid,
     input logic     [DATA_W-1:0] i_rd_data,
     input logic     [ PAR_W-1:0] i_rd_par,
-    input logic     [ TAG_W-1:0] i_rd_tag
+    input logic     [PORT_TAG_W-1:0] i_rd_tag
 );
 
   // Outstanding read as the comparator sees it
   typedef struct {
     longint issue;
-    logic [TAG_W-1:0] tag;
+    logic [PORT_TAG_W-1:0] tag;
     logic [DATA_W-1:0] expected;
     bit compare;
     bit reread_ok;
@@ -92,6 +92,8 @@ module aq_scoreboard
   longint unsigned parity_errors = 0;
   longint unsigned late = 0;
   longint unsigned spurious = 0;
+  longint unsigned stale = 0;
+  int unsigned generation = 0;
   longint unsigned intermittent = 0;
   longint unsigned rereads = 0;
   longint unsigned reread_issues = 0;
@@ -122,8 +124,10 @@ module aq_scoreboard
     if (!quiet && errors <= 20) $display("ERROR sb ch%0d cycle %0d: %s", CHANNEL, cycle, text);
   endfunction
 
+  // launched is set when the channel will see the start, which advances the tag generation
   function automatic void start(aq_ref_model model, int unsigned reread, int unsigned latency,
-                                int unsigned timeout);
+                                int unsigned timeout, bit launched = 1);
+    if (launched) generation = (generation + 1) % (1 << GEN_W);
     reference = model;
     reread_count = reread;
     rd_latency = latency;
@@ -143,6 +147,7 @@ module aq_scoreboard
     parity_errors = 0;
     late = 0;
     spurious = 0;
+    stale = 0;
     intermittent = 0;
     rereads = 0;
     reread_issues = 0;
@@ -341,6 +346,12 @@ module aq_scoreboard
     bit parity_bad;
     longint age;
 
+    // A return of another generation is stale, spurious and never compared
+    if (i_rd_tag[PORT_TAG_W-1:TAG_W] != GEN_W'(generation)) begin
+      spurious++;
+      stale++;
+      return;
+    end
     if (error != CERR_NONE || outstanding.size() == 0) begin
       spurious++;
       return;
@@ -489,6 +500,7 @@ module aq_scoreboard
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
+      generation = 0;
       outstanding.delete();
       classing.delete();
       pair_partner_due = 0;

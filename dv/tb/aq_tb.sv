@@ -35,11 +35,11 @@ module aq_tb;
   logic [CHANNELS-1:0][BANK_W-1:0] col_bank;
   logic [CHANNELS-1:0][COL_W-1:0] col_addr;
   logic [CHANNELS-1:0][DATA_W-1:0] col_wdata;
-  logic [CHANNELS-1:0][TAG_W-1:0] col_tag;
+  logic [CHANNELS-1:0][PORT_TAG_W-1:0] col_tag;
   logic [CHANNELS-1:0] rd_valid;
   logic [CHANNELS-1:0][DATA_W-1:0] rd_data;
   logic [CHANNELS-1:0][PAR_W-1:0] rd_par;
-  logic [CHANNELS-1:0][TAG_W-1:0] rd_tag;
+  logic [CHANNELS-1:0][PORT_TAG_W-1:0] rd_tag;
 
   // Repair and fuse ports
   logic rep_shift, rep_update;
@@ -490,11 +490,14 @@ module aq_tb;
              ));
       if (passes) reference.expand();
       for (int ch = 0; ch < CHANNELS; ch++) begin
-        `AQ_ON_CHANNEL(ch, array.start_test())
+        bit launched;
+        launched = passes && cfg.chan_enable[ch];
+        `AQ_ON_CHANNEL(ch, array.start_test(launched))
         if (cfg.chan_enable[ch]) begin
-          `AQ_ON_CHANNEL(ch, board.start(reference, cfg.reread, cfg.rd_latency, cfg.rd_timeout))
+          `AQ_ON_CHANNEL(ch, board.start(reference, cfg.reread, cfg.rd_latency, cfg.rd_timeout,
+                                         launched))
         end else begin
-          `AQ_ON_CHANNEL(ch, board.start(null, cfg.reread, cfg.rd_latency, cfg.rd_timeout))
+          `AQ_ON_CHANNEL(ch, board.start(null, cfg.reread, cfg.rd_latency, cfg.rd_timeout, 0))
         end
       end
       note($sformatf(

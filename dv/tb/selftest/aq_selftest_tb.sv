@@ -60,11 +60,11 @@ module aq_selftest_tb;
   logic [BANK_W-1:0] col_bank = '0;
   logic [COL_W-1:0] col_addr = '0;
   logic [DATA_W-1:0] col_wdata = '0;
-  logic [TAG_W-1:0] col_tag = '0;
+  logic [PORT_TAG_W-1:0] col_tag = '0;
   logic rd_valid;
   logic [DATA_W-1:0] rd_data;
   logic [PAR_W-1:0] rd_par;
-  logic [TAG_W-1:0] rd_tag;
+  logic [PORT_TAG_W-1:0] rd_tag;
 
   aq_array_model #(
       .CHANNEL(0)
@@ -156,7 +156,7 @@ module aq_selftest_tb;
     col_addr  = COL_W'(col);
     col_wdata = data;
     col_pair  = pair;
-    col_tag   = TAG_W'(drv_tag);
+    col_tag   = {GEN_W'(array.generation), TAG_W'(drv_tag)};
     do tick(); while (!col_taken);
     col_valid = 0;
     col_pair  = 0;
@@ -384,7 +384,7 @@ module aq_selftest_tb;
   // Timing rule violations must each be flagged once
   task automatic test_violations();
     int errors_before;
-    array.start_test();
+    array.start_test(0);
     array.errors = 0;
     array.quiet  = 1;
     board.active = 0;
@@ -410,13 +410,19 @@ module aq_selftest_tb;
     column_command(0, 1, 0, '0, 0);
     check(array.errors == errors_before + 1, "RD to a precharged bank flagged");
     errors_before = array.errors;
-    col_tag = 7'd99;
+    col_tag = {GEN_W'(array.generation), 7'd99};
     col_valid = 1;
     col_write = 0;
     col_bank = 0;
     do tick(); while (!col_taken);
     col_valid = 0;
     check(array.errors == errors_before + 1, "wrong RD tag flagged");
+    errors_before = array.errors;
+    col_tag = {GEN_W'(array.generation + 1), TAG_W'(array.rd_issued)};
+    col_valid = 1;
+    do tick(); while (!col_taken);
+    col_valid = 0;
+    check(array.errors == errors_before + 1, "RD tag of another generation flagged");
     errors_before = array.errors;
     repeat (8) tick();
     row_command(ROW_REF, 0, 0);
@@ -430,7 +436,7 @@ module aq_selftest_tb;
     check(array.errors >= errors_before + 1, "row and column to one bank in one cycle flagged");
 
     // Start a run five cycles after the last handshake, inside the start gap of tRFC alone
-    array.start_test();
+    array.start_test(0);
     repeat (4) tick();
     errors_before = array.errors;
     row_command(ROW_PREA, 0, 0);
@@ -484,6 +490,18 @@ module aq_selftest_tb;
     repeat (20) tick();
     check(board.spurious == 1 && board.error == CERR_NONE,
           "return with no read outstanding is spurious");
+
+    array.stale_reads = '{5};
+    begin_run(model, 0);
+    drive_stream(model);
+    array.stale_reads.delete();
+    check(array.held_returns.size() == 1, "return held past the end of its run");
+    begin_run(model, 0);
+    drive_stream(model);
+    check(array.stale_returns == 1 && board.stale == 1 && board.spurious == 1 &&
+            board.error == CERR_NONE && board.errors == 0 && board.records.size() == 0 &&
+            array.stale_delivered_at - array.stale_match_issued_at <= array.rd_latency,
+          "stale return under the issue bits of an outstanding read is spurious, not compared");
   endtask
 
   // Backpressure and a broken pair
