@@ -355,6 +355,100 @@ task automatic test_isolate_count();
   end
 endtask
 
+// A read of one test returns in the next one, under the issue bits of a read outstanding there
+// Channel 0 holds back the return of the last read of a test, which times out. The return comes
+// well after the settle window, while the next test's read with the same issue bits waits for its
+// own return. It must be counted as spurious and never compared, so the next test is exact.
+task automatic test_stale_return();
+  tb_cfg_t c = default_cfg();
+  logic [31:0] value;
+  longint unsigned spurious;
+  longint unsigned stale;
+  longint delivered;
+  longint matched;
+  int held;
+  int reads;
+
+  c.rd_timeout = 64;
+  configure(c);
+  clear_arrays();
+  for (int ch = 0; ch < CHANNELS; ch++) inject_march_faults(ch);
+  code.delete();
+  element(code, short_region(), '{w0()});
+  element(code, short_region(), '{r0()});
+  finish(code);
+  load_program(code);
+  reads = 2 * (short_region().row_hi + 1) * (1 << cfg.col_bits);
+  note($sformatf("ch0 holds back the return of read %0d, the last of the test", reads - 1));
+  g_chan[0].array.stale_reads = '{reads - 1};
+  start_test();
+  wait_idle(300_000);
+  repeat (20) @(posedge clk);
+  check_channel(0, int'(CH_ERROR));
+  for (int ch = 1; ch < CHANNELS; ch++) check_channel(ch);
+  `AQ_GET(0, held, array.held_returns.size())
+  expect_equal(held, 1, "returns held back by ch0");
+
+  note("March C- at once, its read with the same issue bits is outstanding when the return comes");
+  g_chan[0].array.stale_reads.delete();
+  code.delete();
+  march_c_minus(code, short_region());
+  load_program(code);
+  start_test();
+  run_and_check(300_000, 1);
+  `AQ_GET(0, stale, array.stale_returns)
+  `AQ_GET(0, delivered, array.stale_delivered_at)
+  `AQ_GET(0, matched, array.stale_match_issued_at)
+  expect_equal(stale, 1, "stale returns delivered by ch0");
+  note($sformatf("ch0: stale return in cycle %0d, %0d cycles after the RD with the same issue bits",
+                 delivered, delivered - matched));
+  if (delivered - matched > c.rd_latency)
+    fail("the RD with the same issue bits had returned before the stale return");
+  reg_read64(REG_CHAN_BASE + CH_SPURIOUS_LO, spurious);
+  expect_equal(spurious, 1, "ch0 CH_SPURIOUS");
+  reg_read(REG_CHAN_BASE + CH_STATUS, value);
+  expect_equal(value[6:4], CERR_NONE, "ch0 error code");
+endtask
+
+// One corrupted return tag per channel, in the issue number or in the generation
+// A wrong issue number raises CERR_TAG at that return. A wrong generation makes the return stale,
+// so it is counted as spurious and the next return, which is not the head's, raises CERR_TAG. On
+// the test's last read nothing follows, so the head times out instead.
+task automatic test_tag_flip();
+  tb_cfg_t c = default_cfg();
+  logic [31:0] value;
+  int reads = 0;
+  int flipped[CHANNELS];
+  int expected_error[CHANNELS];
+
+  c.rd_timeout = 64;
+  configure(c);
+  clear_arrays();
+  code.delete();
+  march_c_minus(code, short_region());
+  load_program(code);
+  start_test();
+  foreach (reference.ops[i]) reads += (reference.ops[i].kind == OPK_READ);
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    flipped[ch] = (ch == 2) ? reads - 1 : 100 + ch;
+    expected_error[ch] = (ch == 2) ? int'(CERR_READ_TIMEOUT) : int'(CERR_TAG);
+    if (ch == 0) `AQ_ON_CHANNEL(ch, array.tag_reads = '{flipped[ch]})
+    else `AQ_ON_CHANNEL(ch, array.generation_reads = '{flipped[ch]})
+    note($sformatf("ch%0d: read %0d of %0d returns with a wrong %s", ch, flipped[ch], reads,
+                   (ch == 0) ? "issue number" : "generation"));
+  end
+  wait_idle(300_000);
+  repeat (20) @(posedge clk);
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    sb_counts_t counts;
+    longint unsigned stale;
+    check_channel(ch, int'(CH_ERROR));
+    reg_read(REG_CHAN_BASE + 16'(ch * CHAN_WINDOW) + CH_STATUS, value);
+    expect_equal(value[6:4], expected_error[ch], $sformatf("ch%0d error code", ch));
+    `AQ_GET(ch, stale, board.stale)
+    expect_equal(stale, (ch == 0) ? 0 : 1, $sformatf("ch%0d stale returns in the prediction", ch));
+  end
+endtask
 
 task automatic run_port_test(string name, output bit found);
   found = 1;
@@ -363,6 +457,8 @@ task automatic run_port_test(string name, output bit found);
     "timing_lowered": test_timing_change(0);
     "abort_at_end": test_abort_at_end();
     "isolate_count": test_isolate_count();
+    "stale_return": test_stale_return();
+    "tag_flip": test_tag_flip();
     default: found = 0;
   endcase
 endtask
