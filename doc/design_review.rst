@@ -354,7 +354,10 @@ list.
      - The registers section was right. The channel ends done or aborted,
        depending on whether it still runs when the abort reaches it, and the
        test ends normally. The interface and dispatcher sections say so.
-     - No test of the meeting cycle has been written.
+     - Top-level ``abort_at_end``: ABORT written in each of 29 cycles around
+       the end of a March C- on every channel. Every run ends normally, each
+       channel ends aborted up to one cycle and done from the next, and the
+       records and counters are exact.
    * - DR-27
      - The isolation cycle is not given from the port, so the ``CH_HUNG``
        timing cannot be checked exactly.
@@ -364,8 +367,11 @@ list.
        at the port.
      - Dispatcher bench (isolation exactly at the limit, unchanged) and
        scheduler bench (``o_blocked`` one cycle after the port, commands gone
-       one cycle after ``i_isolate``). The chained count from the port has
-       not been checked in one test.
+       one cycle after ``i_isolate``). Top-level ``isolate_count``: L - 1
+       blocked cycles do not isolate, a command accepted in p + L + 1 is the
+       last one presented, a command refused for good is withdrawn in
+       p + L + 2, and CH_STATUS turns ``CH_HUNG`` within the read window
+       around p + L + 3, which a register read cannot narrow to one cycle.
    * - DR-28
      - The crossing proof assumes TCK at 4 to 6 ``clk`` cycles and register
        answers within 8 cycles, while the product runs TCK at 8 and a window

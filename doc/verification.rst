@@ -67,19 +67,43 @@ Every handshake is checked against these rules of the Array port section:
 tRCD, tRAS, tRP, tWR and tRFC distances, ACT only to a precharged bank,
 column commands only to an open bank, REF only with every bank precharged,
 the lane rules for the same cycle, the RD tag sequence, the refresh cadence,
-the pair contract and no command during a pause. The bank state and its
-timers are kept across tests and engine resets, because the array sees
-neither, so an ACT to a bank that the last test left open is caught. The
-first command after a reset, and the first of a test that starts with a bank
-open, must be a PREA. Two REFs with no column command between them are a
-violation when a column command follows later in the same test, unless the
-interval held a pause, a refused command or a cycle in which the channel
-waited for the lockstep enable. The testbench takes that wait from the
-dispatcher's ``o_ch_adv_en`` and ``i_ch_room`` (instance ``u_disp``),
-because an operation FIFO that the enable leaves empty looks at the array
-port like a channel with nothing to do. A rule that fails is reported
-with the channel and cycle and counted, and every top-level test requires
-the count to be zero.
+the pair contract and no command during a pause. The bank state and the
+cycle of every bank's last ACT, PRE and WR, of the last PREA and of the last
+REF are kept across tests and engine resets, because the array sees
+neither. Every distance is checked with the values of the test in which the
+later command is handshaked, so a distance from a command of an earlier test
+or from before a reset is checked like any other, and an ACT to a bank that
+the last test left open is caught. The first command after a reset, and the
+first of a test that starts with a bank open, must be a PREA. The first
+command of every test must also keep the start gap. It may be handshaked no
+earlier than the largest of the five distances of the new test after the last
+handshake on either lane, or after the last cycle of an engine reset when
+that is later.
+
+The RD tag sequence expects issue numbers from 0 modulo 128 in each test,
+under the test generation in bits 10 to 7. The testbench advances the
+generation by one modulo 16 at every START that reaches the channel (an
+accepted program with the channel enabled), so it is 1 in the first test
+after a reset, and it skips no test although a test without RDs shows none
+at the port. Reset clears it.
+
+Two REFs with no column command between them are a violation when a column
+command follows later in the same test, unless the interval held a pause or
+the channel stalled long enough to use up the room that the refresh interval
+leaves. A stall is a cycle before the refresh falls due in which the channel
+waited for the lockstep enable or presented a command without ready. Each
+stall delays the next column command by at most one cycle, because the
+sequencer emits one operation a cycle and only while the enable is high, and
+a refused command holds its lane for the cycle. The room is
+tREFI - tRFC - tRCD - 8 cycles, where the 8 cycles cover the path from the
+enable to a presented ACT. Every interval from the first REF of a test on is
+checked, and the model counts the intervals checked and those that the
+stalls excused. The testbench takes the wait from the dispatcher's
+``o_ch_adv_en`` and ``i_ch_room`` (instance ``u_disp``) in one place, the
+``g_lockstep_wait`` block of ``aq_tb``, because an operation FIFO that the
+enable leaves empty looks at the array port like a channel with nothing to
+do. A rule that fails is reported with the channel and cycle and counted,
+and every top-level test requires the count to be zero.
 
 The scoreboard checks the pauses against the reference stream. At the PREA
 of a pause every read must have returned and every failing word must have
@@ -99,9 +123,17 @@ bound is only checked between two REFs.
 Ready on either lane can be randomized with a percentage. The partner of a
 pair is always accepted in the cycle after the first unless a broken pair is
 injected. The read return path can drop a return, delay it, flip a parity
-bit, corrupt a tag, stop returning from a given read on, and send a
-spurious return at a given cycle. Either lane can be held not ready from a
-given cycle to hang the channel.
+bit, stop returning from a given read on, and send a spurious return at a
+given cycle. It can corrupt a returned tag in either field. One plus the
+issue number (bits 6 to 0) raises ``CERR_TAG`` at that return, and bit 7
+flipped makes the return stale, so it is counted as spurious and the next
+return raises ``CERR_TAG``, or the head times out when no return follows. It
+can also hold a read's return past the end of its test and deliver it in the
+next test, in the first free return cycle once a read with the same issue
+number is outstanding there. Either lane can be held not ready from a given
+cycle to hang the channel, and the column lane can be refused for an exact
+number of cycles counted from the first command it presents after a given
+cycle.
 
 Fault classes
 ~~~~~~~~~~~~~
@@ -242,8 +274,10 @@ column handshake against the next operation, including the write data and
 the pair flag. A RD to a word that is waiting for its re-reads, issued after
 the word's report cycle, is taken as a re-read. The scoreboard then applies
 the comparator rules of the Fail logging section to the actual returns
-(tag, age, late, parity, timeout and spurious), so it predicts every record
-with its class, and every counter, in the order the logger receives them.
+(generation, tag, age, late, parity, timeout and spurious), so it predicts
+every record with its class, and every counter, in the order the logger
+receives them. A return whose generation differs from the test's is stale.
+It is counted as spurious and never compared.
 At the end of a test the testbench compares the channel status, every
 counter, the steps, every record of the fail FIFO in order, the histograms
 and the global failing-bit count.
@@ -428,8 +462,10 @@ Tests
      - March C- on every channel in lockstep at the least accepted refresh
        interval, first with random backpressure on every channel, then with
        channel 0 ready a quarter of the time. Every record and counter is
-       exact and every channel issues at least 10 REFs. The test prints the
-       refresh intervals that the lockstep wait exempted
+       exact, every channel issues at least 10 REFs, and every refresh
+       interval after the first REF is checked for progress. The test prints
+       how many intervals had no column command because stalls used up
+       their room
      - Lockstep mode with refresh
    * - ``end_then_start``, ``abort_then_start``
      - March C- on every channel ends normally or by ABORT, every bank is
@@ -448,6 +484,52 @@ Tests
        channel ends in error, no return of the test is still owed when the
        engine is idle, and a test started at once runs clean
      - DR-19
+   * - ``timing_raised``
+     - Short tests on every channel at the least accepted refresh interval,
+       each followed at once by a test with one of tRCD, tRP, tRAS and tWR
+       raised to 63 or tRFC raised to 900. The first command of the new test
+       must keep the start gap of the new values and come no more than 3
+       cycles after the later of the gap's end and the START latency that
+       was measured with no gap in force. The engine takes about 180 cycles
+       from the last handshake of a test to the first command of the next,
+       so only tRFC can hold that command, and the test requires that it
+       does
+     - Start gap, DR-33
+   * - ``timing_lowered``
+     - As ``timing_raised``, with each value lowered from that setting back
+       to the default. After tRFC 900 the first command must come with the
+       START latency, long before the old start gap would end
+     - Start gap
+   * - ``stale_return``
+     - Channel 0 holds back the return of the last read of a test, which
+       ends in ``CERR_READ_TIMEOUT``. A March C- started at once gets that
+       return while its read with the same issue number is outstanding. The
+       return counts in CH_SPURIOUS, the channel ends done without an error,
+       and every record and counter is exact
+     - Tag generation, DR-32
+   * - ``tag_flip``
+     - One corrupted return tag per channel. A wrong issue number on
+       channel 0 raises ``CERR_TAG`` at that return. A wrong generation is
+       counted as spurious, and the next return raises ``CERR_TAG``, or the
+       read times out when it was the last of the test (channel 2)
+     - DR-35
+   * - ``abort_at_end``
+     - March C- on every channel at full ready, with ABORT written in each of
+       the 29 cycles from 14 before to 14 after the last handshake of the
+       test. Every run must end with TEST_DONE, without CHECK_FAIL or
+       CHAN_ERROR, and with every channel in CHAN_ENDED. Each channel ends
+       aborted up to some cycle and done from the next on, both outcomes
+       occur, and every record and counter is exact
+     - DR-26
+   * - ``isolate_count``
+     - Hang limit 40. The last channel's column lane is refused from its
+       first blocked cycle p for 39 cycles, for 41 cycles and for good. 39
+       cycles do not isolate. After 41 the command is accepted in p + 41 and
+       nothing is presented later, and refused for good it is last presented
+       in p + 41. CH_STATUS, read back to back, must show ``CH_RUNNING`` in
+       every read that returns by p + 43 and ``CH_HUNG`` in every read called
+       from p + 42 on
+     - DR-27
    * - ``storm``
      - Every bit of every channel fails on every read, with exact counters,
        FIFO overflow and histograms
