@@ -449,6 +449,61 @@ module aq_selftest_tb;
     array.return_queue.delete();
   endtask
 
+  // Refresh progress: two REFs without a column command between them, excused only by stalls
+  // that use up the room of the interval (tREFI 40, so 22 cycles)
+  task automatic refresh_interval(int stall_cycles, ref longint last_ref);
+    wait_for(now + array.t_rfc);
+    open_row(0, 1);
+    wait_for(drv_act[0] + array.t_rcd);
+    column_command(1, 0, 0, '0, 0);
+    drv_wr[0] = now;
+    wait_for(later(drv_act[0] + array.t_ras, drv_wr[0] + array.t_wr));
+    row_command(ROW_PRE, 0, 0);
+    drv_pre[0]  = now;
+    drv_open[0] = 0;
+    wait_for(last_ref + 42);
+    row_command(ROW_REF, 0, 0);
+    last_ref = now;
+    array.lockstep_wait = stall_cycles > 0;
+    repeat (stall_cycles) tick();
+    array.lockstep_wait = 0;
+    wait_for(last_ref + 42);
+    row_command(ROW_REF, 0, 0);
+    last_ref = now;
+  endtask
+
+  task automatic test_refresh_progress();
+    int errors_before;
+    longint last_ref;
+    array.start_test(0);
+    array.quiet = 1;
+    board.active = 0;
+    array.t_refi = 40;
+    open_run();
+    wait_for(now + array.t_rp);
+    row_command(ROW_REF, 0, 0);
+    last_ref = now;
+
+    errors_before = array.errors;
+    refresh_interval(0, last_ref);
+    refresh_interval(30, last_ref);
+    check(array.errors == errors_before + 1, "interval without a column command or a stall flagged");
+    errors_before = array.errors;
+    refresh_interval(10, last_ref);
+    check(array.errors == errors_before && array.intervals_stalled == 1,
+          "interval whose stalls use up the room excused");
+    refresh_interval(0, last_ref);
+    check(array.errors == errors_before + 1, "interval with stalls below the room flagged");
+    check(array.intervals_checked == 8, "every interval after the first REF checked");
+
+    wait_for(now + array.t_rfc);
+    array.t_refi = 0;
+    array.quiet  = 0;
+    array.errors = 0;
+    board.active = 1;
+    repeat (20) tick();
+  endtask
+
   // Return faults against the comparator rules
   task automatic test_returns();
     aq_ref_model model = small_model();
@@ -590,6 +645,7 @@ module aq_selftest_tb;
     $display("-- array model and scoreboard");
     test_march_stuck();
     test_violations();
+    test_refresh_progress();
     test_returns();
     test_backpressure();
     test_retention();
