@@ -78,7 +78,9 @@ first of a test that starts with a bank open, must be a PREA. The first
 command of every test must also keep the start gap. It may be handshaked no
 earlier than the largest of the five distances of the new test after the last
 handshake on either lane, or after the last cycle of an engine reset when
-that is later.
+that is later. Note that after a reset the fuse load refuses START for 7,936
+cycles in the small build, longer than any start gap, so the gap is checked
+there but never decides the first command.
 
 The RD tag sequence expects issue numbers from 0 modulo 128 in each test,
 under the test generation in bits 10 to 7. The testbench advances the
