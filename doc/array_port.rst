@@ -479,11 +479,11 @@ Start and reset
 
 ``i_start`` clears the scheduler. It drops the window, clears the issue number
 of the tag counter, advances the tag generation, clears the write-hold table
-and restarts the refresh timer. The bank state, the start gap and the bank,
-tRFC and refresh-interval timers are kept, because they follow the handshakes
-at the port, which a start does not change. Nothing is presented at
-a start, because every way to end a test leaves both lanes empty. Operations
-are accepted from the cycle after ``i_start``.
+and restarts the refresh timer. The bank state, the start gap and the bank
+and tRFC timers are kept, because they follow the handshakes at the port,
+which a start does not change. Nothing is presented at a start, because
+every way to end a test leaves both lanes empty. Operations are accepted from
+the cycle after ``i_start``.
 
 If any bank is open at ``i_start``, which only an isolation leaves behind, or
 if no PREA has been handshaked since reset, the first command of the test is a

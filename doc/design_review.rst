@@ -416,3 +416,116 @@ list.
        and every original read of the six error scenarios ends released,
        recorded or discarded. Logger bench: the counter, its saturation and
        its clear.
+
+Review of the start-gap and tag-generation rules
+------------------------------------------------
+
+The start gap across a change of the timing registers and the test
+generation in the read tag were reviewed in the same way before their RTL
+was written, from the specification alone. Each case was worked cycle by
+cycle through the array port, comparator, interface, dispatcher and register
+sections. The rows below are the cases that failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-32
+     - Test k stops on a read timeout of its RD 3:5 (generation 3, issue
+       number 5), and the return lane settles. Test k+1 has RD 4:5 at the
+       head of the queue when the array, against its contract, returns tag
+       3:5. The array-port section counts that return as
+       spurious without an error. The comparator section was not changed. It
+       still takes the head's tag as the issue number modulo 128 and raises
+       ``CERR_TAG`` for any other tag, so the return is either compared as
+       the data of RD 4:5 (7-bit compare) or ends the channel in
+       ``CH_ERROR`` (11-bit compare). It keeps no generation of its own, and
+       the ``aq_sched`` and ``aq_cmp`` ports in the design section are still
+       ``TAG_W`` wide.
+     - high
+     - The comparator keeps its own generation, cleared by reset and
+       advanced by every ``i_start`` modulo 16, as the scheduler does. A
+       return whose tag bits 10 to 7 differ from it is stale. It is not
+       compared, raises no error, is not the return of any read (re-reads
+       included) and is counted as spurious. Acceptance and ``CERR_TAG``
+       look at tag bits 6 to 0 of the other returns only. ``i_start`` clears
+       the issue number and advances the generation. ``o_col_tag`` and
+       ``i_rd_tag`` are ``PORT_TAG_W`` wide, and ``rd_issue_t.tag`` keeps
+       ``TAG_W`` bits (bits 6 to 0). The comparator and design sections say
+       so.
+     - Not yet written. Comparator bench: a stale return with the head's
+       issue number, one between two re-read returns of a word in classing,
+       and one after a read-timeout error. Top-level: a return delayed past
+       the settle into a test started at once, with matching issue numbers.
+   * - DR-33
+     - Test k ends with a REF at cycle r under tRFC = 8. tRFC is then set to
+       1,000 and test k+1 starts at r + 300. A scheduler without the start
+       gap hands over its first ACT at r + 310, where the rule asks for
+       r + 1,000. The scheduler bench's checker keeps its timers across
+       tests "as the scheduler does", loaded with 8 at r, so it passes the
+       ACT. The same miss follows for tRP after a closing PREA, and for tRAS
+       and tWR before the PREA that opens a test after an isolation. No test
+       changes timing between back-to-back tests, and the ``sched_timing``
+       proof clears its reference clocks at a start.
+     - medium
+     - The bench checker keeps, across tests and resets, the bank state and
+       the handshake cycle of every bank's last ACT, PRE or PREA and WR and
+       of the last REF, and checks each distance with the values of the
+       test in which the later command is handshaked. The Scheduler bench
+       text says so. No change to the rule.
+     - Not yet written. Scheduler bench: each of the five values raised to
+       its maximum and lowered to 0 between back-to-back tests, after a test
+       that ends on a REF, on a closing PREA, and on an isolation with a
+       bank open after a WR, with the next start as early as the bench
+       allows. Top-level: tRFC raised between back-to-back tests.
+   * - DR-34
+     - A stale return arrives two cycles before ``i_start``. The array-port
+       section counts it in the counters of the test that ran last, but its
+       spurious event reaches the logger after the start has cleared the
+       compare pipeline and the counters, so it is lost or lands in the new
+       test, depending on the RTL. The generation that judges a return in
+       the cycle of ``i_start`` is not given either.
+     - low
+     - With s the cycle of ``i_start``, a return seen at the port in cycle p
+       is counted in the ending test's counters when p + 4 < s, is counted
+       nowhere when s - 4 <= p <= s, and is judged with the new generation
+       from p = s + 1 on. ``i_start`` drops the events still in the compare
+       pipeline and in the logger's input register. The Tags and read return
+       section and the comparator section say so.
+     - Not yet written. Comparator and logger benches: stale returns in
+       every cycle from s - 6 to s + 1.
+   * - DR-35
+     - A top-level test corrupts bit 8 of a return's tag to provoke
+       ``CERR_TAG``. Under the new rule that return is stale, is counted as
+       spurious, and ``CERR_TAG`` follows only at the next return, or
+       ``CERR_READ_TIMEOUT`` if the corrupted return was the test's last. The
+       verification section says only that the array model can corrupt a
+       tag, and its check of the RD tag sequence does not say how the
+       generation runs at the port, where it skips a test without RDs and
+       restarts after a reset.
+     - low
+     - The array model's tag corruption names the bits it flips. A flip in
+       bits 6 to 0 raises ``CERR_TAG`` at that return. A flip in bits 10 to 7
+       is counted as spurious and raises ``CERR_TAG`` at the next return, or
+       ``CERR_READ_TIMEOUT`` when none follows. The RD tag sequence check
+       expects issue numbers from 0 modulo 128 in each test and the
+       generation of the previous test plus one modulo 16, or 1 in the first
+       test after a reset. The verification section says so.
+     - Not yet written. Top-level tests with a flip in each field.
+   * - DR-36
+     - Two known issues in the README contradict the new rules once their
+       RTL is merged. One says that a return later than its timeout can meet
+       the next test's tags undetected, and the other that distances from
+       the previous test's commands keep the old timing values.
+     - low
+     - When the RTL is merged, the first known issue says that a return a
+       multiple of 16 tests late, or issued before an engine reset and
+       arriving in the test with the same generation, is treated as a
+       return of the current test. The second is removed, or names what
+       still has not run once DR-33's tests exist. No RTL change.
+     - A document change, no test.
