@@ -423,8 +423,9 @@ Review of the start-gap and tag-generation rules
 The start gap across a change of the timing registers and the test
 generation in the read tag were reviewed in the same way before their RTL
 was written, from the specification alone. Each case was worked cycle by
-cycle through the array port, comparator, interface, dispatcher and register
-sections. The rows below are the cases that failed.
+cycle through the array port, comparator, interface, dispatcher, register,
+repair, program and verification sections. The rows below are the cases
+that failed.
 
 .. list-table::
    :header-rows: 1
