@@ -23,11 +23,16 @@ reads in issue order, and the comparator checks each return against the oldest
 outstanding read, the head of the queue. A read is outstanding from the cycle
 after its issue cycle until its return is accepted.
 
-The queue does not store tags. The head's tag is its issue number modulo 128,
-counted from ``i_start``, which is the numbering the scheduler gives every RD.
-A return in port cycle p is accepted when the queue holds an outstanding read,
-its tag equals the head's tag, and its age (p minus the head's issue cycle) is
-at most ``i_cfg.rd_timeout``. An accepted return with an age above
+The queue does not store tags. The head's issue number is counted modulo 128
+from ``i_start``, which is the numbering the scheduler gives every RD in bits 6
+to 0 of the tag. The comparator keeps its own test generation, which reset
+clears and every ``i_start`` advances by one modulo 16, as the channel's
+scheduler does. A return in port cycle p whose tag bits 10 to 7 differ from the
+generation is stale. It is not compared, raises no error, is not the return of
+any read (re-reads included) and is counted as spurious. Any other return in
+port cycle p is accepted when the queue holds an outstanding read, its tag bits
+6 to 0 equal the head's issue number, and its age (p minus the head's issue
+cycle) is at most ``i_cfg.rd_timeout``. An accepted return with an age above
 ``i_cfg.rd_latency`` is late. A return earlier than the latency is accepted
 like one on time.
 
@@ -135,8 +140,8 @@ one cycle per event.
 Errors and stop
 ---------------
 
-Two conditions stop the comparator. A return in port cycle p whose tag is not
-the head's tag, while a read is outstanding and the head has not timed out,
+Two conditions stop the comparator. A return in port cycle p that is not
+stale and whose tag bits 6 to 0 are not the head's issue number, while a read is outstanding and the head has not timed out,
 raises ``CERR_TAG``. That return is not compared and not counted. If the head
 is outstanding and its age in port cycle p is above ``i_cfg.rd_timeout``, the
 timeout raises ``CERR_READ_TIMEOUT`` in that cycle whether or not a return
@@ -245,7 +250,12 @@ Start and reset
 ---------------
 
 ``i_start`` clears the queue, classing, the pipeline, the credit and the
-error, so the tags of the new test start at 0. ``o_rd_room`` is high in the
+error, and advances the generation, so the issue numbers of the new test start
+at 0. With s the cycle of ``i_start``, a return seen at the port in cycle p is
+counted in the ending test's counters when p + 4 < s and is counted nowhere
+when s - 4 <= p <= s, because the start drops the events still in the compare
+pipeline and in the logger's input register. From p = s + 1 on, returns are
+judged with the new generation. ``o_rd_room`` is high in the
 cycle after ``i_start``. Reset is synchronous, so from the second cycle of
 ``rst_n`` low every valid and pulse output of the comparator is low,
 ``o_rd_room`` included, and it stays low until the first ``i_start``.
