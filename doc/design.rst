@@ -292,3 +292,8 @@ scheduler reports ``o_ended``, for ``CH_ABORTED`` when it reports
 bound error or a comparator stop, and for ``CH_HUNG`` when the dispatcher
 isolates it. The analyzer is finalized once the comparator has settled, with
 ``i_complete`` set only for ``CH_DONE``.
+
+Every channel engine is the same module. ``aq_top`` drives its input
+``i_enabled`` from the channel's bit of ``chan_enable``, and the engine
+registers it with the rest of the configuration. A channel outside the mask
+reports ``CH_DISABLED`` whenever it is not running.

@@ -95,8 +95,9 @@ differs from ``rtl/``. Synthesis then gets the module as
 and drops the parameters of its instances. The timing reads the models beside
 the cell libraries, so the paths between the top and the channel engines are
 timed against the setup, hold and clock-to-output figures of the synthesized
-channel. One model serves every instance because ``CHANNEL`` only selects
-the channel's enable bit. The run stops at the netlist, because the flow's
+channel. One model serves every instance because every channel engine is
+the same module without parameters, and its enable bit comes in on the port
+``i_enabled``. The run stops at the netlist, because the flow's
 ``synth`` target loads it into OpenROAD, which needs a LEF view of every
 cell.
 

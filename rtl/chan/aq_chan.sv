@@ -2,12 +2,11 @@
 
 module aq_chan
   import aq_pkg::*;
-#(
-    parameter int unsigned CHANNEL = 0
-) (
+(
     input  logic                        clk,
     input  logic                        rst_n,
     input  cfg_t                        i_cfg,
+    input  logic                        i_enabled,
     input  logic          [BOUND_W-1:0] i_bound,
     input  logic                        i_start,
     input  logic                        i_abort,
@@ -61,6 +60,7 @@ module aq_chan
   localparam int unsigned ROOM_SLACK = 6;
 
   cfg_t cfg_r;
+  logic enabled_r;
   ch_state_e state_r;
   ch_state_e state_nxt;
   ch_state_e state_out_r;
@@ -138,7 +138,8 @@ module aq_chan
   // The configuration is static from START until the engine is idle again,
   // so each channel takes it through a register stage of its own.
   always_ff @(posedge clk) begin
-    cfg_r <= i_cfg;
+    cfg_r     <= i_cfg;
+    enabled_r <= i_enabled;
   end
 
   assign running  = (state_r == CH_RUNNING);
@@ -233,8 +234,7 @@ module aq_chan
     if (!rst_n) begin
       state_out_r <= CH_IDLE;
     end else begin
-      state_out_r <= (!cfg_r.chan_enable[CHANNEL] && (state_nxt != CH_RUNNING)) ?
-          CH_DISABLED : state_nxt;
+      state_out_r <= (!enabled_r && (state_nxt != CH_RUNNING)) ? CH_DISABLED : state_nxt;
     end
   end
 

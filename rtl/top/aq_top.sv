@@ -257,12 +257,11 @@ module aq_top
   );
 
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_chan
-    aq_chan #(
-        .CHANNEL(ch)
-    ) u_chan (
+    aq_chan u_chan (
         .clk(clk),
         .rst_n(core_rst_n),
         .i_cfg(cfg),
+        .i_enabled(cfg.chan_enable[ch]),
         .i_bound(bound),
         .i_start(ch_start[ch]),
         .i_abort(ch_abort[ch]),
