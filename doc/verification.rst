@@ -803,12 +803,12 @@ with and without the wrapper.
 
 Exclusions are listed in ``dv/cov/exclusions.tsv`` with their reason, as a
 file pattern and the text of the excluded lines. The simulation models of
-the memory macros are excluded. Four files are listed with ``no points``
+the memory macros are excluded. Three files are listed with ``no points``
 because Verilator places no line or branch point in them: ``aq_top`` and
 ``aq_access`` hold only instances, concurrent assertions and one continuous
-assignment, ``aq_ram_1rw`` only the instance of the tiling it selects, and
-``aq_clock_gate`` is instantiated by no unit of either build. The report
-fails if such a file gets a point, so the row must go when code is added.
+assignment, and ``aq_ram_1rw`` only the instance of the tiling it selects.
+The report fails if such a file gets a point, so the row must go when code
+is added.
 
 The cover points of the test plan are covergroups in modules of their own,
 each bound into one unit and observing only its ports and named signals.

@@ -1,7 +1,6 @@
 +define+AQ_BUILD_SMALL
 rtl/pkg/aq_pkg.sv
 rtl/agen/aq_agen_pkg.sv
-rtl/common/aq_clock_gate.sv
 rtl/common/aq_fifo.sv
 rtl/common/aq_ram_1r1w.sv
 rtl/common/aq_ram_1rw.sv

@@ -9,15 +9,14 @@ elaborate() {
   local build=$1
   local log="build/elab/${build}.log"
   echo "elab: yosys read_slang, $build build (log in $log)"
-  # Macro models are read for their ports only and then blackboxed. The
-  # latch check leaves out aq_clock_gate, whose enable latch is intended.
+  # Macro models are read for their ports only and then blackboxed.
   if ! TMPDIR=/tmp yosys -q -l "$log" -p "
       read_slang --top aq_top --keep-hierarchy -DSYNTHESIS -f rtl/aq_${build}.f -f rtl/aq_models.f;
       blackbox fakeram* fakeregfile*;
       hierarchy -check -top aq_top;
       proc;
       opt_clean;
-      select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr %% m:aq_clock_gate* %d;
+      select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr;
       flatten;
       opt_clean;
       check -assert;
