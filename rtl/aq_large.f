@@ -46,6 +46,9 @@ rtl/ra/aq_ra_front.sv
 rtl/disp/aq_disp.sv
 rtl/disp/aq_disp_reduce.sv
 rtl/repair/aq_repair.sv
+rtl/repair/aq_repair_chain.sv
+rtl/repair/aq_repair_fuse.sv
 rtl/repair/aq_repair_merge.sv
+rtl/repair/aq_repair_window.sv
 rtl/chan/aq_chan.sv
 rtl/top/aq_top.sv

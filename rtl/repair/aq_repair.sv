@@ -39,41 +39,21 @@ module aq_repair
   localparam int unsigned RECS_W = SPARES * REP_REC_W;
   localparam int unsigned LINE_W = RECS_W + 2 * SPARES;
   localparam int unsigned SPARE_W = 4;
-  localparam int unsigned BIT_CNT_W = 5;
-  localparam int unsigned ISSUE_W = CH_W + 1;
-  localparam logic [FUSE_TIMEOUT_W-1:0] FUSE_LOAD_TIMEOUT = 16'd1024;
 
-  typedef enum logic [4:0] {
-    RS_IDLE        = 5'd0,
-    RS_CHECK       = 5'd1,
-    RS_DECIDE      = 5'd2,
-    RS_M_BANK      = 5'd3,
-    RS_M_CHAN      = 5'd4,
-    RS_M_READ      = 5'd5,
-    RS_M_ENTRY     = 5'd6,
-    RS_M_WRITE     = 5'd7,
-    RS_C_LOAD      = 5'd8,
-    RS_C_SHIFT     = 5'd9,
-    RS_C_UPDATE    = 5'd10,
-    RS_C_DRAIN     = 5'd11,
-    RS_F_LINE      = 5'd12,
-    RS_F_LINE_DATA = 5'd13,
-    RS_F_RECORD    = 5'd14,
-    RS_WAIT_LOW    = 5'd15,
-    RS_WAIT_ACK    = 5'd16,
-    RS_FINISH      = 5'd17,
-    RS_F_WRITE     = 5'd18,
-    RS_L_WRITE     = 5'd19,
-    RS_L_QUIET     = 5'd20,
-    RS_L_CHAINS    = 5'd21
+  typedef enum logic [3:0] {
+    RS_IDLE     = 4'd0,
+    RS_CHECK    = 4'd1,
+    RS_DECIDE   = 4'd2,
+    RS_M_BANK   = 4'd3,
+    RS_M_CHAN   = 4'd4,
+    RS_M_READ   = 4'd5,
+    RS_M_ENTRY  = 4'd6,
+    RS_M_WRITE  = 4'd7,
+    RS_FUSE     = 4'd8,
+    RS_L_CHAINS = 4'd9,
+    RS_CHAIN    = 4'd10,
+    RS_FINISH   = 4'd11
   } rep_state_e;
-
-  typedef enum logic [1:0] {
-    WIN_IDLE = 2'd0,
-    WIN_RAM  = 2'd1,
-    WIN_DATA = 2'd2,
-    WIN_RESP = 2'd3
-  } win_state_e;
 
   // Command state
   rep_state_e state_r;
@@ -82,27 +62,27 @@ module aq_repair
   logic busy_r;
   logic done_r;
   logic done_flag_r;
+  logic loading_r;
+  logic load_fail_r;
   logic merge_this;
+  logic start_fuse;
+  logic start_chain;
+
+  // Result
   rep_err_e err_r;
   rep_err_e final_err_r;
   logic [7:0] err_ch_r;
   logic [7:0] err_bank_r;
   logic [SPARE_W-1:0] err_spare_r;
   logic skipped_r;
-  logic pass_r;
   logic [15:0] fuse_words_r;
-  logic loading_r;
-  logic load_fail_r;
 
-  // Iteration
+  // Merge iteration
   logic [CH_W-1:0] ch_r;
   logic [BANK_W-1:0] bank_r;
   logic [SPARE_W-1:0] spare_r;
-  logic [BIT_CNT_W-1:0] bit_r;
-  logic [ISSUE_W-1:0] issue_r;
-  logic capture_r;
-  logic [CH_W-1:0] capture_ch_r;
-  logic capture_line_valid_r;
+  bank_alloc_t alloc_r;
+  logic [BANK_W-1:0] alloc_bank_r;
 
   // Verdict check
   logic nc_found_r;
@@ -116,21 +96,21 @@ module aq_repair
   logic [BANK_W-1:0] first_nc;
   logic [BANK_W-1:0] first_ur;
 
-  // Records
+  // Line buffer and loaded records
   logic [LINES-1:0] line_valid_r;
   rep_rec_t [SPARES-1:0] line_r;
   logic [SPARES-1:0] pend_r;
   logic [SPARES-1:0] damaged_r;
-  logic [SPARES-1:0] word_done_r;
   logic [SPARES-1:0] line_changed;
-  logic line_wrote_r;
-  logic word_todo;
-  rep_rec_t fuse_record;
-  logic fuse_loadable;
-  logic fuse_damaged;
-  bank_alloc_t alloc_r;
+  logic line_fetch;
+  logic [LINE_AW-1:0] fetch_line;
+  logic line_store;
+  logic [LINE_AW-1:0] store_line;
+  logic [CH_W-1:0] store_ch;
+  logic [BANK_W-1:0] store_bank;
+  logic [CH_W-1:0] fuse_ch;
+  logic [BANK_W-1:0] fuse_bank;
   bank_used_t [CHANNELS-1:0][BANKS-1:0] used_r;
-  logic [BANK_W-1:0] alloc_bank_r;
 
   // Merge of one entry
   logic entry_valid;
@@ -139,29 +119,29 @@ module aq_repair
   logic [SPARE_ROW_CNT_W-1:0] line_rows;
   logic [SPARE_COL_CNT_W-1:0] line_cols;
 
-  // Chain
-  logic [CHANNELS-1:0][REP_REC_W-1:0] chain_buf_r;
-  logic shift_r;
-  logic update_r;
-  logic [CHANNELS-1:0] sdo_r;
-  logic [BANK_W-1:0] sdo_bank_r;
-  logic [SPARE_W-1:0] sdo_spare_r;
-  logic compare_r;
-  logic [CHANNELS-1:0] miscompare_r;
-  logic [BANK_W-1:0] compare_bank_r;
-  logic [SPARE_W-1:0] compare_spare_r;
-  logic [CH_W-1:0] first_miscompare;
+  // Fuse sequencer
+  logic fuse_done;
+  logic fuse_ram_en;
+  logic fuse_ram_we;
+  logic [LINE_AW-1:0] fuse_line;
+  logic [SPARE_W-1:0] fuse_spare;
+  logic fuse_fetch;
+  logic fuse_store;
+  logic fuse_loaded;
+  rep_rec_t fuse_record;
+  logic fuse_damaged;
+  logic fuse_programmed;
+  logic fuse_mismatch;
+  logic fuse_timeout;
 
-  // Fuse handshake
-  logic fuse_req_r;
-  logic fuse_write_r;
-  logic [FUSE_AW-1:0] fuse_addr_r;
-  logic [FUSE_DW-1:0] fuse_wdata_r;
-  logic [FUSE_TIMEOUT_W-1:0] wait_r;
-  logic [FUSE_TIMEOUT_W-1:0] quiet_r;
-  logic wait_expired;
-  logic load_expired;
-  logic hs_timeout;
+  // Chain shifter
+  logic chain_done;
+  logic chain_ram_en;
+  logic [LINE_AW-1:0] chain_ram_addr;
+  logic chain_miscompare;
+  logic [CH_W-1:0] chain_err_ch;
+  logic [BANK_W-1:0] chain_err_bank;
+  logic [SPARE_W-1:0] chain_err_spare;
 
   // RAM port
   logic ram_en;
@@ -177,28 +157,13 @@ module aq_repair
   logic [SPARES-1:0] ram_damaged;
 
   // Window
-  win_state_e win_state_r;
-  logic [SPARE_W-1:0] sel_spare_r;
-  logic [3:0] sel_bank_r;
-  logic [3:0] sel_ch_r;
-  logic sel_in_range;
+  logic [REG_DW-1:0] status;
   logic win_ram;
-  logic rsp_ready_r;
-  logic rsp_err_r;
-  logic [REG_DW-1:0] rsp_rdata_r;
   logic [LINE_AW-1:0] sel_line;
 
   assign ram_line = ram_rdata[RECS_W-1:0];
   assign ram_pend = ram_rdata[RECS_W+:SPARES];
   assign ram_damaged = ram_rdata[LINE_W-1-:SPARES];
-  // Take a word as a record only if nothing outside the record is blown. A word with any
-  // other bit pattern would miscompare on every later read-back, so it holds its spare instead.
-  assign fuse_loadable = i_fuse_rdata[REP_REC_W-1] && (i_fuse_rdata[FUSE_DW-1:REP_REC_W] == '0);
-  assign fuse_record = fuse_loadable ? rep_rec_t'(i_fuse_rdata[REP_REC_W-1:0]) : '0;
-  assign fuse_damaged = !fuse_loadable && (i_fuse_rdata != '0);
-  assign sel_line = {sel_ch_r[CH_W-1:0], sel_bank_r[BANK_W-1:0]};
-  assign sel_in_range = (32'(sel_spare_r) < SPARES) && (32'(sel_bank_r) < BANKS) &&
-      (32'(sel_ch_r) < CHANNELS);
   assign merge_this = i_cfg.chan_enable[ch_r] && i_verdict[ch_r][bank_r].complete &&
       (i_verdict[ch_r][bank_r].verdict == VERDICT_REPAIRABLE);
 
@@ -247,35 +212,62 @@ module aq_repair
     end
   end
 
-  // Pick the fuse words of the pass: new records when writing, every record when reading back
-  assign word_todo = line_r[spare_r].valid && !word_done_r[spare_r] && (pass_r || pend_r[spare_r]);
+  // Program, read back and load the fuse words
+  aq_repair_fuse #(
+      .LINE_AW(LINE_AW)
+  ) u_fuse (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_start     (start_fuse),
+      .i_loading   (loading_r),
+      .i_timeout   (i_cfg.fuse_timeout),
+      .o_done      (fuse_done),
+      .i_line      (line_r),
+      .i_pend      (pend_r),
+      .o_ram_en    (fuse_ram_en),
+      .o_ram_we    (fuse_ram_we),
+      .o_line_addr (fuse_line),
+      .o_spare     (fuse_spare),
+      .o_fetch     (fuse_fetch),
+      .o_store     (fuse_store),
+      .o_loaded    (fuse_loaded),
+      .o_record    (fuse_record),
+      .o_damaged   (fuse_damaged),
+      .o_programmed(fuse_programmed),
+      .o_mismatch  (fuse_mismatch),
+      .o_timeout   (fuse_timeout),
+      .o_fuse_req  (o_fuse_req),
+      .i_fuse_ack  (i_fuse_ack),
+      .o_fuse_write(o_fuse_write),
+      .o_fuse_addr (o_fuse_addr),
+      .o_fuse_wdata(o_fuse_wdata),
+      .i_fuse_rdata(i_fuse_rdata)
+  );
 
-  // Find the first miscomparing channel
-  always_comb begin
-    first_miscompare = '0;
-    for (int c = CHANNELS - 1; c >= 0; c--) begin
-      if (miscompare_r[c]) begin
-        first_miscompare = CH_W'(c);
-      end
-    end
-  end
+  // Shift the records into the soft-repair chains and read them back
+  aq_repair_chain #(
+      .LINES  (LINES),
+      .LINE_AW(LINE_AW)
+  ) u_chain (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_start           (start_chain),
+      .o_done            (chain_done),
+      .o_ram_en          (chain_ram_en),
+      .o_ram_addr        (chain_ram_addr),
+      .i_ram_line        (ram_line),
+      .i_line_valid      (line_valid_r),
+      .o_shift           (o_rep_shift),
+      .o_update          (o_rep_update),
+      .o_sdo             (o_rep_sdo),
+      .i_sdi             (i_rep_sdi),
+      .o_miscompare      (chain_miscompare),
+      .o_miscompare_ch   (chain_err_ch),
+      .o_miscompare_bank (chain_err_bank),
+      .o_miscompare_spare(chain_err_spare)
+  );
 
-  assign wait_expired = (i_cfg.fuse_timeout != '0) && ((wait_r + 1'b1) >= i_cfg.fuse_timeout);
-
-  // The load runs before software can set FUSE_TIMEOUT, so it keeps the reset value
-  assign load_expired = ((wait_r + 1'b1) >= FUSE_LOAD_TIMEOUT);
-
-  // Time out a fuse wait, with the load's limit while loading
-  always_comb begin
-    unique case (state_r)
-      RS_L_QUIET, RS_WAIT_LOW: hs_timeout = i_fuse_ack;
-      RS_WAIT_ACK: hs_timeout = !i_fuse_ack;
-      default: hs_timeout = 1'b0;
-    endcase
-    hs_timeout = hs_timeout && (loading_r ? load_expired : wait_expired);
-  end
-
-  // Use the RAM for the command
+  // Share the RAM between the command and the window
   always_comb begin
     fsm_ram_en   = 1'b0;
     fsm_ram_we   = 1'b0;
@@ -286,20 +278,19 @@ module aq_repair
         fsm_ram_en = merge_this;
         fsm_ram_we = merge_this;
       end
-      RS_C_LOAD: begin
-        fsm_ram_en   = (issue_r < ISSUE_W'(CHANNELS));
-        fsm_ram_addr = {CH_W'(issue_r), bank_r};
+      RS_FUSE: begin
+        fsm_ram_en   = fuse_ram_en;
+        fsm_ram_we   = fuse_ram_we;
+        fsm_ram_addr = fuse_line;
       end
-      RS_F_LINE: fsm_ram_en = 1'b1;
-      RS_F_WRITE, RS_L_WRITE: begin
-        fsm_ram_en = 1'b1;
-        fsm_ram_we = 1'b1;
+      RS_CHAIN: begin
+        fsm_ram_en   = chain_ram_en;
+        fsm_ram_addr = chain_ram_addr;
       end
       default:   ;
     endcase
   end
 
-  assign win_ram = (win_state_r == WIN_RAM) && !fsm_ram_en;
   assign ram_en = fsm_ram_en || win_ram;
   assign ram_we = fsm_ram_we;
   assign ram_addr = fsm_ram_en ? fsm_ram_addr : sel_line;
@@ -319,71 +310,40 @@ module aq_repair
       .o_rdata(ram_rdata)
   );
 
+  // Start the fuse sequencer or the chains
+  always_comb begin
+    start_fuse  = 1'b0;
+    start_chain = (state_r == RS_L_CHAINS);
+    if ((state_r == RS_DECIDE) && !nc_found_r && !(fuse_cmd_r && (ur_found_r || load_fail_r)) &&
+        merged_r) begin
+      start_fuse  = fuse_cmd_r;
+      start_chain = !fuse_cmd_r;
+    end
+  end
+
   // Command sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_r <= RS_L_QUIET;
-      quiet_r <= '0;
+      // Every reset begins with the fuse load
+      state_r <= RS_FUSE;
       loading_r <= 1'b1;
-      load_fail_r <= 1'b0;
-      pend_r <= '0;
-      damaged_r <= '0;
-      word_done_r <= '0;
-      line_wrote_r <= 1'b0;
       fuse_cmd_r <= 1'b0;
       merged_r <= 1'b0;
       busy_r <= 1'b0;
       done_r <= 1'b0;
       done_flag_r <= 1'b0;
       err_r <= REP_OK;
-      final_err_r <= REP_OK;
-      err_ch_r <= '0;
-      err_bank_r <= '0;
-      err_spare_r <= '0;
-      skipped_r <= 1'b0;
-      pass_r <= 1'b0;
-      fuse_words_r <= '0;
       ch_r <= '0;
       bank_r <= '0;
       spare_r <= '0;
-      bit_r <= '0;
-      issue_r <= '0;
-      capture_r <= 1'b0;
       nc_found_r <= 1'b0;
       ur_found_r <= 1'b0;
-      line_valid_r <= '0;
-      used_r <= '0;
       alloc_bank_r <= '0;
-      shift_r <= 1'b0;
-      update_r <= 1'b0;
-      sdo_r <= '0;
-      compare_r <= 1'b0;
-      miscompare_r <= '0;
-      fuse_req_r <= 1'b0;
-      fuse_write_r <= 1'b0;
-      fuse_addr_r <= '0;
-      fuse_wdata_r <= '0;
-      wait_r <= '0;
     end else begin
       done_r <= 1'b0;
-      shift_r <= 1'b0;
-      update_r <= 1'b0;
-      capture_r <= 1'b0;
-      compare_r <= shift_r && pass_r && (state_r != RS_IDLE);
-      miscompare_r <= i_rep_sdi ^ sdo_r;
-      compare_bank_r <= sdo_bank_r;
-      compare_spare_r <= sdo_spare_r;
 
       if (i_test_start) begin
         merged_r <= 1'b0;
-      end
-
-      // Record the first chain miscompare
-      if (compare_r && (miscompare_r != '0) && (final_err_r == REP_OK)) begin
-        final_err_r <= REP_CHAIN_MISMATCH;
-        err_ch_r    <= 8'(first_miscompare);
-        err_bank_r  <= 8'(compare_bank_r);
-        err_spare_r <= compare_spare_r;
       end
 
       unique case (state_r)
@@ -392,11 +352,6 @@ module aq_repair
             busy_r      <= 1'b1;
             done_flag_r <= 1'b0;
             fuse_cmd_r  <= i_fuse;
-            final_err_r <= REP_OK;
-            err_ch_r    <= '0;
-            err_bank_r  <= '0;
-            err_spare_r <= '0;
-            skipped_r   <= 1'b0;
             nc_found_r  <= 1'b0;
             ur_found_r  <= 1'b0;
             ch_r        <= '0;
@@ -425,31 +380,15 @@ module aq_repair
         RS_DECIDE: begin
           bank_r <= '0;
           ch_r   <= '0;
-          if (nc_found_r) begin
-            final_err_r <= REP_NOT_COMPLETE;
-            err_ch_r    <= 8'(nc_ch_r);
-            err_bank_r  <= 8'(nc_bank_r);
-            state_r     <= RS_FINISH;
-          end else if (fuse_cmd_r && ur_found_r) begin
-            final_err_r <= REP_UNREPAIRABLE;
-            err_ch_r    <= 8'(ur_ch_r);
-            err_bank_r  <= 8'(ur_bank_r);
-            state_r     <= RS_FINISH;
-          end else if (fuse_cmd_r && load_fail_r) begin
-            final_err_r <= REP_FUSE_TIMEOUT;
-            state_r     <= RS_FINISH;
+          if (nc_found_r || (fuse_cmd_r && (ur_found_r || load_fail_r))) begin
+            state_r <= RS_FINISH;
           end else if (!merged_r) begin
             merged_r <= 1'b1;
             state_r  <= RS_M_BANK;
           end else if (fuse_cmd_r) begin
-            pass_r  <= 1'b0;
-            state_r <= RS_F_LINE;
+            state_r <= RS_FUSE;
           end else begin
-            pass_r  <= 1'b0;
-            bank_r  <= BANK_W'(BANKS - 1);
-            spare_r <= SPARE_W'(SPARES - 1);
-            issue_r <= '0;
-            state_r <= RS_C_LOAD;
+            state_r <= RS_CHAIN;
           end
         end
 
@@ -463,41 +402,22 @@ module aq_repair
         RS_M_CHAN: begin
           if (merge_this) begin
             state_r <= RS_M_READ;
+          end else if (ch_r == CH_W'(CHANNELS - 1)) begin
+            state_r <= RS_M_WRITE;
           end else begin
-            if (i_cfg.chan_enable[ch_r] && !skipped_r) begin
-              skipped_r  <= 1'b1;
-              err_ch_r   <= 8'(ch_r);
-              err_bank_r <= 8'(bank_r);
-            end
-            if (ch_r == CH_W'(CHANNELS - 1)) begin
-              state_r <= RS_M_WRITE;
-            end else begin
-              ch_r <= ch_r + 1'b1;
-            end
+            ch_r <= ch_r + 1'b1;
           end
         end
 
         RS_M_READ: begin
-          line_r <= line_valid_r[{ch_r, bank_r}] ? ram_line : '0;
-          pend_r <= line_valid_r[{ch_r, bank_r}] ? ram_pend : '0;
-          damaged_r <= line_valid_r[{ch_r, bank_r}] ? ram_damaged : '0;
           alloc_r <= i_alloc[ch_r];
           spare_r <= '0;
           state_r <= RS_M_ENTRY;
         end
 
         RS_M_ENTRY: begin
-          if (entry_valid) begin
-            if (free_found) begin
-              line_r <= line_merged;
-              pend_r <= pend_r | line_changed;
-            end else begin
-              final_err_r <= REP_NO_SPARE;
-              err_ch_r    <= 8'(ch_r);
-              err_bank_r  <= 8'(bank_r);
-              err_spare_r <= spare_r;
-              state_r     <= RS_FINISH;
-            end
+          if (entry_valid && !free_found) begin
+            state_r <= RS_FINISH;
           end
           if (spare_r == SPARE_W'(SPARES - 1)) begin
             if (!entry_valid || free_found) begin
@@ -510,11 +430,6 @@ module aq_repair
 
         // Write the merged line back, or move on after a skipped channel
         RS_M_WRITE: begin
-          if (merge_this) begin
-            line_valid_r[{ch_r, bank_r}] <= 1'b1;
-            used_r[ch_r][bank_r].rows <= line_rows;
-            used_r[ch_r][bank_r].cols <= line_cols;
-          end
           if (ch_r != CH_W'(CHANNELS - 1)) begin
             ch_r <= ch_r + 1'b1;
             state_r <= RS_M_CHAN;
@@ -526,197 +441,20 @@ module aq_repair
           end
         end
 
-        // Load one record of every channel
-        RS_C_LOAD: begin
-          if (issue_r < ISSUE_W'(CHANNELS)) begin
-            issue_r <= issue_r + 1'b1;
-            capture_r <= 1'b1;
-            capture_ch_r <= CH_W'(issue_r);
-            capture_line_valid_r <= line_valid_r[{CH_W'(issue_r), bank_r}];
-          end
-          if (capture_r) begin
-            chain_buf_r[capture_ch_r] <= capture_line_valid_r ? ram_line[spare_r] : '0;
-          end
-          if (capture_r && (capture_ch_r == CH_W'(CHANNELS - 1))) begin
-            bit_r   <= '0;
-            state_r <= RS_C_SHIFT;
+        // Go on to the chains after the load, or end a command
+        RS_FUSE: begin
+          if (fuse_done) begin
+            state_r <= loading_r ? RS_L_CHAINS : RS_FINISH;
           end
         end
 
-        // Shift the record, most significant bit first
-        RS_C_SHIFT: begin
-          shift_r <= 1'b1;
-          sdo_bank_r <= bank_r;
-          sdo_spare_r <= spare_r;
-          for (int c = 0; c < CHANNELS; c++) begin
-            sdo_r[c] <= chain_buf_r[c][REP_REC_W-1];
-            chain_buf_r[c] <= chain_buf_r[c] << 1;
-          end
-          if (bit_r != BIT_CNT_W'(REP_REC_W - 1)) begin
-            bit_r <= bit_r + 1'b1;
-          end else begin
-            issue_r <= '0;
-            if (spare_r != '0) begin
-              spare_r <= spare_r - 1'b1;
-              state_r <= RS_C_LOAD;
-            end else if (bank_r != '0) begin
-              spare_r <= SPARE_W'(SPARES - 1);
-              bank_r  <= bank_r - 1'b1;
-              state_r <= RS_C_LOAD;
-            end else begin
-              spare_r <= SPARE_W'(SPARES - 1);
-              bank_r  <= BANK_W'(BANKS - 1);
-              state_r <= pass_r ? RS_C_DRAIN : RS_C_UPDATE;
-            end
-          end
-        end
+        // Load the chains with what the fuses held
+        RS_L_CHAINS: state_r <= RS_CHAIN;
 
-        RS_C_UPDATE: begin
-          update_r <= 1'b1;
-          pass_r   <= 1'b1;
-          state_r  <= RS_C_LOAD;
-        end
-
-        // Let the last compares retire
-        RS_C_DRAIN: begin
-          if (!shift_r && !compare_r) begin
+        RS_CHAIN: begin
+          if (chain_done) begin
             state_r <= RS_FINISH;
           end
-        end
-
-        // Program or read back the fuse words, line by line
-        RS_F_LINE: begin
-          state_r <= RS_F_LINE_DATA;
-        end
-
-        RS_F_LINE_DATA: begin
-          line_r       <= line_valid_r[{ch_r, bank_r}] ? ram_line : '0;
-          pend_r       <= line_valid_r[{ch_r, bank_r}] ? ram_pend : '0;
-          damaged_r    <= line_valid_r[{ch_r, bank_r}] ? ram_damaged : '0;
-          word_done_r  <= '0;
-          line_wrote_r <= 1'b0;
-          spare_r      <= '0;
-          state_r      <= RS_F_RECORD;
-        end
-
-        RS_F_RECORD: begin
-          if (word_todo) begin
-            fuse_write_r <= !pass_r;
-            fuse_addr_r  <= {ch_r, bank_r, spare_r};
-            fuse_wdata_r <= FUSE_DW'(line_r[spare_r]);
-            wait_r       <= '0;
-            state_r      <= RS_WAIT_LOW;
-          end else if (spare_r != SPARE_W'(SPARES - 1)) begin
-            spare_r <= spare_r + 1'b1;
-          end else if (line_wrote_r) begin
-            state_r <= RS_F_WRITE;
-          end else begin
-            state_r <= RS_F_LINE;
-            if (bank_r != BANK_W'(BANKS - 1)) begin
-              bank_r <= bank_r + 1'b1;
-            end else if (ch_r != CH_W'(CHANNELS - 1)) begin
-              bank_r <= '0;
-              ch_r   <= ch_r + 1'b1;
-            end else if (!pass_r) begin
-              pass_r <= 1'b1;
-              bank_r <= '0;
-              ch_r   <= '0;
-            end else begin
-              state_r <= RS_FINISH;
-            end
-          end
-        end
-
-        // Store the line with its new records marked as programmed
-        RS_F_WRITE: begin
-          line_wrote_r <= 1'b0;
-          state_r <= RS_F_RECORD;
-        end
-
-        // Fuse handshake of a command or of the load
-        RS_WAIT_LOW: begin
-          if (!i_fuse_ack) begin
-            fuse_req_r <= 1'b1;
-            wait_r     <= '0;
-            state_r    <= RS_WAIT_ACK;
-          end else begin
-            wait_r <= wait_r + 1'b1;
-          end
-        end
-
-        RS_WAIT_ACK: begin
-          if (i_fuse_ack) begin
-            fuse_req_r <= 1'b0;
-            wait_r <= '0;
-            if (loading_r) begin
-              line_r[spare_r] <= fuse_record;
-              damaged_r[spare_r] <= fuse_damaged;
-              if (spare_r != SPARE_W'(SPARES - 1)) begin
-                spare_r     <= spare_r + 1'b1;
-                fuse_addr_r <= {ch_r, bank_r, spare_r + 1'b1};
-                state_r     <= RS_WAIT_LOW;
-              end else begin
-                state_r <= RS_L_WRITE;
-              end
-            end else begin
-              if (fuse_write_r) begin
-                fuse_words_r <= fuse_words_r + 1'b1;
-                pend_r[spare_r] <= 1'b0;
-                line_wrote_r <= 1'b1;
-              end else if ((i_fuse_rdata != fuse_wdata_r) && (final_err_r == REP_OK)) begin
-                final_err_r <= REP_FUSE_MISMATCH;
-                err_ch_r    <= 8'(ch_r);
-                err_bank_r  <= 8'(bank_r);
-                err_spare_r <= spare_r;
-              end
-              word_done_r[spare_r] <= 1'b1;
-              state_r <= RS_F_RECORD;
-            end
-          end else begin
-            wait_r <= wait_r + 1'b1;
-          end
-        end
-
-        // Wait until an access cut off by the reset can no longer be answered
-        RS_L_QUIET: begin
-          if (i_fuse_ack) begin
-            quiet_r <= '0;
-            wait_r  <= wait_r + 1'b1;
-          end else begin
-            wait_r  <= '0;
-            quiet_r <= quiet_r + 1'b1;
-            if ((quiet_r + 1'b1) >= FUSE_LOAD_TIMEOUT) begin
-              state_r <= RS_WAIT_LOW;
-            end
-          end
-        end
-
-        // Keep the line read from the fuses, then go on or load the chains
-        RS_L_WRITE: begin
-          line_valid_r[{ch_r, bank_r}] <= 1'b1;
-          used_r[ch_r][bank_r].rows <= line_rows;
-          used_r[ch_r][bank_r].cols <= line_cols;
-          spare_r <= '0;
-          state_r <= RS_WAIT_LOW;
-          if (bank_r != BANK_W'(BANKS - 1)) begin
-            bank_r      <= bank_r + 1'b1;
-            fuse_addr_r <= {ch_r, bank_r + 1'b1, SPARE_W'(0)};
-          end else if (ch_r != CH_W'(CHANNELS - 1)) begin
-            bank_r      <= '0;
-            ch_r        <= ch_r + 1'b1;
-            fuse_addr_r <= {ch_r + 1'b1, BANK_W'(0), SPARE_W'(0)};
-          end else begin
-            state_r <= RS_L_CHAINS;
-          end
-        end
-
-        // Load the chains with what was read, the rest blank after a timeout
-        RS_L_CHAINS: begin
-          pass_r  <= 1'b0;
-          bank_r  <= BANK_W'(BANKS - 1);
-          spare_r <= SPARE_W'(SPARES - 1);
-          issue_r <= '0;
-          state_r <= RS_C_LOAD;
         end
 
         RS_FINISH: begin
@@ -730,127 +468,182 @@ module aq_repair
 
         default: state_r <= RS_IDLE;
       endcase
-
-      // Give up a timed-out fuse wait, keeping what the load has read so far
-      if (hs_timeout) begin
-        fuse_req_r  <= 1'b0;
-        final_err_r <= REP_FUSE_TIMEOUT;
-        err_ch_r    <= 8'(ch_r);
-        err_bank_r  <= 8'(bank_r);
-        err_spare_r <= spare_r;
-        if (loading_r) begin
-          load_fail_r <= 1'b1;
-          state_r     <= RS_L_CHAINS;
-        end else begin
-          state_r <= RS_FINISH;
-        end
-      end
-
-      // Clear the word count when a fuse command starts
-      if ((state_r == RS_IDLE) && i_fuse) begin
-        fuse_words_r <= '0;
-      end
     end
   end
 
-  // Repair window
+  // Record the first error of the command
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      win_state_r <= WIN_IDLE;
-      sel_spare_r <= '0;
-      sel_bank_r <= '0;
-      sel_ch_r <= '0;
-      rsp_ready_r <= 1'b0;
-      rsp_err_r <= 1'b0;
-      rsp_rdata_r <= '0;
+      final_err_r <= REP_OK;
+      err_ch_r    <= '0;
+      err_bank_r  <= '0;
+      err_spare_r <= '0;
+      skipped_r   <= 1'b0;
+      load_fail_r <= 1'b0;
     end else begin
-      rsp_ready_r <= 1'b0;
-      unique case (win_state_r)
-        WIN_IDLE: begin
-          if (i_rbus.valid) begin
-            rsp_err_r   <= 1'b0;
-            rsp_rdata_r <= '0;
-            win_state_r <= WIN_RESP;
-            rsp_ready_r <= 1'b1;
-            unique case (i_rbus.addr)
-              8'h00: begin
-                if (i_rbus.write) begin
-                  rsp_err_r <= 1'b1;
-                end else begin
-                  rsp_rdata_r <= {
-                    2'h0,
-                    load_fail_r,
-                    loading_r,
-                    err_spare_r,
-                    err_bank_r,
-                    err_ch_r,
-                    merged_r,
-                    fuse_cmd_r,
-                    done_flag_r,
-                    busy_r || loading_r,
-                    err_r
-                  };
-                end
-              end
-              8'h04: begin
-                if (i_rbus.write) begin
-                  sel_spare_r <= i_rbus.wdata[3:0];
-                  sel_bank_r  <= i_rbus.wdata[11:8];
-                  sel_ch_r    <= i_rbus.wdata[19:16];
-                end else begin
-                  rsp_rdata_r[3:0]   <= sel_spare_r;
-                  rsp_rdata_r[11:8]  <= sel_bank_r;
-                  rsp_rdata_r[19:16] <= sel_ch_r;
-                end
-              end
-              8'h08: begin
-                if (i_rbus.write) begin
-                  rsp_err_r <= 1'b1;
-                end else begin
-                  rsp_ready_r <= 1'b0;
-                  win_state_r <= WIN_RAM;
-                end
-              end
-              8'h0C: begin
-                if (i_rbus.write) begin
-                  rsp_err_r <= 1'b1;
-                end else if (sel_in_range) begin
-                  rsp_rdata_r[3:0] <= used_r[sel_line[LINE_AW-1-:CH_W]][sel_line[BANK_W-1:0]].rows;
-                  rsp_rdata_r[10:8] <= used_r[sel_line[LINE_AW-1-:CH_W]][sel_line[BANK_W-1:0]].cols;
-                end
-              end
-              8'h10: begin
-                if (i_rbus.write) begin
-                  rsp_err_r <= 1'b1;
-                end else begin
-                  rsp_rdata_r[15:0] <= fuse_words_r;
-                end
-              end
-              default: rsp_err_r <= 1'b1;
-            endcase
+      if (chain_miscompare && (final_err_r == REP_OK)) begin
+        final_err_r <= REP_CHAIN_MISMATCH;
+        err_ch_r    <= 8'(chain_err_ch);
+        err_bank_r  <= 8'(chain_err_bank);
+        err_spare_r <= chain_err_spare;
+      end
+
+      unique case (state_r)
+        RS_IDLE: begin
+          if (i_soft || i_fuse) begin
+            final_err_r <= REP_OK;
+            err_ch_r    <= '0;
+            err_bank_r  <= '0;
+            err_spare_r <= '0;
+            skipped_r   <= 1'b0;
           end
         end
 
-        WIN_RAM: begin
-          if (win_ram) begin
-            win_state_r <= WIN_DATA;
+        RS_DECIDE: begin
+          if (nc_found_r) begin
+            final_err_r <= REP_NOT_COMPLETE;
+            err_ch_r    <= 8'(nc_ch_r);
+            err_bank_r  <= 8'(nc_bank_r);
+          end else if (fuse_cmd_r && ur_found_r) begin
+            final_err_r <= REP_UNREPAIRABLE;
+            err_ch_r    <= 8'(ur_ch_r);
+            err_bank_r  <= 8'(ur_bank_r);
+          end else if (fuse_cmd_r && load_fail_r) begin
+            final_err_r <= REP_FUSE_TIMEOUT;
           end
         end
 
-        WIN_DATA: begin
-          if (sel_in_range && line_valid_r[sel_line]) begin
-            rsp_rdata_r <= REG_DW'({ram_damaged[sel_spare_r], ram_line[sel_spare_r]});
+        // A skipped channel leaves its position without an error code
+        RS_M_CHAN: begin
+          if (!merge_this && i_cfg.chan_enable[ch_r] && !skipped_r) begin
+            skipped_r  <= 1'b1;
+            err_ch_r   <= 8'(ch_r);
+            err_bank_r <= 8'(bank_r);
           end
-          rsp_ready_r <= 1'b1;
-          win_state_r <= WIN_RESP;
         end
 
-        WIN_RESP: win_state_r <= WIN_IDLE;
+        RS_M_ENTRY: begin
+          if (entry_valid && !free_found) begin
+            final_err_r <= REP_NO_SPARE;
+            err_ch_r    <= 8'(ch_r);
+            err_bank_r  <= 8'(bank_r);
+            err_spare_r <= spare_r;
+          end
+        end
 
-        default: win_state_r <= WIN_IDLE;
+        default: ;
       endcase
+
+      if (fuse_mismatch && (final_err_r == REP_OK)) begin
+        final_err_r <= REP_FUSE_MISMATCH;
+        err_ch_r    <= 8'(fuse_ch);
+        err_bank_r  <= 8'(fuse_bank);
+        err_spare_r <= fuse_spare;
+      end
+
+      if (fuse_timeout) begin
+        final_err_r <= REP_FUSE_TIMEOUT;
+        err_ch_r    <= 8'(fuse_ch);
+        err_bank_r  <= 8'(fuse_bank);
+        err_spare_r <= fuse_spare;
+        if (loading_r) begin
+          load_fail_r <= 1'b1;
+        end
+      end
     end
   end
+
+  assign fuse_ch = fuse_line[LINE_AW-1-:CH_W];
+  assign fuse_bank = fuse_line[BANK_W-1:0];
+  assign line_fetch = (state_r == RS_M_READ) || fuse_fetch;
+  assign fetch_line = fuse_fetch ? fuse_line : {ch_r, bank_r};
+
+  // Fill and update the line buffer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_r    <= '0;
+      damaged_r <= '0;
+    end else begin
+      if (line_fetch) begin
+        line_r    <= line_valid_r[fetch_line] ? ram_line : '0;
+        pend_r    <= line_valid_r[fetch_line] ? ram_pend : '0;
+        damaged_r <= line_valid_r[fetch_line] ? ram_damaged : '0;
+      end
+      if ((state_r == RS_M_ENTRY) && entry_valid && free_found) begin
+        line_r <= line_merged;
+        pend_r <= pend_r | line_changed;
+      end
+      if (fuse_loaded) begin
+        line_r[fuse_spare]    <= fuse_record;
+        damaged_r[fuse_spare] <= fuse_damaged;
+      end
+      if (fuse_programmed) begin
+        pend_r[fuse_spare] <= 1'b0;
+      end
+    end
+  end
+
+  assign line_store = ((state_r == RS_M_WRITE) && merge_this) || fuse_store;
+  assign store_line = fuse_store ? fuse_line : {ch_r, bank_r};
+  assign store_ch   = store_line[LINE_AW-1-:CH_W];
+  assign store_bank = store_line[BANK_W-1:0];
+
+  // Mark a stored line loaded and count its spares
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_valid_r <= '0;
+      used_r <= '0;
+    end else if (line_store) begin
+      line_valid_r[store_line] <= 1'b1;
+      used_r[store_ch][store_bank].rows <= line_rows;
+      used_r[store_ch][store_bank].cols <= line_cols;
+    end
+  end
+
+  // Count the words a fuse command programs
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fuse_words_r <= '0;
+    end else if ((state_r == RS_IDLE) && i_fuse) begin
+      fuse_words_r <= '0;
+    end else if (fuse_programmed) begin
+      fuse_words_r <= fuse_words_r + 1'b1;
+    end
+  end
+
+  assign status = {
+    2'h0,
+    load_fail_r,
+    loading_r,
+    err_spare_r,
+    err_bank_r,
+    err_ch_r,
+    merged_r,
+    fuse_cmd_r,
+    done_flag_r,
+    busy_r || loading_r,
+    err_r
+  };
+
+  // Answer the repair window
+  aq_repair_window #(
+      .LINES  (LINES),
+      .LINE_AW(LINE_AW)
+  ) u_window (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_rbus       (i_rbus),
+      .o_rbus       (o_rbus),
+      .i_status     (status),
+      .i_used       (used_r),
+      .i_fuse_words (fuse_words_r),
+      .i_line_valid (line_valid_r),
+      .i_ram_busy   (fsm_ram_en),
+      .o_ram_en     (win_ram),
+      .o_line       (sel_line),
+      .i_ram_line   (ram_line),
+      .i_ram_damaged(ram_damaged)
+  );
 
   assign o_busy = busy_r;
   assign o_done = done_r;
@@ -858,39 +651,19 @@ module aq_repair
   assign o_loading = loading_r;
   assign o_alloc_bank = alloc_bank_r;
   assign o_used = used_r;
-  // Drop the chain and fuse strobes in the first reset cycle, as the array lanes do
-  assign o_rep_shift = shift_r && rst_n;
-  assign o_rep_update = update_r && rst_n;
-  assign o_rep_sdo = sdo_r;
-  assign o_fuse_req = fuse_req_r && rst_n;
-  assign o_fuse_write = fuse_write_r;
-  assign o_fuse_addr = fuse_addr_r;
-  assign o_fuse_wdata = fuse_wdata_r;
-  assign o_rbus.ready = rsp_ready_r;
-  assign o_rbus.err = rsp_err_r;
-  assign o_rbus.rdata = rsp_rdata_r;
 
 `ifndef SYNTHESIS
-  a_shift_not_update :
-  assert property (@(posedge clk) disable iff (!rst_n) !(shift_r && update_r));
-  a_fuse_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (fuse_req_r && $past(
-      fuse_req_r
-  )) |-> $stable(
-      {fuse_write_r, fuse_addr_r, fuse_wdata_r}
-  ));
-  a_fuse_req_after_ack_low :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(fuse_req_r) |-> $past(!i_fuse_ack));
   a_done_ends_busy :
   assert property (@(posedge clk) disable iff (!rst_n) done_r |-> !busy_r);
   a_one_ram_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !(fsm_ram_en && win_ram));
-  a_loaded_word_blank_above :
+  a_fuse_in_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   fuse_record.valid |-> (i_fuse_rdata == FUSE_DW'(fuse_record)));
-  a_loaded_or_damaged :
+                   (fuse_ram_en || fuse_fetch || fuse_loaded || fuse_programmed) |->
+                   (state_r == RS_FUSE));
+  a_chain_in_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (i_fuse_rdata != '0) |-> (fuse_record.valid != fuse_damaged));
+                   (chain_ram_en || chain_miscompare) |-> (state_r == RS_CHAIN));
 `endif
 
 endmodule

@@ -5,7 +5,8 @@ cd "$(dirname "$0")/../../.."
 
 out=build/repair
 sources=(rtl/pkg/aq_pkg.sv rtl/common/aq_ram_1rw.sv rtl/common/aq_ram_tile_1rw.sv
-  rtl/models/fakeram_256x128.sv rtl/repair/aq_repair_merge.sv rtl/repair/aq_repair.sv dv/unit/repair/tb_repair.sv)
+  rtl/models/fakeram_256x128.sv rtl/repair/aq_repair_merge.sv rtl/repair/aq_repair_chain.sv
+  rtl/repair/aq_repair_fuse.sv rtl/repair/aq_repair_window.sv rtl/repair/aq_repair.sv dv/unit/repair/tb_repair.sv)
 status=0
 
 for build in ${REPAIR_BUILDS:-large small}; do
