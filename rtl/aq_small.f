@@ -10,6 +10,7 @@ rtl/common/aq_sync.sv
 rtl/access/aq_access.sv
 rtl/access/aq_apb.sv
 rtl/access/aq_regs.sv
+rtl/access/aq_regs_access.sv
 rtl/access/aq_regs_cfg.sv
 rtl/access/aq_tap.sv
 rtl/access/aq_tap_cdc.sv

@@ -62,21 +62,6 @@ module aq_regs
     ENG_REPAIRING = 2'd3
   } eng_state_e;
 
-  typedef enum logic [2:0] {
-    ACC_IDLE    = 3'd0,
-    ACC_EXEC    = 3'd1,
-    ACC_PROG    = 3'd2,
-    ACC_PROG_RD = 3'd3,
-    ACC_RBUS    = 3'd4,
-    ACC_RESP    = 3'd5
-  } acc_state_e;
-
-  typedef enum logic [1:0] {
-    WIN_REPAIR  = 2'd0,
-    WIN_CHANNEL = 2'd1,
-    WIN_ANALYZE = 2'd2
-  } window_e;
-
   // ERROR register bits
   localparam int unsigned ERR_CHECK = 16;
   localparam int unsigned ERR_START = 17;
@@ -93,9 +78,7 @@ module aq_regs
   localparam int unsigned IRQ_ERROR = 3;
   localparam int unsigned IRQ_W = 4;
 
-  localparam int unsigned RBUS_WAIT_W = 8;
   localparam int unsigned W1_W = (CHANNELS > 5) ? CHANNELS : 5;
-  localparam int unsigned WIN_CH_W = (CHANNELS > 1) ? CH_W : 1;
 
   // Engine state
   eng_state_e eng_state_r;
@@ -132,38 +115,19 @@ module aq_regs
   cfg_t cfg_r;
   logic [REG_DW-1:0] cfg_rdata;
   logic cfg_hit;
-  logic [PC_W-1:0] prog_addr_r;
-  logic [3:0][REG_DW-1:0] prog_wdata_r;
-  logic [15:0] bound_hi_r;
-  logic [REG_DW-1:0] gfail_hi_r;
+  logic [PC_W-1:0] prog_addr;
+  logic [3:0][REG_DW-1:0] prog_wdata;
+  logic [15:0] bound_hi;
+  logic [REG_DW-1:0] gfail_hi;
 
-  // Access engine
-  acc_state_e acc_state_r;
-  logic from_tap_r;
-  logic tap_waited_r;
-  logic op_write_r;
-  logic [REG_AW-1:0] op_addr_r;
-  logic [REG_DW-1:0] op_wdata_r;
-  logic [3:0] op_strb_r;
-  logic [REG_DW-1:0] rsp_rdata_r;
-  logic rsp_err_r;
-  logic done;
-  logic grant_tap;
-  logic grant_apb;
+  // Latched access
+  logic exec;
+  logic op_write;
+  logic [REG_AW-1:0] op_addr;
+  logic [REG_DW-1:0] op_wdata;
   logic [REG_DW-1:0] wmask;
   logic [W1_W-1:0] wbits;
-  logic [REG_DW-1:0] cfg_value;
-  logic [1:0] prog_word_r;
-  logic prog_req_r;
-  logic prog_write_r;
-
-  // Window access
-  logic rbus_valid_r;
-  window_e rbus_window_r;
-  logic [WIN_CH_W-1:0] rbus_ch_r;
-  logic [RBUS_WAIT_W-1:0] rbus_wait_r;
-  rbus_rsp_t rbus_rsp;
-  rbus_req_t rbus_req;
+  logic [IRQ_W-1:0] irq_enable_value;
 
   // Decode
   logic is_global;
@@ -182,6 +146,7 @@ module aq_regs
   logic [2:0] ctrl_cmds;
   logic ctrl_multi;
   logic ctrl_write;
+  logic ctrl_refused;
 
   // Merge a write by byte lane
   function automatic logic [REG_DW-1:0] merge(input logic [REG_DW-1:0] old_value,
@@ -195,28 +160,77 @@ module aq_regs
   // Commands also wait for the fuse records read back after reset
   assign cmd_locked = busy || i_rep_loading;
 
-  // Arbitrate between the ports
-  assign grant_tap = (acc_state_r == ACC_IDLE) && i_tap_valid && (tap_waited_r || !i_apb_valid);
-  assign grant_apb = (acc_state_r == ACC_IDLE) && i_apb_valid && !grant_tap;
+  // Serve the APB and TAP ports and the windows
+  aq_regs_access u_access (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_apb_valid   (i_apb_valid),
+      .i_apb_write   (i_apb_write),
+      .i_apb_addr    (i_apb_addr),
+      .i_apb_wdata   (i_apb_wdata),
+      .i_apb_strb    (i_apb_strb),
+      .o_apb_done    (o_apb_done),
+      .o_apb_err     (o_apb_err),
+      .o_apb_rdata   (o_apb_rdata),
+      .i_tap_valid   (i_tap_valid),
+      .i_tap_write   (i_tap_write),
+      .i_tap_addr    (i_tap_addr),
+      .i_tap_wdata   (i_tap_wdata),
+      .o_tap_done    (o_tap_done),
+      .o_tap_err     (o_tap_err),
+      .o_tap_rdata   (o_tap_rdata),
+      .o_exec        (exec),
+      .o_op_write    (op_write),
+      .o_op_addr     (op_addr),
+      .o_op_wdata    (op_wdata),
+      .o_wmask       (wmask),
+      .i_global      (is_global),
+      .i_cfg         (is_cfg),
+      .i_repair      (is_repair),
+      .i_chan        (is_chan),
+      .i_ana         (is_ana),
+      .i_win_ch      (win_ch[CH_W-1:0]),
+      .i_local_rdata (local_rdata),
+      .i_local_hit   (local_hit),
+      .i_local_ro    (local_ro),
+      .i_busy        (busy),
+      .i_ctrl_refused(ctrl_refused),
+      .o_prog_req    (o_prog_req),
+      .o_prog_write  (o_prog_write),
+      .o_prog_addr   (prog_addr),
+      .o_prog_wdata  (prog_wdata),
+      .i_prog_gnt    (i_prog_gnt),
+      .i_prog_rvalid (i_prog_rvalid),
+      .i_prog_rdata  (i_prog_rdata),
+      .i_bound       (i_bound),
+      .i_gfail       (i_gfail),
+      .o_bound_hi    (bound_hi),
+      .o_gfail_hi    (gfail_hi),
+      .o_rep_rbus    (o_rep_rbus),
+      .i_rep_rbus    (i_rep_rbus),
+      .o_ch_rbus     (o_ch_rbus),
+      .i_ch_rbus     (i_ch_rbus),
+      .o_ana_rbus    (o_ana_rbus),
+      .i_ana_rbus    (i_ana_rbus)
+  );
 
   // Decode the latched address
-  assign aligned = (op_addr_r[1:0] == 2'b00);
-  assign win_ch = op_addr_r[11:8];
-  assign is_global = aligned && (op_addr_r[15:7] == 9'h000);
-  assign is_cfg = aligned && (op_addr_r[15:6] == 10'h002);
-  assign is_repair = aligned && (op_addr_r[15:8] == 8'h01);
-  assign is_chan = aligned && (op_addr_r[15:12] == 4'h1) && (32'(win_ch) < CHANNELS);
-  assign is_ana = aligned && (op_addr_r[15:12] == 4'h2) && (32'(win_ch) < CHANNELS);
+  assign aligned = (op_addr[1:0] == 2'b00);
+  assign win_ch = op_addr[11:8];
+  assign is_global = aligned && (op_addr[15:7] == 9'h000);
+  assign is_cfg = aligned && (op_addr[15:6] == 10'h002);
+  assign is_repair = aligned && (op_addr[15:8] == 8'h01);
+  assign is_chan = aligned && (op_addr[15:12] == 4'h1) && (32'(win_ch) < CHANNELS);
+  assign is_ana = aligned && (op_addr[15:12] == 4'h2) && (32'(win_ch) < CHANNELS);
 
-  assign wmask = {{8{op_strb_r[3]}}, {8{op_strb_r[2]}}, {8{op_strb_r[1]}}, {8{op_strb_r[0]}}};
-  assign wbits = op_wdata_r[W1_W-1:0] & wmask[W1_W-1:0];
-  assign cfg_value = merge(local_rdata, op_wdata_r, wmask);
+  assign wbits = op_wdata[W1_W-1:0] & wmask[W1_W-1:0];
+  assign irq_enable_value = IRQ_W'(merge(local_rdata, op_wdata, wmask));
 
   assign ctrl_bits = wbits[4:0];
   assign ctrl_cmds = {ctrl_bits[4], ctrl_bits[3], ctrl_bits[0]};
   assign ctrl_multi = (ctrl_cmds != 3'b000) && ((ctrl_cmds & (ctrl_cmds - 3'd1)) != 3'b000);
-  assign ctrl_write = (acc_state_r == ACC_EXEC) && op_write_r && is_global &&
-      (op_addr_r[7:0] == REG_CTRL[7:0]);
+  assign ctrl_write = exec && op_write && is_global && (op_addr[7:0] == REG_CTRL[7:0]);
+  assign ctrl_refused = !ctrl_bits[1] && (ctrl_multi || (cmd_locked && (ctrl_cmds != 3'b000)));
 
   // Read the local registers
   always_comb begin
@@ -224,7 +238,7 @@ module aq_regs
     local_hit   = 1'b1;
     local_ro    = 1'b0;
     if (is_global) begin
-      unique case (op_addr_r[7:0])
+      unique case (op_addr[7:0])
         REG_ID[7:0]: begin
           local_rdata = {8'(BANKS), 8'(DATA_W), 8'(CHANNELS), BUILD_CODE};
           local_ro = 1'b1;
@@ -250,17 +264,17 @@ module aq_regs
           local_ro = 1'b1;
         end
         REG_CHAN_ABORT[7:0]: local_rdata = '0;
-        REG_PROG_ADDR[7:0]: local_rdata = REG_DW'(prog_addr_r);
-        REG_PROG_WDATA0[7:0]: local_rdata = prog_wdata_r[0];
-        8'h28: local_rdata = prog_wdata_r[1];
-        8'h2C: local_rdata = prog_wdata_r[2];
-        REG_PROG_WDATA3[7:0]: local_rdata = prog_wdata_r[3];
+        REG_PROG_ADDR[7:0]: local_rdata = REG_DW'(prog_addr);
+        REG_PROG_WDATA0[7:0]: local_rdata = prog_wdata[0];
+        8'h28: local_rdata = prog_wdata[1];
+        8'h2C: local_rdata = prog_wdata[2];
+        REG_PROG_WDATA3[7:0]: local_rdata = prog_wdata[3];
         REG_BOUND_LO[7:0]: begin
           local_rdata = i_bound[31:0];
           local_ro = 1'b1;
         end
         REG_BOUND_HI[7:0]: begin
-          local_rdata = REG_DW'(bound_hi_r);
+          local_rdata = REG_DW'(bound_hi);
           local_ro = 1'b1;
         end
         REG_GFAIL_LO[7:0]: begin
@@ -268,7 +282,7 @@ module aq_regs
           local_ro = 1'b1;
         end
         REG_GFAIL_HI[7:0]: begin
-          local_rdata = gfail_hi_r;
+          local_rdata = gfail_hi;
           local_ro = 1'b1;
         end
         default: local_hit = 1'b0;
@@ -279,15 +293,6 @@ module aq_regs
     end else begin
       local_hit = 1'b0;
     end
-  end
-
-  // Select the answering window
-  always_comb begin
-    unique case (rbus_window_r)
-      WIN_CHANNEL: rbus_rsp = i_ch_rbus[rbus_ch_r];
-      WIN_ANALYZE: rbus_rsp = i_ana_rbus[rbus_ch_r];
-      default:     rbus_rsp = i_rep_rbus;
-    endcase
   end
 
   // Detect channels that end in error
@@ -317,12 +322,12 @@ module aq_regs
     if (load_failed) begin
       err_set[ERR_REPAIR-16] = 1'b1;
     end
-    if ((acc_state_r == ACC_EXEC) && op_write_r && busy) begin
+    if (exec && op_write && busy) begin
       if (is_cfg && local_hit) begin
         err_set[ERR_WRITE-16] = 1'b1;
       end
-      if (is_global && (op_addr_r[7:0] >= REG_PROG_WDATA0[7:0]) &&
-          (op_addr_r[7:0] <= REG_PROG_WDATA3[7:0])) begin
+      if (is_global && (op_addr[7:0] >= REG_PROG_WDATA0[7:0]) &&
+          (op_addr[7:0] <= REG_PROG_WDATA3[7:0])) begin
         err_set[ERR_PROG-16] = 1'b1;
       end
     end
@@ -374,9 +379,9 @@ module aq_regs
 
       // Write the IRQ and channel abort registers. A W1C clear comes first,
       // so an event in the same cycle still sets its bit.
-      if ((acc_state_r == ACC_EXEC) && op_write_r && is_global) begin
-        unique case (op_addr_r[7:0])
-          REG_IRQ_ENABLE[7:0]: irq_enable_r <= cfg_value[IRQ_W-1:0];
+      if (exec && op_write && is_global) begin
+        unique case (op_addr[7:0])
+          REG_IRQ_ENABLE[7:0]: irq_enable_r <= irq_enable_value;
           REG_IRQ_STATUS[7:0]: irq_status_r <= irq_status_r & ~wbits[IRQ_W-1:0];
           REG_CHAN_ABORT[7:0]: chan_abort_r <= wbits[CHANNELS-1:0];
           default: ;
@@ -463,193 +468,14 @@ module aq_regs
   aq_regs_cfg u_cfg (
       .clk     (clk),
       .rst_n   (rst_n),
-      .i_write ((acc_state_r == ACC_EXEC) && op_write_r && is_cfg && !busy),
-      .i_offset(op_addr_r[7:0]),
-      .i_wdata (op_wdata_r),
+      .i_write (exec && op_write && is_cfg && !busy),
+      .i_offset(op_addr[7:0]),
+      .i_wdata (op_wdata),
       .i_wmask (wmask),
       .o_rdata (cfg_rdata),
       .o_hit   (cfg_hit),
       .o_cfg   (cfg_r)
   );
-
-  // Access engine
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      acc_state_r   <= ACC_IDLE;
-      from_tap_r    <= 1'b0;
-      tap_waited_r  <= 1'b0;
-      rsp_err_r     <= 1'b0;
-      rsp_rdata_r   <= '0;
-      prog_addr_r   <= '0;
-      prog_wdata_r  <= '0;
-      prog_word_r   <= '0;
-      prog_req_r    <= 1'b0;
-      prog_write_r  <= 1'b0;
-      bound_hi_r    <= '0;
-      gfail_hi_r    <= '0;
-      rbus_valid_r  <= 1'b0;
-      rbus_window_r <= WIN_REPAIR;
-      rbus_ch_r     <= '0;
-      rbus_wait_r   <= '0;
-    end else begin
-      unique case (acc_state_r)
-        ACC_IDLE: begin
-          if (grant_tap || grant_apb) begin
-            from_tap_r   <= grant_tap;
-            tap_waited_r <= grant_apb && i_tap_valid;
-            acc_state_r  <= ACC_EXEC;
-          end
-        end
-
-        ACC_EXEC: begin
-          rsp_err_r   <= 1'b0;
-          rsp_rdata_r <= '0;
-          acc_state_r <= ACC_RESP;
-
-          if (is_repair || is_chan || is_ana) begin
-            // Forward to a window
-            if (op_write_r && (op_strb_r != 4'hF)) begin
-              rsp_err_r <= 1'b1;
-            end else begin
-              rbus_valid_r <= 1'b1;
-              rbus_window_r <= is_repair ? WIN_REPAIR : (is_chan ? WIN_CHANNEL : WIN_ANALYZE);
-              rbus_ch_r <= WIN_CH_W'(win_ch);
-              rbus_wait_r <= '0;
-              acc_state_r <= ACC_RBUS;
-            end
-          end else if (!local_hit && !(is_global && (op_addr_r[7:0] >= REG_PROG_RDATA0[7:0]) &&
-                                       (op_addr_r[7:0] <= REG_PROG_RDATA3[7:0]))) begin
-            rsp_err_r <= 1'b1;
-          end else if (!op_write_r) begin
-            // Read a local register or the program store
-            if (is_global && (op_addr_r[7:0] >= REG_PROG_RDATA0[7:0]) &&
-                (op_addr_r[7:0] <= REG_PROG_RDATA3[7:0])) begin
-              prog_word_r  <= 2'(op_addr_r[7:2] - REG_PROG_RDATA0[7:2]);
-              prog_req_r   <= 1'b1;
-              prog_write_r <= 1'b0;
-              acc_state_r  <= ACC_PROG;
-            end else begin
-              rsp_rdata_r <= local_rdata;
-            end
-            if (is_global && (op_addr_r[7:0] == REG_BOUND_LO[7:0])) begin
-              bound_hi_r <= i_bound[BOUND_W-1:32];
-            end
-            if (is_global && (op_addr_r[7:0] == REG_GFAIL_LO[7:0])) begin
-              gfail_hi_r <= i_gfail[CNT_W-1:32];
-            end
-          end else if (local_ro || (is_global && (op_addr_r[7:0] >= REG_PROG_RDATA0[7:0]) &&
-                                    (op_addr_r[7:0] <= REG_PROG_RDATA3[7:0]))) begin
-            rsp_err_r <= 1'b1;
-          end else if (is_cfg) begin
-            rsp_err_r <= busy;
-          end else if (op_addr_r[7:0] == REG_CTRL[7:0]) begin
-            rsp_err_r <= !ctrl_bits[1] && (ctrl_multi || (cmd_locked && (ctrl_cmds != 3'b000)));
-          end else if (op_addr_r[7:0] == REG_PROG_ADDR[7:0]) begin
-            prog_addr_r <= PC_W'(merge(REG_DW'(prog_addr_r), op_wdata_r, wmask));
-          end else if ((op_addr_r[7:0] >= REG_PROG_WDATA0[7:0]) &&
-                       (op_addr_r[7:0] <= REG_PROG_WDATA3[7:0])) begin
-            // Stage program words, and write the store on the last one
-            if (busy) begin
-              rsp_err_r <= 1'b1;
-            end else begin
-              prog_wdata_r[op_addr_r[3:2]-2'd1] <= cfg_value;
-              if (op_addr_r[7:0] == REG_PROG_WDATA3[7:0]) begin
-                prog_req_r   <= 1'b1;
-                prog_write_r <= 1'b1;
-                acc_state_r  <= ACC_PROG;
-              end
-            end
-          end
-        end
-
-        ACC_PROG: begin
-          if (i_prog_gnt) begin
-            prog_req_r <= 1'b0;
-            if (prog_write_r) begin
-              prog_addr_r <= prog_addr_r + 1'b1;
-              acc_state_r <= ACC_RESP;
-            end else begin
-              acc_state_r <= ACC_PROG_RD;
-            end
-          end
-        end
-
-        ACC_PROG_RD: begin
-          if (i_prog_rvalid) begin
-            rsp_rdata_r <= i_prog_rdata[prog_word_r*REG_DW+:REG_DW];
-            if (prog_word_r == 2'd3) begin
-              prog_addr_r <= prog_addr_r + 1'b1;
-            end
-            acc_state_r <= ACC_RESP;
-          end
-        end
-
-        ACC_RBUS: begin
-          rbus_wait_r <= rbus_wait_r + 1'b1;
-          if (rbus_rsp.ready) begin
-            rbus_valid_r <= 1'b0;
-            rsp_err_r    <= rbus_rsp.err;
-            rsp_rdata_r  <= rbus_rsp.err ? '0 : rbus_rsp.rdata;
-            acc_state_r  <= ACC_RESP;
-          end else if (rbus_wait_r == '1) begin
-            rbus_valid_r <= 1'b0;
-            rsp_err_r    <= 1'b1;
-            rsp_rdata_r  <= '0;
-            acc_state_r  <= ACC_RESP;
-          end
-        end
-
-        ACC_RESP: acc_state_r <= ACC_IDLE;
-
-        default: acc_state_r <= ACC_IDLE;
-      endcase
-    end
-  end
-
-  // Latch the granted access
-  always_ff @(posedge clk) begin
-    if (grant_tap) begin
-      op_write_r <= i_tap_write;
-      op_addr_r  <= i_tap_addr;
-      op_wdata_r <= i_tap_wdata;
-      op_strb_r  <= 4'hF;
-    end else if (grant_apb) begin
-      op_write_r <= i_apb_write;
-      op_addr_r  <= i_apb_addr;
-      op_wdata_r <= i_apb_wdata;
-      op_strb_r  <= i_apb_strb;
-    end
-  end
-
-  // Drive the windows
-  assign rbus_req.valid = 1'b0;
-  assign rbus_req.write = op_write_r;
-  assign rbus_req.addr  = op_addr_r[7:0];
-  assign rbus_req.wdata = op_wdata_r;
-
-  always_comb begin
-    o_rep_rbus = rbus_req;
-    o_rep_rbus.valid = rbus_valid_r && (rbus_window_r == WIN_REPAIR);
-    for (int c = 0; c < CHANNELS; c++) begin
-      o_ch_rbus[c] = rbus_req;
-      o_ch_rbus[c].valid = rbus_valid_r && (rbus_window_r == WIN_CHANNEL) &&
-          (rbus_ch_r == WIN_CH_W'(c));
-      o_ana_rbus[c] = rbus_req;
-      o_ana_rbus[c].valid = rbus_valid_r && (rbus_window_r == WIN_ANALYZE) &&
-          (rbus_ch_r == WIN_CH_W'(c));
-    end
-  end
-
-  // Answer the ports
-  // Answer in the response cycle, so the port drops its request before the
-  // next arbitration
-  assign done = (acc_state_r == ACC_RESP);
-  assign o_apb_done = done && !from_tap_r;
-  assign o_apb_err = rsp_err_r;
-  assign o_apb_rdata = rsp_rdata_r;
-  assign o_tap_done = done && from_tap_r;
-  assign o_tap_err = rsp_err_r;
-  assign o_tap_rdata = rsp_rdata_r;
 
   assign o_cfg = cfg_r;
   assign o_start = start_r;
@@ -661,10 +487,8 @@ module aq_regs
   assign o_irq = irq_r;
   assign o_busy = busy;
   assign o_test_done = test_done_r;
-  assign o_prog_req = prog_req_r;
-  assign o_prog_write = prog_write_r;
-  assign o_prog_addr = prog_addr_r;
-  assign o_prog_wdata = prog_wdata_r;
+  assign o_prog_addr = prog_addr;
+  assign o_prog_wdata = prog_wdata;
 
 `ifndef SYNTHESIS
   a_one_command :
@@ -676,11 +500,6 @@ module aq_regs
   ));
   a_no_cfg_change_busy :
   assert property (@(posedge clk) disable iff (!rst_n) $past(busy) |-> $stable(cfg_r));
-  a_prog_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (prog_req_r && !i_prog_gnt) |=> (prog_req_r && $stable(
-      {prog_write_r, prog_addr_r, prog_wdata_r}
-  )));
   a_load_error_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
                    load_failed |=> (err_flags_r[ERR_REPAIR-16] && (rep_err_r == $past(
@@ -689,9 +508,6 @@ module aq_regs
   a_load_before_commands :
   assert property (@(posedge clk) disable iff (!rst_n)
                    load_failed |-> (eng_state_r != ENG_REPAIRING));
-  a_rbus_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (rbus_valid_r && !rbus_rsp.ready && (rbus_wait_r != '1)) |=> rbus_valid_r);
 `endif
 
 endmodule

@@ -7,7 +7,8 @@ out=build/access
 sources=(rtl/pkg/aq_pkg.sv rtl/common/aq_sync.sv rtl/common/aq_reset_sync.sv
   rtl/common/aq_ram_1rw.sv rtl/common/aq_ram_tile_1rw.sv rtl/models/fakeram_256x128.sv
   rtl/prog/aq_prog_store.sv rtl/access/aq_tap.sv rtl/access/aq_tap_cdc.sv rtl/access/aq_apb.sv
-  rtl/access/aq_regs_cfg.sv rtl/access/aq_regs.sv rtl/access/aq_access.sv dv/unit/access/tb_access.sv)
+  rtl/access/aq_regs_cfg.sv rtl/access/aq_regs_access.sv rtl/access/aq_regs.sv rtl/access/aq_access.sv
+  dv/unit/access/tb_access.sv)
 status=0
 
 for build in ${ACCESS_BUILDS:-large small}; do

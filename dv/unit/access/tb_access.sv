@@ -923,7 +923,7 @@ module tb_access;
           #1;
           check("both ports request in one cycle",
                 dut.u_regs.i_apb_valid && dut.u_regs.i_tap_valid);
-          apb_first = dut.u_regs.grant_apb;
+          apb_first = dut.u_regs.u_access.grant_apb;
           @(negedge clk);
           penable = 1'b1;
           while (!pready) @(negedge clk);
