@@ -44,6 +44,7 @@ rtl/log/aq_log_hist.sv
 rtl/ra/aq_ra.sv
 rtl/ra/aq_ra_alloc.sv
 rtl/ra/aq_ra_front.sv
+rtl/ra/aq_ra_store.sv
 rtl/disp/aq_disp.sv
 rtl/disp/aq_disp_reduce.sv
 rtl/repair/aq_repair.sv

@@ -41,27 +41,8 @@ module aq_ra_front
     input  logic       [         SLOT_W-1:0]                                 i_append_slot
 );
 
-  localparam int unsigned LINE_WORDS = 4;
-  localparam int unsigned WORD_ENTRIES = ENTRIES / LINE_WORDS;
-  localparam int unsigned ENTRY_W = 1 + ROW_W + COL_W;
-  localparam int unsigned WORD_W = WORD_ENTRIES * ENTRY_W;
-  localparam int unsigned WORD_SEL_W = $clog2(LINE_WORDS);
-  localparam int unsigned TOP_SLOT = ENTRIES - WORD_ENTRIES;
   localparam int unsigned ROW_SEL_W = $clog2(SPARE_ROWS);
   localparam int unsigned COL_SEL_W = $clog2(SPARE_COLS);
-
-  typedef enum logic [1:0] {
-    SW_IDLE  = 2'd0,
-    SW_WRITE = 2'd1,
-    SW_READ  = 2'd2,
-    SW_LOAD  = 2'd3
-  } swap_e;
-
-  typedef struct packed {
-    logic             valid;
-    logic [ROW_W-1:0] row;
-    logic [COL_W-1:0] col;
-  } entry_t;
 
   function automatic logic [COUNT_W-1:0] count_ones(input logic [ENTRIES-1:0] bits);
     logic [COUNT_W-1:0] total;
@@ -91,21 +72,15 @@ module aq_ra_front
   logic [BANKS-1:0][SPARE_ROW_CNT_W-1:0] seed_rows_r;
   logic [BANKS-1:0][SPARE_COL_CNT_W-1:0] seed_cols_r;
   logic [BANKS-1:0] unrepairable_r;
-  logic [BANKS-1:0] line_ok_r;
   logic [BANKS-1:0][COUNT_W-1:0] sparse_r;
 
-  // Match stage, holding the loaded bank
-  logic [ENTRIES-1:0] valid_r;
-  logic [ENTRIES-1:0][ROW_W-1:0] row_r;
-  logic [ENTRIES-1:0][COL_W-1:0] col_r;
-  logic [BANK_W-1:0] current_bank_r;
-  logic loaded_r;
-  logic dirty_r;
+  // Match stage view
+  logic [ENTRIES-1:0] entry_valid;
+  logic [BANK_W-1:0] current_bank;
+  logic loaded;
+  logic store_full;
   logic [SPARE_ROW_CNT_W-1:0] free_rows_r;
   logic [SPARE_COL_CNT_W-1:0] free_cols_r;
-  logic [ENTRIES-1:0] free_slot;
-  logic [ENTRIES-1:0] free_slot_r;
-  logic full_r;
   logic current_dead;
   logic [COUNT_W-1:0] bound;
 
@@ -171,27 +146,13 @@ module aq_ra_front
   logic [COL_W-1:0] add_col_addr;
   logic bound_fail;
 
-  // Swap and RAM
-  swap_e swap_r;
-  logic [BANK_W-1:0] swap_bank_r;
-  logic swap_final_r;
-  logic swap_start;
+  // Swap
+  logic swap_busy;
   logic swap_done;
   logic [BANK_W-1:0] swap_bank;
-  logic load_hit;
-  logic ram_en;
-  logic ram_we;
-  logic [BANK_W+WORD_SEL_W-1:0] ram_addr;
-  logic [WORD_W-1:0] ram_wdata;
-  logic [WORD_W-1:0] ram_rdata;
-  entry_t [WORD_ENTRIES-1:0] word_in;
-  logic [WORD_SEL_W-1:0] word_r;
-  logic swap_last;
-  logic shift;
-  logic load_done_r;
 
   // Loaded bank view
-  assign current_dead = unrepairable_r[current_bank_r];
+  assign current_dead = unrepairable_r[current_bank];
   assign bound = (COUNT_W'(free_rows_r) * COUNT_W'(free_cols_r)) << 1;
 
   // Copy the must-repair lists of the next fail's bank a cycle ahead
@@ -224,20 +185,13 @@ module aq_ra_front
   assign key_row = p1_valid_r ? p1_row_r : a_addr_r.row;
   assign key_col = p1_valid_r ? p1_col_r : a_addr_r.col;
 
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      row_eq[i] = valid_r[i] && (row_r[i] == key_row);
-      col_eq[i] = valid_r[i] && (col_r[i] == key_col);
-    end
-  end
-
   assign a_hit = |(row_eq & col_eq);
   assign a_dead = unrepairable_r[a_addr_r.bank];
-  assign a_bank_match = loaded_r && (current_bank_r == a_addr_r.bank);
+  assign a_bank_match = loaded && (current_bank == a_addr_r.bank);
 
   // A state-changing fail in B, a cascade, a list write or a swap makes the
   // compare at A stale, so A holds and compares again once the state has settled.
-  assign a_stall = b_valid_r || cascade_busy || lists_changed_r || (swap_r != SW_IDLE) || i_final;
+  assign a_stall = b_valid_r || cascade_busy || lists_changed_r || swap_busy || i_final;
   assign a_resolved = a_dead || a_must || a_bank_match;
   assign a_advance = a_valid_r && !a_stall && a_resolved;
   assign a_swap = a_valid_r && !a_stall && !a_resolved;
@@ -263,8 +217,6 @@ module aq_ra_front
     end
   end
 
-  assign pick_row = row_r[pick_slot];
-  assign pick_col = col_r[pick_slot];
 
   // Decide the commit of B or the cascade
   always_comb begin
@@ -283,7 +235,7 @@ module aq_ra_front
         promote_col = 1'b1;
         promote_mask = col_eq_r;
         promote_freed = col_count - COUNT_W'(b_valid_r);
-      end else if (b_valid_r && full_r) begin
+      end else if (b_valid_r && store_full) begin
         make_dead = 1'b1;
       end else if (b_valid_r) begin
         insert = 1'b1;
@@ -300,8 +252,8 @@ module aq_ra_front
   end
 
   // Check the sparse bound once the bank has settled
-  assign bound_fail = loaded_r && !current_dead && !b_valid_r && !cascade_busy && !i_final &&
-      (swap_r == SW_IDLE) && (sparse_r[current_bank_r] > bound);
+  assign bound_fail = loaded && !current_dead && !b_valid_r && !cascade_busy && !i_final &&
+      !swap_busy && (sparse_r[current_bank] > bound);
 
   // Lines written into the must-repair lists
   always_comb begin
@@ -354,7 +306,7 @@ module aq_ra_front
       p2_valid_r <= 1'b0;
       p2_alloc_r <= 1'b0;
     end else if ((promote || make_dead || bound_fail) && !i_final) begin
-      pending_r  <= (promote && !promote_fail) ? (valid_r & ~promote_mask) : '0;
+      pending_r  <= (promote && !promote_fail) ? (entry_valid & ~promote_mask) : '0;
       p1_valid_r <= 1'b0;
       p2_valid_r <= 1'b0;
     end else begin
@@ -376,183 +328,45 @@ module aq_ra_front
     p1_col_r <= pick_col;
   end
 
-  assign o_probe_valid = p2_valid_r && p2_alloc_r;
+  assign o_probe_valid  = p2_valid_r && p2_alloc_r;
   assign o_probe_row_eq = row_eq_r;
   assign o_probe_col_eq = col_eq_r;
 
-  // Start a bank swap for a fail or for the allocator
-  assign load_hit = loaded_r && (current_bank_r == i_load_bank);
-  assign swap_start = (swap_r == SW_IDLE) && (a_swap || (i_load_valid && !load_hit));
-  assign swap_bank = i_final ? i_load_bank : a_addr_r.bank;
-  assign swap_last = (word_r == WORD_SEL_W'(LINE_WORDS - 1));
-  assign swap_done = ((swap_r == SW_READ) && !line_ok_r[swap_bank_r]) ||
-      ((swap_r == SW_LOAD) && swap_last);
-
-  // Pack the lowest word of the line and unpack the arriving one
-  always_comb begin
-    for (int i = 0; i < WORD_ENTRIES; i++) begin
-      ram_wdata[i*ENTRY_W+:ENTRY_W] = {valid_r[i], row_r[i], col_r[i]};
-      word_in[i] = ram_rdata[i*ENTRY_W+:ENTRY_W];
-    end
-  end
-
-  // Address one word of a bank line
-  always_comb begin
-    ram_en   = 1'b0;
-    ram_we   = 1'b0;
-    ram_addr = {swap_bank_r, word_r};
-    if (swap_r == SW_WRITE) begin
-      ram_en   = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = {current_bank_r, word_r};
-    end else if ((swap_r == SW_READ) && line_ok_r[swap_bank_r]) begin
-      ram_en   = 1'b1;
-      ram_addr = {swap_bank_r, WORD_SEL_W'(0)};
-    end else if ((swap_r == SW_LOAD) && !swap_last) begin
-      ram_en   = 1'b1;
-      ram_addr = {swap_bank_r, word_r + 1'b1};
-    end
-  end
-
-  aq_ram_1rw #(
-      .DEPTH(BANKS * LINE_WORDS),
-      .WIDTH(WORD_W),
-      .MACRO(MACRO)
-  ) u_lines (
-      .clk(clk),
-      .i_en(ram_en),
-      .i_we(ram_we),
-      .i_addr(ram_addr),
-      .i_wdata(ram_wdata),
-      .o_rdata(ram_rdata)
+  // Keep the sparse faults of the loaded bank and swap bank lines
+  aq_ra_store #(
+      .MACRO  (MACRO),
+      .ENTRIES(ENTRIES),
+      .SLOT_W (SLOT_W)
+  ) u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_start     (i_start),
+      .i_key_row   (key_row),
+      .i_key_col   (key_col),
+      .o_row_eq    (row_eq),
+      .o_col_eq    (col_eq),
+      .i_pick_slot (pick_slot),
+      .o_pick_row  (pick_row),
+      .o_pick_col  (pick_col),
+      .i_free      (promote && !promote_fail),
+      .i_free_mask (promote_mask),
+      .i_insert    (insert),
+      .i_insert_row(check_row_r),
+      .i_insert_col(check_col_r),
+      .i_swap      (a_swap),
+      .i_swap_bank (a_addr_r.bank),
+      .i_final     (i_final),
+      .i_load_valid(i_load_valid),
+      .i_load_bank (i_load_bank),
+      .o_load_done (o_load_done),
+      .o_busy      (swap_busy),
+      .o_swap_done (swap_done),
+      .o_swap_bank (swap_bank),
+      .o_loaded    (loaded),
+      .o_bank      (current_bank),
+      .o_valid     (entry_valid),
+      .o_full      (store_full)
   );
-
-  // Sequence the swap
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
-      swap_r <= SW_IDLE;
-      swap_final_r <= 1'b0;
-      load_done_r <= 1'b0;
-      word_r <= '0;
-    end else begin
-      load_done_r <= 1'b0;
-      case (swap_r)
-        SW_IDLE: begin
-          word_r <= '0;
-          if (swap_start) begin
-            swap_r <= (loaded_r && dirty_r) ? SW_WRITE : SW_READ;
-            swap_final_r <= i_final;
-          end else if (i_load_valid) begin
-            load_done_r <= 1'b1;
-          end
-        end
-        SW_WRITE: begin
-          word_r <= swap_last ? '0 : word_r + 1'b1;
-          if (swap_last) begin
-            swap_r <= SW_READ;
-          end
-        end
-        SW_READ: begin
-          if (line_ok_r[swap_bank_r]) begin
-            swap_r <= SW_LOAD;
-          end else begin
-            swap_r <= SW_IDLE;
-            load_done_r <= swap_final_r;
-          end
-        end
-        default: begin
-          word_r <= word_r + 1'b1;
-          if (swap_last) begin
-            swap_r <= SW_IDLE;
-            load_done_r <= swap_final_r;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (swap_start) begin
-      swap_bank_r <= swap_bank;
-    end
-  end
-
-  assign o_load_done = load_done_r;
-
-  // Shift the line one word down for a write-back or a load
-  // A write-back rotates the line through four words, which leaves it in place.
-  assign shift = (swap_r == SW_WRITE) || (swap_r == SW_LOAD);
-
-  // Update the match stage
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
-      valid_r  <= '0;
-      loaded_r <= 1'b0;
-      dirty_r  <= 1'b0;
-    end else if ((swap_r == SW_READ) && !line_ok_r[swap_bank_r]) begin
-      valid_r  <= '0;
-      loaded_r <= 1'b1;
-      dirty_r  <= 1'b0;
-    end else if (shift) begin
-      for (int i = 0; i < TOP_SLOT; i++) begin
-        valid_r[i] <= valid_r[i+WORD_ENTRIES];
-      end
-      for (int i = 0; i < WORD_ENTRIES; i++) begin
-        valid_r[TOP_SLOT+i] <= (swap_r == SW_LOAD) ? word_in[i].valid : valid_r[i];
-      end
-      loaded_r <= (swap_r == SW_LOAD) || loaded_r;
-      dirty_r  <= 1'b0;
-    end else if (promote && !promote_fail) begin
-      valid_r <= valid_r & ~promote_mask;
-      dirty_r <= 1'b1;
-    end else if (insert) begin
-      valid_r <= valid_r | free_slot_r;
-      dirty_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (shift) begin
-      for (int i = 0; i < TOP_SLOT; i++) begin
-        row_r[i] <= row_r[i+WORD_ENTRIES];
-        col_r[i] <= col_r[i+WORD_ENTRIES];
-      end
-      for (int i = 0; i < WORD_ENTRIES; i++) begin
-        row_r[TOP_SLOT+i] <= (swap_r == SW_LOAD) ? word_in[i].row : row_r[i];
-        col_r[TOP_SLOT+i] <= (swap_r == SW_LOAD) ? word_in[i].col : col_r[i];
-      end
-    end else if (insert) begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        if (free_slot_r[i]) begin
-          row_r[i] <= check_row_r;
-          col_r[i] <= check_col_r;
-        end
-      end
-    end
-  end
-
-  // Find the first free entry a cycle ahead
-  // Nothing changes valid_r in the cycle before B holds a fail, because
-  // stage A only advances into B while the match stage is quiet.
-  always_comb begin
-    logic below_full;
-    below_full = 1'b1;
-    for (int i = 0; i < ENTRIES; i++) begin
-      free_slot[i] = !valid_r[i] && below_full;
-      below_full   = below_full && valid_r[i];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    full_r <= &valid_r;
-    free_slot_r <= free_slot;
-  end
-
-  always_ff @(posedge clk) begin
-    if (swap_done) begin
-      current_bank_r <= swap_bank_r;
-    end
-  end
 
   // Track the free spares of the loaded bank
   always_ff @(posedge clk) begin
@@ -560,8 +374,8 @@ module aq_ra_front
       free_rows_r <= '0;
       free_cols_r <= '0;
     end else if (swap_done) begin
-      free_rows_r <= seed_rows_r[swap_bank_r] - must_rows_r[swap_bank_r];
-      free_cols_r <= seed_cols_r[swap_bank_r] - must_cols_r[swap_bank_r];
+      free_rows_r <= seed_rows_r[swap_bank] - must_rows_r[swap_bank];
+      free_cols_r <= seed_cols_r[swap_bank] - must_cols_r[swap_bank];
     end else if (add_line && !add_col) begin
       free_rows_r <= free_rows_r - 1'b1;
     end else if (add_line && add_col) begin
@@ -575,7 +389,6 @@ module aq_ra_front
       must_rows_r <= '0;
       must_cols_r <= '0;
       unrepairable_r <= '0;
-      line_ok_r <= '0;
       sparse_r <= '0;
       for (int b = 0; b < BANKS; b++) begin
         seed_rows_r[b] <= (i_seed[b].rows >= SPARE_ROW_CNT_W'(SPARE_ROWS)) ? '0 :
@@ -584,32 +397,29 @@ module aq_ra_front
             SPARE_COL_CNT_W'(SPARE_COLS) - i_seed[b].cols;
       end
     end else begin
-      if (swap_r == SW_WRITE) begin
-        line_ok_r[current_bank_r] <= 1'b1;
-      end
       if (promote_fail || make_dead || bound_fail) begin
-        unrepairable_r[current_bank_r] <= 1'b1;
+        unrepairable_r[current_bank] <= 1'b1;
       end
       if (promote && !promote_fail) begin
-        sparse_r[current_bank_r] <= sparse_r[current_bank_r] - promote_freed;
+        sparse_r[current_bank] <= sparse_r[current_bank] - promote_freed;
       end else if (insert) begin
-        sparse_r[current_bank_r] <= sparse_r[current_bank_r] + 1'b1;
+        sparse_r[current_bank] <= sparse_r[current_bank] + 1'b1;
       end
       if (add_line && !add_col) begin
-        must_rows_r[current_bank_r] <= must_rows_r[current_bank_r] + 1'b1;
+        must_rows_r[current_bank] <= must_rows_r[current_bank] + 1'b1;
       end
       if (add_line && add_col) begin
-        must_cols_r[current_bank_r] <= must_cols_r[current_bank_r] + 1'b1;
+        must_cols_r[current_bank] <= must_cols_r[current_bank] + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (add_line && !add_col) begin
-      must_row_r[current_bank_r][must_rows_r[current_bank_r][ROW_SEL_W-1:0]] <= add_row_addr;
+      must_row_r[current_bank][must_rows_r[current_bank][ROW_SEL_W-1:0]] <= add_row_addr;
     end
     if (add_line && add_col) begin
-      must_col_r[current_bank_r][must_cols_r[current_bank_r][COL_SEL_W-1:0]] <= add_col_addr;
+      must_col_r[current_bank][must_cols_r[current_bank][COL_SEL_W-1:0]] <= add_col_addr;
     end
   end
 
@@ -620,10 +430,10 @@ module aq_ra_front
   assign o_must_col = must_col_r;
   assign o_unrepairable = unrepairable_r;
   assign o_sparse = sparse_r;
-  assign o_entry_valid = valid_r;
+  assign o_entry_valid = entry_valid;
   assign o_free_rows = free_rows_r;
   assign o_free_cols = free_cols_r;
-  assign o_idle = !a_valid_r && !b_valid_r && !cascade_busy && (swap_r == SW_IDLE) && !bound_fail;
+  assign o_idle = !a_valid_r && !b_valid_r && !cascade_busy && !swap_busy && !bound_fail;
 
 `ifndef SYNTHESIS
   a_single_commit :
@@ -631,9 +441,9 @@ module aq_ra_front
   a_no_append_in_test :
   assert property (@(posedge clk) disable iff (!rst_n) i_append_valid |-> (i_final && !promote));
   a_b_on_loaded_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) b_valid_r |-> loaded_r);
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid_r |-> loaded);
   a_pending_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (pending_r & ~valid_r) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (pending_r & ~entry_valid) == '0);
   a_probe_stalls_a :
   assert property (@(posedge clk) disable iff (!rst_n) p1_valid_r |-> !a_advance);
   a_room_for_line :
@@ -641,15 +451,12 @@ module aq_ra_front
                    add_line |-> (add_col ? (free_cols_r != '0) : (free_rows_r != '0)));
   a_free_rows_match :
   assert property (@(posedge clk) disable iff (!rst_n || i_start)
-                   (loaded_r && swap_r == SW_IDLE) |->
-                   free_rows_r == seed_rows_r[current_bank_r] - must_rows_r[current_bank_r]);
+                   (loaded && !swap_busy) |->
+                   free_rows_r == seed_rows_r[current_bank] - must_rows_r[current_bank]);
   a_free_cols_match :
   assert property (@(posedge clk) disable iff (!rst_n || i_start)
-                   (loaded_r && swap_r == SW_IDLE) |->
-                   free_cols_r == seed_cols_r[current_bank_r] - must_cols_r[current_bank_r]);
-  a_free_slot_current :
-  assert property (@(posedge clk) disable iff (!rst_n) insert |->
-                   ((free_slot_r == (~valid_r & (valid_r + 1'b1))) && (full_r == &valid_r)));
+                   (loaded && !swap_busy) |->
+                   free_cols_r == seed_cols_r[current_bank] - must_cols_r[current_bank]);
   a_must_copy_current :
   assert property (@(posedge clk) disable iff (!rst_n || i_start) (a_valid_r && !a_stall) |->
                    ((a_must_rows_r == must_rows_r[a_addr_r.bank]) &&
@@ -658,8 +465,8 @@ module aq_ra_front
                     (a_must_col_r == must_col_r[a_addr_r.bank])));
   a_sparse_matches :
   assert property (@(posedge clk) disable iff (!rst_n || i_start)
-                   (loaded_r && swap_r == SW_IDLE) |-> sparse_r[current_bank_r] == $countones(
-      valid_r
+                   (loaded && !swap_busy) |-> sparse_r[current_bank] == $countones(
+      entry_valid
   ));
 `endif
 

@@ -27,7 +27,8 @@ mkdir -p "$out"
 sources=(rtl/pkg/aq_pkg.sv rtl/common/aq_fifo.sv rtl/common/aq_ram_1rw.sv
   rtl/common/aq_ram_tile_1rw.sv rtl/models/fakeram_256x128.sv rtl/models/fakeram7_256x32.sv
   rtl/models/fakeram7_2048x39.sv rtl/models/fakeregfile_128x64.sv rtl/common/aq_ram_1r1w.sv
-  rtl/cmp/aq_cmp_fifo.sv rtl/log/aq_log_counter.sv rtl/ra/aq_ra_front.sv rtl/ra/aq_ra_alloc.sv rtl/ra/aq_ra.sv
+  rtl/cmp/aq_cmp_fifo.sv rtl/log/aq_log_counter.sv rtl/ra/aq_ra_store.sv rtl/ra/aq_ra_front.sv
+  rtl/ra/aq_ra_alloc.sv rtl/ra/aq_ra.sv
   dv/unit/ra/tb_ra.sv)
 status=0
 total_passed=0
