@@ -10,7 +10,8 @@ row and column of a fail record are analyzed, so a word that fails in many
 bits or many times is one fault.
 
 The analyzer is built from three parts. ``aq_ra_front`` runs the must-repair
-analysis and keeps the sparse faults of every bank. ``aq_ra_alloc`` is the
+analysis and keeps the sparse faults of every bank, with the match stage and
+the line RAM in its submodule ``aq_ra_store``. ``aq_ra_alloc`` is the
 branch-and-bound allocator. ``aq_ra`` holds the input FIFO, steps through the
 banks after the test and serves the register window.
 

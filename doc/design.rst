@@ -292,3 +292,50 @@ scheduler reports ``o_ended``, for ``CH_ABORTED`` when it reports
 bound error or a comparator stop, and for ``CH_HUNG`` when the dispatcher
 isolates it. The analyzer is finalized once the comparator has settled, with
 ``i_complete`` set only for ``CH_DONE``.
+
+Submodules
+~~~~~~~~~~
+
+A unit past about 600 lines of logic is split into submodules, one module
+per file. Their ports are internal to the unit and are not part of the
+contract above. The register file, the repair interface and the analyzer
+front end contain these submodules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Submodule
+     - Contents
+   * - ``aq_regs``
+     - ``aq_regs_access``
+     - Arbitration between the APB and TAP requests, the access sequence,
+       the program window and the forwarding to the register windows
+   * - ``aq_regs``
+     - ``aq_regs_cfg``
+     - Configuration registers
+   * - ``aq_repair``
+     - ``aq_repair_fuse``
+     - Fuse sequencer: the fuse load after reset, programming and read-back
+       of the fuse words, the fuse handshake and its time-out
+   * - ``aq_repair``
+     - ``aq_repair_chain``
+     - Chain shifter: loads one record of every channel, shifts it out and
+       compares the read-back pass
+   * - ``aq_repair``
+     - ``aq_repair_merge``
+     - Merge of one allocation entry into a line of records
+   * - ``aq_repair``
+     - ``aq_repair_window``
+     - Repair register window
+   * - ``aq_ra_front``
+     - ``aq_ra_store``
+     - Match stage with its 64-entry compare, the line RAM and the bank swap
+
+``aq_regs`` keeps the engine state, the address decode and the read-out of
+the global block. ``aq_repair`` keeps the command sequence, the line buffer,
+the records RAM and the command result. It starts the fuse sequencer or the
+chain shifter with a one-cycle start and waits for a one-cycle done. Neither
+runs outside that wait, so the line buffer and the RAM have one user at a
+time, and assertions in ``aq_repair`` check this. ``aq_ra_front`` keeps the
+fail pipeline, the cascade and the per-bank must-repair state.

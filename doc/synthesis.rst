@@ -124,7 +124,7 @@ behind ``aq_ram_1rw`` or ``aq_ram_1r1w`` with one of these macros:
      - Used by
    * - ``fakeram_256x128``
      - 1RW
-     - ``aq_prog_store``, ``aq_repair``, ``aq_ra_front``
+     - ``aq_prog_store``, ``aq_repair``, ``aq_ra_store``
    * - ``fakeregfile_128x64``
      - 1R1W
      - ``aq_cmp`` queues, ``aq_log_hist``
