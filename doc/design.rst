@@ -1,5 +1,5 @@
 Design of the engine
-=============
+====================
 
 Aquileia-MBIST is built from one shared part and one channel engine per
 channel. The shared part holds the test access port, the APB4 slave, the
@@ -297,7 +297,7 @@ Every channel engine is the same module. ``aq_top`` drives its input
 ``i_enabled`` from the channel's bit of ``chan_enable``, and the engine
 registers it with the rest of the configuration. A channel outside the mask
 reports ``CH_DISABLED`` whenever it is not running.
-=======
+
 Submodules
 ~~~~~~~~~~
 
