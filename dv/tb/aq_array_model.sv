@@ -63,9 +63,9 @@ module aq_array_model
   int break_pairs = 0;
   bit storm = 0;
 
-  // Refused column run: armed from block_col_from, the column lane is not ready until a column
-  // command is presented in block_run_first, and then for block_col_cycles cycles in all (-1 for
-  // good)
+  // Refused column run
+  // From block_col_from on, the column lane is not ready until a column command is presented
+  // (block_run_first) and then for block_col_cycles cycles in all, or for good with -1.
   longint block_col_from = -1;
   int block_col_cycles = -1;
   longint block_run_first = -1;
@@ -140,8 +140,9 @@ module aq_array_model
   int unsigned generation = 0;
   int unsigned reset_cycles = 0;
 
-  // Stale returns: the reads of stale_reads are held past the end of their test and delivered in
-  // the next one, while a read with the same issue bits is outstanding there
+  // Stale returns
+  // The returns of the reads in stale_reads are held past the end of their test and delivered in
+  // the next one while a read with the same issue number is outstanding there.
   int stale_reads[$];
   longint unsigned stale_returns = 0;
   longint stale_delivered_at = -1;

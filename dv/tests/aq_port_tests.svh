@@ -229,7 +229,7 @@ task automatic test_abort_at_end();
     expect_equal(value[CHANNELS-1:0], cfg.chan_enable, $sformatf("offset %0d: CHAN_ENDED", offset));
     repeat (20) @(posedge clk);
 
-    // Either end is allowed, but once a channel ends done it must do so for every later ABORT
+    // Accept either end, but once a channel ends done, require done for every later ABORT
     for (int ch = 0; ch < CHANNELS; ch++) begin
       logic [15:0] base = REG_CHAN_BASE + 16'(ch * CHAN_WINDOW);
       reg_read(base + CH_STATUS, value);
