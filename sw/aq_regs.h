@@ -105,7 +105,7 @@
 #define AQ_STATUS_REP_ERR(v) (((v) >> 8) & 0xFu)
 
 /* ERROR fields */
-#define AQ_ERROR_CHK_ERR(v) ((v) & 0xFu)
+#define AQ_ERROR_CHK_ERR(v) (((v) & 0xFu) | (((v) >> 9) & 0x10u))
 #define AQ_ERROR_CHK_PC(v) (((v) >> 4) & 0x1FFu)
 #define AQ_ERROR_CHECK_FAIL (1u << 16)
 #define AQ_ERROR_START_REFUSED (1u << 17)
@@ -176,7 +176,8 @@ enum aq_chk_err {
   AQ_CHK_ELEM_FORMAT = 12,
   AQ_CHK_PATTERN = 13,
   AQ_CHK_EMPTY_SWEEP = 14,
-  AQ_CHK_REFRESH = 15
+  AQ_CHK_REFRESH = 15,
+  AQ_CHK_REGION = 16
 };
 
 /* Repair results (STATUS.REP_ERR, REP_STATUS.ERR) */

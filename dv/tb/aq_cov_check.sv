@@ -27,6 +27,7 @@ module aq_cov_check
       bins pattern = {CHK_PATTERN};
       bins empty_sweep = {CHK_EMPTY_SWEEP};
       bins refresh = {CHK_REFRESH};
+      bins region = {CHK_REGION};
     }
   endgroup
 

@@ -450,6 +450,7 @@ package aq_ref_pkg;
             int op_count = header.ops_m1 + 1;
             longint width;
             longint per_word = 0;
+            bit dummy = 0;
             if (!(4 * ext_words < op_count && op_count <= 4 * (ext_words + 1)) ||
                 header.order == 3 || header.sel > 11 || header.class_fn > 8 ||
                 (header.order == ORDER_COL && header.sel == SEL_ONE_PER_WL) ||
@@ -507,17 +508,20 @@ package aq_ref_pkg;
                     return 0;
                   end
                 end
+                if (op.target == TGT_DUMMY) dummy = 1;
                 per_word += op.write ? (op.repeat_m1 + 1) : (op.repeat_m1 + 1) * (1 + cfg.reread);
               end
             end
             width = longint'(header.bank_hi - header.bank_lo + 1) *
                 longint'(header.row_hi - header.row_lo + 1) *
                 longint'(header.col_hi - header.col_lo + 1);
-            if (!(header.class_fn == CFN_TILE5 && header.sel >= SEL_WL_TC &&
-                  header.sel <= SEL_WL_LAST_TC && (header.sel_arg & 3) inside {1, 2} &&
-                  header.col_hi - header.col_lo < 4) && sweep_empty(
-                    header
-                )) begin
+            if ((dummy && (header.row_lo != 0 || header.row_hi != (1 << cfg.row_bits) - 1)) ||
+                (header.order == ORDER_ZIGZAG && header.class_fn == CFN_RES_OPEN &&
+                 header.row_lo[0] == header.row_hi[0])) begin
+              fail(CHK_REGION, pc + ext_words);
+              return 0;
+            end
+            if (sweep_empty(header)) begin
               fail(CHK_EMPTY_SWEEP, pc + ext_words);
               return 0;
             end
@@ -801,7 +805,7 @@ package aq_ref_pkg;
       int candidates[$];
       int limits[] = '{header.row_lo, rows / 2, 0, rows - 4};
       foreach (limits[i])
-      for (int pr = limits[i]; pr < limits[i] + 5; pr++)
+      for (int pr = limits[i]; pr < limits[i] + 20; pr++)
       if (pr >= header.row_lo && pr <= header.row_hi) candidates.push_back(pr);
       for (int changed = 0; changed < 16; changed++)
       foreach (candidates[i])

@@ -237,7 +237,7 @@ module aq_regs
           local_ro = 1'b1;
         end
         REG_ERROR[7:0]: begin
-          local_rdata = {10'h0, err_flags_r, 3'b000, chk_pc_r, chk_err_r};
+          local_rdata = {10'h0, err_flags_r, 2'b00, chk_err_r[4], chk_pc_r, chk_err_r[3:0]};
           local_ro = 1'b1;
         end
         REG_IRQ_ENABLE[7:0]: local_rdata = REG_DW'(irq_enable_r);

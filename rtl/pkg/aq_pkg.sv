@@ -260,23 +260,24 @@ package aq_pkg;
   } insn_pause_t;
 
   // Checker results
-  typedef enum logic [3:0] {
-    CHK_OK              = 4'd0,
-    CHK_ILLEGAL_OPCODE  = 4'd1,
-    CHK_LOOP_UNBALANCED = 4'd2,
-    CHK_LOOP_DEPTH      = 4'd3,
-    CHK_COUNT_RANGE     = 4'd4,
-    CHK_BOUND_OVERFLOW  = 4'd5,
-    CHK_ADDR_RANGE      = 4'd6,
-    CHK_GEOMETRY        = 4'd7,
-    CHK_SCRAMBLE        = 4'd8,
-    CHK_BRANCH_TARGET   = 4'd9,
-    CHK_PAIR_LINK       = 4'd10,
-    CHK_NO_END          = 4'd11,
-    CHK_ELEM_FORMAT     = 4'd12,
-    CHK_PATTERN         = 4'd13,
-    CHK_EMPTY_SWEEP     = 4'd14,
-    CHK_REFRESH         = 4'd15
+  typedef enum logic [4:0] {
+    CHK_OK              = 5'd0,
+    CHK_ILLEGAL_OPCODE  = 5'd1,
+    CHK_LOOP_UNBALANCED = 5'd2,
+    CHK_LOOP_DEPTH      = 5'd3,
+    CHK_COUNT_RANGE     = 5'd4,
+    CHK_BOUND_OVERFLOW  = 5'd5,
+    CHK_ADDR_RANGE      = 5'd6,
+    CHK_GEOMETRY        = 5'd7,
+    CHK_SCRAMBLE        = 5'd8,
+    CHK_BRANCH_TARGET   = 5'd9,
+    CHK_PAIR_LINK       = 5'd10,
+    CHK_NO_END          = 5'd11,
+    CHK_ELEM_FORMAT     = 5'd12,
+    CHK_PATTERN         = 5'd13,
+    CHK_EMPTY_SWEEP     = 5'd14,
+    CHK_REFRESH         = 5'd15,
+    CHK_REGION          = 5'd16
   } chk_err_e;
 
   // ---------------------------------------------------------------------------

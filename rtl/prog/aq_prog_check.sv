@@ -61,6 +61,7 @@ module aq_prog_check
   // Result of checking the operations of one word
   typedef struct packed {
     chk_err_e             err;
+    logic                 dummy;
     logic [REP_SUM_W-1:0] all;
     logic [REP_SUM_W-1:0] reads;
   } ops_result_t;
@@ -109,6 +110,13 @@ module aq_prog_check
   logic [NR_W-1:0] rows_nxt;
   logic [NC_W-1:0] cols_r;
   logic [NC_W-1:0] cols_nxt;
+  logic dummy_r;
+  logic dummy_nxt;
+  logic rows_whole_r;
+  logic rows_whole_nxt;
+  logic pair_cut_r;
+  logic pair_cut_nxt;
+  logic region_bad;
 
   // Loop levels and partial sums
   logic [DEPTH_W-1:0] depth_r;
@@ -196,6 +204,7 @@ module aq_prog_check
     logic format_bad;
     logic link_bad;
     result.err   = CHK_OK;
+    result.dummy = 1'b0;
     result.all   = '0;
     result.reads = '0;
     for (int i = 0; i < OPS_PER_WORD; i++) begin
@@ -214,6 +223,7 @@ module aq_prog_check
             result.err = CHK_PAIR_LINK;
           end
         end
+        result.dummy = result.dummy || (ops[i].target == TGT_DUMMY);
         result.all = result.all + REP_SUM_W'(ops[i].repeat_m1) + 1'b1;
         if (!ops[i].write) begin
           result.reads = result.reads + REP_SUM_W'(ops[i].repeat_m1) + 1'b1;
@@ -266,6 +276,10 @@ module aq_prog_check
       (elem.bank_hi > BANK_FIELD_W'(i_cfg.banks_m1)) || (elem.row_lo > elem.row_hi) ||
       ((elem.row_hi & row_over_mask_r) != '0) || (elem.col_lo > elem.col_hi) ||
       ((elem.col_hi & col_over_mask_r) != '0);
+  // Dummy reads need every row of the array, and a resistive-open zigzag needs whole word-line
+  // pairs so that the last word line of one pass and the first of the next differ in parity
+  assign region_bad = (dummy_r && !rows_whole_r) || pair_cut_r;
+
   assign hdr_ops = check_ops(elem.ops, 2'd0, elem.ops_m1, '0);
   assign ext_ops = check_ops(ext.ops, ext_index_r, ops_m1_r, prev_op_r);
 
@@ -307,6 +321,9 @@ module aq_prog_check
     banks_nxt = banks_r;
     rows_nxt = rows_r;
     cols_nxt = cols_r;
+    dummy_nxt = dummy_r;
+    rows_whole_nxt = rows_whole_r;
+    pair_cut_nxt = pair_cut_r;
     depth_nxt = depth_r;
     sum_nxt = sum_r;
     tally_nxt = tally_r;
@@ -374,6 +391,7 @@ module aq_prog_check
             end else begin
               rep_all_nxt   = rep_all_r + ext_ops.all;
               rep_reads_nxt = rep_reads_r + ext_ops.reads;
+              dummy_nxt     = dummy_r || ext_ops.dummy;
               prev_op_nxt   = ext.ops[OPS_PER_WORD-1];
               ext_left_nxt  = ext_left_r - 1'b1;
               ext_index_nxt = ext_index_r + 1'b1;
@@ -397,6 +415,10 @@ module aq_prog_check
                   prev_op_nxt = elem.ops[OPS_PER_WORD-1];
                   rep_all_nxt = hdr_ops.all;
                   rep_reads_nxt = hdr_ops.reads;
+                  dummy_nxt = hdr_ops.dummy;
+                  rows_whole_nxt = (elem.row_lo == '0) && ((elem.row_hi | row_over_mask_r) == '1);
+                  pair_cut_nxt = (elem.order == ORDER_ZIGZAG) && (elem.class_fn == CFN_RES_OPEN) &&
+                      (elem.row_lo[0] == elem.row_hi[0]);
                   banks_nxt = NB_W'(elem.bank_hi - elem.bank_lo) + 1'b1;
                   rows_nxt = NR_W'(elem.row_hi - elem.row_lo) + 1'b1;
                   cols_nxt = NC_W'(elem.col_hi - elem.col_lo) + 1'b1;
@@ -502,7 +524,11 @@ module aq_prog_check
 
       ST_CALC: begin
         if (mul_done) begin
-          if ((calc_r == CALC_STEPS) && sweep_empty) begin
+          if ((calc_r == CALC_STEPS) && region_bad) begin
+            err_nxt = CHK_REGION;
+            err_pc_nxt = calc_pc_r;
+            state_nxt = ST_FINISH;
+          end else if ((calc_r == CALC_STEPS) && sweep_empty) begin
             err_nxt = CHK_EMPTY_SWEEP;
             err_pc_nxt = calc_pc_r;
             state_nxt = ST_FINISH;
@@ -674,6 +700,9 @@ module aq_prog_check
       banks_r         <= '0;
       rows_r          <= '0;
       cols_r          <= '0;
+      dummy_r         <= 1'b0;
+      rows_whole_r    <= 1'b0;
+      pair_cut_r      <= 1'b0;
       sum_r           <= '0;
       tally_r         <= '0;
       count_r         <= '0;
@@ -699,6 +728,9 @@ module aq_prog_check
       banks_r     <= banks_nxt;
       rows_r      <= rows_nxt;
       cols_r      <= cols_nxt;
+      dummy_r     <= dummy_nxt;
+      rows_whole_r <= rows_whole_nxt;
+      pair_cut_r  <= pair_cut_nxt;
       sum_r       <= sum_nxt;
       tally_r     <= tally_nxt;
       count_r     <= count_nxt;

@@ -17,7 +17,8 @@ module aq_prog_sweep
     output logic       o_empty
 );
 
-  localparam int unsigned SPAN_W = 3;
+  localparam int unsigned SPAN_W = 5;
+  localparam int unsigned ROWS = 20;
 
   // One row window per conjugate type
   typedef struct packed {
@@ -43,9 +44,8 @@ module aq_prog_sweep
   window_t     [       1:0] window_nxt;
   agen_sweep_t [       1:0] probe;
   logic                     found;
-  logic                     skip;
 
-  // Saturated distance, 7 standing for 7 or more
+  // Saturated distance, 31 standing for 31 or more
   function automatic logic [SPAN_W-1:0] span_of(input logic [ROW_W-1:0] low,
                                                 input logic [ROW_W-1:0] high);
     logic [ROW_W-1:0] span;
@@ -102,7 +102,8 @@ module aq_prog_sweep
     end
   end
 
-  // Look for a selected word in the first 5 rows and columns of each window
+  // Look for a selected word in the first 20 rows and 5 columns of each window. A tiled class
+  // under a row filter over fewer than 5 columns repeats only every 20 rows.
   always_comb begin
     logic [RES_W-1:0] row5;
     logic [1:0] row2;
@@ -117,8 +118,8 @@ module aq_prog_sweep
       probe[t].sel = sel_r;
       probe[t].sel_arg = sel_arg_r;
       probe[t].tc_type = t[0];
-      for (int i = 0; i < LOOK; i++) begin
-        row5 = step5(window_r[t].row5, 1'b0, 4'(i));
+      for (int i = 0; i < ROWS; i++) begin
+        row5 = step5(window_r[t].row5, 1'b0, 4'(i % LOOK));
         row2 = window_r[t].row2 + 2'(i);
         for (int j = 0; j < LOOK; j++) begin
           col5 = step5(col5_r, 1'b0, 4'(j));
@@ -144,11 +145,7 @@ module aq_prog_sweep
     end
   end
 
-  // A tiled class under a row filter repeats only every 20 rows, so it is not probed
-  assign skip = (class_fn_r == CFN_TILE5) && (sel_r >= SEL_WL_TC) && (sel_r <= SEL_WL_LAST_TC)
-      && (sel_arg_r[1:0] != 2'd0) && (sel_arg_r[1:0] != 2'd3) && (col_span_r < SPAN_W'(LOOK - 1));
-
   assign o_valid = ready_r && !load_r;
-  assign o_empty = !found && !skip;
+  assign o_empty = !found;
 
 endmodule

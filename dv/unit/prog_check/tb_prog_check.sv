@@ -56,7 +56,7 @@ module tb_prog_check;
   logic [INSN_W-1:0] prog[$];
   int load_fill_to;
   logic [INSN_W-1:0] load_filler;
-  int codes[16];
+  int codes[32];
   int passed = 0;
   int failed = 0;
   int check_cycles;
@@ -288,6 +288,14 @@ module tb_prog_check;
       return fn == 1 && sel >= 4 && sel <= 10;
     endfunction
 
+    // Whether an element's rows do not suit its dummy targets or its resistive-open zigzag
+    static function bit region_bad(input cfg_t c, input logic [INSN_W-1:0] w, input bit dummy);
+      int order = int'(w[117:116]), fn = int'(w[106:103]);
+      int row_lo = int'(w[94:78]), row_hi = int'(w[77:61]);
+      if (dummy && (row_lo != 0 || row_hi != (1 << c.row_bits) - 1)) return 1;
+      return order == 2 && fn == 8 && (row_lo % 2) == (row_hi % 2);
+    endfunction
+
     // Whether a sweep selects no word for every changed class
     static function bit sweep_empty(input cfg_t c, input logic [INSN_W-1:0] w);
       int sel = int'(w[114:111]), arg = int'(w[110:107]), fn = int'(w[106:103]);
@@ -296,10 +304,6 @@ module tb_prog_check;
       int rows = 1 << c.row_bits;
       int half = rows / 2;
       int row_filter = arg >> 2, cell_filter = arg & 3;
-      if (fn == 1 && sel >= 4 && sel <= 10 && (cell_filter == 1 || cell_filter == 2) &&
-          col_hi - col_lo < 4) begin
-        return 0;
-      end
       for (int t = 0; t < 2; t++) begin
         int first_tc = (2 * t) % rows;
         int last_tc = ((t == 1) ? rows - 1 : rows - 3) % rows;
@@ -409,6 +413,7 @@ module tb_prog_check;
             longint unsigned words;
             longint unsigned steps = 0;
             logic [11:0] prev = '0;
+            bit dummy = 0;
             if (!(4 * ext_words < ops && ops <= 4 * (ext_words + 1)) || w[117:116] == 3 ||
                 w[114:111] > 11 || w[106:103] > 8) begin
               r.err = CHK_ELEM_FORMAT;
@@ -466,10 +471,15 @@ module tb_prog_check;
                     r.err = CHK_PAIR_LINK;
                     return r;
                   end
+                  if (target == 1) dummy = 1;
                   steps += longint'(rep + 1) * (write ? 1 : 1 + longint'(c.reread));
                 end
                 prev = o;
               end
+            end
+            if (region_bad(c, w, dummy)) begin
+              r.err = CHK_REGION;
+              return r;
             end
             if (sweep_empty(c, w)) begin
               r.err = CHK_EMPTY_SWEEP;
@@ -676,7 +686,7 @@ module tb_prog_check;
     check_cycles = cycles;
     if (cycles > max_check_cycles) max_check_cycles = cycles;
     if (cycles > TIMEOUT) begin
-      r.err = chk_err_e'(4'hF);
+      r.err = chk_err_e'(5'h1F);
       r.pc = 0;
       r.bound = 0;
     end else begin
@@ -806,6 +816,7 @@ module tb_prog_check;
 
   function automatic void error_codes();
     logic [3:0][11:0] ops;
+    logic [3:0][11:0] dummy;
     group("Error codes");
 
     // Erased store
@@ -978,9 +989,21 @@ module tb_prog_check;
             insn::end_word()};
     load();
     expect_result("empty sweep reported at the extension word", CHK_EMPTY_SWEEP, 1);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 7, 0, 0, ops, 0, 4, 1, 0, 5), insn::end_word()};
+    load();
+    expect_result("T cells of a tiled class, one column, rows 0 to 7", CHK_EMPTY_SWEEP, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 8, 0, 0, ops, 0, 4, 1, 0, 5), insn::end_word()};
+    load();
+    expect_result("T cells of a tiled class, one column, rows 0 to 8", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 10, 4, 4, ops, 0, 5, 1, 0, 10), insn::end_word()};
+    load();
+    expect_result("C cells of a tiled class, column 4, rows 0 to 10", CHK_EMPTY_SWEEP, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 11, 4, 4, ops, 0, 5, 1, 0, 10), insn::end_word()};
+    load();
+    expect_result("C cells of a tiled class, column 4, rows 0 to 11", CHK_OK, 0);
     prog = {insn::elem_word(0, 0, 0, 0, 0, 7, 0, 3, ops, 0, 5, 1, 0, 13), insn::end_word()};
     load();
-    expect_result("T cells of a tiled class in narrow columns are not probed", CHK_OK, 0);
+    expect_result("T cells of a tiled class in four columns", CHK_OK, 0);
     prog = {insn::elem_word(0, 0, 0, 0, 0, 7, 0, 4, ops, 0, 5, 1, 0, 13), insn::end_word()};
     load();
     expect_result("T cells of a tiled class in five columns", CHK_OK, 0);
@@ -994,6 +1017,67 @@ module tb_prog_check;
     cfg.folded = 1'b0;
     expect_result("resistive-open class 1 at (2, 0), open", CHK_EMPTY_SWEEP, 0);
     cfg = default_cfg();
+
+    // Region shapes of the algorithms
+    dummy = {12'h0, 12'h0, insn::rd(), insn::op_word(0, 0, 1, 0, 0, 1)};
+    prog = {insn::elem_word(0, 1, 0, 0, 0, 1023, 0, 15, dummy, 0, 7), insn::end_word()};
+    load();
+    expect_result("dummy reads over every row", CHK_OK, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 1, 1023, 0, 15, dummy, 0, 7), insn::end_word()};
+    load();
+    expect_result("dummy reads from row 1", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 0, 1022, 0, 15, dummy, 0, 7), insn::end_word()};
+    load();
+    expect_result("dummy reads up to row M - 2", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 0, 511, 0, 15, dummy, 0, 7), insn::end_word()};
+    load();
+    expect_result("dummy reads over the lower half only", CHK_REGION, 0);
+    prog = {insn::elem_word(1, 4, 0, 0, 0, 1022, 0, 15, ops, 0, 7),
+            insn::ext_word({12'h0, 12'h0, 12'h0, insn::op_word(0, 1, 1, 0, 0, 0)}),
+            insn::end_word()};
+    load();
+    expect_result("dummy read in an extension word", CHK_REGION, 1);
+    prog = {insn::elem_word(1, 4, 0, 0, 0, 1022, 0, 15, ops, 0, 7),
+            insn::ext_word({12'h0, 12'h0, insn::op_word(0, 1, 1, 0, 0, 0), insn::rd()}),
+            insn::end_word()};
+    load();
+    expect_result("dummy entry past the last operation", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 7, 0, 15, ops, 2, 0, 8), insn::end_word()};
+    load();
+    expect_result("resistive-open zigzag over rows 0 to 7", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 2, 5, 0, 15, ops, 2, 0, 8, 1), insn::end_word()};
+    load();
+    expect_result("resistive-open zigzag down over rows 2 to 5", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 1, 4, 0, 15, ops, 2, 0, 8), insn::end_word()};
+    load();
+    expect_result("resistive-open zigzag over rows 1 to 4", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 6, 0, 15, ops, 2, 0, 8), insn::end_word()};
+    load();
+    expect_result("resistive-open zigzag over rows 0 to 6", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 1, 7, 0, 15, ops, 2, 0, 8), insn::end_word()};
+    load();
+    expect_result("resistive-open zigzag over rows 1 to 7", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 5, 5, 0, 15, ops, 2, 0, 8), insn::end_word()};
+    load();
+    expect_result("resistive-open zigzag over one row", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 6, 0, 15, ops, 0, 0, 8), insn::end_word()};
+    load();
+    expect_result("resistive-open class in row order over rows 0 to 6", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 6, 0, 15, ops, 2, 0, 5), insn::end_word()};
+    load();
+    expect_result("checkerboard zigzag over rows 0 to 6", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 5, 5, 0, 15, ops, 2, 1, 8, 0, 7), insn::end_word()};
+    load();
+    expect_result("cut zigzag pair before an empty sweep", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 3, 0, 3, ops, 0, 2, 2), insn::end_word()};
+    load();
+    expect_result("two-group class over 4 rows and 4 columns", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 1, 5, 3, 5, ops, 0, 2, 2), insn::end_word()};
+    load();
+    expect_result("two-group class over 5 rows and 3 columns", CHK_OK, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 7, 7, 9, 9, ops, 0, 11, 2), insn::end_word()};
+    load();
+    expect_result("two-group bases over one word", CHK_OK, 0);
 
     // Refresh interval against tRFC 8, tRP 2, tRAS 4, tWR 2, tRCD 2: 32 is the least
     prog = {insn::small_elem(), insn::end_word()};
@@ -1526,6 +1610,7 @@ module tb_prog_check;
     );
     int col_lo = pick(0, cols - 1);
     int col_hi = pick(col_lo, cols - 1);
+    bit dummy = 0;
     int bank_lo = pick(0, int'(c.banks_m1));
     int bank_hi = pick(bank_lo, int'(c.banks_m1));
     logic [15:0][11:0] list;
@@ -1535,6 +1620,13 @@ module tb_prog_check;
       list[k] = (k < ops) ? random_op((k > 0) ? list[k-1] : 12'h0, k > 0) : 12'(k * 977);
     end
     for (int i = 0; i < 4; i++) word_ops[i] = list[i];
+
+    // Give dummy targets every row of the array
+    for (int k = 0; k < ops; k++) if (list[k][8:7] == 2'd1) dummy = 1;
+    if (dummy) begin
+      row_lo = 0;
+      row_hi = rows - 1;
+    end
     header = insn::elem_word(
                    ext_words,
                    ops - 1,
@@ -1559,7 +1651,8 @@ module tb_prog_check;
                        0, 15)
                    );
 
-    // Keep a legal program free of undefined and empty sweeps
+    // Keep a legal program free of cut zigzag pairs, undefined and empty sweeps
+    if (reference::region_bad(c, header, dummy)) header[117:116] = 2'd0;
     if (reference::sweep_undefined(header)) header[114:111] = 4'd0;
     if (reference::sweep_empty(c, header)) header[114:111] = 4'd0;
     prog.push_back(header);
@@ -2026,7 +2119,7 @@ module tb_prog_check;
     $display("Random corrupted programs");
     random_mutants(1500);
     run_cases();
-    for (int i = 0; i < 14; i++) $display("  %-20s %0d", chk_err_e'(i), codes[i]);
+    for (int i = 0; i <= int'(CHK_REGION); i++) $display("  %-20s %0d", chk_err_e'(i), codes[i]);
 
     store_checks();
     reset_checks();
