@@ -18,6 +18,9 @@ rtl/prog/aq_prog_geom.sv
 rtl/prog/aq_prog_mul.sv
 rtl/prog/aq_prog_store.sv
 rtl/prog/aq_prog_sweep.sv
+rtl/prog/aq_prog_ops.sv
+rtl/prog/aq_prog_branch.sv
+rtl/prog/aq_prog_bound.sv
 rtl/seq/aq_seq.sv
 rtl/seq/aq_seq_elem.sv
 rtl/seq/aq_seq_fetch.sv

@@ -26,12 +26,7 @@ module aq_prog_check
   localparam int unsigned DEPTH_W = $clog2(LEVELS);
   localparam int unsigned BRANCHES = 8;
   localparam int unsigned BODY_W = PC_W + 1;
-  localparam int unsigned TALLY_W = PC_W + 1;
   localparam int unsigned REP_SUM_W = 9;
-  localparam int unsigned STEP_SUM_W = 13;
-  localparam int unsigned NB_W = BANK_FIELD_W + 1;
-  localparam int unsigned NR_W = ROW_W + 1;
-  localparam int unsigned NC_W = COL_W + 1;
   localparam logic [PC_W-1:0] LAST_PC = PC_W'(PROG_DEPTH - 1);
   localparam logic [PAT_IDX_W-1:0] PAT_INDEX_LIMIT = PAT_IDX_W'(EULER5_NODES);
   localparam logic [LOOP_CNT_W-1:0] LOOP_COUNT_MAX = LOOP_CNT_W'(LOOP_CNT_MAX);
@@ -45,33 +40,8 @@ module aq_prog_check
     ST_FINISH
   } state_e;
 
-  // Bound arithmetic steps, each one multiply-accumulate
-  typedef enum logic [3:0] {
-    CALC_STEPS,
-    CALC_ROW_COL,
-    CALC_WORDS,
-    CALC_ELEM,
-    CALC_ELEM_FOLD,
-    CALC_BODY,
-    CALC_PARENT_FOLD,
-    CALC_LOOP,
-    CALC_END
-  } calc_e;
-
-  // Result of checking the operations of one word
-  typedef struct packed {
-    chk_err_e             err;
-    logic                 dummy;
-    logic [REP_SUM_W-1:0] all;
-    logic [REP_SUM_W-1:0] reads;
-  } ops_result_t;
-
   state_e state_r;
   state_e state_nxt;
-  calc_e calc_r;
-  calc_e calc_nxt;
-  logic calc_go_r;
-  logic calc_go_nxt;
 
   // Scan position
   logic [PC_W:0] fetch_pc_r;
@@ -100,16 +70,6 @@ module aq_prog_check
   logic [OP_IDX_W-1:0] ops_m1_nxt;
   uop_t prev_op_r;
   uop_t prev_op_nxt;
-  logic [REP_SUM_W-1:0] rep_all_r;
-  logic [REP_SUM_W-1:0] rep_all_nxt;
-  logic [REP_SUM_W-1:0] rep_reads_r;
-  logic [REP_SUM_W-1:0] rep_reads_nxt;
-  logic [NB_W-1:0] banks_r;
-  logic [NB_W-1:0] banks_nxt;
-  logic [NR_W-1:0] rows_r;
-  logic [NR_W-1:0] rows_nxt;
-  logic [NC_W-1:0] cols_r;
-  logic [NC_W-1:0] cols_nxt;
   logic dummy_r;
   logic dummy_nxt;
   logic rows_whole_r;
@@ -118,39 +78,31 @@ module aq_prog_check
   logic pair_cut_nxt;
   logic region_bad;
 
-  // Loop levels and partial sums
-  logic [DEPTH_W-1:0] depth_r;
-  logic [DEPTH_W-1:0] depth_nxt;
-  logic [LEVELS-1:0][BOUND_W-1:0] sum_r;
-  logic [LEVELS-1:0][BOUND_W-1:0] sum_nxt;
-  logic [LEVELS-1:0][TALLY_W-1:0] tally_r;
-  logic [LEVELS-1:0][TALLY_W-1:0] tally_nxt;
-  logic [LEVELS-1:0][LOOP_CNT_W-1:0] count_r;
-  logic [LEVELS-1:0][LOOP_CNT_W-1:0] count_nxt;
-  logic [LEVELS-1:0][PC_W-1:0] loop_pc_r;
-  logic [LEVELS-1:0][PC_W-1:0] loop_pc_nxt;
+  // Requests to the bound unit
+  logic count_one;
+  logic loop_open;
+  logic head_take;
+  logic ext_take;
+  logic start_elem;
+  logic start_loop_end;
+  logic start_end;
+  logic product_stop;
+  logic [DEPTH_W-1:0] depth;
   logic [BODY_W-1:0] body_id;
-  logic [DEPTH_W-1:0] parent;
+  logic product_done;
+  logic product_first;
+  logic product_overflow;
+  logic product_resume;
+  logic product_last;
+  logic [BOUND_W-1:0] product;
 
-  // Intermediate products
-  logic [STEP_SUM_W-1:0] steps_r;
-  logic [STEP_SUM_W-1:0] steps_nxt;
-  logic [BOUND_W-1:0] value_r;
-  logic [BOUND_W-1:0] value_nxt;
-
-  // Pending branches
-  logic [BRANCHES-1:0] br_valid_r;
-  logic [BRANCHES-1:0] br_valid_nxt;
-  logic [BRANCHES-1:0][PC_W-1:0] br_target_r;
-  logic [BRANCHES-1:0][PC_W-1:0] br_target_nxt;
-  logic [BRANCHES-1:0][BODY_W-1:0] br_body_r;
-  logic [BRANCHES-1:0][BODY_W-1:0] br_body_nxt;
-  logic [BRANCHES-1:0] br_hit;
-  logic [BRANCHES-1:0] br_left;
-  logic [BRANCHES-1:0] br_free;
-  logic [BRANCHES-1:0] br_slot;
-  logic br_landing_bad;
-  logic br_open_here;
+  // Requests to the branch table
+  logic scan_clear;
+  logic branch_add;
+  logic branch_landing_bad;
+  logic branch_open_here;
+  logic branch_full;
+  logic branch_pending;
 
   // Results
   chk_err_e err_r;
@@ -159,16 +111,6 @@ module aq_prog_check
   logic [PC_W-1:0] err_pc_nxt;
   logic [BOUND_W-1:0] bound_r;
   logic [BOUND_W-1:0] bound_nxt;
-
-  // Multiplier
-  logic mul_start;
-  logic [BOUND_W-1:0] mul_init;
-  logic [BOUND_W-1:0] mul_a;
-  logic [LOOP_CNT_W-1:0] mul_b;
-  logic mul_busy;
-  logic mul_done;
-  logic [BOUND_W-1:0] mul_result;
-  logic mul_overflow;
 
   // Word decode
   logic word_valid;
@@ -187,51 +129,14 @@ module aq_prog_check
   logic elem_format_bad;
   logic sweep_undefined;
   logic addr_bad;
-  ops_result_t hdr_ops;
-  ops_result_t ext_ops;
-
-  // Check the operations of one word
-  function automatic ops_result_t check_ops(input uop_t [OPS_PER_WORD-1:0] ops,
-                                            input logic [1:0] word, input logic [OP_IDX_W-1:0] last,
-                                            input uop_t earlier);
-    ops_result_t result;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The write bit and source of the partner do not matter for a pair
-    uop_t prev;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [OP_IDX_W:0] index;
-    logic class_src;
-    logic format_bad;
-    logic link_bad;
-    result.err   = CHK_OK;
-    result.dummy = 1'b0;
-    result.all   = '0;
-    result.reads = '0;
-    for (int i = 0; i < OPS_PER_WORD; i++) begin
-      index = {1'b0, word, 2'(i)};
-      prev = (i == 0) ? earlier : ops[i-1];
-      class_src = (ops[i].src == SRC_CLASS) || (ops[i].src == SRC_CLASS_N);
-      format_bad = class_src && (ops[i].target != TGT_CURRENT);
-      link_bad = ops[i].link && ((index == '0) || prev.link || (ops[i].repeat_m1 != '0) ||
-                                 (prev.repeat_m1 != '0) || (ops[i].guard != prev.guard) ||
-                                 (ops[i].target != prev.target));
-      if (index <= {1'b0, last}) begin
-        if (result.err == CHK_OK) begin
-          if (format_bad) begin
-            result.err = CHK_ELEM_FORMAT;
-          end else if (link_bad) begin
-            result.err = CHK_PAIR_LINK;
-          end
-        end
-        result.dummy = result.dummy || (ops[i].target == TGT_DUMMY);
-        result.all = result.all + REP_SUM_W'(ops[i].repeat_m1) + 1'b1;
-        if (!ops[i].write) begin
-          result.reads = result.reads + REP_SUM_W'(ops[i].repeat_m1) + 1'b1;
-        end
-      end
-    end
-    return result;
-  endfunction
+  chk_err_e hdr_err;
+  logic hdr_dummy;
+  logic [REP_SUM_W-1:0] hdr_all;
+  logic [REP_SUM_W-1:0] hdr_reads;
+  chk_err_e ext_err;
+  logic ext_dummy;
+  logic [REP_SUM_W-1:0] ext_all;
+  logic [REP_SUM_W-1:0] ext_reads;
 
   // Check geometry and scrambles
   aq_prog_geom u_geom (
@@ -252,6 +157,90 @@ module aq_prog_check
       .i_load (word_valid && !in_ext && (opcode == OPC_ELEM)),
       .o_valid(sweep_valid),
       .o_empty(sweep_empty)
+  );
+
+  // Check the operations of the header and of an extension word
+  aq_prog_ops #(
+      .SUM_W(REP_SUM_W)
+  ) u_hdr_ops (
+      .i_ops(elem.ops),
+      .i_word(2'd0),
+      .i_last(elem.ops_m1),
+      .i_earlier('0),
+      .o_err(hdr_err),
+      .o_dummy(hdr_dummy),
+      .o_all(hdr_all),
+      .o_reads(hdr_reads)
+  );
+
+  aq_prog_ops #(
+      .SUM_W(REP_SUM_W)
+  ) u_ext_ops (
+      .i_ops(ext.ops),
+      .i_word(ext_index_r),
+      .i_last(ops_m1_r),
+      .i_earlier(prev_op_r),
+      .o_err(ext_err),
+      .o_dummy(ext_dummy),
+      .o_all(ext_all),
+      .o_reads(ext_reads)
+  );
+
+  // Match branches against the scanned words
+  aq_prog_branch #(
+      .BRANCHES(BRANCHES),
+      .BODY_W  (BODY_W)
+  ) u_branch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_clear      (scan_clear),
+      .i_retire     (word_valid),
+      .i_word_pc    (word_pc_r),
+      .i_in_ext     (in_ext),
+      .i_body       (body_id),
+      .i_add        (branch_add),
+      .i_target     (branch.target),
+      .o_landing_bad(branch_landing_bad),
+      .o_open_here  (branch_open_here),
+      .o_full       (branch_full),
+      .o_pending    (branch_pending)
+  );
+
+  // Count the bound over the loop levels
+  aq_prog_bound #(
+      .SUM_W  (REP_SUM_W),
+      .DEPTH_W(DEPTH_W),
+      .BODY_W (BODY_W)
+  ) u_bound (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_reread        (LOOP_CNT_W'(i_cfg.reread)),
+      .i_clear         (scan_clear),
+      .i_tally         (count_one),
+      .i_loop          (loop_open),
+      .i_loop_count    (loop.count),
+      .i_word_pc       (word_pc_r),
+      .i_head          (head_take),
+      .i_head_all      (hdr_all),
+      .i_head_reads    (hdr_reads),
+      .i_banks         ((BANK_FIELD_W + 1)'(elem.bank_hi - elem.bank_lo) + 1'b1),
+      .i_rows          ((ROW_W + 1)'(elem.row_hi - elem.row_lo) + 1'b1),
+      .i_cols          ((COL_W + 1)'(elem.col_hi - elem.col_lo) + 1'b1),
+      .i_ext           (ext_take),
+      .i_ext_all       (ext_all),
+      .i_ext_reads     (ext_reads),
+      .i_start_elem    (start_elem),
+      .i_start_loop_end(start_loop_end),
+      .i_start_end     (start_end),
+      .i_stop          (product_stop),
+      .o_depth         (depth),
+      .o_body          (body_id),
+      .o_done          (product_done),
+      .o_first         (product_first),
+      .o_overflow      (product_overflow),
+      .o_resume        (product_resume),
+      .o_last          (product_last),
+      .o_result        (product)
   );
 
   // Decode the returned word
@@ -276,67 +265,36 @@ module aq_prog_check
       (elem.bank_hi > BANK_FIELD_W'(i_cfg.banks_m1)) || (elem.row_lo > elem.row_hi) ||
       ((elem.row_hi & row_over_mask_r) != '0) || (elem.col_lo > elem.col_hi) ||
       ((elem.col_hi & col_over_mask_r) != '0);
+
   // Dummy reads need every row of the array, and a resistive-open zigzag needs whole word-line
   // pairs so that the last word line of one pass and the first of the next differ in parity
   assign region_bad = (dummy_r && !rows_whole_r) || pair_cut_r;
+  assign product_stop = product_first && (region_bad || sweep_empty);
 
-  assign hdr_ops = check_ops(elem.ops, 2'd0, elem.ops_m1, '0);
-  assign ext_ops = check_ops(ext.ops, ext_index_r, ops_m1_r, prev_op_r);
-
-  // Identify the innermost loop body
-  assign body_id = (depth_r == '0) ? '0 : {1'b1, loop_pc_r[depth_r]};
-  assign parent = depth_r - 1'b1;
-
-  // Match pending branches against this word
-  always_comb begin
-    br_landing_bad = 1'b0;
-    br_open_here   = 1'b0;
-    for (int i = 0; i < BRANCHES; i++) begin
-      br_hit[i] = br_valid_r[i] && (br_target_r[i] == word_pc_r);
-      if (br_hit[i] && (in_ext || (br_body_r[i] != body_id))) begin
-        br_landing_bad = 1'b1;
-      end
-      br_left[i] = br_valid_r[i] && !br_hit[i];
-      if (br_left[i] && (br_body_r[i] == body_id)) begin
-        br_open_here = 1'b1;
-      end
-    end
-    br_free = ~br_left;
-    br_slot = br_free & (~br_free + 1'b1);
-  end
-
-  // Scan and bound sequencing
+  // Scan sequencing
   always_comb begin
     state_nxt = state_r;
-    calc_nxt = calc_r;
-    calc_go_nxt = 1'b0;
     calc_pc_nxt = calc_pc_r;
     fetch_pc_nxt = fetch_pc_r;
     ext_left_nxt = ext_left_r;
     ext_index_nxt = ext_index_r;
     ops_m1_nxt = ops_m1_r;
     prev_op_nxt = prev_op_r;
-    rep_all_nxt = rep_all_r;
-    rep_reads_nxt = rep_reads_r;
-    banks_nxt = banks_r;
-    rows_nxt = rows_r;
-    cols_nxt = cols_r;
     dummy_nxt = dummy_r;
     rows_whole_nxt = rows_whole_r;
     pair_cut_nxt = pair_cut_r;
-    depth_nxt = depth_r;
-    sum_nxt = sum_r;
-    tally_nxt = tally_r;
-    count_nxt = count_r;
-    loop_pc_nxt = loop_pc_r;
-    steps_nxt = steps_r;
-    value_nxt = value_r;
-    br_valid_nxt = br_valid_r;
-    br_target_nxt = br_target_r;
-    br_body_nxt = br_body_r;
     err_nxt = err_r;
     err_pc_nxt = err_pc_r;
     bound_nxt = bound_r;
+    scan_clear = 1'b0;
+    branch_add = 1'b0;
+    count_one = 1'b0;
+    loop_open = 1'b0;
+    head_take = 1'b0;
+    ext_take = 1'b0;
+    start_elem = 1'b0;
+    start_loop_end = 1'b0;
+    start_end = 1'b0;
 
     if (o_chk_req && i_chk_gnt) begin
       fetch_pc_nxt = fetch_pc_r + 1'b1;
@@ -355,10 +313,7 @@ module aq_prog_check
       ST_GEOM: begin
         fetch_pc_nxt = '0;
         ext_left_nxt = '0;
-        depth_nxt = '0;
-        sum_nxt = '0;
-        tally_nxt = '0;
-        br_valid_nxt = '0;
+        scan_clear   = 1'b1;
         if (geom_bad) begin
           err_nxt   = CHK_GEOMETRY;
           state_nxt = ST_FINISH;
@@ -375,10 +330,7 @@ module aq_prog_check
 
       ST_SCAN: begin
         if (word_valid) begin
-          // Retire branches that land here
-          br_valid_nxt = br_left;
-
-          if (br_landing_bad) begin
+          if (branch_landing_bad) begin
             err_nxt = CHK_BRANCH_TARGET;
           end else if ((word_pc_r == LAST_PC) && (in_ext || (opcode != OPC_END))) begin
             err_nxt = CHK_NO_END;
@@ -386,19 +338,17 @@ module aq_prog_check
             // Extension word
             if (opcode != OPC_EXT) begin
               err_nxt = CHK_ELEM_FORMAT;
-            end else if (ext_ops.err != CHK_OK) begin
-              err_nxt = ext_ops.err;
+            end else if (ext_err != CHK_OK) begin
+              err_nxt = ext_err;
             end else begin
-              rep_all_nxt   = rep_all_r + ext_ops.all;
-              rep_reads_nxt = rep_reads_r + ext_ops.reads;
-              dummy_nxt     = dummy_r || ext_ops.dummy;
+              ext_take      = 1'b1;
+              dummy_nxt     = dummy_r || ext_dummy;
               prev_op_nxt   = ext.ops[OPS_PER_WORD-1];
               ext_left_nxt  = ext_left_r - 1'b1;
               ext_index_nxt = ext_index_r + 1'b1;
               if (ext_left_r == 2'd1) begin
-                state_nxt = ST_CALC;
-                calc_nxt = CALC_STEPS;
-                calc_go_nxt = 1'b1;
+                state_nxt  = ST_CALC;
+                start_elem = 1'b1;
               end
             end
           end else begin
@@ -408,54 +358,43 @@ module aq_prog_check
                   err_nxt = CHK_ELEM_FORMAT;
                 end else if (addr_bad) begin
                   err_nxt = CHK_ADDR_RANGE;
-                end else if (hdr_ops.err != CHK_OK) begin
-                  err_nxt = hdr_ops.err;
+                end else if (hdr_err != CHK_OK) begin
+                  err_nxt = hdr_err;
                 end else begin
+                  head_take = 1'b1;
                   ops_m1_nxt = elem.ops_m1;
                   prev_op_nxt = elem.ops[OPS_PER_WORD-1];
-                  rep_all_nxt = hdr_ops.all;
-                  rep_reads_nxt = hdr_ops.reads;
-                  dummy_nxt = hdr_ops.dummy;
+                  dummy_nxt = hdr_dummy;
                   rows_whole_nxt = (elem.row_lo == '0) && ((elem.row_hi | row_over_mask_r) == '1);
                   pair_cut_nxt = (elem.order == ORDER_ZIGZAG) && (elem.class_fn == CFN_RES_OPEN) &&
                       (elem.row_lo[0] == elem.row_hi[0]);
-                  banks_nxt = NB_W'(elem.bank_hi - elem.bank_lo) + 1'b1;
-                  rows_nxt = NR_W'(elem.row_hi - elem.row_lo) + 1'b1;
-                  cols_nxt = NC_W'(elem.col_hi - elem.col_lo) + 1'b1;
                   ext_left_nxt = elem.ext_words;
                   ext_index_nxt = 2'd1;
                   if (elem.ext_words == '0) begin
-                    state_nxt = ST_CALC;
-                    calc_nxt = CALC_STEPS;
-                    calc_go_nxt = 1'b1;
+                    state_nxt  = ST_CALC;
+                    start_elem = 1'b1;
                   end
                 end
               end
 
               OPC_LOOP: begin
-                if (depth_r == DEPTH_W'(LOOP_DEPTH)) begin
+                if (depth == DEPTH_W'(LOOP_DEPTH)) begin
                   err_nxt = CHK_LOOP_DEPTH;
                 end else if ((loop.count == '0) || (loop.count > LOOP_COUNT_MAX)) begin
                   err_nxt = CHK_COUNT_RANGE;
                 end else begin
-                  tally_nxt[depth_r] = tally_r[depth_r] + 1'b1;
-                  depth_nxt = depth_r + 1'b1;
-                  sum_nxt[depth_nxt] = '0;
-                  tally_nxt[depth_nxt] = '0;
-                  count_nxt[depth_nxt] = loop.count;
-                  loop_pc_nxt[depth_nxt] = word_pc_r;
+                  loop_open = 1'b1;
                 end
               end
 
               OPC_LOOP_END: begin
-                if (depth_r == '0) begin
+                if (depth == '0) begin
                   err_nxt = CHK_LOOP_UNBALANCED;
-                end else if (br_open_here) begin
+                end else if (branch_open_here) begin
                   err_nxt = CHK_BRANCH_TARGET;
                 end else begin
                   state_nxt = ST_CALC;
-                  calc_nxt = CALC_BODY;
-                  calc_go_nxt = 1'b1;
+                  start_loop_end = 1'b1;
                 end
               end
 
@@ -463,24 +402,18 @@ module aq_prog_check
                 if ((pat.op == PAT_SET_INDEX) && (pat.index >= PAT_INDEX_LIMIT)) begin
                   err_nxt = CHK_PATTERN;
                 end else begin
-                  tally_nxt[depth_r] = tally_r[depth_r] + 1'b1;
+                  count_one = 1'b1;
                 end
               end
 
               OPC_BRANCH: begin
                 if (branch.cond > COND_AGEN_EVENT) begin
                   err_nxt = CHK_ILLEGAL_OPCODE;
-                end else if ((branch.target <= word_pc_r) || (br_free == '0)) begin
+                end else if ((branch.target <= word_pc_r) || branch_full) begin
                   err_nxt = CHK_BRANCH_TARGET;
                 end else begin
-                  tally_nxt[depth_r] = tally_r[depth_r] + 1'b1;
-                  for (int i = 0; i < BRANCHES; i++) begin
-                    if (br_slot[i]) begin
-                      br_valid_nxt[i]  = 1'b1;
-                      br_target_nxt[i] = branch.target;
-                      br_body_nxt[i]   = body_id;
-                    end
-                  end
+                  count_one  = 1'b1;
+                  branch_add = 1'b1;
                 end
               end
 
@@ -488,19 +421,18 @@ module aq_prog_check
                 if ((pause.cycles == '0) || (pause.cycles > PAUSE_MAX)) begin
                   err_nxt = CHK_COUNT_RANGE;
                 end else begin
-                  tally_nxt[depth_r] = tally_r[depth_r] + 1'b1;
+                  count_one = 1'b1;
                 end
               end
 
               OPC_END: begin
-                if (depth_r != '0) begin
+                if (depth != '0) begin
                   err_nxt = CHK_LOOP_UNBALANCED;
-                end else if (br_left != '0) begin
+                end else if (branch_pending) begin
                   err_nxt = CHK_BRANCH_TARGET;
                 end else begin
                   state_nxt = ST_CALC;
-                  calc_nxt = CALC_END;
-                  calc_go_nxt = 1'b1;
+                  start_end = 1'b1;
                 end
               end
 
@@ -523,66 +455,25 @@ module aq_prog_check
       end
 
       ST_CALC: begin
-        if (mul_done) begin
-          if ((calc_r == CALC_STEPS) && region_bad) begin
+        if (product_done) begin
+          if (product_first && region_bad) begin
             err_nxt = CHK_REGION;
             err_pc_nxt = calc_pc_r;
             state_nxt = ST_FINISH;
-          end else if ((calc_r == CALC_STEPS) && sweep_empty) begin
+          end else if (product_first && sweep_empty) begin
             err_nxt = CHK_EMPTY_SWEEP;
             err_pc_nxt = calc_pc_r;
             state_nxt = ST_FINISH;
-          end else if (mul_overflow) begin
+          end else if (product_overflow) begin
             err_nxt = CHK_BOUND_OVERFLOW;
             err_pc_nxt = calc_pc_r;
             state_nxt = ST_FINISH;
-          end else begin
-            calc_go_nxt = 1'b1;
-            unique case (calc_r)
-              CALC_STEPS: begin
-                steps_nxt = STEP_SUM_W'(mul_result);
-                calc_nxt  = CALC_ROW_COL;
-              end
-              CALC_ROW_COL: begin
-                value_nxt = mul_result;
-                calc_nxt  = CALC_WORDS;
-              end
-              CALC_WORDS: begin
-                value_nxt = mul_result;
-                calc_nxt  = CALC_ELEM;
-              end
-              CALC_ELEM: begin
-                value_nxt = mul_result;
-                calc_nxt  = CALC_ELEM_FOLD;
-              end
-              CALC_ELEM_FOLD: begin
-                sum_nxt[depth_r] = mul_result;
-                tally_nxt[depth_r] = '0;
-                ext_left_nxt = '0;
-                calc_go_nxt = 1'b0;
-                state_nxt = ST_SCAN;
-              end
-              CALC_BODY: begin
-                value_nxt = mul_result;
-                calc_nxt  = CALC_PARENT_FOLD;
-              end
-              CALC_PARENT_FOLD: begin
-                sum_nxt[parent] = mul_result;
-                tally_nxt[parent] = '0;
-                calc_nxt = CALC_LOOP;
-              end
-              CALC_LOOP: begin
-                sum_nxt[parent] = mul_result;
-                depth_nxt = parent;
-                calc_go_nxt = 1'b0;
-                state_nxt = ST_SCAN;
-              end
-              default: begin
-                bound_nxt   = mul_result;
-                calc_go_nxt = 1'b0;
-                state_nxt   = ST_FINISH;
-              end
-            endcase
+          end else if (product_resume) begin
+            ext_left_nxt = '0;
+            state_nxt = ST_SCAN;
+          end else if (product_last) begin
+            bound_nxt = product;
+            state_nxt = ST_FINISH;
           end
         end
       end
@@ -593,92 +484,19 @@ module aq_prog_check
     endcase
   end
 
-  // Select the multiplier operands of each step
-  always_comb begin
-    mul_start = calc_go_r;
-    mul_init = '0;
-    mul_a = '0;
-    mul_b = LOOP_CNT_W'(1);
-    unique case (calc_r)
-      CALC_STEPS: begin
-        mul_init = BOUND_W'(rep_all_r);
-        mul_a = BOUND_W'(rep_reads_r);
-        mul_b = LOOP_CNT_W'(i_cfg.reread);
-      end
-      CALC_ROW_COL: begin
-        mul_a = BOUND_W'(rows_r);
-        mul_b = LOOP_CNT_W'(cols_r);
-      end
-      CALC_WORDS: begin
-        mul_a = value_r;
-        mul_b = LOOP_CNT_W'(banks_r);
-      end
-      CALC_ELEM: begin
-        mul_init = sum_r[depth_r];
-        mul_a = value_r;
-        mul_b = LOOP_CNT_W'(steps_r);
-      end
-      CALC_ELEM_FOLD: begin
-        mul_init = value_r;
-        mul_a = BOUND_W'(tally_r[depth_r]) + 1'b1;
-      end
-      CALC_BODY: begin
-        mul_init = sum_r[depth_r];
-        mul_a = BOUND_W'(tally_r[depth_r]) + 1'b1;
-      end
-      CALC_PARENT_FOLD: begin
-        mul_init = sum_r[parent];
-        mul_a = BOUND_W'(tally_r[parent]);
-      end
-      CALC_LOOP: begin
-        mul_init = sum_r[parent];
-        mul_a = value_r;
-        mul_b = count_r[depth_r];
-      end
-      default: begin
-        mul_init = sum_r[0];
-        mul_a = BOUND_W'(tally_r[0]) + 1'b1;
-      end
-    endcase
-  end
-
-  aq_prog_mul #(
-      .A_W(BOUND_W),
-      .B_W(LOOP_CNT_W)
-  ) u_mul (
-      .clk(clk),
-      .rst_n(rst_n),
-      .i_start(mul_start),
-      .i_init(mul_init),
-      .i_a(mul_a),
-      .i_b(mul_b),
-      .o_busy(mul_busy),
-      .o_done(mul_done),
-      .o_result(mul_result),
-      .o_overflow(mul_overflow)
-  );
-
   // Control state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_r    <= ST_IDLE;
-      calc_r     <= CALC_STEPS;
-      calc_go_r  <= 1'b0;
       fetch_pc_r <= '0;
       ext_left_r <= '0;
-      depth_r    <= '0;
-      br_valid_r <= '0;
       err_r      <= CHK_OK;
       err_pc_r   <= '0;
       bound_r    <= '0;
     end else begin
       state_r    <= state_nxt;
-      calc_r     <= calc_nxt;
-      calc_go_r  <= calc_go_nxt;
       fetch_pc_r <= fetch_pc_nxt;
       ext_left_r <= ext_left_nxt;
-      depth_r    <= depth_nxt;
-      br_valid_r <= br_valid_nxt;
       err_r      <= err_nxt;
       err_pc_r   <= err_pc_nxt;
       bound_r    <= (state_nxt == ST_FINISH && err_nxt != CHK_OK) ? '0 : bound_nxt;
@@ -695,22 +513,9 @@ module aq_prog_check
       ext_index_r     <= '0;
       ops_m1_r        <= '0;
       prev_op_r       <= '0;
-      rep_all_r       <= '0;
-      rep_reads_r     <= '0;
-      banks_r         <= '0;
-      rows_r          <= '0;
-      cols_r          <= '0;
       dummy_r         <= 1'b0;
       rows_whole_r    <= 1'b0;
       pair_cut_r      <= 1'b0;
-      sum_r           <= '0;
-      tally_r         <= '0;
-      count_r         <= '0;
-      loop_pc_r       <= '0;
-      steps_r         <= '0;
-      value_r         <= '0;
-      br_target_r     <= '0;
-      br_body_r       <= '0;
     end else begin
       if (o_chk_req && i_chk_gnt) begin
         word_pc_r <= o_chk_addr;
@@ -719,26 +524,13 @@ module aq_prog_check
         row_over_mask_r <= row_over_mask;
         col_over_mask_r <= col_over_mask;
       end
-      calc_pc_r   <= calc_pc_nxt;
-      ext_index_r <= ext_index_nxt;
-      ops_m1_r    <= ops_m1_nxt;
-      prev_op_r   <= prev_op_nxt;
-      rep_all_r   <= rep_all_nxt;
-      rep_reads_r <= rep_reads_nxt;
-      banks_r     <= banks_nxt;
-      rows_r      <= rows_nxt;
-      cols_r      <= cols_nxt;
-      dummy_r     <= dummy_nxt;
+      calc_pc_r    <= calc_pc_nxt;
+      ext_index_r  <= ext_index_nxt;
+      ops_m1_r     <= ops_m1_nxt;
+      prev_op_r    <= prev_op_nxt;
+      dummy_r      <= dummy_nxt;
       rows_whole_r <= rows_whole_nxt;
-      pair_cut_r  <= pair_cut_nxt;
-      sum_r       <= sum_nxt;
-      tally_r     <= tally_nxt;
-      count_r     <= count_nxt;
-      loop_pc_r   <= loop_pc_nxt;
-      steps_r     <= steps_nxt;
-      value_r     <= value_nxt;
-      br_target_r <= br_target_nxt;
-      br_body_r   <= br_body_nxt;
+      pair_cut_r   <= pair_cut_nxt;
     end
   end
 
@@ -751,10 +543,6 @@ module aq_prog_check
   assign o_bound = bound_r;
 
 `ifndef SYNTHESIS
-  a_depth_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) depth_r <= DEPTH_W'(LOOP_DEPTH));
-  a_mul_idle_on_go :
-  assert property (@(posedge clk) disable iff (!rst_n) mul_start |-> !mul_busy);
   a_req_only_scanning :
   assert property (@(posedge clk) disable iff (!rst_n) o_chk_req |-> (state_r == ST_SCAN));
   a_done_one_cycle :
@@ -763,11 +551,13 @@ module aq_prog_check
   assert property (@(posedge clk) disable iff (!rst_n) (o_done && (o_err == CHK_OK)) |-> (o_err_pc == '0));
   a_sweep_probed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (state_r == ST_CALC) && (calc_r == CALC_STEPS) && mul_done |-> sweep_valid);
+      (state_r == ST_CALC) && product_first && product_done |-> sweep_valid);
   a_no_word_while_calc :
   assert property (@(posedge clk) disable iff (!rst_n) (state_r == ST_CALC) && !$past(
       state_r == ST_SCAN
   ) |-> !i_chk_rvalid);
+  a_product_only_in_calc :
+  assert property (@(posedge clk) disable iff (!rst_n) product_done |-> (state_r == ST_CALC));
 `endif
 
 endmodule

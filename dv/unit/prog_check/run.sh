@@ -14,6 +14,9 @@ sources=(
   rtl/prog/aq_prog_mul.sv
   rtl/prog/aq_prog_geom.sv
   rtl/prog/aq_prog_sweep.sv
+  rtl/prog/aq_prog_ops.sv
+  rtl/prog/aq_prog_branch.sv
+  rtl/prog/aq_prog_bound.sv
   rtl/prog/aq_prog_check.sv
   rtl/prog/aq_prog_store.sv
   dv/unit/prog_check/tb_prog_check.sv
