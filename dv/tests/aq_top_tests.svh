@@ -1234,6 +1234,9 @@ task automatic run_core_test(string name, output bit found);
     "fuse_damaged_upper": test_fuse_damaged_upper();
     "fuse_load_mismatch": test_fuse_load_mismatch();
     "discarded_reads": test_discarded_reads();
+    "region_dummy_rows": test_region_dummy_rows();
+    "region_zigzag_pairs": test_region_zigzag_pairs();
+    "region_zigzag_odd_start": test_region_zigzag_odd_start();
     default: found = 0;
   endcase
 endtask
@@ -1719,5 +1722,125 @@ task automatic test_discarded_reads();
     end
     note("second test, every return on time");
     for (int ch = 0; ch < CHANNELS; ch++) `AQ_ON_CHANNEL(ch, array.clear_return_faults())
+  end
+endtask
+
+// Region shapes that the checker refuses
+
+// Start a program that the checker must refuse with CHK_REGION at the given pc
+task automatic expect_region_refused(int pc);
+  logic [31:0] status;
+  logic [31:0] value;
+  chk_err_e error_code;
+  load_program(code);
+  start_test(0);
+  wait_done(20_000, status);
+  if (!status[4] || status[3]) fail($sformatf("STATUS %08h, expected CHECK_FAIL alone", status));
+  reg_read(REG_ERROR, value);
+  error_code = chk_err_e'({value[13], value[3:0]});
+  note($sformatf("ERROR %08h: %s at pc %0d", value, error_code.name(), value[12:4]));
+  expect_equal(error_code, CHK_REGION, "ERROR.CHK_ERR");
+  expect_equal(error_code, reference.chk_err, "ERROR.CHK_ERR against the reference");
+  expect_equal(value[12:4], pc, "ERROR.CHK_PC");
+  expect_equal(value[12:4], reference.chk_pc, "ERROR.CHK_PC against the reference");
+  expect_equal(value[16], 1, "ERROR.CHECK_FAIL");
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    longint unsigned commands;
+    `AQ_GET(ch, commands, array.commands())
+    expect_equal(commands, 0, $sformatf("ch%0d commands of a refused test", ch));
+  end
+endtask
+
+// Bit-line influence test over rows 2 to M - 1, refused at its first element with dummy reads
+task automatic test_region_dummy_rows();
+  region_t r;
+  int pc = 0;
+  int refused = -1;
+  configure(default_cfg());
+  clear_arrays();
+  r = full_region();
+  r.row_lo = 2;
+  code.delete();
+  bit_line(code, r);
+
+  // Find the last word of the first element with a dummy target
+  while (pc < code.size() && refused < 0) begin
+    insn_elem_t header = insn_elem_t'(code[pc]);
+    int words = 1;
+    if (header.opcode == OPC_ELEM) begin
+      words = 1 + int'(header.ext_words);
+      for (int k = 0; k <= int'(header.ops_m1); k++) begin
+        insn_ext_t ext = insn_ext_t'(code[pc+k/4]);
+        uop_t op = (k < 4) ? header.ops[k] : ext.ops[k%4];
+        if (op.target == TGT_DUMMY) refused = pc + words - 1;
+      end
+    end
+    pc += words;
+  end
+  note($sformatf("bit-line influence test from row 2, %0d words, dummy reads first at pc %0d",
+                 code.size(), refused));
+  if (refused < 0) fail("the program has no dummy read");
+  expect_region_refused(refused);
+endtask
+
+// Resistive-open test over rows 0 to M - 2, refused at its first zigzag element
+task automatic test_region_zigzag_pairs();
+  region_t r;
+  configure(default_cfg());
+  clear_arrays();
+  r = full_region();
+  r.row_hi = r.row_hi - 1;
+  code.delete();
+  resistive_open(code, r);
+  note($sformatf("resistive-open test over rows 0 to %0d", r.row_hi));
+  expect_region_refused(2);
+endtask
+
+// Resistive-open test over rows 1 to M - 2, which the checker accepts, with a weak cell on the
+// first row of the region: the first activation of each pass must still sense it wrongly
+task automatic test_region_zigzag_odd_start();
+  tb_cfg_t c;
+  region_t r;
+  int seed;
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  c = topology_cfg(seed, 1);
+  configure(c);
+  note(describe_topology(c));
+  r = bank_region(0, 0, 0, (1 << c.col_bits) - 1);
+  r.row_lo = 1;
+  r.row_hi = r.row_hi - 1;
+  clear_arrays();
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    fault_t f = empty_fault();
+    f.cls = FLT_ROPEN;
+    f.bank = 0;
+    f.prow = r.row_lo + 2 * (ch / 2);
+    f.pcol = r.col_hi - ch % 2;
+    f.bit_index = (11 * ch + 2) % DATA_W;
+    f.param = 2;
+    inject(ch, f);
+    `AQ_ON_CHANNEL(ch, array.set_backpressure(92, 88))
+  end
+  code.delete();
+  resistive_open(code, r);
+  note($sformatf("resistive-open test over rows %0d to %0d, %0d words", r.row_lo, r.row_hi,
+                 code.size()));
+  load_program(code);
+  start_test();
+  run_and_check(20_000_000, 1);
+  check_count("resistive_open", r);
+
+  // Check that every weak cell failed
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    int rows[$];
+    int cols[$];
+    int row = reference.log_row(r.row_lo + 2 * (ch / 2));
+    int col = reference.log_col(r.col_hi - ch % 2);
+    bit found = 0;
+    bank_cells(ch, 0, rows, cols);
+    foreach (rows[i]) if (rows[i] == row && cols[i] == col) found = 1;
+    note($sformatf("ch%0d: %0d failing words, weak cell at row %0d column %0d %s", ch, rows.size(),
+                   row, col, found ? "failed" : "passed"));
+    if (!found) fail($sformatf("ch%0d: the weak cell was not detected", ch));
   end
 endtask
