@@ -254,10 +254,11 @@ then reads the base cells of those five classes (``SEL_CHANGED_BASES``):
 The program relies on START clearing the pattern index and the vector, so
 it has no ``PAT_SET_INDEX``. The 258 writes of the table take every one of
 the eight five-cell neighborhoods through all 160 arcs of its 5-bit graph,
-and the count is 2N + 258 x 3N/4 = 195.5N when the rows and the columns of
-the region are multiples of 4. The top-level test checks the arcs on the
-table that the testbench holds, which is typed in from the sequencer
-section.
+and the count is 2N + 258 x 3N/4 = 195.5N when every class holds N/8 words of
+the region. On other regions the program covers the same arcs and only the
+count changes, as given in the Two-group Type-1 program part of the program
+document. The top-level test checks the arcs on the table that the
+testbench holds, which is typed in from the sequencer section.
 
 The library also keeps the earlier form, which runs the 5-bit sequence of
 the tiled test once per group and reads all base cells of the group after
@@ -308,7 +309,8 @@ sequencer's own inert flag, which reports an unchanged vector.
 
 The region must cover rows 0 to M - 1 of the array, with M of 8 or more,
 because the first and the last T-C word lines and the half boundary are
-rows of the array. A pattern that is not inert is written and then read in
+rows of the array. The checker rejects an element with a dummy target over
+any other rows with ``CHK_REGION``. A pattern that is not inert is written and then read in
 two parts, the non-T-C word lines first:
 
 .. code-block:: text
@@ -492,10 +494,15 @@ layout. This matters most for the last column of an upper word
 line, whose first dummy read comes only in the next step. A checkerboard of
 stored states would bias that read toward the correct value on a folded
 array and strengthen a weak cell instead of flipping it. Because the class
-gives stored states, the rule holds for any true/complement map. It also
-holds from the last pair of one step to the first pair of the next when the
-region starts on a row that is a multiple of 4 and ends on a row one below
-a multiple of 4, as the whole array does.
+gives stored states, the rule holds for any true/complement map. Within a
+pattern the level of a column alternates from one row to the next in both
+layouts, so the rule also holds from the last word line of one step to the
+first word line of the next when the two differ in parity. The region must
+therefore hold an even number of rows. It can start on any row, and a pair
+cut at either end keeps its one row. The checker rejects a zigzag element
+of ``CFN_RES_OPEN`` over an odd number of rows with ``CHK_REGION``. Keep
+every zigzag step in the same direction, because a step that runs down
+after one that ran up starts on the row where the previous step ended.
 
 .. code-block:: text
 
@@ -510,6 +517,44 @@ a multiple of 4, as the whole array does.
 The count is 5N. To expose charge accumulation with repeated reads, set
 ``repeat_m1`` to R - 1 on the reads of steps 3 and 5, which gives (3 + 2R)N
 operations. With re-read classing on, every re-read comes on top of these.
+
+Region limits
+-------------
+
+Every algorithm runs on any bank and column range. The row range and the
+count depend on the algorithm:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Algorithm
+     - Rows
+     - Count on other regions
+   * - March tests, TLNLTF1G
+     - Any
+     - As in the table above
+   * - TLAPNPSF1T, TLAPNPSFΔT
+     - Any
+     - Each class write covers the words of that class, so the N/5 and N/4
+       terms are approximate unless every row holds each class equally
+   * - TLAPNPSF1G
+     - Any
+     - 194N + 2A + 4 N(7), with A the words of classes 0 to 3 and N(7) those
+       of class 7
+   * - TLAPNPSFBLΔT
+     - Exactly 0 to M - 1, checked (``CHK_REGION``)
+     - As in the table above
+   * - TLAPNPWSFΔT
+     - Any
+     - As in the table above
+   * - TLAPNPWSMΔT
+     - Whole word-line pairs, because a read of the adjoining word line of a
+       cut pair would fall outside the region. The checker does not check
+       this
+     - As in the table above
+   * - Resistive-open test
+     - An even number of rows, checked (``CHK_REGION``)
+     - As in the table above
 
 Top-level tests
 ---------------

@@ -282,6 +282,34 @@ Shared units
      output logic [CNT_W-1:0] o_gfail
    );
 
+Program checker units
+~~~~~~~~~~~~~~~~~~~~~
+
+``aq_prog_check`` fetches the program, decodes each word, keeps the
+element being checked and decides the error code and pc. The rest of the
+work is placed in its own submodules, each with its own assertions:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Submodule
+     - Contains
+   * - ``aq_prog_geom``
+     - The geometry, scramble and refresh-interval checks of the configuration
+   * - ``aq_prog_sweep``
+     - The empty-sweep probe of an element header, 20 rows by 5 columns for
+       each conjugate type
+   * - ``aq_prog_ops``
+     - The format and pair checks of the operations of one element word, its
+       dummy targets and its operation sums. One instance checks the header
+       and one the extension words
+   * - ``aq_prog_branch``
+     - The eight pending branches, their landing checks and the check for a
+       branch left open at ``OPC_LOOP_END`` or ``OPC_END``
+   * - ``aq_prog_bound``
+     - The loop levels, the partial sums and the sequence of products of the
+       bound, with the multiply-accumulate unit ``aq_prog_mul``
+
 Channel engine
 ~~~~~~~~~~~~~~
 

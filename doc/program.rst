@@ -303,6 +303,10 @@ errors, ``CHK_GEOMETRY`` is reported first, then ``CHK_SCRAMBLE``, then
      - 15
      - The refresh interval is not 0 and is too short for operations to
        progress (see below).
+   * - ``CHK_REGION``
+     - 16
+     - An element's row range does not suit its targets or its resistive-open
+       zigzag (see below).
 
 The scramble rules apply to the row permutation over the low ``row_bits``
 entries and to the column permutation over the low ``col_bits`` entries.
@@ -334,16 +338,32 @@ of the two has ``repeat_m1`` other than 0, or when their guards or targets
 differ. Two different targets are two different rows of one bank, which
 would need a precharge and an activation between the two commands.
 
+An element is rejected with ``CHK_REGION`` in these cases, because the
+algorithm it belongs to would miss faults on such a region:
+
+- one of its operations has ``TGT_DUMMY`` and its rows are not exactly 0 to
+  ``M - 1``. The dummy word lines are the first and last T-C word lines of
+  the array, and the bit-line influence test must write them before it reads
+  them.
+- its ``order`` is ``ORDER_ZIGZAG``, its ``class_fn`` is ``CFN_RES_OPEN``
+  and it covers an odd number of rows (``row_lo`` and ``row_hi`` have the same
+  parity). The first activation of a resistive-open pass must follow a word
+  line of the other parity, which is the last word line of the previous pass.
+
+Only operations up to ``ops_m1`` count, and the error is reported at the
+element's last word. Other class functions and orders have no row-range rule.
+
 An element whose sweep can select no word is rejected with
 ``CHK_EMPTY_SWEEP``. The checker decides this without the pattern state,
 so it rejects a sweep only when it selects no word for every value of the
 changed class. For each conjugate type ``t`` (0 and 1) it applies the row
 limits of the selection (the half boundary and the first and last T-C word
 lines of type ``t``, see the topology section) and looks for a word in the
-first 5 rows and the first 5 columns of what is left. A word counts when
+first 20 rows and the first 5 columns of what is left. A word counts when
 its row passes the selection's row filter for ``t`` and its class passes
-the test below. Because every selection repeats with a period of 4 or 5 in
-both directions, this finds a word whenever the sweep has one.
+the test below. Every selection repeats with a period of 4 or 5 along a row
+and of 20 rows down a column, so this finds a word whenever the sweep has
+one.
 
 .. list-table::
    :header-rows: 1
@@ -360,10 +380,6 @@ both directions, this finds a word whenever the sweep has one.
      - Bit 1 of its class equals ``t``
    * - Word-line selections with ``sel_arg[1:0]`` of 0 or 3
      - Always
-
-With ``CFN_TILE5``, a word-line selection with ``sel_arg[1:0]`` of 1 or 2
-over fewer than 5 columns repeats only every 20 rows, so the checker makes
-no check on it.
 
 For example, ``SEL_CLASS`` 5 with ``CFN_DELTA`` is rejected, and so is
 ``SEL_HALF_UPPER`` over rows that all lie below ``M / 2``. ``SEL_WL_LAST_TC``
@@ -426,6 +442,7 @@ When one word has several errors, the first one in this list is reported:
 #. ``CHK_NO_END`` at pc 511 for any word but an ``OPC_END`` instruction. A
    word at pc 511 where an extension word is due is never one.
 #. The word's own checks, in the order below.
+#. ``CHK_REGION``, for the last word of an element.
 #. ``CHK_EMPTY_SWEEP``, for the last word of an element.
 #. ``CHK_BOUND_OVERFLOW``, for the last word of an element, an
    ``OPC_LOOP_END`` or ``OPC_END``.
@@ -521,9 +538,17 @@ the algorithm library, with every element over the whole region and
    END
 
 START clears the pattern index and the vector, so the first
-``PAT_STEP_LOAD`` reads entry 1. The count is 2N + 258 x 3N/4 = 195.5N when
-the rows and the columns of the region are multiples of 4, because each of
-the eight classes then holds exactly N/8 words.
+``PAT_STEP_LOAD`` reads entry 1. The table writes class 7 34 times and every
+other class 32 times. A write of class ``c`` writes the ``N(c)`` words of
+that class and reads them with the ``N(g)`` words of the other group, so the
+count is 194N + 2A + 4 N(7) for any region, where A is the number of words
+of classes 0 to 3. When the region holds every class equally, as it does
+when its rows are a multiple of 2 and its columns a multiple of 4, this is
+2N + 258 x 3N/4 = 195.5N. Any other region runs the same class writes and
+reads on every base cell, so its fault coverage is unchanged and only the
+count differs. For example, a region of 5 rows by 3 columns starting at row
+1 and column 3 holds A = 8 and N(7) = 1, so it takes 194 x 15 + 16 + 4 = 2,930
+operations instead of 195.5 x 15.
 
 Results
 ~~~~~~~
@@ -593,14 +618,18 @@ The program checker testbench (``dv/unit/prog_check``) runs the store and the
 checker together in both builds. Its expected results come from a reference
 checker in the testbench, written from this section on 128-bit integer
 arithmetic (its empty-sweep test scans up to 40 rows and every column of
-the sweep instead of the 5 by 5 window), and every directed case also has a hand-written expected code,
-pc and, where given, bound. The directed cases provoke every error code,
+the sweep instead of the 20 by 5 window), and every directed case also has
+a hand-written expected code, pc and, where given, bound. The directed cases provoke every error code,
 the branch example above and its variants (a branch into a loop body, to an
 inner ``OPC_LOOP_END``, to an extension word, past ``OPC_END``, and nine
 pending branches), bounds up to exactly 2\ :sup:`48` - 1 and the three
-overflow points, empty sweeps of every kind of selection (including the
-tiled case that is not probed and an error at an extension word), and
-refresh intervals one below and at the least accepted value. Then 300 random legal programs and 1,500 corrupted ones
+overflow points, empty sweeps of every kind of selection (including tiled
+word-line selections over one column whose first selected word lies beyond
+the fifth row, and an error at an extension word), dummy targets over every
+row and over one row fewer at either end, resistive-open zigzags over even
+and odd row counts, two-group elements over regions that are and are not
+multiples of 4, and refresh intervals one below and at the least accepted
+value. Then 300 random legal programs and 1,500 corrupted ones
 are compared with the reference on fixed seeds, and the store is checked for
 register reads, round-robin and lockstep fetch with their read data, the
 priority of the checker, and a reset in the middle of a check with fetch and

@@ -73,7 +73,8 @@ Global block
      - ERROR
      - RO
      - no
-     - [3:0] CHK_ERR (``chk_err_e``), [12:4] CHK_PC, [16] CHECK_FAIL,
+     - [3:0] CHK_ERR[3:0] (``chk_err_e``), [12:4] CHK_PC, [13] CHK_ERR[4],
+       [16] CHECK_FAIL,
        [17] START_REFUSED, [18] WRITE_REFUSED, [19] PROG_REFUSED,
        [20] CHAN_ERROR, [21] REPAIR_ERROR, all 0
    * - 0x0010
@@ -181,7 +182,8 @@ STATUS.BUSY is 1 exactly when STATE is not idle.
 
 ERROR holds sticky bits. A bit is set by its event and cleared only by
 CTRL.ERROR_CLEAR or reset. CHK_ERR and CHK_PC are overwritten by every failed
-check. CHAN_ERROR is set when an enabled channel ends in error or hung.
+check. CHK_ERR is 5 bits wide, and its bit 4 sits in ERROR[13] so that CHK_PC
+keeps its place, so you read the code as ``ERROR[3:0] | (ERROR[13] << 4)``. CHAN_ERROR is set when an enabled channel ends in error or hung.
 REPAIR_ERROR is set when a repair command or the fuse load after reset ends
 with a result other than ``REP_OK``.
 

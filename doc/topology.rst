@@ -472,7 +472,8 @@ the words it visits and never moves these rows. Two cases follow:
 A dummy read never writes, so nothing outside the sweep's range is written.
 The bit-line influence test needs its dummy word line written to not X
 before its dummy reads, so you must run it on a row range that holds
-``first_tc`` and ``last_tc``, which in practice is the whole array.
+``first_tc`` and ``last_tc`` of both types. The program checker therefore
+accepts a dummy target only in an element over every row of the array.
 The row scramble moves the logical row that each of these physical rows
 answers to, and the token carries both (``dummy_prow`` and ``dummy_row``).
 

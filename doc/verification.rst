@@ -407,6 +407,19 @@ Tests
        at the least accepted value ends with exact results and a column
        command between every two REFs
      - Refresh-interval check, progress under refresh
+   * - ``region_dummy_rows``, ``region_zigzag_pairs``
+     - The bit-line influence test over rows 2 to M - 1 and the
+       resistive-open test over rows 0 to M - 2 are refused with
+       ``CHK_REGION`` at the last word of the first element with a dummy
+       target and at pc 2, as the reference model predicts, and no command
+       reaches the array
+     - Region rules of the checker
+   * - ``region_zigzag_odd_start``
+     - The resistive-open test over rows 1 to M - 2 of the folded array,
+       with a weak cell at the end of the first and the second row of the
+       region on every channel, ends with 5N operations and every weak cell
+       failing
+     - Region rules of the checker
    * - ``pause_refresh``
      - Pauses of 700 and 1 cycles at tREFI 200 with re-read count 3, each
        right after a failing read, so the re-reads must finish before the
