@@ -74,8 +74,8 @@ module aq_prog_check
   logic dummy_nxt;
   logic rows_whole_r;
   logic rows_whole_nxt;
-  logic pair_cut_r;
-  logic pair_cut_nxt;
+  logic zigzag_odd_r;
+  logic zigzag_odd_nxt;
   logic region_bad;
 
   // Requests to the bound unit
@@ -266,9 +266,9 @@ module aq_prog_check
       ((elem.row_hi & row_over_mask_r) != '0) || (elem.col_lo > elem.col_hi) ||
       ((elem.col_hi & col_over_mask_r) != '0);
 
-  // Dummy reads need every row of the array, and a resistive-open zigzag needs whole word-line
-  // pairs so that the last word line of one pass and the first of the next differ in parity
-  assign region_bad = (dummy_r && !rows_whole_r) || pair_cut_r;
+  // Dummy reads need every row of the array. A resistive-open zigzag needs an even row count, so
+  // that the last word line of one pass and the first word line of the next differ in parity.
+  assign region_bad = (dummy_r && !rows_whole_r) || zigzag_odd_r;
   assign product_stop = product_first && (region_bad || sweep_empty);
 
   // Scan sequencing
@@ -282,7 +282,7 @@ module aq_prog_check
     prev_op_nxt = prev_op_r;
     dummy_nxt = dummy_r;
     rows_whole_nxt = rows_whole_r;
-    pair_cut_nxt = pair_cut_r;
+    zigzag_odd_nxt = zigzag_odd_r;
     err_nxt = err_r;
     err_pc_nxt = err_pc_r;
     bound_nxt = bound_r;
@@ -366,7 +366,7 @@ module aq_prog_check
                   prev_op_nxt = elem.ops[OPS_PER_WORD-1];
                   dummy_nxt = hdr_dummy;
                   rows_whole_nxt = (elem.row_lo == '0) && ((elem.row_hi | row_over_mask_r) == '1);
-                  pair_cut_nxt = (elem.order == ORDER_ZIGZAG) && (elem.class_fn == CFN_RES_OPEN) &&
+                  zigzag_odd_nxt = (elem.order == ORDER_ZIGZAG) && (elem.class_fn == CFN_RES_OPEN) &&
                       (elem.row_lo[0] == elem.row_hi[0]);
                   ext_left_nxt = elem.ext_words;
                   ext_index_nxt = 2'd1;
@@ -515,7 +515,7 @@ module aq_prog_check
       prev_op_r       <= '0;
       dummy_r         <= 1'b0;
       rows_whole_r    <= 1'b0;
-      pair_cut_r      <= 1'b0;
+      zigzag_odd_r    <= 1'b0;
     end else begin
       if (o_chk_req && i_chk_gnt) begin
         word_pc_r <= o_chk_addr;
@@ -530,7 +530,7 @@ module aq_prog_check
       prev_op_r    <= prev_op_nxt;
       dummy_r      <= dummy_nxt;
       rows_whole_r <= rows_whole_nxt;
-      pair_cut_r   <= pair_cut_nxt;
+      zigzag_odd_r <= zigzag_odd_nxt;
     end
   end
 
