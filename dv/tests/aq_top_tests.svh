@@ -1817,7 +1817,8 @@ task automatic test_region_zigzag_odd_start();
     f.prow = r.row_lo + 2 * (ch / 2);
     f.pcol = r.col_hi - ch % 2;
     f.bit_index = (11 * ch + 2) % DATA_W;
-    f.param = 2;
+    f.param = 1;
+    f.bias = 3;
     inject(ch, f);
     `AQ_ON_CHANNEL(ch, array.set_backpressure(92, 88))
   end
