@@ -539,10 +539,10 @@ the algorithm library, with every element over the whole region and
 
 START clears the pattern index and the vector, so the first
 ``PAT_STEP_LOAD`` reads entry 1. The table writes class 7 34 times and every
-other class 32 times. A write of class ``c`` writes the ``N(c)`` words of
-that class and reads them with the ``N(g)`` words of the other group, so the
-count is 194N + 2A + 4 N(7) for any region, where A is the number of words
-of classes 0 to 3. When the region holds every class equally, as it does
+other class 32 times. A write of class ``c`` writes the N(c) words of that
+class and then reads them and every word of the other group, so the count
+is 194N + 2A + 4 N(7) for any region, where A is the number of words of
+classes 0 to 3. When the region holds every class equally, as it does
 when its rows are a multiple of 2 and its columns a multiple of 4, this is
 2N + 258 x 3N/4 = 195.5N. Any other region runs the same class writes and
 reads on every base cell, so its fault coverage is unchanged and only the
@@ -619,8 +619,8 @@ checker together in both builds. Its expected results come from a reference
 checker in the testbench, written from this section on 128-bit integer
 arithmetic (its empty-sweep test scans up to 40 rows and every column of
 the sweep instead of the 20 by 5 window), and every directed case also has
-a hand-written expected code, pc and, where given, bound. The directed cases provoke every error code,
-the branch example above and its variants (a branch into a loop body, to an
+a hand-written expected code, pc and, where given, bound. The directed
+cases provoke every error code, the branch example above and its variants (a branch into a loop body, to an
 inner ``OPC_LOOP_END``, to an extension word, past ``OPC_END``, and nine
 pending branches), bounds up to exactly 2\ :sup:`48` - 1 and the three
 overflow points, empty sweeps of every kind of selection (including tiled
