@@ -416,9 +416,9 @@ Tests
      - Region rules of the checker
    * - ``region_zigzag_odd_start``
      - The resistive-open test over rows 1 to M - 2 of the folded array,
-       with a weak cell at the end of the first and the second row of the
-       region on every channel, ends with 5N operations and every weak cell
-       failing
+       with one weak cell a channel in the last or the second-last column of
+       the first or the third row of the region, ends with 5N operations and
+       every weak cell failing
      - Region rules of the checker
    * - ``pause_refresh``
      - Pauses of 700 and 1 cycles at tREFI 200 with re-read count 3, each
