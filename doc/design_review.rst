@@ -354,8 +354,8 @@ list.
      - The registers section was right. The channel ends done or aborted,
        depending on whether it still runs when the abort reaches it, and the
        test ends normally. The interface and dispatcher sections say so.
-     - Top-level ``abort_at_end``: ABORT written in each of 29 cycles around
-       the end of a March C- on every channel. Every run ends normally, each
+     - Top-level ``abort_at_end``: ABORT written in every cycle around the
+       ends of a March C- on every channel. Every run ends normally, each
        channel ends aborted up to one cycle and done from the next, and the
        records and counters are exact.
    * - DR-27

@@ -529,9 +529,10 @@ Tests
        read times out when it was the last of the test (channel 2)
      - DR-35
    * - ``abort_at_end``
-     - March C- on every channel at full ready, with ABORT written in each of
-       the 29 cycles from 14 before to 14 after the last handshake of the
-       test. Every run must end with TEST_DONE, without CHECK_FAIL or
+     - March C- on every channel at full ready, with ABORT written in every
+       cycle from 12 before the first channel's last handshake to 8 after the
+       last channel's (the channels end one cycle apart, so 24 runs in the
+       small build). Every run must end with TEST_DONE, without CHECK_FAIL or
        CHAN_ERROR, and with every channel in CHAN_ENDED. Each channel ends
        aborted up to some cycle and done from the next on, both outcomes
        occur, and every record and counter is exact

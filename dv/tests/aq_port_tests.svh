@@ -176,17 +176,19 @@ task automatic check_results();
 endtask
 
 // ABORT written in each cycle around the end of a test
-// Every channel runs the same program at full ready, so all end in the same cycle. A first run
-// finds that cycle, and the sweep then moves the ABORT write across it one cycle at a time. Each
-// channel must end aborted up to some offset and done from the next one on, and the test must
-// end normally every time.
+// Every channel runs the same program at full ready, so the channels end within a few cycles of
+// each other. A first run finds the last handshake of each, and the sweep then moves the ABORT
+// write across all of them one cycle at a time. Each channel must end aborted up to some offset
+// and done from the next one on, and the test must end normally every time.
 task automatic test_abort_at_end();
-  localparam int SWEEP = 14;
+  localparam int BEFORE = 12;
+  localparam int AFTER = 8;
   tb_cfg_t c = default_cfg();
   logic [31:0] status;
   logic [31:0] value;
   longint start_done;
   longint end_offset = 0;
+  longint first_end = -1;
   int flip[CHANNELS];
   int seen_aborted[CHANNELS];
   int seen_done[CHANNELS];
@@ -195,7 +197,7 @@ task automatic test_abort_at_end();
   clear_arrays();
   for (int ch = 0; ch < CHANNELS; ch++) begin
     inject_march_faults(ch);
-    flip[ch] = -SWEEP - 1;
+    flip[ch] = 0;
     seen_aborted[ch] = 0;
     seen_done[ch] = 0;
   end
@@ -211,11 +213,13 @@ task automatic test_abort_at_end();
     longint last;
     `AQ_GET(ch, last, array.last_command)
     if (last - start_done > end_offset) end_offset = last - start_done;
+    if (first_end < 0 || last - start_done < first_end) first_end = last - start_done;
   end
   check_results();
-  note($sformatf("last handshake %0d cycles after the START write", end_offset));
+  note($sformatf("last handshakes %0d to %0d cycles after the START write", first_end,
+                 end_offset));
 
-  for (int offset = -SWEEP; offset <= SWEEP; offset++) begin
+  for (int offset = first_end - end_offset - BEFORE; offset <= AFTER; offset++) begin
     repeat (300) @(posedge clk);
     start_test();
     start_done = cycle;
@@ -234,12 +238,12 @@ task automatic test_abort_at_end();
       logic [15:0] base = REG_CHAN_BASE + 16'(ch * CHAN_WINDOW);
       reg_read(base + CH_STATUS, value);
       if (value[2:0] == CH_DONE) begin
+        if (seen_done[ch] == 0) flip[ch] = offset;
         seen_done[ch]++;
-        if (flip[ch] < -SWEEP) flip[ch] = offset;
         check_channel(ch, int'(CH_DONE));
       end else if (value[2:0] == CH_ABORTED) begin
         seen_aborted[ch]++;
-        if (flip[ch] >= -SWEEP)
+        if (seen_done[ch] != 0)
           fail($sformatf("ch%0d: aborted at offset %0d after ending done at offset %0d", ch,
                          offset, flip[ch]));
         check_channel(ch, int'(CH_ABORTED));
