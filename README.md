@@ -146,9 +146,10 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The channel protocol model leaves out abort, stop, isolation and a second test, and row commands exist in it only at their handshake, because the full state space already takes about 200 s of its 300 s limit.
 - The word-line sensitive fault rule for the coupled cell holds for the folded layout only, and the detection and fault-class tests use only that layout.
 - March MD2 is written as 66N against the thesis's 70N, because the thesis prints 66 operations per word and no other form of the test.
-- The 195.5N two-group count holds when the region's rows and columns are multiples of 4, and the bit-line influence test needs a region that covers every row of the array. The resistive-open test's wrap from the last word-line pair of one step to the first of the next is right only when the region starts on a multiple of 4 rows and ends one row below one.
-- The empty-sweep check is not made for tiled word-line selections with a T or C filter over fewer than 5 columns. The engine still carries out no operation for such a token.
+- The word-line sensitive test with multiple faults (TLAPNPWSMΔT) needs a region of whole word-line pairs, because its reads of the adjoining word line fall outside a pair that the region cuts. The checker does not check this, and the algorithms document states it as a limit of the program.
+- The resistive-open rule of the checker holds when every zigzag step of a test runs in the same direction. A step that runs down after one that ran up starts on the row where the previous step ended, and the checker does not reject that order.
+- The checker accepts writes to dummy, conjugate and adjoining targets, which can lie outside the region.
 - The full 2^32-cycle pause has run through the pause counter alone, not through the whole scheduler.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
-- `aq_clock_gate` is in both file lists, but no unit gates its clock, so the wrapper is unused and the coverage report lists it as holding no coverage point. Coverage is measured on the small build only.
+- Coverage is measured on the small build only.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
