@@ -9,6 +9,7 @@ module aq_sched
     input  cfg_t                     i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     i_start,
+    input  logic        [ GEN_W-1:0] i_tag_gen,
     input  logic                     i_abort,
     input  logic                     i_isolate,
     input  logic                     i_op_valid,
@@ -35,7 +36,7 @@ module aq_sched
     output logic        [BANK_W-1:0] o_col_bank,
     output logic        [ COL_W-1:0] o_col_addr,
     output logic        [DATA_W-1:0] o_col_wdata,
-    output logic        [ TAG_W-1:0] o_col_tag,
+    output logic        [PORT_TAG_W-1:0] o_col_tag,
     output logic                     o_col_pair,
     output logic                     o_ended,
     output logic                     o_aborted,
@@ -606,7 +607,7 @@ module aq_sched
   assign o_col_bank = col_out_r.issue.bank;
   assign o_col_addr = col_out_r.issue.col;
   assign o_col_wdata = col_out_r.issue.expected;
-  assign o_col_tag = col_out_r.issue.tag;
+  assign o_col_tag = {i_tag_gen, col_out_r.issue.tag};
   assign o_col_pair = col_out_r.pair;
   assign o_rd_issue = col_out_r.issue;
   assign o_rd_issue_valid = rd_hs;
@@ -902,7 +903,8 @@ module aq_sched
   a_pause_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) pausing |-> !o_row_valid && !o_col_valid);
   a_tag_sequence :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_hs |-> (o_col_tag == shadow_tag_r));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rd_hs |-> (o_col_tag[TAG_W-1:0] == shadow_tag_r));
   a_partner_present :
   assert property (@(posedge clk) disable iff (!rst_n) pair_open_r |-> head_valid);
   a_rd_credit :
