@@ -160,6 +160,7 @@ Channel units
      input  logic clk, rst_n,
      input  cfg_t i_cfg,
      input  logic i_start,
+     input  logic [GEN_W-1:0] i_tag_gen,   // generation of the current test
      input  logic i_isolate,               // log the words left in classing
      input  logic i_rd_issue_valid,
      input  rd_issue_t i_rd_issue,
@@ -168,7 +169,7 @@ Channel units
      input  logic i_rd_valid,
      input  logic [DATA_W-1:0] i_rd_data,
      input  logic [PAR_W-1:0] i_rd_par,
-     input  logic [TAG_W-1:0] i_rd_tag,
+     input  logic [PORT_TAG_W-1:0] i_rd_tag,
      output logic o_reread_valid,
      input  logic i_reread_ready,
      output reread_req_t o_reread,
@@ -297,3 +298,8 @@ Every channel engine is the same module. ``aq_top`` drives its input
 ``i_enabled`` from the channel's bit of ``chan_enable``, and the engine
 registers it with the rest of the configuration. A channel outside the mask
 reports ``CH_DISABLED`` whenever it is not running.
+
+The engine also keeps the tag generation of the channel, a 4-bit count of its
+``i_start`` pulses that reset clears. It drives the scheduler's ``i_tag_gen``,
+which forms bits 10 to 7 of every tag, and the comparator's ``i_tag_gen``,
+against which every return is checked.

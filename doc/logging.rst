@@ -23,11 +23,18 @@ reads in issue order, and the comparator checks each return against the oldest
 outstanding read, the head of the queue. A read is outstanding from the cycle
 after its issue cycle until its return is accepted.
 
+The comparator checks the generation of every return first. Bits 10 to 7 of
+``i_rd_tag`` are compared with ``i_tag_gen``, the generation of the current
+test, which the channel engine also hands to the scheduler. A return of another
+generation is stale (see Stale returns), and only a return of the current
+generation goes on to the head.
+
 The queue does not store tags. The head's tag is its issue number modulo 128,
-counted from ``i_start``, which is the numbering the scheduler gives every RD.
-A return in port cycle p is accepted when the queue holds an outstanding read,
-its tag equals the head's tag, and its age (p minus the head's issue cycle) is
-at most ``i_cfg.rd_timeout``. An accepted return with an age above
+counted from ``i_start``, which is the numbering the scheduler gives every RD
+in bits 6 to 0. A return of the current generation in port cycle p is accepted
+when the queue holds an outstanding read, its bits 6 to 0 equal the head's
+tag, and its age (p minus the head's issue cycle) is at most
+``i_cfg.rd_timeout``. An accepted return with an age above
 ``i_cfg.rd_latency`` is late. A return earlier than the latency is accepted
 like one on time.
 
@@ -135,9 +142,9 @@ one cycle per event.
 Errors and stop
 ---------------
 
-Two conditions stop the comparator. A return in port cycle p whose tag is not
-the head's tag, while a read is outstanding and the head has not timed out,
-raises ``CERR_TAG``. That return is not compared and not counted. If the head
+Two conditions stop the comparator. A return of the current generation in port
+cycle p whose bits 6 to 0 are not the head's tag, while a read is outstanding
+and the head has not timed out, raises ``CERR_TAG``. That return is not compared and not counted. If the head
 is outstanding and its age in port cycle p is above ``i_cfg.rd_timeout``, the
 timeout raises ``CERR_READ_TIMEOUT`` in that cycle whether or not a return
 arrives, and such a return is counted as spurious. ``o_stop`` and ``o_err``
@@ -152,6 +159,20 @@ re-read returns produce no record. After the error ``o_drained`` is high and
 
 A return in a cycle when no read is outstanding, and no error is pending, is
 spurious and does not stop the channel.
+
+Stale returns
+~~~~~~~~~~~~~
+
+A stale return is never compared and never accepted, even when its bits 6 to 0
+equal the head's tag, so the head still waits for its own return and its own
+timeout. A stale return raises no error and does not stop the comparator. It
+presents a ``spurious`` event in its report cycle p + 3, before and after an
+error alike, and it counts as a return for the quiet cycles of ``o_settled``.
+Between tests its event goes to the counters of the test that ran last.
+
+Note that ``i_start`` clears the return register, the compare pipeline and the
+logger's counters, so a return seen in the cycle of ``i_start`` or in the three
+cycles before it reaches no counter.
 
 Discarded reads
 ~~~~~~~~~~~~~~~
@@ -512,14 +533,15 @@ own model.
      - Result
    * - Comparator
      - R = 0, 1, 3 and 15, latencies 1 to 63, late, extra and mis-tagged
-       returns, dropped returns, a read that never returns, parity flips,
+       returns, stale returns on the head's tag bits, after a read timeout
+       and between tests, dropped returns, a read that never returns, parity flips,
        stable and intermittent faults, unclassed pairs, a slow analyzer and a
        slow array that exhaust both credit terms, reset in mid-traffic,
        settling after a read timeout with late returns, isolation with reads
        in flight and words in classing, discarded reads after tag errors and
        timeouts (with pairs, words in classing and reads handed over after
        the stop)
-     - 18 of 18 scenarios pass in each build
+     - 22 of 22 scenarios pass in each build
    * - Logger
      - Full-mask storms to one bin and to many bins, counter and histogram
        reads during storms, pops during traffic, carries across both counter

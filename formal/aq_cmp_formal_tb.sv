@@ -25,7 +25,9 @@ module aq_cmp_formal_tb;
   logic rd_valid;
   logic [DATA_W-1:0] rd_data;
   logic [PAR_W-1:0] rd_par;
-  logic [TAG_W-1:0] rd_tag;
+  logic [PORT_TAG_W-1:0] rd_tag;
+  logic [GEN_W-1:0] tag_gen;
+  int unsigned stale_returns;
   word_addr_t watch;
   return_t pending[$];
   return_t head;
@@ -81,6 +83,8 @@ module aq_cmp_formal_tb;
     records         = 0;
     releases        = 0;
     watched_records = 0;
+    stale_returns   = 0;
+    tag_gen         = '0;
     now             = 0;
     rst_n           = 1'b0;
     start           = 1'b0;
@@ -105,6 +109,7 @@ module aq_cmp_formal_tb;
       watch      = small_word();
       next_tag   = '0;
       pending.delete();
+      tag_gen++;
       start = 1'b1;
       @(negedge clk);
       now++;
@@ -148,9 +153,16 @@ module aq_cmp_formal_tb;
         if ((pending.size() != 0) && (pending[0].due == now)) begin
           head     = pending.pop_front();
           rd_valid = 1'b1;
-          rd_tag   = head.tag;
+          rd_tag   = {tag_gen, head.tag};
           rd_data  = head.data;
           rd_par   = byte_parity(head.data);
+        end else if ($urandom_range(99) < 5) begin
+          // Send a return of another generation now and then
+          rd_valid = 1'b1;
+          rd_tag   = {tag_gen + GEN_W'($urandom_range(15, 1)), TAG_W'($urandom)};
+          rd_data  = DATA_W'($urandom);
+          rd_par   = byte_parity(rd_data);
+          stale_returns++;
         end
 
         @(negedge clk);
@@ -163,13 +175,13 @@ module aq_cmp_formal_tb;
         $display("aq_cmp stopped with error %0d in segment %0d", u_dut.err, segment);
       end
       if ((segment + 1) % 5 == 0) begin
-        $display("cmp: %0d segments, %0d releases, %0d records, %0d of the watched word",
-                 segment + 1, releases, records, watched_records);
+        $display("cmp: %0d segments, %0d releases, %0d records, %0d of the watched word, %0d stale",
+                 segment + 1, releases, records, watched_records, stale_returns);
       end
     end
 
     // Require releases and records to have been checked
-    if ((releases < 1000) || (records < 100) || (watched_records < 10)) begin
+    if ((releases < 1000) || (records < 100) || (watched_records < 10) || (stale_returns < 100)) begin
       $display("cmp: too few events checked");
       $display("0 passed, 1 failed");
       $fatal(1);

@@ -3,56 +3,56 @@
 module aq_chan
   import aq_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  cfg_t                        i_cfg,
-    input  logic                        i_enabled,
-    input  logic          [BOUND_W-1:0] i_bound,
-    input  logic                        i_start,
-    input  logic                        i_abort,
-    input  logic                        i_isolate,
-    input  logic                        i_adv_en,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  cfg_t                           i_cfg,
+    input  logic                           i_enabled,
+    input  logic          [   BOUND_W-1:0] i_bound,
+    input  logic                           i_start,
+    input  logic                           i_abort,
+    input  logic                           i_isolate,
+    input  logic                           i_adv_en,
     // Program fetch
-    output logic                        o_fetch_req,
-    output logic          [   PC_W-1:0] o_fetch_pc,
-    input  logic                        i_fetch_gnt,
-    input  logic                        i_fetch_valid,
-    input  logic          [ INSN_W-1:0] i_fetch_insn,
+    output logic                           o_fetch_req,
+    output logic          [      PC_W-1:0] o_fetch_pc,
+    input  logic                           i_fetch_gnt,
+    input  logic                           i_fetch_valid,
+    input  logic          [    INSN_W-1:0] i_fetch_insn,
     // Array port
-    output logic                        o_row_valid,
-    input  logic                        i_row_ready,
-    output row_cmd_e                    o_row_cmd,
-    output logic          [ BANK_W-1:0] o_row_bank,
-    output logic          [  ROW_W-1:0] o_row_addr,
-    output logic                        o_col_valid,
-    input  logic                        i_col_ready,
-    output logic                        o_col_write,
-    output logic          [ BANK_W-1:0] o_col_bank,
-    output logic          [  COL_W-1:0] o_col_addr,
-    output logic          [ DATA_W-1:0] o_col_wdata,
-    output logic          [  TAG_W-1:0] o_col_tag,
-    output logic                        o_col_pair,
-    input  logic                        i_rd_valid,
-    input  logic          [ DATA_W-1:0] i_rd_data,
-    input  logic          [  PAR_W-1:0] i_rd_par,
-    input  logic          [  TAG_W-1:0] i_rd_tag,
+    output logic                           o_row_valid,
+    input  logic                           i_row_ready,
+    output row_cmd_e                       o_row_cmd,
+    output logic          [    BANK_W-1:0] o_row_bank,
+    output logic          [     ROW_W-1:0] o_row_addr,
+    output logic                           o_col_valid,
+    input  logic                           i_col_ready,
+    output logic                           o_col_write,
+    output logic          [    BANK_W-1:0] o_col_bank,
+    output logic          [     COL_W-1:0] o_col_addr,
+    output logic          [    DATA_W-1:0] o_col_wdata,
+    output logic          [PORT_TAG_W-1:0] o_col_tag,
+    output logic                           o_col_pair,
+    input  logic                           i_rd_valid,
+    input  logic          [    DATA_W-1:0] i_rd_data,
+    input  logic          [     PAR_W-1:0] i_rd_par,
+    input  logic          [PORT_TAG_W-1:0] i_rd_tag,
     // Status to the dispatcher
-    output ch_state_e                   o_state,
-    output logic                        o_room,
-    output logic                        o_blocked,
-    output logic                        o_pausing,
-    output logic          [  POP_W-1:0] o_pop,
+    output ch_state_e                      o_state,
+    output logic                           o_room,
+    output logic                           o_blocked,
+    output logic                           o_pausing,
+    output logic          [     POP_W-1:0] o_pop,
     // Analysis and repair
-    input  bank_used_t    [  BANKS-1:0] i_seed,
-    input  logic          [ BANK_W-1:0] i_alloc_bank,
-    output bank_alloc_t                 o_alloc,
-    output bank_verdict_t [  BANKS-1:0] o_verdict,
-    output logic                        o_ana_done,
+    input  bank_used_t    [     BANKS-1:0] i_seed,
+    input  logic          [    BANK_W-1:0] i_alloc_bank,
+    output bank_alloc_t                    o_alloc,
+    output bank_verdict_t [     BANKS-1:0] o_verdict,
+    output logic                           o_ana_done,
     // Register windows
-    input  rbus_req_t                   i_ch_rbus,
-    output rbus_rsp_t                   o_ch_rbus,
-    input  rbus_req_t                   i_ana_rbus,
-    output rbus_rsp_t                   o_ana_rbus
+    input  rbus_req_t                      i_ch_rbus,
+    output rbus_rsp_t                      o_ch_rbus,
+    input  rbus_req_t                      i_ana_rbus,
+    output rbus_rsp_t                      o_ana_rbus
 );
 
   // Lockstep room: the advance enable takes up to this many operations to
@@ -77,6 +77,7 @@ module aq_chan
   logic abort_r;
   logic bound_r;
   logic final_pend_r;
+  logic [GEN_W-1:0] tag_gen_r;
   logic finalize;
   logic running;
   logic isolated;
@@ -240,6 +241,15 @@ module aq_chan
 
   assign o_state = state_out_r;
 
+  // Count the starts for the tag generation
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_gen_r <= '0;
+    end else if (i_start) begin
+      tag_gen_r <= tag_gen_r + 1'b1;
+    end
+  end
+
   // Flush the generators and the FIFO once the channel has stopped
   assign pipe_flush = i_start || (state_r != CH_RUNNING);
 
@@ -336,6 +346,7 @@ module aq_chan
       .rst_n(rst_n),
       .i_cfg(cfg_r),
       .i_start(i_start),
+      .i_tag_gen(tag_gen_r),
       .i_abort(abort_r || bound_r),
       .i_isolate(isolated),
       .i_op_valid(fifo_out_valid && running),
@@ -379,6 +390,7 @@ module aq_chan
       .rst_n(rst_n),
       .i_cfg(cfg_r),
       .i_start(i_start),
+      .i_tag_gen(tag_gen_r),
       .i_isolate(isolated),
       .i_rd_issue_valid(sched_rd_issue_valid),
       .i_rd_issue(sched_rd_issue),

@@ -9,6 +9,7 @@ module aq_cmp
     input  cfg_t                          i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          i_start,
+    input  logic        [      GEN_W-1:0] i_tag_gen,
     input  logic                          i_isolate,
     input  logic                          i_rd_issue_valid,
     input  rd_issue_t                     i_rd_issue,
@@ -17,7 +18,7 @@ module aq_cmp
     input  logic                          i_rd_valid,
     input  logic        [     DATA_W-1:0] i_rd_data,
     input  logic        [      PAR_W-1:0] i_rd_par,
-    input  logic        [      TAG_W-1:0] i_rd_tag,
+    input  logic        [ PORT_TAG_W-1:0] i_rd_tag,
     output logic                          o_reread_valid,
     input  logic                          i_reread_ready,
     output reread_req_t                   o_reread,
@@ -84,10 +85,12 @@ module aq_cmp
   logic [DATA_W-1:0] ret_data_r;
   logic [PAR_W-1:0] ret_par_r;
   logic [TAG_W-1:0] ret_tag_r;
+  logic [GEN_W-1:0] ret_gen_r;
 
   // First stage decisions
   logic [TIME_W-1:0] age;
   logic outstanding;
+  logic stale;
   logic timeout;
   logic tag_err;
   logic accept;
@@ -220,7 +223,8 @@ module aq_cmp
   always_ff @(posedge clk) begin
     ret_data_r <= i_rd_data;
     ret_par_r  <= i_rd_par;
-    ret_tag_r  <= i_rd_tag;
+    ret_tag_r  <= i_rd_tag[TAG_W-1:0];
+    ret_gen_r  <= i_rd_tag[PORT_TAG_W-1:TAG_W];
   end
 
   // Count the head's tag instead of storing it, which keeps a queue entry
@@ -233,13 +237,18 @@ module aq_cmp
     end
   end
 
+  // Drop a return of an earlier test before anything else. It only counts as spurious.
+  assign stale = ret_valid_r && (ret_gen_r != i_tag_gen);
+
   // Check the return against the head. A head pushed in the return's own
   // cycle has age 0 and is not outstanding yet.
   assign age = port_time_r - head.issued;
   assign outstanding = q_valid && (age != '0);
   assign timeout = !stop_r && outstanding && (age > TIME_W'(i_cfg.rd_timeout));
-  assign tag_err = !stop_r && !timeout && ret_valid_r && outstanding && (ret_tag_r != head_tag_r);
-  assign accept = !stop_r && !timeout && ret_valid_r && outstanding && (ret_tag_r == head_tag_r);
+  assign tag_err = !stop_r && !timeout && ret_valid_r && !stale && outstanding &&
+      (ret_tag_r != head_tag_r);
+  assign accept = !stop_r && !timeout && ret_valid_r && !stale && outstanding &&
+      (ret_tag_r == head_tag_r);
   assign spurious = ret_valid_r && !accept && !tag_err;
   assign q_pop = accept;
   assign stop_nxt = stop_r || timeout || tag_err;
@@ -621,6 +630,8 @@ module aq_cmp
     end
   end
 
+  a_stale_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) stale |-> (spurious && !accept && !tag_err));
   a_issue_tag :
   assert property (@(posedge clk) disable iff (!rst_n || i_start)
                    i_rd_issue_valid |-> (i_rd_issue.tag == issue_tag_r));

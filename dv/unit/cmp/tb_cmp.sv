@@ -37,6 +37,9 @@ module tb_cmp;
     int unsigned isolate_at;
     error_kind_e error;
     bit          late_discard;
+    int unsigned stale_pct;
+    int unsigned stale_max;
+    bit          stale_after_stop;
   } scenario_t;
 
   typedef struct {
@@ -65,10 +68,10 @@ module tb_cmp;
   } word_t;
 
   typedef struct {
-    longint            when;
-    logic [TAG_W-1:0]  tag;
-    logic [DATA_W-1:0] data;
-    logic [PAR_W-1:0]  par;
+    longint                when;
+    logic [PORT_TAG_W-1:0] tag;
+    logic [DATA_W-1:0]     data;
+    logic [PAR_W-1:0]      par;
   } return_t;
 
   logic clk;
@@ -82,7 +85,8 @@ module tb_cmp;
   logic rd_valid;
   logic [DATA_W-1:0] rd_data;
   logic [PAR_W-1:0] rd_par;
-  logic [TAG_W-1:0] rd_tag;
+  logic [PORT_TAG_W-1:0] rd_tag;
+  logic [GEN_W-1:0] tag_gen;
   logic reread_valid;
   logic reread_ready;
   reread_req_t reread;
@@ -103,6 +107,7 @@ module tb_cmp;
       .rst_n(rst_n),
       .i_cfg(cfg),
       .i_start(start),
+      .i_tag_gen(tag_gen),
       .i_isolate(isolate),
       .i_rd_issue_valid(rd_issue_valid),
       .i_rd_issue(rd_issue),
@@ -130,6 +135,12 @@ module tb_cmp;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // Count the starts for the tag generation, as the channel engine does
+  always @(posedge clk) begin
+    if (!rst_n) tag_gen <= '0;
+    else if (start) tag_gen <= tag_gen + 1'b1;
+  end
+
   longint cycle;
   int unsigned passed;
   int unsigned scenarios;
@@ -155,6 +166,9 @@ module tb_cmp;
   int unsigned drop_at;
   bit array_silent;
   bit late_sent;
+  int unsigned stale_sent;
+  int unsigned stale_on_head;
+  int unsigned stale_after_error;
 
   // Array stand-in
   return_t returns[$];
@@ -332,7 +346,7 @@ module tb_cmp;
         extra = (pct() < sc.late_pct) ? $urandom_range(sc.late_max, 1) : 0;
         ret.when = cycle + sc.latency + extra;
         if (ret.when < last_return + sc.return_gap) ret.when = last_return + sc.return_gap;
-        ret.tag  = r.tag;
+        ret.tag  = {tag_gen, r.tag};
         ret.data = r.expected ^ stable_mask[w] ^ (flaky_mask[w] & random_word());
         if (pct() < sc.flip_pct) ret.data[$urandom_range(DATA_W-1, 0)] ^= 1'b1;
         ret.par = parity_of(ret.data);
@@ -354,12 +368,24 @@ module tb_cmp;
         rd_data  <= ret.data;
         rd_par   <= ret.par;
         rd_tag   <= ret.tag;
+      end else if (sc.stale_pct != 0 && stale_sent < sc.stale_max && (stop || !sc.stale_after_stop)
+                   && pct() < sc.stale_pct) begin
+        // Send a return of an earlier test, with the head's tag bits when a read is queued
+        logic [TAG_W-1:0] low;
+        low = (mq.size() > 0) ? mq[0].tag : TAG_W'($urandom);
+        rd_valid <= 1'b1;
+        rd_data  <= random_word();
+        rd_par   <= '0;
+        rd_tag   <= {tag_gen - GEN_W'($urandom_range(15, 1)), low};
+        stale_sent++;
+        if (mq.size() > 0) stale_on_head++;
+        if (stop) stale_after_error++;
       end else if (returns.size() == 0 && !present_valid && mq.size() == 0 && originals_left > 0
                    && !isolate && pct() < sc.extra_pct) begin
         rd_valid <= 1'b1;
         rd_data  <= random_word();
         rd_par   <= '0;
-        rd_tag   <= TAG_W'($urandom);
+        rd_tag   <= {tag_gen, TAG_W'($urandom)};
       end
     end
   end
@@ -371,6 +397,7 @@ module tb_cmp;
       bit exp_room;
       bit exp_drained;
       bit accepted_now;
+      bit stale;
       bit rec_now;
       int unsigned active_words;
 
@@ -535,6 +562,7 @@ module tb_cmp;
 
       // Return at this port cycle
       accepted_now = 1'b0;
+      stale = rd_valid && (rd_tag[PORT_TAG_W-1:TAG_W] != tag_gen);
       e = exp_evt.exists(cycle + 3) ? exp_evt[cycle+3] : '0;
       if (stopped && error_port < cycle) begin
         if (rd_valid) e.spurious = 1'b1;
@@ -548,9 +576,11 @@ module tb_cmp;
           error_port = cycle;
           error_code = CERR_READ_TIMEOUT;
           if (rd_valid) e.spurious = 1'b1;
+        end else if (stale) begin
+          e.spurious = 1'b1;
         end else if (rd_valid && !outstanding) begin
           e.spurious = 1'b1;
-        end else if (rd_valid && rd_tag != mq[0].tag) begin
+        end else if (rd_valid && rd_tag[TAG_W-1:0] != mq[0].tag) begin
           stopped = 1'b1;
           error_port = cycle;
           error_code = CERR_TAG;
@@ -710,6 +740,9 @@ module tb_cmp;
     drop_at = s.reads / 2;
     array_silent = 1'b0;
     late_sent = 1'b0;
+    stale_sent = 0;
+    stale_on_head = 0;
+    stale_after_error = 0;
     last_return = 0;
     records_seen = 0;
     room_low_cycles = 0;
@@ -816,11 +849,65 @@ module tb_cmp;
              settled_checks, flushed);
     $display("  discarded: %0d reads, %0d of them handshaked after the error", discard_seen,
              late_originals);
+    if (s.stale_pct != 0) begin
+      check(stale_sent >= s.stale_max / 2, $sformatf("only %0d stale returns sent", stale_sent));
+      if (s.stale_after_stop) check(stale_after_error == stale_sent, "stale return before the error");
+      else check(stale_on_head > 0, "no stale return while a read was queued");
+      $display("  stale: %0d returns, %0d with the head's tag bits, %0d after the error",
+               stale_sent, stale_on_head, stale_after_error);
+    end
     if (failed == failed_before) begin
       passed++;
       $display("  pass");
     end else begin
       $display("  FAILED with %0d mismatches", failed - failed_before);
+    end
+  endtask
+
+  // Send one stale return between tests and expect only a spurious event three cycles later
+  task automatic stale_between_tests(input string after);
+    int unsigned spurious_at;
+    int unsigned pulses;
+    bit stop_before;
+    ch_err_e err_before;
+    chan_evt_t others;
+    scenarios++;
+    if (only >= 0 && scenarios != only) begin
+      skipped++;
+      return;
+    end
+    errors_in_scenario = 0;
+    $display("scenario stale return between tests, after %s", after);
+    repeat (10) @(negedge clk);
+    stop_before = stop;
+    err_before = err;
+    #1;
+    rd_valid = 1'b1;
+    rd_data  = random_word();
+    rd_par   = '0;
+    rd_tag   = {tag_gen - 1'b1, TAG_W'($urandom)};
+    pulses = 0;
+    spurious_at = 0;
+    for (int i = 0; i < 8; i++) begin
+      @(posedge clk);
+      if (evt.spurious) begin
+        pulses++;
+        spurious_at = i;
+      end
+      others = evt;
+      others.spurious = 1'b0;
+      check(others == '0, $sformatf("events %b after a stale return", evt));
+      check(!fail_valid && !release_valid && !reread_valid, "output after a stale return");
+      check(stop == stop_before && err == err_before, "error changed by a stale return");
+      check(discard == '0, "discard after a stale return");
+    end
+    check(pulses == 1 && spurious_at == 3, $sformatf(
+          "%0d spurious pulses, the last %0d cycles after the return", pulses, spurious_at));
+    if (errors_in_scenario == 0) begin
+      passed++;
+      $display("  pass");
+    end else begin
+      $display("  FAILED with %0d mismatches", errors_in_scenario);
     end
   endtask
 
@@ -849,6 +936,9 @@ module tb_cmp;
     s.isolate_at = 0;
     s.error = FAULT_NONE;
     s.late_discard = 1'b0;
+    s.stale_pct = 0;
+    s.stale_max = 0;
+    s.stale_after_stop = 1'b0;
     return s;
   endfunction
 
@@ -869,6 +959,7 @@ module tb_cmp;
     rd_data = '0;
     rd_par = '0;
     rd_tag = '0;
+    tag_gen = '0;
     reread_ready = 1'b0;
     isolate = 1'b0;
     ana_level = '0;
@@ -878,6 +969,13 @@ module tb_cmp;
     repeat (2) @(negedge clk);
 
     s = base("no classing");
+    run(s);
+    stale_between_tests("a normal end");
+
+    s = base("stale returns on the head's tag bits R=3");
+    s.reread = 3;
+    s.stale_pct = 5;
+    s.stale_max = 150;
     run(s);
 
     s = base("classing R=3");
@@ -967,6 +1065,15 @@ module tb_cmp;
     s.reread = 15;
     s.error = FAULT_TIMEOUT;
     run(s);
+
+    s = base("stale returns after a read timeout R=3");
+    s.reread = 3;
+    s.error = FAULT_TIMEOUT;
+    s.stale_pct = 10;
+    s.stale_max = 30;
+    s.stale_after_stop = 1'b1;
+    run(s);
+    stale_between_tests("a read timeout");
 
     s = base("read timeout, long timeout, late returns");
     s.reread = 2;
