@@ -11,6 +11,13 @@ in exact 64-bit counters, keeps the records in a fail FIFO of 64 entries and
 counts failing words per column and per row bin in two histograms. You read
 all of it through the channel register window.
 
+The comparator contains three parts. ``aq_cmp_head`` holds the queue of
+outstanding reads, checks each registered return against its head, runs the
+compare pipeline and latches the first error.
+``aq_cmp_credit`` grants the read credit and counts the discarded reads.
+``aq_cmp`` itself holds the return register, classing, re-read requests,
+releases and the report registers.
+
 All signals are in the ``clk`` domain. A cycle number such as p refers to the
 cycle in which a signal is seen at the comparator or logger ports.
 

@@ -100,8 +100,9 @@ run_sim() {
 sched_units="rtl/sched/aq_sched_split_cnt.sv rtl/sched/aq_sched_bank.sv
   rtl/sched/aq_sched_hold.sv rtl/sched/aq_sched_pause.sv rtl/sched/aq_sched_refresh.sv
   rtl/sched/aq_sched.sv"
-cmp_units="rtl/models/fakeregfile_128x64.sv rtl/common/aq_ram_1r1w.sv rtl/cmp/aq_cmp_fifo.sv
-  rtl/cmp/aq_cmp_diff.sv rtl/cmp/aq_cmp.sv"
+cmp_units="rtl/models/fakeregfile_128x64.sv rtl/common/aq_ram_1r1w.sv rtl/cmp/aq_cmp_pkg.sv
+  rtl/cmp/aq_cmp_fifo.sv rtl/cmp/aq_cmp_diff.sv rtl/cmp/aq_cmp_head.sv rtl/cmp/aq_cmp_credit.sv
+  rtl/cmp/aq_cmp.sv"
 disp_units="rtl/disp/aq_disp_reduce.sv rtl/disp/aq_disp.sv"
 ra_units="rtl/common/aq_ram_1r1w.sv rtl/common/aq_ram_1rw.sv rtl/common/aq_ram_tile_1rw.sv
   rtl/models/fakeram_256x128.sv rtl/models/fakeram7_256x32.sv rtl/models/fakeram7_2048x39.sv

@@ -1,5 +1,6 @@
 rtl/pkg/aq_pkg.sv
 rtl/agen/aq_agen_pkg.sv
+rtl/cmp/aq_cmp_pkg.sv
 rtl/common/aq_clock_gate.sv
 rtl/common/aq_fifo.sv
 rtl/common/aq_ram_1r1w.sv
@@ -36,8 +37,10 @@ rtl/sched/aq_sched_pause.sv
 rtl/sched/aq_sched_refresh.sv
 rtl/sched/aq_sched_split_cnt.sv
 rtl/cmp/aq_cmp.sv
+rtl/cmp/aq_cmp_credit.sv
 rtl/cmp/aq_cmp_diff.sv
 rtl/cmp/aq_cmp_fifo.sv
+rtl/cmp/aq_cmp_head.sv
 rtl/log/aq_log.sv
 rtl/log/aq_log_counter.sv
 rtl/log/aq_log_hist.sv

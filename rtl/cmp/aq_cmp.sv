@@ -2,6 +2,7 @@
 
 module aq_cmp
   import aq_pkg::*;
+  import aq_cmp_pkg::*;
 (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -34,51 +35,11 @@ module aq_cmp
     output logic        [  DISCARD_W-1:0] o_discard
 );
 
-  localparam int unsigned TIME_W = TIMEOUT_W + 1;
-  localparam int unsigned CREDIT_W = OUTSTANDING_W + 2;
-  localparam int unsigned CREDIT_MARGIN = 2;
-
-  typedef struct packed {
-    word_addr_t           addr;
-    logic [DATA_W-1:0]    expected;
-    logic                 compare;
-    logic                 reread_ok;
-    logic                 reread;
-    logic [PAT_IDX_W-1:0] pattern;
-    logic [PC_W-1:0]      pc;
-    logic [TIME_W-1:0]    issued;
-  } entry_t;
-
-  typedef struct packed {
-    word_addr_t           addr;
-    logic [DATA_W-1:0]    expected;
-    logic                 compare;
-    logic                 reread_ok;
-    logic                 reread;
-    logic [PAT_IDX_W-1:0] pattern;
-    logic [PC_W-1:0]      pc;
-  } stage_t;
-
   typedef struct packed {
     logic [DATA_W-1:0] mask;
     logic [POP_W-1:0]  popcount;
     logic              parity_err;
   } class_t;
-
-  // Cycle stamps
-  logic [TIME_W-1:0] now_r;
-  logic [TIME_W-1:0] port_time_r;
-
-  // Queue
-  entry_t issue_entry;
-  entry_t head;
-  logic q_push;
-  logic q_pop;
-  logic q_ready;
-  logic q_valid;
-  logic [OUTSTANDING_W-1:0] q_level;
-  logic [CREDIT_W-1:0] q_level_nxt;
-  logic [TAG_W-1:0] head_tag_r;
 
   // Input register
   logic ret_valid_r;
@@ -87,24 +48,20 @@ module aq_cmp
   logic [TAG_W-1:0] ret_tag_r;
   logic [GEN_W-1:0] ret_gen_r;
 
-  // First stage decisions
-  logic [TIME_W-1:0] age;
-  logic outstanding;
-  logic stale;
-  logic timeout;
-  logic tag_err;
+  // Return check
+  logic [OUTSTANDING_W-1:0] q_level;
   logic accept;
-  logic spurious;
-
-  // Second stage
+  logic accept_original;
   logic s2_valid_r;
   logic s2_spurious_r;
   logic s2_late_r;
-  stage_t s2_entry_r;
+  cmp_stage_t s2_entry_r;
   logic [DATA_W-1:0] s2_mask;
   logic s2_fail;
   logic s2_parity_err;
   logic [POP_W-1:0] s2_popcount;
+  logic stop_r;
+  ch_err_e err_r;
 
   // Classing
   class_t class_in;
@@ -139,7 +96,7 @@ module aq_cmp
   logic rep_release;
   logic rep_end;
 
-  // Outputs and credit
+  // Reports and releases
   logic fail_valid_r;
   fail_rec_t fail_r;
   chan_evt_t evt_r;
@@ -148,67 +105,34 @@ module aq_cmp
   logic release_pending_r;
   word_addr_t release_pending_addr_r;
   logic end_r;
-  logic stop_r;
-  ch_err_e err_r;
-  logic stop_nxt;
-  logic [CREDIT_W-1:0] reserved_r;
-  logic [CREDIT_W-1:0] reserved_nxt;
-  logic [CREDIT_W-1:0] analyzer_need;
-  logic queue_ok_r;
-  logic analyzer_ok_r;
-  logic issue_original;
 
-  // Discarded reads
-  logic [CREDIT_W-1:0] originals_r;
-  logic stop_seen_r;
-  logic late_original;
-  logic [DISCARD_W-1:0] discard_nxt;
-  logic [DISCARD_W-1:0] discard_r;
-
-  // Stamp every cycle
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      now_r <= '0;
-      port_time_r <= '0;
-    end else begin
-      now_r <= now_r + 1'b1;
-      port_time_r <= now_r;
-    end
-  end
-
-  // Queue the issued reads
-  always_comb begin
-    issue_entry.addr.bank = i_rd_issue.bank;
-    issue_entry.addr.row = i_rd_issue.row;
-    issue_entry.addr.col = i_rd_issue.col;
-    issue_entry.expected = i_rd_issue.expected;
-    issue_entry.compare = i_rd_issue.compare;
-    issue_entry.reread_ok = i_rd_issue.reread_ok;
-    issue_entry.reread = i_rd_issue.reread;
-    issue_entry.pattern = i_rd_issue.pattern;
-    issue_entry.pc = i_rd_issue.pc;
-    issue_entry.issued = now_r;
-  end
-
-  assign q_push = i_rd_issue_valid && !stop_r;
-  assign issue_original = q_push && !i_rd_issue.reread;
-
-  aq_cmp_fifo #(
-      .WIDTH  ($bits(entry_t)),
-      .DEPTH  (OUTSTANDING),
-      .MACRO  ("fakeregfile_128x64"),
-      .LEVEL_W(OUTSTANDING_W)
-  ) u_queue (
+  // Check each return against the oldest read
+  aq_cmp_head u_head (
       .clk(clk),
       .rst_n(rst_n),
-      .i_flush(i_start),
-      .i_valid(q_push),
-      .o_ready(q_ready),
-      .i_data(issue_entry),
-      .o_valid(q_valid),
-      .i_ready(q_pop),
-      .o_data(head),
-      .o_level(q_level)
+      .i_cfg(i_cfg),
+      .i_start(i_start),
+      .i_tag_gen(i_tag_gen),
+      .i_rd_issue_valid(i_rd_issue_valid),
+      .i_rd_issue(i_rd_issue),
+      .i_ret_valid(ret_valid_r),
+      .i_ret_data(ret_data_r),
+      .i_ret_par(ret_par_r),
+      .i_ret_tag(ret_tag_r),
+      .i_ret_gen(ret_gen_r),
+      .o_level(q_level),
+      .o_accept(accept),
+      .o_accept_original(accept_original),
+      .o_valid(s2_valid_r),
+      .o_spurious(s2_spurious_r),
+      .o_late(s2_late_r),
+      .o_entry(s2_entry_r),
+      .o_mask(s2_mask),
+      .o_fail(s2_fail),
+      .o_parity_err(s2_parity_err),
+      .o_popcount(s2_popcount),
+      .o_stop(stop_r),
+      .o_err(err_r)
   );
 
   // Register the return
@@ -225,70 +149,6 @@ module aq_cmp
     ret_par_r  <= i_rd_par;
     ret_tag_r  <= i_rd_tag[TAG_W-1:0];
     ret_gen_r  <= i_rd_tag[PORT_TAG_W-1:TAG_W];
-  end
-
-  // Count the head's tag instead of storing it, which keeps a queue entry
-  // within two macros. Tags are issue numbers modulo 128 from the start.
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
-      head_tag_r <= '0;
-    end else if (q_pop) begin
-      head_tag_r <= head_tag_r + 1'b1;
-    end
-  end
-
-  // Drop a return of an earlier test before anything else. It only counts as spurious.
-  assign stale = ret_valid_r && (ret_gen_r != i_tag_gen);
-
-  // Check the return against the head. A head pushed in the return's own
-  // cycle has age 0 and is not outstanding yet.
-  assign age = port_time_r - head.issued;
-  assign outstanding = q_valid && (age != '0);
-  assign timeout = !stop_r && outstanding && (age > TIME_W'(i_cfg.rd_timeout));
-  assign tag_err = !stop_r && !timeout && ret_valid_r && !stale && outstanding &&
-      (ret_tag_r != head_tag_r);
-  assign accept = !stop_r && !timeout && ret_valid_r && !stale && outstanding &&
-      (ret_tag_r == head_tag_r);
-  assign spurious = ret_valid_r && !accept && !tag_err;
-  assign q_pop = accept;
-  assign stop_nxt = stop_r || timeout || tag_err;
-
-  aq_cmp_diff u_diff (
-      .clk(clk),
-      .i_load(accept),
-      .i_data(ret_data_r),
-      .i_expected(head.expected),
-      .i_par(ret_par_r),
-      .o_mask(s2_mask),
-      .o_fail(s2_fail),
-      .o_parity_err(s2_parity_err),
-      .o_popcount(s2_popcount)
-  );
-
-  // Second stage registers
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
-      s2_valid_r <= 1'b0;
-      s2_spurious_r <= 1'b0;
-    end else begin
-      s2_valid_r <= accept;
-      s2_spurious_r <= spurious;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      s2_entry_r <= '{
-          addr: head.addr,
-          expected: head.expected,
-          compare: head.compare,
-          reread_ok: head.reread_ok,
-          reread: head.reread,
-          pattern: head.pattern,
-          pc: head.pc
-      };
-      s2_late_r <= (age > TIME_W'(i_cfg.rd_latency));
-    end
   end
 
   // Compare a re-read with the original mask of the oldest word in classing
@@ -361,6 +221,73 @@ module aq_cmp
       rec.fclass = CLS_UNCLASSED;
     end
   end
+
+  // Give one release a cycle, reports first
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_start) begin
+      release_valid_r   <= 1'b0;
+      release_pending_r <= 1'b0;
+    end else begin
+      release_valid_r <= rep_release || release_pending_r || (req_pop && !flush);
+      if (rep_release) begin
+        release_pending_r <= release_pending_r || (req_pop && !flush);
+      end else if (release_pending_r) begin
+        release_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rep_release) begin
+      release_addr_r <= s2_entry_r.addr;
+    end else if (release_pending_r) begin
+      release_addr_r <= release_pending_addr_r;
+    end else if (req_pop && !flush) begin
+      release_addr_r <= '{bank: o_reread.bank, row: o_reread.row, col: o_reread.col};
+    end
+    if (req_pop && !flush) begin
+      release_pending_addr_r <= '{bank: o_reread.bank, row: o_reread.row, col: o_reread.col};
+    end
+  end
+
+  // Report registers
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_start) begin
+      fail_valid_r <= 1'b0;
+      evt_r <= '0;
+      end_r <= 1'b0;
+    end else begin
+      fail_valid_r <= rec_valid;
+      evt_r <= evt;
+      end_r <= rep_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rec_valid) begin
+      fail_r <= rec;
+    end
+  end
+
+  // Grant credit and count discarded reads
+  aq_cmp_credit u_credit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_start(i_start),
+      .i_rd_issue_valid(i_rd_issue_valid),
+      .i_rd_issue_reread(i_rd_issue.reread),
+      .i_stop(stop_r),
+      .i_queue_level(q_level),
+      .i_accept(accept),
+      .i_accept_original(accept_original),
+      .i_end(end_r),
+      .i_ana_level(i_ana_level),
+      .i_fail_valid(fail_valid_r),
+      .i_reread_valid(o_reread_valid),
+      .i_class_level(class_level),
+      .o_rd_room(o_rd_room),
+      .o_discard(o_discard)
+  );
 
   // Words in classing
   assign class_in.mask = s2_mask;
@@ -461,128 +388,8 @@ module aq_cmp
     end
   end
 
-  // Give one release a cycle, reports first
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
-      release_valid_r   <= 1'b0;
-      release_pending_r <= 1'b0;
-    end else begin
-      release_valid_r <= rep_release || release_pending_r || (req_pop && !flush);
-      if (rep_release) begin
-        release_pending_r <= release_pending_r || (req_pop && !flush);
-      end else if (release_pending_r) begin
-        release_pending_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rep_release) begin
-      release_addr_r <= s2_entry_r.addr;
-    end else if (release_pending_r) begin
-      release_addr_r <= release_pending_addr_r;
-    end else if (req_pop && !flush) begin
-      release_addr_r <= '{bank: o_reread.bank, row: o_reread.row, col: o_reread.col};
-    end
-    if (req_pop && !flush) begin
-      release_pending_addr_r <= '{bank: o_reread.bank, row: o_reread.row, col: o_reread.col};
-    end
-  end
-
-  // Report registers
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
-      fail_valid_r <= 1'b0;
-      evt_r <= '0;
-      end_r <= 1'b0;
-    end else begin
-      fail_valid_r <= rec_valid;
-      evt_r <= evt;
-      end_r <= rep_end;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rec_valid) begin
-      fail_r <= rec;
-    end
-  end
-
-  // Latch the first error
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
-      stop_r <= 1'b0;
-      err_r  <= CERR_NONE;
-    end else if (!stop_r) begin
-      stop_r <= stop_nxt;
-      if (timeout) begin
-        err_r <= CERR_READ_TIMEOUT;
-      end else if (tag_err) begin
-        err_r <= CERR_TAG;
-      end
-    end
-  end
-
-  // Credit for the next cycle
-  always_comb begin
-    q_level_nxt = CREDIT_W'(q_level) + CREDIT_W'(q_push) - CREDIT_W'(q_pop);
-    reserved_nxt = reserved_r + CREDIT_W'(issue_original) - CREDIT_W'(end_r);
-    analyzer_need = reserved_nxt + CREDIT_W'(i_ana_level) + CREDIT_W'(fail_valid_r)
-        + CREDIT_W'(CREDIT_MARGIN);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reserved_r <= '0;
-      queue_ok_r <= 1'b0;
-      analyzer_ok_r <= 1'b0;
-    end else if (i_start) begin
-      reserved_r <= '0;
-      queue_ok_r <= 1'b1;
-      analyzer_ok_r <= 1'b1;
-    end else begin
-      reserved_r <= reserved_nxt;
-      queue_ok_r <= (q_level_nxt + CREDIT_W'(CREDIT_MARGIN) <= CREDIT_W'(OUTSTANDING));
-      analyzer_ok_r <= (analyzer_need <= CREDIT_W'(ANA_FIFO_DEPTH));
-    end
-  end
-
-  // A waiting re-read request bypasses the analyzer term, because the scheduler
-  // issues it ahead of new reads and it adds no record.
-  assign o_rd_room = !stop_r && queue_ok_r && (analyzer_ok_r || o_reread_valid);
-
   assign o_drained = stop_r || ((q_level == '0) && !ret_valid_r && !s2_valid_r && !class_valid
                                 && !release_pending_r);
-
-  // Count the original reads still in the queue
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
-      originals_r <= '0;
-    end else begin
-      originals_r <= originals_r + CREDIT_W'(issue_original) - CREDIT_W'(accept && !head.reread);
-    end
-  end
-
-  // Count what the error leaves without a result. By the first stop cycle the last accepted
-  // return has reached the class FIFO, and later RDs are no longer queued.
-  assign late_original = i_rd_issue_valid && stop_r && !i_rd_issue.reread;
-
-  always_comb begin
-    discard_nxt = DISCARD_W'(late_original);
-    if (stop_r && !stop_seen_r) begin
-      discard_nxt = discard_nxt + DISCARD_W'(originals_r) + DISCARD_W'(class_level);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
-      stop_seen_r <= 1'b0;
-      discard_r   <= '0;
-    end else begin
-      stop_seen_r <= stop_r;
-      discard_r   <= discard_nxt;
-    end
-  end
 
   // Count rd_timeout + 1 quiet cycles after every RD handshake and return
   always_ff @(posedge clk) begin
@@ -606,20 +413,12 @@ module aq_cmp
   assign o_release_addr = release_addr_r;
   assign o_stop = stop_r;
   assign o_err = err_r;
-  assign o_discard = discard_r;
 
 `ifndef SYNTHESIS
   logic [CREDIT_W-1:0] unreleased_r;
-  logic [TAG_W-1:0] issue_tag_r;
+  logic issue_original;
 
-  // Follow the scheduler's tag numbering
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
-      issue_tag_r <= '0;
-    end else if (i_rd_issue_valid) begin
-      issue_tag_r <= issue_tag_r + 1'b1;
-    end
-  end
+  assign issue_original = i_rd_issue_valid && !stop_r && !i_rd_issue.reread;
 
   // Count originals issued and not yet released
   always_ff @(posedge clk) begin
@@ -630,17 +429,8 @@ module aq_cmp
     end
   end
 
-  a_stale_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) stale |-> (spurious && !accept && !tag_err));
-  a_issue_tag :
-  assert property (@(posedge clk) disable iff (!rst_n || i_start)
-                   i_rd_issue_valid |-> (i_rd_issue.tag == issue_tag_r));
-  a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) q_push |-> q_ready);
   a_class_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) class_push |-> (class_ready && req_ready));
-  a_reserved_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) reserved_r <= CREDIT_W'(OUTSTANDING));
   a_release_once :
   assert property (@(posedge clk) disable iff (!rst_n || i_start)
                    release_valid_r |-> (unreleased_r != '0));
@@ -657,13 +447,6 @@ module aq_cmp
                    (o_reread_valid && !i_reread_ready) |=> isolated_r || (o_reread_valid && $stable(
       o_reread
   )));
-  a_originals_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) originals_r <= CREDIT_W'(q_level));
-  a_discard_after_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) (discard_r != '0) |-> stop_r);
-  a_discard_within_reservations :
-  assert property (@(posedge clk) disable iff (!rst_n || i_start)
-                   (stop_r && !stop_seen_r) |-> ((originals_r + CREDIT_W'(class_level)) <= reserved_r));
   a_flush_after_compare :
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> (req_level == class_level));
 `endif

@@ -4,7 +4,8 @@ set -uo pipefail
 cd "$(dirname "$0")/../../.."
 VERILATOR=${VERILATOR:-/usr/local/bin/verilator}
 RTL="rtl/pkg/aq_pkg.sv rtl/models/fakeregfile_128x64.sv rtl/models/fakeregfile_64x64.sv
-     rtl/common/aq_ram_1r1w.sv rtl/cmp/aq_cmp_fifo.sv rtl/cmp/aq_cmp_diff.sv rtl/cmp/aq_cmp.sv"
+     rtl/common/aq_ram_1r1w.sv rtl/cmp/aq_cmp_pkg.sv rtl/cmp/aq_cmp_fifo.sv rtl/cmp/aq_cmp_diff.sv
+     rtl/cmp/aq_cmp_head.sv rtl/cmp/aq_cmp_credit.sv rtl/cmp/aq_cmp.sv"
 status=0
 for build in ${BUILDS:-large small}; do
   define=""
