@@ -303,3 +303,61 @@ The engine also keeps the tag generation of the channel, a 4-bit count of its
 ``i_start`` pulses that reset clears. It drives the scheduler's ``i_tag_gen``,
 which forms bits 10 to 7 of every tag, and the comparator's ``i_tag_gen``,
 against which every return is checked.
+
+Channel engine bench
+~~~~~~~~~~~~~~~~~~~~
+
+The bench (``dv/unit/chan/run.sh``) builds ``aq_chan`` with all of its units
+in both builds. It runs a March C- program over two banks of 8 rows and 4
+column words from its own program store, which is 320 operations and 647
+steps without re-reads. Its array model keeps the written words, places a
+stuck-at bit in a share of them, and returns every RD in issue order after the
+latency with its whole tag. It can also drop a read and every read after it.
+The bench watches the port and the record inputs of the analyzer and the
+logger, and at the end of each test it reads the logger's status, steps,
+failing-word and spurious counters.
+
+In every test the analyzer must be finalized exactly once, in a cycle in
+which the channel is not running, no read is left at the array and the last
+return is more than two cycles old. No record may reach the analyzer or the
+logger from the cycle of the finalization on.
+
+.. list-table:: Channel engine bench
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - Normal end, R = 3, and R = 0 with backpressure
+     - ``CH_DONE``. Every RD has returned when the channel leaves
+       ``CH_RUNNING``. There are R + 1 failing returns per record, and every
+       stuck-at word is classed stable. The last row command is a PREA, and
+       the logger shows 647 + R x records steps.
+   * - Bound error with reads outstanding (bound 300 with R = 3, bound 450
+       with R = 0 and backpressure)
+     - ``CH_ERROR`` with ``CERR_BOUND``. Reads are at the array when the
+       sequencer raises the bound error. Every RD has returned and every
+       failing word has had its re-reads before the channel leaves
+       ``CH_RUNNING``, the closing PREA follows, and no command comes after
+       it. The step count lies above the bound and at most 4 plus the
+       re-reads above it.
+   * - Read timeout with late returns
+     - ``CH_ERROR`` with ``CERR_READ_TIMEOUT`` after a dropped read. The
+       finalization comes only after ``rd_timeout`` + 1 cycles without a RD
+       or a return.
+   * - Return of the previous test
+     - The read dropped in the test before comes back in the middle of a
+       normal test. The test ends in ``CH_DONE`` with one spurious return.
+   * - Isolation with words in classing, R = 15
+     - ``CH_HUNG``. Every RD of the test has returned before the
+       finalization, and the word that waits for its re-reads is logged
+       unclassed after the isolation.
+   * - Normal end after an isolation
+     - The test starts with banks left open and must end as a normal end.
+
+All 8 tests pass in each build.
+
+Note that a return that comes later than ``rd_timeout`` after its RD can
+reach the comparator after the finalization, because the settle rule relies
+on the array contract. The generation makes such a return stale in the next
+test.
