@@ -120,6 +120,7 @@ Channel units
      input  logic clk, rst_n,
      input  cfg_t i_cfg,
      input  logic i_start,                 // clears state, keeps the bank state
+     input  logic [GEN_W-1:0] i_tag_gen,   // test generation of the channel
      input  logic i_abort,                 // drop queued operations at an operation boundary
      input  logic i_isolate,               // stop issuing, withdraw presented commands
      input  logic i_op_valid,
@@ -146,7 +147,7 @@ Channel units
      output logic [BANK_W-1:0] o_col_bank,
      output logic [COL_W-1:0] o_col_addr,
      output logic [DATA_W-1:0] o_col_wdata,
-     output logic [TAG_W-1:0] o_col_tag,
+     output logic [PORT_TAG_W-1:0] o_col_tag, // {i_tag_gen, issue number}
      output logic o_col_pair,
      output logic o_ended,                 // OPK_END taken and everything drained (level)
      output logic o_aborted,               // abort finished and everything drained (level)
@@ -160,7 +161,6 @@ Channel units
      input  logic clk, rst_n,
      input  cfg_t i_cfg,
      input  logic i_start,
-     input  logic [GEN_W-1:0] i_tag_gen,   // generation of the current test
      input  logic i_isolate,               // log the words left in classing
      input  logic i_rd_issue_valid,
      input  rd_issue_t i_rd_issue,
@@ -300,9 +300,10 @@ registers it with the rest of the configuration. A channel outside the mask
 reports ``CH_DISABLED`` whenever it is not running.
 
 The engine also keeps the tag generation of the channel, a 4-bit count of its
-``i_start`` pulses that reset clears. It drives the scheduler's ``i_tag_gen``,
-which forms bits 10 to 7 of every tag, and the comparator's ``i_tag_gen``,
-against which every return is checked.
+``i_start`` pulses that reset clears, and drives the scheduler's
+``i_tag_gen`` with it. The scheduler places it in bits 10 to 7 of every tag.
+The comparator keeps a count of its own in the same way and checks every
+return against it.
 
 Channel engine bench
 ~~~~~~~~~~~~~~~~~~~~
@@ -361,3 +362,62 @@ Note that a return that comes later than ``rd_timeout`` after its RD can
 reach the comparator after the finalization, because the settle rule relies
 on the array contract. The generation makes such a return stale in the next
 test.
+
+Submodules
+~~~~~~~~~~
+
+A unit past about 600 lines of logic is split into submodules, one module
+per file. Their ports are internal to the unit and are not part of the
+contract above. The register file, the repair interface and the analyzer
+front end and the comparator contain these submodules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Submodule
+     - Contents
+   * - ``aq_regs``
+     - ``aq_regs_access``
+     - Arbitration between the APB and TAP requests, the access sequence,
+       the program window and the forwarding to the register windows
+   * - ``aq_regs``
+     - ``aq_regs_cfg``
+     - Configuration registers
+   * - ``aq_repair``
+     - ``aq_repair_fuse``
+     - Fuse sequencer: the fuse load after reset, programming and read-back
+       of the fuse words, the fuse handshake and its time-out
+   * - ``aq_repair``
+     - ``aq_repair_chain``
+     - Chain shifter: loads one record of every channel, shifts it out and
+       compares the read-back pass
+   * - ``aq_repair``
+     - ``aq_repair_merge``
+     - Merge of one allocation entry into a line of records
+   * - ``aq_repair``
+     - ``aq_repair_window``
+     - Repair register window
+   * - ``aq_ra_front``
+     - ``aq_ra_store``
+     - Match stage with its 64-entry compare, the line RAM and the bank swap
+   * - ``aq_cmp``
+     - ``aq_cmp_head``
+     - Queue of outstanding reads, the test generation, the check of each
+       return against the head, the compare pipeline and the first error
+   * - ``aq_cmp``
+     - ``aq_cmp_diff``
+     - Miscompare mask, popcount and parity of an accepted return
+   * - ``aq_cmp``
+     - ``aq_cmp_credit``
+     - Read credit and the count of discarded reads
+
+``aq_regs`` keeps the engine state, the address decode and the read-out of
+the global block. ``aq_repair`` keeps the command sequence, the line buffer,
+the records RAM and the command result. It starts the fuse sequencer or the
+chain shifter with a one-cycle start and waits for a one-cycle done. Neither
+runs outside that wait, so the line buffer and the RAM have one user at a
+time, and assertions in ``aq_repair`` check this. ``aq_ra_front`` keeps the
+fail pipeline, the cascade and the per-bank must-repair state. ``aq_cmp``
+keeps the return register, classing, the re-read requests, the releases, the
+report registers and the settle count.

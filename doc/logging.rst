@@ -11,13 +11,6 @@ in exact 64-bit counters, keeps the records in a fail FIFO of 64 entries and
 counts failing words per column and per row bin in two histograms. You read
 all of it through the channel register window.
 
-The comparator contains three parts. ``aq_cmp_head`` holds the queue of
-outstanding reads, checks each registered return against its head, runs the
-compare pipeline and latches the first error.
-``aq_cmp_credit`` grants the read credit and counts the discarded reads.
-``aq_cmp`` itself holds the return register, classing, re-read requests,
-releases and the report registers.
-
 All signals are in the ``clk`` domain. A cycle number such as p refers to the
 cycle in which a signal is seen at the comparator or logger ports.
 
@@ -30,18 +23,16 @@ reads in issue order, and the comparator checks each return against the oldest
 outstanding read, the head of the queue. A read is outstanding from the cycle
 after its issue cycle until its return is accepted.
 
-The comparator checks the generation of every return first. Bits 10 to 7 of
-``i_rd_tag`` are compared with ``i_tag_gen``, the generation of the current
-test, which the channel engine also hands to the scheduler. A return of another
-generation is stale (see Stale returns), and only a return of the current
-generation goes on to the head.
-
-The queue does not store tags. The head's tag is its issue number modulo 128,
-counted from ``i_start``, which is the numbering the scheduler gives every RD
-in bits 6 to 0. A return of the current generation in port cycle p is accepted
-when the queue holds an outstanding read, its bits 6 to 0 equal the head's
-tag, and its age (p minus the head's issue cycle) is at most
-``i_cfg.rd_timeout``. An accepted return with an age above
+The queue does not store tags. The head's issue number is counted modulo 128
+from ``i_start``, which is the numbering the scheduler gives every RD in bits 6
+to 0 of the tag. The comparator keeps its own test generation, which reset
+clears and every ``i_start`` advances by one modulo 16, as the channel's
+scheduler does. A return in port cycle p whose tag bits 10 to 7 differ from the
+generation is stale. It is not compared, raises no error, is not the return of
+any read (re-reads included) and is counted as spurious. Any other return in
+port cycle p is accepted when the queue holds an outstanding read, its tag bits
+6 to 0 equal the head's issue number, and its age (p minus the head's issue
+cycle) is at most ``i_cfg.rd_timeout``. An accepted return with an age above
 ``i_cfg.rd_latency`` is late. A return earlier than the latency is accepted
 like one on time.
 
@@ -149,9 +140,9 @@ one cycle per event.
 Errors and stop
 ---------------
 
-Two conditions stop the comparator. A return of the current generation in port
-cycle p whose bits 6 to 0 are not the head's tag, while a read is outstanding
-and the head has not timed out, raises ``CERR_TAG``. That return is not compared and not counted. If the head
+Two conditions stop the comparator. A return in port cycle p that is not
+stale and whose tag bits 6 to 0 are not the head's issue number, while a read is outstanding and the head has not timed out,
+raises ``CERR_TAG``. That return is not compared and not counted. If the head
 is outstanding and its age in port cycle p is above ``i_cfg.rd_timeout``, the
 timeout raises ``CERR_READ_TIMEOUT`` in that cycle whether or not a return
 arrives, and such a return is counted as spurious. ``o_stop`` and ``o_err``
@@ -166,20 +157,6 @@ re-read returns produce no record. After the error ``o_drained`` is high and
 
 A return in a cycle when no read is outstanding, and no error is pending, is
 spurious and does not stop the channel.
-
-Stale returns
-~~~~~~~~~~~~~
-
-A stale return is never compared and never accepted, even when its bits 6 to 0
-equal the head's tag, so the head still waits for its own return and its own
-timeout. A stale return raises no error and does not stop the comparator. It
-presents a ``spurious`` event in its report cycle p + 3, before and after an
-error alike, and it counts as a return for the quiet cycles of ``o_settled``.
-Between tests its event goes to the counters of the test that ran last.
-
-Note that ``i_start`` clears the return register, the compare pipeline and the
-logger's counters, so a return seen in the cycle of ``i_start`` or in the three
-cycles before it reaches no counter.
 
 Discarded reads
 ~~~~~~~~~~~~~~~
@@ -273,7 +250,12 @@ Start and reset
 ---------------
 
 ``i_start`` clears the queue, classing, the pipeline, the credit and the
-error, so the tags of the new test start at 0. ``o_rd_room`` is high in the
+error, and advances the generation, so the issue numbers of the new test start
+at 0. With s the cycle of ``i_start``, a return seen at the port in cycle p is
+counted in the ending test's counters when p + 4 < s and is counted nowhere
+when s - 4 <= p <= s, because the start drops the events still in the compare
+pipeline and in the logger's input register. From p = s + 1 on, returns are
+judged with the new generation. ``o_rd_room`` is high in the
 cycle after ``i_start``. Reset is synchronous, so from the second cycle of
 ``rst_n`` low every valid and pulse output of the comparator is low,
 ``o_rd_room`` included, and it stays low until the first ``i_start``.
