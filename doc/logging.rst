@@ -522,15 +522,17 @@ own model.
      - Result
    * - Comparator
      - R = 0, 1, 3 and 15, latencies 1 to 63, late, extra and mis-tagged
-       returns, stale returns on the head's tag bits, after a read timeout
-       and between tests, dropped returns, a read that never returns, parity flips,
+       returns, stale returns on the head's tag bits and on a re-read of a
+       word in classing, after a read timeout, between tests and in every
+       cycle from six cycles before a start to one after it, dropped
+       returns, a read that never returns, parity flips,
        stable and intermittent faults, unclassed pairs, a slow analyzer and a
        slow array that exhaust both credit terms, reset in mid-traffic,
        settling after a read timeout with late returns, isolation with reads
        in flight and words in classing, discarded reads after tag errors and
        timeouts (with pairs, words in classing and reads handed over after
        the stop)
-     - 22 of 22 scenarios pass in each build
+     - 23 of 23 scenarios pass in each build
    * - Logger
      - Full-mask storms to one bin and to many bins, counter and histogram
        reads during storms, pops during traffic, carries across both counter

@@ -35,7 +35,6 @@ module aq_cmp_formal
   ch_err_e err;
 
   logic reset_seen_r = 1'b0;
-  logic [GEN_W-1:0] tag_gen_r;
   logic checking;
   logic [LAT_W-1:0] rd_latency_r;
   logic [TIMEOUT_W-1:0] rd_timeout_r;
@@ -73,7 +72,6 @@ module aq_cmp_formal
       .rst_n           (rst_n),
       .i_cfg           (cfg),
       .i_start         (i_start),
-      .i_tag_gen       (tag_gen_r),
       .i_isolate       (1'b0),
       .i_rd_issue_valid(i_rd_issue_valid),
       .i_rd_issue      (i_rd_issue),
@@ -104,15 +102,6 @@ module aq_cmp_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reset_seen_r <= 1'b1;
-    end
-  end
-
-  // Advance the tag generation at every start, as the channel engine does
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_gen_r <= '0;
-    end else if (i_start) begin
-      tag_gen_r <= tag_gen_r + 1'b1;
     end
   end
 

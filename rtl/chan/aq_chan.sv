@@ -390,7 +390,6 @@ module aq_chan
       .rst_n(rst_n),
       .i_cfg(cfg_r),
       .i_start(i_start),
-      .i_tag_gen(tag_gen_r),
       .i_isolate(isolated),
       .i_rd_issue_valid(sched_rd_issue_valid),
       .i_rd_issue(sched_rd_issue),

@@ -10,7 +10,6 @@ module aq_cmp
     input  cfg_t                          i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          i_start,
-    input  logic        [      GEN_W-1:0] i_tag_gen,
     input  logic                          i_isolate,
     input  logic                          i_rd_issue_valid,
     input  rd_issue_t                     i_rd_issue,
@@ -112,7 +111,6 @@ module aq_cmp
       .rst_n(rst_n),
       .i_cfg(i_cfg),
       .i_start(i_start),
-      .i_tag_gen(i_tag_gen),
       .i_rd_issue_valid(i_rd_issue_valid),
       .i_rd_issue(i_rd_issue),
       .i_ret_valid(ret_valid_r),

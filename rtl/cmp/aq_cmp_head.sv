@@ -10,7 +10,6 @@ module aq_cmp_head
     input  cfg_t                           i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           i_start,
-    input  logic       [        GEN_W-1:0] i_tag_gen,
     input  logic                           i_rd_issue_valid,
     input  rd_issue_t                      i_rd_issue,
     // Registered return
@@ -60,6 +59,7 @@ module aq_cmp_head
   logic q_ready;
   logic q_valid;
   logic [TAG_W-1:0] head_tag_r;
+  logic [GEN_W-1:0] tag_gen_r;
 
   // First stage decisions
   logic [TIME_W-1:0] age;
@@ -134,8 +134,17 @@ module aq_cmp_head
     end
   end
 
+  // Count the starts like the channel engine does for the scheduler
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_gen_r <= '0;
+    end else if (i_start) begin
+      tag_gen_r <= tag_gen_r + 1'b1;
+    end
+  end
+
   // Drop a return of an earlier test before anything else. It only counts as spurious.
-  assign stale = i_ret_valid && (i_ret_gen != i_tag_gen);
+  assign stale = i_ret_valid && (i_ret_gen != tag_gen_r);
 
   // Check the return against the head. A head pushed in the return's own
   // cycle has age 0 and is not outstanding yet.

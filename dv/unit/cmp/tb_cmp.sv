@@ -107,7 +107,6 @@ module tb_cmp;
       .rst_n(rst_n),
       .i_cfg(cfg),
       .i_start(start),
-      .i_tag_gen(tag_gen),
       .i_isolate(isolate),
       .i_rd_issue_valid(rd_issue_valid),
       .i_rd_issue(rd_issue),
@@ -135,7 +134,7 @@ module tb_cmp;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // Count the starts for the tag generation, as the channel engine does
+  // Count the starts for the tag generation, as the channel engine and the comparator do
   always @(posedge clk) begin
     if (!rst_n) tag_gen <= '0;
     else if (start) tag_gen <= tag_gen + 1'b1;
@@ -168,6 +167,7 @@ module tb_cmp;
   bit late_sent;
   int unsigned stale_sent;
   int unsigned stale_on_head;
+  int unsigned stale_on_reread;
   int unsigned stale_after_error;
 
   // Array stand-in
@@ -379,6 +379,7 @@ module tb_cmp;
         rd_tag   <= {tag_gen - GEN_W'($urandom_range(15, 1)), low};
         stale_sent++;
         if (mq.size() > 0) stale_on_head++;
+        if (mq.size() > 0 && mq[0].reread) stale_on_reread++;
         if (stop) stale_after_error++;
       end else if (returns.size() == 0 && !present_valid && mq.size() == 0 && originals_left > 0
                    && !isolate && pct() < sc.extra_pct) begin
@@ -742,6 +743,7 @@ module tb_cmp;
     late_sent = 1'b0;
     stale_sent = 0;
     stale_on_head = 0;
+    stale_on_reread = 0;
     stale_after_error = 0;
     last_return = 0;
     records_seen = 0;
@@ -852,9 +854,10 @@ module tb_cmp;
     if (s.stale_pct != 0) begin
       check(stale_sent >= s.stale_max / 2, $sformatf("only %0d stale returns sent", stale_sent));
       if (s.stale_after_stop) check(stale_after_error == stale_sent, "stale return before the error");
-      else check(stale_on_head > 0, "no stale return while a read was queued");
-      $display("  stale: %0d returns, %0d with the head's tag bits, %0d after the error",
-               stale_sent, stale_on_head, stale_after_error);
+      else check(stale_on_head > 0 && stale_on_reread > 0, "no stale return on a queued read");
+      $display(
+          "  stale: %0d returns, %0d with the head's tag bits (%0d on a re-read), %0d after the error",
+          stale_sent, stale_on_head, stale_on_reread, stale_after_error);
     end
     if (failed == failed_before) begin
       passed++;
@@ -908,6 +911,58 @@ module tb_cmp;
       $display("  pass");
     end else begin
       $display("  FAILED with %0d mismatches", errors_in_scenario);
+    end
+  endtask
+
+  // Send a stale return k cycles from a start, k = -6 to +1. The comparator must show it as
+  // spurious three cycles later unless the start drops it from the pipeline (k = -2 to 0).
+  task automatic stale_around_start();
+    logic [GEN_W-1:0] old_gen;
+    int unsigned failed_before;
+    scenarios++;
+    if (only >= 0 && scenarios != only) begin
+      skipped++;
+      return;
+    end
+    failed_before = failed;
+    errors_in_scenario = 0;
+    $display("scenario stale returns from 6 cycles before a start to 1 cycle after it");
+    for (int k = -6; k <= 1; k++) begin
+      int unsigned pulses;
+      int pulse_at;
+      bit expected;
+      repeat (10) @(negedge clk);
+      old_gen = tag_gen;
+      pulses = 0;
+      pulse_at = -1;
+      for (int n = 0; n < 16; n++) begin
+        #1;
+        start = (n == 7);
+        rd_valid = (n == 7 + k);
+        rd_data = random_word();
+        rd_par = '0;
+        rd_tag = {(k > 0) ? old_gen : old_gen - 1'b1, TAG_W'($urandom)};
+        @(posedge clk);
+        if (evt.spurious) begin
+          pulses++;
+          pulse_at = n;
+        end
+        check(!fail_valid && !release_valid && !stop && discard == '0,
+              $sformatf("output after a stale return at start %0d", k));
+        @(negedge clk);
+      end
+      start = 1'b0;
+      rd_valid = 1'b0;
+      expected = (k <= -3) || (k > 0);
+      check(pulses == (expected ? 1 : 0) && (!expected || pulse_at == 7 + k + 3), $sformatf(
+            "stale return at start %0d: %0d spurious pulses, the last at %0d", k, pulses,
+            pulse_at - 7));
+    end
+    if (failed == failed_before) begin
+      passed++;
+      $display("  pass");
+    end else begin
+      $display("  FAILED with %0d mismatches", failed - failed_before);
     end
   endtask
 
@@ -971,6 +1026,7 @@ module tb_cmp;
     s = base("no classing");
     run(s);
     stale_between_tests("a normal end");
+    stale_around_start();
 
     s = base("stale returns on the head's tag bits R=3");
     s.reread = 3;
