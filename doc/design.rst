@@ -120,6 +120,7 @@ Channel units
      input  logic clk, rst_n,
      input  cfg_t i_cfg,
      input  logic i_start,                 // clears state, keeps the bank state
+     input  logic [GEN_W-1:0] i_tag_gen,   // test generation of the channel
      input  logic i_abort,                 // drop queued operations at an operation boundary
      input  logic i_isolate,               // stop issuing, withdraw presented commands
      input  logic i_op_valid,
@@ -146,7 +147,7 @@ Channel units
      output logic [BANK_W-1:0] o_col_bank,
      output logic [COL_W-1:0] o_col_addr,
      output logic [DATA_W-1:0] o_col_wdata,
-     output logic [TAG_W-1:0] o_col_tag,
+     output logic [PORT_TAG_W-1:0] o_col_tag, // {i_tag_gen, issue number}
      output logic o_col_pair,
      output logic o_ended,                 // OPK_END taken and everything drained (level)
      output logic o_aborted,               // abort finished and everything drained (level)
@@ -168,7 +169,7 @@ Channel units
      input  logic i_rd_valid,
      input  logic [DATA_W-1:0] i_rd_data,
      input  logic [PAR_W-1:0] i_rd_par,
-     input  logic [TAG_W-1:0] i_rd_tag,
+     input  logic [PORT_TAG_W-1:0] i_rd_tag,
      output logic o_reread_valid,
      input  logic i_reread_ready,
      output reread_req_t o_reread,
@@ -326,13 +327,77 @@ Every channel engine is the same module. ``aq_top`` drives its input
 registers it with the rest of the configuration. A channel outside the mask
 reports ``CH_DISABLED`` whenever it is not running.
 
+The engine also keeps the tag generation of the channel, a 4-bit count of its
+``i_start`` pulses that reset clears, and drives the scheduler's
+``i_tag_gen`` with it. The scheduler places it in bits 10 to 7 of every tag.
+The comparator keeps a count of its own in the same way and checks every
+return against it.
+
+Channel engine bench
+~~~~~~~~~~~~~~~~~~~~
+
+The bench (``dv/unit/chan/run.sh``) builds ``aq_chan`` with all of its units
+in both builds. It runs a March C- program over two banks of 8 rows and 4
+column words from its own program store, which is 320 operations and 647
+steps without re-reads. Its array model keeps the written words, places a
+stuck-at bit in a share of them, and returns every RD in issue order after the
+latency with its whole tag. It can also drop a read and every read after it.
+The bench watches the port and the record inputs of the analyzer and the
+logger, and at the end of each test it reads the logger's status, steps,
+failing-word and spurious counters.
+
+In every test the analyzer must be finalized exactly once, in a cycle in
+which the channel is not running, no read is left at the array and the last
+return is more than two cycles old. No record may reach the analyzer or the
+logger from the cycle of the finalization on.
+
+.. list-table:: Channel engine bench
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - Normal end, R = 3, and R = 0 with backpressure
+     - ``CH_DONE``. Every RD has returned when the channel leaves
+       ``CH_RUNNING``. There are R + 1 failing returns per record, and every
+       stuck-at word is classed stable. The last row command is a PREA, and
+       the logger shows 647 + R x records steps.
+   * - Bound error with reads outstanding (bound 300 with R = 3, bound 450
+       with R = 0 and backpressure)
+     - ``CH_ERROR`` with ``CERR_BOUND``. Reads are at the array when the
+       sequencer raises the bound error. Every RD has returned and every
+       failing word has had its re-reads before the channel leaves
+       ``CH_RUNNING``, the closing PREA follows, and no command comes after
+       it. The step count lies above the bound and at most 4 plus the
+       re-reads above it.
+   * - Read timeout with late returns
+     - ``CH_ERROR`` with ``CERR_READ_TIMEOUT`` after a dropped read. The
+       finalization comes only after ``rd_timeout`` + 1 cycles without a RD
+       or a return.
+   * - Return of the previous test
+     - The read dropped in the test before comes back in the middle of a
+       normal test. The test ends in ``CH_DONE`` with one spurious return.
+   * - Isolation with words in classing, R = 15
+     - ``CH_HUNG``. Every RD of the test has returned before the
+       finalization, and the word that waits for its re-reads is logged
+       unclassed after the isolation.
+   * - Normal end after an isolation
+     - The test starts with banks left open and must end as a normal end.
+
+All 8 tests pass in each build.
+
+Note that a return that comes later than ``rd_timeout`` after its RD can
+reach the comparator after the finalization, because the settle rule relies
+on the array contract. The generation makes such a return stale in the next
+test.
+
 Submodules
 ~~~~~~~~~~
 
 A unit past about 600 lines of logic is split into submodules, one module
 per file. Their ports are internal to the unit and are not part of the
 contract above. The register file, the repair interface and the analyzer
-front end contain these submodules.
+front end and the comparator contain these submodules.
 
 .. list-table::
    :header-rows: 1
@@ -364,6 +429,16 @@ front end contain these submodules.
    * - ``aq_ra_front``
      - ``aq_ra_store``
      - Match stage with its 64-entry compare, the line RAM and the bank swap
+   * - ``aq_cmp``
+     - ``aq_cmp_head``
+     - Queue of outstanding reads, the test generation, the check of each
+       return against the head, the compare pipeline and the first error
+   * - ``aq_cmp``
+     - ``aq_cmp_diff``
+     - Miscompare mask, popcount and parity of an accepted return
+   * - ``aq_cmp``
+     - ``aq_cmp_credit``
+     - Read credit and the count of discarded reads
 
 ``aq_regs`` keeps the engine state, the address decode and the read-out of
 the global block. ``aq_repair`` keeps the command sequence, the line buffer,
@@ -371,4 +446,6 @@ the records RAM and the command result. It starts the fuse sequencer or the
 chain shifter with a one-cycle start and waits for a one-cycle done. Neither
 runs outside that wait, so the line buffer and the RAM have one user at a
 time, and assertions in ``aq_repair`` check this. ``aq_ra_front`` keeps the
-fail pipeline, the cascade and the per-bank must-repair state.
+fail pipeline, the cascade and the per-bank must-repair state. ``aq_cmp``
+keeps the return register, classing, the re-read requests, the releases, the
+report registers and the settle count.
