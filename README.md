@@ -138,7 +138,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The new top-level tests `spare_crossing`, `lockstep_refresh`, `pause_twice`, `abort_in_pause`, `fuse_damaged_upper`, `fuse_load_mismatch` and `discarded_reads` have not been run on a design or an array model without the behavior each checks, so it is not shown that they fail there.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench only.
 - After a read-timeout or tag error, the reads still outstanding and the words still in classing are not logged. CH_DISCARDED counts them per channel, but their addresses are lost, because the comparator stops comparing at the error.
-- A read return that comes later than its timeout, after the return lane has been quiet for `rd_timeout` + 1 cycles, can still meet the next test's tags. It breaks the array contract and is not detected.
+- A read return that is a multiple of 16 tests late, or that was issued before an engine reset and arrives in the test with the same generation after it, is treated as a return of the current test, because only the 4-bit tag generation tells a stale return apart. Such a return breaks the array contract. A return seen at the port in the four cycles before a start or in the start cycle is counted nowhere.
 - A timing value raised between two tests applies only to the handshakes of the new test. Distances from the previous test's commands keep the old value, and the array model checks them with the new values. No test changes timing between back-to-back tests.
 - The `sched_timing` proof clears its reference clocks at a start, so it does not cover timing across the start of a test. With the clocks kept, the proof did not finish in 1,434 s. The scheduler bench and the `aq_sched` assertions check it in simulation.
 - The array model exempts a refresh interval from its progress check when the channel waited for the lockstep enable for a single cycle of it, so in lockstep with refresh most intervals go unchecked (67 per channel in `lockstep_refresh`). The wait is probed from the dispatcher inside `aq_top`, because the array port does not show it.
