@@ -15,7 +15,7 @@ module aq_cmp_formal
     input logic                         i_rd_valid,
     input logic       [     DATA_W-1:0] i_rd_data,
     input logic       [      PAR_W-1:0] i_rd_par,
-    input logic       [      TAG_W-1:0] i_rd_tag,
+    input logic       [ PORT_TAG_W-1:0] i_rd_tag,
     input word_addr_t                   i_watch
 );
 
