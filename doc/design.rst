@@ -292,3 +292,40 @@ scheduler reports ``o_ended``, for ``CH_ABORTED`` when it reports
 bound error or a comparator stop, and for ``CH_HUNG`` when the dispatcher
 isolates it. The analyzer is finalized once the comparator has settled, with
 ``i_complete`` set only for ``CH_DONE``.
+
+Command scheduler
+~~~~~~~~~~~~~~~~~
+
+``aq_sched`` holds the lane registers, the tag counter, the pair state, the
+tRFC timer and the bank state, and it wires the submodules below. Its types
+and the window size come from ``aq_sched_pkg``. The timing and bank-state
+assertions of the whole scheduler stay in ``aq_sched``, and each submodule
+carries the assertions on its own state.
+
+.. list-table:: Submodules of ``aq_sched``
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - ``aq_sched_window``
+     - The eight-entry look-ahead window, the row hit of every entry and the
+       scan for the first entry whose row is not open
+   * - ``aq_sched_col``
+     - The column decision: pair partner, re-read or head, with its timing,
+       credit and write-hold checks
+   * - ``aq_sched_row``
+     - The row decision: PREA, REF, or the PRE or ACT for a re-read or the
+       scanned entry
+   * - ``aq_sched_maint``
+     - The refresh, pause and start-PREA sequence, with the refresh timer
+       (``aq_sched_refresh``) and the pause counter (``aq_sched_pause``)
+   * - ``aq_sched_run``
+     - The run state of a test (abort, stop, isolation) and its closing
+   * - ``aq_sched_bank``
+     - The open row and the tRCD, tRAS, tRP and tWR timers of one bank
+   * - ``aq_sched_hold``
+     - The write-hold table
+   * - ``aq_sched_split_cnt``
+     - The 32-bit down counter in two halves, used by the refresh timer and
+       the pause counter

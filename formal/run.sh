@@ -97,8 +97,10 @@ run_sim() {
   fi
 }
 
-sched_units="rtl/sched/aq_sched_split_cnt.sv rtl/sched/aq_sched_bank.sv
-  rtl/sched/aq_sched_hold.sv rtl/sched/aq_sched_pause.sv rtl/sched/aq_sched_refresh.sv
+sched_units="rtl/sched/aq_sched_pkg.sv rtl/sched/aq_sched_split_cnt.sv
+  rtl/sched/aq_sched_bank.sv rtl/sched/aq_sched_hold.sv rtl/sched/aq_sched_pause.sv
+  rtl/sched/aq_sched_refresh.sv rtl/sched/aq_sched_window.sv rtl/sched/aq_sched_maint.sv
+  rtl/sched/aq_sched_col.sv rtl/sched/aq_sched_row.sv rtl/sched/aq_sched_run.sv
   rtl/sched/aq_sched.sv"
 cmp_units="rtl/models/fakeregfile_128x64.sv rtl/common/aq_ram_1r1w.sv rtl/cmp/aq_cmp_fifo.sv
   rtl/cmp/aq_cmp_diff.sv rtl/cmp/aq_cmp.sv"

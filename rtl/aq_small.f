@@ -1,6 +1,7 @@
 +define+AQ_BUILD_SMALL
 rtl/pkg/aq_pkg.sv
 rtl/agen/aq_agen_pkg.sv
+rtl/sched/aq_sched_pkg.sv
 rtl/common/aq_clock_gate.sv
 rtl/common/aq_fifo.sv
 rtl/common/aq_ram_1r1w.sv
@@ -33,6 +34,11 @@ rtl/dgen/aq_euler_rom.sv
 rtl/sched/aq_sched.sv
 rtl/sched/aq_sched_bank.sv
 rtl/sched/aq_sched_hold.sv
+rtl/sched/aq_sched_window.sv
+rtl/sched/aq_sched_maint.sv
+rtl/sched/aq_sched_col.sv
+rtl/sched/aq_sched_row.sv
+rtl/sched/aq_sched_run.sv
 rtl/sched/aq_sched_pause.sv
 rtl/sched/aq_sched_refresh.sv
 rtl/sched/aq_sched_split_cnt.sv

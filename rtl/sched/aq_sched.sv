@@ -2,6 +2,7 @@
 
 module aq_sched
   import aq_pkg::*;
+  import aq_sched_pkg::*;
 (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -45,30 +46,6 @@ module aq_sched
     output logic                     o_reread_issued
 );
 
-  localparam int unsigned WINDOW = 8;
-  localparam int unsigned WIN_IDX_W = $clog2(WINDOW);
-  localparam int unsigned WIN_CNT_W = $clog2(WINDOW + 1);
-  localparam int unsigned HOLD_INDEX_W = 6;
-
-  typedef struct packed {
-    chan_op_t                op;
-    logic [HOLD_INDEX_W-1:0] hold_index;
-  } entry_t;
-
-  typedef enum logic [2:0] {
-    MAINT_IDLE       = 3'd0,
-    MAINT_REF_PREA   = 3'd1,
-    MAINT_REF        = 3'd2,
-    MAINT_PAUSE_PREA = 3'd3,
-    MAINT_PAUSE      = 3'd4,
-    MAINT_START_PREA = 3'd5
-  } maint_e;
-
-  typedef enum logic {
-    SRC_HEAD   = 1'b0,
-    SRC_REREAD = 1'b1
-  } col_src_e;
-
   // Fold a word address into a hold-table index
   function automatic logic [HOLD_INDEX_W-1:0] hold_hash(
       input logic [BANK_W-1:0] bank, input logic [ROW_W-1:0] row, input logic [COL_W-1:0] col);
@@ -78,52 +55,31 @@ module aq_sched
     return index;
   endfunction
 
-  function automatic logic is_access(input op_kind_e kind);
-    return (kind == OPK_READ) || (kind == OPK_WRITE);
-  endfunction
-
-  // Lane registers
-  typedef struct packed {
-    row_cmd_e          cmd;
-    logic [BANK_W-1:0] bank;
-    logic [ROW_W-1:0]  addr;
-  } row_slot_t;
-
-  typedef struct packed {
-    col_cmd_e  cmd;
-    logic      pair;
-    logic      partner;
-    rd_issue_t issue;
-  } col_slot_t;
-
   // Run state
-  logic running_r;
-  logic ended_r;
-  logic aborted_r;
-  logic abort_r;
-  logic stop_r;
   logic stopped;
   logic active;
+  logic abort_r;
   logic closing_r;
-  logic isolated_r;
   logic close_begin;
   logic close_prea;
-  logic close_done;
   logic state_unknown_r;
   logic any_open;
 
   // Window
-  entry_t [WINDOW-1:0] win_r;
-  logic [WIN_CNT_W-1:0] count_r;
+  entry_t head_entry;
+  entry_t partner_entry;
   chan_op_t head_op;
-  /* verilator lint_off UNUSEDSIGNAL */  // the partner's data is taken from the head a cycle later
-  chan_op_t partner_op;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic head_valid;
   logic partner_valid;
+  logic head_hit;
+  logic partner_hit;
+  logic win_full;
   logic win_push;
   logic win_pop;
   logic win_flush;
+  logic scan_valid;
+  logic [BANK_W-1:0] scan_bank;
+  logic [ROW_W-1:0] scan_row;
 
   // Banks
   logic [BANKS-1:0] bank_open;
@@ -147,6 +103,7 @@ module aq_sched
   logic row_free;
   logic row_load;
   logic row_hs;
+  logic row_out_maint;
   logic col_out_valid_r;
   col_slot_t col_out_r;
   logic col_pick_valid;
@@ -160,17 +117,19 @@ module aq_sched
   logic pair_open_r;
   logic partner_first_r;
   logic blocked_r;
+  logic reread_hit;
 
   // Maintenance
   maint_e maint_r;
-  maint_e maint_nxt;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the coverage bind
   logic refresh_due;
-  logic refresh_wanted;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic quiesce;
   logic issue_ok;
   logic drained_ok;
   logic lanes_idle;
-  logic pause_begin;
+  logic lanes_empty;
+  logic quiet_done;
   logic pause_last;
   logic pausing;
 
@@ -180,63 +139,39 @@ module aq_sched
   logic head_held;
   logic partner_held;
 
-  assign stopped = stop_r || i_stop || i_isolate;
-  assign active = running_r && !ended_r && !aborted_r && !closing_r;
-
   // ---------------------------------------------------------------------------
   // Window
   // ---------------------------------------------------------------------------
 
-  assign head_op = win_r[0].op;
-  assign partner_op = win_r[1].op;
-  assign head_valid = (count_r != '0);
-  assign partner_valid = (count_r > WIN_CNT_W'(1));
+  assign head_op = head_entry.op;
 
-  assign o_op_ready = rst_n && !i_start && active && !stopped &&
-                      (abort_r || (count_r < WIN_CNT_W'(WINDOW)));
+  assign o_op_ready = rst_n && !i_start && active && !stopped && (abort_r || !win_full);
   assign win_push = i_op_valid && o_op_ready && !abort_r;
   assign win_flush = abort_r && !pair_open_r;
+  assign win_pop = (col_load && (col_src == SRC_HEAD)) || ((maint_r == MAINT_PAUSE) && pause_last);
 
-  // Shift on pop, append at the tail
-  always_ff @(posedge clk) begin
-    if (win_pop) begin
-      for (int i = 0; i < WINDOW - 1; i++) begin
-        win_r[i] <= win_r[i+1];
-      end
-    end
-    if (win_push) begin
-      win_r[WIN_IDX_W'(count_r-WIN_CNT_W'(win_pop))].op <= i_op;
-      win_r[WIN_IDX_W'(count_r-WIN_CNT_W'(win_pop))].hold_index <= hold_hash(
-          i_op.bank, i_op.row, i_op.col
-      );
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_start || win_flush) begin
-      count_r <= '0;
-    end else begin
-      count_r <= count_r - WIN_CNT_W'(win_pop) + WIN_CNT_W'(win_push);
-    end
-  end
-
-  // Row hits of the window entries
-  logic [WINDOW-1:0] entry_live;
-  logic [WINDOW-1:0] entry_hit;
-  logic [WINDOW-1:0] entry_same_bank_before;
-
-  always_comb begin
-    for (int i = 0; i < WINDOW; i++) begin
-      entry_live[i] = (WIN_CNT_W'(i) < count_r) && is_access(win_r[i].op.kind);
-      entry_hit[i] = bank_open[win_r[i].op.bank] && (bank_row[win_r[i].op.bank] == win_r[i].op.row);
-      entry_same_bank_before[i] = 1'b0;
-      for (int j = 0; j < i; j++) begin
-        if (win_r[j].op.bank == win_r[i].op.bank) begin
-          entry_same_bank_before[i] = 1'b1;
-        end
-      end
-    end
-  end
+  aq_sched_window u_window (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_clear        (i_start),
+      .i_flush        (win_flush),
+      .i_push         (win_push),
+      .i_op           (i_op),
+      .i_push_index   (hold_hash(i_op.bank, i_op.row, i_op.col)),
+      .i_pop          (win_pop),
+      .i_bank_open    (bank_open),
+      .i_bank_row     (bank_row),
+      .o_full         (win_full),
+      .o_head         (head_entry),
+      .o_partner      (partner_entry),
+      .o_head_valid   (head_valid),
+      .o_partner_valid(partner_valid),
+      .o_head_hit     (head_hit),
+      .o_partner_hit  (partner_hit),
+      .o_scan_valid   (scan_valid),
+      .o_scan_bank    (scan_bank),
+      .o_scan_row     (scan_row)
+  );
 
   // ---------------------------------------------------------------------------
   // Banks and global timers
@@ -300,269 +235,119 @@ module aq_sched
   // Refresh, pause and drain
   // ---------------------------------------------------------------------------
 
-  aq_sched_refresh u_refresh (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .i_restart(i_start || (row_hs && (row_out_r.cmd == ROW_REF))),
-      .i_t_refi (i_cfg.timing.t_refi),
-      .o_due    (refresh_due)
+  aq_sched_maint u_maint (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_start          (i_start),
+      .i_start_prea     (state_unknown_r || any_open || (row_hs && (row_out_r.cmd == ROW_ACT))),
+      .i_active         (active),
+      .i_stopped        (stopped),
+      .i_abort          (abort_r),
+      .i_close_begin    (close_begin),
+      .i_pause_head     (head_valid && (head_op.kind == OPK_PAUSE)),
+      .i_pause_length_m1(head_op.data[PAUSE_CNT_W-1:0]),
+      .i_drained_ok     (drained_ok),
+      .i_reread_valid   (i_reread_valid),
+      .i_lanes_idle     (lanes_idle),
+      .i_row_out_valid  (row_out_valid_r),
+      .i_prea_hs        (row_hs && (row_out_r.cmd == ROW_PREA)),
+      .i_ref_hs         (row_hs && (row_out_r.cmd == ROW_REF)),
+      .i_t_refi         (i_cfg.timing.t_refi),
+      .o_state          (maint_r),
+      .o_quiesce        (quiesce),
+      .o_refresh_due    (refresh_due),
+      .o_pausing        (pausing),
+      .o_pause_last     (pause_last)
   );
-
-  aq_sched_pause u_pause (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_clear    (i_start || abort_r),
-      .i_begin    (pause_begin),
-      .i_length_m1(head_op.data[PAUSE_CNT_W-1:0]),
-      .o_pausing  (pausing),
-      .o_last     (pause_last)
-  );
-
-  assign pause_begin = row_hs && (row_out_r.cmd == ROW_PREA) && (maint_r == MAINT_PAUSE_PREA);
 
   // The comparator sees a RD one cycle after its handshake
   assign drained_ok = i_drained && !rd_hs_r && !rd_hs;
 
-  assign refresh_wanted = refresh_due && active;
-  assign quiesce = (maint_r != MAINT_IDLE) || refresh_wanted;
   assign issue_ok = active && !stopped && !quiesce;
   assign lanes_idle = !row_out_valid_r && !col_out_valid_r && !pair_open_r;
 
-  always_comb begin
-    maint_nxt = maint_r;
-    unique case (maint_r)
-      MAINT_IDLE: begin
-        if (refresh_wanted && !stopped && !close_begin) begin
-          maint_nxt = MAINT_REF_PREA;
-        end else if (active && !stopped && !abort_r && head_valid &&
-                     (head_op.kind == OPK_PAUSE) && drained_ok && !i_reread_valid &&
-                     lanes_idle) begin
-          maint_nxt = MAINT_PAUSE_PREA;
-        end
-      end
-      MAINT_REF_PREA: begin
-        if (row_hs && (row_out_r.cmd == ROW_PREA)) begin
-          maint_nxt = MAINT_REF;
-        end
-      end
-      MAINT_REF: begin
-        if (row_hs && (row_out_r.cmd == ROW_REF)) begin
-          maint_nxt = MAINT_IDLE;
-        end
-      end
-      MAINT_PAUSE_PREA: begin
-        if (pause_begin) begin
-          maint_nxt = MAINT_PAUSE;
-        end else if (abort_r && !row_out_valid_r) begin
-          maint_nxt = MAINT_IDLE;
-        end
-      end
-      MAINT_PAUSE: begin
-        if (pause_last || abort_r) begin
-          maint_nxt = MAINT_IDLE;
-        end
-      end
-      MAINT_START_PREA: begin
-        if (row_hs && (row_out_r.cmd == ROW_PREA)) begin
-          maint_nxt = MAINT_IDLE;
-        end
-      end
-      default: maint_nxt = MAINT_IDLE;
-    endcase
-  end
-
-  // Begin a test with a PREA while a bank may be open
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      maint_r <= MAINT_IDLE;
-    end else if (i_start) begin
-      maint_r <= (state_unknown_r || any_open || (row_hs && (row_out_r.cmd == ROW_ACT))) ?
-          MAINT_START_PREA : MAINT_IDLE;
-    end else begin
-      maint_r <= maint_nxt;
-    end
-  end
-
   // ---------------------------------------------------------------------------
-  // Column decision
+  // Decisions
   // ---------------------------------------------------------------------------
 
   // Both lanes decide one cycle ahead of the port. A decision is loaded into
   // the lane register only when the register is empty or accepted in this
   // cycle, so every state change of a decision happens at that load.
 
-  logic row_out_maint;
-  logic head_is_pair;
-  logic head_single_ok;
-  logic partner_ok;
-  logic pair_ok;
-  logic head_ok;
-  logic reread_hit;
-  logic reread_ok;
-  logic row_blocks_head;
-  logic row_blocks_reread;
-
   assign hold_enable = (i_cfg.reread != '0);
   assign row_out_maint = row_out_valid_r && ((row_out_r.cmd == ROW_PREA) ||
                                              (row_out_r.cmd == ROW_REF));
   assign reread_hit = bank_open[i_reread.bank] && (bank_row[i_reread.bank] == i_reread.row);
 
-  // A pending PREA or REF, or a pending row command to the same bank, blocks the column lane
-  assign row_blocks_head = row_out_maint || (row_out_valid_r && (row_out_r.bank == head_op.bank));
-  assign row_blocks_reread = row_out_maint ||
-                             (row_out_valid_r && (row_out_r.bank == i_reread.bank));
+  aq_sched_col u_col (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_issue_ok        (issue_ok),
+      .i_stopped         (stopped),
+      .i_abort           (abort_r),
+      .i_pair_open       (pair_open_r),
+      .i_head            (head_op),
+      .i_partner         (partner_entry.op),
+      .i_head_valid      (head_valid),
+      .i_partner_valid   (partner_valid),
+      .i_head_hit        (head_hit),
+      .i_partner_hit     (partner_hit),
+      .i_head_held       (head_held),
+      .i_partner_held    (partner_held),
+      .i_hold_enable     (hold_enable),
+      .i_bank_col_ok_next(bank_col_ok_next),
+      .i_rfc_ok_next     (rfc_ok_next),
+      .i_rd_room         (i_rd_room),
+      .i_reread_valid    (i_reread_valid),
+      .i_reread          (i_reread),
+      .i_reread_hit      (reread_hit),
+      .i_row_out_valid   (row_out_valid_r),
+      .i_row_out_bank    (row_out_r.bank),
+      .i_row_out_maint   (row_out_maint),
+      .i_col_out_valid   (col_out_valid_r),
+      .i_col_out_rd      (col_out_r.cmd == COL_RD),
+      .i_col_out_reread  (col_out_r.issue.reread),
+      .i_tag             (tag_r),
+      .o_pick_valid      (col_pick_valid),
+      .o_pick            (col_pick),
+      .o_src             (col_src)
+  );
 
-  // A pair whose partner is a pause or the end marker goes out alone
-  assign head_is_pair = head_op.pair_first && partner_valid && is_access(partner_op.kind);
-
-  assign head_single_ok = head_valid && is_access(
-      head_op.kind
-  ) && entry_hit[0] && bank_col_ok_next[head_op.bank] && rfc_ok_next && !row_blocks_head &&
-      ((head_op.kind == OPK_READ) ? i_rd_room : !(hold_enable && head_held));
-
-  assign partner_ok = entry_hit[1] && bank_col_ok_next[partner_op.bank] &&
-                      ((partner_op.kind == OPK_READ) ? i_rd_room :
-                                                       !(hold_enable && partner_held));
-
-  // A RD pair needs two result entries beyond a RD that is still presented,
-  // and i_rd_room promises only two, so such a pair waits for the lane.
-  assign pair_ok = partner_ok && !row_out_valid_r &&
-                   !((head_op.kind == OPK_READ) && (partner_op.kind == OPK_READ) &&
-                     col_out_valid_r && (col_out_r.cmd == COL_RD));
-
-  assign head_ok = head_single_ok &&
-                   (head_is_pair ? pair_ok : (!head_op.pair_first || partner_valid));
-
-  // The comparator keeps a re-read request until its RD handshake, so a
-  // request whose RD waits in the lane is not taken a second time.
-  assign reread_ok = reread_hit && bank_col_ok_next[i_reread.bank] && rfc_ok_next && i_rd_room &&
-                     !row_blocks_reread && !(col_out_valid_r && col_out_r.issue.reread);
-
-  // Pick the partner, a re-read or the head
-  always_comb begin
-    col_pick_valid   = 1'b0;
-    col_src          = SRC_HEAD;
-    col_pick.pair    = 1'b0;
-    col_pick.partner = 1'b0;
-    if (pair_open_r) begin
-      col_pick_valid   = !stopped && head_valid;
-      col_pick.partner = 1'b1;
-    end else if (issue_ok && i_reread_valid) begin
-      col_pick_valid = reread_ok;
-      col_src        = SRC_REREAD;
-    end else if (issue_ok && !abort_r) begin
-      col_pick_valid = head_ok;
-      col_pick.pair  = head_is_pair;
-    end
-  end
-
-  // Fill the command from the head or the re-read request
-  always_comb begin
-    col_pick.issue     = '0;
-    col_pick.issue.tag = tag_r;
-    if (col_src == SRC_REREAD) begin
-      col_pick.cmd             = COL_RD;
-      col_pick.issue.bank      = i_reread.bank;
-      col_pick.issue.row       = i_reread.row;
-      col_pick.issue.col       = i_reread.col;
-      col_pick.issue.expected  = i_reread.expected;
-      col_pick.issue.compare   = 1'b1;
-      col_pick.issue.reread_ok = 1'b0;
-      col_pick.issue.reread    = 1'b1;
-      col_pick.issue.pattern   = i_reread.pattern;
-      col_pick.issue.pc        = i_reread.pc;
-    end else begin
-      col_pick.cmd             = (head_op.kind == OPK_WRITE) ? COL_WR : COL_RD;
-      col_pick.issue.bank      = head_op.bank;
-      col_pick.issue.row       = head_op.row;
-      col_pick.issue.col       = head_op.col;
-      col_pick.issue.expected  = head_op.data;
-      col_pick.issue.compare   = head_op.compare;
-      col_pick.issue.reread_ok = head_op.reread_ok;
-      col_pick.issue.reread    = 1'b0;
-      col_pick.issue.pattern   = head_op.pattern;
-      col_pick.issue.pc        = head_op.pc;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Row decision
-  // ---------------------------------------------------------------------------
-
-  logic scan_found;
-  logic [WIN_IDX_W-1:0] scan_index;
-  logic row_target_valid;
-  logic [BANK_W-1:0] row_target_bank;
-  logic [ROW_W-1:0] row_target_row;
-  logic row_bank_ok;
-  logic row_clear;
-  logic maint_prea;
-  logic maint_ref;
-
-  // Find the first entry whose row is not open, stopping at a pause or end
-  always_comb begin
-    logic stop_scan;
-    scan_found = 1'b0;
-    scan_index = '0;
-    stop_scan  = 1'b0;
-    for (int i = 0; i < WINDOW; i++) begin
-      if (!stop_scan) begin
-        if (!entry_live[i]) begin
-          stop_scan = 1'b1;
-        end else if (!entry_hit[i]) begin
-          scan_found = 1'b1;
-          scan_index = WIN_IDX_W'(i);
-          stop_scan  = 1'b1;
-        end
-      end
-    end
-  end
-
-  // A pending re-read takes the row lane before the window
-  always_comb begin
-    if (i_reread_valid) begin
-      row_target_valid = !reread_hit;
-      row_target_bank  = i_reread.bank;
-      row_target_row   = i_reread.row;
-    end else begin
-      row_target_valid = scan_found && !entry_same_bank_before[scan_index] && !abort_r;
-      row_target_bank  = win_r[scan_index].op.bank;
-      row_target_row   = win_r[scan_index].op.row;
-    end
-  end
-
-  assign row_bank_ok = bank_open[row_target_bank] ? bank_pre_ok_next[row_target_bank] :
-                                                    bank_act_ok_next[row_target_bank];
-
-  // Keep clear of every pair, of the banks that either lane holds or is about
-  // to load, and of a PREA or REF still presented
-  assign row_clear = !pair_open_r && !(col_out_valid_r && (col_out_r.pair || col_out_r.partner)) &&
-                     !(col_pick_valid && col_pick.pair) &&
-                     !(col_pick_valid && (col_pick.issue.bank == row_target_bank)) &&
-                     !(col_out_valid_r && (col_out_r.issue.bank == row_target_bank)) &&
-                     !row_out_maint && !(row_out_valid_r && (row_out_r.bank == row_target_bank));
-
-  assign maint_prea = ((maint_r == MAINT_REF_PREA) || (maint_r == MAINT_START_PREA) ||
-                       ((maint_r == MAINT_PAUSE_PREA) && !abort_r)) &&
-                      !stopped && lanes_idle && all_pre_ok_next && rfc_ok_next;
-  assign maint_ref = (maint_r == MAINT_REF) && !stopped && lanes_idle && all_act_ok_next &&
-                     rfc_ok_next;
-
-  always_comb begin
-    row_pick_valid = 1'b0;
-    row_pick.cmd   = bank_open[row_target_bank] ? ROW_PRE : ROW_ACT;
-    row_pick.bank  = row_target_bank;
-    row_pick.addr  = row_target_row;
-    if (maint_prea || close_prea) begin
-      row_pick_valid = 1'b1;
-      row_pick.cmd   = ROW_PREA;
-    end else if (maint_ref) begin
-      row_pick_valid = 1'b1;
-      row_pick.cmd   = ROW_REF;
-    end else begin
-      row_pick_valid = issue_ok && row_target_valid && rfc_ok_next && row_bank_ok && row_clear;
-    end
-  end
+  aq_sched_row u_row (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_issue_ok        (issue_ok),
+      .i_stopped         (stopped),
+      .i_abort           (abort_r),
+      .i_maint           (maint_r),
+      .i_close_prea      (close_prea),
+      .i_lanes_idle      (lanes_idle),
+      .i_reread_valid    (i_reread_valid),
+      .i_reread_bank     (i_reread.bank),
+      .i_reread_row      (i_reread.row),
+      .i_reread_hit      (reread_hit),
+      .i_scan_valid      (scan_valid),
+      .i_scan_bank       (scan_bank),
+      .i_scan_row        (scan_row),
+      .i_bank_open       (bank_open),
+      .i_bank_pre_ok_next(bank_pre_ok_next),
+      .i_bank_act_ok_next(bank_act_ok_next),
+      .i_all_pre_ok_next (all_pre_ok_next),
+      .i_all_act_ok_next (all_act_ok_next),
+      .i_rfc_ok_next     (rfc_ok_next),
+      .i_pair_open       (pair_open_r),
+      .i_col_pick_valid  (col_pick_valid),
+      .i_col_pick_pair   (col_pick.pair),
+      .i_col_pick_bank   (col_pick.issue.bank),
+      .i_col_out_valid   (col_out_valid_r),
+      .i_col_out_paired  (col_out_r.pair || col_out_r.partner),
+      .i_col_out_bank    (col_out_r.issue.bank),
+      .i_row_out_valid   (row_out_valid_r),
+      .i_row_out_bank    (row_out_r.bank),
+      .i_row_out_maint   (row_out_maint),
+      .o_pick_valid      (row_pick_valid),
+      .o_pick            (row_pick)
+  );
 
   // ---------------------------------------------------------------------------
   // Lane registers
@@ -612,7 +397,6 @@ module aq_sched
   assign o_rd_issue_valid = rd_hs;
   assign o_reread_ready = col_hs && col_out_r.issue.reread;
   assign o_reread_issued = o_reread_ready;
-  assign win_pop = (col_load && (col_src == SRC_HEAD)) || ((maint_r == MAINT_PAUSE) && pause_last);
 
   // Tags, pair state and the blocked flag
   always_ff @(posedge clk) begin
@@ -647,11 +431,11 @@ module aq_sched
       .rst_n          (rst_n),
       .i_clear        (i_start),
       .i_inc          (col_load && (col_src == SRC_HEAD) && (col_pick.cmd == COL_RD)),
-      .i_inc_index    (win_r[0].hold_index),
+      .i_inc_index    (head_entry.hold_index),
       .i_dec          (i_release_valid),
       .i_dec_index    (hold_hash(i_release_addr.bank, i_release_addr.row, i_release_addr.col)),
-      .i_head_index   (win_r[0].hold_index),
-      .i_partner_index(win_r[1].hold_index),
+      .i_head_index   (head_entry.hold_index),
+      .i_partner_index(partner_entry.hold_index),
       .o_head_busy    (head_held),
       .o_partner_busy (partner_held)
   );
@@ -660,66 +444,34 @@ module aq_sched
   // Run state
   // ---------------------------------------------------------------------------
 
-  logic quiet_done;
-  logic lanes_empty;
-  logic end_now;
-
-  assign quiet_done = drained_ok && !i_reread_valid && lanes_idle && (maint_r == MAINT_IDLE);
+  assign quiet_done  = drained_ok && !i_reread_valid && lanes_idle && (maint_r == MAINT_IDLE);
   assign lanes_empty = !row_out_valid_r && !col_out_valid_r;
 
-  // Close after the end marker, after an abort once the window is dropped, or
-  // after a comparator stop once the presented commands are accepted
-  assign close_begin = active && !i_isolate && !isolated_r &&
-                       ((stop_r || i_stop) ? lanes_empty :
-                        (quiet_done && (abort_r ? !head_valid :
-                                                  (head_valid && (head_op.kind == OPK_END)))));
+  aq_sched_run u_run (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_start          (i_start),
+      .i_abort          (i_abort),
+      .i_stop           (i_stop),
+      .i_isolate        (i_isolate),
+      .i_quiet_done     (quiet_done),
+      .i_lanes_empty    (lanes_empty),
+      .i_head_valid     (head_valid),
+      .i_head_end       (head_op.kind == OPK_END),
+      .i_any_open       (any_open),
+      .i_all_pre_ok_next(all_pre_ok_next),
+      .i_all_act_ok_next(all_act_ok_next),
+      .i_rfc_ok_next    (rfc_ok_next),
+      .o_active         (active),
+      .o_stopped        (stopped),
+      .o_abort          (abort_r),
+      .o_closing        (closing_r),
+      .o_close_begin    (close_begin),
+      .o_close_prea     (close_prea),
+      .o_ended          (o_ended),
+      .o_aborted        (o_aborted)
+  );
 
-  assign close_prea = closing_r && !i_isolate && !isolated_r && any_open && lanes_empty && all_pre_ok_next &&
-                      rfc_ok_next;
-  assign close_done = closing_r && !i_isolate && !isolated_r && !any_open && lanes_empty && all_act_ok_next &&
-                      rfc_ok_next;
-  assign end_now = !(abort_r || i_abort || stop_r || i_stop);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      running_r <= 1'b0;
-      ended_r   <= 1'b0;
-      aborted_r <= 1'b0;
-      abort_r   <= 1'b0;
-      stop_r    <= 1'b0;
-      closing_r <= 1'b0;
-      isolated_r <= 1'b0;
-    end else if (i_start) begin
-      running_r <= 1'b1;
-      ended_r   <= 1'b0;
-      aborted_r <= 1'b0;
-      abort_r   <= 1'b0;
-      stop_r    <= 1'b0;
-      closing_r <= 1'b0;
-      isolated_r <= 1'b0;
-    end else begin
-      if (i_stop || i_isolate) begin
-        stop_r <= 1'b1;
-      end
-      if (i_isolate) begin
-        isolated_r <= 1'b1;
-      end
-      if (i_abort && running_r && !ended_r && !aborted_r) begin
-        abort_r <= 1'b1;
-      end
-      if (close_begin) begin
-        closing_r <= 1'b1;
-      end
-      if (close_done) begin
-        closing_r <= 1'b0;
-        ended_r   <= end_now;
-        aborted_r <= !end_now;
-      end
-    end
-  end
-
-  assign o_ended   = ended_r && rst_n;
-  assign o_aborted = aborted_r && rst_n;
   assign o_pausing = pausing;
   assign o_blocked = blocked_r;
 

@@ -5,8 +5,10 @@ cd "$(dirname "$0")/../../.."
 
 out=build/sched
 plusargs=("$@")
-sources=(rtl/pkg/aq_pkg.sv rtl/sched/aq_sched_split_cnt.sv rtl/sched/aq_sched_pause.sv
-  rtl/sched/aq_sched_refresh.sv rtl/sched/aq_sched_bank.sv rtl/sched/aq_sched_hold.sv
+sources=(rtl/pkg/aq_pkg.sv rtl/sched/aq_sched_pkg.sv rtl/sched/aq_sched_split_cnt.sv
+  rtl/sched/aq_sched_pause.sv rtl/sched/aq_sched_refresh.sv rtl/sched/aq_sched_bank.sv
+  rtl/sched/aq_sched_hold.sv rtl/sched/aq_sched_window.sv rtl/sched/aq_sched_maint.sv
+  rtl/sched/aq_sched_col.sv rtl/sched/aq_sched_row.sv rtl/sched/aq_sched_run.sv
   rtl/sched/aq_sched.sv dv/unit/sched/tb_sched.sv)
 status=0
 

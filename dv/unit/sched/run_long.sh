@@ -5,7 +5,8 @@ cd "$(dirname "$0")/../../.."
 
 out=build/sched/long
 mkdir -p "$out"
-rtl=(rtl/pkg/aq_pkg.sv rtl/sched/aq_sched_split_cnt.sv rtl/sched/aq_sched_pause.sv)
+rtl=(rtl/pkg/aq_pkg.sv rtl/sched/aq_sched_pkg.sv rtl/sched/aq_sched_split_cnt.sv
+  rtl/sched/aq_sched_pause.sv)
 flags=(--cc --exe --build --assert -O3 -j 4 -Wno-fatal -Wno-UNUSEDPARAM -CFLAGS -O2)
 status=0
 
@@ -13,7 +14,8 @@ status=0
 echo "run: building the long pause drivers"
 verilator "${flags[@]}" --top-module aq_sched -Mdir "$out/sched" -o sched_long "${rtl[@]}" \
   rtl/sched/aq_sched_refresh.sv rtl/sched/aq_sched_bank.sv rtl/sched/aq_sched_hold.sv \
-  rtl/sched/aq_sched.sv "$PWD/dv/unit/sched/long_main.cpp" >"$out/build_sched.log" 2>&1 || {
+  rtl/sched/aq_sched_window.sv rtl/sched/aq_sched_maint.sv rtl/sched/aq_sched_col.sv \
+  rtl/sched/aq_sched_row.sv rtl/sched/aq_sched_run.sv rtl/sched/aq_sched.sv "$PWD/dv/unit/sched/long_main.cpp" >"$out/build_sched.log" 2>&1 || {
   tail -20 "$out/build_sched.log"
   exit 1
 }
