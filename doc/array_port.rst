@@ -636,9 +636,11 @@ runs each test on a fixed seed. It has its own array responder (random ready on
 both lanes, returns after the latency with their tags) and a comparator
 stand-in (result entries, releases, re-reads with a fail injected on the
 returned data, ``i_drained``), both written from this document. An independent
-checker keeps the bank state and timers across tests, as the scheduler does,
-and tests every handshake against the rules above, the column commands
-against the program order, pairs, tags, refresh cadence, pause length and
+checker keeps the bank state and timers across tests and through a reset, and
+tests every handshake against the rules above with the values in force at that
+handshake, and also with the values programmed at the earlier handshake where
+the scheduler's own timers still run. It checks the first command of every
+test against the start gap, the column commands against the program order, pairs, tags, refresh cadence, pause length and
 drain, the write hold, the closing of every test and the PREA that begins a
 test after an isolation or a reset. It checks that ``o_blocked`` follows the
 port one cycle later and that every newly presented RD had ``i_rd_room`` high
@@ -682,6 +684,11 @@ the whole scheduler simulates at only a few hundred thousand cycles a second.
    * - Start after isolation and reset
      - An isolation with rows open and a held ACT, then a start, and the first
        start after a reset, each of which must begin with a PREA
+   * - Timing change
+     - Each of tRCD, tRP, tRAS, tWR and tRFC raised from 1 to 60 (tRFC to
+       300) and lowered back, between two tests that follow at once, after
+       an isolation with a held row command and across a reset. The first
+       command of each test is checked against the start gap
    * - Command rate
      - Tiled Type-1 sweep (see Results)
 

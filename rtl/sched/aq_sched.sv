@@ -55,6 +55,21 @@ module aq_sched
     return index;
   endfunction
 
+  // Largest of tRCD, tRP, tRAS, tWR and tRFC, with 0 taken as 1
+  function automatic logic [T_RFC_W-1:0] start_gap_need(
+      input logic [T_SHORT_W-1:0] t_rcd, input logic [T_SHORT_W-1:0] t_rp,
+      input logic [T_SHORT_W-1:0] t_ras, input logic [T_SHORT_W-1:0] t_wr,
+      input logic [T_RFC_W-1:0] t_rfc);
+    logic [T_RFC_W-1:0] need;
+    need = T_RFC_W'(1);
+    if (T_RFC_W'(t_rcd) > need) need = T_RFC_W'(t_rcd);
+    if (T_RFC_W'(t_rp) > need) need = T_RFC_W'(t_rp);
+    if (T_RFC_W'(t_ras) > need) need = T_RFC_W'(t_ras);
+    if (T_RFC_W'(t_wr) > need) need = T_RFC_W'(t_wr);
+    if (t_rfc > need) need = t_rfc;
+    return need;
+  endfunction
+
   // Run state
   logic stopped;
   logic active;
@@ -92,6 +107,10 @@ module aq_sched
   logic [BANKS-1:0] bank_wr;
   logic [T_RFC_W-1:0] rfc_r;
   logic rfc_ok_next;
+  logic [T_RFC_W-1:0] gap_r;
+  logic [T_RFC_W-1:0] gap_need_m1_r;
+  logic first_due_r;
+  logic gap_ok;
   logic all_pre_ok_next;
   logic all_act_ok_next;
 
@@ -231,6 +250,46 @@ module aq_sched
 
   assign rfc_ok_next = (rfc_r <= T_RFC_W'(1));
 
+  // Count the start gap from the last handshake on either lane
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_r <= '0;
+    end else if (row_hs || col_hs) begin
+      gap_r <= T_RFC_W'(1);
+    end else if (gap_r != '1) begin
+      gap_r <= gap_r + 1'b1;
+    end
+  end
+
+  // Hold the first command of a test until the gap covers every timing value
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_due_r <= 1'b0;
+    end else if (i_start) begin
+      first_due_r <= 1'b1;
+    end else if (row_hs || col_hs) begin
+      first_due_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_need_m1_r <= '1;
+    end else begin
+      gap_need_m1_r <= start_gap_need(
+          i_cfg.timing.t_rcd,
+          i_cfg.timing.t_rp,
+          i_cfg.timing.t_ras,
+          i_cfg.timing.t_wr,
+          i_cfg.timing.t_rfc
+      ) - 1'b1;
+    end
+  end
+
+  // No handshake comes between the decision and the first command, so the
+  // gap in the next cycle is gap_r + 1.
+  assign gap_ok = !first_due_r || (gap_r >= gap_need_m1_r);
+
   // ---------------------------------------------------------------------------
   // Refresh, pause and drain
   // ---------------------------------------------------------------------------
@@ -297,6 +356,7 @@ module aq_sched
       .i_hold_enable     (hold_enable),
       .i_bank_col_ok_next(bank_col_ok_next),
       .i_rfc_ok_next     (rfc_ok_next),
+      .i_gap_ok          (gap_ok),
       .i_rd_room         (i_rd_room),
       .i_reread_valid    (i_reread_valid),
       .i_reread          (i_reread),
@@ -335,6 +395,7 @@ module aq_sched
       .i_all_pre_ok_next (all_pre_ok_next),
       .i_all_act_ok_next (all_act_ok_next),
       .i_rfc_ok_next     (rfc_ok_next),
+      .i_gap_ok          (gap_ok),
       .i_pair_open       (pair_open_r),
       .i_col_pick_valid  (col_pick_valid),
       .i_col_pick_pair   (col_pick.pair),
@@ -462,6 +523,7 @@ module aq_sched
       .i_all_pre_ok_next(all_pre_ok_next),
       .i_all_act_ok_next(all_act_ok_next),
       .i_rfc_ok_next    (rfc_ok_next),
+      .i_gap_ok         (gap_ok),
       .o_active         (active),
       .o_stopped        (stopped),
       .o_abort          (abort_r),
@@ -565,6 +627,37 @@ module aq_sched
     end
   end
 
+  logic [SINCE_W-1:0] since_any_r;
+  logic first_pending_r;
+  logic [SINCE_W-1:0] start_need;
+
+  // Clock the last handshake of either lane and mark the first command of a test
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_any_r     <= '0;
+      first_pending_r <= 1'b0;
+    end else begin
+      since_any_r <= (row_hs || col_hs) ? SINCE_W'(1) : age(since_any_r);
+      if (i_start) begin
+        first_pending_r <= 1'b1;
+      end else if (row_hs || col_hs) begin
+        first_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    start_need = SINCE_W'(1);
+    for (int k = 0; k < 4; k++) begin
+      logic [T_SHORT_W-1:0] value;
+      value = (k == 0) ? i_cfg.timing.t_rcd : (k == 1) ? i_cfg.timing.t_rp :
+              (k == 2) ? i_cfg.timing.t_ras : i_cfg.timing.t_wr;
+      start_need = (SINCE_W'(value) > start_need) ? SINCE_W'(value) : start_need;
+    end
+    start_need = (SINCE_W'(i_cfg.timing.t_rfc) > start_need) ? SINCE_W'(i_cfg.timing.t_rfc) :
+                                                              start_need;
+  end
+
   logic rule_rcd;
   logic rule_ras;
   logic rule_rp;
@@ -610,6 +703,9 @@ module aq_sched
   assert property (@(posedge clk) disable iff (!rst_n) rule_rp);
   a_rfc :
   assert property (@(posedge clk) disable iff (!rst_n) rule_rfc);
+  a_start_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ((row_hs || col_hs) && first_pending_r) |-> (since_any_r >= start_need));
   a_bank_state :
   assert property (@(posedge clk) disable iff (!rst_n) rule_state);
   a_lanes_apart :

@@ -23,6 +23,7 @@ module aq_sched_col
     input  logic                     i_hold_enable,
     input  logic        [ BANKS-1:0] i_bank_col_ok_next,
     input  logic                     i_rfc_ok_next,
+    input  logic                     i_gap_ok,
     input  logic                     i_rd_room,
     input  logic                     i_reread_valid,
     input  reread_req_t              i_reread,
@@ -58,8 +59,8 @@ module aq_sched_col
 
   assign head_single_ok = i_head_valid && is_access(
       i_head.kind
-  ) && i_head_hit && i_bank_col_ok_next[i_head.bank] && i_rfc_ok_next && !row_blocks_head &&
-      ((i_head.kind == OPK_READ) ? i_rd_room : !(i_hold_enable && i_head_held));
+  ) && i_head_hit && i_bank_col_ok_next[i_head.bank] && i_rfc_ok_next && i_gap_ok &&
+      !row_blocks_head && ((i_head.kind == OPK_READ) ? i_rd_room : !(i_hold_enable && i_head_held));
 
   assign partner_ok = i_partner_hit && i_bank_col_ok_next[i_partner.bank] &&
                       ((i_partner.kind == OPK_READ) ? i_rd_room :
@@ -76,7 +77,7 @@ module aq_sched_col
 
   // The comparator keeps a re-read request until its RD handshake, so a
   // request whose RD waits in the lane is not taken a second time.
-  assign reread_ok = i_reread_hit && i_bank_col_ok_next[i_reread.bank] && i_rfc_ok_next &&
+  assign reread_ok = i_reread_hit && i_bank_col_ok_next[i_reread.bank] && i_rfc_ok_next && i_gap_ok &&
                      i_rd_room && !row_blocks_reread &&
                      !(i_col_out_valid && i_col_out_reread);
 

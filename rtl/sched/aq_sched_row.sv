@@ -25,6 +25,7 @@ module aq_sched_row
     input  logic                   i_all_pre_ok_next,
     input  logic                   i_all_act_ok_next,
     input  logic                   i_rfc_ok_next,
+    input  logic                   i_gap_ok,
     input  logic                   i_pair_open,
     input  logic                   i_col_pick_valid,
     input  logic                   i_col_pick_pair,
@@ -73,9 +74,9 @@ module aq_sched_row
 
   assign maint_prea = ((i_maint == MAINT_REF_PREA) || (i_maint == MAINT_START_PREA) ||
                        ((i_maint == MAINT_PAUSE_PREA) && !i_abort)) &&
-                      !i_stopped && i_lanes_idle && i_all_pre_ok_next && i_rfc_ok_next;
+                      !i_stopped && i_lanes_idle && i_all_pre_ok_next && i_rfc_ok_next && i_gap_ok;
   assign maint_ref = (i_maint == MAINT_REF) && !i_stopped && i_lanes_idle && i_all_act_ok_next &&
-                     i_rfc_ok_next;
+                     i_rfc_ok_next && i_gap_ok;
 
   // Pick a PREA, a REF or the target's PRE or ACT
   always_comb begin
@@ -90,7 +91,7 @@ module aq_sched_row
       o_pick_valid = 1'b1;
       o_pick.cmd   = ROW_REF;
     end else begin
-      o_pick_valid = i_issue_ok && target_valid && i_rfc_ok_next && bank_ok && clear;
+      o_pick_valid = i_issue_ok && target_valid && i_rfc_ok_next && i_gap_ok && bank_ok && clear;
     end
   end
 

@@ -17,6 +17,7 @@ module aq_sched_run
     input  logic i_all_pre_ok_next,
     input  logic i_all_act_ok_next,
     input  logic i_rfc_ok_next,
+    input  logic i_gap_ok,
     output logic o_active,
     output logic o_stopped,
     output logic o_abort,
@@ -50,7 +51,7 @@ module aq_sched_run
                                                       (i_head_valid && i_head_end))));
 
   assign o_close_prea = closing_r && !i_isolate && !isolated_r && i_any_open && i_lanes_empty &&
-                        i_all_pre_ok_next && i_rfc_ok_next;
+                        i_all_pre_ok_next && i_rfc_ok_next && i_gap_ok;
   assign close_done = closing_r && !i_isolate && !isolated_r && !i_any_open && i_lanes_empty &&
                       i_all_act_ok_next && i_rfc_ok_next;
   assign end_now = !(abort_r || i_abort || stop_r || i_stop);

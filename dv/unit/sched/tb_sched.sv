@@ -306,6 +306,9 @@ module tb_sched;
   logic [ROW_W-1:0] bank_row[BANKS];
   longint since_prea;
   longint since_ref;
+  longint since_any;
+  bit first_pending;
+  int gap_checks;
   longint need_rcd[BANKS];
   longint need_ras[BANKS];
   longint need_rp[BANKS];
@@ -408,15 +411,29 @@ module tb_sched;
     end
   endfunction
 
+  // Largest timing value of the test, with 0 taken as 1
+  function automatic longint start_need();
+    longint need;
+    need = 1;
+    if (longint'(cfg.timing.t_rcd) > need) need = longint'(cfg.timing.t_rcd);
+    if (longint'(cfg.timing.t_rp) > need) need = longint'(cfg.timing.t_rp);
+    if (longint'(cfg.timing.t_ras) > need) need = longint'(cfg.timing.t_ras);
+    if (longint'(cfg.timing.t_wr) > need) need = longint'(cfg.timing.t_wr);
+    if (longint'(cfg.timing.t_rfc) > need) need = longint'(cfg.timing.t_rfc);
+    return need;
+  endfunction
+
   // Handshake rules, counted from handshakes
-  // A distance is counted with the value programmed at its first handshake,
-  // which matters only across the start of a test with new timing
+  // Each distance is checked against the value in force at its second
+  // handshake and, within the scheduler's own timers, against the value
+  // programmed at its first, which differ only across a start with new timing.
   function automatic void check_row_hs();
     int b;
     b = int'(row_bank);
     if (pausing) error("row command during a pause");
     if (ended || aborted || end_seen) error("row command after the end of the test");
     if (since_ref < need_rfc) error("REF to row command below tRFC");
+    if (since_ref < longint'(cfg.timing.t_rfc)) error("REF to row command below the new tRFC");
     if (start_prea_due && row_cmd != ROW_PREA) begin
       error($sformatf("test began with %s, not PREA, with a bank open or unknown", row_cmd.name()));
     end
@@ -425,6 +442,7 @@ module tb_sched;
         if (bank_open[b]) error($sformatf("ACT to open bank %0d", b));
         if (port_unknown) error("ACT with the bank state unknown after reset");
         if (since_pre[b] < need_rp[b]) error("PRE to ACT below tRP");
+        if (since_pre[b] < longint'(cfg.timing.t_rp)) error("PRE to ACT below the new tRP");
         if (refresh_owed_check) error("ACT before the refresh owed after a pause");
         bank_open[b] = 1'b1;
         bank_row[b]  = row_addr;
@@ -435,6 +453,8 @@ module tb_sched;
       ROW_PRE: begin
         if (since_act[b] < need_ras[b]) error("ACT to PRE below tRAS");
         if (since_wr[b] < need_wr[b]) error("WR to PRE below tWR");
+        if (since_act[b] < longint'(cfg.timing.t_ras)) error("ACT to PRE below the new tRAS");
+        if (since_wr[b] < longint'(cfg.timing.t_wr)) error("WR to PRE below the new tWR");
         bank_open[b] = 1'b0;
         since_pre[b] = 0;
         need_rp[b]   = longint'(cfg.timing.t_rp);
@@ -443,6 +463,8 @@ module tb_sched;
         for (int i = 0; i < BANKS; i++) begin
           if (since_act[i] < need_ras[i]) error("ACT to PREA below tRAS");
           if (since_wr[i] < need_wr[i]) error("WR to PREA below tWR");
+          if (since_act[i] < longint'(cfg.timing.t_ras)) error("ACT to PREA below the new tRAS");
+          if (since_wr[i] < longint'(cfg.timing.t_wr)) error("WR to PREA below the new tWR");
           bank_open[i] = 1'b0;
           since_pre[i] = 0;
           need_rp[i]   = longint'(cfg.timing.t_rp);
@@ -458,6 +480,7 @@ module tb_sched;
           if (bank_open[i]) error("REF with an open bank");
         end
         if (since_prea < need_prea_rp) error("PREA to REF below tRP");
+        if (since_prea < longint'(cfg.timing.t_rp)) error("PREA to REF below the new tRP");
         if (cfg.timing.t_refi == 0) error("REF with refresh disabled");
         if (!pause_since_ref) begin
           if (cycle - last_ref < longint'(cfg.timing.t_refi)) error("REF before tREFI");
@@ -533,6 +556,8 @@ module tb_sched;
     if (!bank_open[b]) error($sformatf("column command to closed bank %0d", b));
     if (since_act[b] < need_rcd[b]) error("ACT to column below tRCD");
     if (since_ref < need_rfc) error("REF to column below tRFC");
+    if (since_act[b] < longint'(cfg.timing.t_rcd)) error("ACT to column below the new tRCD");
+    if (since_ref < longint'(cfg.timing.t_rfc)) error("REF to column below the new tRFC");
     if (refresh_owed_check) error("column command before the refresh owed after a pause");
     if (rd_issue_valid != (col_cmd == COL_RD)) error("o_rd_issue_valid differs from RD handshake");
     if (is_reread) begin
@@ -693,6 +718,17 @@ module tb_sched;
       error("broken pair outside a pair");
     end
 
+    // First command of the test against the start gap
+    if ((row_hs || col_hs) && first_pending) begin
+      if (since_any < start_need()) begin
+        error($sformatf("first command %0d cycles after the last handshake, want %0d", since_any,
+                        start_need()));
+      end
+      first_pending = 1'b0;
+      gap_checks++;
+    end
+    if (row_hs || col_hs) since_any = 0;
+
     if (row_hs) check_row_hs();
     if (col_hs) begin
       bit opens_pair;
@@ -774,6 +810,18 @@ module tb_sched;
     end
     since_prea++;
     since_ref++;
+    since_any++;
+  endfunction
+
+  // The array's own clocks run on through an engine reset
+  function automatic void age_port_clocks();
+    for (int i = 0; i < BANKS; i++) begin
+      since_act[i]++;
+      since_pre[i]++;
+      since_wr[i]++;
+    end
+    since_prea++;
+    since_ref++;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -817,24 +865,33 @@ module tb_sched;
     checking_refresh = 1'b1;
   endfunction
 
-  // The port state follows the handshakes across tests and is unknown after reset
+  // The port state follows the handshakes across tests and is unknown after
+  // reset. The distances run on through a reset and are checked against the
+  // values of the next test only, because the scheduler's timers restart.
   function automatic void port_reset_state();
     for (int i = 0; i < BANKS; i++) begin
-      since_act[i] = 1 << 20;
-      since_pre[i] = 1 << 20;
-      since_wr[i]  = 1 << 20;
       bank_open[i] = 1'b0;
       need_rcd[i]  = 0;
       need_ras[i]  = 0;
       need_rp[i]   = 0;
       need_wr[i]   = 0;
     end
-    since_prea = 1 << 20;
-    since_ref = 1 << 20;
     need_prea_rp = 0;
     need_rfc = 0;
     port_unknown = 1'b1;
     start_prea_due = 1'b0;
+    since_any = 0;
+    first_pending = 1'b0;
+  endfunction
+
+  function automatic void port_clocks_init();
+    for (int i = 0; i < BANKS; i++) begin
+      since_act[i] = 1 << 20;
+      since_pre[i] = 1 << 20;
+      since_wr[i]  = 1 << 20;
+    end
+    since_prea = 1 << 20;
+    since_ref  = 1 << 20;
   endfunction
 
   // Expect a PREA first when a bank may be open at the start
@@ -844,6 +901,7 @@ module tb_sched;
     for (int i = 0; i < BANKS; i++) any_open |= bank_open[i];
     start_prea_due = any_open || port_unknown;
     end_seen = 1'b0;
+    first_pending = 1'b1;
   endfunction
 
   // One process drives and checks every cycle, so the checks are built once
@@ -855,6 +913,7 @@ module tb_sched;
       if (prev_in_reset) check_reset_quiet();
       prev_blocked = 1'b0;
       port_reset_state();
+      age_port_clocks();
     end else begin
       if (start) note_start();
       observe();
@@ -1390,6 +1449,89 @@ module tb_sched;
     report("abort in mid-pause");
   endtask
 
+  // Set one timing value, the others at their defaults
+  function automatic void timing_value(input int which, input int value);
+    default_cfg();
+    cfg.timing.t_refi = 600;
+    case (which)
+      0: cfg.timing.t_rcd = T_SHORT_W'(value);
+      1: cfg.timing.t_rp = T_SHORT_W'(value);
+      2: cfg.timing.t_ras = T_SHORT_W'(value);
+      3: cfg.timing.t_wr = T_SHORT_W'(value);
+      default: cfg.timing.t_rfc = T_RFC_W'(value);
+    endcase
+  endfunction
+
+  // Start a test and run it for a while without waiting for its end
+  task automatic start_only(input string name, input int cycles);
+    test_name = name;
+    errors = 0;
+    bench_reset_state();
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    last_ref = cycle - 1;
+    repeat (cycles) tick();
+  endtask
+
+  // Change one timing value between two tests that follow each other at
+  // once, across an isolation that leaves rows open, or across a reset
+  task automatic test_timing_change(input int which, input bit raise, input int how);
+    string value_name;
+    string change;
+    string name;
+    string direction;
+    int low;
+    int high;
+    int gaps_before;
+    value_name = (which == 0) ? "tRCD" : (which == 1) ? "tRP" : (which == 2) ? "tRAS" :
+        (which == 3) ? "tWR" : "tRFC";
+    change = (how == 0) ? "at a start" : (how == 1) ? "after an isolation" : "across a reset";
+    direction = "lowered";
+    if (raise) direction = "raised";
+    low = 1;
+    high = (which == 4) ? 300 : 60;
+    gaps_before = gap_checks;
+    pb.rng_state = 32'h6A90_0000 + which * 8 + (raise ? 4 : 0) + how;
+
+    // First test with the old value, ended close to the start of the next
+    timing_value(which, raise ? low : high);
+    pb.program_clear();
+    pb.build_random(120, 2, 3, 8, 0, 0);
+    if (how == 0) begin
+      run_program($sformatf("%s %s: old value", value_name, change));
+      report($sformatf("%s %s: old value", value_name, change));
+    end else if (how == 1) begin
+      start_only($sformatf("%s %s: old value", value_name, change), 60 + int'(start_need()));
+      checking_refresh = 1'b0;
+      row_ready_pct = 0;
+      for (int i = 0; i < 300 && !prev_row_hold; i++) tick();
+      if (!prev_row_hold) error("no row command held for the isolation");
+      isolate = 1'b1;
+      repeat (5) tick();
+      isolate = 1'b0;
+      row_ready_pct = 100;
+      report($sformatf("%s %s: old value", value_name, change));
+    end else begin
+      start_only($sformatf("%s %s: old value", value_name, change), 80 + int'(start_need()));
+      report($sformatf("%s %s: old value", value_name, change));
+      do_reset(2);
+    end
+
+    // Second test with the new value, every command checked against it
+    timing_value(which, raise ? high : low);
+    pb.program_clear();
+    pb.build_random(120, 2, 3, 8, 0, 0);
+    name = $sformatf("%s %s %s", value_name, direction, change);
+    $display("run: %s from %0d to %0d", name, raise ? low : high, raise ? high : low);
+    run_program(name);
+    if (gap_checks != gaps_before + 2) begin
+      error($sformatf("%0d first commands checked, want 2", gap_checks - gaps_before));
+    end
+    report(name);
+  endtask
+
   task automatic test_utilization(input int latency, input bit with_refresh);
     real   use_pct;
     string name;
@@ -1433,6 +1575,8 @@ module tb_sched;
     stop = 1'b0;
     default_cfg();
     pb.rng_state = 32'h1;
+    gap_checks = 0;
+    port_clocks_init();
     bench_reset_state();
     test_name = "reset";
     errors = 0;
@@ -1470,6 +1614,12 @@ module tb_sched;
       test_closing(1);
       test_closing(2);
       test_isolate();
+      for (int which = 0; which < 5; which++) begin
+        for (int how = 0; how < 3; how++) begin
+          test_timing_change(which, 1'b1, how);
+          test_timing_change(which, 1'b0, how);
+        end
+      end
       do_reset(3);
       test_reset_mid_traffic();
       test_reset_mid_pause();
