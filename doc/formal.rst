@@ -89,7 +89,10 @@ sequence of the stated number of cycles from reset.
      - No RD or WR handshake to a bank within tRCD of its ACT, and no ACT
        within tRP of a PRE to that bank or a PREA. No PRE within tRAS of
        the bank's ACT or tWR of its last WR, and no PREA within those
-       distances of any bank. A programmed 0 counts as 1.
+       distances of any bank. A programmed 0 counts as 1. The distances run
+       on across every start and reset and are checked with the values in
+       force at the later handshake, and the first command of a test waits
+       for the start gap.
      - bounded, 16
      - smtbmc yices
    * - ``sched_pause``
@@ -198,8 +201,10 @@ the engine runs. The other input constraints are listed below.
      - No histogram data read, because it holds the bus for several cycles.
        The configuration, state, error and steps inputs are tied to 0.
    * - ``sched_timing``
-     - tRCD, tRP, tRAS, tWR and tRFC are at most 4 and tREFI at most 24. A
-       re-read request is held until taken. Rows are narrowed to 1 bit and
+     - tRCD, tRP, tRAS, tWR and tRFC are at most 4 and tREFI at most 24. The
+       timing values and the re-read count change only in a cycle of
+       ``i_start`` with nothing presented. A re-read request is held until
+       taken. Rows are narrowed to 1 bit and
        operation data to 2 bits, so a pause lasts at most 4 cycles.
    * - ``ra_input``
      - A fail is presented only while ``o_level`` is below 128, as the
@@ -248,11 +253,13 @@ simulations had not: a result register cleared by the engine reset while the
 TCK side was still taking its acknowledge, and a new access launched while
 an acknowledge from before the reset was still in the TCK synchronizer.
 
-The narrowing in ``cmp`` and ``sched_timing`` keeps the solver within about a
-minute. The properties compare counts and bank timers, which do not depend
+The narrowing in ``cmp`` and ``sched_timing`` keeps the solver within a few
+minutes. The properties compare counts and bank timers, which do not depend
 on the data width or the number of rows. In ``cmp`` at depth 12, a read can
 be issued, fail, be re-read once, and be recorded and released. Deeper
-re-read rounds are left to simulation.
+re-read rounds are left to simulation. In ``sched_timing`` the depth of 16
+reaches a test that precharges, a start with a raised tRP and an ACT of the
+new test.
 
 Simulation runs
 ---------------
@@ -284,8 +291,9 @@ check fails.
        re-reads, returns after 1 to 8 cycles with bit flips, 0 to 3 re-reads
      - 1,000 releases, 100 records
    * - ``sched_timing``
-     - 16 tests of 1,500 cycles, random operations with pairs and pauses,
-       random timing up to 6, refresh, 75 % to 80 % array ready
+     - 20 tests of 1,500 cycles, random operations with pairs and pauses,
+       new random timing up to 6 at each start once the lanes are empty,
+       refresh, 75 % to 80 % array ready
      - 1,000 ACT and 1,500 column handshakes
    * - ``ra_input``
      - 40 tests of 1,500 cycles with fails drawn from a few rows and
@@ -338,8 +346,8 @@ whole script, with the Verilator builds, takes about four minutes.
      - passed, 3,903 releases, 1,023 records
    * - ``sched_timing``
      - bounded to 16
-     - 74 s
-     - passed, 1,341 ACT, 1,540 column handshakes
+     - 139 s
+     - passed, 1,665 ACT, 1,893 column handshakes
    * - ``sched_pause``
      - proved
      - 1 s
@@ -367,7 +375,9 @@ whole script, with the Verilator builds, takes about four minutes.
      - (same simulation)
 
 The TAP crossing rows come from a later ``make formal`` run than the other
-rows, on a machine shared with other builds. The PDR time varies from run to
+rows, on a machine shared with other builds. The ``sched_timing`` row comes
+from a run of that proof and its simulation alone, after the reference clocks
+were kept across starts, on a shared machine. The PDR time varies from run to
 run, and ``access_tap_cdc_time`` took 68 s in an earlier run.
 ``access_tap_cdc`` also passed BMC to 128 cycles in 255 s, run alone outside
 ``make formal``. A planted fault that returns DONE for an engine error was
@@ -378,7 +388,10 @@ Each harness was also run against a unit with one line changed, to show that
 the proof can fail. A FIFO pointer that skips the wrap (at 3 entries), a
 high half without the carry, a hang limit compared one cycle late, a tRCD
 timer loaded one short, a tRAS timer read one cycle early and a release at
-every re-read were each caught, by the proof or by the simulation. A dropped
+every re-read were each caught, by the proof or by the simulation. A start
+gap that never holds the first command fails ``sched_timing`` at step 7,
+with a PREA at tRP 2, a start with tRP 4 and an ACT three cycles after the
+PREA. A dropped
 pulse withheld from fails that also sit on a must-repair line was caught by
 the ``ra_input`` induction, although BMC to 20 cycles does not reach it. In
 the same way, a late-return counter fed from the spurious flag was caught by

@@ -58,6 +58,11 @@ module aq_sched_timing_formal
   timing_t timing_r;
   logic [REREAD_W-1:0] reread_count_r;
   logic cfg_stable;
+  logic cfg_may_change;
+  logic [AGE_W-1:0] since_any_r;
+  logic first_pending_r;
+  logic [AGE_W-1:0] start_need;
+  logic gap_met;
   logic reread_held_r;
   reread_req_t reread_r;
   logic reread_kept;
@@ -139,13 +144,15 @@ module aq_sched_timing_formal
     end
   end
 
-  // Hold the configuration, which is locked while the engine runs
+  // Hold the configuration, which is locked while the engine runs. It can
+  // change at a start, when nothing is presented.
   always_ff @(posedge clk) begin
     timing_r       <= cfg.timing;
     reread_count_r <= i_reread_count;
   end
 
   assign cfg_stable = (cfg.timing == timing_r) && (i_reread_count == reread_count_r);
+  assign cfg_may_change = i_start && !row_valid && !col_valid;
 
   // Keep a re-read request until the scheduler takes it
   always_ff @(posedge clk) begin
@@ -159,7 +166,7 @@ module aq_sched_timing_formal
 
   assign reread_kept = !reread_held_r || (i_reread_valid && (i_reread == reread_r));
 
-  // Clock each bank from its last ACT, PRE and WR handshakes
+  // Clock each bank from its last ACT, PRE and WR handshakes, across starts
   assign row_hs = row_valid && i_row_ready;
   assign col_hs = col_valid && i_col_ready;
   assign act_hs = row_hs && (row_cmd == ROW_ACT);
@@ -168,7 +175,7 @@ module aq_sched_timing_formal
   assign wr_hs = col_hs && (col_cmd == COL_WR);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
+    if (!reset_seen_r) begin
       since_act_r <= '1;
       since_pre_r <= '1;
       since_wr_r  <= '1;
@@ -199,6 +206,36 @@ module aq_sched_timing_formal
   assign t_ras_min = (i_t_ras == '0) ? AGE_W'(1) : AGE_W'(i_t_ras);
   assign t_wr_min = (i_t_wr == '0) ? AGE_W'(1) : AGE_W'(i_t_wr);
 
+  // Clock the last handshake of either lane, cleared by reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_any_r     <= '0;
+      first_pending_r <= 1'b0;
+    end else begin
+      if (row_hs || col_hs) begin
+        since_any_r <= AGE_W'(1);
+      end else if (since_any_r != '1) begin
+        since_any_r <= since_any_r + 1'b1;
+      end
+      if (i_start) begin
+        first_pending_r <= 1'b1;
+      end else if (row_hs || col_hs) begin
+        first_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    start_need = AGE_W'(1);
+    if (AGE_W'(i_t_rcd) > start_need) start_need = AGE_W'(i_t_rcd);
+    if (AGE_W'(i_t_rp) > start_need) start_need = AGE_W'(i_t_rp);
+    if (AGE_W'(i_t_ras) > start_need) start_need = AGE_W'(i_t_ras);
+    if (AGE_W'(i_t_wr) > start_need) start_need = AGE_W'(i_t_wr);
+    if (AGE_W'(i_t_rfc) > start_need) start_need = AGE_W'(i_t_rfc);
+  end
+
+  assign gap_met = !(first_pending_r && (row_hs || col_hs)) || (since_any_r >= start_need);
+
   assign rcd_met = since_act_r[col_bank] >= t_rcd_min;
   assign rp_met = since_pre_r[row_bank] >= t_rp_min;
 
@@ -217,7 +254,7 @@ module aq_sched_timing_formal
   m_reset_first :
   assume property (@(posedge clk) reset_seen_r || !rst_n);
   m_cfg_stable :
-  assume property (@(posedge clk) !checking || cfg_stable);
+  assume property (@(posedge clk) !checking || cfg_stable || cfg_may_change);
   m_reread_kept :
   assume property (@(posedge clk) !checking || reread_kept);
 
@@ -239,6 +276,10 @@ module aq_sched_timing_formal
   // No PRE or PREA within tRAS of an ACT or tWR of a WR
   a_ras_wr :
   assert property (@(posedge clk) !checking || close_met);
+
+  // The first command of a test waits for the start gap
+  a_start_gap :
+  assert property (@(posedge clk) !checking || gap_met);
 `else
   a_rcd :
   assert property (@(posedge clk) disable iff (!rst_n) col_hs |-> rcd_met);
@@ -246,6 +287,8 @@ module aq_sched_timing_formal
   assert property (@(posedge clk) disable iff (!rst_n) act_hs |-> rp_met);
   a_ras_wr :
   assert property (@(posedge clk) disable iff (!rst_n) (pre_hs || prea_hs) |-> close_met);
+  a_start_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_met);
 `endif
 
 endmodule

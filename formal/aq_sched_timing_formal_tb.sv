@@ -4,7 +4,7 @@ module aq_sched_timing_formal_tb;
 
   import aq_pkg::*;
 
-  localparam int unsigned SEGMENTS = 16;
+  localparam int unsigned SEGMENTS = 20;
   localparam int unsigned SEGMENT_CYCLES = 1500;
   localparam int unsigned OPS_PER_SEGMENT = 200;
 
@@ -104,6 +104,21 @@ module aq_sched_timing_formal_tb;
     rst_n = 1'b1;
 
     for (int segment = 0; segment < SEGMENTS; segment++) begin
+      // Let the lanes empty, because the timing can change only with nothing presented
+      op_valid  = 1'b0;
+      row_ready = 1'b1;
+      col_ready = 1'b1;
+      for (int wait_cycles = 0; wait_cycles < 50; wait_cycles++) begin
+        if (!u_dut.row_valid && !u_dut.col_valid) break;
+        @(negedge clk);
+        now++;
+      end
+      if (u_dut.row_valid || u_dut.col_valid) begin
+        $display("sched_timing: lanes still busy before segment %0d", segment);
+        $display("0 passed, 1 failed");
+        $fatal(1);
+      end
+
       // Program the timing for this segment
       timing.t_rcd  = T_SHORT_W'($urandom_range(5));
       timing.t_rp   = T_SHORT_W'($urandom_range(5));
