@@ -120,6 +120,7 @@ Channel units
      input  logic clk, rst_n,
      input  cfg_t i_cfg,
      input  logic i_start,                 // clears state, keeps the bank state
+     input  logic [GEN_W-1:0] i_tag_gen,   // test generation, changes only at i_start
      input  logic i_abort,                 // drop queued operations at an operation boundary
      input  logic i_isolate,               // stop issuing, withdraw presented commands
      input  logic i_op_valid,
@@ -146,7 +147,7 @@ Channel units
      output logic [BANK_W-1:0] o_col_bank,
      output logic [COL_W-1:0] o_col_addr,
      output logic [DATA_W-1:0] o_col_wdata,
-     output logic [TAG_W-1:0] o_col_tag,
+     output logic [PORT_TAG_W-1:0] o_col_tag, // {i_tag_gen, issue number}
      output logic o_col_pair,
      output logic o_ended,                 // OPK_END taken and everything drained (level)
      output logic o_aborted,               // abort finished and everything drained (level)

@@ -44,7 +44,7 @@ module aq_sched_timing_formal
   logic [BANK_W-1:0] col_bank;
   logic [COL_W-1:0] col_addr;
   logic [DATA_W-1:0] col_wdata;
-  logic [TAG_W-1:0] col_tag;
+  logic [PORT_TAG_W-1:0] col_tag;
   logic col_pair;
   logic ended;
   logic aborted;
@@ -99,6 +99,7 @@ module aq_sched_timing_formal
       .rst_n           (rst_n),
       .i_cfg           (cfg),
       .i_start         (i_start),
+      .i_tag_gen       ('0),
       .i_abort         (i_abort),
       .i_isolate       (i_isolate),
       .i_op_valid      (i_op_valid),

@@ -336,6 +336,7 @@ module aq_chan
       .rst_n(rst_n),
       .i_cfg(cfg_r),
       .i_start(i_start),
+      .i_tag_gen(tag_gen),
       .i_abort(abort_r || bound_r),
       .i_isolate(isolated),
       .i_op_valid(fifo_out_valid && running),

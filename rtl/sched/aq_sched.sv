@@ -4,46 +4,47 @@ module aq_sched
   import aq_pkg::*;
   import aq_sched_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // only the timing and re-read fields are used here
-    input  cfg_t                     i_cfg,
+    input  cfg_t                         i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                     i_start,
-    input  logic                     i_abort,
-    input  logic                     i_isolate,
-    input  logic                     i_op_valid,
-    output logic                     o_op_ready,
-    input  chan_op_t                 i_op,
-    output logic                     o_rd_issue_valid,
-    output rd_issue_t                o_rd_issue,
-    input  logic                     i_rd_room,
-    input  logic                     i_reread_valid,
-    output logic                     o_reread_ready,
-    input  reread_req_t              i_reread,
-    input  logic                     i_release_valid,
-    input  word_addr_t               i_release_addr,
-    input  logic                     i_drained,
-    input  logic                     i_stop,
-    output logic                     o_row_valid,
-    input  logic                     i_row_ready,
-    output row_cmd_e                 o_row_cmd,
-    output logic        [BANK_W-1:0] o_row_bank,
-    output logic        [ ROW_W-1:0] o_row_addr,
-    output logic                     o_col_valid,
-    input  logic                     i_col_ready,
-    output col_cmd_e                 o_col_cmd,
-    output logic        [BANK_W-1:0] o_col_bank,
-    output logic        [ COL_W-1:0] o_col_addr,
-    output logic        [DATA_W-1:0] o_col_wdata,
-    output logic        [ TAG_W-1:0] o_col_tag,
-    output logic                     o_col_pair,
-    output logic                     o_ended,
-    output logic                     o_aborted,
-    output logic                     o_blocked,
-    output logic                     o_pausing,
-    output logic                     o_broken_pair,
-    output logic                     o_reread_issued
+    input  logic                         i_start,
+    input  logic        [     GEN_W-1:0] i_tag_gen,
+    input  logic                         i_abort,
+    input  logic                         i_isolate,
+    input  logic                         i_op_valid,
+    output logic                         o_op_ready,
+    input  chan_op_t                     i_op,
+    output logic                         o_rd_issue_valid,
+    output rd_issue_t                    o_rd_issue,
+    input  logic                         i_rd_room,
+    input  logic                         i_reread_valid,
+    output logic                         o_reread_ready,
+    input  reread_req_t                  i_reread,
+    input  logic                         i_release_valid,
+    input  word_addr_t                   i_release_addr,
+    input  logic                         i_drained,
+    input  logic                         i_stop,
+    output logic                         o_row_valid,
+    input  logic                         i_row_ready,
+    output row_cmd_e                     o_row_cmd,
+    output logic        [    BANK_W-1:0] o_row_bank,
+    output logic        [     ROW_W-1:0] o_row_addr,
+    output logic                         o_col_valid,
+    input  logic                         i_col_ready,
+    output col_cmd_e                     o_col_cmd,
+    output logic        [    BANK_W-1:0] o_col_bank,
+    output logic        [     COL_W-1:0] o_col_addr,
+    output logic        [    DATA_W-1:0] o_col_wdata,
+    output logic        [PORT_TAG_W-1:0] o_col_tag,
+    output logic                         o_col_pair,
+    output logic                         o_ended,
+    output logic                         o_aborted,
+    output logic                         o_blocked,
+    output logic                         o_pausing,
+    output logic                         o_broken_pair,
+    output logic                         o_reread_issued
 );
 
   // Fold a word address into a hold-table index
@@ -452,7 +453,7 @@ module aq_sched
   assign o_col_bank = col_out_r.issue.bank;
   assign o_col_addr = col_out_r.issue.col;
   assign o_col_wdata = col_out_r.issue.expected;
-  assign o_col_tag = col_out_r.issue.tag;
+  assign o_col_tag = {i_tag_gen, col_out_r.issue.tag};
   assign o_col_pair = col_out_r.pair;
   assign o_rd_issue = col_out_r.issue;
   assign o_rd_issue_valid = rd_hs;
@@ -750,7 +751,17 @@ module aq_sched
   a_pause_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) pausing |-> !o_row_valid && !o_col_valid);
   a_tag_sequence :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_hs |-> (o_col_tag == shadow_tag_r));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rd_hs |-> (o_col_tag == {i_tag_gen, shadow_tag_r}));
+  // The generation steps only at a start, when nothing is presented
+  a_tag_gen_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      i_tag_gen
+  ) |-> $past(
+      i_start
+  ) || !$past(
+      rst_n
+  ));
   a_partner_present :
   assert property (@(posedge clk) disable iff (!rst_n) pair_open_r |-> head_valid);
   a_rd_credit :

@@ -34,7 +34,8 @@ module tb_sched;
   logic [BANK_W-1:0] col_bank;
   logic [COL_W-1:0] col_addr;
   logic [DATA_W-1:0] col_wdata;
-  logic [TAG_W-1:0] col_tag;
+  logic [PORT_TAG_W-1:0] col_tag;
+  logic [GEN_W-1:0] tag_gen;
   logic col_pair;
   logic ended;
   logic aborted;
@@ -45,11 +46,21 @@ module tb_sched;
 
   always #5 clk = ~clk;
 
+  // Step the tag generation at every start, as the channel does
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_gen <= '0;
+    end else if (start) begin
+      tag_gen <= tag_gen + 1'b1;
+    end
+  end
+
   aq_sched dut (
       .clk             (clk),
       .rst_n           (rst_n),
       .i_cfg           (cfg),
       .i_start         (start),
+      .i_tag_gen       (tag_gen),
       .i_abort         (abort),
       .i_isolate       (isolate),
       .i_op_valid      (op_valid),
@@ -333,7 +344,7 @@ module tb_sched;
   logic [COL_W-1:0] prev_col_addr;
   logic [DATA_W-1:0] prev_col_wdata;
   logic prev_col_pair;
-  logic [TAG_W-1:0] prev_col_tag;
+  logic [PORT_TAG_W-1:0] prev_col_tag;
   bit prev_pausing;
   bit prev_blocked;
   bit prev_rd_room;
@@ -530,8 +541,8 @@ module tb_sched;
     flight.push_back(item);
     reserved++;
     if (reserved > capacity) error("read issued without reserved room");
-    if (col_tag != TAG_W'(tag_count)) error("tag out of sequence");
-    if (rd_issue.tag != col_tag) error("issue tag differs from the column tag");
+    if (col_tag != {tag_gen, TAG_W'(tag_count)}) error("tag out of sequence");
+    if (rd_issue.tag != col_tag[TAG_W-1:0]) error("issue tag differs from the column tag");
     tag_count++;
     issued_reads++;
 
