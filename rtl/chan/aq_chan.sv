@@ -331,6 +331,14 @@ module aq_chan
 
   assign o_room = room_r;
 
+  // Hold the tag generation at zero and keep the issue number at the port
+  logic [GEN_W-1:0] tag_gen;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PORT_TAG_W-1:0] sched_col_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign tag_gen   = '0;
+  assign o_col_tag = sched_col_tag[TAG_W-1:0];
+
   aq_sched u_sched (
       .clk(clk),
       .rst_n(rst_n),
@@ -363,7 +371,7 @@ module aq_chan
       .o_col_bank(o_col_bank),
       .o_col_addr(o_col_addr),
       .o_col_wdata(o_col_wdata),
-      .o_col_tag(o_col_tag),
+      .o_col_tag(sched_col_tag),
       .o_col_pair(o_col_pair),
       .o_ended(sched_ended),
       .o_aborted(sched_aborted),
