@@ -469,6 +469,11 @@ code keeps the bound or comparator error recorded first.
 still be accepted in cycle k, and ``o_row_valid`` and ``o_col_valid`` are low
 from cycle k + 1 until the next ``i_start``. The scheduler presents no PREA
 for an isolated port and never asserts ``o_ended`` or ``o_aborted``.
+Inside the scheduler, ``i_isolate`` reaches only the lane valids, the
+operation ready and the end of a test directly. The decisions see it one
+cycle later, so a decision made in cycle k is loaded but withdrawn together
+with the lane registers in cycle k + 1. It can advance the tag and the
+write-hold count of the isolated test, which the next ``i_start`` clears.
 
 ``o_blocked`` is a registered flag. It is asserted in the cycle after every
 cycle in which a row or column command is presented without ready, and the

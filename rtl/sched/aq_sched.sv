@@ -165,7 +165,9 @@ module aq_sched
 
   assign head_op = head_entry.op;
 
-  assign o_op_ready = rst_n && !i_start && active && !stopped && (abort_r || !win_full);
+  // Refuse operations from the first cycle of an isolation
+  assign o_op_ready = rst_n && !i_start && active && !stopped && !i_isolate &&
+                      (abort_r || !win_full);
   assign win_push = i_op_valid && o_op_ready && !abort_r;
   assign win_flush = abort_r && !pair_open_r;
   assign win_pop = (col_load && (col_src == SRC_HEAD)) || ((maint_r == MAINT_PAUSE) && pause_last);

@@ -38,20 +38,24 @@ module aq_sched_run
   logic close_done;
   logic end_now;
 
-  assign o_stopped = stop_r || i_stop || i_isolate;
+  // Decisions see an isolation from the next cycle through stop_r. A decision
+  // loaded in the first cycle is withdrawn with the lane registers, which
+  // take i_isolate directly.
+  assign o_stopped = stop_r || i_stop;
   assign o_active = running_r && !ended_r && !aborted_r && !closing_r;
   assign o_abort = abort_r;
   assign o_closing = closing_r;
 
   // Close after the end marker, after an abort once the window is dropped, or
   // after a comparator stop once the presented commands are accepted
-  assign o_close_begin = o_active && !i_isolate && !isolated_r &&
+  assign o_close_begin = o_active && !isolated_r &&
                          ((stop_r || i_stop) ? i_lanes_empty :
                           (i_quiet_done && (abort_r ? !i_head_valid :
                                                       (i_head_valid && i_head_end))));
 
-  assign o_close_prea = closing_r && !i_isolate && !isolated_r && i_any_open && i_lanes_empty &&
+  assign o_close_prea = closing_r && !isolated_r && i_any_open && i_lanes_empty &&
                         i_all_pre_ok_next && i_rfc_ok_next && i_gap_ok;
+  // An isolated test never ends, so the end waits for i_isolate directly
   assign close_done = closing_r && !i_isolate && !isolated_r && !i_any_open && i_lanes_empty &&
                       i_all_act_ok_next && i_rfc_ok_next;
   assign end_now = !(abort_r || i_abort || stop_r || i_stop);
@@ -107,7 +111,9 @@ module aq_sched_run
       aborted_r
   ));
   a_isolated_stops :
-  assert property (@(posedge clk) disable iff (!rst_n) isolated_r |-> stop_r);
+  assert property (@(posedge clk) disable iff (!rst_n) isolated_r |-> stop_r && o_stopped);
+  a_isolate_registered :
+  assert property (@(posedge clk) disable iff (!rst_n || i_start) i_isolate |=> isolated_r);
 `endif
 
 endmodule

@@ -130,7 +130,7 @@ Operation counts of the top-level `algo_*` tests (column commands counted by the
 
 Each line is a missed target, a test that is not written or fails, or a feature not yet built, with its reason.
 
-- The channel engine's worst data path before placement runs from the input `i_isolate` into the scheduler's hold table (173 ps small, 180 ps large, at WC). Its slack moved by about 215 ps between two synthesis runs that changed only the address generator, because the scheduler maps to a different netlist, so this path has no stable margin until it is registered or retimed in the scheduler. At the top a dispatcher flop drives it.
+- The channel engine's worst data path before placement ran from the input `i_isolate` into the scheduler's hold table (173 ps small, 180 ps large, at WC), and its slack moved by about 215 ps between two synthesis runs. The scheduler now registers `i_isolate` for its decisions, so the input reaches only the lane valids, the operation ready and the end of a test. The channel engine has not been synthesized again since, so the new worst path and its slack are not known.
 - The whole large build has not been synthesized, because its 16 channel engines would take about three hours of single-threaded synthesis. One channel engine and the top without channel engines were synthesized and timed instead, and the top is timed through a model of the channel engine taken before placement (the model of channel 0 stands for all 16). No layout has been run, and `make pnr` lays out one channel engine of the small build, which is past 40,000 cells, so a layout within that size must go unit by unit below `aq_chan`.
 - Hold slack before placement is -2 ps at BC on macro address and data pins that flops drive directly, in the channel engine (819 pins large and 704 small, counted before the last RTL change) and in the top without channel engines. No flop endpoint violates. The hold repair after clock tree synthesis is expected to add one delay cell each, but no run has reached it.
 - The detection figures of both builds were measured on the RTL before this release's address-generator output stage (the conjugate row computed one stage later) and the discarded-read counter were merged, and were not rerun. The address generator's bench and the top-level tests show the same tokens and cycles, and the counter changes no compare result.
