@@ -639,8 +639,9 @@ Scheduler bench
 The unit bench (``dv/unit/sched/run.sh``) builds both builds with Verilator and
 runs each test on a fixed seed. It has its own array responder (random ready on
 both lanes, returns after the latency with their tags) and a comparator
-stand-in (result entries, releases, re-reads with a fail injected on the
-returned data, ``i_drained``), both written from this document. An independent
+stand-in (result entries, the analyzer's entries with the bypass for a
+waiting re-read, releases, re-reads with a fail injected on the returned
+data, ``i_drained``), both written from this document. An independent
 checker keeps the bank state and timers across tests and through a reset, and
 tests every handshake against the rules above with the values in force at that
 handshake, and also with the values programmed at the earlier handshake where
@@ -664,6 +665,10 @@ the whole scheduler simulates at only a few hundred thousand cycles a second.
      - Stimulus
    * - Counterexamples
      - The four directed tests of the model
+   * - Re-read credit
+     - Words in classing with R = 15 while the analyzer holds 127, then 128,
+       of its 128 entries, so that only a waiting re-read raises
+       ``i_rd_room``. No original RD may be decided on that credit
    * - Broken pairs
      - Pairs with 50 % column ready, broken pairs must be reported
    * - Latency

@@ -216,9 +216,11 @@ list.
      - While a re-read request is pending, the scheduler decides only that
        re-read or nothing, including in the cycle of a re-read handshake.
        The rule is stated in the array-port section.
-     - Scheduler bench assertion ``a_reread_credit_kept`` in both builds. A
-       bench case that holds the credit at 127 and 128 entries has not been
-       written.
+     - Scheduler bench assertion ``a_reread_credit_kept`` in both builds,
+       and the bench tests "re-read credit kept with the analyzer at 127
+       entries" and "at 128 entries" (R = 15, both builds). With the rule
+       removed from ``aq_sched_col`` and the assertion taken out, the bench
+       reports original reads on the kept credit.
    * - DR-15
      - A test ends with rows open (open-page policy). End, abort, isolation
        and a bound error issue no PREA, so the next test, such as the

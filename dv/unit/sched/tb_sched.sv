@@ -284,6 +284,7 @@ module tb_sched;
   int op_valid_pct;
   int fail_pct;
   int capacity;
+  int ana_used;
   int cmp_pipe;
   longint cycle_limit;
 
@@ -348,6 +349,8 @@ module tb_sched;
   bit prev_pausing;
   bit prev_blocked;
   bit prev_rd_room;
+  bit ana_ok;
+  bit prev_ana_ok;
   bit prev_in_reset;
   bit pause_cut;
   longint pause_len;
@@ -391,7 +394,6 @@ module tb_sched;
     op = (prog_fed < pb.prog.size()) ? pb.prog[prog_fed] : '0;
     row_ready = pb.chance(row_ready_pct);
     col_ready = pb.chance(col_ready_pct);
-    rd_room = (capacity - reserved) >= 2;
     drained   = (reserved == 0) && (classes.size() == 0) && (releases.size() == 0) &&
                 (flight.size() == 0);
 
@@ -406,6 +408,10 @@ module tb_sched;
       reread.pattern = classes[0].pattern;
       reread.pc = classes[0].pc;
     end
+
+    // The analyzer's entries take the margin of two, and a waiting re-read needs none
+    ana_ok  = (ana_used < 0) || (ana_used + 2 <= OUTSTANDING);
+    rd_room = ((capacity - reserved) >= 2) && (ana_ok || reread_valid);
 
     release_valid = 1'b0;
     release_addr  = '0;
@@ -709,6 +715,10 @@ module tb_sched;
     if (col_valid && col_cmd == COL_RD && !prev_col_hold && !pair_pending && !prev_rd_room) begin
       error("RD presented without room in the cycle before");
     end
+    if (col_valid && col_cmd == COL_RD && !prev_col_hold && !pair_pending && !rd_issue.reread &&
+        !prev_ana_ok) begin
+      error("original read took the credit kept for re-reads");
+    end
     if (row_hs && col_hs) begin
       if (row_cmd == ROW_PREA || row_cmd == ROW_REF) error("PREA or REF with a column command");
       else if (row_bank == col_bank) error("both lanes on one bank");
@@ -802,6 +812,7 @@ module tb_sched;
     prev_pausing   = pausing;
     prev_blocked   = !start && ((row_valid && !row_ready) || (col_valid && !col_ready));
     prev_rd_room   = rd_room;
+    prev_ana_ok    = ana_ok;
     if (prev_isolate && (row_valid || col_valid)) error("command presented after the isolation");
     prev_isolate   = isolate;
 
@@ -857,6 +868,7 @@ module tb_sched;
     pair_pending = 1'b0;
     prev_blocked = 1'b0;
     prev_rd_room = 1'b0;
+    prev_ana_ok = 1'b1;
     prev_row_hold = 1'b0;
     prev_col_hold = 1'b0;
     prev_pausing = 1'b0;
@@ -994,6 +1006,7 @@ module tb_sched;
     op_valid_pct = 100;
     fail_pct = 0;
     capacity = OUTSTANDING;
+    ana_used = -1;
     cmp_pipe = 4;
     cycle_limit = 200000;
   endfunction
@@ -1460,6 +1473,59 @@ module tb_sched;
     report("abort in mid-pause");
   endtask
 
+  // Hold the analyzer's entries at 127 or 128 while words are in classing with
+  // R = 15, so that only a waiting re-read raises i_rd_room
+  task automatic test_reread_credit(input int level);
+    string name;
+    int rereads_before;
+    int reads_before;
+    int held;
+    name = $sformatf("re-read credit kept with the analyzer at %0d entries", level);
+    pb.rng_state = 32'h0DD0_0030 + level;
+    default_cfg();
+    cfg.reread = 15;
+    cfg.rd_latency = 24;
+    fail_pct = 100;
+    pb.program_clear();
+    for (int i = 0; i < 240; i++) pb.add_access(1'b0, i % 2, 1, i % 64);
+    pb.add_end();
+    test_name = name;
+    errors = 0;
+    bench_reset_state();
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    last_ref = cycle - 1;
+
+    // Wait for a word in classing, then hold the analyzer
+    for (int i = 0; i < 2000 && classes.size() == 0; i++) tick();
+    if (classes.size() == 0) error("no word in classing");
+    rereads_before = rereads_seen;
+    reads_before = issued_reads;
+    ana_used = level;
+    held = 0;
+    for (int i = 0; i < 600; i++) begin
+      tick();
+      if (reread_valid) held++;
+    end
+    ana_used = -1;
+    $display("run: %0d re-reads and %0d original reads in 600 cycles, %0d with a re-read waiting",
+             rereads_seen - rereads_before, issued_reads - reads_before - (rereads_seen -
+             rereads_before), held);
+    if (rereads_seen - rereads_before < 15) error("fewer than 15 re-reads while held");
+    if (held < 100) error("too few cycles with a re-read waiting");
+
+    // Let the test finish with the analyzer free
+    for (int i = 0; i < cycle_limit && !ended; i++) tick();
+    if (!ended) error("no end after the analyzer was freed");
+    repeat (3) tick();
+    if (prog_next != pb.prog.size() - 1)
+      error($sformatf("%0d operations not issued", pb.prog.size() - 1 - prog_next));
+    if (compared != issued_reads) error("a read was not compared");
+    report(name);
+  endtask
+
   // Set one timing value, the others at their defaults
   function automatic void timing_value(input int which, input int value);
     default_cfg();
@@ -1610,6 +1676,8 @@ module tb_sched;
       test_cx_pair_write_held();
       test_cx_pair_read_reread();
       test_cx_room_for_one();
+      test_reread_credit(127);
+      test_reread_credit(128);
       test_broken_pair();
       test_latency();
       for (int seed = 1; seed <= 10; seed++) test_random(seed);
