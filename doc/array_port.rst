@@ -695,8 +695,9 @@ the whole scheduler simulates at only a few hundred thousand cycles a second.
      - An isolation with rows open and a held ACT, then a start, and the first
        start after a reset, each of which must begin with a PREA
    * - Timing change
-     - Each of tRCD, tRP, tRAS, tWR and tRFC raised from 1 to 60 (tRFC to
-       300) and lowered back, between two tests that follow at once, after
+     - Each of tRCD, tRP, tRAS, tWR and tRFC raised from 0 to its largest
+       value (63, or 1,023 for tRFC) and lowered back, between two tests
+       that follow at once, after a test whose last command is a REF, after
        an isolation with a held row command and across a reset. The first
        command of each test is checked against the start gap
    * - Command rate

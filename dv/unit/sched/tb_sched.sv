@@ -319,6 +319,7 @@ module tb_sched;
   longint since_prea;
   longint since_ref;
   longint since_any;
+  string last_hs_kind;
   bit first_pending;
   int gap_checks;
   longint need_rcd[BANKS];
@@ -749,6 +750,8 @@ module tb_sched;
       gap_checks++;
     end
     if (row_hs || col_hs) since_any = 0;
+    if (col_hs) last_hs_kind = "column";
+    if (row_hs) last_hs_kind = row_cmd.name();
 
     if (row_hs) check_row_hs();
     if (col_hs) begin
@@ -792,7 +795,8 @@ module tb_sched;
     // Refresh must not be overdue
     if (checking_refresh && cfg.timing.t_refi != 0 && !pause_since_ref && !ended && !aborted &&
         !stop && !isolate && (cycle - last_ref > refresh_bound() + blocked_since_ref + 1)) begin
-      error("refresh overdue");
+      error($sformatf("refresh overdue, %0d cycles from %0d with a bound of %0d",
+                      cycle - last_ref, last_ref, refresh_bound() + blocked_since_ref));
       last_ref = cycle;
     end
     if ((row_valid && !row_ready) || (col_valid && !col_ready)) blocked_since_ref++;
@@ -886,6 +890,7 @@ module tb_sched;
     last_accept = -1;
     prog_next = 0;
     checking_refresh = 1'b1;
+    last_ref = cycle;
   endfunction
 
   // The port state follows the handshakes across tests and is unknown after
@@ -1529,7 +1534,6 @@ module tb_sched;
   // Set one timing value, the others at their defaults
   function automatic void timing_value(input int which, input int value);
     default_cfg();
-    cfg.timing.t_refi = 600;
     case (which)
       0: cfg.timing.t_rcd = T_SHORT_W'(value);
       1: cfg.timing.t_rp = T_SHORT_W'(value);
@@ -1537,6 +1541,8 @@ module tb_sched;
       3: cfg.timing.t_wr = T_SHORT_W'(value);
       default: cfg.timing.t_rfc = T_RFC_W'(value);
     endcase
+    cfg.timing.t_refi = 200 + 2 * (cfg.timing.t_rcd + cfg.timing.t_rp + cfg.timing.t_ras +
+                                   cfg.timing.t_wr + cfg.timing.t_rfc);
   endfunction
 
   // Start a test and run it for a while without waiting for its end
@@ -1553,7 +1559,8 @@ module tb_sched;
   endtask
 
   // Change one timing value between two tests that follow each other at
-  // once, across an isolation that leaves rows open, or across a reset
+  // once, after a test that ends on a REF, across an isolation that leaves
+  // rows open, or across a reset
   task automatic test_timing_change(input int which, input bit raise, input int how);
     string value_name;
     string change;
@@ -1564,11 +1571,12 @@ module tb_sched;
     int gaps_before;
     value_name = (which == 0) ? "tRCD" : (which == 1) ? "tRP" : (which == 2) ? "tRAS" :
         (which == 3) ? "tWR" : "tRFC";
-    change = (how == 0) ? "at a start" : (how == 1) ? "after an isolation" : "across a reset";
+    change = (how == 0) ? "at a start" : (how == 1) ? "after an isolation" :
+        (how == 2) ? "across a reset" : "after a REF";
     direction = "lowered";
     if (raise) direction = "raised";
-    low = 1;
-    high = (which == 4) ? 300 : 60;
+    low = 0;
+    high = (which == 4) ? (1 << T_RFC_W) - 1 : (1 << T_SHORT_W) - 1;
     gaps_before = gap_checks;
     pb.rng_state = 32'h6A90_0000 + which * 8 + (raise ? 4 : 0) + how;
 
@@ -1578,6 +1586,13 @@ module tb_sched;
     pb.build_random(120, 2, 3, 8, 0, 0);
     if (how == 0) begin
       run_program($sformatf("%s %s: old value", value_name, change));
+      report($sformatf("%s %s: old value", value_name, change));
+    end else if (how == 3) begin
+      // Keep the reads unclassed past tREFI, so a refresh falls into the drain and
+      // the REF is the last command before the end
+      cmp_pipe = int'(cfg.timing.t_refi) + 100;
+      run_program($sformatf("%s %s: old value", value_name, change));
+      if (last_hs_kind != "ROW_REF") error($sformatf("test ended on %s, not a REF", last_hs_kind));
       report($sformatf("%s %s: old value", value_name, change));
     end else if (how == 1) begin
       start_only($sformatf("%s %s: old value", value_name, change), 60 + int'(start_need()));
@@ -1662,6 +1677,13 @@ module tb_sched;
 
     if (only == "long") begin
       test_pause(64'hFFFF_FFFF, 1'b0);
+    end else if (only == "timing") begin
+      for (int which = 0; which < 5; which++) begin
+        for (int how = 0; how < 4; how++) begin
+          test_timing_change(which, 1'b1, how);
+          test_timing_change(which, 1'b0, how);
+        end
+      end
     end else if (only == "quick") begin
       test_cx_write_hold();
       test_cx_pair_write_held();
@@ -1694,7 +1716,7 @@ module tb_sched;
       test_closing(2);
       test_isolate();
       for (int which = 0; which < 5; which++) begin
-        for (int how = 0; how < 3; how++) begin
+        for (int how = 0; how < 4; how++) begin
           test_timing_change(which, 1'b1, how);
           test_timing_change(which, 1'b0, how);
         end
