@@ -144,7 +144,8 @@ command that starts it. Across a start it cannot rely on these timers, because
 they were loaded with the values of the previous test. It therefore keeps the
 start gap, the number of cycles since the last row or column handshake of the
 channel, saturating at 1,023. The counter is cleared by reset and by every
-handshake on either lane. The first command of a test is handshaked no earlier
+handshake on either lane, so it reads 0 in the first cycle after reset and 1
+in the cycle after a handshake. The first command of a test is handshaked no earlier
 than the cycle in which the start gap reaches the largest of tRCD, tRP, tRAS,
 tWR and tRFC of the new test (each 0 counted as 1), so every distance from a
 command of the previous test meets the new values. Because the start gap is

@@ -275,6 +275,8 @@ module aq_sched
     end
   end
 
+  // Register the gap needed, to keep the maximum off the decision path. The
+  // timing values are static from the start, and a decision in the start cycle is dropped.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gap_need_m1_r <= '1;
