@@ -77,8 +77,8 @@ module aq_sched_col
 
   // The comparator keeps a re-read request until its RD handshake, so a
   // request whose RD waits in the lane is not taken a second time.
-  assign reread_ok = i_reread_hit && i_bank_col_ok_next[i_reread.bank] && i_rfc_ok_next && i_gap_ok &&
-                     i_rd_room && !row_blocks_reread &&
+  assign reread_ok = i_reread_hit && i_bank_col_ok_next[i_reread.bank] && i_rfc_ok_next &&
+                     i_gap_ok && i_rd_room && !row_blocks_reread &&
                      !(i_col_out_valid && i_col_out_reread);
 
   // Pick the partner, a re-read or the head
