@@ -298,7 +298,8 @@ Command scheduler
 ~~~~~~~~~~~~~~~~~
 
 ``aq_sched`` holds the lane registers, the tag counter, the pair state, the
-tRFC timer and the bank state, and it wires the submodules below. Its types
+tRFC timer, the start gap and the bank state, and it wires the submodules
+below. Its types
 and the window size come from ``aq_sched_pkg``. The timing and bank-state
 assertions of the whole scheduler stay in ``aq_sched``, and each submodule
 carries the assertions on its own state.
