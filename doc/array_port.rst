@@ -144,15 +144,15 @@ command that starts it. Across a start it cannot rely on these timers, because
 they were loaded with the values of the previous test. It therefore keeps the
 start gap, the number of cycles since the last row or column handshake of the
 channel, saturating at 1,023. The counter is cleared by reset and by every
-handshake on either lane, so it reads 0 in the first cycle after reset and 1
-in the cycle after a handshake. The first command of a test is handshaked no earlier
+handshake on either lane. The first command of a test is handshaked no earlier
 than the cycle in which the start gap reaches the largest of tRCD, tRP, tRAS,
 tWR and tRFC of the new test (each 0 counted as 1), so every distance from a
 command of the previous test meets the new values. Because the start gap is
 cleared by reset, the first test after a reset also waits that long after the
 end of reset. The old timers keep running as well, so a lowered value never
 shortens a distance below the old value within the cycles it still runs. This
-only delays the first command, by at most 1,023 cycles.
+only delays the first command, by at most 1,023 cycles. The start gap
+reads 0 in the first cycle after reset and 1 in the cycle after a handshake.
 
 .. list-table:: Minimum distances between handshakes
    :header-rows: 1
@@ -640,18 +640,18 @@ Scheduler bench
 The unit bench (``dv/unit/sched/run.sh``) builds both builds with Verilator and
 runs each test on a fixed seed. It has its own array responder (random ready on
 both lanes, returns after the latency with their tags) and a comparator
-stand-in (result entries, the analyzer's entries with the bypass for a
-waiting re-read, releases, re-reads with a fail injected on the returned
-data, ``i_drained``), both written from this document. An independent
-checker keeps the bank state and timers across tests and through a reset, and
-tests every handshake against the rules above with the values in force at that
-handshake, and also with the values programmed at the earlier handshake where
-the scheduler's own timers still run. It checks the first command of every
-test against the start gap, the column commands against the program order, pairs, tags, refresh cadence, pause length and
-drain, the write hold, the closing of every test and the PREA that begins a
-test after an isolation or a reset. It checks that ``o_blocked`` follows the
-port one cycle later and that every newly presented RD had ``i_rd_room`` high
-in the cycle before.
+stand-in (result entries, the analyzer's entries with the bypass for a waiting
+re-read, releases, re-reads with a fail injected on the returned data,
+``i_drained``), both written from this document. An independent checker keeps
+the bank state and timers across tests and through a reset, and tests every
+handshake against the rules above with the values in force at that handshake,
+and also with the values programmed at the earlier handshake where the
+scheduler's own timers still run. It checks the first command of every test
+against the start gap, the column commands against the program order, pairs,
+tags, refresh cadence, pause length and drain, the write hold, the closing of
+every test and the PREA that begins a test after an isolation or a reset. It
+checks that ``o_blocked`` follows the port one cycle later and that every newly
+presented RD had ``i_rd_room`` high in the cycle before.
 
 The full-length pause is run by ``dv/unit/sched/run_long.sh``, which is not
 part of ``make test``. It runs a pause of 2^24 cycles through the whole

@@ -139,7 +139,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench only.
 - After a read-timeout or tag error, the reads still outstanding and the words still in classing are not logged. CH_DISCARDED counts them per channel, but their addresses are lost, because the comparator stops comparing at the error.
 - A read return that comes later than its timeout, after the return lane has been quiet for `rd_timeout` + 1 cycles, can still meet the next test's tags. It breaks the array contract and is not detected.
-- A timing value raised between two tests applies only to the handshakes of the new test. Distances from the previous test's commands keep the old value, and the array model checks them with the new values. No test changes timing between back-to-back tests.
+- The scheduler bench changes each timing value between tests, but no top-level test changes timing between back-to-back tests.
 - The `sched_timing` proof is bounded to 16 cycles. Its reference clocks run on across starts and resets, but it checks only tRCD, tRP, tRAS, tWR and the start gap. tRFC, PREA to REF and the bank-state rules are checked by the `aq_sched` assertions in simulation.
 - The array model exempts a refresh interval from its progress check when the channel waited for the lockstep enable for a single cycle of it, so in lockstep with refresh most intervals go unchecked (67 per channel in `lockstep_refresh`). The wait is probed from the dispatcher inside `aq_top`, because the array port does not show it.
 - The TAP crossing proofs check a model of the TAP side, not `aq_tap` itself, and hold only for TCK periods of 4 to 8 `clk` cycles and register answers within 48 cycles. The result and response-time properties are proved unbounded, but the at-most-once delivery property only to 96 cycles, because PDR did not finish it.
