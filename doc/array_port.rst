@@ -733,8 +733,9 @@ refresh disabled.
      - 794,624 / 875,307
      - 90.78 %
 
-The long pause runs below were made before the lane registers were added and
-have not been repeated since.
+The 2^24-cycle run was repeated on the current scheduler, with its driver
+built as ``run_long.sh`` builds it. The 2^32-cycle run on the pause counter was
+made before the lane registers were added and has not been repeated since.
 
 .. list-table:: Long pause runs (``run_long.sh``, outside CI)
    :header-rows: 1
@@ -745,7 +746,7 @@ have not been repeated since.
      - Wall time
    * - Pause of 2^24 cycles through the whole scheduler
      - Passed
-     - 1.5 min
+     - 43 s
    * - Pause of 2^32 cycles on the pause counter
      - Passed
      - 25 min
