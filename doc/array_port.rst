@@ -699,8 +699,9 @@ the whole scheduler simulates at only a few hundred thousand cycles a second.
      - Each of tRCD, tRP, tRAS, tWR and tRFC raised from 0 to its largest
        value (63, or 1,023 for tRFC) and lowered back, between two tests
        that follow at once, after a test whose last command is a REF, after
-       an isolation with a held row command and across a reset. The first
-       command of each test is checked against the start gap
+       an isolation with a held row command and the bank of the last WR
+       open, and across a reset. The first command of each test is checked
+       against the start gap
    * - Command rate
      - Tiled Type-1 sweep (see Results)
 

@@ -320,6 +320,7 @@ module tb_sched;
   longint since_ref;
   longint since_any;
   string last_hs_kind;
+  int last_wr_bank;
   bit first_pending;
   int gap_checks;
   longint need_rcd[BANKS];
@@ -627,6 +628,7 @@ module tb_sched;
       if (col_cmd == COL_WR) begin
         if (col_wdata != want.data) error("write data wrong");
         array_mem[pb.word_key(col_bank, bank_row[b], col_addr)] = col_wdata;
+        last_wr_bank = b;
         since_wr[b] = 0;
         need_wr[b]  = longint'(cfg.timing.t_wr);
       end else begin
@@ -1597,9 +1599,15 @@ module tb_sched;
     end else if (how == 1) begin
       start_only($sformatf("%s %s: old value", value_name, change), 60 + int'(start_need()));
       checking_refresh = 1'b0;
+
+      // Hold the row lane just after a WR, so the isolation leaves its bank open
+      last_wr_bank = -1;
+      for (int i = 0; i < 400 && last_wr_bank < 0; i++) tick();
+      if (last_wr_bank < 0) error("no WR before the isolation");
       row_ready_pct = 0;
       for (int i = 0; i < 300 && !prev_row_hold; i++) tick();
       if (!prev_row_hold) error("no row command held for the isolation");
+      if (last_wr_bank >= 0 && !bank_open[last_wr_bank]) error("bank of the last WR closed");
       isolate = 1'b1;
       repeat (5) tick();
       isolate = 1'b0;
