@@ -136,7 +136,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The detection figures of both builds were measured on the RTL before this release's address-generator output stage (the conjugate row computed one stage later) and the discarded-read counter were merged, and were not rerun. The address generator's bench and the top-level tests show the same tokens and cycles, and the counter changes no compare result.
 - The new top-level tests of the end-of-test closing, the isolation cycle and the settle wait (`end_then_start`, `abort_then_start`, `isolate_in_flight`, `timeout_then_start`) have not run on a design without those fixes, so it is not shown that they fail there. The channel engine's finalization wait and bound-error drain have no unit bench.
 - The new top-level tests `spare_crossing`, `lockstep_refresh`, `pause_twice`, `abort_in_pause`, `fuse_damaged_upper`, `fuse_load_mismatch` and `discarded_reads` have not been run on a design or an array model without the behavior each checks, so it is not shown that they fail there.
-- No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench only.
+- No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
 - After a read-timeout or tag error, the reads still outstanding and the words still in classing are not logged. CH_DISCARDED counts them per channel, but their addresses are lost, because the comparator stops comparing at the error.
 - A read return that is a multiple of 16 tests late, or that was issued before an engine reset and arrives in the test with the same generation after it, is treated as a return of the current test, because only the 4-bit tag generation tells a stale return apart. Such a return breaks the array contract. A return seen at the port in the four cycles before a start or in the start cycle is counted nowhere.
 - The `sched_timing` proof is bounded to 16 cycles. Its reference clocks run on across starts and resets, but it checks only tRCD, tRP, tRAS, tWR and the start gap. tRFC, PREA to REF and the bank-state rules are checked by the `aq_sched` assertions in simulation.
@@ -147,7 +147,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The word-line sensitive test with multiple faults (TLAPNPWSMΔT) needs a region of whole word-line pairs, because its reads of the adjoining word line fall outside a pair that the region cuts. The checker does not check this, and the algorithms document states it as a limit of the program.
 - The resistive-open rule of the checker holds when every zigzag step of a test runs in the same direction. A step that runs down after one that ran up starts on the row where the previous step ended, and the checker does not reject that order.
 - The checker accepts writes to dummy, conjugate and adjoining targets, which can lie outside the region.
-- The full 2^32-cycle pause has run through the pause counter alone, not through the whole scheduler.
+- The full 2^32-cycle pause has run through the pause counter alone. Through the whole scheduler the longest pause run is 2^24 cycles.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - Coverage is measured on the small build only.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
