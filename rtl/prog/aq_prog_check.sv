@@ -76,7 +76,20 @@ module aq_prog_check
   logic rows_whole_nxt;
   logic zigzag_odd_r;
   logic zigzag_odd_nxt;
+  logic adjoining_r;
+  logic adjoining_nxt;
+  logic rows_paired_r;
+  logic rows_paired_nxt;
+  logic zigzag_turn_r;
+  logic zigzag_turn_nxt;
   logic region_bad;
+
+  // Direction of the first resistive-open zigzag
+  logic zigzag_seen_r;
+  logic zigzag_seen_nxt;
+  logic zigzag_down_r;
+  logic zigzag_down_nxt;
+  logic res_zigzag;
 
   // Requests to the bound unit
   logic count_one;
@@ -131,10 +144,12 @@ module aq_prog_check
   logic addr_bad;
   chk_err_e hdr_err;
   logic hdr_dummy;
+  logic hdr_adjoining;
   logic [REP_SUM_W-1:0] hdr_all;
   logic [REP_SUM_W-1:0] hdr_reads;
   chk_err_e ext_err;
   logic ext_dummy;
+  logic ext_adjoining;
   logic [REP_SUM_W-1:0] ext_all;
   logic [REP_SUM_W-1:0] ext_reads;
 
@@ -169,6 +184,7 @@ module aq_prog_check
       .i_earlier('0),
       .o_err(hdr_err),
       .o_dummy(hdr_dummy),
+      .o_adjoining(hdr_adjoining),
       .o_all(hdr_all),
       .o_reads(hdr_reads)
   );
@@ -182,6 +198,7 @@ module aq_prog_check
       .i_earlier(prev_op_r),
       .o_err(ext_err),
       .o_dummy(ext_dummy),
+      .o_adjoining(ext_adjoining),
       .o_all(ext_all),
       .o_reads(ext_reads)
   );
@@ -266,9 +283,12 @@ module aq_prog_check
       ((elem.row_hi & row_over_mask_r) != '0) || (elem.col_lo > elem.col_hi) ||
       ((elem.col_hi & col_over_mask_r) != '0);
 
-  // Dummy reads need every row of the array. A resistive-open zigzag needs an even row count, so
-  // that the last word line of one pass and the first word line of the next differ in parity.
-  assign region_bad = (dummy_r && !rows_whole_r) || zigzag_odd_r;
+  // Dummy reads need every row of the array, and adjoining targets need whole word-line pairs. A
+  // resistive-open zigzag needs an even row count and the direction of the first one, so that the
+  // last word line of one pass and the first word line of the next differ in parity.
+  assign res_zigzag = (elem.order == ORDER_ZIGZAG) && (elem.class_fn == CFN_RES_OPEN);
+  assign region_bad = (dummy_r && !rows_whole_r) || (adjoining_r && !rows_paired_r) ||
+      zigzag_odd_r || zigzag_turn_r;
   assign product_stop = product_first && (region_bad || sweep_empty);
 
   // Scan sequencing
@@ -283,6 +303,11 @@ module aq_prog_check
     dummy_nxt = dummy_r;
     rows_whole_nxt = rows_whole_r;
     zigzag_odd_nxt = zigzag_odd_r;
+    adjoining_nxt = adjoining_r;
+    rows_paired_nxt = rows_paired_r;
+    zigzag_turn_nxt = zigzag_turn_r;
+    zigzag_seen_nxt = zigzag_seen_r;
+    zigzag_down_nxt = zigzag_down_r;
     err_nxt = err_r;
     err_pc_nxt = err_pc_r;
     bound_nxt = bound_r;
@@ -313,7 +338,8 @@ module aq_prog_check
       ST_GEOM: begin
         fetch_pc_nxt = '0;
         ext_left_nxt = '0;
-        scan_clear   = 1'b1;
+        scan_clear = 1'b1;
+        zigzag_seen_nxt = 1'b0;
         if (geom_bad) begin
           err_nxt   = CHK_GEOMETRY;
           state_nxt = ST_FINISH;
@@ -343,6 +369,7 @@ module aq_prog_check
             end else begin
               ext_take      = 1'b1;
               dummy_nxt     = dummy_r || ext_dummy;
+              adjoining_nxt = adjoining_r || ext_adjoining;
               prev_op_nxt   = ext.ops[OPS_PER_WORD-1];
               ext_left_nxt  = ext_left_r - 1'b1;
               ext_index_nxt = ext_index_r + 1'b1;
@@ -366,9 +393,15 @@ module aq_prog_check
                   prev_op_nxt = elem.ops[OPS_PER_WORD-1];
                   dummy_nxt = hdr_dummy;
                   rows_whole_nxt = (elem.row_lo == '0) && ((elem.row_hi | row_over_mask_r) == '1);
-                  zigzag_odd_nxt = (elem.order == ORDER_ZIGZAG) && (elem.class_fn == CFN_RES_OPEN) &&
-                      (elem.row_lo[0] == elem.row_hi[0]);
-                  ext_left_nxt = elem.ext_words;
+                  zigzag_odd_nxt = res_zigzag && (elem.row_lo[0] == elem.row_hi[0]);
+                  adjoining_nxt = hdr_adjoining;
+                  rows_paired_nxt = !elem.row_lo[0] && elem.row_hi[0];
+                  zigzag_turn_nxt = res_zigzag && zigzag_seen_r && (elem.down != zigzag_down_r);
+                  if (res_zigzag && !zigzag_seen_r) begin
+                    zigzag_seen_nxt = 1'b1;
+                    zigzag_down_nxt = elem.down;
+                  end
+                  ext_left_nxt  = elem.ext_words;
                   ext_index_nxt = 2'd1;
                   if (elem.ext_words == '0) begin
                     state_nxt  = ST_CALC;
@@ -516,6 +549,11 @@ module aq_prog_check
       dummy_r         <= 1'b0;
       rows_whole_r    <= 1'b0;
       zigzag_odd_r    <= 1'b0;
+      adjoining_r     <= 1'b0;
+      rows_paired_r   <= 1'b0;
+      zigzag_turn_r   <= 1'b0;
+      zigzag_seen_r   <= 1'b0;
+      zigzag_down_r   <= 1'b0;
     end else begin
       if (o_chk_req && i_chk_gnt) begin
         word_pc_r <= o_chk_addr;
@@ -524,13 +562,18 @@ module aq_prog_check
         row_over_mask_r <= row_over_mask;
         col_over_mask_r <= col_over_mask;
       end
-      calc_pc_r    <= calc_pc_nxt;
-      ext_index_r  <= ext_index_nxt;
-      ops_m1_r     <= ops_m1_nxt;
-      prev_op_r    <= prev_op_nxt;
-      dummy_r      <= dummy_nxt;
-      rows_whole_r <= rows_whole_nxt;
-      zigzag_odd_r <= zigzag_odd_nxt;
+      calc_pc_r     <= calc_pc_nxt;
+      ext_index_r   <= ext_index_nxt;
+      ops_m1_r      <= ops_m1_nxt;
+      prev_op_r     <= prev_op_nxt;
+      dummy_r       <= dummy_nxt;
+      rows_whole_r  <= rows_whole_nxt;
+      zigzag_odd_r  <= zigzag_odd_nxt;
+      adjoining_r   <= adjoining_nxt;
+      rows_paired_r <= rows_paired_nxt;
+      zigzag_turn_r <= zigzag_turn_nxt;
+      zigzag_seen_r <= zigzag_seen_nxt;
+      zigzag_down_r <= zigzag_down_nxt;
     end
   end
 

@@ -54,6 +54,8 @@ module tb_prog_check;
   logic mul_overflow;
 
   logic [INSN_W-1:0] prog[$];
+  // Direction of the first resistive-open zigzag of a random program, -1 before it
+  int random_zigzag_down;
   int load_fill_to;
   logic [INSN_W-1:0] load_filler;
   int codes[32];
@@ -288,12 +290,20 @@ module tb_prog_check;
       return fn == 1 && sel >= 4 && sel <= 10;
     endfunction
 
-    // Whether an element's rows do not suit its dummy targets or its resistive-open zigzag
-    static function bit region_bad(input cfg_t c, input logic [INSN_W-1:0] w, input bit dummy);
-      int order = int'(w[117:116]), fn = int'(w[106:103]);
+    // Whether a header is a resistive-open zigzag
+    static function bit res_zigzag(input logic [INSN_W-1:0] w);
+      return w[117:116] == 2'd2 && w[106:103] == 4'd8;
+    endfunction
+
+    // Whether an element's rows do not suit its targets or its resistive-open zigzag. The
+    // direction of the first resistive-open zigzag of the program is 0 or 1, or -1 before it.
+    static function bit region_bad(input cfg_t c, input logic [INSN_W-1:0] w, input bit dummy,
+                                   input bit adjoining, input int zigzag_down);
       int row_lo = int'(w[94:78]), row_hi = int'(w[77:61]);
       if (dummy && (row_lo != 0 || row_hi != (1 << c.row_bits) - 1)) return 1;
-      return order == 2 && fn == 8 && (row_lo % 2) == (row_hi % 2);
+      if (adjoining && (row_lo % 2 != 0 || row_hi % 2 != 1)) return 1;
+      if (!res_zigzag(w)) return 0;
+      return (row_lo % 2) == (row_hi % 2) || (zigzag_down >= 0 && int'(w[115]) != zigzag_down);
     endfunction
 
     // Whether a sweep selects no word for every changed class
@@ -359,6 +369,7 @@ module tb_prog_check;
       pending_t pending[$];
       int pc = 0;
       int body;
+      int zigzag_down = -1;
       r.err = CHK_OK;
       r.pc = 0;
       r.bound = 0;
@@ -414,6 +425,7 @@ module tb_prog_check;
             longint unsigned steps = 0;
             logic [11:0] prev = '0;
             bit dummy = 0;
+            bit adjoining = 0;
             if (!(4 * ext_words < ops && ops <= 4 * (ext_words + 1)) || w[117:116] == 3 ||
                 w[114:111] > 11 || w[106:103] > 8) begin
               r.err = CHK_ELEM_FORMAT;
@@ -472,15 +484,17 @@ module tb_prog_check;
                     return r;
                   end
                   if (target == 1) dummy = 1;
+                  if (target == 3) adjoining = 1;
                   steps += longint'(rep + 1) * (write ? 1 : 1 + longint'(c.reread));
                 end
                 prev = o;
               end
             end
-            if (region_bad(c, w, dummy)) begin
+            if (region_bad(c, w, dummy, adjoining, zigzag_down)) begin
               r.err = CHK_REGION;
               return r;
             end
+            if (res_zigzag(w)) zigzag_down = int'(w[115]);
             if (sweep_empty(c, w)) begin
               r.err = CHK_EMPTY_SWEEP;
               return r;
@@ -817,6 +831,9 @@ module tb_prog_check;
   function automatic void error_codes();
     logic [3:0][11:0] ops;
     logic [3:0][11:0] dummy;
+    logic [3:0][11:0] adjoining;
+    logic [INSN_W-1:0] up;
+    logic [INSN_W-1:0] down;
     group("Error codes");
 
     // Erased store
@@ -1069,6 +1086,89 @@ module tb_prog_check;
     prog = {insn::elem_word(0, 0, 0, 0, 5, 5, 0, 15, ops, 2, 1, 8, 0, 7), insn::end_word()};
     load();
     expect_result("cut zigzag pair before an empty sweep", CHK_REGION, 0);
+
+    // Adjoining targets over whole and cut word-line pairs
+    adjoining = {12'h0, 12'h0, insn::op_word(0, 1, 3, 0, 0, 0), insn::wr()};
+    prog = {insn::elem_word(0, 1, 0, 0, 0, 7, 0, 15, adjoining, 0, 4, 3, 0, 5), insn::end_word()};
+    load();
+    expect_result("adjoining reads over rows 0 to 7", CHK_OK, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 2, 1023, 0, 15, adjoining), insn::end_word()};
+    load();
+    expect_result("adjoining reads over rows 2 to M - 1", CHK_OK, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 1, 7, 0, 15, adjoining), insn::end_word()};
+    load();
+    expect_result("adjoining reads from row 1", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 0, 6, 0, 15, adjoining), insn::end_word()};
+    load();
+    expect_result("adjoining reads up to row 6", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 0, 1022, 0, 15, adjoining, 0, 4, 3, 0, 5),
+            insn::end_word()};
+    load();
+    expect_result("adjoining reads up to row M - 2", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 5, 5, 0, 15, adjoining), insn::end_word()};
+    load();
+    expect_result("adjoining reads over one row", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 1, 4, 0, 15, {36'd0, insn::op_word(1, 0, 3, 0, 0, 0)}),
+            insn::end_word()};
+    load();
+    expect_result("adjoining write over rows 1 to 4", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 1, 6, 0, 15, {36'd0, insn::op_word(0, 0, 2, 0, 0, 0)}),
+            insn::end_word()};
+    load();
+    expect_result("conjugate reads over rows 1 to 6", CHK_OK, 0);
+    prog = {insn::elem_word(1, 4, 0, 0, 1, 8, 0, 15, ops, 0, 7),
+            insn::ext_word({12'h0, 12'h0, 12'h0, insn::op_word(0, 0, 3, 0, 0, 0)}),
+            insn::end_word()};
+    load();
+    expect_result("adjoining read in an extension word", CHK_REGION, 1);
+    prog = {insn::elem_word(1, 4, 0, 0, 1, 8, 0, 15, ops, 0, 7),
+            insn::ext_word({12'h0, 12'h0, insn::op_word(0, 0, 3, 0, 0, 0), insn::rd()}),
+            insn::end_word()};
+    load();
+    expect_result("adjoining entry past the last operation", CHK_OK, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 0, 1022, 0, 15, {12'h0, 12'h0, insn::op_word(
+            0, 0, 3, 0, 0, 0), insn::op_word(0, 0, 1, 0, 0, 0)}), insn::end_word()};
+    load();
+    expect_result("dummy and adjoining reads up to row M - 2", CHK_REGION, 0);
+
+    // Directions of the resistive-open zigzags of one program
+    up = insn::elem_word(0, 0, 0, 0, 0, 7, 0, 15, ops, 2, 0, 8);
+    down = insn::elem_word(0, 0, 0, 0, 0, 7, 0, 15, ops, 2, 0, 8, 1);
+    prog = {up, up, up, insn::end_word()};
+    load();
+    expect_result("resistive-open zigzags all up", CHK_OK, 0);
+    prog = {down, down, insn::end_word()};
+    load();
+    expect_result("zigzags all down after a check of zigzags up", CHK_OK, 0);
+    prog = {up, down, insn::end_word()};
+    load();
+    expect_result("resistive-open zigzag down after up", CHK_REGION, 1);
+    prog = {down, up, insn::end_word()};
+    load();
+    expect_result("resistive-open zigzag up after down", CHK_REGION, 1);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 7, 0, 15, ops, 0, 0, 8, 1), up,
+            insn::elem_word(0, 0, 0, 0, 0, 7, 0, 15, ops, 2, 0, 5, 1),
+            insn::elem_word(0, 0, 0, 0, 0, 7, 0, 15, ops, 2, 0, 8, 0, 0), insn::end_word()};
+    load();
+    expect_result("other elements down between zigzags up", CHK_OK, 0);
+    prog = {up, insn::elem_word(0, 0, 0, 0, 2, 5, 4, 9, ops, 2, 0, 8), insn::pat_word(1), down,
+            insn::end_word()};
+    load();
+    expect_result("zigzag down on another region after two up", CHK_REGION, 3);
+    prog = {up, insn::loop_word(3), up, insn::branch_word(5), down, insn::loop_end_word(),
+            insn::end_word()};
+    load();
+    expect_result("zigzag down skipped by a branch in a loop", CHK_REGION, 4);
+    prog = {up, insn::end_word(), down, insn::end_word()};
+    load();
+    expect_result("zigzag down after the end", CHK_OK, 0);
+    prog = {up, insn::elem_word(1, 4, 0, 0, 0, 7, 0, 15, ops, 2, 0, 8, 1),
+            insn::ext_word({12'h0, 12'h0, 12'h0, insn::rd()}), insn::end_word()};
+    load();
+    expect_result("zigzag down with an extension word after up", CHK_REGION, 2);
+    prog = {up, insn::elem_word(0, 0, 0, 0, 4, 5, 0, 15, ops, 2, 1, 8, 1, 7), insn::end_word()};
+    load();
+    expect_result("turned zigzag before an empty sweep", CHK_REGION, 1);
     prog = {insn::elem_word(0, 0, 0, 0, 0, 3, 0, 3, ops, 0, 2, 2), insn::end_word()};
     load();
     expect_result("two-group class over 4 rows and 4 columns", CHK_OK, 0);
@@ -1611,6 +1711,7 @@ module tb_prog_check;
     int col_lo = pick(0, cols - 1);
     int col_hi = pick(col_lo, cols - 1);
     bit dummy = 0;
+    bit adjoining = 0;
     int bank_lo = pick(0, int'(c.banks_m1));
     int bank_hi = pick(bank_lo, int'(c.banks_m1));
     logic [15:0][11:0] list;
@@ -1626,6 +1727,13 @@ module tb_prog_check;
     if (dummy) begin
       row_lo = 0;
       row_hi = rows - 1;
+    end
+
+    // Give adjoining targets whole word-line pairs
+    for (int k = 0; k < ops; k++) if (list[k][8:7] == 2'd3) adjoining = 1;
+    if (adjoining) begin
+      row_lo = row_lo & ~1;
+      row_hi = row_hi | 1;
     end
     header = insn::elem_word(
                    ext_words,
@@ -1651,8 +1759,14 @@ module tb_prog_check;
                        0, 15)
                    );
 
-    // Keep a legal program free of cut zigzag pairs, undefined and empty sweeps
-    if (reference::region_bad(c, header, dummy)) header[117:116] = 2'd0;
+    // Keep a legal program free of cut zigzag pairs, turned zigzags, undefined and empty sweeps
+    if (reference::res_zigzag(header) && random_zigzag_down >= 0) begin
+      header[115] = 1'(random_zigzag_down);
+    end
+    if (reference::region_bad(c, header, dummy, adjoining, random_zigzag_down)) begin
+      header[117:116] = 2'd0;
+    end
+    if (reference::res_zigzag(header)) random_zigzag_down = int'(header[115]);
     if (reference::sweep_undefined(header)) header[114:111] = 4'd0;
     if (reference::sweep_empty(c, header)) header[114:111] = 4'd0;
     prog.push_back(header);
@@ -1671,6 +1785,7 @@ module tb_prog_check;
     int branch_body[$];
     int branch_skip[$];
     prog = {};
+    random_zigzag_down = -1;
     body_id[0] = 0;
     while (prog.size() < length || depth > 0) begin
       int kind = pick(0, 9);
