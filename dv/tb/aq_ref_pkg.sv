@@ -402,6 +402,7 @@ package aq_ref_pkg;
       int pending_body[$];
       int body_id[LOOP_DEPTH+1];
       int next_body = 1;
+      int zigzag_down = -1;
 
       chk_err = CHK_OK;
       chk_pc  = 0;
@@ -451,6 +452,8 @@ package aq_ref_pkg;
             longint width;
             longint per_word = 0;
             bit dummy = 0;
+            bit adjoining = 0;
+            bit res_zigzag = header.order == ORDER_ZIGZAG && header.class_fn == CFN_RES_OPEN;
             if (!(4 * ext_words < op_count && op_count <= 4 * (ext_words + 1)) ||
                 header.order == 3 || header.sel > 11 || header.class_fn > 8 ||
                 (header.order == ORDER_COL && header.sel == SEL_ONE_PER_WL) ||
@@ -509,6 +512,7 @@ package aq_ref_pkg;
                   end
                 end
                 if (op.target == TGT_DUMMY) dummy = 1;
+                if (op.target == TGT_ADJOINING) adjoining = 1;
                 per_word += op.write ? (op.repeat_m1 + 1) : (op.repeat_m1 + 1) * (1 + cfg.reread);
               end
             end
@@ -516,11 +520,13 @@ package aq_ref_pkg;
                 longint'(header.row_hi - header.row_lo + 1) *
                 longint'(header.col_hi - header.col_lo + 1);
             if ((dummy && (header.row_lo != 0 || header.row_hi != (1 << cfg.row_bits) - 1)) ||
-                (header.order == ORDER_ZIGZAG && header.class_fn == CFN_RES_OPEN &&
-                 header.row_lo[0] == header.row_hi[0])) begin
+                (adjoining && (header.row_lo[0] != 0 || header.row_hi[0] != 1)) ||
+                (res_zigzag && header.row_lo[0] == header.row_hi[0]) ||
+                (res_zigzag && zigzag_down >= 0 && int'(header.down) != zigzag_down)) begin
               fail(CHK_REGION, pc + ext_words);
               return 0;
             end
+            if (res_zigzag) zigzag_down = int'(header.down);
             if (sweep_empty(header)) begin
               fail(CHK_EMPTY_SWEEP, pc + ext_words);
               return 0;

@@ -1237,6 +1237,8 @@ task automatic run_core_test(string name, output bit found);
     "region_dummy_rows": test_region_dummy_rows();
     "region_zigzag_pairs": test_region_zigzag_pairs();
     "region_zigzag_odd_start": test_region_zigzag_odd_start();
+    "region_adjoining_pairs": test_region_adjoining_pairs();
+    "region_zigzag_turn": test_region_zigzag_turn();
     default: found = 0;
   endcase
 endtask
@@ -1754,20 +1756,10 @@ task automatic expect_region_refused(int pc);
   end
 endtask
 
-// Bit-line influence test over rows 2 to M - 1, refused at its first element with dummy reads
-task automatic test_region_dummy_rows();
-  region_t r;
+// Last word of the first element with an operation on the given target, or -1
+function automatic int first_element_with(target_e target);
   int pc = 0;
-  int refused = -1;
-  configure(default_cfg());
-  clear_arrays();
-  r = full_region();
-  r.row_lo = 2;
-  code.delete();
-  bit_line(code, r);
-
-  // Find the last word of the first element with a dummy target
-  while (pc < code.size() && refused < 0) begin
+  while (pc < code.size()) begin
     insn_elem_t header = insn_elem_t'(code[pc]);
     int words = 1;
     if (header.opcode == OPC_ELEM) begin
@@ -1775,11 +1767,25 @@ task automatic test_region_dummy_rows();
       for (int k = 0; k <= int'(header.ops_m1); k++) begin
         insn_ext_t ext = insn_ext_t'(code[pc+k/4]);
         uop_t op = (k < 4) ? header.ops[k] : ext.ops[k%4];
-        if (op.target == TGT_DUMMY) refused = pc + words - 1;
+        if (op.target == target) return pc + words - 1;
       end
     end
     pc += words;
   end
+  return -1;
+endfunction
+
+// Bit-line influence test over rows 2 to M - 1, refused at its first element with dummy reads
+task automatic test_region_dummy_rows();
+  region_t r;
+  int refused;
+  configure(default_cfg());
+  clear_arrays();
+  r = full_region();
+  r.row_lo = 2;
+  code.delete();
+  bit_line(code, r);
+  refused = first_element_with(TGT_DUMMY);
   note($sformatf("bit-line influence test from row 2, %0d words, dummy reads first at pc %0d",
                  code.size(), refused));
   if (refused < 0) fail("the program has no dummy read");
@@ -1847,4 +1853,44 @@ task automatic test_region_zigzag_odd_start();
                    row, col, found ? "failed" : "passed"));
     if (!found) fail($sformatf("ch%0d: the weak cell was not detected", ch));
   end
+endtask
+
+// Word-line sensitive test with multiple faults over rows 1 to M - 1, refused at its first
+// element with adjoining reads
+task automatic test_region_adjoining_pairs();
+  region_t r;
+  int refused;
+  configure(default_cfg());
+  clear_arrays();
+  r = full_region();
+  r.row_lo = 1;
+  code.delete();
+  nwsf(code, r, 1);
+  refused = first_element_with(TGT_ADJOINING);
+  note($sformatf("TLAPNPWSMdT from row 1, %0d words, adjoining reads first at pc %0d",
+                 code.size(), refused));
+  if (refused < 0) fail("the program has no adjoining read");
+  expect_region_refused(refused);
+endtask
+
+// Resistive-open test over every row with steps 4 and 5 running down, refused at step 4
+task automatic test_region_zigzag_turn();
+  region_t r;
+  configure(default_cfg());
+  clear_arrays();
+  r = full_region();
+  code.delete();
+  resistive_open(code, r);
+
+  // Turn the last two zigzag steps around
+  for (int pc = 4; pc <= 5; pc++) begin
+    insn_elem_t header = insn_elem_t'(code[pc]);
+    if (header.opcode != OPC_ELEM || header.order != ORDER_ZIGZAG) begin
+      fail($sformatf("pc %0d is not a zigzag element", pc));
+    end
+    header.down = 1'b1;
+    code[pc] = header;
+  end
+  note($sformatf("resistive-open test over rows 0 to %0d, zigzag up then down", r.row_hi));
+  expect_region_refused(4);
 endtask
