@@ -436,6 +436,12 @@ their values are equal, the non-T-C word lines are read first, otherwise
 the T-C word lines. With the N/4 reads of the C cells in 32 patterns the
 count is 90N + 8M.
 
+The region must hold whole word-line pairs (an even ``row_lo`` and an odd
+``row_hi``). A pair cut by the region would send a read of the adjoining
+word line outside it, to a C cell that the test never wrote. The checker
+rejects an element with ``TGT_ADJOINING`` over any other rows with
+``CHK_REGION``.
+
 Neighborhood leakage and transition test
 ----------------------------------------
 
@@ -500,9 +506,11 @@ layouts, so the rule also holds from the last word line of one step to the
 first word line of the next when the two differ in parity. The region must
 therefore hold an even number of rows. It can start on any row, and a pair
 cut at either end keeps its one row. The checker rejects a zigzag element
-of ``CFN_RES_OPEN`` over an odd number of rows with ``CHK_REGION``. Keep
-every zigzag step in the same direction, because a step that runs down
-after one that ran up starts on the row where the previous step ended.
+of ``CFN_RES_OPEN`` over an odd number of rows with ``CHK_REGION``. Every
+zigzag step must also run in the same direction, because a step that runs
+down after one that ran up starts on the row where the previous step ended.
+The checker rejects a zigzag element of ``CFN_RES_OPEN`` whose ``down``
+differs from that of the first one in the program with ``CHK_REGION``.
 
 .. code-block:: text
 
@@ -548,12 +556,11 @@ count depend on the algorithm:
      - Any
      - As in the table above
    * - TLAPNPWSMΔT
-     - Whole word-line pairs, because a read of the adjoining word line of a
-       cut pair would fall outside the region. The checker does not check
-       this
+     - Whole word-line pairs, checked (``CHK_REGION``)
      - As in the table above
    * - Resistive-open test
-     - An even number of rows, checked (``CHK_REGION``)
+     - An even number of rows, with every zigzag step in one direction,
+       checked (``CHK_REGION``)
      - As in the table above
 
 Top-level tests

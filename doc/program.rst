@@ -305,8 +305,9 @@ errors, ``CHK_GEOMETRY`` is reported first, then ``CHK_SCRAMBLE``, then
        progress (see below).
    * - ``CHK_REGION``
      - 16
-     - An element's row range does not suit its targets or its resistive-open
-       zigzag (see below).
+     - An element's row range does not suit its targets, or its
+       resistive-open zigzag does not suit its rows or the direction of the
+       first one (see below).
 
 The scramble rules apply to the row permutation over the low ``row_bits``
 entries and to the column permutation over the low ``col_bits`` entries.
@@ -345,13 +346,27 @@ algorithm it belongs to would miss faults on such a region:
   ``M - 1``. The dummy word lines are the first and last T-C word lines of
   the array, and the bit-line influence test must write them before it reads
   them.
+- one of its operations has ``TGT_ADJOINING`` and its rows are not whole
+  word-line pairs (``row_lo`` is odd or ``row_hi`` is even). The adjoining
+  row ``pr ^ 1`` of a row in a cut pair lies outside the region, where the
+  word-line sensitive test with multiple faults would read a C cell that it
+  never wrote. Reads and writes count alike.
 - its ``order`` is ``ORDER_ZIGZAG``, its ``class_fn`` is ``CFN_RES_OPEN``
   and it covers an odd number of rows (``row_lo`` and ``row_hi`` have the same
   parity). The first activation of a resistive-open pass must follow a word
   line of the other parity, which is the last word line of the previous pass.
+- its ``order`` is ``ORDER_ZIGZAG``, its ``class_fn`` is ``CFN_RES_OPEN``,
+  and its ``down`` differs from that of the first such element of the
+  program. A pass that runs against the previous one starts on the word line
+  where that one ended.
 
 Only operations up to ``ops_m1`` count, and the error is reported at the
-element's last word. Other class functions and orders have no row-range rule.
+element's last word. The direction rule compares elements in program order
+(pc order), whatever their banks, rows and columns, and whether or not a
+branch skips them. The first resistive-open zigzag of the program sets the
+direction, and ``CHK_REGION`` is reported at the last word of the first one
+that differs. Elements after ``OPC_END`` are never read, so they do not
+count. Other class functions, orders and targets have no row-range rule.
 
 An element whose sweep can select no word is rejected with
 ``CHK_EMPTY_SWEEP``. The checker decides this without the pattern state,
@@ -626,8 +641,11 @@ pending branches), bounds up to exactly 2\ :sup:`48` - 1 and the three
 overflow points, empty sweeps of every kind of selection (including tiled
 word-line selections over one column whose first selected word lies beyond
 the fifth row, and an error at an extension word), dummy targets over every
-row and over one row fewer at either end, resistive-open zigzags over even
-and odd row counts, two-group elements over regions that are and are not
+row and over one row fewer at either end, adjoining targets over whole
+word-line pairs and over pairs cut at either end, resistive-open zigzags
+over even and odd row counts and in both directions after a first one up or
+down (including a turned zigzag skipped by a branch, on another region and
+after ``OPC_END``), two-group elements over regions that are and are not
 multiples of 4, and refresh intervals one below and at the least accepted
 value. Then 300 random legal programs and 1,500 corrupted ones
 are compared with the reference on fixed seeds, and the store is checked for

@@ -450,6 +450,13 @@ Tests
        target and at pc 2, as the reference model predicts, and no command
        reaches the array
      - Region rules of the checker
+   * - ``region_adjoining_pairs``, ``region_zigzag_turn``
+     - The word-line sensitive test with multiple faults over rows 1 to
+       M - 1 and the resistive-open test with steps 4 and 5 running down are
+       refused with ``CHK_REGION`` at the last word of the first element with
+       an adjoining target and at pc 4, as the reference model predicts, and
+       no command reaches the array
+     - Region rules of the checker
    * - ``region_zigzag_odd_start``
      - The resistive-open test over rows 1 to M - 2 of the folded array,
        with one weak cell a channel in the last or the second-last column of
