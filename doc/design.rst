@@ -302,7 +302,7 @@ work is placed in its own submodules, each with its own assertions:
        each conjugate type
    * - ``aq_prog_ops``
      - The format and pair checks of the operations of one element word, its
-       dummy targets and its operation sums. One instance checks the header
+       dummy and adjoining targets and its operation sums. One instance checks the header
        and one the extension words
    * - ``aq_prog_branch``
      - The eight pending branches, their landing checks and the check for a
