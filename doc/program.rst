@@ -340,7 +340,8 @@ differ. Two different targets are two different rows of one bank, which
 would need a precharge and an activation between the two commands.
 
 An element is rejected with ``CHK_REGION`` in these cases, because the
-algorithm it belongs to would miss faults on such a region:
+algorithm it belongs to would miss faults or report false ones on such a
+region:
 
 - one of its operations has ``TGT_DUMMY`` and its rows are not exactly 0 to
   ``M - 1``. The dummy word lines are the first and last T-C word lines of
