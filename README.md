@@ -144,9 +144,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The channel protocol model leaves out abort, stop, isolation and a second test, and row commands exist in it only at their handshake, because the full state space already takes about 200 s of its 300 s limit.
 - The word-line sensitive fault rule for the coupled cell holds for the folded layout only, and the detection and fault-class tests use only that layout.
 - March MD2 is written as 66N against the thesis's 70N, because the thesis prints 66 operations per word and no other form of the test.
-- The word-line sensitive test with multiple faults (TLAPNPWSMΔT) needs a region of whole word-line pairs, because its reads of the adjoining word line fall outside a pair that the region cuts. The checker does not check this, and the algorithms document states it as a limit of the program.
-- The resistive-open rule of the checker holds when every zigzag step of a test runs in the same direction. A step that runs down after one that ran up starts on the row where the previous step ended, and the checker does not reject that order.
-- The checker accepts writes to dummy, conjugate and adjoining targets, which can lie outside the region.
+- The checker accepts writes to conjugate targets, which can lie outside the region. Its word-line pair and zigzag direction rules are stricter than the algorithms need: they also reject an element whose selection keeps every adjoining row inside the region, and two resistive-open tests of one program that run in opposite directions.
 - The full 2^32-cycle pause has run through the pause counter alone. Through the whole scheduler the longest pause run is 2^24 cycles.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - Coverage is measured on the small build only.
