@@ -1,0 +1,77 @@
+#!/bin/bash
+# Deliberate test bugs
+set -u
+cd "$(dirname "$0")/../.."
+root=$PWD
+
+# Run every patch in dv/testbugs unless names are given
+if [ $# -gt 0 ]; then
+  names=("$@")
+else
+  names=()
+  for patch in dv/testbugs/*.patch; do
+    names+=("$(basename "$patch" .patch)")
+  done
+fi
+
+# A test whose bug is caught must end with its own FAIL line. An RTL assertion, a build error or
+# the wall-clock time-out of dv/top/run.sh ends the run without one and proves nothing.
+caught=()
+missed=()
+undecided=()
+for name in "${names[@]}"; do
+  patch=dv/testbugs/$name.patch
+  copy=build/testbugs/$name
+  start=$SECONDS
+  if [ ! -f "$patch" ]; then
+    echo "testbugs: $name: $patch is missing"
+    undecided+=("$name")
+    continue
+  fi
+
+  # Copy the repository without its build products
+  echo "testbugs: $name: copying the repository into $copy"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+
+  # Apply the bug to the copy alone
+  echo "testbugs: $name: applying $patch"
+  if ! patch -d "$copy" -p1 --quiet --no-backup-if-mismatch <"$patch"; then
+    echo "testbugs: $name: the patch does not apply"
+    undecided+=("$name")
+    continue
+  fi
+
+  # Build the small top level and run the one test
+  echo "testbugs: $name: building the small build and running $name, log $copy/run.log"
+  (cd "$copy" && BUILDS=small TOP_TESTS=$name BUILD_JOBS=${BUILD_JOBS:-2} TOP_JOBS=1 TOP_OPT=${TOP_OPT:--O0} \
+    dv/top/run.sh) >"$copy/run.log" 2>&1
+  log=$copy/build/top_small/$name.log
+  elapsed=$((SECONDS - start))
+
+  # Decide from the test's own verdict
+  if [ -f "$log" ] && grep -q "^FAIL $name (" "$log"; then
+    echo "testbugs: $name: caught, the test failed as required ($elapsed s)"
+    # Show the test's own failed checks, else the model messages before them
+    if grep -q "^ERROR \[" "$log"; then
+      grep "^ERROR \[" "$log" | head -3 | sed "s/^/testbugs: $name:   /"
+    else
+      grep "^ERROR" "$log" | head -3 | sed "s/^/testbugs: $name:   /"
+    fi
+    caught+=("$name")
+  elif [ -f "$log" ] && grep -q "^1 passed, 0 failed" "$log"; then
+    echo "testbugs: $name: NOT CAUGHT, the test passed with its bug ($elapsed s)"
+    missed+=("$name")
+  else
+    echo "testbugs: $name: no verdict of the test ($elapsed s), see $copy/run.log"
+    grep -hE "%Error|%Fatal|FAILED|error:" "$copy/run.log" "$log" 2>/dev/null | head -5 |
+      sed "s/^/testbugs: $name:   /"
+    undecided+=("$name")
+  fi
+done
+
+echo "testbugs: caught: ${caught[*]:-none}"
+[ ${#missed[@]} -gt 0 ] && echo "testbugs: not caught: ${missed[*]}"
+[ ${#undecided[@]} -gt 0 ] && echo "testbugs: no verdict: ${undecided[*]}"
+[ ${#missed[@]} -eq 0 ] && [ ${#undecided[@]} -eq 0 ]
