@@ -903,6 +903,107 @@ The table is committed before any row runs, a draw only adds rows, and a
 row leaves only if it does not build or its line is gone. Rows M23 to M30
 broke this rule: they were run before the commit that added them.
 
+Deliberate test bugs
+--------------------
+
+A deliberate test bug is a small patch to a copy of the RTL or of the array
+model that removes the one behavior a top-level test checks. It shows that
+the test can fail. The patches are kept in ``dv/testbugs``, one per test and
+named after it, and ``dv/testbugs/run.sh`` runs them. You give it test names,
+or none to run every patch. For each test it copies the repository without
+``build`` into ``build/testbugs/<test>``, applies the patch there, builds the
+small build at ``-O0`` with two C++ jobs and runs that test alone. The
+product files are never patched, and the script is not part of ``make test``
+or CI.
+
+A bug is caught only when the test ends with its own ``FAIL`` line. An RTL
+assertion, a build error or the time-out of ``dv/top/run.sh`` ends the run
+without one, and such a run has no verdict. Where an RTL assertion guards the
+removed behavior, the patch deletes that assertion too, so that the check of
+the test is what fails. Every test in the table passed on the unpatched tree
+(small build at ``-O1``) before its bug was run, and the outcome column gives
+the first check that failed.
+
+.. list-table:: Deliberate test bugs of the top-level tests
+   :header-rows: 1
+   :widths: 16 40 18 26
+
+   * - Test
+     - Bug
+     - File
+     - Outcome
+   * - ``end_then_start``
+     - A test that reaches its end marker closes without the PREA, while an
+       abort or a stop still closes with one. The bank term of
+       ``a_end_precharged`` is dropped
+     - ``rtl/sched/aq_sched.sv``
+     - Caught: ``ch0 banks open at the end of the test: saw 2, expected 0``
+   * - ``abort_then_start``
+     - A test ended by ABORT closes without the PREA. The bank term of
+       ``a_end_precharged`` is dropped
+     - ``rtl/sched/aq_sched.sv``
+     - Caught: ``ch0 banks open at the end of the test: saw 1, expected 0``
+   * - ``isolate_in_flight``
+     - The analyzer is finalized as soon as the channel leaves
+       ``CH_RUNNING``, without waiting for ``o_settled``. The assertions
+       ``a_no_record_after_finalize`` and ``a_no_fail_after_finalize`` are
+       deleted
+     - ``rtl/chan/aq_chan.sv``, ``rtl/ra/aq_ra.sv``
+     - Not caught
+   * - ``timeout_then_start``
+     - After a read-timeout or tag error the comparator reports settled at
+       once, without the ``rd_timeout`` + 1 quiet cycles
+     - ``rtl/cmp/aq_cmp.sv``
+     - Caught: ``returns of the first test still owed at the new start: saw
+       34, expected 0``
+   * - ``spare_crossing``
+     - The array model serves a word of a repaired row from the spare row
+       even when its column is repaired too, so the crossing cell is never
+       used
+     - ``dv/tb/aq_array_model.sv``
+     - Caught: ``ch1 bank 1: word at row 5 column 3 does not fail``
+   * - ``lockstep_refresh``
+     - Refresh is requested only while the scheduler window holds an
+       operation, so a channel that waits for the lockstep enable with an
+       empty window misses its refresh
+     - ``rtl/sched/aq_sched.sv``
+     - Caught: ``ch1: 1 array port rule violations`` (refresh late)
+   * - ``pause_twice``
+     - A pause at the head of the window goes ahead of a refresh that is
+       due, so the refresh owed after a pause waits until after the next
+       pause
+     - ``rtl/sched/aq_sched.sv``
+     - Caught: ``ch0: 1 operation stream mismatches`` (PREA before the owed
+       REF)
+   * - ``abort_in_pause``
+     - An ABORT no longer ends a pause, which runs its full length
+     - ``rtl/sched/aq_sched.sv``
+     - Caught: ``no idle end within 20000 cycles``
+   * - ``fuse_damaged_upper``
+     - A fuse word with the valid bit set loads as a record whatever is
+       blown above the record, so bits 19 and 31 no longer mark it damaged.
+       The assertion ``a_loaded_word_blank_above`` is deleted
+     - ``rtl/repair/aq_repair.sv``
+     - Caught: ``ch0 bank 1 spare 0 REP_REC_DATA: saw 262150, expected
+       524288``
+   * - ``fuse_load_mismatch``
+     - The chain read-back is not compared during the fuse load after
+       reset. Soft repair still compares it
+     - ``rtl/repair/aq_repair.sv``
+     - Caught: ``REP_STATUS.ERR of the fuse load: saw 0, expected 5``
+   * - ``discarded_reads``
+     - CH_DISCARDED leaves out the words in classing at the error
+     - ``rtl/cmp/aq_cmp.sv``
+     - Caught: ``ch0 CH_DISCARDED: saw 16, expected 28``
+
+``isolate_in_flight`` is a weak test for the finalization rule. Every read
+of the hung channel fails, so a fail record reaches the analyzer in nearly
+every cycle until the last read in flight has returned. The analyzer's drain
+after the finalization waits for an empty FIFO and therefore outlasts those
+records, and the early finalization goes unseen. To catch it, a test needs
+reads in flight that fail after a quiet spell in which the analyzer FIFO has
+emptied.
+
 Not yet covered
 ---------------
 
