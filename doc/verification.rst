@@ -407,6 +407,19 @@ Tests
        at the least accepted value ends with exact results and a column
        command between every two REFs
      - Refresh-interval check, progress under refresh
+   * - ``region_dummy_rows``, ``region_zigzag_pairs``
+     - The bit-line influence test over rows 2 to M - 1 and the
+       resistive-open test over rows 0 to M - 2 are refused with
+       ``CHK_REGION`` at the last word of the first element with a dummy
+       target and at pc 2, as the reference model predicts, and no command
+       reaches the array
+     - Region rules of the checker
+   * - ``region_zigzag_odd_start``
+     - The resistive-open test over rows 1 to M - 2 of the folded array,
+       with one weak cell a channel in the last or the second-last column of
+       the first or the third row of the region, ends with 5N operations and
+       every weak cell failing
+     - Region rules of the checker
    * - ``pause_refresh``
      - Pauses of 700 and 1 cycles at tREFI 200 with re-read count 3, each
        right after a failing read, so the re-reads must finish before the
@@ -803,12 +816,12 @@ with and without the wrapper.
 
 Exclusions are listed in ``dv/cov/exclusions.tsv`` with their reason, as a
 file pattern and the text of the excluded lines. The simulation models of
-the memory macros are excluded. Four files are listed with ``no points``
+the memory macros are excluded. Three files are listed with ``no points``
 because Verilator places no line or branch point in them: ``aq_top`` and
 ``aq_access`` hold only instances, concurrent assertions and one continuous
-assignment, ``aq_ram_1rw`` only the instance of the tiling it selects, and
-``aq_clock_gate`` is instantiated by no unit of either build. The report
-fails if such a file gets a point, so the row must go when code is added.
+assignment, and ``aq_ram_1rw`` only the instance of the tiling it selects.
+The report fails if such a file gets a point, so the row must go when code
+is added.
 
 The cover points of the test plan are covergroups in modules of their own,
 each bound into one unit and observing only its ports and named signals.
