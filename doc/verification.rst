@@ -935,7 +935,11 @@ without one, and such a run has no verdict. Where an RTL assertion guards the
 removed behavior, the patch deletes that assertion too, so that the check of
 the test is what fails. Every test in the table passed on the unpatched tree
 (small build at ``-O1``) before its bug was run, and the outcome column gives
-the first check that failed.
+the first check that failed. The rows from ``end_then_start`` to
+``discarded_reads`` other than the two fuse tests were run before the split
+of the repair unit and the region rules were merged, and their patches apply
+unchanged after it. The fuse patches were moved to the split files and run
+again, with the same outcome.
 
 .. list-table:: Deliberate test bugs of the top-level tests
    :header-rows: 1
@@ -996,7 +1000,7 @@ the first check that failed.
      - A fuse word with the valid bit set loads as a record whatever is
        blown above the record, so bits 19 and 31 no longer mark it damaged.
        The assertion ``a_loaded_word_blank_above`` is deleted
-     - ``rtl/repair/aq_repair.sv``
+     - ``rtl/repair/aq_repair_fuse.sv``
      - Caught: ``ch0 bank 1 spare 0 REP_REC_DATA: saw 262150, expected
        524288``
    * - ``fuse_load_mismatch``
@@ -1008,6 +1012,21 @@ the first check that failed.
      - CH_DISCARDED leaves out the words in classing at the error
      - ``rtl/cmp/aq_cmp.sv``
      - Caught: ``ch0 CH_DISCARDED: saw 16, expected 28``
+   * - ``region_dummy_rows``
+     - The checker no longer refuses dummy reads over rows other than 0 to
+       M - 1
+     - ``rtl/prog/aq_prog_check.sv``
+     - Caught: ``STATUS 00000006, expected CHECK_FAIL alone``
+   * - ``region_zigzag_pairs``
+     - The checker no longer refuses a resistive-open zigzag over an odd
+       number of rows
+     - ``rtl/prog/aq_prog_check.sv``
+     - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``
+   * - ``region_zigzag_odd_start``
+     - The checker refuses a resistive-open zigzag whose first row is odd,
+       because it takes the parity of ``row_lo`` instead of the row count
+     - ``rtl/prog/aq_prog_check.sv``
+     - Caught: ``TEST_DONE not set, STATUS 00000010``
 
 ``isolate_in_flight`` is a weak test for the finalization rule. Every read
 of the hung channel fails, so a fail record reaches the analyzer in nearly
