@@ -1029,12 +1029,13 @@ again, with the same outcome.
      - Caught: ``TEST_DONE not set, STATUS 00000010``
 
 ``isolate_in_flight`` is a weak test for the finalization rule. Every read
-of the hung channel fails, so a fail record reaches the analyzer in nearly
-every cycle until the last read in flight has returned. The analyzer's drain
-after the finalization waits for an empty FIFO and therefore outlasts those
-records, and the early finalization goes unseen. To catch it, a test needs
-reads in flight that fail after a quiet spell in which the analyzer FIFO has
-emptied.
+of the hung channel fails, so the analyzer FIFO is still full when the early
+finalization comes. In a run of the patched tree with a probe in the
+analyzer, the 17 records that followed the finalization arrived one a cycle
+while the analyzer drained its FIFO, and the drain ended about 60 cycles
+after the last of them, so every record was still analyzed. To catch the
+bug, a test needs reads in flight that fail after a spell without fails in
+which the analyzer FIFO has emptied.
 
 Not yet covered
 ---------------
