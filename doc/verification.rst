@@ -1031,11 +1031,11 @@ again, with the same outcome.
 ``isolate_in_flight`` is a weak test for the finalization rule. Every read
 of the hung channel fails, so the analyzer FIFO is still full when the early
 finalization comes. In a run of the patched tree with a probe in the
-analyzer, the 17 records from the cycle of the finalization on arrived one a cycle
-while the analyzer drained its FIFO, and the drain ended about 60 cycles
-after the last of them, so every record was still analyzed. To catch the
-bug, a test needs reads in flight that fail after a spell without fails in
-which the analyzer FIFO has emptied.
+analyzer, the 17 records from the cycle of the finalization on arrived one a
+cycle while the analyzer drained its FIFO, and the drain ended about 60
+cycles after the last of them, so every record was still analyzed. To catch
+the bug, a test needs reads in flight that fail after a spell without fails
+in which the analyzer FIFO has emptied.
 
 Not yet covered
 ---------------
