@@ -1029,8 +1029,8 @@ again, with the same outcome.
      - Caught: ``TEST_DONE not set, STATUS 00000010``
 
 ``isolate_in_flight`` is a weak test for the finalization rule. Every read
-of the hung channel fails, so the analyzer FIFO is still full when the early
-finalization comes. In a run of the patched tree with a probe in the
+of the hung channel fails, so the analyzer FIFO still holds records when the
+early finalization comes. In a run of the patched tree with a probe in the
 analyzer, the 17 records from the cycle of the finalization on arrived one a
 cycle while the analyzer drained its FIFO, and the drain ended about 60
 cycles after the last of them, so every record was still analyzed. To catch
