@@ -14,8 +14,9 @@ else
   done
 fi
 
-# A test whose bug is caught must end with its own FAIL line. An RTL assertion, a build error or
-# the wall-clock time-out of dv/top/run.sh ends the run without one and proves nothing.
+# A test whose bug is caught must end with its own FAIL line, or a bench with a result line that
+# counts failed tests. An RTL assertion, a build error or a wall-clock time-out ends the run
+# without one and proves nothing.
 caught=()
 missed=()
 undecided=()
@@ -43,24 +44,37 @@ for name in "${names[@]}"; do
     continue
   fi
 
-  # Build the small top level and run the one test
-  echo "testbugs: $name: building the small build and running $name, log $copy/run.log"
-  (cd "$copy" && BUILDS=small TOP_TESTS=$name BUILD_JOBS=${BUILD_JOBS:-2} TOP_JOBS=1 TOP_OPT=${TOP_OPT:--O0} \
-    dv/top/run.sh) >"$copy/run.log" 2>&1
-  log=$copy/build/top_small/$name.log
+  # Run a unit bench (unit_<bench>) in its small build, or one top-level test
+  if [[ $name == unit_* ]]; then
+    bench=${name#unit_}
+    echo "testbugs: $name: building and running the $bench bench, log $copy/run.log"
+    (cd "$copy" && BUILDS=small "dv/unit/$bench/run.sh") >"$copy/run.log" 2>&1
+    log=$copy/run.log
+    failed_line="^[0-9]+ passed, [1-9][0-9]* failed"
+    passed_line="^[0-9]+ passed, 0 failed"
+    error_line="^ *FAIL"
+  else
+    echo "testbugs: $name: building the small build and running $name, log $copy/run.log"
+    (cd "$copy" && BUILDS=small TOP_TESTS=$name BUILD_JOBS=${BUILD_JOBS:-2} TOP_JOBS=1 \
+      TOP_OPT=${TOP_OPT:--O0} dv/top/run.sh) >"$copy/run.log" 2>&1
+    log=$copy/build/top_small/$name.log
+    failed_line="^FAIL $name \("
+    passed_line="^1 passed, 0 failed"
+    error_line="^ERROR \["
+  fi
   elapsed=$((SECONDS - start))
 
   # Decide from the test's own verdict
-  if [ -f "$log" ] && grep -q "^FAIL $name (" "$log"; then
+  if [ -f "$log" ] && grep -qE "$failed_line" "$log"; then
     echo "testbugs: $name: caught, the test failed as required ($elapsed s)"
     # Show the test's own failed checks, else the model messages before them
-    if grep -q "^ERROR \[" "$log"; then
-      grep "^ERROR \[" "$log" | head -3 | sed "s/^/testbugs: $name:   /"
+    if grep -qE "$error_line" "$log"; then
+      grep -E "$error_line" "$log" | head -3 | sed "s/^/testbugs: $name:   /"
     else
       grep "^ERROR" "$log" | head -3 | sed "s/^/testbugs: $name:   /"
     fi
     caught+=("$name")
-  elif [ -f "$log" ] && grep -q "^1 passed, 0 failed" "$log"; then
+  elif [ -f "$log" ] && grep -qE "$passed_line" "$log"; then
     echo "testbugs: $name: NOT CAUGHT, the test passed with its bug ($elapsed s)"
     missed+=("$name")
   else
