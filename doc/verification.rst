@@ -920,16 +920,19 @@ Deliberate test bugs
 --------------------
 
 A deliberate test bug is a small patch to a copy of the RTL or of the array
-model that removes the one behavior a top-level test checks. It shows that
+model that removes the one behavior a test checks. It shows that
 the test can fail. The patches are kept in ``dv/testbugs``, one per test and
 named after it, and ``dv/testbugs/run.sh`` runs them. You give it test names,
 or none to run every patch. For each test it copies the repository without
 ``build`` into ``build/testbugs/<test>``, applies the patch there, builds the
-small build at ``-O0`` with two C++ jobs and runs that test alone. The
+small build at ``-O0`` with two C++ jobs and runs that test alone. A unit
+bench is named ``unit_<bench>`` and runs through its own script in the small
+build. The
 product files are never patched, and the script is not part of ``make test``
 or CI.
 
-A bug is caught only when the test ends with its own ``FAIL`` line. An RTL
+A bug is caught only when the test ends with its own ``FAIL`` line, or the
+bench with a result line that counts failed tests. An RTL
 assertion, a build error or the time-out of ``dv/top/run.sh`` ends the run
 without one, and such a run has no verdict. Where an RTL assertion guards the
 removed behavior, the patch deletes that assertion too, so that the check of
@@ -941,7 +944,7 @@ of the repair unit and the region rules were merged, and their patches apply
 unchanged after it. The fuse patches were moved to the split files and run
 again, with the same outcome.
 
-.. list-table:: Deliberate test bugs of the top-level tests
+.. list-table:: Deliberate test bugs and their outcomes
    :header-rows: 1
    :widths: 16 40 18 26
 
@@ -1012,6 +1015,12 @@ again, with the same outcome.
      - CH_DISCARDED leaves out the words in classing at the error
      - ``rtl/cmp/aq_cmp.sv``
      - Caught: ``ch0 CH_DISCARDED: saw 16, expected 28``
+   * - ``unit_chan`` (channel engine bench)
+     - The patch of ``isolate_in_flight``
+     - ``rtl/chan/aq_chan.sv``, ``rtl/ra/aq_ra.sv``
+     - Caught: ``finalized 58 cycles after the last RD or return, timeout
+       60`` (read timeout) and ``finalized with reads at the array``
+       (isolation)
    * - ``region_dummy_rows``
      - The checker no longer refuses dummy reads over rows other than 0 to
        M - 1
