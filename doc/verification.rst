@@ -920,29 +920,34 @@ Deliberate test bugs
 --------------------
 
 A deliberate test bug is a small patch to a copy of the RTL or of the array
-model that removes the one behavior a test checks. It shows that
-the test can fail. The patches are kept in ``dv/testbugs``, one per test and
-named after it, and ``dv/testbugs/run.sh`` runs them. You give it test names,
-or none to run every patch. For each test it copies the repository without
-``build`` into ``build/testbugs/<test>``, applies the patch there, builds the
-small build at ``-O0`` with two C++ jobs and runs that test alone. A unit
-bench is named ``unit_<bench>`` and runs through its own script in the small
-build. The
-product files are never patched, and the script is not part of ``make test``
-or CI.
+model that removes the one behavior a test checks. It shows that the test
+can fail. The patches are kept in ``dv/testbugs``, one per test and named
+after it, and ``dv/testbugs/run.sh`` runs them. You give it test names, or
+none to run every patch. For each test it copies the repository without
+``build`` into ``build/testbugs/<test>``, applies the patch there, builds
+the small build at ``-O0`` with two C++ jobs and runs that test alone. A
+unit bench is named ``unit_<bench>`` and runs through its own script in the
+small build. The product files are never patched, and the script is not part
+of ``make test`` or CI.
 
 A bug is caught only when the test ends with its own ``FAIL`` line, or the
-bench with a result line that counts failed tests. An RTL
-assertion, a build error or the time-out of ``dv/top/run.sh`` ends the run
-without one, and such a run has no verdict. Where an RTL assertion guards the
-removed behavior, the patch deletes that assertion too, so that the check of
-the test is what fails. Every test in the table passed on the unpatched tree
-(small build at ``-O1``) before its bug was run, and the outcome column gives
-the first check that failed. The rows from ``end_then_start`` to
-``discarded_reads`` other than the two fuse tests were run before the split
-of the repair unit and the region rules were merged, and their patches apply
-unchanged after it. The fuse patches were moved to the split files and run
-again, with the same outcome.
+bench with a result line that counts failed tests. An RTL assertion, a build
+error or the time-out of ``dv/top/run.sh`` ends the run without one, and such
+a run has no verdict. Where an RTL assertion guards the removed behavior, the
+patch deletes that assertion too, so that the check of the test is what
+fails. Every test in the table passed on the unpatched tree before its bug
+was run, and the outcome column gives the first check that failed.
+
+The patches ran on three states of the repository. The rows from
+``end_then_start`` to ``discarded_reads`` ran before the split of the repair
+unit and the region rules were merged. The two fuse patches were then moved
+to the split files and run again with the same outcome, and the region rows
+ran on that state. The channel engine bench ran after the tag generation was
+merged. The top-level testbench does not carry the 11-bit port tags of that
+merge yet, and ``march_one`` and ``discarded_reads`` fail on it unpatched
+with tag mismatches, so the discarded-read patch, which had to move to
+``rtl/cmp/aq_cmp_credit.sv``, has run only in its earlier form in
+``rtl/cmp/aq_cmp.sv``. The other patches apply to that state unchanged.
 
 .. list-table:: Deliberate test bugs and their outcomes
    :header-rows: 1
@@ -1013,7 +1018,7 @@ again, with the same outcome.
      - Caught: ``REP_STATUS.ERR of the fuse load: saw 0, expected 5``
    * - ``discarded_reads``
      - CH_DISCARDED leaves out the words in classing at the error
-     - ``rtl/cmp/aq_cmp.sv``
+     - ``rtl/cmp/aq_cmp_credit.sv``
      - Caught: ``ch0 CH_DISCARDED: saw 16, expected 28``
    * - ``unit_chan`` (channel engine bench)
      - The patch of ``isolate_in_flight``
