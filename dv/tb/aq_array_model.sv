@@ -21,12 +21,12 @@ module aq_array_model
     input  logic     [BANK_W-1:0] i_col_bank,
     input  logic     [ COL_W-1:0] i_col_addr,
     input  logic     [DATA_W-1:0] i_col_wdata,
-    input  logic     [ TAG_W-1:0] i_col_tag,
+    input  logic     [PORT_TAG_W-1:0] i_col_tag,
     input  logic                  i_col_pair,
     output logic                  o_rd_valid,
     output logic     [DATA_W-1:0] o_rd_data,
     output logic     [ PAR_W-1:0] o_rd_par,
-    output logic     [ TAG_W-1:0] o_rd_tag
+    output logic     [PORT_TAG_W-1:0] o_rd_tag
 );
 
   localparam longint NEVER = -64'sd1_000_000_000;
@@ -54,6 +54,7 @@ module aq_array_model
   int drop_reads[$];
   int parity_reads[$];
   int tag_reads[$];
+  int generation_reads[$];
   int late_reads[int];
   longint spurious_cycles[$];
   int hang_returns_from = -1;
@@ -61,6 +62,13 @@ module aq_array_model
   longint hang_col_from = -1;
   int break_pairs = 0;
   bit storm = 0;
+
+  // Refused column run
+  // From block_col_from on, the column lane is not ready until a column command is presented
+  // (block_run_first) and then for block_col_cycles cycles in all, or for good with -1.
+  longint block_col_from = -1;
+  int block_col_cycles = -1;
+  longint block_run_first = -1;
 
   // Results seen at the port
   longint cycle = 0;
@@ -79,6 +87,7 @@ module aq_array_model
   longint unsigned broken_pairs = 0;
   longint first_command = -1;
   longint last_command = -1;
+  longint last_column = -1;
   longint last_prea = -1;
   longint longest_idle_after_prea = 0;
   bit act_in_idle_window = 0;
@@ -104,9 +113,17 @@ module aq_array_model
   // Refresh progress
   longint unsigned columns_since_ref = 0;
   longint idle_refresh_interval = -1;
+  longint unsigned idle_interval_stalls = 0;
   bit lockstep_wait = 0;
-  bit lockstep_wait_in_interval = 0;
-  longint unsigned lockstep_exempt = 0;
+  longint unsigned stalls_before_due = 0;
+  longint unsigned intervals_checked = 0;
+  longint unsigned intervals_stalled = 0;
+
+  // Start gap, counted from the last handshake on either lane or the last cycle in reset
+  longint last_handshake = NEVER;
+  longint last_reset = NEVER;
+  longint gap_base = -1;
+  longint gap_earliest = -1;
 
   // Blocked runs and the last presented command, for the isolation cycle
   longint blocked_run_start = -1;
@@ -118,9 +135,18 @@ module aq_array_model
   bit prea_owed = 0;
   bit test_commands_seen = 0;
 
-  // Tags
+  // Tags, the issue number under the test generation (starts since reset, modulo 16)
   int unsigned rd_issued = 0;
+  int unsigned generation = 0;
   int unsigned reset_cycles = 0;
+
+  // Stale returns
+  // The returns of the reads in stale_reads are held past the end of their test and delivered in
+  // the next one while a read with the same issue number is outstanding there.
+  int stale_reads[$];
+  longint unsigned stale_returns = 0;
+  longint stale_delivered_at = -1;
+  longint stale_match_issued_at = -1;
 
   // Pair tracking
   bit pair_open = 0;
@@ -131,10 +157,13 @@ module aq_array_model
     longint due;
     logic [DATA_W-1:0] data;
     logic [PAR_W-1:0] par;
-    logic [TAG_W-1:0] tag;
+    logic [PORT_TAG_W-1:0] tag;
     bit drop;
+    bit stale;
+    longint issued;
   } rd_return_t;
   rd_return_t return_queue[$];
+  rd_return_t held_returns[$];
 
   // Log of every RD handshake and every return, read by the scoreboard
   typedef struct {
@@ -142,7 +171,7 @@ module aq_array_model
     int bank;
     int row;
     int col;
-    logic [TAG_W-1:0] tag;
+    logic [PORT_TAG_W-1:0] tag;
     logic [DATA_W-1:0] data;
     logic [PAR_W-1:0] par;
     bit reread;
@@ -234,13 +263,18 @@ module aq_array_model
     drop_reads.delete();
     parity_reads.delete();
     tag_reads.delete();
+    generation_reads.delete();
     late_reads.delete();
     spurious_cycles.delete();
+    stale_reads.delete();
     hang_returns_from = -1;
     hang_row_from = -1;
     hang_col_from = -1;
     break_pairs = 0;
     storm = 0;
+    block_col_from = -1;
+    block_col_cycles = -1;
+    block_run_first = -1;
   endfunction
 
   function automatic longint unsigned commands();
@@ -251,10 +285,11 @@ module aq_array_model
     return reads + writes;
   endfunction
 
-  // Call just before writing START
+  // Call just before writing START, with launched set when the channel will be started
   // The bank state, its timers and the returns still owed are kept, because the array does not
   // see the start: an ACT to a bank left open by the last test is a violation.
-  function automatic void start_test();
+  function automatic void start_test(bit launched = 1);
+    if (launched) generation = (generation + 1) % (1 << GEN_W);
     rd_issued = 0;
     errors = 0;
     started = 1;
@@ -265,8 +300,11 @@ module aq_array_model
     first_ref_of_test = 1;
     columns_since_ref = 0;
     idle_refresh_interval = -1;
-    lockstep_wait_in_interval = 0;
-    lockstep_exempt = 0;
+    stalls_before_due = 0;
+    intervals_checked = 0;
+    intervals_stalled = 0;
+    gap_base = -1;
+    gap_earliest = -1;
     prea_owed = !prea_since_reset || open_banks() != 0;
     test_commands_seen = 0;
     rd_log.delete();
@@ -281,10 +319,12 @@ module aq_array_model
     late_returns = 0;
     spurious_returns = 0;
     dropped_returns = 0;
+    stale_returns = 0;
     pairs = 0;
     broken_pairs = 0;
     first_command = -1;
     last_command = -1;
+    last_column = -1;
     longest_idle_after_prea = 0;
   endfunction
 
@@ -294,10 +334,25 @@ module aq_array_model
     return count;
   endfunction
 
-  // The first command of a test that owes a PREA must be that PREA
+  // Largest of the five distances, the start gap that the first command of a test must wait
+  function automatic int unsigned start_gap_need();
+    int unsigned need = effective(t_rcd);
+    if (effective(t_rp) > need) need = effective(t_rp);
+    if (effective(t_ras) > need) need = effective(t_ras);
+    if (effective(t_wr) > need) need = effective(t_wr);
+    if (effective(t_rfc) > need) need = effective(t_rfc);
+    return need;
+  endfunction
+
+  // The first command of a test keeps the start gap, and if the test owes a PREA it is that PREA
   task automatic check_opening(bit row_fire, bit col_fire);
     if (!started || test_commands_seen || !(row_fire || col_fire)) return;
     test_commands_seen = 1;
+    gap_base = (last_handshake > last_reset) ? last_handshake : last_reset;
+    gap_earliest = gap_base + start_gap_need();
+    if (cycle < gap_earliest)
+      violation($sformatf("first command of the test %0d cycles after cycle %0d, start gap %0d",
+                          cycle - gap_base, gap_base, start_gap_need()));
     if (prea_owed && (col_fire || i_row_cmd != ROW_PREA))
       violation($sformatf("test begins with %s, but %s", col_fire ? "a column command" :
                           i_row_cmd.name(), prea_since_reset ? "a bank is open" :
@@ -725,6 +780,19 @@ module aq_array_model
     return memory.num();
   endfunction
 
+  function automatic logic [PORT_TAG_W-1:0] current_tag(int unsigned issue);
+    return {GEN_W'(generation), TAG_W'(issue)};
+  endfunction
+
+  // Position of the outstanding read of the current test that a held return can shadow
+  function automatic int stale_match(logic [PORT_TAG_W-1:0] tag);
+    if (tag[PORT_TAG_W-1:TAG_W] == GEN_W'(generation)) return -1;
+    foreach (return_queue[i])
+      if (!return_queue[i].drop && !return_queue[i].stale && return_queue[i].tag == current_tag(tag[TAG_W-1:0]))
+        return i;
+    return -1;
+  endfunction
+
   function automatic bit in_list(ref int list[$], input int value);
     foreach (list[i]) if (list[i] == value) return 1;
     return 0;
@@ -807,17 +875,34 @@ module aq_array_model
                 "refresh early: REF %0d cycles after the last, tREFI %0d", interval, t_refi));
   endtask
 
-  // An accepted tREFI leaves room for an ACT and its column commands after every tRFC, so two
-  // REFs with no column command between them, while operations remain, break that guarantee. An
-  // interval that has a pause, a refused command or a cycle of waiting for the lockstep enable is
-  // exempt, because each of these can leave the operation FIFO empty for the whole interval.
+  // Room that an interval leaves for stalls before its first column command must be late
+  // An accepted tREFI leaves tREFI - tRFC cycles after the REF's tRFC for an ACT, tRCD and the
+  // column command. Each cycle of waiting for the lockstep enable withholds one operation and
+  // each refused command holds its lane for one cycle, so the column command may slip by one
+  // cycle for each. PROGRESS_LATENCY covers the path from the enable to a presented ACT (enable
+  // register, sequencer output, data generator, FIFO head, scheduler decision and lane register).
+  localparam int PROGRESS_LATENCY = 8;
+
+  function automatic longint progress_room();
+    return longint'(t_refi) - effective(t_rfc) - effective(t_rcd) - PROGRESS_LATENCY;
+  endfunction
+
+  // Two REFs with no column command between them, while operations remain, break that guarantee
+  // unless the stalls before the refresh fell due used up the room. An interval with a pause is
+  // left out, because a pause suppresses refresh and issues nothing.
   task automatic check_refresh_progress();
-    if (!first_ref_of_test && columns_since_ref == 0 && !pause_in_interval &&
-        blocked_in_interval == 0 && idle_refresh_interval < 0) begin
-      if (lockstep_wait_in_interval) lockstep_exempt++;
-      else idle_refresh_interval = cycle;
+    if (!first_ref_of_test && !pause_in_interval) begin
+      intervals_checked++;
+      if (columns_since_ref == 0) begin
+        if (longint'(stalls_before_due) >= progress_room()) intervals_stalled++;
+        else if (idle_refresh_interval < 0) begin
+          idle_refresh_interval = cycle;
+          idle_interval_stalls  = stalls_before_due;
+        end
+      end
     end
     columns_since_ref = 0;
+    stalls_before_due = 0;
   endtask
 
   // Soft repair
@@ -904,8 +989,11 @@ module aq_array_model
 
       // The array keeps its open rows through the engine's reset
       prea_since_reset = 0;
+      last_reset = cycle;
+      generation = 0;
       pair_open = 0;
       return_queue.delete();
+      held_returns.delete();
       o_row_ready <= 0;
       o_col_ready <= 0;
       o_rd_valid  <= 0;
@@ -921,7 +1009,9 @@ module aq_array_model
       // Refresh bookkeeping
       if (started && (i_row_valid && !o_row_ready || i_col_valid && !o_col_ready))
         blocked_in_interval++;
-      if (started && lockstep_wait) lockstep_wait_in_interval = 1;
+      if (started && refresh_base >= 0 && cycle < refresh_base + longint'(t_refi) &&
+          (lockstep_wait || i_row_valid && !o_row_ready || i_col_valid && !o_col_ready))
+        stalls_before_due++;
 
       // Blocked runs
       if (i_row_valid && !o_row_ready || i_col_valid && !o_col_ready) begin
@@ -940,6 +1030,7 @@ module aq_array_model
       if (col_fire || row_fire) begin
         if (first_command < 0) first_command = cycle;
         last_command = cycle;
+        last_handshake = cycle;
         if (started && refresh_base < 0) refresh_base = cycle;
       end
 
@@ -947,9 +1038,11 @@ module aq_array_model
       if (col_fire) begin
         check_column(row_fire);
         columns_since_ref++;
+        last_column = cycle;
         if (idle_refresh_interval >= 0) begin
-          violation($sformatf("no column command between the REF at cycle %0d and the one before",
-                              idle_refresh_interval));
+          violation($sformatf(
+                    "no column command between the REF at cycle %0d and the one before, %0d stall cycles, room %0d",
+                    idle_refresh_interval, idle_interval_stalls, progress_room()));
           idle_refresh_interval = -1;
         end
         if (t_refi != 0 && refresh_base >= 0 && !pause_in_interval && !refresh_overdue_flagged &&
@@ -971,14 +1064,20 @@ module aq_array_model
         end else begin
           rd_return_t  entry;
           port_event_t event_entry;
-          if (i_col_tag != TAG_W'(rd_issued))
-            violation($sformatf("RD tag %0d, expected %0d", i_col_tag, TAG_W'(rd_issued)));
+          if (i_col_tag != current_tag(rd_issued))
+            violation($sformatf("RD tag %0d:%0d, expected %0d:%0d", i_col_tag[PORT_TAG_W-1:TAG_W],
+                                i_col_tag[TAG_W-1:0], generation, TAG_W'(rd_issued)));
           entry.data = column_read(int'(i_col_bank), bank_row[int'(i_col_bank)], int'(i_col_addr));
           if (storm) entry.data = ~entry.data;
           entry.par = byte_parity(entry.data);
           if (in_list(parity_reads, int'(rd_issued))) entry.par[0] = !entry.par[0];
           entry.tag = i_col_tag;
-          if (in_list(tag_reads, int'(rd_issued))) entry.tag = entry.tag + 7'd1;
+
+          // Corrupt the issue number (bits 6 to 0) or the generation (bit 7) of the returned tag
+          if (in_list(tag_reads, int'(rd_issued))) entry.tag[TAG_W-1:0] = entry.tag[TAG_W-1:0] + 1;
+          if (in_list(generation_reads, int'(rd_issued))) entry.tag[TAG_W] = !entry.tag[TAG_W];
+          entry.stale = in_list(stale_reads, int'(rd_issued));
+          entry.issued = cycle;
           entry.nominal = cycle + rd_latency;
           entry.due = entry.nominal;
           if (late_reads.exists(int'(rd_issued))) entry.due += late_reads[int'(rd_issued)];
@@ -1034,7 +1133,6 @@ module aq_array_model
             refresh_all();
             refresh_base = cycle;
             blocked_in_interval = 0;
-            lockstep_wait_in_interval = 0;
             pause_in_interval = 0;
             refresh_overdue_flagged = 0;
             first_ref_of_test = 0;
@@ -1057,6 +1155,14 @@ module aq_array_model
         end
         if (hang_row_from >= 0 && cycle + 1 >= hang_row_from) row_ready = 0;
         if (hang_col_from >= 0 && cycle + 1 >= hang_col_from) col_ready = 0;
+        if (block_col_from >= 0 && cycle + 1 >= block_col_from) begin
+          if (block_run_first < 0 && cycle >= block_col_from && i_col_valid && !o_col_ready)
+            block_run_first = cycle;
+          if (block_run_first < 0 || block_col_cycles < 0 ||
+              cycle + 1 < block_run_first + block_col_cycles)
+            col_ready = 0;
+          else block_col_from = -1;
+        end
         o_row_ready <= row_ready;
         o_col_ready <= col_ready;
       end
@@ -1064,12 +1170,46 @@ module aq_array_model
       // Return for the next cycle
       begin
         bit sent;
+        int match;
         sent = 0;
-        while (return_queue.size() > 0 && return_queue[0].drop && return_queue[0].due <= cycle + 1) begin
-          void'(return_queue.pop_front());
-          dropped_returns++;
+        while (return_queue.size() > 0 && (return_queue[0].drop || return_queue[0].stale) &&
+               return_queue[0].due <= cycle + 1) begin
+          rd_return_t entry;
+          entry = return_queue.pop_front();
+          if (entry.stale) held_returns.push_back(entry);
+          else dropped_returns++;
         end
-        if (return_queue.size() > 0 && return_queue[0].due <= cycle + 1) begin
+
+        // A held return goes out as soon as a read of a later test with the same issue bits is
+        // outstanding, ahead of that read's own return
+        match = held_returns.size() > 0 ? stale_match(held_returns[0].tag) : -1;
+        if (match >= 0 && (return_queue[match].due <= cycle + 1 || !(return_queue.size() > 0 &&
+                                                                     return_queue[0].due <= cycle + 1))) begin
+          rd_return_t  entry;
+          port_event_t event_entry;
+          entry = held_returns.pop_front();
+          o_rd_valid <= 1;
+          o_rd_data  <= entry.data;
+          o_rd_par   <= entry.par;
+          o_rd_tag   <= entry.tag;
+          stale_returns++;
+          stale_delivered_at = cycle + 1;
+          stale_match_issued_at = return_queue[match].issued;
+          if (keep_log) begin
+            event_entry = '{
+                cycle: cycle + 1,
+                bank: -2,
+                row: 0,
+                col: 0,
+                tag: entry.tag,
+                data: entry.data,
+                par: entry.par,
+                reread: 0
+            };
+            return_log.push_back(event_entry);
+          end
+          sent = 1;
+        end else if (return_queue.size() > 0 && return_queue[0].due <= cycle + 1) begin
           rd_return_t  entry;
           port_event_t event_entry;
           entry = return_queue.pop_front();
@@ -1099,7 +1239,7 @@ module aq_array_model
           o_rd_valid <= 1;
           o_rd_data  <= '1;
           o_rd_par   <= byte_parity('1);
-          o_rd_tag   <= TAG_W'(rd_issued + 64);
+          o_rd_tag   <= current_tag(rd_issued + 64);
           spurious_returns++;
           if (keep_log) begin
             event_entry = '{
@@ -1107,7 +1247,7 @@ module aq_array_model
                 bank: -1,
                 row: 0,
                 col: 0,
-                tag: TAG_W'(rd_issued + 64),
+                tag: current_tag(rd_issued + 64),
                 data: '1,
                 par: byte_parity('1),
                 reread: 0

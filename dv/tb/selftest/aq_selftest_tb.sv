@@ -60,11 +60,11 @@ module aq_selftest_tb;
   logic [BANK_W-1:0] col_bank = '0;
   logic [COL_W-1:0] col_addr = '0;
   logic [DATA_W-1:0] col_wdata = '0;
-  logic [TAG_W-1:0] col_tag = '0;
+  logic [PORT_TAG_W-1:0] col_tag = '0;
   logic rd_valid;
   logic [DATA_W-1:0] rd_data;
   logic [PAR_W-1:0] rd_par;
-  logic [TAG_W-1:0] rd_tag;
+  logic [PORT_TAG_W-1:0] rd_tag;
 
   aq_array_model #(
       .CHANNEL(0)
@@ -156,7 +156,7 @@ module aq_selftest_tb;
     col_addr  = COL_W'(col);
     col_wdata = data;
     col_pair  = pair;
-    col_tag   = TAG_W'(drv_tag);
+    col_tag   = {GEN_W'(array.generation), TAG_W'(drv_tag)};
     do tick(); while (!col_taken);
     col_valid = 0;
     col_pair  = 0;
@@ -193,11 +193,13 @@ module aq_selftest_tb;
     drv_tag  = 0;
   endtask
 
-  // Open a run with a PREA once tRAS, tWR and tRFC allow
+  // Open a run with a PREA once tRAS, tWR, tRFC and the start gap allow
   // The array keeps its banks across runs, so a run that follows an open bank, or the reset,
   // must begin with a PREA like a test of the engine.
   task automatic open_run();
+    longint gap_base = later(array.last_handshake, array.last_reset);
     longint ready_at = later(now, now + array.t_last_ref + array.t_rfc - array.cycle);
+    ready_at = later(ready_at, now + gap_base + array.start_gap_need() - array.cycle);
     for (int b = 0; b < BANKS; b++) begin
       if (drv_open[b]) ready_at = later(ready_at, drv_act[b] + array.t_ras);
       ready_at = later(ready_at, drv_wr[b] + array.t_wr);
@@ -382,7 +384,7 @@ module aq_selftest_tb;
   // Timing rule violations must each be flagged once
   task automatic test_violations();
     int errors_before;
-    array.start_test();
+    array.start_test(0);
     array.errors = 0;
     array.quiet  = 1;
     board.active = 0;
@@ -408,13 +410,19 @@ module aq_selftest_tb;
     column_command(0, 1, 0, '0, 0);
     check(array.errors == errors_before + 1, "RD to a precharged bank flagged");
     errors_before = array.errors;
-    col_tag = 7'd99;
+    col_tag = {GEN_W'(array.generation), 7'd99};
     col_valid = 1;
     col_write = 0;
     col_bank = 0;
     do tick(); while (!col_taken);
     col_valid = 0;
     check(array.errors == errors_before + 1, "wrong RD tag flagged");
+    errors_before = array.errors;
+    col_tag = {GEN_W'(array.generation + 1), TAG_W'(array.rd_issued)};
+    col_valid = 1;
+    do tick(); while (!col_taken);
+    col_valid = 0;
+    check(array.errors == errors_before + 1, "RD tag of another generation flagged");
     errors_before = array.errors;
     repeat (8) tick();
     row_command(ROW_REF, 0, 0);
@@ -426,11 +434,74 @@ module aq_selftest_tb;
       column_command(1, 0, 1, '0, 0);
     join
     check(array.errors >= errors_before + 1, "row and column to one bank in one cycle flagged");
+
+    // Start a run five cycles after the last handshake, inside the start gap of tRFC alone
+    array.start_test(0);
+    repeat (4) tick();
+    errors_before = array.errors;
+    row_command(ROW_PREA, 0, 0);
+    check(array.errors == errors_before + 1 && array.t_rfc > 5,
+          "first command inside the start gap flagged");
     array.quiet  = 0;
     array.errors = 0;
     board.active = 1;
     repeat (20) tick();
     array.return_queue.delete();
+  endtask
+
+  // Refresh progress: two REFs without a column command between them, excused only by stalls
+  // that use up the room of the interval (tREFI 40, so 22 cycles)
+  task automatic refresh_interval(int stall_cycles, ref longint last_ref);
+    wait_for(now + array.t_rfc);
+    open_row(0, 1);
+    wait_for(drv_act[0] + array.t_rcd);
+    column_command(1, 0, 0, '0, 0);
+    drv_wr[0] = now;
+    wait_for(later(drv_act[0] + array.t_ras, drv_wr[0] + array.t_wr));
+    row_command(ROW_PRE, 0, 0);
+    drv_pre[0]  = now;
+    drv_open[0] = 0;
+    wait_for(last_ref + 42);
+    row_command(ROW_REF, 0, 0);
+    last_ref = now;
+    array.lockstep_wait = stall_cycles > 0;
+    repeat (stall_cycles) tick();
+    array.lockstep_wait = 0;
+    wait_for(last_ref + 42);
+    row_command(ROW_REF, 0, 0);
+    last_ref = now;
+  endtask
+
+  task automatic test_refresh_progress();
+    int errors_before;
+    longint last_ref;
+    array.start_test(0);
+    array.quiet = 1;
+    board.active = 0;
+    array.t_refi = 40;
+    open_run();
+    wait_for(now + array.t_rp);
+    row_command(ROW_REF, 0, 0);
+    last_ref = now;
+
+    errors_before = array.errors;
+    refresh_interval(0, last_ref);
+    refresh_interval(30, last_ref);
+    check(array.errors == errors_before + 1, "interval without a column command or a stall flagged");
+    errors_before = array.errors;
+    refresh_interval(10, last_ref);
+    check(array.errors == errors_before && array.intervals_stalled == 1,
+          "interval whose stalls use up the room excused");
+    refresh_interval(0, last_ref);
+    check(array.errors == errors_before + 1, "interval with stalls below the room flagged");
+    check(array.intervals_checked == 8, "every interval after the first REF checked");
+
+    wait_for(now + array.t_rfc);
+    array.t_refi = 0;
+    array.quiet  = 0;
+    array.errors = 0;
+    board.active = 1;
+    repeat (20) tick();
   endtask
 
   // Return faults against the comparator rules
@@ -474,6 +545,18 @@ module aq_selftest_tb;
     repeat (20) tick();
     check(board.spurious == 1 && board.error == CERR_NONE,
           "return with no read outstanding is spurious");
+
+    array.stale_reads = '{5};
+    begin_run(model, 0);
+    drive_stream(model);
+    array.stale_reads.delete();
+    check(array.held_returns.size() == 1, "return held past the end of its run");
+    begin_run(model, 0);
+    drive_stream(model);
+    check(array.stale_returns == 1 && board.stale == 1 && board.spurious == 1 &&
+            board.error == CERR_NONE && board.errors == 0 && board.records.size() == 0 &&
+            array.stale_delivered_at - array.stale_match_issued_at <= array.rd_latency,
+          "stale return under the issue bits of an outstanding read is spurious, not compared");
   endtask
 
   // Backpressure and a broken pair
@@ -562,6 +645,7 @@ module aq_selftest_tb;
     $display("-- array model and scoreboard");
     test_march_stuck();
     test_violations();
+    test_refresh_progress();
     test_returns();
     test_backpressure();
     test_retention();
