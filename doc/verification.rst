@@ -1023,16 +1023,19 @@ patch deletes that assertion too, so that the check of the test is what
 fails. Every test in the table passed on the unpatched tree before its bug
 was run, and the outcome column gives the first check that failed.
 
-The patches ran on three states of the repository. The rows from
-``end_then_start`` to ``discarded_reads`` ran before the split of the repair
-unit and the region rules were merged. The two fuse patches were then moved
-to the split files and run again with the same outcome, and the region rows
-ran on that state. The channel engine bench ran after the tag generation was
-merged. The top-level testbench does not carry the 11-bit port tags of that
-merge yet, and ``march_one`` and ``discarded_reads`` fail on it unpatched
-with tag mismatches, so the discarded-read patch, which had to move to
-``rtl/cmp/aq_cmp_credit.sv``, has run only in its earlier form in
-``rtl/cmp/aq_cmp.sv``. The other patches apply to that state unchanged.
+The patches ran on four states of the repository. The rows from
+``end_then_start`` to ``discarded_reads`` first ran before the split of the
+repair unit and the region rules were merged. The two fuse patches were then
+moved to the split files and run again with the same outcome, and the region
+rows ran on that state. The channel engine bench ran after the tag
+generation was merged, while the top-level testbench did not yet carry the
+11-bit port tags. The tests of the array port (``stale_return`` to
+``timing_lowered``) ran on the state that added them, together with
+``discarded_reads``, whose patch had to move to
+``rtl/cmp/aq_cmp_credit.sv``, and ``lockstep_refresh`` and
+``timeout_then_start``, which ran again there with the same outcome. Each of
+these tests passed unpatched on that state, and ``timing_raised`` failed
+there as a listed known failure.
 
 .. list-table:: Deliberate test bugs and their outcomes
    :header-rows: 1
@@ -1111,6 +1114,37 @@ with tag mismatches, so the discarded-read patch, which had to move to
      - Caught: ``finalized 58 cycles after the last RD or return, timeout
        60`` (read timeout) and ``finalized with reads at the array``
        (isolation)
+   * - ``stale_return``
+     - The comparator ignores the generation of a return, so a return of
+       the previous test is taken for the current read with the same issue
+       bits
+     - ``rtl/cmp/aq_cmp_head.sv``
+     - Caught: ``ch0: error code 3, expected 0``
+   * - ``tag_flip``
+     - The comparator no longer checks the issue number of a return and
+       takes any return of the current generation for the head's
+     - ``rtl/cmp/aq_cmp_head.sv``
+     - Caught: ``ch0: error code 0, expected 3``
+   * - ``abort_at_end``
+     - A channel that has ended done turns aborted when an ABORT reaches it
+       afterwards
+     - ``rtl/chan/aq_chan.sv``
+     - Caught: ``ch0: aborted at offset -6 after ending done at offset -8``
+   * - ``isolate_count``
+     - The dispatcher isolates a channel one blocked cycle after the hang
+       limit
+     - ``rtl/disp/aq_disp.sv``
+     - Caught: ``ch3 last presented cycle: saw 13244, expected 13243``
+   * - ``timing_lowered``
+     - The channel engine keeps a tRFC that was lowered between two tests
+       at its old value until the next reset
+     - ``rtl/chan/aq_chan.sv``
+     - TIMING_LOWERED_OUT
+   * - ``timing_raised``
+     - None. The test fails on the unpatched tree, because the scheduler
+       keeps no start gap yet
+     -
+     - Not run
    * - ``region_dummy_rows``
      - The checker no longer refuses dummy reads over rows other than 0 to
        M - 1
