@@ -151,7 +151,8 @@ command of the previous test meets the new values. Because the start gap is
 cleared by reset, the first test after a reset also waits that long after the
 end of reset. The old timers keep running as well, so a lowered value never
 shortens a distance below the old value within the cycles it still runs. This
-only delays the first command, by at most 1,023 cycles.
+only delays the first command, by at most 1,023 cycles. The start gap
+reads 0 in the first cycle after reset and 1 in the cycle after a handshake.
 
 .. list-table:: Minimum distances between handshakes
    :header-rows: 1
@@ -469,6 +470,11 @@ code keeps the bound or comparator error recorded first.
 still be accepted in cycle k, and ``o_row_valid`` and ``o_col_valid`` are low
 from cycle k + 1 until the next ``i_start``. The scheduler presents no PREA
 for an isolated port and never asserts ``o_ended`` or ``o_aborted``.
+Inside the scheduler, ``i_isolate`` reaches only the lane valids, the
+operation ready and the end of a test directly. The decisions see it one
+cycle later, so a decision made in cycle k is loaded but withdrawn together
+with the lane registers in cycle k + 1. It can advance the tag and the
+write-hold count of the isolated test, which the next ``i_start`` clears.
 
 ``o_blocked`` is a registered flag. It is asserted in the cycle after every
 cycle in which a row or column command is presented without ready, and the
@@ -634,15 +640,18 @@ Scheduler bench
 The unit bench (``dv/unit/sched/run.sh``) builds both builds with Verilator and
 runs each test on a fixed seed. It has its own array responder (random ready on
 both lanes, returns after the latency with their tags) and a comparator
-stand-in (result entries, releases, re-reads with a fail injected on the
-returned data, ``i_drained``), both written from this document. An independent
-checker keeps the bank state and timers across tests, as the scheduler does,
-and tests every handshake against the rules above, the column commands
-against the program order, pairs, tags, refresh cadence, pause length and
-drain, the write hold, the closing of every test and the PREA that begins a
-test after an isolation or a reset. It checks that ``o_blocked`` follows the
-port one cycle later and that every newly presented RD had ``i_rd_room`` high
-in the cycle before.
+stand-in (result entries, the analyzer's entries with the bypass for a waiting
+re-read, releases, re-reads with a fail injected on the returned data,
+``i_drained``), both written from this document. An independent checker keeps
+the bank state and timers across tests and through a reset, and tests every
+handshake against the rules above with the values in force at that handshake,
+and also with the values programmed at the earlier handshake where the
+scheduler's own timers still run. It checks the first command of every test
+against the start gap, the column commands against the program order, pairs,
+tags, refresh cadence, pause length and drain, the write hold, the closing of
+every test and the PREA that begins a test after an isolation or a reset. It
+checks that ``o_blocked`` follows the port one cycle later and that every newly
+presented RD had ``i_rd_room`` high in the cycle before.
 
 The full-length pause is run by ``dv/unit/sched/run_long.sh``, which is not
 part of ``make test``. It runs a pause of 2^24 cycles through the whole
@@ -657,6 +666,10 @@ the whole scheduler simulates at only a few hundred thousand cycles a second.
      - Stimulus
    * - Counterexamples
      - The four directed tests of the model
+   * - Re-read credit
+     - Words in classing with R = 15 while the analyzer holds 127, then 128,
+       of its 128 entries, so that only a waiting re-read raises
+       ``i_rd_room``. No original RD may be decided on that credit
    * - Broken pairs
      - Pairs with 50 % column ready, broken pairs must be reported
    * - Latency
@@ -682,6 +695,13 @@ the whole scheduler simulates at only a few hundred thousand cycles a second.
    * - Start after isolation and reset
      - An isolation with rows open and a held ACT, then a start, and the first
        start after a reset, each of which must begin with a PREA
+   * - Timing change
+     - Each of tRCD, tRP, tRAS, tWR and tRFC raised from 0 to its largest
+       value (63, or 1,023 for tRFC) and lowered back, between two tests
+       that follow at once, after a test whose last command is a REF, after
+       an isolation with a held row command and the bank of the last WR
+       open, and across a reset. The first command of each test is checked
+       against the start gap
    * - Command rate
      - Tiled Type-1 sweep (see Results)
 
@@ -714,8 +734,9 @@ refresh disabled.
      - 794,624 / 875,307
      - 90.78 %
 
-The long pause runs below were made before the lane registers were added and
-have not been repeated since.
+The 2^24-cycle run was repeated on the current scheduler, with its driver
+built as ``run_long.sh`` builds it. The 2^32-cycle run on the pause counter was
+made before the lane registers were added and has not been repeated since.
 
 .. list-table:: Long pause runs (``run_long.sh``, outside CI)
    :header-rows: 1
@@ -726,7 +747,7 @@ have not been repeated since.
      - Wall time
    * - Pause of 2^24 cycles through the whole scheduler
      - Passed
-     - 1.5 min
+     - 43 s
    * - Pause of 2^32 cycles on the pause counter
      - Passed
      - 25 min

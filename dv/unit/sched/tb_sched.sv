@@ -34,7 +34,8 @@ module tb_sched;
   logic [BANK_W-1:0] col_bank;
   logic [COL_W-1:0] col_addr;
   logic [DATA_W-1:0] col_wdata;
-  logic [TAG_W-1:0] col_tag;
+  logic [PORT_TAG_W-1:0] col_tag;
+  logic [GEN_W-1:0] tag_gen;
   logic col_pair;
   logic ended;
   logic aborted;
@@ -45,11 +46,21 @@ module tb_sched;
 
   always #5 clk = ~clk;
 
+  // Step the tag generation at every start, as the channel does
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_gen <= '0;
+    end else if (start) begin
+      tag_gen <= tag_gen + 1'b1;
+    end
+  end
+
   aq_sched dut (
       .clk             (clk),
       .rst_n           (rst_n),
       .i_cfg           (cfg),
       .i_start         (start),
+      .i_tag_gen       (tag_gen),
       .i_abort         (abort),
       .i_isolate       (isolate),
       .i_op_valid      (op_valid),
@@ -273,6 +284,7 @@ module tb_sched;
   int op_valid_pct;
   int fail_pct;
   int capacity;
+  int ana_used;
   int cmp_pipe;
   longint cycle_limit;
 
@@ -306,6 +318,11 @@ module tb_sched;
   logic [ROW_W-1:0] bank_row[BANKS];
   longint since_prea;
   longint since_ref;
+  longint since_any;
+  string last_hs_kind;
+  int last_wr_bank;
+  bit first_pending;
+  int gap_checks;
   longint need_rcd[BANKS];
   longint need_ras[BANKS];
   longint need_rp[BANKS];
@@ -330,10 +347,12 @@ module tb_sched;
   logic [COL_W-1:0] prev_col_addr;
   logic [DATA_W-1:0] prev_col_wdata;
   logic prev_col_pair;
-  logic [TAG_W-1:0] prev_col_tag;
+  logic [PORT_TAG_W-1:0] prev_col_tag;
   bit prev_pausing;
   bit prev_blocked;
   bit prev_rd_room;
+  bit ana_ok;
+  bit prev_ana_ok;
   bit prev_in_reset;
   bit pause_cut;
   longint pause_len;
@@ -377,7 +396,6 @@ module tb_sched;
     op = (prog_fed < pb.prog.size()) ? pb.prog[prog_fed] : '0;
     row_ready = pb.chance(row_ready_pct);
     col_ready = pb.chance(col_ready_pct);
-    rd_room = (capacity - reserved) >= 2;
     drained   = (reserved == 0) && (classes.size() == 0) && (releases.size() == 0) &&
                 (flight.size() == 0);
 
@@ -392,6 +410,10 @@ module tb_sched;
       reread.pattern = classes[0].pattern;
       reread.pc = classes[0].pc;
     end
+
+    // The analyzer's entries take the margin of two, and a waiting re-read needs none
+    ana_ok  = (ana_used < 0) || (ana_used + 2 <= OUTSTANDING);
+    rd_room = ((capacity - reserved) >= 2) && (ana_ok || reread_valid);
 
     release_valid = 1'b0;
     release_addr  = '0;
@@ -408,15 +430,29 @@ module tb_sched;
     end
   endfunction
 
+  // Largest timing value of the test, with 0 taken as 1
+  function automatic longint start_need();
+    longint need;
+    need = 1;
+    if (longint'(cfg.timing.t_rcd) > need) need = longint'(cfg.timing.t_rcd);
+    if (longint'(cfg.timing.t_rp) > need) need = longint'(cfg.timing.t_rp);
+    if (longint'(cfg.timing.t_ras) > need) need = longint'(cfg.timing.t_ras);
+    if (longint'(cfg.timing.t_wr) > need) need = longint'(cfg.timing.t_wr);
+    if (longint'(cfg.timing.t_rfc) > need) need = longint'(cfg.timing.t_rfc);
+    return need;
+  endfunction
+
   // Handshake rules, counted from handshakes
-  // A distance is counted with the value programmed at its first handshake,
-  // which matters only across the start of a test with new timing
+  // Each distance is checked against the value in force at its second
+  // handshake and, within the scheduler's own timers, against the value
+  // programmed at its first, which differ only across a start with new timing.
   function automatic void check_row_hs();
     int b;
     b = int'(row_bank);
     if (pausing) error("row command during a pause");
     if (ended || aborted || end_seen) error("row command after the end of the test");
     if (since_ref < need_rfc) error("REF to row command below tRFC");
+    if (since_ref < longint'(cfg.timing.t_rfc)) error("REF to row command below the new tRFC");
     if (start_prea_due && row_cmd != ROW_PREA) begin
       error($sformatf("test began with %s, not PREA, with a bank open or unknown", row_cmd.name()));
     end
@@ -425,6 +461,7 @@ module tb_sched;
         if (bank_open[b]) error($sformatf("ACT to open bank %0d", b));
         if (port_unknown) error("ACT with the bank state unknown after reset");
         if (since_pre[b] < need_rp[b]) error("PRE to ACT below tRP");
+        if (since_pre[b] < longint'(cfg.timing.t_rp)) error("PRE to ACT below the new tRP");
         if (refresh_owed_check) error("ACT before the refresh owed after a pause");
         bank_open[b] = 1'b1;
         bank_row[b]  = row_addr;
@@ -435,6 +472,8 @@ module tb_sched;
       ROW_PRE: begin
         if (since_act[b] < need_ras[b]) error("ACT to PRE below tRAS");
         if (since_wr[b] < need_wr[b]) error("WR to PRE below tWR");
+        if (since_act[b] < longint'(cfg.timing.t_ras)) error("ACT to PRE below the new tRAS");
+        if (since_wr[b] < longint'(cfg.timing.t_wr)) error("WR to PRE below the new tWR");
         bank_open[b] = 1'b0;
         since_pre[b] = 0;
         need_rp[b]   = longint'(cfg.timing.t_rp);
@@ -443,6 +482,8 @@ module tb_sched;
         for (int i = 0; i < BANKS; i++) begin
           if (since_act[i] < need_ras[i]) error("ACT to PREA below tRAS");
           if (since_wr[i] < need_wr[i]) error("WR to PREA below tWR");
+          if (since_act[i] < longint'(cfg.timing.t_ras)) error("ACT to PREA below the new tRAS");
+          if (since_wr[i] < longint'(cfg.timing.t_wr)) error("WR to PREA below the new tWR");
           bank_open[i] = 1'b0;
           since_pre[i] = 0;
           need_rp[i]   = longint'(cfg.timing.t_rp);
@@ -458,6 +499,7 @@ module tb_sched;
           if (bank_open[i]) error("REF with an open bank");
         end
         if (since_prea < need_prea_rp) error("PREA to REF below tRP");
+        if (since_prea < longint'(cfg.timing.t_rp)) error("PREA to REF below the new tRP");
         if (cfg.timing.t_refi == 0) error("REF with refresh disabled");
         if (!pause_since_ref) begin
           if (cycle - last_ref < longint'(cfg.timing.t_refi)) error("REF before tREFI");
@@ -507,8 +549,8 @@ module tb_sched;
     flight.push_back(item);
     reserved++;
     if (reserved > capacity) error("read issued without reserved room");
-    if (col_tag != TAG_W'(tag_count)) error("tag out of sequence");
-    if (rd_issue.tag != col_tag) error("issue tag differs from the column tag");
+    if (col_tag != {tag_gen, TAG_W'(tag_count)}) error("tag out of sequence");
+    if (rd_issue.tag != col_tag[TAG_W-1:0]) error("issue tag differs from the column tag");
     tag_count++;
     issued_reads++;
 
@@ -533,6 +575,8 @@ module tb_sched;
     if (!bank_open[b]) error($sformatf("column command to closed bank %0d", b));
     if (since_act[b] < need_rcd[b]) error("ACT to column below tRCD");
     if (since_ref < need_rfc) error("REF to column below tRFC");
+    if (since_act[b] < longint'(cfg.timing.t_rcd)) error("ACT to column below the new tRCD");
+    if (since_ref < longint'(cfg.timing.t_rfc)) error("REF to column below the new tRFC");
     if (refresh_owed_check) error("column command before the refresh owed after a pause");
     if (rd_issue_valid != (col_cmd == COL_RD)) error("o_rd_issue_valid differs from RD handshake");
     if (is_reread) begin
@@ -584,6 +628,7 @@ module tb_sched;
       if (col_cmd == COL_WR) begin
         if (col_wdata != want.data) error("write data wrong");
         array_mem[pb.word_key(col_bank, bank_row[b], col_addr)] = col_wdata;
+        last_wr_bank = b;
         since_wr[b] = 0;
         need_wr[b]  = longint'(cfg.timing.t_wr);
       end else begin
@@ -673,6 +718,10 @@ module tb_sched;
     if (col_valid && col_cmd == COL_RD && !prev_col_hold && !pair_pending && !prev_rd_room) begin
       error("RD presented without room in the cycle before");
     end
+    if (col_valid && col_cmd == COL_RD && !prev_col_hold && !pair_pending && !rd_issue.reread &&
+        !prev_ana_ok) begin
+      error("original read took the credit kept for re-reads");
+    end
     if (row_hs && col_hs) begin
       if (row_cmd == ROW_PREA || row_cmd == ROW_REF) error("PREA or REF with a column command");
       else if (row_bank == col_bank) error("both lanes on one bank");
@@ -692,6 +741,19 @@ module tb_sched;
     end else if (broken_pair) begin
       error("broken pair outside a pair");
     end
+
+    // First command of the test against the start gap
+    if ((row_hs || col_hs) && first_pending) begin
+      if (since_any < start_need()) begin
+        error($sformatf("first command %0d cycles after the last handshake, want %0d", since_any,
+                        start_need()));
+      end
+      first_pending = 1'b0;
+      gap_checks++;
+    end
+    if (row_hs || col_hs) since_any = 0;
+    if (col_hs) last_hs_kind = "column";
+    if (row_hs) last_hs_kind = row_cmd.name();
 
     if (row_hs) check_row_hs();
     if (col_hs) begin
@@ -735,7 +797,8 @@ module tb_sched;
     // Refresh must not be overdue
     if (checking_refresh && cfg.timing.t_refi != 0 && !pause_since_ref && !ended && !aborted &&
         !stop && !isolate && (cycle - last_ref > refresh_bound() + blocked_since_ref + 1)) begin
-      error("refresh overdue");
+      error($sformatf("refresh overdue, %0d cycles from %0d with a bound of %0d",
+                      cycle - last_ref, last_ref, refresh_bound() + blocked_since_ref));
       last_ref = cycle;
     end
     if ((row_valid && !row_ready) || (col_valid && !col_ready)) blocked_since_ref++;
@@ -755,6 +818,7 @@ module tb_sched;
     prev_pausing   = pausing;
     prev_blocked   = !start && ((row_valid && !row_ready) || (col_valid && !col_ready));
     prev_rd_room   = rd_room;
+    prev_ana_ok    = ana_ok;
     if (prev_isolate && (row_valid || col_valid)) error("command presented after the isolation");
     prev_isolate   = isolate;
 
@@ -767,6 +831,18 @@ module tb_sched;
     comparator_step();
 
     // Clocks of the timing rules
+    for (int i = 0; i < BANKS; i++) begin
+      since_act[i]++;
+      since_pre[i]++;
+      since_wr[i]++;
+    end
+    since_prea++;
+    since_ref++;
+    since_any++;
+  endfunction
+
+  // The array's own clocks run on through an engine reset
+  function automatic void age_port_clocks();
     for (int i = 0; i < BANKS; i++) begin
       since_act[i]++;
       since_pre[i]++;
@@ -798,6 +874,7 @@ module tb_sched;
     pair_pending = 1'b0;
     prev_blocked = 1'b0;
     prev_rd_room = 1'b0;
+    prev_ana_ok = 1'b1;
     prev_row_hold = 1'b0;
     prev_col_hold = 1'b0;
     prev_pausing = 1'b0;
@@ -815,26 +892,36 @@ module tb_sched;
     last_accept = -1;
     prog_next = 0;
     checking_refresh = 1'b1;
+    last_ref = cycle;
   endfunction
 
-  // The port state follows the handshakes across tests and is unknown after reset
+  // The port state follows the handshakes across tests and is unknown after
+  // reset. The distances run on through a reset and are checked against the
+  // values of the next test only, because the scheduler's timers restart.
   function automatic void port_reset_state();
     for (int i = 0; i < BANKS; i++) begin
-      since_act[i] = 1 << 20;
-      since_pre[i] = 1 << 20;
-      since_wr[i]  = 1 << 20;
       bank_open[i] = 1'b0;
       need_rcd[i]  = 0;
       need_ras[i]  = 0;
       need_rp[i]   = 0;
       need_wr[i]   = 0;
     end
-    since_prea = 1 << 20;
-    since_ref = 1 << 20;
     need_prea_rp = 0;
     need_rfc = 0;
     port_unknown = 1'b1;
     start_prea_due = 1'b0;
+    since_any = 0;
+    first_pending = 1'b0;
+  endfunction
+
+  function automatic void port_clocks_init();
+    for (int i = 0; i < BANKS; i++) begin
+      since_act[i] = 1 << 20;
+      since_pre[i] = 1 << 20;
+      since_wr[i]  = 1 << 20;
+    end
+    since_prea = 1 << 20;
+    since_ref  = 1 << 20;
   endfunction
 
   // Expect a PREA first when a bank may be open at the start
@@ -844,6 +931,7 @@ module tb_sched;
     for (int i = 0; i < BANKS; i++) any_open |= bank_open[i];
     start_prea_due = any_open || port_unknown;
     end_seen = 1'b0;
+    first_pending = 1'b1;
   endfunction
 
   // One process drives and checks every cycle, so the checks are built once
@@ -855,6 +943,7 @@ module tb_sched;
       if (prev_in_reset) check_reset_quiet();
       prev_blocked = 1'b0;
       port_reset_state();
+      age_port_clocks();
     end else begin
       if (start) note_start();
       observe();
@@ -924,6 +1013,7 @@ module tb_sched;
     op_valid_pct = 100;
     fail_pct = 0;
     capacity = OUTSTANDING;
+    ana_used = -1;
     cmp_pipe = 4;
     cycle_limit = 200000;
   endfunction
@@ -1390,6 +1480,158 @@ module tb_sched;
     report("abort in mid-pause");
   endtask
 
+  // Hold the analyzer's entries at 127 or 128 while words are in classing with
+  // R = 15, so that only a waiting re-read raises i_rd_room
+  task automatic test_reread_credit(input int level);
+    string name;
+    int rereads_before;
+    int reads_before;
+    int held;
+    name = $sformatf("re-read credit kept with the analyzer at %0d entries", level);
+    pb.rng_state = 32'h0DD0_0030 + level;
+    default_cfg();
+    cfg.reread = 15;
+    cfg.rd_latency = 24;
+    fail_pct = 100;
+    pb.program_clear();
+    for (int i = 0; i < 240; i++) pb.add_access(1'b0, i % 2, 1, i % 64);
+    pb.add_end();
+    test_name = name;
+    errors = 0;
+    bench_reset_state();
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    last_ref = cycle - 1;
+
+    // Wait for a word in classing, then hold the analyzer
+    for (int i = 0; i < 2000 && classes.size() == 0; i++) tick();
+    if (classes.size() == 0) error("no word in classing");
+    rereads_before = rereads_seen;
+    reads_before = issued_reads;
+    ana_used = level;
+    held = 0;
+    for (int i = 0; i < 600; i++) begin
+      tick();
+      if (reread_valid) held++;
+    end
+    ana_used = -1;
+    $display("run: %0d re-reads and %0d original reads in 600 cycles, %0d with a re-read waiting",
+             rereads_seen - rereads_before, issued_reads - reads_before - (rereads_seen -
+             rereads_before), held);
+    if (rereads_seen - rereads_before < 15) error("fewer than 15 re-reads while held");
+    if (held < 100) error("too few cycles with a re-read waiting");
+
+    // Let the test finish with the analyzer free
+    for (int i = 0; i < cycle_limit && !ended; i++) tick();
+    if (!ended) error("no end after the analyzer was freed");
+    repeat (3) tick();
+    if (prog_next != pb.prog.size() - 1)
+      error($sformatf("%0d operations not issued", pb.prog.size() - 1 - prog_next));
+    if (compared != issued_reads) error("a read was not compared");
+    report(name);
+  endtask
+
+  // Set one timing value, the others at their defaults
+  function automatic void timing_value(input int which, input int value);
+    default_cfg();
+    case (which)
+      0: cfg.timing.t_rcd = T_SHORT_W'(value);
+      1: cfg.timing.t_rp = T_SHORT_W'(value);
+      2: cfg.timing.t_ras = T_SHORT_W'(value);
+      3: cfg.timing.t_wr = T_SHORT_W'(value);
+      default: cfg.timing.t_rfc = T_RFC_W'(value);
+    endcase
+    cfg.timing.t_refi = 200 + 2 * (cfg.timing.t_rcd + cfg.timing.t_rp + cfg.timing.t_ras +
+                                   cfg.timing.t_wr + cfg.timing.t_rfc);
+  endfunction
+
+  // Start a test and run it for a while without waiting for its end
+  task automatic start_only(input string name, input int cycles);
+    test_name = name;
+    errors = 0;
+    bench_reset_state();
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    last_ref = cycle - 1;
+    repeat (cycles) tick();
+  endtask
+
+  // Change one timing value between two tests that follow each other at
+  // once, after a test that ends on a REF, across an isolation that leaves
+  // rows open, or across a reset
+  task automatic test_timing_change(input int which, input bit raise, input int how);
+    string value_name;
+    string change;
+    string name;
+    string direction;
+    int low;
+    int high;
+    int gaps_before;
+    value_name = (which == 0) ? "tRCD" : (which == 1) ? "tRP" : (which == 2) ? "tRAS" :
+        (which == 3) ? "tWR" : "tRFC";
+    change = (how == 0) ? "at a start" : (how == 1) ? "after an isolation" :
+        (how == 2) ? "across a reset" : "after a REF";
+    direction = "lowered";
+    if (raise) direction = "raised";
+    low = 0;
+    high = (which == 4) ? (1 << T_RFC_W) - 1 : (1 << T_SHORT_W) - 1;
+    gaps_before = gap_checks;
+    pb.rng_state = 32'h6A90_0000 + which * 8 + (raise ? 4 : 0) + how;
+
+    // First test with the old value, ended close to the start of the next
+    timing_value(which, raise ? low : high);
+    pb.program_clear();
+    pb.build_random(120, 2, 3, 8, 0, 0);
+    if (how == 0) begin
+      run_program($sformatf("%s %s: old value", value_name, change));
+      report($sformatf("%s %s: old value", value_name, change));
+    end else if (how == 3) begin
+      // Keep the reads unclassed past tREFI, so a refresh falls into the drain and
+      // the REF is the last command before the end
+      cmp_pipe = int'(cfg.timing.t_refi) + 100;
+      run_program($sformatf("%s %s: old value", value_name, change));
+      if (last_hs_kind != "ROW_REF") error($sformatf("test ended on %s, not a REF", last_hs_kind));
+      report($sformatf("%s %s: old value", value_name, change));
+    end else if (how == 1) begin
+      start_only($sformatf("%s %s: old value", value_name, change), 60 + int'(start_need()));
+      checking_refresh = 1'b0;
+
+      // Hold the row lane just after a WR, so the isolation leaves its bank open
+      last_wr_bank = -1;
+      for (int i = 0; i < 400 && last_wr_bank < 0; i++) tick();
+      if (last_wr_bank < 0) error("no WR before the isolation");
+      row_ready_pct = 0;
+      for (int i = 0; i < 300 && !prev_row_hold; i++) tick();
+      if (!prev_row_hold) error("no row command held for the isolation");
+      if (last_wr_bank >= 0 && !bank_open[last_wr_bank]) error("bank of the last WR closed");
+      isolate = 1'b1;
+      repeat (5) tick();
+      isolate = 1'b0;
+      row_ready_pct = 100;
+      report($sformatf("%s %s: old value", value_name, change));
+    end else begin
+      start_only($sformatf("%s %s: old value", value_name, change), 80 + int'(start_need()));
+      report($sformatf("%s %s: old value", value_name, change));
+      do_reset(2);
+    end
+
+    // Second test with the new value, every command checked against it
+    timing_value(which, raise ? high : low);
+    pb.program_clear();
+    pb.build_random(120, 2, 3, 8, 0, 0);
+    name = $sformatf("%s %s %s", value_name, direction, change);
+    $display("run: %s from %0d to %0d", name, raise ? low : high, raise ? high : low);
+    run_program(name);
+    if (gap_checks != gaps_before + 2) begin
+      error($sformatf("%0d first commands checked, want 2", gap_checks - gaps_before));
+    end
+    report(name);
+  endtask
+
   task automatic test_utilization(input int latency, input bit with_refresh);
     real   use_pct;
     string name;
@@ -1433,6 +1675,8 @@ module tb_sched;
     stop = 1'b0;
     default_cfg();
     pb.rng_state = 32'h1;
+    gap_checks = 0;
+    port_clocks_init();
     bench_reset_state();
     test_name = "reset";
     errors = 0;
@@ -1441,6 +1685,13 @@ module tb_sched;
 
     if (only == "long") begin
       test_pause(64'hFFFF_FFFF, 1'b0);
+    end else if (only == "timing") begin
+      for (int which = 0; which < 5; which++) begin
+        for (int how = 0; how < 4; how++) begin
+          test_timing_change(which, 1'b1, how);
+          test_timing_change(which, 1'b0, how);
+        end
+      end
     end else if (only == "quick") begin
       test_cx_write_hold();
       test_cx_pair_write_held();
@@ -1455,6 +1706,8 @@ module tb_sched;
       test_cx_pair_write_held();
       test_cx_pair_read_reread();
       test_cx_room_for_one();
+      test_reread_credit(127);
+      test_reread_credit(128);
       test_broken_pair();
       test_latency();
       for (int seed = 1; seed <= 10; seed++) test_random(seed);
@@ -1470,6 +1723,12 @@ module tb_sched;
       test_closing(1);
       test_closing(2);
       test_isolate();
+      for (int which = 0; which < 5; which++) begin
+        for (int how = 0; how < 4; how++) begin
+          test_timing_change(which, 1'b1, how);
+          test_timing_change(which, 1'b0, how);
+        end
+      end
       do_reset(3);
       test_reset_mid_traffic();
       test_reset_mid_pause();

@@ -130,17 +130,15 @@ Operation counts of the top-level `algo_*` tests (column commands counted by the
 
 Each line is a missed target, a test that is not written or fails, or a feature not yet built, with its reason.
 
-- The channel engine's worst data path before placement runs from the input `i_isolate` into the scheduler's hold table (173 ps small, 180 ps large, at WC). Its slack moved by about 215 ps between two synthesis runs that changed only the address generator, because the scheduler maps to a different netlist, so this path has no stable margin until it is registered or retimed in the scheduler. At the top a dispatcher flop drives it.
+- The channel engine's worst data path before placement ran from the input `i_isolate` into the scheduler's hold table (173 ps small, 180 ps large, at WC), and its slack moved by about 215 ps between two synthesis runs. The scheduler now registers `i_isolate` for its decisions, so the input reaches only the lane valids, the operation ready and the end of a test. The channel engine has not been synthesized again since, so the new worst path and its slack are not known.
 - The whole large build has not been synthesized, because its 16 channel engines would take about three hours of single-threaded synthesis. One channel engine and the top without channel engines were synthesized and timed instead, and the top is timed through a model of the channel engine taken before placement (the model of channel 0 stands for all 16). No layout has been run, and `make pnr` lays out one channel engine of the small build, which is past 40,000 cells, so a layout within that size must go unit by unit below `aq_chan`.
 - Hold slack before placement is -2 ps at BC on macro address and data pins that flops drive directly, in the channel engine (819 pins large and 704 small, counted before the last RTL change) and in the top without channel engines. No flop endpoint violates. The hold repair after clock tree synthesis is expected to add one delay cell each, but no run has reached it.
 - The detection figures of both builds were measured on the RTL before this release's address-generator output stage (the conjugate row computed one stage later) and the discarded-read counter were merged, and were not rerun. The address generator's bench and the top-level tests show the same tokens and cycles, and the counter changes no compare result.
 - `isolate_in_flight` passes when the analyzer is finalized without waiting for the comparator to settle, because every read of its hung channel fails and the fail records keep the analyzer's drain busy until the last read in flight has returned. The channel engine bench fails on the same bug, in its read-timeout and isolation cases.
-- No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench only.
+- No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
 - After a read-timeout or tag error, the reads still outstanding and the words still in classing are not logged. CH_DISCARDED counts them per channel, but their addresses are lost, because the comparator stops comparing at the error.
 - A read return that is a multiple of 16 tests late, or that was issued before an engine reset and arrives in the test with the same generation after it, is treated as a return of the current test, because only the 4-bit tag generation tells a stale return apart. Such a return breaks the array contract. A return seen at the port in the four cycles before a start or in the start cycle is counted nowhere.
-- A timing value raised between two tests applies only to the handshakes of the new test. Distances from the previous test's commands keep the old value, and the array model checks them with the new values. No test changes timing between back-to-back tests.
-- The `sched_timing` proof clears its reference clocks at a start, so it does not cover timing across the start of a test. With the clocks kept, the proof did not finish in 1,434 s. The scheduler bench and the `aq_sched` assertions check it in simulation.
-- The array model exempts a refresh interval from its progress check when the channel waited for the lockstep enable for a single cycle of it, so in lockstep with refresh most intervals go unchecked (67 per channel in `lockstep_refresh`). The wait is probed from the dispatcher inside `aq_top`, because the array port does not show it.
+- The `sched_timing` proof is bounded to 16 cycles. Its reference clocks run on across starts and resets, but it checks only tRCD, tRP, tRAS, tWR and the start gap. tRFC, PREA to REF and the bank-state rules are checked by the `aq_sched` assertions in simulation.
 - The TAP crossing proofs check a model of the TAP side, not `aq_tap` itself, and hold only for TCK periods of 4 to 8 `clk` cycles and register answers within 48 cycles. The result and response-time properties are proved unbounded, but the at-most-once delivery property only to 96 cycles, because PDR did not finish it.
 - The channel protocol model leaves out abort, stop, isolation and a second test, and row commands exist in it only at their handshake, because the full state space already takes about 200 s of its 300 s limit.
 - The word-line sensitive fault rule for the coupled cell holds for the folded layout only, and the detection and fault-class tests use only that layout.
@@ -148,7 +146,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The word-line sensitive test with multiple faults (TLAPNPWSMΔT) needs a region of whole word-line pairs, because its reads of the adjoining word line fall outside a pair that the region cuts. The checker does not check this, and the algorithms document states it as a limit of the program.
 - The resistive-open rule of the checker holds when every zigzag step of a test runs in the same direction. A step that runs down after one that ran up starts on the row where the previous step ended, and the checker does not reject that order.
 - The checker accepts writes to dummy, conjugate and adjoining targets, which can lie outside the region.
-- The full 2^32-cycle pause has run through the pause counter alone, not through the whole scheduler.
+- The full 2^32-cycle pause has run through the pause counter alone. Through the whole scheduler the longest pause run is 2^24 cycles.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - Coverage is measured on the small build only.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
