@@ -1023,7 +1023,7 @@ patch deletes that assertion too, so that the check of the test is what
 fails. Every test in the table passed on the unpatched tree before its bug
 was run, and the outcome column gives the first check that failed.
 
-The patches ran on four states of the repository. The rows from
+The patches ran on five states of the repository. The rows from
 ``end_then_start`` to ``discarded_reads`` first ran before the split of the
 repair unit and the region rules were merged. The two fuse patches were then
 moved to the split files and run again with the same outcome, and the region
@@ -1034,8 +1034,12 @@ generation was merged, while the top-level testbench did not yet carry the
 ``discarded_reads``, whose patch had to move to
 ``rtl/cmp/aq_cmp_credit.sv``, and ``lockstep_refresh`` and
 ``timeout_then_start``, which ran again there with the same outcome. Each of
-these tests passed unpatched on that state, and ``timing_raised`` failed
-there as a listed known failure.
+these tests passed unpatched on that state. The scheduler was then split and
+given its start gap. The patches of ``end_then_start``,
+``abort_then_start``, ``pause_twice`` and ``abort_in_pause`` were moved to
+the split files but have not run there, the ``lockstep_refresh`` patch does
+not apply to the split scheduler, and only ``timing_raised`` ran on that
+last state.
 
 .. list-table:: Deliberate test bugs and their outcomes
    :header-rows: 1
@@ -1141,10 +1145,10 @@ there as a listed known failure.
      - ``rtl/chan/aq_chan.sv``
      - TIMING_LOWERED_OUT
    * - ``timing_raised``
-     - None. The test fails on the unpatched tree, because the scheduler
-       keeps no start gap yet
-     -
-     - Not run
+     - The scheduler no longer holds the first command of a test for the
+       start gap. The assertion ``a_start_gap`` is deleted
+     - ``rtl/sched/aq_sched.sv``
+     - TIMING_RAISED_OUT
    * - ``region_dummy_rows``
      - The checker no longer refuses dummy reads over rows other than 0 to
        M - 1
