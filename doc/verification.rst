@@ -1143,7 +1143,8 @@ last state.
      - The channel engine keeps a tRFC that was lowered between two tests
        at its old value until the next reset
      - ``rtl/chan/aq_chan.sv``
-     - TIMING_LOWERED_OUT
+     - Caught: ``still busy after 200000 cycles``, then 221 array port
+       rule violations
    * - ``timing_raised``
      - The scheduler no longer holds the first command of a test for the
        start gap. The assertion ``a_start_gap`` is deleted
