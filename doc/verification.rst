@@ -1149,7 +1149,8 @@ last state.
      - The scheduler no longer holds the first command of a test for the
        start gap. The assertion ``a_start_gap`` is deleted
      - ``rtl/sched/aq_sched.sv``
-     - TIMING_RAISED_OUT
+     - Caught: ``ch0 array port rule violations tRFC  raised to 900 at
+       once: saw 304, expected 0``
    * - ``region_dummy_rows``
      - The checker no longer refuses dummy reads over rows other than 0 to
        M - 1
