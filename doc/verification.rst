@@ -1039,7 +1039,7 @@ given its start gap. The patches of ``end_then_start``,
 ``abort_then_start``, ``pause_twice`` and ``abort_in_pause`` were moved to
 the split files but have not run there, the ``lockstep_refresh`` patch does
 not apply to the split scheduler, and only ``timing_raised`` ran on that
-last state.
+last state, where it passes unpatched.
 
 .. list-table:: Deliberate test bugs and their outcomes
    :header-rows: 1
