@@ -1008,6 +1008,181 @@ The table is committed before any row runs, a draw only adds rows, and a
 row leaves only if it does not build or its line is gone. Rows M23 to M30
 broke this rule: they were run before the commit that added them.
 
+Deliberate test bugs
+--------------------
+
+A deliberate test bug is a small patch to a copy of the RTL or of the array
+model that removes the one behavior a test checks. It shows that the test
+can fail. The patches are kept in ``dv/testbugs``, one per test and named
+after it, and ``dv/testbugs/run.sh`` runs them. You give it test names, or
+none to run every patch. For each test it copies the repository without
+``build`` into ``build/testbugs/<test>``, applies the patch there, builds
+the small build at ``-O0`` with two C++ jobs and runs that test alone. A
+unit bench is named ``unit_<bench>`` and runs through its own script in the
+small build. The product files are never patched, and the script is not part
+of ``make test`` or CI.
+
+A bug is caught only when the test ends with its own ``FAIL`` line, or the
+bench with a result line that counts failed tests. An RTL assertion, a build
+error or the time-out of ``dv/top/run.sh`` ends the run without one, and such
+a run has no verdict. Where an RTL assertion guards the removed behavior, the
+patch deletes that assertion too, so that the check of the test is what
+fails. Every test in the table passed on the unpatched tree before its bug
+was run, and the outcome column gives the first check that failed.
+
+The patches ran on five states of the repository. The rows from
+``end_then_start`` to ``discarded_reads`` first ran before the split of the
+repair unit and the region rules were merged. The two fuse patches were then
+moved to the split files and run again with the same outcome, and the region
+rows ran on that state. The channel engine bench ran after the tag
+generation was merged, while the top-level testbench did not yet carry the
+11-bit port tags. The tests of the array port (``stale_return`` to
+``timing_lowered``) ran on the state that added them, together with
+``discarded_reads``, whose patch had to move to
+``rtl/cmp/aq_cmp_credit.sv``, and ``lockstep_refresh`` and
+``timeout_then_start``, which ran again there with the same outcome. Each of
+these tests passed unpatched on that state. The scheduler was then split and
+given its start gap. The patches of ``end_then_start``,
+``abort_then_start``, ``pause_twice`` and ``abort_in_pause`` were moved to
+the split files but have not run there, the ``lockstep_refresh`` patch does
+not apply to the split scheduler, and only ``timing_raised`` ran on that
+last state, where it passes unpatched.
+
+.. list-table:: Deliberate test bugs and their outcomes
+   :header-rows: 1
+   :widths: 16 40 18 26
+
+   * - Test
+     - Bug
+     - File
+     - Outcome
+   * - ``end_then_start``
+     - A test that reaches its end marker closes without the PREA, while an
+       abort or a stop still closes with one. The bank term of
+       ``a_end_precharged`` is dropped
+     - ``rtl/sched/aq_sched.sv``
+     - Caught: ``ch0 banks open at the end of the test: saw 2, expected 0``
+   * - ``abort_then_start``
+     - A test ended by ABORT closes without the PREA. The bank term of
+       ``a_end_precharged`` is dropped
+     - ``rtl/sched/aq_sched.sv``
+     - Caught: ``ch0 banks open at the end of the test: saw 1, expected 0``
+   * - ``isolate_in_flight``
+     - The analyzer is finalized as soon as the channel leaves
+       ``CH_RUNNING``, without waiting for ``o_settled``. The assertions
+       ``a_no_record_after_finalize`` and ``a_no_fail_after_finalize`` are
+       deleted
+     - ``rtl/chan/aq_chan.sv``, ``rtl/ra/aq_ra.sv``
+     - Not caught
+   * - ``timeout_then_start``
+     - After a read-timeout or tag error the comparator reports settled at
+       once, without the ``rd_timeout`` + 1 quiet cycles
+     - ``rtl/cmp/aq_cmp.sv``
+     - Caught: ``returns of the first test still owed at the new start: saw
+       34, expected 0``
+   * - ``spare_crossing``
+     - The array model serves a word of a repaired row from the spare row
+       even when its column is repaired too, so the crossing cell is never
+       used
+     - ``dv/tb/aq_array_model.sv``
+     - Caught: ``ch1 bank 1: word at row 5 column 3 does not fail``
+   * - ``lockstep_refresh``
+     - Refresh is requested only while the scheduler window holds an
+       operation, so a channel that waits for the lockstep enable with an
+       empty window misses its refresh
+     - ``rtl/sched/aq_sched.sv``
+     - Caught: ``ch1: 1 array port rule violations`` (refresh late)
+   * - ``pause_twice``
+     - A pause at the head of the window goes ahead of a refresh that is
+       due, so the refresh owed after a pause waits until after the next
+       pause
+     - ``rtl/sched/aq_sched.sv``
+     - Caught: ``ch0: 1 operation stream mismatches`` (PREA before the owed
+       REF)
+   * - ``abort_in_pause``
+     - An ABORT no longer ends a pause, which runs its full length
+     - ``rtl/sched/aq_sched.sv``
+     - Caught: ``no idle end within 20000 cycles``
+   * - ``fuse_damaged_upper``
+     - A fuse word with the valid bit set loads as a record whatever is
+       blown above the record, so bits 19 and 31 no longer mark it damaged.
+       The assertion ``a_loaded_word_blank_above`` is deleted
+     - ``rtl/repair/aq_repair_fuse.sv``
+     - Caught: ``ch0 bank 1 spare 0 REP_REC_DATA: saw 262150, expected
+       524288``
+   * - ``fuse_load_mismatch``
+     - The chain read-back is not compared during the fuse load after
+       reset. Soft repair still compares it
+     - ``rtl/repair/aq_repair.sv``
+     - Caught: ``REP_STATUS.ERR of the fuse load: saw 0, expected 5``
+   * - ``discarded_reads``
+     - CH_DISCARDED leaves out the words in classing at the error
+     - ``rtl/cmp/aq_cmp_credit.sv``
+     - Caught: ``ch0 CH_DISCARDED: saw 16, expected 28``
+   * - ``unit_chan`` (channel engine bench)
+     - The patch of ``isolate_in_flight``
+     - ``rtl/chan/aq_chan.sv``, ``rtl/ra/aq_ra.sv``
+     - Caught: ``finalized 58 cycles after the last RD or return, timeout
+       60`` (read timeout) and ``finalized with reads at the array``
+       (isolation)
+   * - ``stale_return``
+     - The comparator ignores the generation of a return, so a return of
+       the previous test is taken for the current read with the same issue
+       bits
+     - ``rtl/cmp/aq_cmp_head.sv``
+     - Caught: ``ch0: error code 3, expected 0``
+   * - ``tag_flip``
+     - The comparator no longer checks the issue number of a return and
+       takes any return of the current generation for the head's
+     - ``rtl/cmp/aq_cmp_head.sv``
+     - Caught: ``ch0: error code 0, expected 3``
+   * - ``abort_at_end``
+     - A channel that has ended done turns aborted when an ABORT reaches it
+       afterwards
+     - ``rtl/chan/aq_chan.sv``
+     - Caught: ``ch0: aborted at offset -6 after ending done at offset -8``
+   * - ``isolate_count``
+     - The dispatcher isolates a channel one blocked cycle after the hang
+       limit
+     - ``rtl/disp/aq_disp.sv``
+     - Caught: ``ch3 last presented cycle: saw 13244, expected 13243``
+   * - ``timing_lowered``
+     - The channel engine keeps a tRFC that was lowered between two tests
+       at its old value until the next reset
+     - ``rtl/chan/aq_chan.sv``
+     - Caught: ``still busy after 200000 cycles``, then 221 array port
+       rule violations
+   * - ``timing_raised``
+     - The scheduler no longer holds the first command of a test for the
+       start gap. The assertion ``a_start_gap`` is deleted
+     - ``rtl/sched/aq_sched.sv``
+     - Caught: ``ch0 array port rule violations tRFC  raised to 900 at
+       once: saw 304, expected 0``
+   * - ``region_dummy_rows``
+     - The checker no longer refuses dummy reads over rows other than 0 to
+       M - 1
+     - ``rtl/prog/aq_prog_check.sv``
+     - Caught: ``STATUS 00000006, expected CHECK_FAIL alone``
+   * - ``region_zigzag_pairs``
+     - The checker no longer refuses a resistive-open zigzag over an odd
+       number of rows
+     - ``rtl/prog/aq_prog_check.sv``
+     - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``
+   * - ``region_zigzag_odd_start``
+     - The checker refuses a resistive-open zigzag whose first row is odd,
+       because it takes the parity of ``row_lo`` instead of the row count
+     - ``rtl/prog/aq_prog_check.sv``
+     - Caught: ``TEST_DONE not set, STATUS 00000010``
+
+``isolate_in_flight`` is a weak test for the finalization rule. Every read
+of the hung channel fails, so the analyzer FIFO still holds records when the
+early finalization comes. In a run of the patched tree with a probe in the
+analyzer, the 17 records from the cycle of the finalization on arrived one a
+cycle while the analyzer drained its FIFO, and the drain ended about 60
+cycles after the last of them, so every record was still analyzed. To catch
+the bug, a test needs reads in flight that fail after a spell without fails
+in which the analyzer FIFO has emptied.
+
 Not yet covered
 ---------------
 
