@@ -48,3 +48,13 @@ export ADDER_MAP_FILE :=
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# Size the core from the design
+# syn/floorplan.tcl lowers the utilization for a unit whose macros or pins
+# do not fit a core at 40 %, such as the program store.
+export PRE_FLOORPLAN_TCL = $(AQ_SYN_DIR)/floorplan.tcl
+
+# Repair hold with 10 ps to spare
+# The last repair runs on global-route parasitics, and the extracted ones
+# of the final timing can take a few picoseconds off a hold path.
+export HOLD_SLACK_MARGIN = 10

@@ -13,10 +13,14 @@ if {[llength $tck_ports] > 0} {
 }
 
 # Set input and output delays as shares of the period
+set budgeted {}
 proc port_budget {clock period max_fraction ports args} {
-  global min_fraction
+  global min_fraction budgeted
   if {[llength $ports] == 0} {
     return
+  }
+  foreach port $ports {
+    lappend budgeted [get_full_name $port]
   }
   set direction [get_property [lindex $ports 0] direction]
   if {$direction eq "input"} {
@@ -34,7 +38,7 @@ set apb_outputs [get_ports -quiet {o_pready o_prdata* o_pslverr}]
 set array_inputs [get_ports -quiet {i_row_ready* i_col_ready* i_rd_*}]
 set array_outputs [get_ports -quiet {o_row_* o_col_*}]
 set repair_inputs [get_ports -quiet {i_rep_sdi* i_fuse_*}]
-set repair_outputs [get_ports -quiet {o_rep_* o_fuse_* o_irq o_busy}]
+set repair_outputs [get_ports -quiet {o_rep_shift o_rep_update o_rep_sdo o_fuse_* o_irq o_busy}]
 set tck_inputs [get_ports -quiet {i_tms i_tdi}]
 set tck_outputs [get_ports -quiet {o_tdo o_tdo_en}]
 
@@ -69,8 +73,9 @@ port_budget clk $clk_period 0.50 $repair_inputs
 port_budget clk $clk_period 0.50 $repair_outputs
 
 # Block ports
-# A channel engine laid out on its own gets 40 % of the period on each
-# internal port, the budget of its array port.
+# A unit laid out on its own gets 40 % of the period on each port that is
+# not a top-level port, the budget of the array port. Ports are grouped by
+# name, so o_busy of aq_disp takes the 50 % of the top-level o_busy.
 port_budget clk $clk_period 0.40 $block_inputs
 port_budget clk $clk_period 0.40 $block_outputs
 
@@ -88,4 +93,12 @@ if {[llength $tck_ports] > 0} {
   port_budget tck $tck_period 0.40 [get_ports i_trst_n]
   set_false_path -from [get_ports rst_n]
   set_false_path -from [get_ports i_trst_n]
+}
+
+# Stop on a port without a budget
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [get_full_name $port]
+  if {$name ni {clk i_tck} && $name ni $budgeted} {
+    error "constraint.sdc: port $name has no input or output delay"
+  }
 }
