@@ -5,26 +5,32 @@ cd "$(dirname "$0")/.."
 root="$PWD"
 
 # Pick the step and the block
-# The small build is well past 40,000 cells, so the layout takes one
-# channel engine of the small build unless AQ_TOP says otherwise.
-step="${1:?usage: syn/run.sh synth|pnr|sta}"
+# A layout takes one unit, because a channel engine or the top is far past
+# the 40,000 cells that route in an hour or two.
+step="${1:?usage: syn/run.sh synth|pnr|pnr-check|sta}"
 top="${AQ_TOP:-aq_top}"
 case "$step" in
   synth)
     build="${AQ_BUILD:-large}"
     target=synth
     ;;
-  pnr)
+  pnr | pnr-check)
     build="${AQ_BUILD:-small}"
-    top="${AQ_TOP:-aq_chan}"
+    if [ -z "${AQ_TOP:-}" ]; then
+      echo "syn: a layout needs AQ_TOP, one of the units in syn/pnr_units.txt"
+      exit 1
+    fi
     target=finish
+    if [ "$step" = pnr-check ]; then
+      target=
+    fi
     ;;
   sta)
     build="${AQ_BUILD:-large}"
     target=
     ;;
   *)
-    echo "syn: unknown step $step (synth, pnr or sta)"
+    echo "syn: unknown step $step (synth, pnr, pnr-check or sta)"
     exit 1
     ;;
 esac
@@ -42,11 +48,15 @@ if [ -n "$blackboxes" ]; then
   fi
   work="${work}_bb_${blackboxes// /_}"
 fi
-if [ "$step" = pnr ]; then
+if [ "$step" = pnr ] || [ "$step" = pnr-check ]; then
   work="${work}_pnr"
 fi
-flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
-  AQ_SYN_DIR="$root/syn" AQ_BUILD="$build" DESIGN_NAME="$top"
+settings="$work/syn"
+if [ "$step" = pnr-check ] && [ ! -f "$settings/config.mk" ]; then
+  settings="$root/syn"
+fi
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$settings/config.mk"
+  AQ_SYN_DIR="$settings" AQ_BUILD="$build" DESIGN_NAME="$top"
   NUM_CORES="$cores" WORK_HOME="$work" AQ_FILE_LIST="$work/files.txt")
 
 # Start from a netlist that was already synthesized
@@ -99,22 +109,37 @@ if [ -n "$blackboxes" ]; then
   fi
 fi
 
-# Copy the RTL
-# Work in rtl/ goes on while a layout runs for hours, so the flow reads a
-# copy with the original timestamps, taken when the run starts.
-mkdir -p "$work"
-rm -rf "$work/rtl"
-cp -rp rtl "$work/rtl"
+# Copy the RTL and the flow settings
+# Work in rtl/ and syn/ goes on while a layout runs for hours, so the flow
+# reads a copy with the original timestamps, taken when the run starts.
+if [ "$step" != pnr-check ]; then
+  mkdir -p "$work/syn"
+  rm -rf "$work/rtl"
+  cp -rp rtl "$work/rtl"
+  cp -p syn/config.mk syn/constraint.sdc syn/*.tcl syn/*.sv "$work/syn/"
+  dirty=
+  if [ -n "$(git status --porcelain -- rtl syn 2>/dev/null | grep -v '^??' || true)" ]; then
+    dirty=" with uncommitted changes in rtl/ or syn/"
+  fi
+  echo "$(git rev-parse --short HEAD 2>/dev/null || echo unknown)$dirty" >"$work/commit.txt"
+  echo "syn: copied rtl/ and the flow settings of commit $(cat "$work/commit.txt")"
 
-# Write the file list without the macro models
-# The macros come from their LEF and Liberty views. The flow passes every
-# cell of ADDITIONAL_LIBS to slang as a blackbox, so rtl/aq_models.f is
-# never read here.
-grep -v '^+define' "rtl/aq_${build}.f" | grep -v '^\s*$' | sed "s|^|$work/|" >"$work/files.txt"
-for extra in ${AQ_EXTRA_FILES:-}; do
-  echo "syn: adding $extra, which rtl/aq_${build}.f does not list"
-  echo "$work/$extra" >>"$work/files.txt"
-done
+  # Write the file list without the macro models
+  # The macros come from their LEF and Liberty views. The flow passes every
+  # cell of ADDITIONAL_LIBS to slang as a blackbox, so rtl/aq_models.f is
+  # never read here.
+  grep -v '^+define' "rtl/aq_${build}.f" | grep -v '^\s*$' | sed "s|^|$work/|" >"$work/files.txt"
+  for extra in ${AQ_EXTRA_FILES:-}; do
+    echo "syn: adding $extra, which rtl/aq_${build}.f does not list"
+    echo "$work/$extra" >>"$work/files.txt"
+  done
+
+  # Add the layout wrapper of a block that has one
+  if [ -f "syn/$top.sv" ]; then
+    echo "syn: adding the layout wrapper syn/$top.sv"
+    echo "$settings/$top.sv" >>"$work/files.txt"
+  fi
+fi
 
 # Run the flow
 if [ -n "$target" ]; then
@@ -122,27 +147,42 @@ if [ -n "$target" ]; then
   "${flow[@]}" "$target"
 fi
 
-# Time the synthesized netlist at both corners
 results="$work/results/asap7/aquileia/base"
 reports="$work/reports/asap7/aquileia/base"
 netlist="$results/1_2_yosys.v"
 status=0
-if [ "$step" != pnr ]; then
-  if [ ! -f "$netlist" ]; then
-    echo "syn: no netlist at $netlist"
+
+# Check the finished layout
+if [ "$step" = pnr ] || [ "$step" = pnr-check ]; then
+  if [ ! -f "$results/6_final.odb" ]; then
+    echo "syn: no finished layout in $results"
     exit 1
   fi
-  mkdir -p "$reports"
-  for corner in WC BC; do
-    echo "syn: static timing of $netlist at $corner"
-    libs="$("${flow[@]}" -s "print-${corner}_LIB_FILES" 2>/dev/null | sed -n "s/^${corner}_LIB_FILES: //p")"
-    if ! AQ_LIBS="$libs" AQ_CORNER="$corner" AQ_NETLIST="$netlist" AQ_SDC="$results/1_synth.sdc" \
-      AQ_TOP="$top" sta -no_splash -exit "$root/syn/sta.tcl" >"$reports/aq_sta_${corner}.txt" 2>&1; then
-      echo "syn: timing at $corner FAILED, see $reports/aq_sta_${corner}.txt"
-      status=1
-    fi
-    grep '^sta:\|^worst slack\|^tns\|^Error' "$reports/aq_sta_${corner}.txt" || true
-  done
-  echo "syn: counts in $reports/synth_stat.txt, paths in $reports/aq_sta_WC.txt and aq_sta_BC.txt"
+  echo "syn: checking the layout, log in $work/logs/asap7/aquileia/base/aq_pnr_check.log"
+  rm -f "$reports/aq_pnr.txt"
+  "${flow[@]}" run RUN_SCRIPT="$root/syn/pnr_check.tcl" RUN_LOG_NAME_STEM=aq_pnr_check \
+    AQ_CHECK_FILE="$reports/aq_pnr.txt" >/dev/null || echo "syn: layout check FAILED to run"
+  if ! python3 syn/pnr_report.py --runs "$(dirname "$work")" "$build:$top"; then
+    status=1
+  fi
+  exit "$status"
 fi
+
+# Time the synthesized netlist at both corners
+if [ ! -f "$netlist" ]; then
+  echo "syn: no netlist at $netlist"
+  exit 1
+fi
+mkdir -p "$reports"
+for corner in WC BC; do
+  echo "syn: static timing of $netlist at $corner"
+  libs="$("${flow[@]}" -s "print-${corner}_LIB_FILES" 2>/dev/null | sed -n "s/^${corner}_LIB_FILES: //p")"
+  if ! AQ_LIBS="$libs" AQ_CORNER="$corner" AQ_NETLIST="$netlist" AQ_SDC="$results/1_synth.sdc" \
+    AQ_TOP="$top" sta -no_splash -exit "$root/syn/sta.tcl" >"$reports/aq_sta_${corner}.txt" 2>&1; then
+    echo "syn: timing at $corner FAILED, see $reports/aq_sta_${corner}.txt"
+    status=1
+  fi
+  grep '^sta:\|^worst slack\|^tns\|^Error' "$reports/aq_sta_${corner}.txt" || true
+done
+echo "syn: counts in $reports/synth_stat.txt, paths in $reports/aq_sta_WC.txt and aq_sta_BC.txt"
 exit "$status"
