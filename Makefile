@@ -2,7 +2,7 @@
 
 SHELL := /bin/bash
 
-.PHONY: all lint test elab coverage model formal mutants synth pnr rate detect ra-figure clean
+.PHONY: all lint test elab coverage model formal mutants synth pnr pnr-all pnr-report rate detect ra-figure clean
 
 all: lint test elab
 
@@ -41,6 +41,12 @@ synth:
 
 pnr:
 	bash syn/run.sh pnr
+
+pnr-all:
+	bash syn/pnr_all.sh
+
+pnr-report:
+	python3 syn/pnr_report.py
 
 clean:
 	rm -rf build
