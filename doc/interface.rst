@@ -302,10 +302,24 @@ Timing budgets
    * - ``o_irq``, ``o_busy``
      -
      - 50 %, 5 %
+   * - Block ports of a unit laid out alone
+     - 40 %, 5 %
+     - 40 %, 5 %
 
 Every output is driven from a flop or through at most a few gates from one,
 and every input reaches a flop within the engine's share of the period.
 Reset inputs are false paths into their synchronizers.
+
+A unit such as the scheduler or the repair block can be laid out on its own.
+Its ports that are not top-level ports then take the block port budget. The
+budget assumes that a block output comes from a flop or through a few gates
+from one, as an engine output does. A path that reaches a block output
+through deeper logic, or runs on through a second unit, is not covered by
+the layouts of the units alone and must be timed where the units are laid
+out together. The port groups are
+found by name, so a block port named like a top-level port (``o_busy`` of
+the dispatcher) takes the budget of that group. ``rst_n`` of such a unit is
+timed with the block port budget.
 
 Every array-port output comes straight from a lane register of the
 channel's scheduler, which decides each command one cycle ahead. An operation

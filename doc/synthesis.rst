@@ -30,7 +30,7 @@ environment variables, for example one channel engine of the small build::
      - ``large`` (``small`` for ``make pnr``)
      - Build whose file list is read (``rtl/aq_large.f`` or ``rtl/aq_small.f``)
    * - ``AQ_TOP``
-     - ``aq_top`` (``aq_chan`` for ``make pnr``)
+     - ``aq_top`` (none for ``make pnr``, which needs it)
      - Top module given to the flow as ``DESIGN_NAME``
    * - ``NUM_CORES``
      - 4
@@ -148,7 +148,9 @@ Constraints
 clocks gets a separate maximum and minimum delay from the budgets in the
 Timing budgets section of the interface specification. A port that is not a
 top-level port (for example ``i_cfg`` of ``aq_chan`` synthesized alone) gets
-the array port budget.
+the block port budget, which equals the array port budget. The constraints
+stop with an error when a port other than ``clk`` and ``i_tck`` is left
+without a budget.
 
 There is one timing exception. At the top level ``rst_n`` and ``i_trst_n``
 feed only their reset synchronizers, so both are false paths. A channel
@@ -166,20 +168,103 @@ it adds the paths that start or end at a macro or a black box.
 Running layout
 --------------
 
-You start a layout with::
+The engine is laid out unit by unit, because a channel engine (about
+105,000 cells in the small build) and the top are far past the 40,000 cells
+that the flow routes in one or two hours. You lay out one unit with::
 
-   make pnr
+   AQ_BUILD=large AQ_TOP=aq_seq make pnr
 
-The small build is far past 40,000 cells, and one channel engine alone has
-about 104,000. The layout therefore takes ``aq_chan`` of the small build from the
-same configuration and constraints, which is still past that size. The flow
-target is ``finish``, and the results are found in
-``syn/build/small_aq_chan_pnr``. A layout of this size runs for hours and
-needs a large share of the memory of a workstation, so you should start it in
-the background and keep other builds small while it runs. You can skip
-synthesis by giving the netlist of an earlier ``make synth`` run::
+``AQ_TOP`` must be given, and ``AQ_BUILD`` defaults to ``small``. The run
+works in ``syn/build/<build>_<top>_pnr``. It copies ``rtl/`` and the flow
+settings of ``syn/`` there, records the commit in ``commit.txt`` (with a
+note when ``rtl/`` or ``syn/`` has uncommitted changes), and runs the flow to
+its ``finish`` target. It then checks the layout with ``syn/pnr_check.tcl``
+and prints the unit's line of the layout report described below. You can
+repeat the checks of a finished layout with::
 
-   AQ_NETLIST=$PWD/syn/build/small_aq_chan/results/asap7/aquileia/base/1_2_yosys.v make pnr
+   AQ_BUILD=large AQ_TOP=aq_seq bash syn/run.sh pnr-check
+
+Every unit of both builds is listed in ``syn/pnr_units.txt``, and::
+
+   make pnr-all
+
+lays them out three at a time (``AQ_PNR_JOBS``) with two threads each, with
+one log per unit in ``syn/build/pnr_logs``, and prints the report at the
+end. A unit of 30,000 cells routes in about an hour, and memory grows by
+about 0.3 GB per 1,000 cells (a 60,000-cell layout takes 18 GB), so you
+should not run more than three layouts at once on a 24 GiB machine.
+``make pnr-report`` prints the report of the runs that exist.
+
+Units
+~~~~~
+
+Every unit is laid out with its own module as the top and the parameters
+that its parent gives it, which are the module defaults. The data generator
+and the operation FIFO are too small to be worth a layout each, so they are
+laid out together through the layout wrapper ``syn/aq_dgen_fifo.sv``. It
+connects ``aq_dgen`` to the FIFO exactly as ``aq_chan`` does and brings the
+push out as ``o_push``, because the channel's room flag is computed from it.
+``run.sh`` adds ``syn/<top>.sv`` to the file list when it exists.
+
+The small analyzer (``aq_ra``, 39,579 cells after synthesis) is laid out
+whole. The large one has 53,628 cells, so its front end (``aq_ra_front``)
+and allocator (``aq_ra_alloc``) are laid out on their own. The rest of the
+large analyzer is not laid out: its own logic (final control, verdicts,
+statistics and register window, 12,873 cells) and its input FIFO (607 cells
+and a register file) can only be placed around the front end and the
+allocator as hard blocks, which this flat flow does not build. For the same
+reason the channel's own logic (configuration register, channel state and
+room flag) and the top's own logic (reset synchronizer) are not laid out.
+
+Layout settings
+~~~~~~~~~~~~~~~
+
+The core is sized at 40 % utilization with a placement density of 0.55.
+Before the floorplan, ``syn/floorplan.tcl`` grows the core of a unit whose
+macros or pins would not fit, and prints the core it chose in the floorplan
+log. The core of a unit with macros is made large enough that the cells at
+the placement density and the macro footprints with their halos take at
+most 75 % of it, because the macro placer failed (MPL-0040) on the
+data generator and FIFO at 94 %. The core side is at least 1.25 times the
+largest macro with its halo, and at least 0.03 um per pin, because the pin
+placer keeps two M4 or M5 tracks (0.096 um) between pins. The large repair
+unit has 5,751 pins and failed pin placement (PPL-0024) at 40 %.
+
+Hold is repaired with 10 ps to spare (``HOLD_SLACK_MARGIN``), because the
+last repair runs on global-route parasitics and the final timing uses the
+extracted ones.
+
+Layout checks
+~~~~~~~~~~~~~
+
+``syn/pnr_check.tcl`` loads the final database with the extracted
+parasitics and the propagated clock, and writes ``aq_pnr.txt`` to the
+reports folder. ``syn/pnr_report.py`` reads it with the router's
+``5_route_drc.rpt`` and prints one line per unit. A unit passes when all of
+the following hold:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Requirement
+   * - Setup WNS at WC
+     - 0 ps or more
+   * - Hold WNS at BC
+     - 0 ps or more
+   * - Hold WNS at BC on the macro inputs (every input but the clocks)
+     - 0 ps or more
+   * - Violations in ``5_route_drc.rpt``
+     - none
+   * - Signal nets with two or more pins and no wire
+     - none, and ``design_is_routed`` agrees
+   * - Ports without both a minimum and a maximum delay in ``6_final.sdc``
+     - none
+
+Cells and area leave out fill and tap cells and count a macro as one cell,
+and the utilization is that area over the core area. The report prints
+``FAILED`` with the reason for a unit whose run folder, check file, DRC
+report or any figure is missing, and exits with 1 when any unit did not pass.
 
 Measured results
 ----------------
@@ -453,30 +538,11 @@ after clock tree synthesis is expected to fix each of them with one delay
 cell. That step has not been run, and the skew of the real clock tree will
 change the figures.
 
-Layout of ``aq_chan``
-~~~~~~~~~~~~~~~~~~~~~
+Layout results
+--------------
 
-These figures come from the floorplan stage of ``make pnr`` on the RTL from
-before the registered array port, timed by the flow with wire load models
-after its own setup repair. The layout has not been run again since.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Quantity
-     - Value
-   * - Instances (standard cells, macros)
-     - 139,206, 22
-   * - Core area at 40 % utilization
-     - 68,337 um2
-   * - WC setup WNS, TNS
-     - -440 ps, -7,461 ps
-   * - BC hold WNS, TNS
-     - -1.9 ps, -182 ps
-
-The power grid was built with 132 PDN-0110 warnings (no via between M4 and
-M5 at the edge of macro straps), which must be checked before the layout is
-signed off.
+No layout has finished yet. Each unit's figures are added here when its run
+has passed ``syn/run.sh pnr-check``.
 
 What was not run
 ----------------
@@ -486,9 +552,7 @@ The following was not completed:
 - ``make synth`` with its default settings, the whole large build, has not
   produced a netlist. The top without channel engines and one channel engine
   were synthesized instead.
-- The layout of ``aq_chan`` was started from the netlist of its ``make
-  synth`` run, reached global placement and was stopped there.
-  Clock tree synthesis, routing, the post-route timing and the router DRC
-  check were not reached.
+- ``aq_chan`` and ``aq_top`` are not laid out as a whole, and neither are
+  the parts of them named under Units above.
 - The gate-level test of a routed netlist in Icarus and the equivalence check
   were not run.
