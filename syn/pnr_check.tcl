@@ -80,7 +80,7 @@ if {[llength $macro_pins] == 0} {
       }
     }
   }
-  puts $out "macro_hold_BC $worst"
+  puts $out "macro_hold_BC [time_ps $worst]"
   puts $out "macro_hold_failing $failing"
   puts $out "macro_pins [llength $macro_pins]"
 }

@@ -8,6 +8,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 REPORTS = "reports/asap7/aquileia/base"
+LOGS = "logs/asap7/aquileia/base"
 KEYS = (
     "cells",
     "macros",
@@ -76,12 +77,21 @@ def read_check(path):
     return values, None
 
 
-def count_drc(path):
-    """Return the router's violation count, or None without a report."""
-    if not path.is_file():
-        return None
-    text = path.read_text(encoding="utf-8")
-    return len(re.findall(r"^\s*violation type:", text, re.MULTILINE))
+def count_drc(run):
+    """Return the router's violation count, or an error string."""
+    report = run / REPORTS / "5_route_drc.rpt"
+    log = run / LOGS / "5_2_route.log"
+    if not report.is_file():
+        return None, "no 5_route_drc.rpt, detailed routing did not report"
+    if not log.is_file():
+        return None, "no 5_2_route.log"
+    listed = len(re.findall(r"^\s*violation type:", report.read_text(encoding="utf-8"), re.MULTILINE))
+    counts = re.findall(r"Number of violations = (\d+)", log.read_text(encoding="utf-8"))
+    if not counts:
+        return None, "no violation count in 5_2_route.log"
+    if int(counts[-1]) != listed:
+        return None, f"5_2_route.log ends with {counts[-1]} violations, 5_route_drc.rpt lists {listed}"
+    return listed, None
 
 
 def judge(values, drc):
@@ -115,9 +125,9 @@ def unit_row(runs, build, top):
     values, error = read_check(run / REPORTS / "aq_pnr.txt")
     if error:
         return head, None, f"FAILED {error}"
-    drc = count_drc(run / REPORTS / "5_route_drc.rpt")
-    if drc is None:
-        return head, None, "FAILED no 5_route_drc.rpt, detailed routing did not report"
+    drc, error = count_drc(run)
+    if error:
+        return head, None, f"FAILED {error}"
     failures = judge(values, drc)
     result = "pass" if not failures else "FAILED " + ", ".join(failures)
     if commit == "?":
