@@ -17,6 +17,7 @@ proc time_ps {value} {
 }
 
 # Count cells and area without fill and tap cells
+puts "check: cells and area"
 set cells 0
 set macros 0
 set area 0.0
@@ -40,6 +41,7 @@ puts $out [format "core_area %.1f" $core_area]
 puts $out [format "utilization %.3f" [expr {$area / $core_area}]]
 
 # Report slack per corner
+puts "check: slack at WC and BC"
 foreach corner {WC BC} {
   foreach {check min_max} {setup max hold min} {
     set wns [sta::worst_slack -scene $corner -$min_max]
@@ -49,9 +51,10 @@ foreach corner {WC BC} {
   }
 }
 
-# Hold at the macro inputs
+# Find the worst hold slack at the macro inputs
 # Every macro input except its clocks counts, so write and read enables
 # are in the figure with the address and data pins.
+puts "check: hold at the macro inputs"
 set macro_pins {}
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
@@ -86,6 +89,7 @@ if {[llength $macro_pins] == 0} {
 }
 
 # Count signal nets without wires
+puts "check: routing"
 set unrouted 0
 foreach net [$block getNets] {
   if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
@@ -102,6 +106,7 @@ puts $out "unrouted $unrouted"
 puts $out "design_is_routed [design_is_routed]"
 
 # Count ports without both delays
+puts "check: port delays"
 set sdc [open $::env(RESULTS_DIR)/6_final.sdc]
 set delays [dict create]
 foreach line [split [read $sdc] "\n"] {
