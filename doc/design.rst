@@ -282,6 +282,34 @@ Shared units
      output logic [CNT_W-1:0] o_gfail
    );
 
+Program checker units
+~~~~~~~~~~~~~~~~~~~~~
+
+``aq_prog_check`` fetches the program, decodes each word, keeps the
+element being checked and decides the error code and pc. The rest of the
+work is placed in its own submodules, each with its own assertions:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Submodule
+     - Contains
+   * - ``aq_prog_geom``
+     - The geometry, scramble and refresh-interval checks of the configuration
+   * - ``aq_prog_sweep``
+     - The empty-sweep probe of an element header, 20 rows by 5 columns for
+       each conjugate type
+   * - ``aq_prog_ops``
+     - The format and pair checks of the operations of one element word, its
+       dummy targets and its operation sums. One instance checks the header
+       and one the extension words
+   * - ``aq_prog_branch``
+     - The eight pending branches, their landing checks and the check for a
+       branch left open at ``OPC_LOOP_END`` or ``OPC_END``
+   * - ``aq_prog_bound``
+     - The loop levels, the partial sums and the sequence of products of the
+       bound, with the multiply-accumulate unit ``aq_prog_mul``
+
 Channel engine
 ~~~~~~~~~~~~~~
 
@@ -292,3 +320,55 @@ scheduler reports ``o_ended``, for ``CH_ABORTED`` when it reports
 bound error or a comparator stop, and for ``CH_HUNG`` when the dispatcher
 isolates it. The analyzer is finalized once the comparator has settled, with
 ``i_complete`` set only for ``CH_DONE``.
+
+Every channel engine is the same module. ``aq_top`` drives its input
+``i_enabled`` from the channel's bit of ``chan_enable``, and the engine
+registers it with the rest of the configuration. A channel outside the mask
+reports ``CH_DISABLED`` whenever it is not running.
+
+Submodules
+~~~~~~~~~~
+
+A unit past about 600 lines of logic is split into submodules, one module
+per file. Their ports are internal to the unit and are not part of the
+contract above. The register file, the repair interface and the analyzer
+front end contain these submodules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Submodule
+     - Contents
+   * - ``aq_regs``
+     - ``aq_regs_access``
+     - Arbitration between the APB and TAP requests, the access sequence,
+       the program window and the forwarding to the register windows
+   * - ``aq_regs``
+     - ``aq_regs_cfg``
+     - Configuration registers
+   * - ``aq_repair``
+     - ``aq_repair_fuse``
+     - Fuse sequencer: the fuse load after reset, programming and read-back
+       of the fuse words, the fuse handshake and its time-out
+   * - ``aq_repair``
+     - ``aq_repair_chain``
+     - Chain shifter: loads one record of every channel, shifts it out and
+       compares the read-back pass
+   * - ``aq_repair``
+     - ``aq_repair_merge``
+     - Merge of one allocation entry into a line of records
+   * - ``aq_repair``
+     - ``aq_repair_window``
+     - Repair register window
+   * - ``aq_ra_front``
+     - ``aq_ra_store``
+     - Match stage with its 64-entry compare, the line RAM and the bank swap
+
+``aq_regs`` keeps the engine state, the address decode and the read-out of
+the global block. ``aq_repair`` keeps the command sequence, the line buffer,
+the records RAM and the command result. It starts the fuse sequencer or the
+chain shifter with a one-cycle start and waits for a one-cycle done. Neither
+runs outside that wait, so the line buffer and the RAM have one user at a
+time, and assertions in ``aq_repair`` check this. ``aq_ra_front`` keeps the
+fail pipeline, the cascade and the per-bank must-repair state.
