@@ -542,8 +542,62 @@ change the figures.
 Layout results
 --------------
 
-No layout has finished yet. Each unit's figures are added here when its run
-has passed ``syn/run.sh pnr-check``.
+The table gives the line of ``make pnr-report`` for every unit whose layout
+reached ``finish``. Each row was produced by::
+
+   AQ_BUILD=<build> AQ_TOP=<unit> make pnr
+
+with the build and unit of the row. The commit is the one recorded in the
+run's ``commit.txt``, so it names the RTL and the flow settings that the run
+copied. Slack is given in ps as WNS and TNS, and the macro column gives the
+worst hold slack at BC on the macro inputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Commit
+     - Cells
+     - Area (um2)
+     - Utilization
+     - WC setup WNS, TNS
+     - BC hold WNS, TNS
+     - Macro hold
+     - DRC
+     - Unrouted nets
+     - Result
+   * - ``aq_seq``
+     - small
+     - a86c217
+     - 11,082
+     - 1,500
+     - 0.43
+     - 90.6, 0.0
+     - 48.9, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_dgen_fifo``
+     - small
+     - edb1699
+     - 1,978
+     - 723
+     - 0.30
+     - 618.1, 0.0
+     - 14.2, 0.0
+     - 14.2
+     - 0
+     - 0
+     - pass
+
+The small sequencer was started with the flow settings of a86c217, before
+the floorplan script, the hold margin and ``commit.txt`` were added, and its
+checks were run afterwards with ``syn/run.sh pnr-check``. Its worst path runs
+from ``rst_n`` through the fetch logic to ``o_tok_ready``, which leaves it
+the 20 % of the period between the two block port budgets. Its worst
+register to register slack is 248 ps.
 
 What was not run
 ----------------
