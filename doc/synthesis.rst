@@ -595,7 +595,7 @@ worst hold slack at BC on the macro inputs.
 The small sequencer was started with the flow settings of a86c217, before
 the floorplan script, the hold margin and ``commit.txt`` were added, and its
 checks were run afterwards with ``syn/run.sh pnr-check``. Its worst path runs
-from ``rst_n`` through the fetch logic to ``o_tok_ready``, which leaves it
+from ``rst_n`` to ``o_tok_ready`` through logic alone, which leaves it
 the 20 % of the period between the two block port budgets. Its worst
 register to register slack is 248 ps.
 
