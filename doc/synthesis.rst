@@ -591,6 +591,30 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_disp``
+     - small
+     - 55f1887
+     - 1,752
+     - 243
+     - 0.43
+     - 280.7, 0.0
+     - 45.9, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_prog_store``
+     - small
+     - 55f1887
+     - 1,045
+     - 2,899
+     - 0.21
+     - 138.1, 0.0
+     - 25.4, 0.0
+     - 25.4
+     - 0
+     - 0
+     - pass
 
 The small sequencer was started with the flow settings of a86c217, before
 the floorplan script, the hold margin and ``commit.txt`` were added, and its
