@@ -536,8 +536,8 @@ have a hold TNS of -739, -600, -46 and -62 ps in the same order). No flop
 endpoint has negative hold slack. These paths have well
 over a nanosecond of setup slack, so the hold repair of ``repair_timing``
 after clock tree synthesis is expected to fix each of them with one delay
-cell. That step has not been run, and the skew of the real clock tree will
-change the figures.
+cell. The unit layouts below confirm it, and every macro input of a finished
+layout has positive hold slack at BC.
 
 Layout results
 --------------
@@ -615,6 +615,22 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+
+Clock insertion delay at the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The port delays are measured from the clock edge at the unit's ``clk`` pin,
+while its flops see the propagated clock after the unit's own clock tree.
+An input path must therefore cover the insertion delay in its hold check,
+and an output path loses it from its setup budget. The hold repair fills
+every short input path with delay cells (683 in the small sequencer, where
+the insertion delay is about 170 ps, and 1,895 in the large analyzer front
+end). When the units are put together, a block port is driven and received
+by flops behind a similar tree, so these delay cells may not be needed there
+and the output figures are pessimistic by the insertion delay.
+
+Notes on single runs
+~~~~~~~~~~~~~~~~~~~~
 
 The small sequencer was started with the flow settings of a86c217, before
 the floorplan script, the hold margin and ``commit.txt`` were added, and its
