@@ -639,6 +639,57 @@ from ``rst_n`` to ``o_tok_ready`` through logic alone, which leaves it
 the 20 % of the period between the two block port budgets. Its worst
 register to register slack is 248 ps.
 
+Layouts that did not finish
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two large units reached detailed routing and were stopped there by the
+kernel when the machine ran out of memory. Their best figures come from the
+global-route stage, timed by the flow with estimated parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Commit
+     - Instances after global route
+     - WC setup WNS (ps)
+     - Hold WNS (ps)
+     - Stopped at
+   * - ``aq_ra_front``
+     - large
+     - a86c217
+     - 40,798
+     - -41.5
+     - 18.6
+     - 80 % of the first routing pass, 13.0 GB
+   * - ``aq_repair``
+     - large
+     - edb1699
+     - 38,732
+     - 16.2
+     - 10.1
+     - 25 % of the first routing pass, 13.3 GB
+
+The detailed router of either unit grew past 12 GB in its first pass while a
+second layout or a 7 GB simulation build shared the 24 GiB machine. Both
+runs used RTL from before the split of the front end and the repair unit.
+Each needs a rerun alone on the machine, which did not fit the time
+available.
+
+The front end misses setup at one endpoint, ``o_idle``. The path starts at
+``current_bank_r``, selects that bank's sparse count, compares it with the
+bound and goes through ``bound_fail`` into ``o_idle``, about 20 gates and
+790 ps after the flop. It is launched about 380 ps into the clock tree and
+must end before the 40 % output budget, so it misses by 41 ps. The same
+logic is found in ``aq_ra_front`` after its split. A registered idle flag
+or a registered bound comparison would remove the path, which the interface
+rule for block outputs also asks for. It has been passed to the RTL owner.
+
+The large repair unit has 5,751 pins. Its first run failed at pin placement
+(PPL-0024) with the 40 % core, which led to the pin rule of
+``syn/floorplan.tcl``, and its second run had a core of 29,767 um2.
+
 What was not run
 ----------------
 
