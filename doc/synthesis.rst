@@ -683,8 +683,8 @@ bound and goes through ``bound_fail`` into ``o_idle``, about 20 gates and
 790 ps after the flop. It is launched about 380 ps into the clock tree and
 must end before the 40 % output budget, so it misses by 41 ps. The same
 logic is found in ``aq_ra_front`` after its split. A registered idle flag
-or a registered bound comparison would remove the path, which the interface
-rule for block outputs also asks for. It has been passed to the RTL owner.
+or a registered bound comparison would remove the path, as the interface
+rule for block outputs asks.
 
 The large repair unit has 5,751 pins. Its first run failed at pin placement
 (PPL-0024) with the 40 % core, which led to the pin rule of
