@@ -241,7 +241,8 @@ Layout checks
 ``syn/pnr_check.tcl`` loads the final database with the extracted
 parasitics and the propagated clock, and writes ``aq_pnr.txt`` to the
 reports folder. ``syn/pnr_report.py`` reads it with the router's
-``5_route_drc.rpt`` and prints one line per unit. A unit passes when all of
+``5_route_drc.rpt``, the router log and the synthesis reports, and prints
+one line per unit. A unit passes when all of
 the following hold:
 
 .. list-table::
@@ -260,6 +261,11 @@ the following hold:
    * - Signal nets with two or more pins and no wire
      - none, and ``design_is_routed`` agrees
    * - Ports without both a minimum and a maximum delay in ``6_final.sdc``
+     - none
+   * - Problems in ``synth_check.txt`` (Yosys ``check``, which finds
+       combinational loops)
+     - none
+   * - Latch cells (``DHLx``, ``DLLx``) in ``synth_stat.txt``
      - none
 
 Cells and area leave out fill and tap cells and count a macro as one cell,

@@ -94,6 +94,24 @@ def count_drc(run):
     return listed, None
 
 
+def check_synthesis(run):
+    """Return the failures found in the synthesis reports, or an error string."""
+    check = run / REPORTS / "synth_check.txt"
+    stat = run / REPORTS / "synth_stat.txt"
+    if not check.is_file() or not stat.is_file():
+        return None, "no synth_check.txt or synth_stat.txt"
+    problems = re.search(r"Found and reported (\d+) problems", check.read_text(encoding="utf-8"))
+    if not problems:
+        return None, "no problem count in synth_check.txt"
+    failures = []
+    if int(problems.group(1)):
+        failures.append(f"{problems.group(1)} synthesis check problems")
+    # Yosys only warns about latches, so look for the ASAP7 latch cells
+    if re.search(r"\bD[HL]Lx\d+_ASAP7", stat.read_text(encoding="utf-8")):
+        failures.append("latches")
+    return failures, None
+
+
 def judge(values, drc):
     """Return the list of failed requirements."""
     failures = []
@@ -128,7 +146,10 @@ def unit_row(runs, build, top):
     drc, error = count_drc(run)
     if error:
         return head, None, f"FAILED {error}"
-    failures = judge(values, drc)
+    synthesis, error = check_synthesis(run)
+    if error:
+        return head, None, f"FAILED {error}"
+    failures = synthesis + judge(values, drc)
     result = "pass" if not failures else "FAILED " + ", ".join(failures)
     if commit == "?":
         result = "FAILED no commit.txt" if not failures else result + ", no commit.txt"
