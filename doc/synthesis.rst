@@ -225,8 +225,9 @@ Before the floorplan, ``syn/floorplan.tcl`` grows the core of a unit whose
 macros or pins would not fit, and prints the core it chose in the floorplan
 log. The core of a unit with macros is made large enough that the cells at
 the placement density and the macro footprints with their halos take at
-most 75 % of it, because the macro placer failed (MPL-0040) on the
-data generator and FIFO at 94 %. The core side is at least 1.25 times the
+most half of it, because the macro placer failed at 94 % on the data
+generator and FIFO (MPL-0040) and at 75 % on the small comparator with its
+five register files (MPL-0003). The core side is at least 1.25 times the
 largest macro with its halo, and at least 0.03 um per pin, because the pin
 placer keeps two M4 or M5 tracks (0.096 um) between pins. The large repair
 unit has 5,751 pins and failed pin placement (PPL-0024) at 40 %.
