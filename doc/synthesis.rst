@@ -191,10 +191,14 @@ Every unit of both builds is listed in ``syn/pnr_units.txt``, and::
 
 lays them out three at a time (``AQ_PNR_JOBS``) with two threads each, with
 one log per unit in ``syn/build/pnr_logs``, and prints the report at the
-end. A unit of 30,000 cells routes in about an hour, and memory grows by
-about 0.3 GB per 1,000 cells (a 60,000-cell layout takes 18 GB), so you
-should not run more than three layouts at once on a 24 GiB machine.
-``make pnr-report`` prints the report of the runs that exist.
+end. ``make pnr-report`` prints the report of the runs that exist.
+
+The detailed router takes most of the time and memory. On a shared 8-core
+machine the small sequencer (11,000 cells) took 87 minutes and 3.7 GB, and
+the router of the large analyzer front end (33,000 cells) passed 12 GB in
+its first pass and was stopped by the kernel at 13 GB. You should therefore
+lay out a unit past about 25,000 cells with ``AQ_PNR_JOBS=1`` or alone on a
+24 GiB machine.
 
 Units
 ~~~~~
@@ -207,8 +211,8 @@ connects ``aq_dgen`` to the FIFO exactly as ``aq_chan`` does and brings the
 push out as ``o_push``, because the channel's room flag is computed from it.
 ``run.sh`` adds ``syn/<top>.sv`` to the file list when it exists.
 
-The small analyzer (``aq_ra``, 39,579 cells after synthesis) is laid out
-whole. The large one has 53,628 cells, so its front end (``aq_ra_front``)
+The small analyzer (``aq_ra``, 39,579 cells after synthesis) is listed as
+one unit. The large one has 53,628 cells, so its front end (``aq_ra_front``)
 and allocator (``aq_ra_alloc``) are laid out on their own. The rest of the
 large analyzer is not laid out: its own logic (final control, verdicts,
 statistics and register window, 12,873 cells) and its input FIFO (607 cells
