@@ -626,6 +626,18 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_ra_alloc``
+     - large
+     - 4a82978
+     - 6,860
+     - 986
+     - 0.41
+     - 574.0, 0.0
+     - 48.2, 0.0
+     - -
+     - 0
+     - 0
+     - pass
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
