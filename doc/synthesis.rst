@@ -30,7 +30,7 @@ environment variables, for example one channel engine of the small build::
      - ``large`` (``small`` for ``make pnr``)
      - Build whose file list is read (``rtl/aq_large.f`` or ``rtl/aq_small.f``)
    * - ``AQ_TOP``
-     - ``aq_top`` (``aq_chan`` for ``make pnr``)
+     - ``aq_top`` (none for ``make pnr``, which needs it)
      - Top module given to the flow as ``DESIGN_NAME``
    * - ``NUM_CORES``
      - 4
@@ -149,7 +149,9 @@ Constraints
 clocks gets a separate maximum and minimum delay from the budgets in the
 Timing budgets section of the interface specification. A port that is not a
 top-level port (for example ``i_cfg`` of ``aq_chan`` synthesized alone) gets
-the array port budget.
+the block port budget, which equals the array port budget. The constraints
+stop with an error when a port other than ``clk`` and ``i_tck`` is left
+without a budget.
 
 There is one timing exception. At the top level ``rst_n`` and ``i_trst_n``
 feed only their reset synchronizers, so both are false paths. A channel
@@ -167,20 +169,114 @@ it adds the paths that start or end at a macro or a black box.
 Running layout
 --------------
 
-You start a layout with::
+The engine is laid out unit by unit, because a channel engine (about
+105,000 cells in the small build) and the top are far past the 40,000 cells
+that the flow routes in one or two hours. You lay out one unit with::
 
-   make pnr
+   AQ_BUILD=large AQ_TOP=aq_seq make pnr
 
-The small build is far past 40,000 cells, and one channel engine alone has
-about 104,000. The layout therefore takes ``aq_chan`` of the small build from the
-same configuration and constraints, which is still past that size. The flow
-target is ``finish``, and the results are found in
-``syn/build/small_aq_chan_pnr``. A layout of this size runs for hours and
-needs a large share of the memory of a workstation, so you should start it in
-the background and keep other builds small while it runs. You can skip
-synthesis by giving the netlist of an earlier ``make synth`` run::
+``AQ_TOP`` must be given, and ``AQ_BUILD`` defaults to ``small``. The run
+works in ``syn/build/<build>_<top>_pnr``. It copies ``rtl/`` and the flow
+settings of ``syn/`` there, records the commit in ``commit.txt`` (with a
+note when ``rtl/`` or ``syn/`` has uncommitted changes), and runs the flow to
+its ``finish`` target. It then checks the layout with ``syn/pnr_check.tcl``
+and prints the unit's line of the layout report described below. You can
+repeat the checks of a finished layout with::
 
-   AQ_NETLIST=$PWD/syn/build/small_aq_chan/results/asap7/aquileia/base/1_2_yosys.v make pnr
+   AQ_BUILD=large AQ_TOP=aq_seq bash syn/run.sh pnr-check
+
+Every unit of both builds is listed in ``syn/pnr_units.txt``, and::
+
+   make pnr-all
+
+lays them out three at a time (``AQ_PNR_JOBS``) with two threads each, with
+one log per unit in ``syn/build/pnr_logs``, and prints the report at the
+end. ``make pnr-report`` prints the report of the runs that exist.
+
+The detailed router takes most of the time and memory. On a shared 8-core
+machine the small sequencer (11,000 cells) took 87 minutes and 3.7 GB, and
+the router of the large analyzer front end (33,000 cells) passed 12 GB in
+its first pass and was stopped by the kernel at 13 GB. You should therefore
+lay out a unit past about 25,000 cells with ``AQ_PNR_JOBS=1`` or alone on a
+24 GiB machine.
+
+Units
+~~~~~
+
+Every unit is laid out with its own module as the top and the parameters
+that its parent gives it, which are the module defaults. The data generator
+and the operation FIFO are too small to be worth a layout each, so they are
+laid out together through the layout wrapper ``syn/aq_dgen_fifo.sv``. It
+connects ``aq_dgen`` to the FIFO exactly as ``aq_chan`` does and brings the
+push out as ``o_push``, because the channel's room flag is computed from it.
+``run.sh`` adds ``syn/<top>.sv`` to the file list when it exists.
+
+The small analyzer (``aq_ra``, 39,579 cells after synthesis) is listed as
+one unit. The large one has 53,628 cells, so its front end (``aq_ra_front``)
+and allocator (``aq_ra_alloc``) are laid out on their own. The rest of the
+large analyzer is not laid out: its own logic (final control, verdicts,
+statistics and register window, 12,873 cells) and its input FIFO (607 cells
+and a register file) can only be placed around the front end and the
+allocator as hard blocks, which this flat flow does not build. For the same
+reason the channel's own logic (configuration register, channel state and
+room flag) and the top's own logic (reset synchronizer) are not laid out.
+
+Layout settings
+~~~~~~~~~~~~~~~
+
+The core is sized at 40 % utilization with a placement density of 0.55.
+Before the floorplan, ``syn/floorplan.tcl`` grows the core of a unit whose
+macros or pins would not fit, and prints the core it chose in the floorplan
+log. The core of a unit with macros is made large enough that the cells at
+the placement density and the macro footprints with their halos take at
+most half of it, because the macro placer failed at 94 % on the data
+generator and FIFO (MPL-0040) and at 75 % on the small comparator with its
+five register files (MPL-0003). The core side is at least 1.25 times the
+largest macro with its halo, and at least 0.03 um per pin, because the pin
+placer keeps two M4 or M5 tracks (0.096 um) between pins. The large repair
+unit has 5,751 pins and failed pin placement (PPL-0024) at 40 %.
+
+Hold is repaired with 10 ps to spare (``HOLD_SLACK_MARGIN``), because the
+last repair runs on global-route parasitics and the final timing uses the
+extracted ones.
+
+Layout checks
+~~~~~~~~~~~~~
+
+``syn/pnr_check.tcl`` loads the final database with the extracted
+parasitics and the propagated clock, and writes ``aq_pnr.txt`` to the
+reports folder. ``syn/pnr_report.py`` reads it with the router's
+``5_route_drc.rpt``, the router log and the synthesis reports, and prints
+one line per unit. A unit passes when all of
+the following hold:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Requirement
+   * - Setup WNS at WC
+     - 0 ps or more
+   * - Hold WNS at BC
+     - 0 ps or more
+   * - Hold WNS at BC on the macro inputs (every input but the clocks)
+     - 0 ps or more
+   * - Violations in ``5_route_drc.rpt``
+     - none
+   * - Signal nets with two or more pins and no wire
+     - none, and ``design_is_routed`` agrees
+   * - Ports without both a minimum and a maximum delay in ``6_final.sdc``
+     - none
+   * - Problems in ``synth_check.txt`` (Yosys ``check``, which finds
+       combinational loops)
+     - none
+   * - Latch cells (``DHLx``, ``DLLx``) in ``synth_stat.txt``
+     - none
+
+Cells and area leave out fill and tap cells and count a macro as one cell,
+and the utilization is that area over the core area. The report prints
+``FAILED`` with the reason for a unit whose run folder, check file, DRC
+report or any figure is missing, and exits with 1 when any unit did not pass.
 
 Measured results
 ----------------
@@ -451,33 +547,171 @@ have a hold TNS of -739, -600, -46 and -62 ps in the same order). No flop
 endpoint has negative hold slack. These paths have well
 over a nanosecond of setup slack, so the hold repair of ``repair_timing``
 after clock tree synthesis is expected to fix each of them with one delay
-cell. That step has not been run, and the skew of the real clock tree will
-change the figures.
+cell. The unit layouts below confirm it, and every macro input of a finished
+layout has positive hold slack at BC.
 
-Layout of ``aq_chan``
-~~~~~~~~~~~~~~~~~~~~~
+Layout results
+--------------
 
-These figures come from the floorplan stage of ``make pnr`` on the RTL from
-before the registered array port, timed by the flow with wire load models
-after its own setup repair. The layout has not been run again since.
+The table gives the line of ``make pnr-report`` for every unit whose layout
+reached ``finish``. Each row was produced by::
+
+   AQ_BUILD=<build> AQ_TOP=<unit> make pnr
+
+with the build and unit of the row. The commit is the one recorded in the
+run's ``commit.txt``, so it names the RTL and the flow settings that the run
+copied. Slack is given in ps as WNS and TNS, and the macro column gives the
+worst hold slack at BC on the macro inputs.
 
 .. list-table::
    :header-rows: 1
 
-   * - Quantity
-     - Value
-   * - Instances (standard cells, macros)
-     - 139,206, 22
-   * - Core area at 40 % utilization
-     - 68,337 um2
-   * - WC setup WNS, TNS
-     - -440 ps, -7,461 ps
-   * - BC hold WNS, TNS
-     - -1.9 ps, -182 ps
+   * - Unit
+     - Build
+     - Commit
+     - Cells
+     - Area (um2)
+     - Utilization
+     - WC setup WNS, TNS
+     - BC hold WNS, TNS
+     - Macro hold
+     - DRC
+     - Unrouted nets
+     - Result
+   * - ``aq_seq``
+     - small
+     - a86c217
+     - 11,082
+     - 1,500
+     - 0.43
+     - 90.6, 0.0
+     - 48.9, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_dgen_fifo``
+     - small
+     - edb1699
+     - 1,978
+     - 723
+     - 0.30
+     - 618.1, 0.0
+     - 14.2, 0.0
+     - 14.2
+     - 0
+     - 0
+     - pass
+   * - ``aq_disp``
+     - small
+     - 55f1887
+     - 1,752
+     - 243
+     - 0.43
+     - 280.7, 0.0
+     - 45.9, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_prog_store``
+     - small
+     - 55f1887
+     - 1,045
+     - 2,899
+     - 0.21
+     - 138.1, 0.0
+     - 25.4, 0.0
+     - 25.4
+     - 0
+     - 0
+     - pass
+   * - ``aq_ra_alloc``
+     - large
+     - 4a82978
+     - 6,860
+     - 986
+     - 0.41
+     - 574.0, 0.0
+     - 48.2, 0.0
+     - -
+     - 0
+     - 0
+     - pass
 
-The power grid was built with 132 PDN-0110 warnings (no via between M4 and
-M5 at the edge of macro straps), which must be checked before the layout is
-signed off.
+Clock insertion delay at the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The port delays are measured from the clock edge at the unit's ``clk`` pin,
+while its flops see the propagated clock after the unit's own clock tree.
+An input path must therefore cover the insertion delay in its hold check,
+and an output path loses it from its setup budget. The hold repair fills
+every short input path with delay cells (683 in the small sequencer, where
+the insertion delay is about 170 ps, and 1,895 in the large analyzer front
+end). When the units are put together, a block port is driven and received
+by flops behind a similar tree, so these delay cells may not be needed there
+and the output figures are pessimistic by the insertion delay.
+
+Notes on single runs
+~~~~~~~~~~~~~~~~~~~~
+
+The small sequencer was started with the flow settings of a86c217, before
+the floorplan script, the hold margin and ``commit.txt`` were added, and its
+checks were run afterwards with ``syn/run.sh pnr-check``. Its worst path runs
+from ``rst_n`` to ``o_tok_ready`` through logic alone, which leaves it
+the 20 % of the period between the two block port budgets. Its worst
+register to register slack is 248 ps.
+
+Layouts that did not finish
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two large units reached detailed routing and were stopped there by the
+kernel when the machine ran out of memory. Their best figures come from the
+global-route stage, timed by the flow with estimated parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Commit
+     - Instances after global route
+     - WC setup WNS (ps)
+     - Hold WNS (ps)
+     - Stopped at
+   * - ``aq_ra_front``
+     - large
+     - a86c217
+     - 40,798
+     - -41.5
+     - 18.6
+     - 80 % of the first routing pass, 13.0 GB
+   * - ``aq_repair``
+     - large
+     - edb1699
+     - 38,732
+     - 16.2
+     - 10.1
+     - 25 % of the first routing pass, 13.3 GB
+
+The detailed router of either unit grew past 12 GB in its first pass while a
+second layout or a 7 GB simulation build shared the 24 GiB machine. Both
+runs used RTL from before the split of the front end and the repair unit.
+Each needs a rerun alone on the machine, which did not fit the time
+available.
+
+The front end misses setup at one endpoint, ``o_idle``. The path starts at
+``current_bank_r``, selects that bank's sparse count, compares it with the
+bound and goes through ``bound_fail`` into ``o_idle``, about 20 gates and
+790 ps after the flop. It is launched about 380 ps into the clock tree and
+must end before the 40 % output budget, so it misses by 41 ps. The same
+logic is found in ``aq_ra_front`` after its split. A registered idle flag
+or a registered bound comparison would remove the path, as the interface
+rule for block outputs asks.
+
+The large repair unit has 5,751 pins. Its first run failed at pin placement
+(PPL-0024) with the 40 % core, which led to the pin rule of
+``syn/floorplan.tcl``, and its second run had a core of 29,767 um2.
 
 What was not run
 ----------------
@@ -487,9 +721,7 @@ The following was not completed:
 - ``make synth`` with its default settings, the whole large build, has not
   produced a netlist. The top without channel engines and one channel engine
   were synthesized instead.
-- The layout of ``aq_chan`` was started from the netlist of its ``make
-  synth`` run, reached global placement and was stopped there.
-  Clock tree synthesis, routing, the post-route timing and the router DRC
-  check were not reached.
+- ``aq_chan`` and ``aq_top`` are not laid out as a whole, and neither are
+  the parts of them named under Units above.
 - The gate-level test of a routed netlist in Icarus and the equivalence check
   were not run.
