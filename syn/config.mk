@@ -8,6 +8,13 @@ export AQ_BUILD ?= small
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# Share one module among identical instances
+# slang otherwise elaborates every instance into a module of its own, so
+# each channel engine would be mapped again. With instance caching turned
+# on, instances with the same parameters share one body.
+export SYNTH_SLANG_ARGS = --disable-instance-caching=false
+export SYNTH_CANONICALIZE_TCL = $(AQ_SYN_DIR)/canonicalize.tcl
+
 # Map each module on its own
 # ABC took over 20 minutes on one flattened channel engine, so the netlist
 # keeps its hierarchy and ABC maps one module at a time.

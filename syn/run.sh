@@ -93,7 +93,7 @@ if [ -n "$blackboxes" ]; then
     done
     flow+=("AQ_MODELS_${corner}=${corner_models# }")
   done
-  flow+=(SYNTH_BLACKBOXES="$blackboxes" SYNTH_CANONICALIZE_TCL="$root/syn/blackbox.tcl")
+  flow+=(SYNTH_BLACKBOXES="$blackboxes")
   if [ "$target" = synth ]; then
     target="$work/results/asap7/aquileia/base/1_2_yosys.v"
   fi
@@ -115,6 +115,14 @@ for extra in ${AQ_EXTRA_FILES:-}; do
   echo "syn: adding $extra, which rtl/aq_${build}.f does not list"
   echo "$work/$extra" >>"$work/files.txt"
 done
+
+# Clear the synthesis results of an earlier run
+# The flow reruns synthesis only when a source or library is newer than its
+# results, so a change to syn/config.mk or to the black boxes would
+# otherwise leave the old netlist in place.
+if [ "$step" = synth ]; then
+  "${flow[@]}" clean_synth >/dev/null
+fi
 
 # Run the flow
 if [ -n "$target" ]; then
