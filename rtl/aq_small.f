@@ -1,7 +1,6 @@
 +define+AQ_BUILD_SMALL
 rtl/pkg/aq_pkg.sv
 rtl/agen/aq_agen_pkg.sv
-rtl/common/aq_clock_gate.sv
 rtl/common/aq_fifo.sv
 rtl/common/aq_ram_1r1w.sv
 rtl/common/aq_ram_1rw.sv
@@ -11,6 +10,7 @@ rtl/common/aq_sync.sv
 rtl/access/aq_access.sv
 rtl/access/aq_apb.sv
 rtl/access/aq_regs.sv
+rtl/access/aq_regs_access.sv
 rtl/access/aq_regs_cfg.sv
 rtl/access/aq_tap.sv
 rtl/access/aq_tap_cdc.sv
@@ -45,9 +45,13 @@ rtl/log/aq_log_hist.sv
 rtl/ra/aq_ra.sv
 rtl/ra/aq_ra_alloc.sv
 rtl/ra/aq_ra_front.sv
+rtl/ra/aq_ra_store.sv
 rtl/disp/aq_disp.sv
 rtl/disp/aq_disp_reduce.sv
 rtl/repair/aq_repair.sv
+rtl/repair/aq_repair_chain.sv
+rtl/repair/aq_repair_fuse.sv
 rtl/repair/aq_repair_merge.sv
+rtl/repair/aq_repair_window.sv
 rtl/chan/aq_chan.sv
 rtl/top/aq_top.sv
