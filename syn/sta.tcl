@@ -23,6 +23,13 @@ read_sdc $::env(AQ_SDC)
 note "loaded $::env(AQ_TOP) from $::env(AQ_NETLIST)"
 summary "all paths"
 
+# Report the worst paths with the reset tree
+if {$::env(AQ_CORNER) eq "WC"} {
+  puts "\n==== WC setup, worst paths with the reset tree ===="
+  report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+    -fields {fanout} -digits 0
+}
+
 # Cut the reset tree for a data-only view
 # The reset nets are not buffered before placement, so a path through one
 # carries the delay of a single gate driving every flop.
