@@ -77,6 +77,26 @@ if {$::env(AQ_CORNER) eq "WC"} {
   report_checks -path_delay max -group_path_count 100 -endpoint_path_count 1 \
     -fields {fanout} -digits 0
 } else {
+  # Count the hold violations at macro pins and elsewhere
+  set violators [sta::endpoint_violation_count min]
+  set at_macros 0
+  if {$violators > 0} {
+    set paths [find_timing_paths -path_delay min -slack_max 0 \
+      -group_path_count $violators -endpoint_path_count 1]
+    foreach path $paths {
+      set pin [get_property $path endpoint]
+      if {[get_property $pin is_port]} {
+        continue
+      }
+      set cell [get_cells -of_objects $pin]
+      if {[string match fake* [get_property $cell ref_name]]} {
+        incr at_macros
+      }
+    }
+  }
+  note "hold violations"
+  puts "endpoints $violators, at macro pins $at_macros"
+
   puts "\n==== BC hold, worst paths ===="
   report_checks -path_delay min -group_path_count 50 -endpoint_path_count 1 \
     -fields {fanout} -digits 0
