@@ -2,7 +2,7 @@
 
 SHELL := /bin/bash
 
-.PHONY: all lint test elab coverage model formal mutants synth pnr rate detect ra-figure clean
+.PHONY: all lint test elab coverage model formal mutants synth pnr gls rate detect ra-figure clean
 
 all: lint test elab
 
@@ -41,6 +41,9 @@ synth:
 
 pnr:
 	bash syn/run.sh pnr
+
+gls:
+	bash dv/gls/run.sh
 
 clean:
 	rm -rf build

@@ -1,0 +1,122 @@
+#!/usr/bin/env bash
+# Netlist simulation of the small build
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+root="$PWD"
+
+netlist="${AQ_GLS_NETLIST:-$root/syn/build/small_aq_top/results/asap7/aquileia/base/1_2_yosys.v}"
+test="${GLS_TEST:-march_all}"
+out="$root/build/gls"
+passed=0
+failed=0
+
+# Record one result
+result() {
+  if [ "$2" -eq 0 ]; then
+    passed=$((passed + 1))
+    echo "gls: $1 passed"
+  else
+    failed=$((failed + 1))
+    echo "gls: $1 FAILED"
+  fi
+}
+
+# Find the netlist and the cell models
+if [ ! -f "$netlist" ]; then
+  echo "gls: no netlist at $netlist, run AQ_BUILD=small make synth first"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+if [ -z "${FLOW_HOME:-}" ]; then
+  echo "gls: FLOW_HOME is not set, so the ASAP7 cell models cannot be found"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+cells_dir="$FLOW_HOME/platforms/asap7/verilog/stdcell"
+mapfile -t cells < <(ls "$cells_dir"/*RVT*.v "$cells_dir/empty.v" 2>/dev/null)
+if [ "${#cells[@]}" -lt 6 ]; then
+  echo "gls: the ASAP7 RVT cell models or empty.v are missing from $cells_dir"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+mapfile -t macros < <(cat rtl/aq_models.f)
+mkdir -p "$out"
+echo "gls: netlist $netlist"
+
+# Warn when the netlist describes other RTL
+netlist_rtl="$(dirname "$netlist")/../../../../rtl"
+if [ -d "$netlist_rtl" ] && ! diff -rq "$netlist_rtl" rtl >/dev/null 2>&1; then
+  echo "gls: WARNING the netlist was synthesized from RTL that differs from rtl/ now"
+fi
+
+# Refuse a netlist with initial values
+# The flow drops register initial values silently, and the reset test
+# must start from X, so any initial block or declaration assignment is an
+# error here.
+if grep -nE '^\s*initial\b|^\s*reg\b[^;]*=' "$netlist" | head -5 | grep .; then
+  echo "gls: the netlist carries initial values"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Copy the netlist with the testbench probes
+# The top-level testbench reads the dispatcher and the schedulers by their
+# RTL instance paths. The netlist names each channel engine with an escaped
+# identifier such as \g_chan[0].u_chan, so the copy gets generate blocks of
+# the RTL names that carry the same signals.
+if ! python3 dv/gls/probes.py "$netlist" "$out/aq_top_gls.v" >"$out/probes.log" 2>&1; then
+  cat "$out/probes.log"
+  echo "gls: could not add the testbench probes to the netlist"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+cat "$out/probes.log"
+
+# Run the reset test in Icarus
+echo "gls: reset test in Icarus, netlist from X"
+start=$SECONDS
+status=0
+if ! iverilog -g2012 -DAQ_BUILD_SMALL -o "$out/reset.vvp" rtl/pkg/aq_pkg.sv \
+  dv/gls/aq_gls_reset_tb.sv "$netlist" "${macros[@]}" "${cells[@]}" >"$out/reset_build.log" 2>&1; then
+  grep -iE "error" "$out/reset_build.log" | head -20
+  echo "gls: Icarus could not build the reset test, see $out/reset_build.log"
+  status=1
+else
+  echo "gls: reset test built in $((SECONDS - start)) s"
+  timeout "${GLS_RESET_TIMEOUT:-3600}" vvp -n "$out/reset.vvp" | tee "$out/reset.log" | grep -E "^gls:|^ERROR"
+  grep -q "^1 passed, 0 failed" "$out/reset.log" || status=1
+fi
+result "reset ($((SECONDS - start)) s, log $out/reset.log)" "$status"
+
+# Build the top-level testbench on the netlist
+echo "gls: building the top-level testbench on the netlist in Verilator"
+start=$SECONDS
+status=0
+tb=(dv/tb/aq_fault_pkg.sv dv/tb/aq_ref_pkg.sv dv/tb/aq_prog_lib_pkg.sv
+  dv/tb/aq_array_model.sv dv/tb/aq_scoreboard.sv dv/tb/aq_apb_if.sv dv/tb/aq_jtag_if.sv
+  dv/tb/aq_apb_bfm_pkg.sv dv/tb/aq_jtag_bfm_pkg.sv
+  dv/tb/aq_chain_model.sv dv/tb/aq_fuse_model.sv dv/tb/aq_rbb.c dv/tb/aq_tb.sv)
+if ! verilator --binary --timing --assert --build-jobs "${GLS_JOBS:-2}" \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+  -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -Wno-TIMESCALEMOD -Wno-IMPLICITSTATIC \
+  -Wno-UNUSED -Wno-UNDRIVEN -Wno-PINCONNECTEMPTY -Wno-SPECIFYIGN -Wno-MULTIDRIVEN \
+  +define+AQ_BUILD_SMALL -Idv/tests -Idv/tb --top-module aq_tb -Mdir "$out/top" -o aq_tb \
+  rtl/pkg/aq_pkg.sv "$out/aq_top_gls.v" "${macros[@]}" "${cells[@]}" \
+  "${tb[@]}" >"$out/top_build.log" 2>&1; then
+  grep -E "%Error|error:" "$out/top_build.log" | head -20
+  echo "gls: Verilator could not build the testbench, see $out/top_build.log"
+  status=1
+else
+  echo "gls: testbench built in $((SECONDS - start)) s"
+
+  # Run the march test against the scoreboard
+  start=$SECONDS
+  echo "gls: running $test"
+  timeout "${GLS_TIMEOUT:-3600}" "$out/top/aq_tb" +TEST="$test" +seed=1 >"$out/$test.log" 2>&1
+  grep -E "^ERROR|^PASS|^FAIL|%Error|%Fatal" "$out/$test.log" | head -20
+  grep -q "^1 passed, 0 failed" "$out/$test.log" || status=1
+fi
+result "$test ($((SECONDS - start)) s, log $out/$test.log)" "$status"
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
