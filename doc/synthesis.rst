@@ -4,7 +4,7 @@ Synthesis and layout
 The engine is synthesized and laid out with the stock OpenROAD flow on the
 ASAP7 PDK. One configuration (``syn/config.mk``) and one set of constraints
 (``syn/constraint.sdc``) serve every block and both builds, and
-``syn/run.sh`` drives the flow. Neither target runs in CI.
+``syn/run.sh`` drives the flow. None of these targets runs in CI.
 
 Running synthesis
 -----------------
@@ -14,9 +14,11 @@ flow::
 
    make synth
 
-This synthesizes ``aq_top`` in the large build and then times the netlist at
-the slow (WC) and fast (BC) corners. You pick another block or build with
-environment variables, for example one channel engine of the small build::
+This synthesizes the whole ``aq_top`` of the large build, with all 16 channel
+engines, and then times the netlist at the slow (WC) and fast (BC) corners.
+The small build is synthesized with ``AQ_BUILD=small make synth``. You pick
+another block with ``AQ_TOP``, for example one channel engine of the small
+build::
 
    AQ_BUILD=small AQ_TOP=aq_chan make synth
 
@@ -50,7 +52,11 @@ layout) and first copies ``rtl/`` there, so you can keep editing the RTL while
 a run is going. The file list is the build's list without its define line.
 The macro models of ``rtl/aq_models.f`` are never read, because the macros
 come from their LEF and Liberty views and the flow hands every cell of
-``ADDITIONAL_LIBS`` to slang as a blackbox.
+``ADDITIONAL_LIBS`` to slang as a blackbox. ``make synth`` first removes the
+synthesis results of its run folder (the flow's ``clean_synth``). The flow
+itself synthesizes again only when a source or library is newer than its
+netlist, so it would keep an old netlist after a change to ``syn/config.mk``
+or to the black boxes.
 
 The results are found under ``reports/asap7/aquileia/base`` of the run folder:
 
@@ -62,24 +68,32 @@ The results are found under ``reports/asap7/aquileia/base`` of the run folder:
    * - ``synth_stat.txt``
      - Cell, flop and macro counts and area per module
    * - ``aq_sta_WC.txt``
-     - Setup at WC: worst slack and TNS of all paths, of the data-only view
-       and of its internal paths, the worst register to register slack, the
-       300 worst endpoints, the 300 worst register to register endpoints and
-       the 100 worst internal endpoints
+     - Setup at WC: worst slack and TNS of all paths, the 10 worst paths of
+       each clock with the reset tree, worst slack and TNS of the data-only
+       view and of its internal paths, the worst register to register slack,
+       the 300 worst endpoints, the 300 worst register to register endpoints
+       and the 100 worst internal endpoints
    * - ``aq_sta_BC.txt``
-     - Hold at BC: worst slack, TNS and the 50 worst endpoints
+     - Hold at BC: worst slack, TNS, the number of endpoints with negative
+       slack and how many of them are macro pins, and the 50 worst endpoints
 
 ``syn/run.sh sta`` repeats the timing of an existing netlist without
 synthesizing again. ``syn/units.py`` sums the cells, macros and area of
 ``synth_stat.txt`` per unit, for example two levels below the top::
 
-   syn/units.py syn/build/large_aq_chan/reports/asap7/aquileia/base/synth_stat.txt 2
+   syn/units.py syn/build/large_aq_top/reports/asap7/aquileia/base/synth_stat.txt 2
 
-The top without channel engines
--------------------------------
+A module that several instances share appears once in ``synth_stat.txt``,
+under the name of its first instance. ``units.py`` counts the instances of
+every module through the hierarchy, prints the count and adds each module
+once per instance, so the row ``aq_top.g_chan[0].u_chan`` covers every
+channel engine. A generate scope is counted as part of the instance below it.
 
-The whole large build holds 16 channel engines. You synthesize the rest of
-the top with every ``aq_chan`` left as a black box, after the channel engine
+Leaving channel engines out
+---------------------------
+
+You can time a change outside the channel engines without mapping them. Every
+``aq_chan`` is then left as a black box, after a run of the channel engine
 of the same build::
 
    AQ_BUILD=large AQ_TOP=aq_chan make synth
@@ -102,17 +116,39 @@ the same module without parameters, and its enable bit comes in on the port
 cell.
 
 Note that the model comes from a netlist before placement with an ideal
-clock, so it is no better than the channel's own figures below. The cell
-counts of such a run leave out the black boxes.
+clock, so it is no better than the channel's own figures. The cell counts of
+such a run leave out the black boxes.
 
 Flow settings
 -------------
 
 The netlist is elaborated by the slang frontend (``SYNTH_HDL_FRONTEND =
 slang``) with ``SYNTH_ARGS = -noabc``. The hierarchy is kept
-(``SYNTH_HIERARCHICAL = 1``), so ABC maps one module at a time. Path names in
-the timing reports are therefore instance paths such as
-``u_sched/win_r[86]``.
+(``SYNTH_HIERARCHICAL = 1``), so ABC maps one module at a time on one thread.
+Path names in the timing reports are therefore instance paths such as
+``g_chan[3].u_chan/u_seq/changed_r[0]``.
+
+By default slang elaborates every instance into a module of its own, even
+when the instances are identical, so the flow would map the channel engine
+once per channel. ``SYNTH_SLANG_ARGS = --disable-instance-caching=false``
+turns on slang's instance caching, and instances with the same parameters
+then share one module. The module is named after its first instance (for
+example ``aq_sched$aq_top.g_chan[0].u_chan.u_sched``), and the ABC pass of
+the log lists no module of ``g_chan[1]`` or above. The slang frontend still
+calls this mode experimental, which is one reason for the netlist simulation
+below.
+
+The flow keeps a module whose estimated size, less the kept modules below
+it, is above ``SYNTH_MINIMUM_KEEP_SIZE`` (1,000 gate equivalents), and
+merges a smaller one into its parent. The own logic of ``aq_chan`` is below
+that size, so it would be flattened into the top and mapped once per
+channel. ``syn/canonicalize.tcl`` (``SYNTH_CANONICALIZE_TCL``) therefore
+keeps ``aq_chan`` as well. Because the size pass never looks inside a module
+that is already kept, the script first makes the flow's own choice on a copy
+of the design, keeps the same modules, and only then adds ``aq_chan``. It
+prints ``canonicalize: N modules kept by size, and aq_chan`` in the log of
+the first synthesis step, and it also marks the black boxes through
+``syn/blackbox.tcl``.
 
 The flow refuses an inferred memory above 4,096 bits. Every larger array sits
 behind ``aq_ram_1rw`` or ``aq_ram_1r1w`` with one of these macros:
@@ -164,6 +200,67 @@ Within the data-only view, the register to register figure takes only paths
 between flops, and the internal view cuts every input and output port, so
 it adds the paths that start or end at a macro or a black box.
 
+Netlist simulation
+------------------
+
+You simulate the synthesized netlist of the small build after
+``AQ_BUILD=small make synth`` with::
+
+   make gls
+
+The target is not part of CI. It reads
+``syn/build/small_aq_top/results/asap7/aquileia/base/1_2_yosys.v`` (or the
+netlist named in ``AQ_GLS_NETLIST``), the ASAP7 cell models of the platform
+(the ``*RVT*.v`` files and ``empty.v`` of
+``platforms/asap7/verilog/stdcell`` under ``FLOW_HOME``) and the macro
+models of ``rtl/aq_models.f``. It runs the two tests below into
+``build/gls`` and prints ``N passed, N failed``. A missing netlist, cell
+model or tool is a failure, and so is a netlist that carries an initial
+block or an initialized register, because the flow drops register initial
+values silently.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Simulator
+     - Checks
+   * - Reset
+     - Icarus Verilog (``dv/gls/aq_gls_reset_tb.sv``)
+     - Every control output is known after reset, from X
+   * - March
+     - Verilator (``dv/tb/aq_tb.sv``)
+     - One top-level test (``GLS_TEST``, ``march_all`` by default) against
+       the scoreboard of the RTL tests
+
+The reset test starts the netlist from X, with no initial value in the
+netlist, the cell models or the macro models. At least one of the outputs
+below must be unknown before the first clock edge, or the test fails because
+the netlist did not start from X. It holds ``rst_n`` and ``i_trst_n`` low
+for 16 ``clk`` cycles with TCK running, releases both and samples the
+outputs on every falling ``clk`` edge, from the fifth cycle of reset to
+5,000 cycles after the release. Every sample of ``o_row_valid``,
+``o_col_valid``, ``o_fuse_req``, ``o_rep_shift``, ``o_rep_update``,
+``o_irq``, ``o_busy``, ``o_tdo_en``, ``o_pready`` and ``o_pslverr`` must be
+0 or 1. The inputs are held idle with both array-port readies high and TMS
+high. The fuse macro acknowledges every request with a blank word, and the
+test requires at least one fuse request, because the repair interface
+starts its fuse load only after a quiet time of 1,024 cycles and the fuse
+and chain outputs would otherwise be seen idle only.
+
+The march test builds the top-level testbench on the netlist instead of the
+RTL. Icarus cannot build that testbench, which uses unpacked structures,
+``inside`` and DPI. Verilator 5.052 accepts the cell models, including the
+UDP tables of the flops, and ignores their specify blocks. Verilator has two
+states, so X is checked by the Icarus test alone. The testbench reads
+``u_disp.o_ch_adv_en``, ``u_disp.i_ch_room`` and
+``g_chan[ch].u_chan.u_sched.o_reread_issued`` inside the engine. The netlist
+keeps the dispatcher and the schedulers as modules with these ports, but
+names each channel engine with an escaped identifier
+(``\g_chan[0].u_chan``). ``dv/gls/probes.py`` therefore writes a copy of the
+netlist with generate blocks of the RTL names that carry the scheduler
+outputs, and it fails when one of these instances or ports is missing.
+
 Running layout
 --------------
 
@@ -185,274 +282,231 @@ synthesis by giving the netlist of an earlier ``make synth`` run::
 Measured results
 ----------------
 
-The figures below were measured after synthesis, before placement, with an
-ideal clock and without wire parasitics. Setup slack is given for the
-data-only view, for all of its paths and for its register to register paths.
-A channel engine synthesized alone carries the array port budget on every
-port. The top without channel engines has the engine budgets on its own
-ports and the channel models on the black boxes.
+The figures below were measured on the whole ``aq_top`` with every channel
+engine, after synthesis and before placement, with an ideal clock and
+without wire parasitics. Setup slack is given for all paths, for the
+data-only view and for its register to register paths. Synthesis took 7
+minutes for the small build and 9 minutes for the large one, with less than
+1 GB of memory. The timing of the large build took another 11 minutes and
+about 5 GB.
 
 .. list-table::
    :header-rows: 1
 
-   * - Block
-     - Build
+   * - Build
      - Command
      - Cells
+     - Macros
      - Area (um2)
-     - WC setup WNS (ps)
+     - WC setup WNS, all paths (ps)
+     - WC setup WNS, data-only (ps)
      - WC register to register WNS (ps)
      - BC hold WNS (ps)
-   * - ``aq_chan``
-     - small
-     - ``AQ_BUILD=small AQ_TOP=aq_chan make synth``
-     - 105,503
-     - 23,733
-     - 173
-     - 530
+   * - small
+     - ``AQ_BUILD=small make synth``
+     - 452,590
+     - 104
+     - 103,963
+     - 358
+     - 484
+     - 484
      - -2
-   * - ``aq_chan``
-     - large
-     - ``AQ_BUILD=large AQ_TOP=aq_chan make synth``
-     - 132,840
-     - 29,642
-     - 180
-     - 478
-     - -2
-   * - ``aq_top`` without channel engines
-     - small
-     - ``AQ_BUILD=small AQ_BLACKBOX=aq_chan make synth``
-     - 30,237
-     - 9,329
-     - 537
-     - 759
-     - -2
-   * - ``aq_top`` without channel engines
-     - large
-     - ``AQ_BUILD=large AQ_BLACKBOX=aq_chan make synth``
-     - 56,080
-     - 12,364
-     - 530
-     - 684
+   * - large
+     - ``make synth``
+     - 2,193,677
+     - 548
+     - 485,148
+     - -849
+     - 403
+     - 450
      - -2
 
-The internal view gives the same worst slack as the register to register
-column in all four runs. With the reset tree included, the large top without
-channel engines has -984 ps, all of it on the unbuffered synchronized reset.
-Before the registered array port, the small channel engine had 137,638 cells
-and -531 ps of setup slack.
-
-The whole large build was not synthesized. The flow elaborates every
-instance of ``aq_chan`` as a module of its own, and ABC maps the modules one
-after the other on one thread. One channel engine took 10 minutes and
-0.5 GB, so the 16 engines would take close to three hours, which was more
-than the time available for the run.
+Every data path clears the 15 % of the period (312 ps) aimed at before
+placement in both builds, and the setup TNS of the data-only view is zero.
+The internal view gives the register to register figure in both builds. The
+log of each run lists one ABC run per kept module and none for a second
+channel engine, so the channel engine was mapped once in each build.
 
 Cells per unit
 ~~~~~~~~~~~~~~
 
-The table sums the ``synth_stat.txt`` of the runs above with
-``syn/units.py``, and each row comes from the ``make`` command in it, run
-with ``AQ_BUILD=large`` or ``AQ_BUILD=small`` as its column says. A macro
-counts as one cell. The flow merges every module under 1,000 gate
-equivalents into its parent, so the data generator is counted with the
-channel's own logic, and in the small build the program store's logic is
-counted with the top's own logic.
+The table sums the ``synth_stat.txt`` of the two runs above with
+``syn/units.py`` at depths 1 to 3. Each row of a channel unit covers all
+channel engines (16 in the large build, 4 in the small one). A macro counts
+as one cell. The flow merges every module under 1,000 gate equivalents into
+its parent, so the data generator is counted with the channel's own logic,
+and in the small build the program store's logic is counted with the top's
+own logic.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Instance
-     - Command
      - Large cells
      - Large area (um2)
      - Small cells
      - Small area (um2)
    * - Sequencer
-     - ``u_seq``
-     - ``AQ_TOP=aq_chan make synth``
-     - 10,231
-     - 1,404
-     - 10,386
-     - 1,419
+     - ``g_chan[*].u_chan.u_seq``
+     - 166,144
+     - 22,629
+     - 42,032
+     - 5,720
    * - Address generator
-     - ``u_agen``
-     - ``AQ_TOP=aq_chan make synth``
-     - 16,817
-     - 1,932
-     - 17,055
-     - 1,956
+     - ``g_chan[*].u_chan.u_agen``
+     - 273,504
+     - 31,502
+     - 66,816
+     - 7,696
    * - Data generator and channel control
-     - ``u_dgen``, ``aq_chan``
-     - ``AQ_TOP=aq_chan make synth``
-     - 1,014
-     - 227
-     - 839
-     - 196
+     - ``g_chan[*].u_chan.u_dgen``, ``g_chan[*].u_chan``
+     - 15,584
+     - 3,570
+     - 3,300
+     - 771
    * - Operation FIFO
-     - ``u_op_fifo``
-     - ``AQ_TOP=aq_chan make synth``
-     - 1,677
-     - 681
-     - 1,239
-     - 621
+     - ``g_chan[*].u_chan.u_op_fifo``
+     - 26,832
+     - 10,890
+     - 4,956
+     - 2,483
    * - Scheduler
-     - ``u_sched``
-     - ``AQ_TOP=aq_chan make synth``
-     - 21,468
-     - 2,677
-     - 15,223
-     - 1,934
+     - ``g_chan[*].u_chan.u_sched``
+     - 341,056
+     - 42,758
+     - 60,592
+     - 7,711
    * - Comparator
-     - ``u_cmp``
-     - ``AQ_TOP=aq_chan make synth``
-     - 8,182
-     - 2,787
-     - 6,139
-     - 2,220
+     - ``g_chan[*].u_chan.u_cmp``
+     - 130,704
+     - 44,678
+     - 23,888
+     - 8,821
    * - Logger
-     - ``u_log``
-     - ``AQ_TOP=aq_chan make synth``
-     - 19,823
-     - 8,592
-     - 15,043
-     - 5,786
+     - ``g_chan[*].u_chan.u_log``
+     - 317,120
+     - 137,445
+     - 59,732
+     - 23,114
    * - Analyzer front end
-     - ``u_ra.u_front``
-     - ``AQ_TOP=aq_chan make synth``
-     - 33,133
-     - 8,743
-     - 24,759
-     - 7,494
+     - ``g_chan[*].u_chan.u_ra.u_front``
+     - 540,480
+     - 137,813
+     - 101,296
+     - 29,787
    * - Analyzer input FIFO
-     - ``u_ra.u_fifo``
-     - ``AQ_TOP=aq_chan make synth``
-     - 607
-     - 357
-     - 600
-     - 355
+     - ``g_chan[*].u_chan.u_ra.u_fifo``
+     - 9,776
+     - 5,696
+     - 2,468
+     - 1,421
    * - Allocator
-     - ``u_ra.u_alloc``
-     - ``AQ_TOP=aq_chan make synth``
-     - 7,015
-     - 970
-     - 7,015
-     - 970
+     - ``g_chan[*].u_chan.u_ra.u_alloc``
+     - 110,144
+     - 15,304
+     - 27,476
+     - 3,826
    * - Analyzer, other logic
-     - ``u_ra``
-     - ``AQ_TOP=aq_chan make synth``
-     - 12,873
-     - 1,273
-     - 7,205
-     - 784
-   * - Channel engine
-     - ``aq_chan``
-     - ``AQ_TOP=aq_chan make synth``
-     - 132,840
-     - 29,642
-     - 105,503
-     - 23,733
+     - ``g_chan[*].u_chan.u_ra``
+     - 205,504
+     - 20,372
+     - 28,704
+     - 3,132
+   * - Channel engines
+     - ``g_chan[*].u_chan``
+     - 2,136,848
+     - 472,657
+     - 421,260
+     - 94,482
    * - Register access (APB, registers, TAP)
      - ``u_access``
-     - ``AQ_BLACKBOX=aq_chan make synth``
-     - 9,707
-     - 1,149
-     - 6,517
-     - 878
+     - 9,809
+     - 1,161
+     - 6,750
+     - 903
    * - Program store
      - ``u_prog_store``
-     - ``AQ_BLACKBOX=aq_chan make synth``
      - 1,105
      - 2,863
      - 2
      - 2,752
    * - Program checker
      - ``u_prog_check``
-     - ``AQ_BLACKBOX=aq_chan make synth``
-     - 11,820
-     - 1,471
-     - 11,811
-     - 1,465
+     - 11,681
+     - 1,453
+     - 11,900
+     - 1,477
    * - Dispatcher
      - ``u_disp``
-     - ``AQ_BLACKBOX=aq_chan make synth``
-     - 5,831
-     - 780
-     - 1,607
-     - 226
+     - 5,758
+     - 769
+     - 1,616
+     - 227
    * - Repair
      - ``u_repair``
-     - ``AQ_BLACKBOX=aq_chan make synth``
-     - 27,614
-     - 6,100
-     - 9,870
-     - 3,965
+     - 28,473
+     - 6,245
+     - 10,632
+     - 4,079
    * - Top's own logic
      - ``aq_top``
-     - ``AQ_BLACKBOX=aq_chan make synth``
      - 3
      - 1
      - 430
      - 43
-   * - Top without channel engines
+   * - Whole engine
      - ``aq_top``
-     - ``AQ_BLACKBOX=aq_chan make synth``
-     - 56,080
-     - 12,364
-     - 30,237
-     - 9,329
+     - 2,193,677
+     - 485,148
+     - 452,590
+     - 103,963
 
-A channel engine holds 34 macros in the large build and 25 in the small one,
-and the top without channel engines holds 4 in either build.
+A channel engine holds 133,553 cells and 34 macros in the large build and
+105,315 cells and 25 macros in the small one. The rest of the top holds 4
+macros in either build.
 
 Worst paths
 ~~~~~~~~~~~
 
-The worst data path of a lone channel engine is the input ``i_isolate`` to
-the scheduler's hold table in both builds (180 ps large, 173 ps small), which
-starts at the end of the 40 % input budget. At the top the same pin is driven
-by a dispatcher flop. This path moves with unrelated changes. In the small
-build it had 372 ps before the address generator change of this release and
-157 ps after it, although that change touched no scheduler RTL, because the
-runs map the scheduler to different netlists.
+In the large build the 300 worst register to register endpoints all lie in
+the analyzer front end of a channel, at 450 ps. The path starts at the
+pending mask (``u_ra/u_front/pending_r[62]``), ripples through a chain of 17
+AO21 gates of about 500 ps, passes the sparse-line store (``u_store``) and
+ends at the must-repair rows (``u_ra/u_front/o_must_row``). The worst data
+paths start at inputs, from ``i_fuse_ack`` to the fuse words of the repair
+interface (``u_repair/fuse_words_r``, 403 ps) and from ``i_col_ready`` to the
+output register of the comparator's request FIFO
+(``u_cmp/u_request/o_data``, 404 ps).
 
-The worst register to register paths of the channel engine clear the 15 % of
-the period (312 ps) aimed at before placement. In the large build they run
-inside the analyzer front end, from its probe compare flops to its sparse-line
-flops (478 ps). In the small build they run from the sequencer's fetch queue
-read pointer to its changed-class flops (530 ps).
+In the small build the worst register to register path runs from the read
+pointer of the sequencer's fetch queue (``u_seq/u_fetch.u_queue/rd_ptr_r``)
+to its changed-class flops (``u_seq/changed_r``) with 484 ps, and it is also
+the worst data path. The sequencer holds the eight worst endpoints (484 ps
+and 510 ps), and the analyzer front end follows with 520 ps on the same path
+as in the large build. The worst
+input paths run from ``i_fuse_rdata`` to the error flops of the repair
+interface (486 ps) and from ``i_col_ready`` to the comparator (495 ps).
 
-The address generator held the worst paths before (356 ps large, 279 ps
-small). They started at the order field of the sweep register, which fans out
-through a deep buffer tree, and went through the walker's position mux and the
-conjugate-row adder into the token register. The conjugate row is now computed
-from the token register in the output stage, which has slack to spare. The
-generator's worst path ends at the word-line events of the token register,
-with 602 ps in the small build. In the large build no address generator path
-is among the 300 worst register to register endpoints (590 ps and more).
-
-In the top without channel engines, the worst register to register slack is
-684 ps in the large build and 759 ps in the small one, and the worst data
-path has 530 ps and 537 ps. These two runs were timed with the data-only
-view only, and their path lists were not read after the last change. They were
-run before the register file gained the failed fuse-load report, and were not
-run again.
+The paths with the reset tree fail in the large build, because the
+synchronized reset (``u_rst_sync.g_sync.stage_r[1]``) drives every flop of 16
+channel engines through unbuffered nets. The worst end at ``o_rep_update``
+(-849 ps), ``o_fuse_req`` (-848 ps) and ``o_rep_shift`` (-797 ps), and flops
+inside the channels have -373 ps. In the small build the same paths have 358
+ps. They are expected to close once the reset tree is buffered during
+placement, which has not been run on the whole engine.
 
 Hold before buffering
 ~~~~~~~~~~~~~~~~~~~~~
 
 Every endpoint with negative hold slack at BC is an address or data pin of
 a macro driven straight from a flop (clock-to-output 48 ps against a macro
-hold time of 50 ps). There are 819 such endpoints in the large channel
-engine, 704 in the small one, and 107 and 75 in the top without channel
-engines, counted on the runs before the last RTL change (the latest runs
-have a hold TNS of -739, -600, -46 and -62 ps in the same order). No flop
-endpoint has negative hold slack. These paths have well
-over a nanosecond of setup slack, so the hold repair of ``repair_timing``
-after clock tree synthesis is expected to fix each of them with one delay
-cell. That step has not been run, and the skew of the real clock tree will
-change the figures.
+hold time of 50 ps). There are 13,226 such endpoints in the large build and
+2,856 in the small one, with a hold TNS of -11,670 ps and -2,454 ps. No flop
+endpoint has negative hold slack. These paths have well over a nanosecond of
+setup slack, so the hold repair of ``repair_timing`` after clock tree
+synthesis is expected to fix each of them with one delay cell. That step has
+not been run, and the skew of the real clock tree will change the figures.
 
 Layout of ``aq_chan``
 ~~~~~~~~~~~~~~~~~~~~~
@@ -484,12 +538,12 @@ What was not run
 
 The following was not completed:
 
-- ``make synth`` with its default settings, the whole large build, has not
-  produced a netlist. The top without channel engines and one channel engine
-  were synthesized instead.
 - The layout of ``aq_chan`` was started from the netlist of its ``make
   synth`` run, reached global placement and was stopped there.
   Clock tree synthesis, routing, the post-route timing and the router DRC
   check were not reached.
-- The gate-level test of a routed netlist in Icarus and the equivalence check
-  were not run.
+- The whole engine was not placed, so the buffering of its reset tree and the
+  hold repair were not run on it.
+- Only the synthesized netlist of the small build was simulated. The netlist
+  of the large build and a routed netlist were not, and the equivalence check
+  was not run.

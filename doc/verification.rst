@@ -283,6 +283,11 @@ runs without the RTL:
 
    dv/tb/selftest/run.sh
 
+The testbench also runs one test on the synthesized netlist of the small
+build with ``make gls``, outside CI, beside a reset test of its own from X.
+Both are described in the Netlist simulation section of Synthesis and
+layout.
+
 Run time
 ~~~~~~~~
 
