@@ -209,15 +209,37 @@ You simulate the synthesized netlist of the small build after
    make gls
 
 The target is not part of CI. It reads
-``syn/build/small_aq_top/results/asap7/aquileia/base/1_2_yosys.v`` (or the
-netlist named in ``AQ_GLS_NETLIST``), the ASAP7 cell models of the platform
-(the ``*RVT*.v`` files and ``empty.v`` of
+``syn/build/small_aq_top/results/asap7/aquileia/base/1_2_yosys.v``, the
+ASAP7 cell models of the platform (the ``*RVT*.v`` files and ``empty.v`` of
 ``platforms/asap7/verilog/stdcell`` under ``FLOW_HOME``) and the macro
 models of ``rtl/aq_models.f``. It runs the two tests below into
 ``build/gls`` and prints ``N passed, N failed``. A missing netlist, cell
 model or tool is a failure, and so is a netlist that carries an initial
 block or an initialized register, because the flow drops register initial
-values silently.
+values silently. It warns when the RTL copy of the synthesis run differs
+from ``rtl/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``GLS_STEPS``
+     - ``reset march``
+     - Tests to run
+   * - ``GLS_TEST``
+     - ``march_all``
+     - Top-level test of the march step
+   * - ``AQ_GLS_NETLIST``
+     - the small build's netlist
+     - Netlist to simulate
+   * - ``GLS_OPT``
+     - ``-O0``
+     - C++ optimization of the netlist model
+   * - ``GLS_JOBS``
+     - 2
+     - C++ files compiled at a time
 
 .. list-table::
    :header-rows: 1
@@ -325,7 +347,9 @@ Every data path clears the 15 % of the period (312 ps) aimed at before
 placement in both builds, and the setup TNS of the data-only view is zero.
 The internal view gives the register to register figure in both builds. The
 log of each run lists one ABC run per kept module and none for a second
-channel engine, so the channel engine was mapped once in each build.
+channel engine, so the channel engine was mapped once in each build. The
+check pass of both runs reports no problem, and neither netlist contains a
+latch.
 
 Cells per unit
 ~~~~~~~~~~~~~~
@@ -507,6 +531,37 @@ endpoint has negative hold slack. These paths have well over a nanosecond of
 setup slack, so the hold repair of ``repair_timing`` after clock tree
 synthesis is expected to fix each of them with one delay cell. That step has
 not been run, and the skew of the real clock tree will change the figures.
+
+Netlist simulation results
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These results come from ``make gls`` on the netlist of the small build in
+the table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Run time
+     - Notes
+   * - Reset
+     - passed
+     - 687 s (Icarus build 83 s)
+     - 9 of the 10 control outputs unknown before the first clock, 50,120
+       samples without X or Z, 384 fuse requests and 1,924 chain shifts
+       after reset
+   * - ``march_all``
+     - not run
+     - 
+     - The Verilator build was stopped by the kernel for lack of memory
+
+The 384 fuse requests are one per fuse word of the small build (4
+channels, 8 banks and 12 spares). The Icarus run needs about 1.5 GB. The
+Verilator build of the netlist needs 6.8 GB during verilation with the
+dataflow optimizer off (7.4 GB with it). Two builds were stopped by the
+kernel for lack of memory while layouts ran on the same machine, so you
+should start it when enough memory is free.
 
 Layout of ``aq_chan``
 ~~~~~~~~~~~~~~~~~~~~~

@@ -6,6 +6,7 @@ root="$PWD"
 
 netlist="${AQ_GLS_NETLIST:-$root/syn/build/small_aq_top/results/asap7/aquileia/base/1_2_yosys.v}"
 test="${GLS_TEST:-march_all}"
+steps="${GLS_STEPS:-reset march}"
 out="$root/build/gls"
 passed=0
 failed=0
@@ -73,50 +74,70 @@ fi
 cat "$out/probes.log"
 
 # Run the reset test in Icarus
-echo "gls: reset test in Icarus, netlist from X"
-start=$SECONDS
-status=0
-if ! iverilog -g2012 -DAQ_BUILD_SMALL -o "$out/reset.vvp" rtl/pkg/aq_pkg.sv \
-  dv/gls/aq_gls_reset_tb.sv "$netlist" "${macros[@]}" "${cells[@]}" >"$out/reset_build.log" 2>&1; then
-  grep -iE "error" "$out/reset_build.log" | head -20
-  echo "gls: Icarus could not build the reset test, see $out/reset_build.log"
-  status=1
-else
-  echo "gls: reset test built in $((SECONDS - start)) s"
-  timeout "${GLS_RESET_TIMEOUT:-3600}" vvp -n "$out/reset.vvp" | tee "$out/reset.log" | grep -E "^gls:|^ERROR"
-  grep -q "^1 passed, 0 failed" "$out/reset.log" || status=1
-fi
-result "reset ($((SECONDS - start)) s, log $out/reset.log)" "$status"
+reset_test() {
+  local start=$SECONDS
+  local status=0
+  echo "gls: reset test in Icarus, netlist from X"
+  if ! iverilog -g2012 -DAQ_BUILD_SMALL -o "$out/reset.vvp" rtl/pkg/aq_pkg.sv \
+    dv/gls/aq_gls_reset_tb.sv "$netlist" "${macros[@]}" "${cells[@]}" >"$out/reset_build.log" 2>&1; then
+    grep -iE "error" "$out/reset_build.log" | head -20
+    echo "gls: Icarus could not build the reset test, see $out/reset_build.log"
+    status=1
+  else
+    echo "gls: reset test built in $((SECONDS - start)) s"
+    timeout "${GLS_RESET_TIMEOUT:-3600}" stdbuf -oL vvp -n "$out/reset.vvp" | tee "$out/reset.log" |
+      grep --line-buffered -E "^gls:|^ERROR"
+    grep -q "^1 passed, 0 failed" "$out/reset.log" || status=1
+  fi
+  result "reset ($((SECONDS - start)) s, log $out/reset.log)" "$status"
+}
 
-# Build the top-level testbench on the netlist
-echo "gls: building the top-level testbench on the netlist in Verilator"
-start=$SECONDS
-status=0
-tb=(dv/tb/aq_fault_pkg.sv dv/tb/aq_ref_pkg.sv dv/tb/aq_prog_lib_pkg.sv
-  dv/tb/aq_array_model.sv dv/tb/aq_scoreboard.sv dv/tb/aq_apb_if.sv dv/tb/aq_jtag_if.sv
-  dv/tb/aq_apb_bfm_pkg.sv dv/tb/aq_jtag_bfm_pkg.sv
-  dv/tb/aq_chain_model.sv dv/tb/aq_fuse_model.sv dv/tb/aq_rbb.c dv/tb/aq_tb.sv)
-if ! verilator --binary --timing --assert --build-jobs "${GLS_JOBS:-2}" \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-  -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -Wno-TIMESCALEMOD -Wno-IMPLICITSTATIC \
-  -Wno-UNUSED -Wno-UNDRIVEN -Wno-PINCONNECTEMPTY -Wno-SPECIFYIGN -Wno-MULTIDRIVEN \
-  +define+AQ_BUILD_SMALL -Idv/tests -Idv/tb --top-module aq_tb -Mdir "$out/top" -o aq_tb \
-  rtl/pkg/aq_pkg.sv "$out/aq_top_gls.v" "${macros[@]}" "${cells[@]}" \
-  "${tb[@]}" >"$out/top_build.log" 2>&1; then
-  grep -E "%Error|error:" "$out/top_build.log" | head -20
-  echo "gls: Verilator could not build the testbench, see $out/top_build.log"
-  status=1
-else
+# Build the top-level testbench on the netlist and run one test
+# The C++ files are compiled one by one at -O0, as dv/top/opt.mk sets it.
+# The netlist alone gives about 550 MB of C++, and -O1 took twice as long
+# per file. The dataflow optimizer is turned off to save memory, because
+# verilation with it peaked at 7.4 GB.
+march_test() {
+  local start=$SECONDS
+  local status=0
+  local tb=(dv/tb/aq_fault_pkg.sv dv/tb/aq_ref_pkg.sv dv/tb/aq_prog_lib_pkg.sv
+    dv/tb/aq_array_model.sv dv/tb/aq_scoreboard.sv dv/tb/aq_apb_if.sv dv/tb/aq_jtag_if.sv
+    dv/tb/aq_apb_bfm_pkg.sv dv/tb/aq_jtag_bfm_pkg.sv
+    dv/tb/aq_chain_model.sv dv/tb/aq_fuse_model.sv dv/tb/aq_rbb.c dv/tb/aq_tb.sv)
+  echo "gls: building the top-level testbench on the netlist in Verilator"
+  if ! verilator --binary --timing --assert --build-jobs "${GLS_JOBS:-2}" --output-groups 0 -fno-dfg \
+    -MAKEFLAGS "-f $root/dv/top/opt.mk AQ_OPT=${GLS_OPT:--O0}" \
+    -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -Wno-TIMESCALEMOD -Wno-IMPLICITSTATIC \
+    -Wno-UNUSED -Wno-UNDRIVEN -Wno-PINCONNECTEMPTY -Wno-SPECIFYIGN -Wno-MULTIDRIVEN \
+    +define+AQ_BUILD_SMALL -Idv/tests -Idv/tb --top-module aq_tb -Mdir "$out/top" -o aq_tb \
+    rtl/pkg/aq_pkg.sv "$out/aq_top_gls.v" "${macros[@]}" "${cells[@]}" \
+    "${tb[@]}" >"$out/top_build.log" 2>&1; then
+    grep -E "%Error|error:" "$out/top_build.log" | head -20
+    echo "gls: Verilator could not build the testbench, see $out/top_build.log"
+    result "$test build ($((SECONDS - start)) s)" 1
+    return
+  fi
   echo "gls: testbench built in $((SECONDS - start)) s"
 
-  # Run the march test against the scoreboard
+  # Run the test against the scoreboard
   start=$SECONDS
   echo "gls: running $test"
-  timeout "${GLS_TIMEOUT:-3600}" "$out/top/aq_tb" +TEST="$test" +seed=1 >"$out/$test.log" 2>&1
+  timeout "${GLS_TIMEOUT:-7200}" "$out/top/aq_tb" +TEST="$test" +seed=1 >"$out/$test.log" 2>&1
   grep -E "^ERROR|^PASS|^FAIL|%Error|%Fatal" "$out/$test.log" | head -20
   grep -q "^1 passed, 0 failed" "$out/$test.log" || status=1
-fi
-result "$test ($((SECONDS - start)) s, log $out/$test.log)" "$status"
+  result "$test ($((SECONDS - start)) s, log $out/$test.log)" "$status"
+}
+
+for step in $steps; do
+  case "$step" in
+    reset) reset_test ;;
+    march) march_test ;;
+    *)
+      echo "gls: unknown step $step (reset or march)"
+      result "$step" 1
+      ;;
+  esac
+done
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
