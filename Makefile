@@ -2,7 +2,7 @@
 
 SHELL := /bin/bash
 
-.PHONY: all lint test elab coverage model formal mutants synth pnr pnr-all pnr-report rate detect ra-figure clean
+.PHONY: all lint test elab coverage model formal mutants synth pnr pnr-all pnr-report gls rate detect ra-figure clean
 
 all: lint test elab
 
@@ -47,6 +47,9 @@ pnr-all:
 
 pnr-report:
 	python3 syn/pnr_report.py
+
+gls:
+	bash dv/gls/run.sh
 
 clean:
 	rm -rf build

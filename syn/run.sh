@@ -103,7 +103,7 @@ if [ -n "$blackboxes" ]; then
     done
     flow+=("AQ_MODELS_${corner}=${corner_models# }")
   done
-  flow+=(SYNTH_BLACKBOXES="$blackboxes" SYNTH_CANONICALIZE_TCL="$root/syn/blackbox.tcl")
+  flow+=(SYNTH_BLACKBOXES="$blackboxes")
   if [ "$target" = synth ]; then
     target="$work/results/asap7/aquileia/base/1_2_yosys.v"
   fi
@@ -139,6 +139,14 @@ if [ "$step" != pnr-check ]; then
     echo "syn: adding the layout wrapper syn/$top.sv"
     echo "$settings/$top.sv" >>"$work/files.txt"
   fi
+fi
+
+# Clear the synthesis results of an earlier run
+# The flow reruns synthesis only when a source or library is newer than its
+# results, so a change to syn/config.mk or to the black boxes would
+# otherwise leave the old netlist in place.
+if [ "$step" = synth ]; then
+  "${flow[@]}" clean_synth >/dev/null
 fi
 
 # Run the flow
@@ -182,7 +190,7 @@ for corner in WC BC; do
     echo "syn: timing at $corner FAILED, see $reports/aq_sta_${corner}.txt"
     status=1
   fi
-  grep '^sta:\|^worst slack\|^tns\|^Error' "$reports/aq_sta_${corner}.txt" || true
+  grep '^sta:\|^worst slack\|^tns\|^endpoints\|^Error' "$reports/aq_sta_${corner}.txt" || true
 done
 echo "syn: counts in $reports/synth_stat.txt, paths in $reports/aq_sta_WC.txt and aq_sta_BC.txt"
 exit "$status"
