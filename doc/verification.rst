@@ -462,6 +462,11 @@ Tests
        an adjoining target and at pc 4, as the reference model predicts, and
        no command reaches the array
      - Region rules of the checker
+   * - ``region_tiled_filter_empty``
+     - A sweep of the T cells of tiled class 5 in column 0 over rows 0 to 7,
+       which selects no word, is refused with ``CHK_EMPTY_SWEEP`` at pc 0, as
+       the reference model predicts, and no command reaches the array
+     - Empty-sweep check of tiled word-line selections
    * - ``region_zigzag_odd_start``
      - The resistive-open test over rows 1 to M - 2 of the folded array,
        with one weak cell a channel in the last or the second-last column of

@@ -1239,6 +1239,7 @@ task automatic run_core_test(string name, output bit found);
     "region_zigzag_odd_start": test_region_zigzag_odd_start();
     "region_adjoining_pairs": test_region_adjoining_pairs();
     "region_zigzag_turn": test_region_zigzag_turn();
+    "region_tiled_filter_empty": test_region_tiled_filter_empty();
     default: found = 0;
   endcase
 endtask
@@ -1734,6 +1735,11 @@ endtask
 
 // Start a program that the checker must refuse with CHK_REGION at the given pc
 task automatic expect_region_refused(int pc);
+  expect_refused(CHK_REGION, pc);
+endtask
+
+// Start a program that the checker must refuse with the given code at the given pc
+task automatic expect_refused(chk_err_e expected, int pc);
   logic [31:0] status;
   logic [31:0] value;
   chk_err_e error_code;
@@ -1744,7 +1750,7 @@ task automatic expect_region_refused(int pc);
   reg_read(REG_ERROR, value);
   error_code = chk_err_e'({value[13], value[3:0]});
   note($sformatf("ERROR %08h: %s at pc %0d", value, error_code.name(), value[12:4]));
-  expect_equal(error_code, CHK_REGION, "ERROR.CHK_ERR");
+  expect_equal(error_code, expected, "ERROR.CHK_ERR");
   expect_equal(error_code, reference.chk_err, "ERROR.CHK_ERR against the reference");
   expect_equal(value[12:4], pc, "ERROR.CHK_PC");
   expect_equal(value[12:4], reference.chk_pc, "ERROR.CHK_PC against the reference");
@@ -1893,4 +1899,22 @@ task automatic test_region_zigzag_turn();
   end
   note($sformatf("resistive-open test over rows 0 to %0d, zigzag up then down", r.row_hi));
   expect_region_refused(4);
+endtask
+
+// T cells of a tiled class in one column over rows 0 to 7 select no word, refused at pc 0
+task automatic test_region_tiled_filter_empty();
+  region_t r;
+  configure(default_cfg());
+  clear_arrays();
+  r = full_region();
+  r.bank_hi = r.bank_lo;
+  r.row_lo = 0;
+  r.row_hi = 7;
+  r.col_lo = 0;
+  r.col_hi = 0;
+  code.delete();
+  element(code, r, '{r0()}, 0, ORDER_ROW, SEL_WL_TC, 5, CFN_TILE5);
+  finish(code);
+  note("T cells of tiled class 5 in column 0 over rows 0 to 7");
+  expect_refused(CHK_EMPTY_SWEEP, 0);
 endtask
