@@ -748,6 +748,18 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_sched``
+     - small
+     - bdfeca2
+     - 15,279
+     - 1,994
+     - 0.41
+     - 146.8, 0.0
+     - 49.5, 0.0
+     - -
+     - 0
+     - 0
+     - pass
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
