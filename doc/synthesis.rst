@@ -760,6 +760,18 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_cmp``
+     - small
+     - 93d9fb0
+     - 7,503
+     - 2,362
+     - 0.21
+     - 338.4, 0.0
+     - 5.4, 0.0
+     - 5.4
+     - 0
+     - 0
+     - pass
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
