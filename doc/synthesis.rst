@@ -772,6 +772,18 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_prog_check``
+     - small
+     - 93d9fb0
+     - 12,571
+     - 1,584
+     - 0.41
+     - 88.1, 0.0
+     - 44.5, 0.0
+     - -
+     - 0
+     - 0
+     - pass
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
