@@ -866,6 +866,14 @@ The following was not completed:
 
 - ``aq_chan`` and ``aq_top`` are not laid out as a whole, and neither are
   the parts of them named under Units above.
+- These units of ``syn/pnr_units.txt`` were not laid out, because the
+  detailed router ran two to three times slower on the shared machine than
+  planned and two large runs were lost to the memory limit: the sequencer,
+  address generator, scheduler, comparator, logger, register access,
+  program checker and dispatcher of the large build, and the address
+  generator, logger, analyzer, register access and repair unit of the small
+  build. The large analyzer front end and repair unit did not finish (see
+  Layouts that did not finish).
 - The whole engine was not placed, so the buffering of its reset tree and the
   hold repair were not run on it.
 - Only the synthesized netlist of the small build was simulated. The netlist
