@@ -866,9 +866,10 @@ The following was not completed:
 
 - ``aq_chan`` and ``aq_top`` are not laid out as a whole, and neither are
   the parts of them named under Units above.
-- These units of ``syn/pnr_units.txt`` were not laid out, because the
-  detailed router ran two to three times slower on the shared machine than
-  planned and two large runs were lost to the memory limit: the sequencer,
+- These units of ``syn/pnr_units.txt`` were not laid out, because a layout
+  took far longer on the shared machine than expected (87 minutes for the
+  11,000-cell small sequencer) and two large runs were lost to the memory
+  limit: the sequencer,
   address generator, scheduler, comparator, logger, register access,
   program checker and dispatcher of the large build, and the address
   generator, logger, analyzer, register access and repair unit of the small
