@@ -784,6 +784,18 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_prog_store``
+     - large
+     - be60b9a
+     - 1,663
+     - 2,964
+     - 0.21
+     - 13.4, 0.0
+     - 27.5, 0.0
+     - 27.5
+     - 0
+     - 0
+     - pass
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -807,6 +819,13 @@ checks were run afterwards with ``syn/run.sh pnr-check``. Its worst path runs
 from ``rst_n`` to ``o_tok_ready`` through logic alone, which leaves it
 the 20 % of the period between the two block port budgets. Its worst
 register to register slack is 248 ps.
+
+The large program store has only 13 ps of setup slack. Its worst path runs
+from ``i_fetch_req[5]`` through the fetch arbiter to ``o_fetch_gnt[14]``
+without a flop, so it gets the 20 % of the period left between the two block
+port budgets. At the top level the same path continues from the sequencer's
+request logic and back into its grant logic, so it must be timed where the
+program store and the channel engines are put together.
 
 Layouts that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
