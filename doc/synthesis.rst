@@ -823,8 +823,8 @@ register to register slack is 248 ps.
 The large program store has only 13 ps of setup slack. Its worst path runs
 from ``i_fetch_req[5]`` through the fetch arbiter to ``o_fetch_gnt[14]``
 without a flop, so it gets the 20 % of the period left between the two block
-port budgets. At the top level the same path continues from the sequencer's
-request logic and back into its grant logic, so it must be timed where the
+port budgets. At the top level the path runs from the request outputs of
+the channel engines to their grant inputs, so it must be timed where the
 program store and the channel engines are put together.
 
 Layouts that did not finish
