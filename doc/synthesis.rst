@@ -748,6 +748,54 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_sched``
+     - small
+     - bdfeca2
+     - 15,279
+     - 1,994
+     - 0.41
+     - 146.8, 0.0
+     - 49.5, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_cmp``
+     - small
+     - 93d9fb0
+     - 7,503
+     - 2,362
+     - 0.21
+     - 338.4, 0.0
+     - 5.4, 0.0
+     - 5.4
+     - 0
+     - 0
+     - pass
+   * - ``aq_prog_check``
+     - small
+     - 93d9fb0
+     - 12,571
+     - 1,584
+     - 0.41
+     - 88.1, 0.0
+     - 44.5, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_prog_store``
+     - large
+     - be60b9a
+     - 1,663
+     - 2,964
+     - 0.21
+     - 13.4, 0.0
+     - 27.5, 0.0
+     - 27.5
+     - 0
+     - 0
+     - pass
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -771,6 +819,13 @@ checks were run afterwards with ``syn/run.sh pnr-check``. Its worst path runs
 from ``rst_n`` to ``o_tok_ready`` through logic alone, which leaves it
 the 20 % of the period between the two block port budgets. Its worst
 register to register slack is 248 ps.
+
+The large program store has only 13 ps of setup slack. Its worst path runs
+from ``i_fetch_req[5]`` through the fetch arbiter to ``o_fetch_gnt[14]``
+without a flop, so it gets the 20 % of the period left between the two block
+port budgets. At the top level the path runs from the request outputs of
+the channel engines to their grant inputs, so it must be timed where the
+program store and the channel engines are put together.
 
 Layouts that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -830,6 +885,15 @@ The following was not completed:
 
 - ``aq_chan`` and ``aq_top`` are not laid out as a whole, and neither are
   the parts of them named under Units above.
+- These units of ``syn/pnr_units.txt`` were not laid out, because a layout
+  took far longer on the shared machine than expected (87 minutes for the
+  11,000-cell small sequencer) and two large runs were lost to the memory
+  limit: the sequencer,
+  address generator, scheduler, comparator, logger, register access,
+  program checker and dispatcher of the large build, and the address
+  generator, logger, analyzer, register access and repair unit of the small
+  build. The large analyzer front end and repair unit did not finish (see
+  Layouts that did not finish).
 - The whole engine was not placed, so the buffering of its reset tree and the
   hold repair were not run on it.
 - Only the synthesized netlist of the small build was simulated. The netlist
