@@ -402,11 +402,9 @@ Measured results
 
 The figures below were measured on the whole ``aq_top`` with every channel
 engine, after synthesis and before placement, with an ideal clock and
-without wire parasitics. Setup slack is given for all paths, for the
-data-only view and for its register to register paths. Synthesis took 7
-minutes for the small build and 9 minutes for the large one, with less than
-1 GB of memory. The timing of the large build took another 11 minutes and
-about 5 GB.
+without wire parasitics. Both runs took the RTL and flow settings of commit
+8a511af. Setup slack is given for all paths, for the data-only view and for
+its register to register paths.
 
 .. list-table::
    :header-rows: 1
@@ -422,30 +420,38 @@ about 5 GB.
      - BC hold WNS (ps)
    * - small
      - ``AQ_BUILD=small make synth``
-     - 452,590
+     - 457,352
      - 104
-     - 103,963
-     - 358
-     - 484
-     - 484
+     - 104,436
+     - 348
+     - 483
+     - 483
      - -2
    * - large
      - ``make synth``
-     - 2,193,677
+     - 2,214,980
      - 548
-     - 485,148
-     - -849
-     - 403
-     - 450
+     - 486,345
+     - -1,211
+     - 448
+     - 491
      - -2
 
 Every data path clears the 15 % of the period (312 ps) aimed at before
 placement in both builds, and the setup TNS of the data-only view is zero.
-The internal view gives the register to register figure in both builds. The
-log of each run lists one ABC run per kept module and none for a second
-channel engine, so the channel engine was mapped once in each build. The
-check pass of both runs reports no problem, and neither netlist contains a
-latch.
+The large build misses setup on all paths by 1,211 ps (TNS -30,502,136 ps),
+on the paths from the reset synchronizer that are described below. The
+internal view gives the register to register figure in both builds. The log
+of each run lists one ABC run per kept module and none for a second channel
+engine, so the channel engine was mapped once in each build. The check pass
+of both runs reports no problem, and neither netlist contains a latch.
+
+The machine was shared with other jobs during both runs. Synthesis took 12
+minutes for the small build and 17 minutes for the large one, and Yosys
+stayed under 1 GB. The last step of the flow's ``synth`` target loads the
+netlist into OpenROAD, which took 1.3 GB for the small build and 5.2 GB for
+the large one. The timing took another 3 minutes for the small build and
+15 minutes for the large one.
 
 Cells per unit
 ~~~~~~~~~~~~~~
@@ -469,22 +475,22 @@ own logic.
      - Small area (um2)
    * - Sequencer
      - ``g_chan[*].u_chan.u_seq``
-     - 166,144
-     - 22,629
-     - 42,032
-     - 5,720
+     - 168,176
+     - 22,857
+     - 41,196
+     - 5,621
    * - Address generator
      - ``g_chan[*].u_chan.u_agen``
-     - 273,504
-     - 31,502
-     - 66,816
-     - 7,696
+     - 272,944
+     - 31,287
+     - 67,696
+     - 7,777
    * - Data generator and channel control
      - ``g_chan[*].u_chan.u_dgen``, ``g_chan[*].u_chan``
-     - 15,584
-     - 3,570
-     - 3,300
-     - 771
+     - 15,840
+     - 3,603
+     - 3,452
+     - 792
    * - Operation FIFO
      - ``g_chan[*].u_chan.u_op_fifo``
      - 26,832
@@ -493,28 +499,28 @@ own logic.
      - 2,483
    * - Scheduler
      - ``g_chan[*].u_chan.u_sched``
-     - 341,056
-     - 42,758
-     - 60,592
-     - 7,711
+     - 357,024
+     - 43,800
+     - 63,524
+     - 7,951
    * - Comparator
      - ``g_chan[*].u_chan.u_cmp``
-     - 130,704
-     - 44,678
-     - 23,888
-     - 8,821
+     - 133,904
+     - 44,867
+     - 24,684
+     - 8,914
    * - Logger
      - ``g_chan[*].u_chan.u_log``
-     - 317,120
-     - 137,445
-     - 59,732
-     - 23,114
+     - 315,376
+     - 137,287
+     - 59,672
+     - 23,112
    * - Analyzer front end
      - ``g_chan[*].u_chan.u_ra.u_front``
-     - 540,480
-     - 137,813
-     - 101,296
-     - 29,787
+     - 542,192
+     - 137,811
+     - 101,180
+     - 29,847
    * - Analyzer input FIFO
      - ``g_chan[*].u_chan.u_ra.u_fifo``
      - 9,776
@@ -523,28 +529,28 @@ own logic.
      - 1,421
    * - Allocator
      - ``g_chan[*].u_chan.u_ra.u_alloc``
-     - 110,144
-     - 15,304
-     - 27,476
-     - 3,826
+     - 108,352
+     - 15,036
+     - 27,212
+     - 3,812
    * - Analyzer, other logic
      - ``g_chan[*].u_chan.u_ra``
-     - 205,504
-     - 20,372
-     - 28,704
-     - 3,132
+     - 205,008
+     - 20,409
+     - 28,620
+     - 3,087
    * - Channel engines
      - ``g_chan[*].u_chan``
-     - 2,136,848
-     - 472,657
-     - 421,260
-     - 94,482
+     - 2,155,424
+     - 473,543
+     - 424,660
+     - 94,817
    * - Register access (APB, registers, TAP)
      - ``u_access``
-     - 9,809
-     - 1,161
-     - 6,750
-     - 903
+     - 9,689
+     - 1,151
+     - 6,729
+     - 905
    * - Program store
      - ``u_prog_store``
      - 1,105
@@ -553,22 +559,22 @@ own logic.
      - 2,752
    * - Program checker
      - ``u_prog_check``
-     - 11,681
-     - 1,453
-     - 11,900
-     - 1,477
+     - 13,021
+     - 1,587
+     - 13,120
+     - 1,605
    * - Dispatcher
      - ``u_disp``
-     - 5,758
-     - 769
-     - 1,616
-     - 227
+     - 5,576
+     - 753
+     - 1,649
+     - 230
    * - Repair
      - ``u_repair``
-     - 28,473
-     - 6,245
-     - 10,632
-     - 4,079
+     - 30,162
+     - 6,448
+     - 10,762
+     - 4,085
    * - Top's own logic
      - ``aq_top``
      - 3
@@ -577,52 +583,126 @@ own logic.
      - 43
    * - Whole engine
      - ``aq_top``
-     - 2,193,677
-     - 485,148
-     - 452,590
-     - 103,963
+     - 2,214,980
+     - 486,345
+     - 457,352
+     - 104,436
 
-A channel engine holds 133,553 cells and 34 macros in the large build and
-105,315 cells and 25 macros in the small one. The rest of the top holds 4
+A channel engine holds 134,714 cells and 34 macros in the large build and
+106,165 cells and 25 macros in the small one. The rest of the top holds 4
 macros in either build.
 
 Worst paths
 ~~~~~~~~~~~
 
-In the large build the 300 worst register to register endpoints all lie in
-the analyzer front end of a channel, at 450 ps. The path starts at the
-pending mask (``u_ra/u_front/pending_r[62]``), ripples through a chain of 17
-AO21 gates of about 500 ps, passes the sparse-line store (``u_store``) and
-ends at the must-repair rows (``u_ra/u_front/o_must_row``). The worst data
-paths start at inputs, from ``i_fuse_ack`` to the fuse words of the repair
-interface (``u_repair/fuse_words_r``, 403 ps) and from ``i_col_ready`` to the
-output register of the comparator's request FIFO
-(``u_cmp/u_request/o_data``, 404 ps).
+In the large build the worst register to register path (491 ps) runs in the
+program checker. It starts at the column selection of the sweep check
+(``u_prog_check/u_sweep/col5_r``), finds the sweep empty, stops the bound
+unit (``product_stop``) and ends at the program bound
+(``u_prog_check/o_bound``). The analyzer front end of every channel follows
+with 526 ps. Its path starts at the pending mask
+(``u_ra/u_front/pending_r[62]``), ripples through a chain of 20 AO21 gates
+of about 600 ps, passes the sparse-line store (``u_store``) and ends at the
+must-repair rows (``u_ra/u_front/o_must_row``). The 300 worst register to
+register endpoints all lie in these two units. The worst data paths start
+at inputs. They run from ``i_fuse_rdata[19]`` to the error flops of the
+repair interface (``u_repair/err_bank_r``, 448 ps), from ``i_fuse_ack`` to
+its fuse words (``u_repair/fuse_words_r``, 459 ps) and from ``i_col_ready``
+to the output register of the comparator's request FIFO
+(``u_cmp/u_request/o_data``, 512 ps).
 
-In the small build the worst register to register path runs from the read
-pointer of the sequencer's fetch queue (``u_seq/u_fetch.u_queue/rd_ptr_r``)
-to its changed-class flops (``u_seq/changed_r``) with 484 ps, and it is also
-the worst data path. The sequencer holds the eight worst endpoints (484 ps
-and 510 ps), and the analyzer front end follows with 520 ps on the same path
-as in the large build. The worst
-input paths run from ``i_fuse_rdata`` to the error flops of the repair
-interface (486 ps) and from ``i_col_ready`` to the comparator (495 ps).
+In the small build the same program checker path is the worst register to
+register path and the worst data path, with 483 ps. The sequencer follows
+with 511 ps, from the read pointer of its fetch queue
+(``u_seq/u_fetch.u_queue/rd_ptr_r``) to its changed-class flops
+(``u_seq/changed_r``). Then come the scheduler's hold table
+(``u_sched/u_hold/count_r``, 568 ps from the partner output of the window),
+the bound unit (600 ps) and the analyzer front end (607 ps). The worst input
+paths run from ``i_fuse_ack`` and ``i_fuse_rdata`` into the repair
+interface (484 ps and 485 ps) and from ``i_col_ready`` to the scheduler's
+hold table (535 ps).
 
-The paths with the reset tree fail in the large build, because the
-synchronized reset (``u_rst_sync.g_sync.stage_r[1]``) drives every flop of 16
-channel engines through unbuffered nets. The worst end at ``o_rep_update``
-(-849 ps), ``o_fuse_req`` (-848 ps) and ``o_rep_shift`` (-797 ps), and flops
-inside the channels have -373 ps. In the small build the same paths have 358
-ps. They are expected to close once the reset tree is buffered during
-placement, which has not been run on the whole engine.
+Paths from the reset synchronizer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The last stage of the reset synchronizer (``u_rst_sync.g_sync.stage_r[1]``)
+drives the reset port of every module on one net, which is not buffered
+before placement. Synthesis buffers the reset inside a module, but the net
+across the hierarchy is left to placement. In the large build the flop
+therefore drives 1,755 pins and has a clock-to-output delay of 1,625 ps at
+WC, against 416 ps for 356 pins in the small build. The worst paths end at
+``o_fuse_req`` (-1,211 ps), ``o_rep_update`` (-1,164 ps) and
+``o_rep_shift`` (-1,111 ps), which the repair interface gates with the
+reset, and at flops of the address generator in every channel (-714 ps,
+``u_agen/u_walk/held_r``). In the small build the same paths have 348 ps
+to the outputs and 771 ps to flops.
+
+To tell the missing buffering apart from a fault of the logic, you can time
+the reset paths through a modelled tree with::
+
+   AQ_BUILD=large bash syn/run.sh reset-tree
+
+``syn/reset_tree.py`` writes a copy of the netlist to ``reset_tree/`` of the
+run folder. In every module it removes the buffers that synthesis put on the
+reset port and drives the loads through a balanced tree of ``BUFx4`` cells,
+where the reset port of a module below counts as one load. No buffer drives
+more than 8 pins, and a module's reset port drives a single buffer, so the
+tree has more levels than a flat tree of placement would need. It has no
+wire. ``syn/reset_paths.tcl`` then reports the paths from the synchronizer at
+WC in both netlists, into ``reset_paths_synthesized.txt`` and
+``reset_paths_tree.txt``. The copy serves this report alone. Its figures
+below do not replace those of the table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Netlist
+     - WC setup WNS, all paths (ps)
+     - Reset to outputs (ps)
+     - Reset to flops (ps)
+   * - small
+     - synthesized
+     - 348
+     - 348
+     - 771
+   * - small
+     - modelled reset tree
+     - 484
+     - 583
+     - 949
+   * - large
+     - synthesized
+     - -1,211
+     - -1,211
+     - -714
+   * - large
+     - modelled reset tree
+     - 448
+     - 577
+     - 1,051
+
+With the modelled tree the reset reaches the first gate of these paths 330
+to 435 ps after the clock edge in the large build, every reset path passes,
+and the worst path of the whole engine is again the worst data path. The failure is therefore the missing
+buffering and not the logic, which is short behind the reset. The three
+outputs take one AND gate after it. The worst flop path is the longest use
+of the reset as data, because the sequencer gates its token ready
+(``o_tok_ready``) with ``rst_n`` and the handshake goes on into the address
+generator's walker, about 700 ps of logic in all. The scheduler gates
+``o_op_ready`` in the same way. A placed tree can thus be about 570 ps
+slower than the model before the first of these paths fails. The model
+leaves out the wire delay of a tree spread over the whole engine, so these
+paths must be timed again after placement, which has not been run on the
+whole engine.
 
 Hold before buffering
 ~~~~~~~~~~~~~~~~~~~~~
 
 Every endpoint with negative hold slack at BC is an address or data pin of
 a macro driven straight from a flop (clock-to-output 48 ps against a macro
-hold time of 50 ps). There are 13,226 such endpoints in the large build and
-2,856 in the small one, with a hold TNS of -11,670 ps and -2,454 ps. No flop
+hold time of 50 ps). There are 13,180 such endpoints in the large build and
+2,843 in the small one, with a hold TNS of -11,508 ps and -2,482 ps. No flop
 endpoint has negative hold slack. These paths have well over a nanosecond of
 setup slack, so the hold repair of ``repair_timing`` after clock tree
 synthesis is expected to fix each of them with one delay cell. The whole
@@ -632,8 +712,9 @@ input of a finished unit layout has positive hold slack at BC.
 Netlist simulation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These results come from ``make gls`` on the netlist of the small build in
-the table above.
+These results come from ``make gls`` on a netlist of the small build that
+was synthesized before the one in the table above, from the RTL before its
+last changes. They were not repeated on the new netlist.
 
 .. list-table::
    :header-rows: 1

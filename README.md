@@ -66,7 +66,7 @@ unit boundaries, `doc/algorithms.rst` the program of every algorithm and
 | `make rate` | the command-rate figure | no |
 | `make detect` | the detection figure | no |
 | `make ra-figure` | the analyzer against the exhaustive solver on 10,000 maps | no |
-| `make synth`, `make pnr` | the OpenROAD flow: synthesis, and layout of one channel engine of the small build | no |
+| `make synth`, `make pnr` | the OpenROAD flow: synthesis of the whole engine, and layout of one unit | no |
 
 The test command is `make lint test coverage elab formal mutants`. `.ci/run`
 starts `make formal` and `make elab` beside `make lint`, `make test` and
@@ -106,10 +106,9 @@ Figures measured in this repository, with the command that measured each. None h
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model | no error | no error in 5,786,134 states, and each of the four flipped decisions gives its counterexample | `make model` |
 | formal proofs | pass | 11 of 11 proofs and the 8 matching Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
-| one channel engine, small build, before placement | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 105,503 cells, setup WNS +173 ps at WC (register to register +530 ps), hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=small AQ_TOP=aq_chan make synth` |
-| one channel engine, large build, before placement | 480 MHz, about 300 ps of register to register slack aimed at | 132,840 cells, setup WNS +180 ps at WC (register to register +478 ps), hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=large AQ_TOP=aq_chan make synth` |
-| top without channel engines, channel engines timed through their extracted models, before placement | 480 MHz | large 56,080 cells, setup WNS +530 ps at WC (register to register +684 ps); small 30,237 cells, +537 ps (+759 ps); hold WNS -2 ps at BC in both before hold buffering, on the RTL before this release's failed fuse-load report in the register file | `AQ_BUILD=large AQ_BLACKBOX=aq_chan make synth`, `AQ_BUILD=small ...`, each after its build's `aq_chan` run |
-| whole large build | 480 MHz | not run (16 channel engines, about three hours of synthesis) | `make synth` |
+| whole engine, small build, before placement, commit 8a511af | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,352 cells; setup WNS at WC +348 ps on all paths, +483 ps on data paths and on register to register paths; hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=small make synth` |
+| whole engine, large build, before placement, commit 8a511af | 480 MHz, about 300 ps of register to register slack aimed at | 2,214,980 cells; setup WNS at WC -1,211 ps on all paths (missed, on the paths from the reset synchronizer, whose net is not buffered before placement), +448 ps on data paths, +491 ps register to register; hold WNS -2 ps at BC before hold buffering | `make synth` |
+| reset paths of the large build with a modelled reset tree, report only, commit 8a511af | 480 MHz | reset to outputs +577 ps, to flops +1,051 ps; setup WNS on all paths +448 ps. The model has no wire and stands in for the buffering of placement, and the figure above remains the measured one | `AQ_BUILD=large bash syn/run.sh reset-tree` after `make synth` |
 | layout | every net routed, no DRC, no negative slack | not run | `make pnr` |
 
 Operation counts of the top-level `algo_*` tests (column commands counted by the array model):
@@ -130,9 +129,9 @@ Operation counts of the top-level `algo_*` tests (column commands counted by the
 
 Each line is a missed target, a test that is not written or fails, or a feature not yet built, with its reason.
 
-- The channel engine's worst data path before placement ran from the input `i_isolate` into the scheduler's hold table (173 ps small, 180 ps large, at WC), and its slack moved by about 215 ps between two synthesis runs. The scheduler now registers `i_isolate` for its decisions, so the input reaches only the lane valids, the operation ready and the end of a test. The channel engine has not been synthesized again since, so the new worst path and its slack are not known.
-- The whole large build has not been synthesized, because its 16 channel engines would take about three hours of single-threaded synthesis. One channel engine and the top without channel engines were synthesized and timed instead, and the top is timed through a model of the channel engine taken before placement (the model of channel 0 stands for all 16). No layout has been run, and `make pnr` lays out one channel engine of the small build, which is past 40,000 cells, so a layout within that size must go unit by unit below `aq_chan`.
-- Hold slack before placement is -2 ps at BC on macro address and data pins that flops drive directly, in the channel engine (819 pins large and 704 small, counted before the last RTL change) and in the top without channel engines. No flop endpoint violates. The hold repair after clock tree synthesis is expected to add one delay cell each, but no run has reached it.
+- The large build misses setup before placement by 1,211 ps at WC, on the paths from the reset synchronizer to `o_fuse_req`, `o_rep_update`, `o_rep_shift` and the flops of every channel. The synchronized reset drives every module on one net, which is left unbuffered until placement, so its flop drives 1,755 pins with a delay of 1,625 ps. With the net buffered by a modelled tree in a report-only timing run, these paths have +577 ps or more, but the whole engine has not been placed, so no measured figure shows them closed.
+- The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
+- Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,180 pins in the large build and 2,843 in the small one). No flop endpoint violates. The hold repair after clock tree synthesis is expected to add one delay cell each, but no run of the whole engine has reached it.
 - The detection figures of both builds were measured on the RTL before this release's address-generator output stage (the conjugate row computed one stage later) and the discarded-read counter were merged, and were not rerun. The address generator's bench and the top-level tests show the same tokens and cycles, and the counter changes no compare result.
 - `isolate_in_flight` passes when the analyzer is finalized without waiting for the comparator to settle, because every read of its hung channel fails and the fail records keep the analyzer's drain busy until the last read in flight has returned. The channel engine bench fails on the same bug, in its read-timeout and isolation cases.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
