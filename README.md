@@ -66,7 +66,9 @@ unit boundaries, `doc/algorithms.rst` the program of every algorithm and
 | `make rate` | the command-rate figure | no |
 | `make detect` | the detection figure | no |
 | `make ra-figure` | the analyzer against the exhaustive solver on 10,000 maps | no |
-| `make synth`, `make pnr` | the OpenROAD flow: synthesis, and layout of one channel engine of the small build | no |
+| `make synth` | synthesis and timing of the whole `aq_top` (`AQ_BUILD=small` for the small build) with the OpenROAD flow | no |
+| `AQ_TOP=<unit> make pnr` | layout of one unit (`AQ_BUILD` defaults to `small`), `make pnr-all` every unit of `syn/pnr_units.txt`, `make pnr-report` one line per laid-out unit | no |
+| `make gls` | simulation of the small build's synthesized netlist: reset from X in Icarus and a march test | no |
 
 The test command is `make lint test coverage elab formal mutants`. `.ci/run`
 starts `make formal` and `make elab` beside `make lint`, `make test` and
