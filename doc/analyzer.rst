@@ -92,11 +92,11 @@ The front end takes one fail a cycle from the FIFO into a two-stage pipeline.
 In stage A the fail is compared with the must-repair rows and columns of
 its bank and with the 64 entries of the match stage, which holds the sparse
 faults of one bank. The must-repair lists of every bank are kept in flops
-(up to 8 rows and 4 columns a bank), and the lists of the fail's bank are
-copied into stage A in the cycle before, while the fail waits at the head of
-the FIFO. In stage B the front end counts the entries that share the fail's
-row and column, and updates the state. The outcome of each fail is one of
-these.
+(up to 8 rows and 4 columns a bank). The fail is matched against the lists
+of its bank in the cycle before, while it waits at the head of the FIFO, and
+stage A keeps only the result. In stage B the front end counts the entries
+that share the fail's row and column, and updates the state. The outcome of
+each fail is one of these.
 
 .. list-table::
    :header-rows: 1
@@ -180,15 +180,16 @@ stage A holds for one cycle whenever stage B holds a new fault. It is
 compared again in the next cycle and sees the entry just written. Repeats,
 filtered and dropped fails change no state and pass at one a cycle. A fail
 also waits in stage A while a cascade or a bank swap is in progress, and for
-one cycle after a must-repair list changes, because its copy of the lists is
-taken a cycle ahead.
+one cycle after a must-repair list changes, because its match against the
+lists is taken a cycle ahead.
 
 The cascade and the allocator's probes use the same 64-entry compare and the
 same counters as stage A and stage B. They never share a cycle, because a
 probe in flight always stalls stage A. The checks that are in flight when a
 promotion commits are discarded, because the next pass checks them again.
-The free entry for the next new fault and the free spares of the loaded bank
-are kept in registers, updated a cycle ahead.
+The free entry for the next new fault, the free spares of the loaded bank and
+the comparison of its sparse count with the bound are kept in registers,
+updated a cycle ahead.
 
 Final allocation
 ~~~~~~~~~~~~~~~~
@@ -385,7 +386,7 @@ itself gained the two 64-bit counters and lost the masked lists of every
 bank. The largest remaining parts of the front end are the 64 entries of the
 match stage with their compare (about 1,500 flops and 1,500 comparator bits)
 and the must-repair lists of every bank in flops (1,280 bits in the small
-build, 2,560 in the large one) with their copy into stage A.
+build, 2,560 in the large one) with the match of stage A against them.
 
 Verification
 ~~~~~~~~~~~~

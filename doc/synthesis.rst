@@ -865,14 +865,19 @@ runs used RTL from before the split of the front end and the repair unit.
 Each needs a rerun alone on the machine, which did not fit the time
 available.
 
-The front end misses setup at one endpoint, ``o_idle``. The path starts at
-``current_bank_r``, selects that bank's sparse count, compares it with the
-bound and goes through ``bound_fail`` into ``o_idle``, about 20 gates and
-790 ps after the flop. It is launched about 380 ps into the clock tree and
-must end before the 40 % output budget, so it misses by 41 ps. The same
-logic is found in ``aq_ra_front`` after its split. A registered idle flag
-or a registered bound comparison would remove the path, as the interface
-rule for block outputs asks.
+The layout of the front end misses setup at one endpoint, ``o_idle``. The
+path starts at ``current_bank_r``, selects that bank's sparse count, compares
+it with the bound and goes through ``bound_fail`` into ``o_idle``, about 20
+gates and 790 ps after the flop. It is launched about 380 ps into the clock tree and
+must end before the 40 % output budget, so it misses by 41 ps. The front
+end now compares the sparse count of the bank it will hold in the next cycle
+with that bank's bound a cycle ahead, and keeps the result in a flop
+(``over_bound_r``). ``o_idle`` is then a few gates after the stage valid
+bits, the pending cascade mask, the swap state and that flag, and it changes
+in the same cycles as before. The match of a fail against the must-repair
+lists, which lay on the paths to ``o_fail_ready``, ``o_analyzed`` and
+``o_dropped``, is taken a cycle ahead into a flop in the same way. No layout
+has been run on this RTL.
 
 The large repair unit has 5,751 pins. Its first run failed at pin placement
 (PPL-0024) with the 40 % core, which led to the pin rule of

@@ -64,6 +64,30 @@ module aq_ra_front
     return index;
   endfunction
 
+  function automatic logic on_must_line(
+      input logic [ROW_W-1:0] row, input logic [COL_W-1:0] col,
+      input logic [SPARE_ROW_CNT_W-1:0] rows, input logic [SPARE_ROWS-1:0][ROW_W-1:0] row_addr,
+      input logic [SPARE_COL_CNT_W-1:0] cols, input logic [SPARE_COLS-1:0][COL_W-1:0] col_addr);
+    logic hit;
+    hit = 1'b0;
+    for (int k = 0; k < SPARE_ROWS; k++) begin
+      if ((SPARE_ROW_CNT_W'(k) < rows) && (row_addr[k] == row)) begin
+        hit = 1'b1;
+      end
+    end
+    for (int k = 0; k < SPARE_COLS; k++) begin
+      if ((SPARE_COL_CNT_W'(k) < cols) && (col_addr[k] == col)) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] sparse_bound(input logic [SPARE_ROW_CNT_W-1:0] rows,
+                                                      input logic [SPARE_COL_CNT_W-1:0] cols);
+    return (COUNT_W'(rows) * COUNT_W'(cols)) << 1;
+  endfunction
+
   // Per-bank state
   logic [BANKS-1:0][SPARE_ROWS-1:0][ROW_W-1:0] must_row_r;
   logic [BANKS-1:0][SPARE_ROW_CNT_W-1:0] must_rows_r;
@@ -81,20 +105,22 @@ module aq_ra_front
   logic store_full;
   logic [SPARE_ROW_CNT_W-1:0] free_rows_r;
   logic [SPARE_COL_CNT_W-1:0] free_cols_r;
+  logic [SPARE_ROW_CNT_W-1:0] free_rows_nxt;
+  logic [SPARE_COL_CNT_W-1:0] free_cols_nxt;
   logic current_dead;
+  logic [COUNT_W-1:0] current_sparse;
   logic [COUNT_W-1:0] bound;
+  logic [COUNT_W-1:0] current_sparse_nxt;
+  logic over_bound_r;
+  logic over_bound_nxt;
 
-  // Stage A and its copy of the fail's must-repair lists
+  // Stage A and its match against the must-repair lists
   logic a_valid_r;
   word_addr_t a_addr_r;
-  logic [SPARE_ROWS-1:0][ROW_W-1:0] a_must_row_r;
-  logic [SPARE_ROW_CNT_W-1:0] a_must_rows_r;
-  logic [SPARE_COLS-1:0][COL_W-1:0] a_must_col_r;
-  logic [SPARE_COL_CNT_W-1:0] a_must_cols_r;
-  logic [BANK_W-1:0] ahead_bank;
+  word_addr_t ahead_addr;
+  logic a_must_r;
   logic lists_changed_r;
   logic a_dead;
-  logic a_must;
   logic a_bank_match;
   logic a_hit;
   logic a_stall;
@@ -153,31 +179,21 @@ module aq_ra_front
 
   // Loaded bank view
   assign current_dead = unrepairable_r[current_bank];
-  assign bound = (COUNT_W'(free_rows_r) * COUNT_W'(free_cols_r)) << 1;
+  assign current_sparse = sparse_r[current_bank];
+  assign bound = sparse_bound(free_rows_r, free_cols_r);
 
-  // Copy the must-repair lists of the next fail's bank a cycle ahead
-  assign ahead_bank = (o_fail_ready && i_fail_valid) ? i_fail.bank : a_addr_r.bank;
+  // Match the next fail of stage A against its bank's must-repair lists a cycle ahead
+  assign ahead_addr = (o_fail_ready && i_fail_valid) ? i_fail : a_addr_r;
 
   always_ff @(posedge clk) begin
-    a_must_row_r  <= must_row_r[ahead_bank];
-    a_must_rows_r <= must_rows_r[ahead_bank];
-    a_must_col_r  <= must_col_r[ahead_bank];
-    a_must_cols_r <= must_cols_r[ahead_bank];
-  end
-
-  // Match the fail at stage A
-  always_comb begin
-    a_must = 1'b0;
-    for (int k = 0; k < SPARE_ROWS; k++) begin
-      if ((SPARE_ROW_CNT_W'(k) < a_must_rows_r) && (a_must_row_r[k] == a_addr_r.row)) begin
-        a_must = 1'b1;
-      end
-    end
-    for (int k = 0; k < SPARE_COLS; k++) begin
-      if ((SPARE_COL_CNT_W'(k) < a_must_cols_r) && (a_must_col_r[k] == a_addr_r.col)) begin
-        a_must = 1'b1;
-      end
-    end
+    a_must_r <= on_must_line(
+        ahead_addr.row,
+        ahead_addr.col,
+        must_rows_r[ahead_addr.bank],
+        must_row_r[ahead_addr.bank],
+        must_cols_r[ahead_addr.bank],
+        must_col_r[ahead_addr.bank]
+    );
   end
 
   // Compare one key with every entry, for stage A or for a probe
@@ -192,7 +208,7 @@ module aq_ra_front
   // A state-changing fail in B, a cascade, a list write or a swap makes the
   // compare at A stale, so A holds and compares again once the state has settled.
   assign a_stall = b_valid_r || cascade_busy || lists_changed_r || swap_busy || i_final;
-  assign a_resolved = a_dead || a_must || a_bank_match;
+  assign a_resolved = a_dead || a_must_r || a_bank_match;
   assign a_advance = a_valid_r && !a_stall && a_resolved;
   assign a_swap = a_valid_r && !a_stall && !a_resolved;
   assign o_fail_ready = !a_valid_r || a_advance;
@@ -252,8 +268,8 @@ module aq_ra_front
   end
 
   // Check the sparse bound once the bank has settled
-  assign bound_fail = loaded && !current_dead && !b_valid_r && !cascade_busy && !i_final &&
-      !swap_busy && (sparse_r[current_bank] > bound);
+  assign bound_fail = loaded && over_bound_r && !b_valid_r && !cascade_busy && !i_final &&
+      !swap_busy;
 
   // Lines written into the must-repair lists
   always_comb begin
@@ -282,7 +298,7 @@ module aq_ra_front
       if (o_fail_ready) begin
         a_valid_r <= i_fail_valid;
       end
-      b_valid_r <= a_advance && !a_dead && !a_must && !a_hit;
+      b_valid_r <= a_advance && !a_dead && !a_must_r && !a_hit;
       lists_changed_r <= add_line;
     end
   end
@@ -369,17 +385,51 @@ module aq_ra_front
   );
 
   // Track the free spares of the loaded bank
+  always_comb begin
+    free_rows_nxt = free_rows_r;
+    free_cols_nxt = free_cols_r;
+    if (swap_done) begin
+      free_rows_nxt = seed_rows_r[swap_bank] - must_rows_r[swap_bank];
+      free_cols_nxt = seed_cols_r[swap_bank] - must_cols_r[swap_bank];
+    end else if (add_line && !add_col) begin
+      free_rows_nxt = free_rows_r - 1'b1;
+    end else if (add_line && add_col) begin
+      free_cols_nxt = free_cols_r - 1'b1;
+    end
+  end
+
+  // Count the sparse faults of the loaded bank after this cycle's commit
+  always_comb begin
+    current_sparse_nxt = current_sparse;
+    if (promote && !promote_fail) begin
+      current_sparse_nxt = current_sparse - promote_freed;
+    end else if (insert) begin
+      current_sparse_nxt = current_sparse + 1'b1;
+    end
+  end
+
+  // Compare the next cycle's bank with its bound a cycle ahead
+  // The bank select and the compare would otherwise lie on the path to
+  // o_idle. Nothing commits during a swap, so the arriving bank is taken as stored.
+  always_comb begin
+    if (swap_done) begin
+      over_bound_nxt = !unrepairable_r[swap_bank] &&
+          (sparse_r[swap_bank] > sparse_bound(free_rows_nxt, free_cols_nxt));
+    end else begin
+      over_bound_nxt = !(current_dead || promote_fail || make_dead || bound_fail) &&
+          (current_sparse_nxt > sparse_bound(free_rows_nxt, free_cols_nxt));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || i_start) begin
-      free_rows_r <= '0;
-      free_cols_r <= '0;
-    end else if (swap_done) begin
-      free_rows_r <= seed_rows_r[swap_bank] - must_rows_r[swap_bank];
-      free_cols_r <= seed_cols_r[swap_bank] - must_cols_r[swap_bank];
-    end else if (add_line && !add_col) begin
-      free_rows_r <= free_rows_r - 1'b1;
-    end else if (add_line && add_col) begin
-      free_cols_r <= free_cols_r - 1'b1;
+      free_rows_r  <= '0;
+      free_cols_r  <= '0;
+      over_bound_r <= 1'b0;
+    end else begin
+      free_rows_r  <= free_rows_nxt;
+      free_cols_r  <= free_cols_nxt;
+      over_bound_r <= over_bound_nxt;
     end
   end
 
@@ -400,10 +450,8 @@ module aq_ra_front
       if (promote_fail || make_dead || bound_fail) begin
         unrepairable_r[current_bank] <= 1'b1;
       end
-      if (promote && !promote_fail) begin
-        sparse_r[current_bank] <= sparse_r[current_bank] - promote_freed;
-      end else if (insert) begin
-        sparse_r[current_bank] <= sparse_r[current_bank] + 1'b1;
+      if ((promote && !promote_fail) || insert) begin
+        sparse_r[current_bank] <= current_sparse_nxt;
       end
       if (add_line && !add_col) begin
         must_rows_r[current_bank] <= must_rows_r[current_bank] + 1'b1;
@@ -457,12 +505,30 @@ module aq_ra_front
   assert property (@(posedge clk) disable iff (!rst_n || i_start)
                    (loaded && !swap_busy) |->
                    free_cols_r == seed_cols_r[current_bank] - must_cols_r[current_bank]);
-  a_must_copy_current :
+  a_must_match_current :
   assert property (@(posedge clk) disable iff (!rst_n || i_start) (a_valid_r && !a_stall) |->
-                   ((a_must_rows_r == must_rows_r[a_addr_r.bank]) &&
-                    (a_must_cols_r == must_cols_r[a_addr_r.bank]) &&
-                    (a_must_row_r == must_row_r[a_addr_r.bank]) &&
-                    (a_must_col_r == must_col_r[a_addr_r.bank])));
+                   a_must_r == on_must_line(
+      a_addr_r.row,
+      a_addr_r.col,
+      must_rows_r[a_addr_r.bank],
+      must_row_r[a_addr_r.bank],
+      must_cols_r[a_addr_r.bank],
+      must_col_r[a_addr_r.bank]
+  ));
+  a_over_bound_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   over_bound_r == (!current_dead && (current_sparse > bound)));
+  a_swap_without_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   swap_done |-> !(promote || insert || make_dead || add_line));
+  a_idle_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_idle |-> (!a_valid_r && !b_valid_r && (pending_r == '0) && !swap_busy &&
+                               !(p1_valid_r && !p1_alloc_r) && !(p2_valid_r && !p2_alloc_r)));
+  a_idle_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (o_idle && loaded && !i_final) |->
+                   (current_dead || (current_sparse <= bound)));
   a_sparse_matches :
   assert property (@(posedge clk) disable iff (!rst_n || i_start)
                    (loaded && !swap_busy) |-> sparse_r[current_bank] == $countones(
