@@ -64,9 +64,9 @@ which withdraw it (see End of a test).
    * - ``i_col_ready``
      - in
      - Array accepts the column command
-   * - ``o_col_cmd``
+   * - ``o_col_write``
      - out
-     - ``COL_WR`` (1) or ``COL_RD`` (0)
+     - 1 for a WR, 0 for a RD
    * - ``o_col_bank``
      - out
      - Bank

@@ -45,7 +45,8 @@ One top, ``aq_top``, serves both builds. The build is chosen by the
 
 In the tables below, ``CH`` is the channel count, ``W`` the data-word width,
 ``BW`` the bank-address width (4 or 3) and ``FAW`` the fuse-address width
-(12 or 9).
+(12 or 9). The register header ``sw/aq_regs.h`` takes the same define, so
+you compile software for the small build with ``AQ_BUILD_SMALL`` defined.
 
 Clocks and resets
 -----------------
@@ -85,7 +86,7 @@ A reset of one domain alone never corrupts the other domain:
   fuse word read with its valid bit clear and another bit set, or with its
   valid bit and any of bits [31:19] set, is damaged, and its spare is never
   used. A load that times out or miscompares sets ERROR.REPAIR_ERROR and
-  STATUS.REP_ERR when LOADING falls.
+  STATUS.REP_ERR one cycle after LOADING falls.
 
 Ports
 -----
@@ -374,15 +375,19 @@ Requests that meet
    * - Requests
      - Outcome
    * - APB and TAP register accesses in the same cycle
-     - Both are performed, the APB access first. The TAP access completes one
-       cycle later.
+     - Both are performed, the APB access first. The TAP access is performed
+       in the cycle after the PREADY cycle of the APB access, before any
+       further APB access.
    * - ABORT in the cycle in which the last channel ends
      - The test ends normally. Each channel reports done or aborted, as the
        dispatcher section gives, and CHAN_ENDED and the channel window tell
        which.
    * - START while the program is being written
-     - The program write completes first (it is one cycle), then START is
-       accepted and the checker reads the new program.
+     - An access in progress always completes before the next one begins, so
+       a program write already under way completes first and the checker
+       reads the new instruction. A START and a program write that arrive in
+       the same cycle are ordered as in the first row. If START goes first,
+       the write is refused.
    * - START while busy
      - Refused and recorded. The running test is unchanged.
    * - A program or configuration write while busy

@@ -164,7 +164,7 @@ register, ABORT is passed to the dispatcher, and then at most one command
   STATUS.REPAIR_DONE is set and STATUS.REP_ERR holds its result. A result
   other than ``REP_OK`` also sets ERROR.REPAIR_ERROR.
 - A fuse load after reset that ends with a result other than ``REP_OK``
-  places it in STATUS.REP_ERR and sets ERROR.REPAIR_ERROR when
+  places it in STATUS.REP_ERR and sets ERROR.REPAIR_ERROR one cycle after
   REP_STATUS.LOADING falls, and leaves STATUS.REPAIR_DONE at 0 (see the
   repair section).
 

@@ -5,6 +5,19 @@
 
 #include <stdint.h>
 
+/* Build sizes, large build unless AQ_BUILD_SMALL is defined */
+#ifdef AQ_BUILD_SMALL
+#define AQ_CHANNELS 4u
+#define AQ_BANKS 8u
+#define AQ_BANK_BITS 3u
+#define AQ_DATA_BITS 32u
+#else
+#define AQ_CHANNELS 16u
+#define AQ_BANKS 16u
+#define AQ_BANK_BITS 4u
+#define AQ_DATA_BITS 64u
+#endif
+
 /* Global block */
 #define AQ_REG_ID 0x0000u
 #define AQ_REG_CTRL 0x0004u
@@ -85,6 +98,14 @@
 #define AQ_CH_HIST_DATA_HI 0x80u
 #define AQ_CH_DISCARDED 0x84u
 
+/* ID fields */
+#define AQ_ID_BUILD(v) ((v) & 0xFFu)
+#define AQ_ID_BUILD_LARGE 0x00u
+#define AQ_ID_BUILD_SMALL 0x01u
+#define AQ_ID_CHANNELS(v) (((v) >> 8) & 0xFFu)
+#define AQ_ID_DATA_BITS(v) (((v) >> 16) & 0xFFu)
+#define AQ_ID_BANKS(v) (((v) >> 24) & 0xFFu)
+
 /* CTRL bits */
 #define AQ_CTRL_START (1u << 0)
 #define AQ_CTRL_ABORT (1u << 1)
@@ -120,6 +141,13 @@
 #define AQ_IRQ_REPAIR_DONE (1u << 2)
 #define AQ_IRQ_ERROR (1u << 3)
 
+/* CHAN_ENDED, CHAN_ABORT and CHAN_ENABLE bits */
+#define AQ_CHAN(ch) (1u << (ch))
+
+/* Program window and wide counters */
+#define AQ_PROG_ADDR(pc) ((uint32_t)(pc) & 0x1FFu)
+#define AQ_BOUND_HI(v) ((v) & 0xFFFFu)
+
 /* Configuration fields */
 #define AQ_MODE_LOCKSTEP (1u << 0)
 #define AQ_MODE_FOLDED (1u << 1)
@@ -127,18 +155,24 @@
 #define AQ_MODE_ROW_BIN_SHIFT(s) (((uint32_t)(s) & 0xFu) << 8)
 #define AQ_GEOMETRY(row_bits, col_bits, banks_m1)                         \
   (((uint32_t)(row_bits) & 0x1Fu) | (((uint32_t)(col_bits) & 0x7u) << 8) | \
-   (((uint32_t)(banks_m1) & 0xFu) << 16))
+   (((uint32_t)(banks_m1) & ((1u << AQ_BANK_BITS) - 1u)) << 16))
 #define AQ_PERM_ENTRY(i, v) (((uint32_t)(v) & 0x1Fu) << (5u * (i)))
 #define AQ_COL_PERM_ENTRY(i, v) (((uint32_t)(v) & 0x7u) << (3u * (i)))
+#define AQ_ROW_XOR(mask) ((uint32_t)(mask) & 0x1FFFFu)
 #define AQ_COL_XOR(v) (((uint32_t)(v) & 0x3Fu) << 24)
+#define AQ_TC_ROW(row_mask) ((uint32_t)(row_mask) & 0x1FFFFu)
 #define AQ_TC_COL(col_mask, bit_mask, invert)                               \
   (((uint32_t)(col_mask) & 0x3Fu) | (((uint32_t)(bit_mask) & 0x3Fu) << 8) | \
    (((uint32_t)(invert) & 0x1u) << 16))
 #define AQ_TIMING0(t_rcd, t_rp, t_ras, t_wr)                                 \
   (((uint32_t)(t_rcd) & 0x3Fu) | (((uint32_t)(t_rp) & 0x3Fu) << 8) |        \
    (((uint32_t)(t_ras) & 0x3Fu) << 16) | (((uint32_t)(t_wr) & 0x3Fu) << 24))
+#define AQ_TIMING1(t_rfc) ((uint32_t)(t_rfc) & 0x3FFu)
+#define AQ_REFRESH(t_refi) ((uint32_t)(t_refi))
 #define AQ_READ(latency, timeout) \
   (((uint32_t)(latency) & 0x3Fu) | (((uint32_t)(timeout) & 0xFFFu) << 16))
+#define AQ_HANG(limit) ((uint32_t)(limit) & 0xFFFFFu)
+#define AQ_FUSE_TIMEOUT(cycles) ((uint32_t)(cycles) & 0xFFFFu)
 
 /* Repair window fields */
 #define AQ_REP_STATUS_ERR(v) ((v) & 0xFu)
@@ -158,6 +192,37 @@
 #define AQ_REP_REC_RETIRED (1u << 17)
 #define AQ_REP_REC_VALID (1u << 18)
 #define AQ_REP_REC_DAMAGED (1u << 19)
+#define AQ_REP_USED_ROWS(v) ((v) & 0xFu)
+#define AQ_REP_USED_COLS(v) (((v) >> 8) & 0x7u)
+#define AQ_REP_FUSE_WORDS_COUNT(v) ((v) & 0xFFFFu)
+
+/* Channel window CH_STATUS fields */
+#define AQ_CH_STATUS_STATE(v) ((v) & 0x7u)
+#define AQ_CH_STATUS_ERR(v) (((v) >> 4) & 0x7u)
+#define AQ_CH_STATUS_ISOLATED (1u << 8)
+#define AQ_CH_STATUS_FIFO_NOT_EMPTY (1u << 16)
+#define AQ_CH_STATUS_FIFO_FULL (1u << 17)
+#define AQ_CH_STATUS_FIFO_OVERFLOW (1u << 18)
+
+/* Channel states (CH_STATUS.STATE) */
+enum aq_ch_state {
+  AQ_CH_STATE_IDLE = 0,
+  AQ_CH_STATE_RUNNING = 1,
+  AQ_CH_STATE_DONE = 2,
+  AQ_CH_STATE_ABORTED = 3,
+  AQ_CH_STATE_ERROR = 4,
+  AQ_CH_STATE_HUNG = 5,
+  AQ_CH_STATE_DISABLED = 6
+};
+
+/* Channel errors (CH_STATUS.ERR) */
+enum aq_ch_err {
+  AQ_CH_ERR_NONE = 0,
+  AQ_CH_ERR_BOUND = 1,
+  AQ_CH_ERR_READ_TIMEOUT = 2,
+  AQ_CH_ERR_TAG = 3,
+  AQ_CH_ERR_HANG = 4
+};
 
 /* Checker error codes (ERROR.CHK_ERR) */
 enum aq_chk_err {
@@ -206,5 +271,22 @@ enum aq_rep_err {
 #define AQ_TAP_ST_ERROR 1u
 #define AQ_TAP_ST_NOT_READY 2u
 #define AQ_TAP_ST_BUSY 3u
+#define AQ_TAP_IDCODE_DEFAULT 0x0A91C0DFu
+#define AQ_TAP_ACCESS(op, addr, wdata)                                 \
+  (((uint64_t)(op) & 0x3u) | (((uint64_t)(wdata) & 0xFFFFFFFFu) << 2) | \
+   (((uint64_t)(addr) & 0xFFFFu) << 34))
+#define AQ_TAP_ACCESS_STATUS(v) ((uint32_t)(v) & 0x3u)
+#define AQ_TAP_ACCESS_RDATA(v) ((uint32_t)((v) >> 2))
+#define AQ_TAP_ACCESS_ADDR(v) ((uint32_t)((v) >> 34) & 0xFFFFu)
+
+/* TAP STATUS instruction fields */
+#define AQ_TAP_STATUS_ACCESS(v) ((v) & 0x3u)
+#define AQ_TAP_STATUS_IN_FLIGHT (1u << 2)
+#define AQ_TAP_STATUS_OVERRUN (1u << 3)
+#define AQ_TAP_STATUS_CLK_READY (1u << 4)
+#define AQ_TAP_STATUS_BUSY (1u << 5)
+#define AQ_TAP_STATUS_IRQ (1u << 6)
+#define AQ_TAP_STATUS_TEST_DONE (1u << 7)
+#define AQ_TAP_STATUS_BUILD(v) (((v) >> 8) & 0xFFu)
 
 #endif
