@@ -92,9 +92,10 @@ the mask. A channel that is in ``CH_RUNNING`` in the cycle of its
 ``o_ch_abort`` pulse ends as ``CH_ABORTED`` after its closing PREA, unless its
 scheduler raises ``o_ended`` in the next cycle or it has already recorded a
 bound or comparator error, which ends it as ``CH_ERROR``. A channel that has left
-``CH_RUNNING`` keeps its state. An ABORT that meets the last channel as it ends
-therefore lets the test end normally, with that channel done or aborted. An abort does nothing to an isolated channel, whose commands
-are already withdrawn.
+``CH_RUNNING`` keeps its state, and an abort does nothing to an isolated
+channel, whose commands are already withdrawn. The outcome of an abort that
+meets the end of a channel, in terms of the port, is given in the table of
+Resets and meeting requests.
 
 Lockstep and independent operation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -379,9 +379,9 @@ Requests that meet
        in the cycle after the PREADY cycle of the APB access, before any
        further APB access.
    * - ABORT in the cycle in which the last channel ends
-     - The test ends normally. Each channel reports done or aborted, as the
-       dispatcher section gives, and CHAN_ENDED and the channel window tell
-       which.
+     - The test ends normally. Whether a channel ends done or aborted follows
+       from the PREADY cycle of the write and the channel's closing PREA, as
+       the table of Resets and meeting requests gives.
    * - START while the program is being written
      - An access in progress always completes before the next one begins, so
        a program write already under way completes first and the checker

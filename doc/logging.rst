@@ -361,8 +361,10 @@ the next cycle, or two cycles after it for ``CH_HIST_DATA``. All registers are
    * - 0x00
      - ``CH_STATUS``
      - R
-     - [2:0] ``i_state``, [6:4] ``i_err``, [8] ``i_isolated``, [16] FIFO not
-       empty, [17] FIFO full, [18] FIFO overflow
+     - [2:0] ``i_state`` (0 idle, 1 running, 2 done, 3 aborted, 4 error,
+       5 hung, 6 disabled), [6:4] ``i_err`` (0 none, 1 bound, 2 read timeout,
+       3 tag, 4 hang), [8] ``i_isolated``, [16] FIFO not empty, [17] FIFO
+       full, [18] FIFO overflow
    * - 0x08, 0x0C
      - ``CH_STEPS_LO``, ``_HI``
      - R

@@ -169,9 +169,9 @@ register, ABORT is passed to the dispatcher, and then at most one command
   repair section).
 
 CHAN_ABORT aborts the channels whose bits are 1, and is always allowed. A
-channel that has already ended keeps its state. When ABORT or CHAN_ABORT
-meets a channel in the cycle in which it ends, the channel reports either
-done or aborted, and CHAN_ENDED and the channel window tell which.
+channel that has already ended keeps its state. The outcome of an abort
+that meets the end of a channel is given under `Resets and meeting
+requests`_.
 
 Status, errors and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -612,8 +612,19 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
      - Performed in the order above. If START goes first, the write is
        refused (ERROR.PROG_REFUSED). If the write goes first, the checker
        reads the new instruction.
-   * - ABORT as the last channel ends
-     - Each channel reports either done or aborted, and the test ends
-       normally.
+   * - ABORT or CHAN_ABORT as a channel ends
+     - The test ends normally either way. Let P be the PREADY cycle of the
+       APB write and h the handshake cycle of the channel's closing PREA. The
+       channel ends aborted (CH_STATUS.STATE = 3) if P <= h + max(0, tRP - 2)
+       and done (STATE = 2) if P is later. CHAN_ENDED reads 1 in both cases.
+       A channel that has already left the running state keeps its state.
    * - A register access while a repair command runs
      - Served, with the lock above applied.
+
+The closing PREA marks the end of a channel at the port. A channel closes
+without one only when no bank is open at its end, which happens when a
+refresh or a pause comes after its last column command, and its end is then
+not visible at the ports. With REFRESH = 0 and a program whose last operation
+is a RD or WR, every test closes with a PREA. A TAP write is performed in a
+``clk`` cycle that the ports do not show, so you time an abort at this
+boundary through APB.
