@@ -72,7 +72,7 @@ spare row.
 
 A bad cell on a spare needs no special treatment either, because the array
 serves a word whose row and column are both repaired from the crossing of
-the two spares (see the repair section). A fail at ``(r, c)`` on the spare
+the two spares (see `Chain protocol`_). A fail at ``(r, c)`` on the spare
 row of ``r`` is covered correctly by a new spare row for ``r``, which
 retires the old one, or by a spare column for ``c``, which moves the word
 to the crossing of the old spare row and the new spare column. Where ``c``

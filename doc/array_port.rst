@@ -1,5 +1,5 @@
 Array port and command scheduler
-================================
+--------------------------------
 
 Each channel drives its own array port through one command scheduler
 (``aq_sched``). The scheduler takes the channel's operations in program order
@@ -28,7 +28,7 @@ handshakes. The handshake cycle of command X, written t(X), is the cycle in
 which its valid and ready are both high.
 
 Ports
------
+~~~~~
 
 The array port has three streams. A command lane uses valid and ready, and the
 read return uses valid only. While a valid is low, the other fields of its
@@ -130,7 +130,7 @@ credit loop, the re-read requests and the classing releases described below.
      - Comparator error, stop issuing
 
 Timing rules
-------------
+~~~~~~~~~~~~
 
 A rule "A to B, T" means that t(B) - t(A) >= T must hold. The values come from
 ``i_cfg.timing`` and are read as unsigned cycle counts, and a programmed value
@@ -193,7 +193,7 @@ A bank is open from its ACT until its PRE or the next PREA. PREA and REF
 address every bank, so their ``o_row_bank`` carries no meaning.
 
 Lane registers and latency
---------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every output of the array port comes from a lane register. Each lane has one
 register, which holds the presented command with all its fields, and for the
@@ -222,12 +222,12 @@ even where the programmed value is 0 or 1.
 
 An operation accepted from the operation FIFO in cycle t is presented on the
 column lane in cycle t + 2 at the earliest, once its row is open and its
-timing allows. The operation FIFO adds one cycle (see the next section), so an
+timing allows. The operation FIFO adds one cycle (see `Operation FIFO`_), so an
 operation written into an empty FIFO in cycle t can be presented in cycle
 t + 3.
 
 Operation FIFO
---------------
+~~~~~~~~~~~~~~
 
 The 16-entry operation FIFO of each channel stores its words in a register
 file behind the ``aq_ram_1r1w`` wrapper, two ``fakeregfile_64x64`` macros side
@@ -240,7 +240,7 @@ one word a cycle. The scheduler's own window of eight operations, in flops,
 provides the look-ahead of the row lane.
 
 Refresh
--------
+~~~~~~~
 
 A refresh is due ``tREFI`` cycles after the ``i_start`` cycle or after the
 previous REF handshake. Once it is due, the scheduler finishes the command in
@@ -267,7 +267,7 @@ max(tRAS, tWR), because a refresh that falls due again soon after the previous
 one leaves only a few cycles for operations in between.
 
 Retention pause
----------------
+~~~~~~~~~~~~~~~
 
 An ``OPK_PAUSE`` operation with ``data[31:0]`` = N pauses the channel for
 N + 1 cycles (1 to 2^32). Before it starts, every earlier operation must have
@@ -282,7 +282,7 @@ pause counter is kept as two 16-bit halves with a registered carry, and it must
 end correctly however often either half wraps.
 
 Back-to-back pairs
-------------------
+~~~~~~~~~~~~~~~~~~
 
 An operation with ``pair_first`` set and the operation after it form an atomic
 pair. The first is presented with ``o_col_pair`` = 1 only when both commands
@@ -302,7 +302,7 @@ A pair never contains a re-read, refresh or pause. If the operation after a
 alone with ``o_col_pair`` = 0.
 
 Tags and read return
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 Every RD handshake takes the next tag. A tag has 11 bits. Bits 6 to 0 hold
 the RD's issue number within the test modulo 128, starting at 0 at each
@@ -351,7 +351,7 @@ than ``rd_timeout`` + 1 cycles after the last activity of the lane, which the
 array contract above rules out.
 
 Read credits
-------------
+~~~~~~~~~~~~
 
 A read is issued only when the comparator and the analyzer have reserved room
 for its result, so no fail is lost except by the fail logger's FIFO, whose
@@ -375,7 +375,7 @@ re-read alone is spent on that re-read. An assertion in ``aq_sched`` checks
 this in every simulation.
 
 Re-reads and the write hold
----------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 When classing is enabled (``i_cfg.reread`` != 0), the comparator requests
 re-reads of a failing word on ``i_reread``. A re-read is a RD with the
@@ -403,7 +403,7 @@ after a read of the same word waits for that read's compare, which lowers the
 command rate.
 
 End of a test
--------------
+~~~~~~~~~~~~~
 
 A test ends with every bank precharged. Once the scheduler has finished the
 test's commands, it closes the test: if any bank is open, it presents one PREA,
@@ -481,7 +481,7 @@ cycle in which a row or column command is presented without ready, and the
 dispatcher uses it to detect a hung port.
 
 Start and reset
----------------
+~~~~~~~~~~~~~~~
 
 ``i_start`` clears the scheduler. It drops the window, clears the issue number
 of the tag counter, advances the tag generation, clears the write-hold table
@@ -507,7 +507,7 @@ the scheduler is low (``o_row_valid``, ``o_col_valid``, ``o_rd_issue_valid``,
 scheduler is idle until ``i_start``, and it presents nothing.
 
 Finalization
-------------
+~~~~~~~~~~~~
 
 The channel engine finalizes the channel's analyzer once the channel has left
 ``CH_RUNNING`` and the comparator reports ``o_settled``, so no fail record of
@@ -531,7 +531,7 @@ logged and not analyzed. The test is incomplete then, and the analyzer reports
 its banks as not analyzed.
 
 Protocol model
---------------
+~~~~~~~~~~~~~~
 
 The command and return protocol of one channel is checked with a Murphi model
 (``model/chan_protocol.m``). You run it with ``make model`` or
@@ -622,7 +622,7 @@ model to fail. Each counterexample is a directed test in the scheduler bench.
      - pair of reads with little room
 
 Formal proof
-------------
+~~~~~~~~~~~~
 
 The pause counter is proved with SymbiYosys (``formal/sched_pause.sby``, run
 from ``formal/`` with ``sby -f --prefix ../build/formal_sched/sched_pause
@@ -635,7 +635,7 @@ same carry properties are written as concurrent assertions in
 ``aq_sched_split_cnt`` and run in every simulation.
 
 Scheduler bench
----------------
+~~~~~~~~~~~~~~~
 
 The unit bench (``dv/unit/sched/run.sh``) builds both builds with Verilator and
 runs each test on a fixed seed. It has its own array responder (random ready on
@@ -706,7 +706,7 @@ the whole scheduler simulates at only a few hundred thousand cycles a second.
      - Tiled Type-1 sweep (see Results)
 
 Results
--------
+~~~~~~~
 
 The command rate is measured on the tiled Type-1 sweep of 4,096 words (32 rows
 in each of two banks, 64 column words, bank loop inside the row loop): the

@@ -94,8 +94,8 @@ scheduler raises ``o_ended`` in the next cycle or it has already recorded a
 bound or comparator error, which ends it as ``CH_ERROR``. A channel that has left
 ``CH_RUNNING`` keeps its state, and an abort does nothing to an isolated
 channel, whose commands are already withdrawn. The outcome of an abort that
-meets the end of a channel, in terms of the port, is given in the table of
-Resets and meeting requests.
+meets the end of a channel, in terms of the port, is given in `Resets and
+meeting requests`_.
 
 Lockstep and independent operation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -163,7 +163,7 @@ in that time, the isolation follows exactly:
 
 If any cycle from p to p + L - 1 is not blocked, the count starts again and
 no isolation follows. An isolated channel presents no PREA. Its next test
-begins with one (see the array-port section).
+begins with one (see `End of a test`_).
 
 A healthy channel that waits for the shared enable, or that is in a
 retention pause, therefore never counts toward its limit. The channel that

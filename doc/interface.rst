@@ -73,8 +73,8 @@ A reset of one domain alone never corrupts the other domain:
 - While the engine is in reset (from the fourth rising edge after ``rst_n`` falls
   until two cycles after it rises), every array, repair and fuse output is idle
   (every valid and request low), APB holds ``o_pready`` low, and a TAP
-  register access returns the not-ready status described in the register
-  section. The TAP itself keeps working.
+  register access returns the not-ready status described in `Registers and
+  test access`_. The TAP itself keeps working.
 - A TAP reset in mid-test leaves the test running and its results intact.
   A TAP register access that was in flight is either completed whole or
   never performed.
@@ -82,7 +82,8 @@ A reset of one domain alone never corrupts the other domain:
   normally. Registers read their reset values.
 - After every engine reset the repair interface reads the fuse records back
   and loads them into the soft-repair chains. START and the repair commands
-  are refused until REP_STATUS.LOADING falls (see the repair section). A
+  are refused until REP_STATUS.LOADING falls (see `Fuse records at
+  reset`_). A
   fuse word read with its valid bit clear and another bit set, or with its
   valid bit and any of bits [31:19] set, is damaged, and its spare is never
   used. A load that times out or miscompares sets ERROR.REPAIR_ERROR and
@@ -327,9 +328,9 @@ channel's scheduler, which decides each command one cycle ahead. An operation
 that the data generator writes into an empty operation FIFO in cycle t is
 presented on the column lane in cycle t + 3 at the earliest, when its row is
 open and the timing rules allow it. Of these cycles, the FIFO's head register
-takes one, the scheduler's window one and the lane register one. The section
-"Array port and command scheduler" describes the lane registers and what they
-change at the port.
+takes one, the scheduler's window one and the lane register one. `Lane
+registers and latency`_ describes the lane registers and what they change at
+the port.
 
 The status lines of each channel to the dispatcher (state, room, blocked,
 pausing, failing bits and analysis done) come from flops as well. The blocked
@@ -362,9 +363,9 @@ further repair command is refused by APB and TAP alike. The refused write
 changes nothing and is recorded in the ERROR register.
 
 Every test ends with the banks of every channel precharged, and the first
-test after a reset or after an isolation begins with a PREA. The array-port
-section gives the commands that end a test on each channel, and the
-dispatcher section the cycle of an isolation.
+test after a reset or after an isolation begins with a PREA. `End of a test`_
+gives the commands that end a test on each channel, and `Hang isolation`_ the
+cycle of an isolation.
 
 Requests that meet
 ------------------
@@ -381,7 +382,7 @@ Requests that meet
    * - ABORT in the cycle in which the last channel ends
      - The test ends normally. Whether a channel ends done or aborted follows
        from the PREADY cycle of the write and the channel's closing PREA, as
-       the table of Resets and meeting requests gives.
+       `Resets and meeting requests`_ gives.
    * - START while the program is being written
      - An access in progress always completes before the next one begins, so
        a program write already under way completes first and the checker

@@ -1,5 +1,5 @@
 Response comparator and fail logger
-===================================
+-----------------------------------
 
 Every channel checks its own read returns in the response comparator
 (``aq_cmp``) and keeps its own fail log in the fail logger (``aq_log``). The
@@ -15,7 +15,7 @@ All signals are in the ``clk`` domain. A cycle number such as p refers to the
 cycle in which a signal is seen at the comparator or logger ports.
 
 Compare
--------
+~~~~~~~
 
 The scheduler pushes every RD into the comparator with ``i_rd_issue_valid`` in
 the cycle of its column handshake (the issue cycle). The array returns the
@@ -54,7 +54,7 @@ stages after an input register, because the 64-bit compare and popcount do not
 fit one cycle at 480 MHz.
 
 Classing
---------
+~~~~~~~~
 
 The re-read count R is ``i_cfg.reread`` (0 to 15). It must not change while a
 test runs. A failing original read is handled as follows.
@@ -90,7 +90,7 @@ presented in the report cycle of that R-th return. The record carries the mask,
 popcount and parity flag of the original read.
 
 Records and events
-------------------
+~~~~~~~~~~~~~~~~~~
 
 A record (``fail_rec_t`` on ``o_fail`` with ``o_fail_valid``) is presented once
 for every failing original read, at most one per cycle.
@@ -138,7 +138,7 @@ one cycle per event.
      - Always 0 here (the channel adds the scheduler's pulse)
 
 Errors and stop
----------------
+~~~~~~~~~~~~~~~
 
 Two conditions stop the comparator. A return in port cycle p that is not
 stale and whose tag bits 6 to 0 are not the head's issue number, while a read is outstanding and the head has not timed out,
@@ -159,7 +159,7 @@ A return in a cycle when no read is outstanding, and no error is pending, is
 spurious and does not stop the channel.
 
 Discarded reads
-~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^
 
 The original reads that an error leaves without a result are counted as
 discarded. After a read-timeout or tag error raised in port cycle p, these
@@ -183,7 +183,7 @@ later adds one in the cycle after its handshake. An isolation without an
 error discards nothing, because its words in classing are logged unclassed.
 
 Release and drain
------------------
+~~~~~~~~~~~~~~~~~
 
 The comparator releases every original read exactly once, with
 ``o_release_valid`` and its address on ``o_release_addr``, so that the
@@ -211,10 +211,10 @@ cycle after every RD handshake.
 
 ``o_settled`` tells the channel engine when it can finalize the analyzer, and
 ``i_isolate`` makes the comparator log the words left in classing by an
-isolation. Both follow the rules of the Finalization section of the array port.
+isolation. Both follow the rules of `Finalization`_.
 
 Read credit
------------
+~~~~~~~~~~~
 
 A read is issued only with credit (``o_rd_room``), so the queue never overflows
 and every record finds room in the analyzer's input FIFO of 128 entries. Every
@@ -247,7 +247,7 @@ credit is reused after 67 cycles, so 128 reservations sustain one read a cycle
 with the analyzer keeping pace.
 
 Start and reset
----------------
+~~~~~~~~~~~~~~~
 
 ``i_start`` clears the queue, classing, the pipeline, the credit and the
 error, and advances the generation, so the issue numbers of the new test start
@@ -261,7 +261,7 @@ cycle after ``i_start``. Reset is synchronous, so from the second cycle of
 ``o_rd_room`` included, and it stays low until the first ``i_start``.
 
 Fail logger
------------
+~~~~~~~~~~~
 
 The logger takes the comparator's records and events and the channel's state.
 It registers its inputs, so a record or event presented in cycle c updates the
@@ -269,7 +269,7 @@ counters at the end of cycle c + 1 and enters the fail FIFO in that cycle.
 The logger accepts one record and one event of every kind in each cycle.
 
 Counters
-~~~~~~~~
+^^^^^^^^
 
 The counters are 64 bits wide and never saturate. Each is held as two 32-bit
 halves, and the carry out of the low half is registered and added to the high
@@ -313,7 +313,7 @@ two words form the exact value at the cycle of the LO read. A HI read without a
 LO read since the start returns 0.
 
 Fail FIFO
-~~~~~~~~~
+^^^^^^^^^
 
 Every record is pushed into the fail FIFO of 64 entries. When the FIFO is full
 the record is dropped, the dropped counter increments, and the overflow flag
@@ -324,7 +324,7 @@ FIFO does nothing. A record that meets a pop of a full FIFO in the same cycle
 is dropped.
 
 Histograms
-~~~~~~~~~~
+^^^^^^^^^^
 
 The column histogram counts failing words per bank and column word, in
 ``BANKS`` x 64 bins with index bank x 64 + column. The row histogram counts
@@ -341,7 +341,7 @@ second copy that only the register window reads, so a register read never
 competes with the updates.
 
 Register window
----------------
+~~~~~~~~~~~~~~~
 
 The window is reached over the register bus (``rbus_req_t``, ``rbus_rsp_t``).
 A request is held with ``valid`` and unchanged until the cycle in which the
@@ -458,7 +458,7 @@ write to ``CH_HIST_ADDR``. A read of an offset not listed returns 0 with
 ``CH_HIST_ADDR`` sets ``err`` and changes nothing.
 
 Reads during a test
-~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^
 
 Every register can be read while a test runs, also during a fail storm. A
 status, counter or head read returns the state of the cycle in which the logger
@@ -477,7 +477,7 @@ and every bin. It keeps ``CH_HIST_ADDR``. Reset clears all of that and
 reset.
 
 Memories
---------
+~~~~~~~~
 
 .. list-table:: Macros per channel
    :header-rows: 1
@@ -506,7 +506,7 @@ Memories
      - 4 x fakeregfile_128x64
 
 Unit tests
-----------
+~~~~~~~~~~
 
 Each unit has a self-checking Verilator testbench that runs in both builds
 (``dv/unit/cmp/run.sh`` and ``dv/unit/log/run.sh``, run from the repository

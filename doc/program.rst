@@ -12,7 +12,7 @@ program from pc 0 and validates it. It either rejects the program with an
 error code and the pc of the failing word, or accepts it and reports its
 bound, the largest number of sequencer steps the program can take. No channel
 starts on a rejected program. How an accepted program runs is described in
-the Microcode sequencer section.
+`Microcode sequencer`_.
 
 Opcodes
 ~~~~~~~
@@ -328,7 +328,7 @@ An element is rejected with ``CHK_ELEM_FORMAT`` in these cases:
   ``TGT_CURRENT``.
 
 The address generator does not define the two column-order combinations
-(see Selections in the topology section). Their tokens and their end would
+(see `Selections`_). Their tokens and their end would
 be unspecified, so the checker refuses them at the element header. Every
 other combination of ``order``, ``sel`` and ``class_fn`` is accepted.
 
@@ -374,7 +374,7 @@ An element whose sweep can select no word is rejected with
 so it rejects a sweep only when it selects no word for every value of the
 changed class. For each conjugate type ``t`` (0 and 1) it applies the row
 limits of the selection (the half boundary and the first and last T-C word
-lines of type ``t``, see the topology section) and looks for a word in the
+lines of type ``t``, see `Selections`_) and looks for a word in the
 first 20 rows and the first 5 columns of what is left. A word counts when
 its row passes the selection's row filter for ``t`` and its class passes
 the test below. Every selection repeats with a period of 4 or 5 along a row
@@ -401,7 +401,7 @@ For example, ``SEL_CLASS`` 5 with ``CFN_DELTA`` is rejected, and so is
 ``SEL_HALF_UPPER`` over rows that all lie below ``M / 2``. ``SEL_WL_LAST_TC``
 over the rows ``M - 2`` and ``M - 1`` is accepted, although it selects no
 word when the changed class has ``t = 0``. The address generator handles
-that case at run time (see Tokens in the topology section). The error is
+that case at run time (see `Tokens`_). The error is
 reported at the element's last word.
 
 A refresh interval ``t_refi`` other than 0 is rejected with ``CHK_REFRESH``
@@ -496,8 +496,7 @@ Bound
 ~~~~~
 
 The bound is the largest number of sequencer steps the program can take,
-counted as in the Steps and the bound part of the Microcode sequencer
-section. The checker assumes that no branch is taken, that every address of
+counted as in `Steps and the bound`_. The checker assumes that no branch is taken, that every address of
 an element's range is swept whatever its selection, and that every read is
 re-read R times, where R is the re-read count of the MODE register at the
 time of the check. For an element it counts

@@ -1,5 +1,5 @@
 Registers and test access
-=========================
+-------------------------
 
 The registers are reached through two ports. The APB4 slave runs on ``clk``,
 and the IEEE 1149.1 TAP runs on TCK and passes each register access across
@@ -9,7 +9,7 @@ performed by one register engine in ``clk``, one access at a time. Results
 and status can be read by either port at any time.
 
 Register access
----------------
+~~~~~~~~~~~~~~~
 
 Addresses are byte addresses of 32-bit registers. An access whose address
 has bits [1:0] other than zero, or that hits no register or window below,
@@ -38,7 +38,7 @@ A register marked *locked* refuses writes while the engine is busy (see
 `Busy state and lock`_).
 
 Global block
-------------
+~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -134,7 +134,7 @@ Global block
      - [31:0] global failing-bit count bits [63:32] (0)
 
 Control
-~~~~~~~
+^^^^^^^
 
 CTRL bits act in this order within one write: ERROR_CLEAR clears the ERROR
 register, ABORT is passed to the dispatcher, and then at most one command
@@ -160,13 +160,14 @@ register, ABORT is passed to the dispatcher, and then at most one command
   program passes, the channels start and are aborted in the next cycle, and
   they end as aborted.
 - An accepted SOFT_REPAIR or FUSE_PROGRAM clears STATUS.REPAIR_DONE and
-  starts the repair command (see the repair section). When it ends,
+  starts the repair command (see `Soft repair`_ and `Fuse programming`_).
+  When it ends,
   STATUS.REPAIR_DONE is set and STATUS.REP_ERR holds its result. A result
   other than ``REP_OK`` also sets ERROR.REPAIR_ERROR.
 - A fuse load after reset that ends with a result other than ``REP_OK``
   places it in STATUS.REP_ERR and sets ERROR.REPAIR_ERROR one cycle after
-  REP_STATUS.LOADING falls, and leaves STATUS.REPAIR_DONE at 0 (see the
-  repair section).
+  REP_STATUS.LOADING falls, and leaves STATUS.REPAIR_DONE at 0 (see `Fuse
+  records at reset`_).
 
 CHAN_ABORT aborts the channels whose bits are 1, and is always allowed. A
 channel that has already ended keeps its state. The outcome of an abort
@@ -174,7 +175,7 @@ that meets the end of a channel is given under `Resets and meeting
 requests`_.
 
 Status, errors and interrupt
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 STATUS.TEST_DONE is set when the dispatcher reports that every enabled
 channel has ended and every analyzer has finished its final allocation.
@@ -194,7 +195,7 @@ when a repair command ends and ERROR when any ERROR bit goes from 0 to 1.
 after that condition.
 
 Program window
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
 You load one 128-bit instruction by writing PROG_WDATA0 to PROG_WDATA2 and
 then PROG_WDATA3. Writing PROG_WDATA3 writes the instruction
@@ -211,7 +212,7 @@ The four PROG_WDATA registers are locked, and a refused write to any of them
 sets ERROR.PROG_REFUSED.
 
 Wide counters
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 BOUND and GFAIL are read as LO then HI. Reading LO returns bits [31:0] and,
 in the same cycle, copies the upper bits into a snapshot that HI returns
@@ -219,7 +220,7 @@ until the next read of LO. BOUND is the checker's bound of the last passed
 program. GFAIL is the dispatcher's global failing-bit count.
 
 Configuration block
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 The configuration registers drive the engine's ``cfg_t`` directly. Every one
 is RW and locked. Unused bits read as 0. The checker, not the register file,
@@ -304,7 +305,7 @@ Row permutation entry i names the logical row bit that becomes physical row
 bit i, and column permutation entry i does the same for column bits.
 
 Windows
--------
+~~~~~~~
 
 The windows below are forwarded over the internal register bus, one bus
 per window and channel. Their registers are documented by their owners.
@@ -320,10 +321,10 @@ per window and channel. Their registers are documented by their owners.
      - `Repair window`_ below
    * - 0x1000 + ch x 0x100, ch < CH
      - Channel window of channel ch
-     - "Fail logging" section
+     - Register window of `Response comparator and fail logger`_
    * - 0x2000 + ch x 0x100, ch < CH
      - Analyzer window of channel ch
-     - "Redundancy analysis" section
+     - Register window of `Redundancy analyzer`_
 
 A window answers each access with ready, error and read data. Its error
 becomes PSLVERR on APB and status ERROR on the TAP. A window that does not
@@ -339,7 +340,7 @@ later. ``valid`` is low for at least one cycle between two accesses. Window
 writes are not locked by the register file.
 
 Repair window
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -386,12 +387,12 @@ free cycle of the record RAM, which is at most about 40 cycles during a
 repair command or the fuse load.
 
 After reset, LOADING and BUSY stay 1 until the fuse records have been read
-back, and then DONE is set (see the repair section). From then on the
+back, and then DONE is set (see `Fuse records at reset`_). From then on the
 records, REP_USED and the analyzers' seeds hold what was read from the
 fuses.
 
 Busy state and lock
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 The engine is in one of four states, shown in STATUS.STATE.
 
@@ -434,7 +435,7 @@ you can configure it and load a program, but START, SOFT_REPAIR and
 FUSE_PROGRAM are refused until LOADING falls.
 
 APB4 port
----------
+~~~~~~~~~
 
 The APB4 slave takes PSEL, PENABLE, PWRITE, PADDR, PWDATA, PSTRB and PPROT.
 PPROT is ignored. The register engine starts an access in the setup phase
@@ -453,7 +454,7 @@ While ``clk`` is in reset, PREADY is 0. An access that starts in the first
 cycle after reset is served normally and reads reset values.
 
 Test access port
-----------------
+~~~~~~~~~~~~~~~~
 
 The TAP has the sixteen states of IEEE 1149.1 and a 4-bit instruction
 register. ``i_trst_n`` resets the TAP controller asynchronously, so it works
@@ -485,7 +486,7 @@ shifts least significant bit first.
      - 1 bit, captures 0
 
 REG_ACCESS
-~~~~~~~~~~
+^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -538,7 +539,7 @@ captured status is DONE with data and address 0, until the first access
 completes.
 
 STATUS instruction
-~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^
 
 Capture-DR loads the following. Update-DR does nothing. Bits [7:4] come
 from ``clk`` through separate synchronizers, so they can lag by up to three
@@ -569,7 +570,7 @@ TCK cycles and are not sampled together.
      - 0
 
 Resets and meeting requests
----------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The crossing is a four-phase request/acknowledge handshake. TCK raises the
 request with the access held in registers that no reset clears, ``clk``

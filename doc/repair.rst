@@ -1,5 +1,5 @@
 Repair and fuse interface
-=========================
+-------------------------
 
 The repair interface keeps the repair records that are loaded into the
 soft-repair chains, merges each new allocation of the analyzers into them,
@@ -39,7 +39,7 @@ repairable or unrepairable. Banks above banks_m1 and channels that are not
 enabled are not checked.
 
 Fuse records at reset
----------------------
+~~~~~~~~~~~~~~~~~~~~~
 
 Every time the engine leaves reset, the interface reads every fuse word and
 loads the records it finds. A part whose fuses already hold records
@@ -119,7 +119,7 @@ because a word that was not read may hold a record. Soft repair is still
 allowed.
 
 Soft repair
------------
+~~~~~~~~~~~
 
 CTRL.SOFT_REPAIR runs these steps:
 
@@ -142,7 +142,7 @@ else ``REP_OK``. REP_STATUS records the channel, bank and spare of the
 first error.
 
 Merge
-~~~~~
+^^^^^
 
 The allocation of bank b is read by driving ``o_alloc_bank`` = b. The
 analyzers return ``bank_alloc_t`` for that bank on ``i_alloc`` one cycle
@@ -164,7 +164,7 @@ later, for every channel at once. Row addresses are taken in the order
 A retired record stays valid, so its spare is never reused.
 
 Chain protocol
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
 Each channel has one chain of ``REP_CHAIN_LEN`` = banks x 12 x 19 bits
 (3,648 in the large build, 1,824 in the small build). Every chain shifts
@@ -202,7 +202,7 @@ and the pass is always completed, so the chains end up holding the records.
 The chains are not updated after the second pass.
 
 Fuse programming
-----------------
+~~~~~~~~~~~~~~~~
 
 CTRL.FUSE_PROGRAM runs these steps:
 
@@ -262,7 +262,7 @@ loaded, because FUSE_PROGRAM compares all 32 bits of every word it reads
 back and would report ``REP_FUSE_MISMATCH`` on it after every reset.
 
 Fuse handshake
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
 The fuse macro is synchronous to ``clk`` and uses a four-phase handshake.
 
@@ -288,7 +288,7 @@ command ends with ``REP_FUSE_TIMEOUT`` and ``o_fuse_req`` is 0 from then on.
 FUSE_TIMEOUT = 0 turns the timeout off.
 
 Ports
------
+~~~~~
 
 .. list-table::
    :header-rows: 1

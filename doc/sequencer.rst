@@ -14,8 +14,8 @@ instructions between two elements run while the first element is still
 sweeping. The operation stream is the same whatever the fetch latency,
 backpressure or advance enable, and only its timing changes.
 
-The program reaching the sequencer has passed the checker described in the
-Program format section. The sequencer relies on that and has no error path
+The program reaching the sequencer has passed the checker described in
+`Checking`_. The sequencer relies on that and has no error path
 for a malformed program.
 
 Ports
@@ -112,7 +112,7 @@ Elements
 ~~~~~~~~
 
 An element is a header word followed by its extension words, in the layout
-given in the Program format section. The header and every extension word are
+given in `Program format`_. The header and every extension word are
 loaded into the free element buffer before the sweep is offered. The header
 takes one cycle and each extension word one more. The sweep carries these
 fields:
@@ -296,8 +296,8 @@ holds ``x`` and the four classes of the other group, so its state is 5 bits
 of the vector. Every write changes the state of five neighborhoods: the one
 whose base class was written and the four of the other group. Over the 258
 writes the state of each of the eight neighborhoods walks every one of the
-160 arcs of its 5-bit graph (5 x 32), as the program document's count
-assumes. At least 256 writes are needed (1,280 arcs, 5 a write). The table
+160 arcs of its 5-bit graph (5 x 32), as the count in `Two-group Type-1
+program`_ assumes. At least 256 writes are needed (1,280 arcs, 5 a write). The table
 has two more, so 10 of its 1,290 arc steps walk an arc a second time.
 
 ``scripts/gen_two_group.py`` generates the table into

@@ -1,5 +1,5 @@
 Array topology and address generation
-=====================================
+-------------------------------------
 
 The engine tests a DRAM array in its physical layout. The address generator
 (``aq_agen``) walks the physical rows and columns of a sweep, and for every
@@ -17,7 +17,7 @@ below are the project's exact reading of them. Section references in this
 document are to that thesis.
 
 Physical model
---------------
+~~~~~~~~~~~~~~
 
 Every bank of a channel is ``DATA_W`` mats placed side by side, one mat per
 data bit. Bit ``b`` of the column word ``c`` in the logical row ``r`` sits
@@ -32,7 +32,7 @@ The geometry comes from ``cfg_t``. The array has ``M = 2^row_bits`` rows and
 ``ROW_W`` (17) and ``col_bits`` of at most ``COL_W`` (6).
 
 Scrambles
-~~~~~~~~~
+^^^^^^^^^
 
 The logical and the physical addresses are related by a bit permutation and
 an XOR mask (``cfg_t.scramble``). For every ``i`` below ``row_bits``:
@@ -63,7 +63,7 @@ has the same class. This is why the operation counts of the thesis, given
 there per cell, hold here per word with N the number of words tested.
 
 True and complement storage
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The charge state stored for bit ``b`` is the logical data bit XOR the
 true/complement function
@@ -89,7 +89,7 @@ folded array below, ``tc.row_mask = 2`` describes the cells of the 2-3 word
 lines, which sit on the complement bit line of their sense amplifier.
 
 Folded array
-~~~~~~~~~~~~
+^^^^^^^^^^^^
 
 With ``cfg_t.folded = 1`` the mat is a folded bit-line array laid out as in
 section 5.3 of the thesis. Physical row ``pr`` is word line ``pr``, and
@@ -196,7 +196,7 @@ because they depend on ``(pr, pc)`` only. The flag changes how the array
 model couples cells and bit lines.
 
 Cell classes
-------------
+~~~~~~~~~~~~
 
 The sweep's class function (``class_fn_e``) gives every position a 4-bit
 class. A residue modulo 5 is kept by incremental counters and, where a start
@@ -263,7 +263,7 @@ the true/complement map to it. For example, in a folded array with
 3, 2, 3, 2.
 
 Sweeps
-------
+~~~~~~
 
 A sweep (``sweep_t``) covers the banks ``bank_lo`` to ``bank_hi``, the
 physical rows ``row_lo`` to ``row_hi`` and the physical column words
@@ -272,7 +272,7 @@ visits every logical address once. The checker keeps every bound inside the
 programmed geometry and every low bound at or below its high bound.
 
 Selections
-~~~~~~~~~~
+^^^^^^^^^^
 
 The selection decides which words of the sweep are visited. Below, ``t`` is
 ``changed_class[1]``, the conjugate type of the changed class, and a row is
@@ -369,7 +369,7 @@ checker rejects both combinations with ``CHK_ELEM_FORMAT``, and you must
 not give them to ``aq_agen`` directly.
 
 Orders
-~~~~~~
+^^^^^^
 
 With ``down = 0`` the words are visited in this sequence, and each word that
 the selection keeps gives one token:
@@ -410,7 +410,7 @@ this token only comes from a selection that depends on the changed class,
 such as ``SEL_WL_LAST_TC`` over rows of the other conjugate type.
 
 Tokens
-------
+~~~~~~
 
 Every token (``addr_tok_t``) carries these fields:
 
@@ -499,7 +499,7 @@ highest going down, also in ``ORDER_COL``, where the row's words are spread
 over the sweep.
 
 Interface
----------
+~~~~~~~~~
 
 ``aq_agen`` takes a sweep when ``i_sweep_valid`` and ``o_sweep_ready`` are
 both high. It computes the sweep's bounds, residues and lookup tables in
@@ -523,7 +523,7 @@ the row and column counts and the inverse scrambles, because they are
 static while the engine is busy, so a change takes one cycle to reach them.
 
 Data generator
---------------
+~~~~~~~~~~~~~~
 
 ``aq_dgen`` is one registered stage. For every ``gen_op_t`` it gives a
 ``chan_op_t`` with ``data[b] = value ^ tc(prow, pcol, b)`` for every bit and
