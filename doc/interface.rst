@@ -68,26 +68,11 @@ asserted asynchronously, so it resets the TAP with TCK stopped, and it is
 released on TCK through a synchronizer. The five-TMS reset of IEEE 1149.1
 resets the TAP controller as usual.
 
-A reset of one domain alone never corrupts the other domain:
-
-- While the engine is in reset (from the fourth rising edge after ``rst_n`` falls
-  until two cycles after it rises), every array, repair and fuse output is idle
-  (every valid and request low), APB holds ``o_pready`` low, and a TAP
-  register access returns the not-ready status described in `Registers and
-  test access`_. The TAP itself keeps working.
-- A TAP reset in mid-test leaves the test running and its results intact.
-  A TAP register access that was in flight is either completed whole or
-  never performed.
-- An APB access in the first cycle after the engine leaves reset is served
-  normally. Registers read their reset values.
-- After every engine reset the repair interface reads the fuse records back
-  and loads them into the soft-repair chains. START and the repair commands
-  are refused until REP_STATUS.LOADING falls (see `Fuse records at
-  reset`_). A
-  fuse word read with its valid bit clear and another bit set, or with its
-  valid bit and any of bits [31:19] set, is damaged, and its spare is never
-  used. A load that times out or miscompares sets ERROR.REPAIR_ERROR and
-  STATUS.REP_ERR one cycle after LOADING falls.
+A reset of one domain alone does not disturb the other. The outcome of each
+reset, alone or during a register access, is given in `Resets and meeting
+requests`_. After every engine reset the repair interface reads the fuse
+records back before it accepts START or a repair command, as `Fuse records at
+reset`_ describes.
 
 Ports
 -----
@@ -356,11 +341,9 @@ A test runs as follows:
 #. You read the results, and you may command a soft repair or fuse
    programming.
 
-The engine is busy from an accepted START until every analyzer is done, and
-during every soft-repair or fuse command. While it is busy, every write to
-the program store and to every configuration register, a START, and a
-further repair command is refused by APB and TAP alike. The refused write
-changes nothing and is recorded in the ERROR register.
+While a test or a repair command runs, the engine is busy and refuses
+program and configuration writes and further commands, as `Busy state and
+lock`_ gives.
 
 Every test ends with the banks of every channel precharged, and the first
 test after a reset or after an isolation begins with a PREA. `End of a test`_
@@ -370,38 +353,12 @@ cycle of an isolation.
 Requests that meet
 ------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Requests
-     - Outcome
-   * - APB and TAP register accesses in the same cycle
-     - Both are performed, the APB access first. The TAP access is performed
-       in the cycle after the PREADY cycle of the APB access, before any
-       further APB access.
-   * - ABORT in the cycle in which the last channel ends
-     - The test ends normally. Whether a channel ends done or aborted follows
-       from the PREADY cycle of the write and the channel's closing PREA, as
-       `Resets and meeting requests`_ gives.
-   * - START while the program is being written
-     - An access in progress always completes before the next one begins, so
-       a program write already under way completes first and the checker
-       reads the new instruction. A START and a program write that arrive in
-       the same cycle are ordered as in the first row. If START goes first,
-       the write is refused.
-   * - START while busy
-     - Refused and recorded. The running test is unchanged.
-   * - A program or configuration write while busy
-     - Refused and recorded. Nothing changes.
-   * - A re-read and a held write to the same word
-     - The re-reads are issued first and the write waits until the word is
-       classed.
-   * - SOFT_REPAIR or FUSE_PROGRAM while a test runs
-     - Refused and recorded.
-   * - START, SOFT_REPAIR or FUSE_PROGRAM while the fuse records are read
-       back after reset
-     - Refused and recorded as while busy. Configuration and program
-       writes are accepted.
+Register requests that meet are resolved as `Resets and meeting requests`_
+gives. This covers accesses from both ports in one cycle, a START and a
+program write, an abort as a channel ends, a clear and a new event in one
+cycle, a pop of a full fail FIFO and errors of several channels in one cycle.
+Inside a channel, a re-read and a held write to the same word are ordered as
+`Re-reads and the write hold`_ gives.
 
 .. include:: registers.rst
 

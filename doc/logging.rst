@@ -320,8 +320,8 @@ the record is dropped, the dropped counter increments, and the overflow flag
 is set until the next ``i_start``. The counters and histograms count every
 record, dropped or not. You read the oldest record in ``CH_HEAD0`` to
 ``CH_HEAD3`` and remove it with any write to ``CH_FIFO_POP``. A pop of an empty
-FIFO does nothing. A record that meets a pop of a full FIFO in the same cycle
-is dropped.
+FIFO does nothing. A pop that meets a record arriving at a full FIFO is
+covered in `Resets and meeting requests`_.
 
 Histograms
 ^^^^^^^^^^

@@ -178,7 +178,8 @@ Status, errors and interrupt
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 STATUS.TEST_DONE is set when the dispatcher reports that every enabled
-channel has ended and every analyzer has finished its final allocation.
+channel has ended, in whatever state, and every analyzer has finished its
+final allocation.
 STATUS.BUSY is 1 exactly when STATE is not idle.
 
 ERROR holds sticky bits. A bit is set by its event and cleared only by
@@ -190,9 +191,10 @@ with a result other than ``REP_OK``.
 
 An IRQ_STATUS bit is set by its event whatever IRQ_ENABLE holds: TEST_DONE
 when STATUS.TEST_DONE is set, CHECK_FAIL when a check fails, REPAIR_DONE
-when a repair command ends and ERROR when any ERROR bit goes from 0 to 1.
-``o_irq`` is 1 while any bit of IRQ_STATUS AND IRQ_ENABLE is 1, one cycle
-after that condition.
+when a repair command ends and ERROR when any of ERROR[21:16] goes from 0
+to 1. A bit is cleared only by writing 1 to it or by reset, and
+CTRL.ERROR_CLEAR leaves IRQ_STATUS as it is. ``o_irq`` is 1 while any bit of
+IRQ_STATUS AND IRQ_ENABLE is 1, one cycle after that condition.
 
 Program window
 ^^^^^^^^^^^^^^
@@ -587,17 +589,37 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
      - Outcome
    * - ``i_trst_n`` alone, in mid-test
      - The TAP resets. The test keeps running and every result and register
-       is kept. An access already taken by ``clk`` is completed whole and
-       its result is discarded. An access not yet taken is never performed.
+       is kept.
+   * - ``i_trst_n`` during a TAP access
+     - An access that ``clk`` has taken is completed whole and its result is
+       discarded. An access not yet taken is never performed. ``clk`` takes
+       a request within four ``clk`` cycles of its rise. The request rises at
+       the rising TCK edge that leaves Update-DR, provided the previous
+       access had ended before the Capture-DR of the scan and all 50 bits
+       were shifted. The TAP keeps no record of the access, because
+       REG_ACCESS then captures DONE with address and data 0, so you read the
+       target back to tell whether a write was performed.
    * - ``rst_n`` alone, TCK running
-     - The engine and every register reset. The TAP keeps working. A new
-       access returns NOT_READY without being performed until ``clk`` is
-       out of reset and STATUS bit [4] is 1. An access in flight returns
-       NOT_READY, or DONE with its read data if it completed before the
-       reset. APB holds PREADY low. After an access has ended NOT_READY in
-       flight, the next access waits two more TCK cycles (shown as BUSY)
-       before its request is raised, so that an acknowledge sent before the
-       reset is never taken as its answer.
+     - The engine and every register reset. Every array, repair and fuse
+       output is idle (every valid and request low) and APB holds PREADY low
+       until the engine leaves reset. The TAP keeps working. A new access
+       returns NOT_READY without being performed until ``clk`` is out of
+       reset and STATUS bit [4] is 1.
+   * - ``rst_n`` during a TAP access
+     - The access returns NOT_READY, or DONE with its read data if it
+       completed before the reset. It is performed at most once, and never
+       after the reset. Every register then holds its reset value, and only
+       a write of PROG_WDATA3 can have left a trace, because a reset does not
+       clear the program store. You read the instruction back to tell. The
+       next access waits two more TCK cycles (shown as BUSY) before its
+       request is raised, so that an acknowledge sent before the reset is
+       never taken as its answer.
+   * - ``rst_n`` during an APB transfer
+     - A transfer that has not had its PREADY cycle when the engine enters
+       reset is started again after the reset, from the request it still
+       presents, and completes normally on the reset state. A write performed
+       before the reset is therefore performed a second time. A START or
+       repair command is then refused, because the fuse load has begun.
    * - First access after ``rst_n``
      - APB is served normally in the first cycle. A TAP access is served
        once STATUS bit [4] is 1, a few TCK cycles later, and NOT_READY
@@ -606,21 +628,40 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
      - The TAP is first moved from Test-Logic-Reset through a REG_ACCESS
        scan to Update-DR, and the access is then performed normally.
    * - APB and TAP accesses in the same cycle
-     - The APB access is performed first and the TAP access right after it.
-       A waiting TAP access is served before the next APB access, so it
-       waits for at most one APB access.
+     - The APB access is performed first, and the TAP access in the cycle
+       after the PREADY cycle of the APB access. A waiting TAP access is
+       served before the next APB access, so it waits for at most one APB
+       access. An access in progress always completes before the next one
+       begins.
    * - START and a program write by the other port in the same cycle
      - Performed in the order above. If START goes first, the write is
        refused (ERROR.PROG_REFUSED). If the write goes first, the checker
        reads the new instruction.
+   * - START, SOFT_REPAIR, FUSE_PROGRAM or a locked write while busy or
+       during the fuse load
+     - Refused as `Control`_ and `Busy state and lock`_ give. A register
+       access while a repair command runs is served with that lock.
    * - ABORT or CHAN_ABORT as a channel ends
      - The test ends normally either way. Let P be the PREADY cycle of the
        APB write and h the handshake cycle of the channel's closing PREA. The
        channel ends aborted (CH_STATUS.STATE = 3) if P <= h + max(0, tRP - 2)
        and done (STATE = 2) if P is later. CHAN_ENDED reads 1 in both cases.
        A channel that has already left the running state keeps its state.
-   * - A register access while a repair command runs
-     - Served, with the lock above applied.
+   * - CTRL.ERROR_CLEAR, or a write of 1 to an IRQ_STATUS bit, in the cycle
+       of an event that sets the same bit
+     - The event wins and the bit reads 1. A bit that was already 1 does not
+       count as a new error, so it does not set IRQ_STATUS.ERROR again. A
+       failed check in that cycle writes its CHK_ERR and CHK_PC.
+   * - CH_FIFO_POP in the cycle a record reaches a full fail FIFO
+     - The head record is removed and the new record is dropped. The dropped
+       counter increments and the overflow flag is set.
+   * - Two or more channels end in error or hung in the same cycle
+     - ERROR.CHAN_ERROR and IRQ_STATUS.ERROR are set once. ERROR does not
+       name a channel, so you read CH_STATUS of each channel window for its
+       state and error code. A channel that ends in error in a later cycle
+       sets CHAN_ERROR again, so a clear between the two does not hide it.
+   * - Fails of several channels in one cycle
+     - Every one is added to GFAIL, as `Global failing-bit counter`_ gives.
 
 The closing PREA marks the end of a channel at the port. A channel closes
 without one only when no bank is open at its end, which happens when a
