@@ -47,6 +47,8 @@ In the tables below, ``CH`` is the channel count, ``W`` the data-word width,
 ``BW`` the bank-address width (4 or 3) and ``FAW`` the fuse-address width
 (12 or 9). The register header ``sw/aq_regs.h`` takes the same define, so
 you compile software for the small build with ``AQ_BUILD_SMALL`` defined.
+`Indices outside the build`_ gives what a build does with a channel or bank
+index that it does not have.
 
 Clocks and resets
 -----------------
@@ -333,17 +335,18 @@ A test runs as follows:
 #. You load the program into the program store through the program window.
 #. You write START. The checker validates the program in one pass. A bad
    program is refused with an error code and the index of the failing
-   instruction, and no channel starts. A good program starts every enabled
-   channel.
+   instruction, and no channel starts (see `Checking`_ and `Error order`_).
+   A good program starts every enabled channel.
 #. Each channel runs the program, logs its fails and analyzes them. When
    every channel has ended and every analyzer has finished its final
    allocation, the engine leaves busy and raises the done interrupt.
-#. You read the results, and you may command a soft repair or fuse
-   programming.
+#. You read the results (see `Counters`_, `Fail FIFO`_, `Histograms`_ and
+   `Verdicts`_), and you may command a soft repair or fuse programming.
 
 While a test or a repair command runs, the engine is busy and refuses
 program and configuration writes and further commands, as `Busy state and
-lock`_ gives.
+lock`_ gives. The engine has no soft reset. ABORT and CHAN_ABORT stop a test
+and leave the engine as `Control`_ gives.
 
 Every test ends with the banks of every channel precharged, and the first
 test after a reset or after an isolation begins with a PREA. `End of a test`_

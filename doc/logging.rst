@@ -275,7 +275,9 @@ The counters are 64 bits wide and never saturate. Each is held as two 32-bit
 halves, and the carry out of the low half is registered and added to the high
 half in the next cycle. The discarded-read counter is the exception. It is
 32 bits wide, adds ``i_discard`` and stays at 2^32 - 1 once it gets there.
-``i_start`` clears every counter.
+``i_start`` clears every counter. It is the channel's own start, which a
+channel outside CHAN_ENABLE does not get, so the window of such a channel
+keeps the results of the last test in which it ran.
 
 .. list-table:: Counters
    :header-rows: 1

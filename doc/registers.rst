@@ -37,6 +37,30 @@ The access types in the tables are:
 A register marked *locked* refuses writes while the engine is busy (see
 `Busy state and lock`_).
 
+Indices outside the build
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Some channel and bank fields are wider than a build needs, most of all in
+the small build. An index that the build does not have is treated as
+follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register or field
+     - Index at or above CH (channels) or the bank count (banks)
+   * - CHAN_ENABLE, CHAN_ABORT, CHAN_ENDED
+     - Bits CH to 31 are ignored on write and read 0
+   * - GEOMETRY banks_m1
+     - Only bits [BW+15:16] are stored. Higher bits are ignored and read 0
+   * - Channel and analyzer windows
+     - Unmapped, so an access ends with an error and reads 0
+   * - REP_REC_SEL
+     - Stored as written. REP_REC_DATA and REP_USED read 0 for a selection
+       outside the build, and so does a spare above 11
+   * - Analyzer ALLOC_BANK
+     - Only the low BW bits are stored
+
 Global block
 ~~~~~~~~~~~~
 
@@ -174,6 +198,36 @@ channel that has already ended keeps its state. The outcome of an abort
 that meets the end of a channel is given under `Resets and meeting
 requests`_.
 
+The engine has no soft reset, and CTRL has no reset bit, so ``rst_n`` is the
+only way to reset the engine. An abort stops a running test and leaves the
+engine as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - After an aborted test
+   * - Array
+     - Every bank of an aborted channel precharged by its closing PREA (see
+       `End of a test`_). An isolated channel is not touched.
+   * - Channel state
+     - ``CH_ABORTED``, or ``CH_ERROR`` when the channel had recorded a bound
+       or comparator error first
+   * - Counters, fail FIFO and histograms
+     - Kept until the channel's next start
+   * - Analyzer
+     - Verdicts not complete, except banks found unrepairable during the
+       test (see `Verdicts`_), so SOFT_REPAIR and FUSE_PROGRAM end with
+       ``REP_NOT_COMPLETE``
+   * - Configuration, CHAN_ENABLE and program store
+     - Unchanged
+   * - STATUS, ERROR and IRQ_STATUS
+     - TEST_DONE and IRQ_STATUS.TEST_DONE set once every analyzer is done.
+       The abort itself sets no ERROR bit
+   * - ABORT or CHAN_ABORT while idle, during a repair command or during the
+       fuse load
+     - No effect
+
 Status, errors and interrupt
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -184,7 +238,10 @@ STATUS.BUSY is 1 exactly when STATE is not idle.
 
 ERROR holds sticky bits. A bit is set by its event and cleared only by
 CTRL.ERROR_CLEAR or reset. CHK_ERR and CHK_PC are overwritten by every failed
-check. CHK_ERR is 5 bits wide, and its bit 4 sits in ERROR[13] so that CHK_PC
+check, and a passing check leaves them as they are, so after a pass they
+still show the last failure until you clear them. `Checking`_ gives the
+trigger and reported pc of every code, and `Error order`_ the code reported
+when several apply. CHK_ERR is 5 bits wide, and its bit 4 sits in ERROR[13] so that CHK_PC
 keeps its place, so you read the code as ``ERROR[3:0] | (ERROR[13] << 4)``. CHAN_ERROR is set when an enabled channel ends in error or hung.
 REPAIR_ERROR is set when a repair command or the fuse load after reset ends
 with a result other than ``REP_OK``.
@@ -383,8 +440,7 @@ Repair window
      - RO
      - [15:0] fuse words written by the last FUSE_PROGRAM (0)
 
-Other offsets end with an error. A selection outside the build (spare
-above 11, bank or channel too large) reads as 0. REP_REC_DATA waits for a
+Other offsets end with an error. REP_REC_DATA waits for a
 free cycle of the record RAM, which is at most about 40 cycles during a
 repair command or the fuse load.
 
