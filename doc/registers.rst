@@ -225,7 +225,7 @@ engine as follows.
      - TEST_DONE and IRQ_STATUS.TEST_DONE set once every analyzer is done.
        The abort itself sets no ERROR bit
    * - ABORT or CHAN_ABORT while idle, during a repair command or during the
-       fuse load
+       fuse load, and CHAN_ABORT while the checker runs
      - No effect
 
 Status, errors and interrupt
@@ -275,8 +275,10 @@ Wide counters
 
 BOUND and GFAIL are read as LO then HI. Reading LO returns bits [31:0] and,
 in the same cycle, copies the upper bits into a snapshot that HI returns
-until the next read of LO. BOUND is the checker's bound of the last passed
-program. GFAIL is the dispatcher's global failing-bit count.
+until the next read of LO. BOUND is the checker's bound of the program
+checked last. It is cleared at START, counts up while the check runs, keeps
+the bound when the check passes and reads 0 after a failed check. GFAIL is
+the dispatcher's global failing-bit count.
 
 Configuration block
 ~~~~~~~~~~~~~~~~~~~

@@ -392,12 +392,11 @@ module aq_regs
       unique case (eng_state_r)
         ENG_CHECKING: begin
           if (i_chk_done) begin
-            abort_pending_r <= 1'b0;
             if (i_chk_err == CHK_OK) begin
               eng_state_r  <= ENG_RUNNING;
               test_start_r <= 1'b1;
-              abort_r      <= abort_pending_r;
             end else begin
+              abort_pending_r <= 1'b0;
               eng_state_r <= ENG_IDLE;
               check_fail_r <= 1'b1;
               chk_err_r <= i_chk_err;
@@ -407,6 +406,12 @@ module aq_regs
           end
         end
         ENG_RUNNING: begin
+          // Pass an abort held over the check on a cycle after the start, because a
+          // channel drops an abort that comes with its start
+          if (abort_pending_r) begin
+            abort_pending_r <= 1'b0;
+            abort_r <= 1'b1;
+          end
           if (i_disp_done) begin
             eng_state_r <= ENG_IDLE;
             test_done_r <= 1'b1;
@@ -430,7 +435,8 @@ module aq_regs
       end
 
       // Apply a CTRL write
-      if (err_clear && !(i_chk_done && (eng_state_r == ENG_CHECKING))) begin
+      if (err_clear &&
+          !(i_chk_done && (eng_state_r == ENG_CHECKING) && (i_chk_err != CHK_OK))) begin
         chk_err_r <= CHK_OK;
         chk_pc_r  <= '0;
       end
@@ -505,6 +511,9 @@ module aq_regs
                    load_failed |=> (err_flags_r[ERR_REPAIR-16] && (rep_err_r == $past(
       i_rep_err
   ))));
+  a_held_abort_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (test_start_r && abort_pending_r) |=> abort_r);
   a_load_before_commands :
   assert property (@(posedge clk) disable iff (!rst_n)
                    load_failed |-> (eng_state_r != ENG_REPAIRING));

@@ -39,13 +39,13 @@ behind the RAM wrappers. The register header for software is
 ## Features
 
 - One `aq_top` for both builds, selected by the `AQ_BUILD_SMALL` define in the build's file list.
-- IEEE 1149.1 TAP on its own TCK domain (all sixteen states, TRST_N asserted asynchronously, BYPASS, IDCODE, register-access and status instructions) and an APB4 slave with wait states and PSLVERR. Both reach every register, and a busy lock refuses program and configuration writes, starts and repair commands from START until the analyzers finish, during every repair command and while the fuse records are loaded after reset.
+- IEEE 1149.1 TAP on its own TCK domain (all sixteen states, TRST_N asserted asynchronously, BYPASS, IDCODE, register-access and status instructions) and an APB4 slave with wait states and PSLVERR. Both reach every register, and a busy lock refuses program and configuration writes, starts and repair commands from START until the analyzers finish and during every repair command. While the fuse records are loaded after reset, only starts and repair commands are refused.
 - Program store of 512 x 128-bit microinstructions in two `fakeram_256x128` macros, and a one-pass checker that rejects illegal opcodes, unbalanced or too deep loops, zero or oversized counts, bound overflow, addresses outside the geometry, bad geometry or scrambles, branches that leave their loop body, links across rows of one bank, sweeps that select no word, region shapes on which an algorithm would miss faults (dummy targets over part of the rows, adjoining targets over cut word-line pairs, resistive-open zigzags with an odd row count or opposite directions), order and selection pairs the address generator does not define, a refresh interval too short to leave room for operations, and a missing end. It computes the program bound with a shift-and-add multiplier.
 - Per channel: a sequencer with four nested loops, 16-operation elements across three extension words, pattern control with the 4-bit Eulerian sequence (Table 5.1 of the thesis), a generated 5-bit sequence and a generated two-group table of 258 class writes, forward branches, pauses and a step counter checked against the bound; a topological address generator walking physical space through the scrambles with tiled Type-1, two-group, Delta-type, NLTF, checkerboard, stripe and resistive-open classes and word-line selections; a data generator with a programmable true/complement map.
 - Per channel: an open-page command scheduler that decides each command a cycle ahead into a registered output on each lane, with look-ahead on separate row and column lanes, programmed tRCD, tRP, tRAS, tWR, tRFC and refresh interval, back-to-back pairs with broken-pair reporting, pauses of up to 2^32 cycles with drain, PREA and refresh suppressed, read credits and the write hold during classing. A test's first command waits until the largest programmed timing value has passed since the channel's last command, so timing changed between tests is honored across the start. Every test ends with every bank precharged, and a test that may find a bank open (the first after a reset, or after an isolation) begins with a PREA. The operation FIFO sits in two `fakeregfile_64x64` macros and the channel configuration passes a register stage of its own.
 - Per channel: a comparator with 128 outstanding tagged reads, each tag carrying a 4-bit test generation so that a return from an earlier test is counted as spurious and never compared, latency 1 to 63, parity, late, spurious and timeout handling with isolation, a return lane that must settle before the channel ends, and re-read classing (0 to 15 re-reads: stable, intermittent, unclassed); a logger with exact 64-bit counters, a 64-entry fail FIFO and exact column and row histograms under a fail every cycle, and a count of the reads that a read-timeout or tag error leaves without a result.
 - Per channel: a redundancy analyzer (8 spare rows and 4 spare columns per bank) with must-repair cascades, a per-bank 64-entry sparse store, a RAM-backed input FIFO, exact analyzed and dropped counters, early unrepairable reports and a branch-and-bound allocator that gives a minimum cover.
-- Dispatcher with lockstep and independent modes, hang isolation of a blocked channel only, and a pipelined global failing-bit count. Repair interface with soft-repair chains (merge, retire, readback), fuse programming of new records with readback, and a read-back of the fuse records after every engine reset that loads the chains and seeds the analyzers. Damaged fuse words (valid clear with other bits blown, or valid set with any bit above the record blown) are skipped and their spares counted as used, and a fuse load that times out or miscompares raises a repair error and the interrupt.
+- Dispatcher with lockstep and independent modes, hang isolation of a blocked channel only, and a pipelined global failing-bit count. Repair interface with soft-repair chains (merge, retire, readback), fuse programming of new records with readback, and a read-back of the fuse records after every engine reset that loads the chains and seeds the analyzers. Damaged fuse words (valid clear with other bits blown, or valid set with any bit above the record blown) are skipped and their spares counted as used, and a fuse load that times out or miscompares raises a repair error (and the interrupt when its enable is set).
 
 ## Using it
 
