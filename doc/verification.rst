@@ -132,10 +132,11 @@ flipped makes the return stale, so it is counted as spurious and the next
 return raises ``CERR_TAG``, or the head times out when no return follows. It
 can also hold a read's return past the end of its test and deliver it in the
 next test, in the first free return cycle once a read with the same issue
-number is outstanding there. Either lane can be held not ready from a given
-cycle to hang the channel, and the column lane can be refused for an exact
-number of cycles counted from the first command it presents after a given
-cycle.
+number is outstanding there. Every read can be made to fail, for the whole
+test or from a given cycle on. Either lane can be held not ready from a
+given cycle to hang the channel, and the column lane can be refused for an
+exact number of cycles counted from the first command it presents after a
+given cycle.
 
 Fault classes
 ~~~~~~~~~~~~~
@@ -511,6 +512,18 @@ Tests
        fails equal the records). The next test opens with a PREA on the
        isolated channel
      - DR-18, DR-15
+   * - ``isolate_in_flight_late``
+     - The last channel runs alone at read latency 63 with a hang limit of
+       8. Five stuck-at-1 cells in each of rows 8 to 15 of bank 1 take all
+       of its spare rows, and a read of rows 0 to 7 then passes until the
+       analyzer is idle. Every read from the next row of bank 1 on fails,
+       and the column lane is refused 24 cycles later, so these reads return
+       after the isolation. When the engine is idle no return may be owed,
+       and there must be at least one such failing return. The records and
+       counters must be exact, and ANALYZED, DROPPED, EARLY and the verdicts
+       must match a must-repair model run over the records in order, which
+       finds bank 1 unrepairable
+     - DR-18, finalization
    * - ``timeout_then_start``
      - A read on channel 0 returns 100 cycles late at a timeout of 64, the
        channel ends in error, no return of the test is still owed when the

@@ -62,6 +62,7 @@ module aq_array_model
   longint hang_col_from = -1;
   int break_pairs = 0;
   bit storm = 0;
+  longint storm_from = -1;
 
   // Refused column run
   // From block_col_from on, the column lane is not ready until a column command is presented
@@ -272,6 +273,7 @@ module aq_array_model
     hang_col_from = -1;
     break_pairs = 0;
     storm = 0;
+    storm_from = -1;
     block_col_from = -1;
     block_col_cycles = -1;
     block_run_first = -1;
@@ -1068,7 +1070,7 @@ module aq_array_model
             violation($sformatf("RD tag %0d:%0d, expected %0d:%0d", i_col_tag[PORT_TAG_W-1:TAG_W],
                                 i_col_tag[TAG_W-1:0], generation, TAG_W'(rd_issued)));
           entry.data = column_read(int'(i_col_bank), bank_row[int'(i_col_bank)], int'(i_col_addr));
-          if (storm) entry.data = ~entry.data;
+          if (storm || storm_from >= 0 && cycle >= storm_from) entry.data = ~entry.data;
           entry.par = byte_parity(entry.data);
           if (in_list(parity_reads, int'(rd_issued))) entry.par[0] = !entry.par[0];
           entry.tag = i_col_tag;

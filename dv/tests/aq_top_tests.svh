@@ -1162,6 +1162,220 @@ task automatic test_isolate_in_flight();
   run_and_check(300_000);
 endtask
 
+// Whether the must-repair analysis finds a bank unrepairable while the test runs
+// Every entry is a distinct failing word. A row or column that needs a spare keeps needing one as
+// other lines take spares, so the promotions do not depend on the order of the words.
+function automatic bit found_unrepairable(int rows[$], int cols[$], int free_rows, int free_cols);
+  int promoted_rows[$];
+  int promoted_cols[$];
+  int sparse = 0;
+  bit changed;
+
+  // Promote lines until none exceeds the spares left
+  do begin
+    changed = 0;
+    foreach (rows[i]) begin
+      int in_row = 0;
+      int in_col = 0;
+      if (holds(promoted_rows, rows[i]) || holds(promoted_cols, cols[i])) continue;
+      foreach (rows[k]) begin
+        if (holds(promoted_rows, rows[k]) || holds(promoted_cols, cols[k])) continue;
+        if (rows[k] == rows[i]) in_row++;
+        if (cols[k] == cols[i]) in_col++;
+      end
+      if (in_row > free_cols - promoted_cols.size()) begin
+        if (promoted_rows.size() >= free_rows) return 1;
+        promoted_rows.push_back(rows[i]);
+        changed = 1;
+      end else if (in_col > free_rows - promoted_rows.size()) begin
+        if (promoted_cols.size() >= free_cols) return 1;
+        promoted_cols.push_back(cols[i]);
+        changed = 1;
+      end
+    end
+  end while (changed);
+
+  // Test the sparse faults against the bound
+  foreach (rows[i]) if (!holds(promoted_rows, rows[i]) && !holds(promoted_cols, cols[i])) sparse++;
+  return sparse > 2 * (free_rows - promoted_rows.size()) * (free_cols - promoted_cols.size());
+endfunction
+
+// Analyzed and dropped fails and early verdicts of an incomplete test, from the records in order
+task automatic predict_analysis(int ch, output longint unsigned analyzed,
+                               output longint unsigned dropped, output logic [BANKS-1:0] early);
+  int rows[int][$];
+  int cols[int][$];
+  int records;
+  analyzed = 0;
+  dropped = 0;
+  early = '0;
+  `AQ_GET(ch, records, board.record_count())
+  for (int i = 0; i < records; i++) begin
+    fail_record_t r;
+    bit known = 0;
+    `AQ_GET(ch, r, board.record_at(i))
+    if (early[r.bank]) begin
+      dropped++;
+      continue;
+    end
+    analyzed++;
+    if (rows.exists(r.bank))
+      foreach (rows[r.bank][k]) if (rows[r.bank][k] == r.row && cols[r.bank][k] == r.col) known = 1;
+    if (known) continue;
+    rows[r.bank].push_back(r.row);
+    cols[r.bank].push_back(r.col);
+    early[r.bank] = found_unrepairable(rows[r.bank], cols[r.bank],
+                                       SPARE_ROWS - used_rows(ch, r.bank),
+                                       SPARE_COLS - used_cols(ch, r.bank));
+  end
+endtask
+
+// Failing reads in flight at an isolation return after the analyzer has emptied its FIFO, and
+// every one of them must still be logged and analyzed before the engine is idle
+task automatic test_isolate_in_flight_late();
+  tb_cfg_t c = default_cfg();
+  region_t region;
+  logic [31:0] value;
+  logic [BANKS-1:0] early;
+  longint unsigned analyzed;
+  longint unsigned dropped;
+  longint unsigned count;
+  longint started;
+  longint drained;
+  longint storm_from = -1;
+  longint isolated;
+  int hung = CHANNELS - 1;
+  int words = (c.banks_m1 + 1) << (c.row_bits + c.col_bits);
+  int early_records;
+  int records;
+  int late = 0;
+  int owed;
+  c.rd_latency = 63;
+  c.hang_limit = 8;
+  c.chan_enable = '0;
+  c.chan_enable[hung] = 1;
+  configure(c);
+  clear_arrays();
+
+  note($sformatf("ch%0d alone, latency %0d, hang limit %0d", hung, c.rd_latency, c.hang_limit));
+  note("bank 1: five stuck-at-1 cells in each of rows 8 to 15, which take every spare row");
+  for (int row = 8; row < 16; row++)
+    for (int col = 0; col < 5; col++) stuck_cell(hung, 1, row, col, (row + 3 * col) % DATA_W, 1);
+
+  // Write, read everything, then read rows 0 to 7 without a fault
+  region = full_region();
+  code.delete();
+  element(code, region, '{w0()});
+  element(code, region, '{r0()});
+  region.row_hi = 7;
+  element(code, region, '{r0()});
+  finish(code);
+  load_program(code);
+  start_test();
+  started = cycle;
+
+  // Wait for the first return of the last element, then for the analyzer to empty
+  do begin
+    @(posedge clk);
+    `AQ_GET(hung, count, array.returns)
+  end while (count <= words && cycle - started < 100_000);
+  if (count <= words) fail("the last element did not begin");
+  do analyzer_read(hung, 8'h00, value); while (!(value[3] && value[15:8] == 0) &&
+                                               cycle - started < 100_000);
+  if (!value[3] || value[15:8] != 0) fail($sformatf("analyzer not idle, STATUS %08h", value));
+  drained = cycle;
+  `AQ_GET(hung, early_records, board.record_count())
+  expect_equal(early_records, 40, "records before the spell without fails");
+  note($sformatf("analyzer empty in cycle %0d with %0d records", drained, early_records));
+
+  // Fail every read from the next bank 1 row on, and refuse the column lane 24 cycles later
+  do begin
+    int size;
+    int bank;
+    int row;
+    int col;
+    longint issued;
+    longint now;
+    @(posedge clk);
+    #1;
+    `AQ_GET(hung, size, array.rd_log.size())
+    `AQ_GET(hung, now, array.cycle)
+    if (size > 0) begin
+      `AQ_GET(hung, bank, array.rd_log[size-1].bank)
+      `AQ_GET(hung, row, array.rd_log[size-1].row)
+      `AQ_GET(hung, col, array.rd_log[size-1].col)
+      `AQ_GET(hung, issued, array.rd_log[size-1].cycle)
+      if (issued == now && bank == 0 && col == 7) begin
+        if (row > 5) fail($sformatf("spell ended in row %0d, too late for the hang", row));
+        storm_from = now + 1;
+      end
+    end
+  end while (storm_from < 0 && cycle - started < 100_000);
+  if (storm_from < 0) fail("no read of bank 0 column 7 after the spell");
+  note($sformatf("ch%0d: every read fails from cycle %0d, column lane refused from cycle %0d",
+                 hung, storm_from, storm_from + 24));
+  `AQ_ON_CHANNEL(hung, array.storm_from = storm_from)
+  `AQ_ON_CHANNEL(hung, array.hang_col_from = storm_from + 24)
+
+  // Check that nothing is owed to the channel once the engine is idle
+  wait_idle(100_000);
+  `AQ_GET(hung, owed, array.return_queue.size())
+  expect_equal(owed, 0, $sformatf("ch%0d returns still owed when the engine is idle", hung));
+
+  // Find the isolation cycle at the port and count the failing returns after it
+  begin
+    longint run_start;
+    `AQ_GET(hung, run_start, array.last_blocked_run_start)
+    `AQ_GET(hung, isolated, array.last_valid)
+    expect_equal(isolated - run_start, c.hang_limit + 1, $sformatf(
+                 "ch%0d cycles from the first blocked cycle to the last valid one", hung));
+  end
+  `AQ_GET(hung, count, array.return_log.size())
+  for (int i = 0; i < int'(count); i++) begin
+    longint issued;
+    longint returned;
+    `AQ_GET(hung, issued, array.rd_log[i].cycle)
+    `AQ_GET(hung, returned, array.return_log[i].cycle)
+    if (issued >= storm_from && returned > isolated) late++;
+  end
+  `AQ_GET(hung, records, board.record_count())
+  note($sformatf("ch%0d: isolated in cycle %0d, %0d failing returns after it, %0d records", hung,
+                 isolated, late, records));
+  if (late == 0) fail("no failing read returned after the isolation");
+  expect_equal(records - early_records, late, "records of the failing returns after the isolation");
+
+  // Compare the records and the logger counters
+  repeat (20) @(posedge clk);
+  check_channel(hung, int'(CH_HUNG));
+  check_gfail();
+
+  // Compare the analyzer with the must-repair model
+  predict_analysis(hung, analyzed, dropped, early);
+  note($sformatf("ch%0d: %0d fails analyzed, %0d dropped, early unrepairable banks %b expected",
+                 hung, analyzed, dropped, early));
+  if (!early[1]) fail("the failing returns after the isolation leave bank 1 repairable");
+  analyzer_read(hung, 8'h00, value);
+  expect_equal(value[0], 1, $sformatf("ch%0d analyzer final done", hung));
+  expect_equal(value[2], 0, $sformatf("ch%0d analyzer complete bit", hung));
+  analyzer_read(hung, 8'h50, value);
+  expect_equal(value, analyzed, $sformatf("ch%0d analyzer ANALYZED", hung));
+  analyzer_read(hung, 8'h54, value);
+  expect_equal(value, dropped, $sformatf("ch%0d analyzer DROPPED", hung));
+  analyzer_read(hung, 8'h0C, value);
+  expect_equal(value, early, $sformatf("ch%0d analyzer EARLY", hung));
+  for (int bank = 0; bank <= cfg.banks_m1; bank++) begin
+    logic [2:0] verdict;
+    read_verdict(hung, bank, verdict);
+    expect_equal(verdict, early[bank] ? VERDICT_UNREPAIRABLE : VERDICT_NOT_ANALYZED, $sformatf(
+                 "ch%0d bank %0d verdict", hung, bank));
+  end
+
+  note("hang released, a new test");
+  clear_arrays();
+  start_test();
+  run_and_check(300_000);
+endtask
+
 // A read returns after its timeout, and a new test is started as soon as the engine is idle: no
 // return of the first test may reach the second
 task automatic test_timeout_then_start();
@@ -1226,6 +1440,7 @@ task automatic run_core_test(string name, output bit found);
     "end_then_start": test_back_to_back(0);
     "abort_then_start": test_back_to_back(1);
     "isolate_in_flight": test_isolate_in_flight();
+    "isolate_in_flight_late": test_isolate_in_flight_late();
     "timeout_then_start": test_timeout_then_start();
     "spare_crossing": test_spare_crossing();
     "lockstep_refresh": test_lockstep_refresh();
