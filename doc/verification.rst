@@ -1053,7 +1053,9 @@ patch deletes that assertion too, so that the check of the test is what
 fails. Every test in the table passed on the unpatched tree before its bug
 was run, and the outcome column gives the first check that failed.
 
-The patches ran on five states of the repository. The rows from
+The patches ran on five states of the repository, and the patch of
+``isolate_in_flight_late`` on a later one, where that test passes
+unpatched. The rows from
 ``end_then_start`` to ``discarded_reads`` first ran before the split of the
 repair unit and the region rules were merged. The two fuse patches were then
 moved to the split files and run again with the same outcome, and the region
@@ -1097,6 +1099,11 @@ last state, where it passes unpatched.
        deleted
      - ``rtl/chan/aq_chan.sv``, ``rtl/ra/aq_ra.sv``
      - Not caught
+   * - ``isolate_in_flight_late``
+     - The patch of ``isolate_in_flight``
+     - ``rtl/chan/aq_chan.sv``, ``rtl/ra/aq_ra.sv``
+     - Caught: ``ch3 returns still owed when the engine is idle: saw 39,
+       expected 0``
    * - ``timeout_then_start``
      - After a read-timeout or tag error the comparator reports settled at
        once, without the ``rd_timeout`` + 1 quiet cycles
@@ -1202,9 +1209,13 @@ of the hung channel fails, so the analyzer FIFO still holds records when the
 early finalization comes. In a run of the patched tree with a probe in the
 analyzer, the 17 records from the cycle of the finalization on arrived one a
 cycle while the analyzer drained its FIFO, and the drain ended about 60
-cycles after the last of them, so every record was still analyzed. To catch
-the bug, a test needs reads in flight that fail after a spell without fails
-in which the analyzer FIFO has emptied.
+cycles after the last of them, so every record was still analyzed.
+``isolate_in_flight_late`` catches the bug, because its failing reads return
+after a spell without fails in which the analyzer has emptied its FIFO. On
+the patched tree STATUS showed the engine idle 13 cycles after the
+isolation with 39 returns still owed, and none of the 24 failing reads in
+flight at the isolation was analyzed. ANALYZED read 40 instead of 53 and DROPPED 0 instead of 11,
+and bank 1 read not analyzed instead of unrepairable.
 
 Not yet covered
 ---------------

@@ -134,7 +134,6 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The whole large build has not been synthesized, because its 16 channel engines would take about three hours of single-threaded synthesis. One channel engine and the top without channel engines were synthesized and timed instead, and the top is timed through a model of the channel engine taken before placement (the model of channel 0 stands for all 16). No layout has been run, and `make pnr` lays out one channel engine of the small build, which is past 40,000 cells, so a layout within that size must go unit by unit below `aq_chan`.
 - Hold slack before placement is -2 ps at BC on macro address and data pins that flops drive directly, in the channel engine (819 pins large and 704 small, counted before the last RTL change) and in the top without channel engines. No flop endpoint violates. The hold repair after clock tree synthesis is expected to add one delay cell each, but no run has reached it.
 - The detection figures of both builds were measured on the RTL before this release's address-generator output stage (the conjugate row computed one stage later) and the discarded-read counter were merged, and were not rerun. The address generator's bench and the top-level tests show the same tokens and cycles, and the counter changes no compare result.
-- `isolate_in_flight` passes when the analyzer is finalized without waiting for the comparator to settle, because every read of its hung channel fails and the fail records keep the analyzer's drain busy until the last read in flight has returned. The channel engine bench fails on the same bug, in its read-timeout and isolation cases.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
 - After a read-timeout or tag error, the reads still outstanding and the words still in classing are not logged. CH_DISCARDED counts them per channel, but their addresses are lost, because the comparator stops comparing at the error.
 - A read return that is a multiple of 16 tests late, or that was issued before an engine reset and arrives in the test with the same generation after it, is treated as a return of the current test, because only the 4-bit tag generation tells a stale return apart. Such a return breaks the array contract. A return seen at the port in the four cycles before a start or in the start cycle is counted nowhere.
