@@ -1202,7 +1202,7 @@ endfunction
 
 // Analyzed and dropped fails and early verdicts of an incomplete test, from the records in order
 task automatic predict_analysis(int ch, output longint unsigned analyzed,
-                               output longint unsigned dropped, output logic [BANKS-1:0] early);
+                                output longint unsigned dropped, output logic [BANKS-1:0] early);
   int rows[int][$];
   int cols[int][$];
   int records;
@@ -1280,8 +1280,9 @@ task automatic test_isolate_in_flight_late();
     `AQ_GET(hung, count, array.returns)
   end while (count <= words && cycle - started < 100_000);
   if (count <= words) fail("the last element did not begin");
-  do analyzer_read(hung, 8'h00, value); while (!(value[3] && value[15:8] == 0) &&
-                                               cycle - started < 100_000);
+  do
+    analyzer_read(hung, 8'h00, value);
+  while (!(value[3] && value[15:8] == 0) && cycle - started < 100_000);
   if (!value[3] || value[15:8] != 0) fail($sformatf("analyzer not idle, STATUS %08h", value));
   drained = cycle;
   `AQ_GET(hung, early_records, board.record_count())
