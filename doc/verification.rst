@@ -132,10 +132,11 @@ flipped makes the return stale, so it is counted as spurious and the next
 return raises ``CERR_TAG``, or the head times out when no return follows. It
 can also hold a read's return past the end of its test and deliver it in the
 next test, in the first free return cycle once a read with the same issue
-number is outstanding there. Either lane can be held not ready from a given
-cycle to hang the channel, and the column lane can be refused for an exact
-number of cycles counted from the first command it presents after a given
-cycle.
+number is outstanding there. Every read can be made to fail, for the whole
+test or from a given cycle on. Either lane can be held not ready from a
+given cycle to hang the channel, and the column lane can be refused for an
+exact number of cycles counted from the first command it presents after a
+given cycle.
 
 Fault classes
 ~~~~~~~~~~~~~
@@ -511,6 +512,18 @@ Tests
        fails equal the records). The next test opens with a PREA on the
        isolated channel
      - DR-18, DR-15
+   * - ``isolate_in_flight_late``
+     - The last channel runs alone at read latency 63 with a hang limit of
+       8. Five stuck-at-1 cells in each of rows 8 to 15 of bank 1 take all
+       of its spare rows, and a read of rows 0 to 7 then passes until the
+       analyzer is idle. Every read from the next row of bank 1 on fails,
+       and the column lane is refused 24 cycles later, so these reads return
+       after the isolation. When the engine is idle no return may be owed,
+       and there must be at least one such failing return. The records and
+       counters must be exact, and ANALYZED, DROPPED, EARLY and the verdicts
+       must match a must-repair model run over the records in order, which
+       finds bank 1 unrepairable
+     - DR-18, finalization
    * - ``timeout_then_start``
      - A read on channel 0 returns 100 cycles late at a timeout of 64, the
        channel ends in error, no return of the test is still owed when the
@@ -1040,7 +1053,9 @@ patch deletes that assertion too, so that the check of the test is what
 fails. Every test in the table passed on the unpatched tree before its bug
 was run, and the outcome column gives the first check that failed.
 
-The patches ran on five states of the repository. The rows from
+The patches ran on five states of the repository, and the patch of
+``isolate_in_flight_late`` on a later one, where that test passes
+unpatched. The rows from
 ``end_then_start`` to ``discarded_reads`` first ran before the split of the
 repair unit and the region rules were merged. The two fuse patches were then
 moved to the split files and run again with the same outcome, and the region
@@ -1084,6 +1099,11 @@ last state, where it passes unpatched.
        deleted
      - ``rtl/chan/aq_chan.sv``, ``rtl/ra/aq_ra.sv``
      - Not caught
+   * - ``isolate_in_flight_late``
+     - The patch of ``isolate_in_flight``
+     - ``rtl/chan/aq_chan.sv``, ``rtl/ra/aq_ra.sv``
+     - Caught: ``ch3 returns still owed when the engine is idle: saw 39,
+       expected 0``
    * - ``timeout_then_start``
      - After a read-timeout or tag error the comparator reports settled at
        once, without the ``rd_timeout`` + 1 quiet cycles
@@ -1189,9 +1209,13 @@ of the hung channel fails, so the analyzer FIFO still holds records when the
 early finalization comes. In a run of the patched tree with a probe in the
 analyzer, the 17 records from the cycle of the finalization on arrived one a
 cycle while the analyzer drained its FIFO, and the drain ended about 60
-cycles after the last of them, so every record was still analyzed. To catch
-the bug, a test needs reads in flight that fail after a spell without fails
-in which the analyzer FIFO has emptied.
+cycles after the last of them, so every record was still analyzed.
+``isolate_in_flight_late`` catches the bug, because its failing reads return
+after a spell without fails in which the analyzer has emptied its FIFO. On
+the patched tree STATUS showed the engine idle 13 cycles after the
+isolation with 39 returns still owed, and none of the 24 failing reads in
+flight at the isolation was analyzed. ANALYZED read 40 instead of 53 and DROPPED 0 instead of 11,
+and bank 1 read not analyzed instead of unrepairable.
 
 Not yet covered
 ---------------
