@@ -271,11 +271,11 @@ list.
      - Comparator bench in both builds: isolation with reads in flight and
        words in classing (every word logged unclassed, ``o_settled`` low
        while anything is outstanding). It fails with the unclassed logging
-       removed. The channel engine's finalization and the bound-error drain
-       have no unit bench. The top-level tests ``abort``, ``engine_reset``,
-       ``hung_independent``, ``hung_lockstep``, ``return_never`` and
-       ``march_all`` passed once on them in the small build
-       (``dv/top/run.sh``), but none of them checks the new rules.
+       removed. The channel engine bench checks the finalization wait and
+       the bound-error drain. The top-level test ``isolate_in_flight_late``
+       lets the analyzer drain, then isolates the channel with failing reads
+       in flight and checks every one of them analyzed. It fails when the
+       analyzer is finalized without waiting for the comparator.
    * - DR-19
      - A read times out, the test ends in error, and a new test is started
        at once. The late return of the old test meets the new test's tags,
