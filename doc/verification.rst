@@ -302,9 +302,9 @@ core (``TOP_JOBS``), and the script prints ``N passed, N failed``. The large
 build and its tests are the longest path of a run, so they take the cores
 first and the small build compiles and runs at a lower priority (``nice
 5``). Within a build, the tests that ran longest in the last release run
-start first. Each test group (core, algorithm, fault-class and repair
-tests) runs from a process of its own, so its tests compile into a file of
-their own. The bus models, the register and check tasks of ``aq_tb`` and the
+start first. Each test group (core, algorithm, fault-class, repair, array
+port and check tests) runs from a process of its own, so its tests compile
+into a file of their own. The bus models, the register and check tasks of ``aq_tb`` and the
 program builders are class methods, because Verilator inlines a module task
 or package function at every call site and compiles a class method once.
 When you add a testbench task with a long body, put the body in the
@@ -554,6 +554,43 @@ Tests
        aborted up to some cycle and done from the next on, both outcomes
        occur, and every record and counter is exact
      - DR-26
+   * - ``abort_in_check``
+     - A program of 499 words, one element a row over both banks, is
+       started, and ABORT is answered while STATUS still shows checking. This
+       is done at once after START in the first test after reset, and
+       halfway through the check after a full run of the program has
+       precharged every bank. Every channel must end aborted, with TEST_DONE
+       and IRQ_STATUS.TEST_DONE set, ERROR at 0, every channel in
+       CHAN_ENDED and BOUND holding the reference model's bound. A channel
+       may issue one PREA in the first case and no command in the second
+     - Abort during the check
+   * - ``chan_abort_in_check``
+     - The same program. Its check is first measured on a copy that fails at
+       its last word. CHAN_ABORT of every channel is then answered at once
+       after START, halfway through the check and 100 cycles before its end,
+       each while STATUS still shows checking. The test must end normally
+       with every record, counter and histogram exact and ERROR at 0
+     - CHAN_ABORT during the check
+   * - ``error_clear_at_check``
+     - March C- over four rows, in a failing form (a LOOP_END in place of
+       its END at pc 6) and in its passing form. Before each run a check
+       leaves ``CHK_ILLEGAL_OPCODE`` at pc 1 and a refused write leaves
+       WRITE_REFUSED in ERROR. The end of the check is bracketed by polling
+       STATUS, and ERROR_CLEAR is answered in every cycle from 8 before the
+       bracket to 8 after it. After the failing check ERROR must hold
+       exactly the new error (CHECK_FAIL and ``CHK_LOOP_UNBALANCED`` at pc
+       6) up to some cycle and read 0 from the next one on, and both must
+       occur. After the passing check ERROR must read 0 in every run
+     - ERROR_CLEAR at the end of a check
+   * - ``bound_after_check_fail``
+     - A branch skips a loop of 2\ :sup:`24` elements over the array, so the
+       bound passes 2\ :sup:`32` while the test runs March C- over four rows
+       alone. BOUND_LO and BOUND_HI must hold the reference model's bound
+       after the check passes at re-read counts 0 and 2. They must read 0
+       after the same program fails with ``CHK_LOOP_UNBALANCED`` at its last
+       word, and after two nested loops of 2\ :sup:`24` fail with
+       ``CHK_BOUND_OVERFLOW`` at pc 5
+     - BOUND after a passing and a failing check
    * - ``isolate_count``
      - Hang limit 40. The last channel's column lane is refused from its
        first blocked cycle p for 39 cycles, for 41 cycles and for good. 39
