@@ -1093,7 +1093,8 @@ given its start gap. The patches of ``end_then_start``,
 ``abort_then_start``, ``pause_twice`` and ``abort_in_pause`` were moved to
 the split files but have not run there, the ``lockstep_refresh`` patch does
 not apply to the split scheduler, and only ``timing_raised`` ran on that
-last state, where it passes unpatched.
+last state, where it passes unpatched. The ``abort_in_check`` test passes
+unpatched on the state that added it, and its patch has not run yet.
 
 .. list-table:: Deliberate test bugs and their outcomes
    :header-rows: 1
@@ -1220,6 +1221,12 @@ last state, where it passes unpatched.
        because it takes the parity of ``row_lo`` instead of the row count
      - ``rtl/prog/aq_prog_check.sv``
      - Caught: ``TEST_DONE not set, STATUS 00000010``
+   * - ``abort_in_check``
+     - An ABORT held over the check is passed to the channels in the cycle of
+       the test start instead of the cycle after it, so the start clears it.
+       The assertion ``a_held_abort_after_start`` is deleted
+     - ``rtl/access/aq_regs.sv``
+     - Not yet run
 
 ``isolate_in_flight`` is a weak test for the finalization rule. Every read
 of the hung channel fails, so the analyzer FIFO still holds records when the
