@@ -1246,7 +1246,7 @@ unpatched on the state that added it, and its patch has not run yet.
        the test start instead of the cycle after it, so the start clears it.
        The assertion ``a_held_abort_after_start`` is deleted
      - ``rtl/access/aq_regs.sv``
-     - Not yet run
+     - Caught: ``ch0: state 2, expected 3``
 
 ``isolate_in_flight`` is a weak test for the finalization rule. Every read
 of the hung channel fails, so the analyzer FIFO still holds records when the
