@@ -1109,7 +1109,7 @@ given its start gap. The patches of ``end_then_start``,
 the split files but have not run there, the ``lockstep_refresh`` patch does
 not apply to the split scheduler, and only ``timing_raised`` ran on that
 last state, where it passes unpatched. The ``abort_in_check`` test passes
-unpatched on the state that added it, and its patch has not run yet.
+unpatched on the state that added it, and its patch ran there.
 
 .. list-table:: Deliberate test bugs and their outcomes
    :header-rows: 1
