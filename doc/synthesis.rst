@@ -796,6 +796,99 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_seq``
+     - large
+     - 68761e8
+     - 11,322
+     - 1,520
+     - 0.43
+     - 112.7, 0.0
+     - 50.9, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_dgen_fifo``
+     - large
+     - 68761e8
+     - 2,543
+     - 809
+     - 0.21
+     - 702.5, 0.0
+     - 6.8, 0.0
+     - 6.8
+     - 0
+     - 0
+     - pass
+   * - ``aq_cmp``
+     - large
+     - 68761e8
+     - 10,777
+     - 3,045
+     - 0.22
+     - 327.6, 0.0
+     - 24.4, 0.0
+     - 24.4
+     - 0
+     - 0
+     - pass
+   * - ``aq_access``
+     - large
+     - 44a4e56
+     - 11,449
+     - 1,304
+     - 0.13
+     - 597.2, 0.0
+     - 30.7, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_disp``
+     - large
+     - 68761e8
+     - 6,006
+     - 806
+     - 0.43
+     - 195.6, 0.0
+     - 45.1, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_access``
+     - small
+     - 68761e8
+     - 7,466
+     - 987
+     - 0.44
+     - 693.9, 0.0
+     - 30.7, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_repair``
+     - small
+     - 68761e8
+     - 12,461
+     - 4,282
+     - 0.29
+     - 39.9, 0.0
+     - 4.2, 0.0
+     - 4.2
+     - 0
+     - 0
+     - pass
+
+The runs of 68761e8 and 44a4e56 shared the machine three at a time, with
+two threads each, beside simulation and synthesis builds. Their wall-clock
+times and peak memory were: large sequencer 57 minutes and 4.1 GB, large
+data generator and FIFO 25 minutes and 2.7 GB, large comparator 73 minutes
+and 6.2 GB, large register access 65 minutes and 7.3 GB, large dispatcher 33
+minutes and 2.6 GB, small register access 51 minutes and 3.0 GB, small
+repair unit 98 minutes and 7.1 GB. The register access unit of 68761e8
+predates the abort and ERROR_CLEAR changes in ``aq_regs`` of 44a4e56.
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -890,15 +983,17 @@ The following was not completed:
 
 - ``aq_chan`` and ``aq_top`` are not laid out as a whole, and neither are
   the parts of them named under Units above.
-- These units of ``syn/pnr_units.txt`` were not laid out, because a layout
-  took far longer on the shared machine than expected (87 minutes for the
-  11,000-cell small sequencer) and two large runs were lost to the memory
-  limit: the sequencer,
-  address generator, scheduler, comparator, logger, register access,
-  program checker and dispatcher of the large build, and the address
-  generator, logger, analyzer, register access and repair unit of the small
-  build. The large analyzer front end and repair unit did not finish (see
-  Layouts that did not finish).
+- These units of ``syn/pnr_units.txt`` have no finished layout: the address
+  generator, scheduler, logger and program checker of the large build, and
+  the address generator, logger and analyzer of the small build. A layout
+  took 25 to 98 minutes and up to 7.3 GB on the shared machine, and the
+  layouts were run two or three at a time, so these did not fit the time
+  available. The large analyzer front end and repair unit did not finish
+  (see Layouts that did not finish), and neither has been run again on the
+  RTL after their split or after the front end's registered bound check.
+- The layouts of the small scheduler (bdfeca2) and the small program checker
+  (93d9fb0) were run before the scheduler split with its start gap and before
+  the checker's region rules, and have not been run again.
 - The whole engine was not placed, so the buffering of its reset tree and the
   hold repair were not run on it.
 - Only the synthesized netlist of the small build was simulated. The netlist
