@@ -1054,9 +1054,10 @@ generation was merged, while the top-level testbench did not yet carry the
 these tests passed unpatched on that state. The scheduler was then split and
 given its start gap. The patches of ``end_then_start``,
 ``abort_then_start``, ``pause_twice`` and ``abort_in_pause`` were moved to
-the split files but have not run there, the ``lockstep_refresh`` patch does
-not apply to the split scheduler, and only ``timing_raised`` ran on that
-last state, where it passes unpatched.
+the split files and ran on commit 8a511af, where each of the four tests
+passes unpatched. They failed with the same messages as before the split.
+The ``lockstep_refresh`` patch does not apply to the split scheduler, and
+``timing_raised`` has run there unpatched only.
 
 .. list-table:: Deliberate test bugs and their outcomes
    :header-rows: 1
@@ -1070,12 +1071,12 @@ last state, where it passes unpatched.
      - A test that reaches its end marker closes without the PREA, while an
        abort or a stop still closes with one. The bank term of
        ``a_end_precharged`` is dropped
-     - ``rtl/sched/aq_sched.sv``
+     - ``rtl/sched/aq_sched_run.sv``, ``rtl/sched/aq_sched.sv``
      - Caught: ``ch0 banks open at the end of the test: saw 2, expected 0``
    * - ``abort_then_start``
      - A test ended by ABORT closes without the PREA. The bank term of
        ``a_end_precharged`` is dropped
-     - ``rtl/sched/aq_sched.sv``
+     - ``rtl/sched/aq_sched_run.sv``, ``rtl/sched/aq_sched.sv``
      - Caught: ``ch0 banks open at the end of the test: saw 1, expected 0``
    * - ``isolate_in_flight``
      - The analyzer is finalized as soon as the channel leaves
@@ -1106,13 +1107,13 @@ last state, where it passes unpatched.
      - A pause at the head of the window goes ahead of a refresh that is
        due, so the refresh owed after a pause waits until after the next
        pause
-     - ``rtl/sched/aq_sched.sv``
+     - ``rtl/sched/aq_sched_maint.sv``
      - Caught: ``ch0: 1 operation stream mismatches`` (PREA before the owed
        REF)
    * - ``abort_in_pause``
      - An ABORT no longer ends a pause, which runs its full length
-     - ``rtl/sched/aq_sched.sv``
-     - Caught: ``no idle end within 20000 cycles``
+     - ``rtl/sched/aq_sched_maint.sv``
+     - Caught: ``no idle end within 20000 cycles, STATUS 00000006``
    * - ``fuse_damaged_upper``
      - A fuse word with the valid bit set loads as a record whatever is
        blown above the record, so bits 19 and 31 no longer mark it damaged.
