@@ -1056,7 +1056,9 @@ given its start gap. The patches of ``end_then_start``,
 ``abort_then_start``, ``pause_twice`` and ``abort_in_pause`` were moved to
 the split files and ran on commit 8a511af, where each of the four tests
 passes unpatched. They failed with the same messages as before the split.
-The ``lockstep_refresh`` patch does not apply to the split scheduler, and
+The ``lockstep_refresh`` patch was written anew for the split scheduler,
+where it gates the active input of ``aq_sched_maint`` with the head of the
+window, and it ran on the same commit with the same outcome.
 ``timing_raised`` has run there unpatched only.
 
 .. list-table:: Deliberate test bugs and their outcomes
