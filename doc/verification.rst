@@ -1059,7 +1059,9 @@ passes unpatched. They failed with the same messages as before the split.
 The ``lockstep_refresh`` patch was written anew for the split scheduler,
 where it gates the active input of ``aq_sched_maint`` with the head of the
 window, and it ran on the same commit with the same outcome.
-``timing_raised`` has run there unpatched only.
+``timing_raised`` has run there unpatched only. The
+``region_tiled_filter_empty`` test and its patch came later and ran on
+commit 8a511af as well, where the test passes unpatched.
 
 .. list-table:: Deliberate test bugs and their outcomes
    :header-rows: 1
@@ -1186,6 +1188,11 @@ window, and it ran on the same commit with the same outcome.
        because it takes the parity of ``row_lo`` instead of the row count
      - ``rtl/prog/aq_prog_check.sv``
      - Caught: ``TEST_DONE not set, STATUS 00000010``
+   * - ``region_tiled_filter_empty``
+     - The checker skips the empty-sweep check for a tiled class under a T
+       or C word-line filter over fewer than 5 columns
+     - ``rtl/prog/aq_prog_sweep.sv``
+     - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``
 
 ``isolate_in_flight`` is a weak test for the finalization rule. Every read
 of the hung channel fails, so the analyzer FIFO still holds records when the
