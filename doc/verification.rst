@@ -1060,8 +1060,9 @@ The ``lockstep_refresh`` patch was written anew for the split scheduler,
 where it gates the active input of ``aq_sched_maint`` with the head of the
 window, and it ran on the same commit with the same outcome.
 ``timing_raised`` has run there unpatched only. The
-``region_tiled_filter_empty`` test and its patch came later and ran on
-commit 8a511af as well, where the test passes unpatched.
+tests ``region_tiled_filter_empty``, ``region_adjoining_pairs`` and
+``region_zigzag_turn`` and their patches came later and ran on commit
+8a511af as well, where each test passes unpatched.
 
 .. list-table:: Deliberate test bugs and their outcomes
    :header-rows: 1
@@ -1192,6 +1193,16 @@ commit 8a511af as well, where the test passes unpatched.
      - The checker skips the empty-sweep check for a tiled class under a T
        or C word-line filter over fewer than 5 columns
      - ``rtl/prog/aq_prog_sweep.sv``
+     - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``
+   * - ``region_adjoining_pairs``
+     - The checker no longer refuses adjoining targets over rows that cut a
+       word-line pair
+     - ``rtl/prog/aq_prog_check.sv``
+     - Caught: ``no end within 20000 cycles``
+   * - ``region_zigzag_turn``
+     - The checker no longer refuses a resistive-open zigzag that runs the
+       other way from the first one of the program
+     - ``rtl/prog/aq_prog_check.sv``
      - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``
 
 ``isolate_in_flight`` is a weak test for the finalization rule. Every read
