@@ -1106,9 +1106,15 @@ generation was merged, while the top-level testbench did not yet carry the
 these tests passed unpatched on that state. The scheduler was then split and
 given its start gap. The patches of ``end_then_start``,
 ``abort_then_start``, ``pause_twice`` and ``abort_in_pause`` were moved to
-the split files but have not run there, the ``lockstep_refresh`` patch does
-not apply to the split scheduler, and only ``timing_raised`` ran on that
-last state, where it passes unpatched. The ``abort_in_check`` test passes
+the split files and ran on commit 8a511af, where each of the four tests
+passes unpatched. They failed with the same messages as before the split.
+The ``lockstep_refresh`` patch was written anew for the split scheduler,
+where it gates the active input of ``aq_sched_maint`` with the head of the
+window, and it ran on the same commit with the same outcome.
+``timing_raised`` has run there unpatched only. The
+tests ``region_tiled_filter_empty``, ``region_adjoining_pairs`` and
+``region_zigzag_turn`` and their patches came later and ran on commit
+8a511af as well, where each test passes unpatched. The ``abort_in_check`` test passes
 unpatched on the state that added it, and its patch ran there.
 
 .. list-table:: Deliberate test bugs and their outcomes
@@ -1123,12 +1129,12 @@ unpatched on the state that added it, and its patch ran there.
      - A test that reaches its end marker closes without the PREA, while an
        abort or a stop still closes with one. The bank term of
        ``a_end_precharged`` is dropped
-     - ``rtl/sched/aq_sched.sv``
+     - ``rtl/sched/aq_sched_run.sv``, ``rtl/sched/aq_sched.sv``
      - Caught: ``ch0 banks open at the end of the test: saw 2, expected 0``
    * - ``abort_then_start``
      - A test ended by ABORT closes without the PREA. The bank term of
        ``a_end_precharged`` is dropped
-     - ``rtl/sched/aq_sched.sv``
+     - ``rtl/sched/aq_sched_run.sv``, ``rtl/sched/aq_sched.sv``
      - Caught: ``ch0 banks open at the end of the test: saw 1, expected 0``
    * - ``isolate_in_flight``
      - The analyzer is finalized as soon as the channel leaves
@@ -1164,13 +1170,13 @@ unpatched on the state that added it, and its patch ran there.
      - A pause at the head of the window goes ahead of a refresh that is
        due, so the refresh owed after a pause waits until after the next
        pause
-     - ``rtl/sched/aq_sched.sv``
+     - ``rtl/sched/aq_sched_maint.sv``
      - Caught: ``ch0: 1 operation stream mismatches`` (PREA before the owed
        REF)
    * - ``abort_in_pause``
      - An ABORT no longer ends a pause, which runs its full length
-     - ``rtl/sched/aq_sched.sv``
-     - Caught: ``no idle end within 20000 cycles``
+     - ``rtl/sched/aq_sched_maint.sv``
+     - Caught: ``no idle end within 20000 cycles, STATUS 00000006``
    * - ``fuse_damaged_upper``
      - A fuse word with the valid bit set loads as a record whatever is
        blown above the record, so bits 19 and 31 no longer mark it damaged.
@@ -1247,6 +1253,21 @@ unpatched on the state that added it, and its patch ran there.
        The assertion ``a_held_abort_after_start`` is deleted
      - ``rtl/access/aq_regs.sv``
      - Caught: ``ch0: state 2, expected 3``
+   * - ``region_tiled_filter_empty``
+     - The checker skips the empty-sweep check for a tiled class under a T
+       or C word-line filter over fewer than 5 columns
+     - ``rtl/prog/aq_prog_sweep.sv``
+     - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``
+   * - ``region_adjoining_pairs``
+     - The checker no longer refuses adjoining targets over rows that cut a
+       word-line pair
+     - ``rtl/prog/aq_prog_check.sv``
+     - Caught: ``no end within 20000 cycles``
+   * - ``region_zigzag_turn``
+     - The checker no longer refuses a resistive-open zigzag that runs the
+       other way from the first one of the program
+     - ``rtl/prog/aq_prog_check.sv``
+     - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``
 
 ``isolate_in_flight`` is a weak test for the finalization rule. Every read
 of the hung channel fails, so the analyzer FIFO still holds records when the
