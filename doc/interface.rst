@@ -45,7 +45,10 @@ One top, ``aq_top``, serves both builds. The build is chosen by the
 
 In the tables below, ``CH`` is the channel count, ``W`` the data-word width,
 ``BW`` the bank-address width (4 or 3) and ``FAW`` the fuse-address width
-(12 or 9).
+(12 or 9). The register header ``sw/aq_regs.h`` takes the same define, so
+you compile software for the small build with ``AQ_BUILD_SMALL`` defined.
+`Indices outside the build`_ gives what a build does with a channel or bank
+index that it does not have.
 
 Clocks and resets
 -----------------
@@ -67,25 +70,11 @@ asserted asynchronously, so it resets the TAP with TCK stopped, and it is
 released on TCK through a synchronizer. The five-TMS reset of IEEE 1149.1
 resets the TAP controller as usual.
 
-A reset of one domain alone never corrupts the other domain:
-
-- While the engine is in reset (from the fourth rising edge after ``rst_n`` falls
-  until two cycles after it rises), every array, repair and fuse output is idle
-  (every valid and request low), APB holds ``o_pready`` low, and a TAP
-  register access returns the not-ready status described in the register
-  section. The TAP itself keeps working.
-- A TAP reset in mid-test leaves the test running and its results intact.
-  A TAP register access that was in flight is either completed whole or
-  never performed.
-- An APB access in the first cycle after the engine leaves reset is served
-  normally. Registers read their reset values.
-- After every engine reset the repair interface reads the fuse records back
-  and loads them into the soft-repair chains. START and the repair commands
-  are refused until REP_STATUS.LOADING falls (see the repair section). A
-  fuse word read with its valid bit clear and another bit set, or with its
-  valid bit and any of bits [31:19] set, is damaged, and its spare is never
-  used. A load that times out or miscompares sets ERROR.REPAIR_ERROR and
-  STATUS.REP_ERR when LOADING falls.
+A reset of one domain alone does not disturb the other. The outcome of each
+reset, alone or during a register access, is given in `Resets and meeting
+requests`_. After every engine reset the repair interface reads the fuse
+records back before it accepts START or a repair command, as `Fuse records at
+reset`_ describes.
 
 Ports
 -----
@@ -326,9 +315,9 @@ channel's scheduler, which decides each command one cycle ahead. An operation
 that the data generator writes into an empty operation FIFO in cycle t is
 presented on the column lane in cycle t + 3 at the earliest, when its row is
 open and the timing rules allow it. Of these cycles, the FIFO's head register
-takes one, the scheduler's window one and the lane register one. The section
-"Array port and command scheduler" describes the lane registers and what they
-change at the port.
+takes one, the scheduler's window one and the lane register one. `Lane
+registers and latency`_ describes the lane registers and what they change at
+the port.
 
 The status lines of each channel to the dispatcher (state, room, blocked,
 pausing, failing bits and analysis done) come from flops as well. The blocked
@@ -346,56 +335,33 @@ A test runs as follows:
 #. You load the program into the program store through the program window.
 #. You write START. The checker validates the program in one pass. A bad
    program is refused with an error code and the index of the failing
-   instruction, and no channel starts. A good program starts every enabled
-   channel.
+   instruction, and no channel starts (see `Checking`_ and `Error order`_).
+   A good program starts every enabled channel.
 #. Each channel runs the program, logs its fails and analyzes them. When
    every channel has ended and every analyzer has finished its final
    allocation, the engine leaves busy and raises the done interrupt.
-#. You read the results, and you may command a soft repair or fuse
-   programming.
+#. You read the results (see `Counters`_, `Fail FIFO`_, `Histograms`_ and
+   `Verdicts`_), and you may command a soft repair or fuse programming.
 
-The engine is busy from an accepted START until every analyzer is done, and
-during every soft-repair or fuse command. While it is busy, every write to
-the program store and to every configuration register, a START, and a
-further repair command is refused by APB and TAP alike. The refused write
-changes nothing and is recorded in the ERROR register.
+While a test or a repair command runs, the engine is busy and refuses
+program and configuration writes and further commands, as `Busy state and
+lock`_ gives. The engine has no soft reset. ABORT and CHAN_ABORT stop a test
+and leave the engine as `Control`_ gives.
 
 Every test ends with the banks of every channel precharged, and the first
-test after a reset or after an isolation begins with a PREA. The array-port
-section gives the commands that end a test on each channel, and the
-dispatcher section the cycle of an isolation.
+test after a reset or after an isolation begins with a PREA. `End of a test`_
+gives the commands that end a test on each channel, and `Hang isolation`_ the
+cycle of an isolation.
 
 Requests that meet
 ------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Requests
-     - Outcome
-   * - APB and TAP register accesses in the same cycle
-     - Both are performed, the APB access first. The TAP access completes one
-       cycle later.
-   * - ABORT in the cycle in which the last channel ends
-     - The test ends normally. Each channel reports done or aborted, as the
-       dispatcher section gives, and CHAN_ENDED and the channel window tell
-       which.
-   * - START while the program is being written
-     - The program write completes first (it is one cycle), then START is
-       accepted and the checker reads the new program.
-   * - START while busy
-     - Refused and recorded. The running test is unchanged.
-   * - A program or configuration write while busy
-     - Refused and recorded. Nothing changes.
-   * - A re-read and a held write to the same word
-     - The re-reads are issued first and the write waits until the word is
-       classed.
-   * - SOFT_REPAIR or FUSE_PROGRAM while a test runs
-     - Refused and recorded.
-   * - START, SOFT_REPAIR or FUSE_PROGRAM while the fuse records are read
-       back after reset
-     - Refused and recorded as while busy. Configuration and program
-       writes are accepted.
+Register requests that meet are resolved as `Resets and meeting requests`_
+gives. This covers accesses from both ports in one cycle, a START and a
+program write, an abort as a channel ends, a clear and a new event in one
+cycle, a pop of a full fail FIFO and errors of several channels in one cycle.
+Inside a channel, a re-read and a held write to the same word are ordered as
+`Re-reads and the write hold`_ gives.
 
 .. include:: registers.rst
 

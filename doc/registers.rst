@@ -1,5 +1,5 @@
 Registers and test access
-=========================
+-------------------------
 
 The registers are reached through two ports. The APB4 slave runs on ``clk``,
 and the IEEE 1149.1 TAP runs on TCK and passes each register access across
@@ -9,7 +9,7 @@ performed by one register engine in ``clk``, one access at a time. Results
 and status can be read by either port at any time.
 
 Register access
----------------
+~~~~~~~~~~~~~~~
 
 Addresses are byte addresses of 32-bit registers. An access whose address
 has bits [1:0] other than zero, or that hits no register or window below,
@@ -37,8 +37,32 @@ The access types in the tables are:
 A register marked *locked* refuses writes while the engine is busy (see
 `Busy state and lock`_).
 
+Indices outside the build
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Some channel and bank fields are wider than a build needs, most of all in
+the small build. An index that the build does not have is treated as
+follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register or field
+     - Index at or above CH (channels) or the bank count (banks)
+   * - CHAN_ENABLE, CHAN_ABORT, CHAN_ENDED
+     - Bits CH to 31 are ignored on write and read 0
+   * - GEOMETRY banks_m1
+     - Only bits [BW+15:16] are stored. Higher bits are ignored and read 0
+   * - Channel and analyzer windows
+     - Unmapped, so an access ends with an error and reads 0
+   * - REP_REC_SEL
+     - Stored as written. REP_REC_DATA and REP_USED read 0 for a selection
+       outside the build, and so does a spare above 11
+   * - Analyzer ALLOC_BANK
+     - Only the low BW bits are stored
+
 Global block
-------------
+~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -134,7 +158,7 @@ Global block
      - [31:0] global failing-bit count bits [63:32] (0)
 
 Control
-~~~~~~~
+^^^^^^^
 
 CTRL bits act in this order within one write: ERROR_CLEAR clears the ERROR
 register, ABORT is passed to the dispatcher, and then at most one command
@@ -160,41 +184,77 @@ register, ABORT is passed to the dispatcher, and then at most one command
   program passes, the channels start and are aborted in the next cycle, and
   they end as aborted.
 - An accepted SOFT_REPAIR or FUSE_PROGRAM clears STATUS.REPAIR_DONE and
-  starts the repair command (see the repair section). When it ends,
+  starts the repair command (see `Soft repair`_ and `Fuse programming`_).
+  When it ends,
   STATUS.REPAIR_DONE is set and STATUS.REP_ERR holds its result. A result
   other than ``REP_OK`` also sets ERROR.REPAIR_ERROR.
 - A fuse load after reset that ends with a result other than ``REP_OK``
-  places it in STATUS.REP_ERR and sets ERROR.REPAIR_ERROR when
-  REP_STATUS.LOADING falls, and leaves STATUS.REPAIR_DONE at 0 (see the
-  repair section).
+  places it in STATUS.REP_ERR and sets ERROR.REPAIR_ERROR one cycle after
+  REP_STATUS.LOADING falls, and leaves STATUS.REPAIR_DONE at 0 (see `Fuse
+  records at reset`_).
 
 CHAN_ABORT aborts the channels whose bits are 1, and is always allowed. A
-channel that has already ended keeps its state. When ABORT or CHAN_ABORT
-meets a channel in the cycle in which it ends, the channel reports either
-done or aborted, and CHAN_ENDED and the channel window tell which.
+channel that has already ended keeps its state. The outcome of an abort
+that meets the end of a channel is given under `Resets and meeting
+requests`_.
+
+The engine has no soft reset, and CTRL has no reset bit, so ``rst_n`` is the
+only way to reset the engine. An abort stops a running test and leaves the
+engine as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - After an aborted test
+   * - Array
+     - Every bank of an aborted channel precharged by its closing PREA (see
+       `End of a test`_). An isolated channel is not touched.
+   * - Channel state
+     - ``CH_ABORTED``, or ``CH_ERROR`` when the channel had recorded a bound
+       or comparator error first
+   * - Counters, fail FIFO and histograms
+     - Kept until the channel's next start
+   * - Analyzer
+     - Verdicts not complete, except banks found unrepairable during the
+       test (see `Verdicts`_), so SOFT_REPAIR and FUSE_PROGRAM end with
+       ``REP_NOT_COMPLETE``
+   * - Configuration, CHAN_ENABLE and program store
+     - Unchanged
+   * - STATUS, ERROR and IRQ_STATUS
+     - TEST_DONE and IRQ_STATUS.TEST_DONE set once every analyzer is done.
+       The abort itself sets no ERROR bit
+   * - ABORT or CHAN_ABORT while idle, during a repair command or during the
+       fuse load, and CHAN_ABORT while the checker runs
+     - No effect
 
 Status, errors and interrupt
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 STATUS.TEST_DONE is set when the dispatcher reports that every enabled
-channel has ended and every analyzer has finished its final allocation.
+channel has ended, in whatever state, and every analyzer has finished its
+final allocation.
 STATUS.BUSY is 1 exactly when STATE is not idle.
 
 ERROR holds sticky bits. A bit is set by its event and cleared only by
 CTRL.ERROR_CLEAR or reset. CHK_ERR and CHK_PC are overwritten by every failed
-check. CHK_ERR is 5 bits wide, and its bit 4 sits in ERROR[13] so that CHK_PC
+check, and a passing check leaves them as they are, so after a pass they
+still show the last failure until you clear them. `Checking`_ gives the
+trigger and reported pc of every code, and `Error order`_ the code reported
+when several apply. CHK_ERR is 5 bits wide, and its bit 4 sits in ERROR[13] so that CHK_PC
 keeps its place, so you read the code as ``ERROR[3:0] | (ERROR[13] << 4)``. CHAN_ERROR is set when an enabled channel ends in error or hung.
 REPAIR_ERROR is set when a repair command or the fuse load after reset ends
 with a result other than ``REP_OK``.
 
 An IRQ_STATUS bit is set by its event whatever IRQ_ENABLE holds: TEST_DONE
 when STATUS.TEST_DONE is set, CHECK_FAIL when a check fails, REPAIR_DONE
-when a repair command ends and ERROR when any ERROR bit goes from 0 to 1.
-``o_irq`` is 1 while any bit of IRQ_STATUS AND IRQ_ENABLE is 1, one cycle
-after that condition.
+when a repair command ends and ERROR when any of ERROR[21:16] goes from 0
+to 1. A bit is cleared only by writing 1 to it or by reset, and
+CTRL.ERROR_CLEAR leaves IRQ_STATUS as it is. ``o_irq`` is 1 while any bit of
+IRQ_STATUS AND IRQ_ENABLE is 1, one cycle after that condition.
 
 Program window
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
 You load one 128-bit instruction by writing PROG_WDATA0 to PROG_WDATA2 and
 then PROG_WDATA3. Writing PROG_WDATA3 writes the instruction
@@ -211,15 +271,17 @@ The four PROG_WDATA registers are locked, and a refused write to any of them
 sets ERROR.PROG_REFUSED.
 
 Wide counters
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 BOUND and GFAIL are read as LO then HI. Reading LO returns bits [31:0] and,
 in the same cycle, copies the upper bits into a snapshot that HI returns
-until the next read of LO. BOUND is the checker's bound of the last passed
-program. GFAIL is the dispatcher's global failing-bit count.
+until the next read of LO. BOUND is the checker's bound of the program
+checked last. It is cleared at START, counts up while the check runs, keeps
+the bound when the check passes and reads 0 after a failed check. GFAIL is
+the dispatcher's global failing-bit count.
 
 Configuration block
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 The configuration registers drive the engine's ``cfg_t`` directly. Every one
 is RW and locked. Unused bits read as 0. The checker, not the register file,
@@ -304,7 +366,7 @@ Row permutation entry i names the logical row bit that becomes physical row
 bit i, and column permutation entry i does the same for column bits.
 
 Windows
--------
+~~~~~~~
 
 The windows below are forwarded over the internal register bus, one bus
 per window and channel. Their registers are documented by their owners.
@@ -320,10 +382,10 @@ per window and channel. Their registers are documented by their owners.
      - `Repair window`_ below
    * - 0x1000 + ch x 0x100, ch < CH
      - Channel window of channel ch
-     - "Fail logging" section
+     - Register window of `Response comparator and fail logger`_
    * - 0x2000 + ch x 0x100, ch < CH
      - Analyzer window of channel ch
-     - "Redundancy analysis" section
+     - Register window of `Redundancy analyzer`_
 
 A window answers each access with ready, error and read data. Its error
 becomes PSLVERR on APB and status ERROR on the TAP. A window that does not
@@ -339,7 +401,7 @@ later. ``valid`` is low for at least one cycle between two accesses. Window
 writes are not locked by the register file.
 
 Repair window
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -380,18 +442,17 @@ Repair window
      - RO
      - [15:0] fuse words written by the last FUSE_PROGRAM (0)
 
-Other offsets end with an error. A selection outside the build (spare
-above 11, bank or channel too large) reads as 0. REP_REC_DATA waits for a
+Other offsets end with an error. REP_REC_DATA waits for a
 free cycle of the record RAM, which is at most about 40 cycles during a
 repair command or the fuse load.
 
 After reset, LOADING and BUSY stay 1 until the fuse records have been read
-back, and then DONE is set (see the repair section). From then on the
+back, and then DONE is set (see `Fuse records at reset`_). From then on the
 records, REP_USED and the analyzers' seeds hold what was read from the
 fuses.
 
 Busy state and lock
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 The engine is in one of four states, shown in STATUS.STATE.
 
@@ -434,7 +495,7 @@ you can configure it and load a program, but START, SOFT_REPAIR and
 FUSE_PROGRAM are refused until LOADING falls.
 
 APB4 port
----------
+~~~~~~~~~
 
 The APB4 slave takes PSEL, PENABLE, PWRITE, PADDR, PWDATA, PSTRB and PPROT.
 PPROT is ignored. The register engine starts an access in the setup phase
@@ -453,7 +514,7 @@ While ``clk`` is in reset, PREADY is 0. An access that starts in the first
 cycle after reset is served normally and reads reset values.
 
 Test access port
-----------------
+~~~~~~~~~~~~~~~~
 
 The TAP has the sixteen states of IEEE 1149.1 and a 4-bit instruction
 register. ``i_trst_n`` resets the TAP controller asynchronously, so it works
@@ -485,7 +546,7 @@ shifts least significant bit first.
      - 1 bit, captures 0
 
 REG_ACCESS
-~~~~~~~~~~
+^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -538,7 +599,7 @@ captured status is DONE with data and address 0, until the first access
 completes.
 
 STATUS instruction
-~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^
 
 Capture-DR loads the following. Update-DR does nothing. Bits [7:4] come
 from ``clk`` through separate synchronizers, so they can lag by up to three
@@ -569,7 +630,7 @@ TCK cycles and are not sampled together.
      - 0
 
 Resets and meeting requests
----------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The crossing is a four-phase request/acknowledge handshake. TCK raises the
 request with the access held in registers that no reset clears, ``clk``
@@ -586,17 +647,37 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
      - Outcome
    * - ``i_trst_n`` alone, in mid-test
      - The TAP resets. The test keeps running and every result and register
-       is kept. An access already taken by ``clk`` is completed whole and
-       its result is discarded. An access not yet taken is never performed.
+       is kept.
+   * - ``i_trst_n`` during a TAP access
+     - An access that ``clk`` has taken is completed whole and its result is
+       discarded. An access not yet taken is never performed. ``clk`` takes
+       a request within four ``clk`` cycles of its rise. The request rises at
+       the rising TCK edge that leaves Update-DR, provided the previous
+       access had ended before the Capture-DR of the scan and all 50 bits
+       were shifted. The TAP keeps no record of the access, because
+       REG_ACCESS then captures DONE with address and data 0, so you read the
+       target back to tell whether a write was performed.
    * - ``rst_n`` alone, TCK running
-     - The engine and every register reset. The TAP keeps working. A new
-       access returns NOT_READY without being performed until ``clk`` is
-       out of reset and STATUS bit [4] is 1. An access in flight returns
-       NOT_READY, or DONE with its read data if it completed before the
-       reset. APB holds PREADY low. After an access has ended NOT_READY in
-       flight, the next access waits two more TCK cycles (shown as BUSY)
-       before its request is raised, so that an acknowledge sent before the
-       reset is never taken as its answer.
+     - The engine and every register reset. Every array, repair and fuse
+       output is idle (every valid and request low) and APB holds PREADY low
+       until the engine leaves reset. The TAP keeps working. A new access
+       returns NOT_READY without being performed until ``clk`` is out of
+       reset and STATUS bit [4] is 1.
+   * - ``rst_n`` during a TAP access
+     - The access returns NOT_READY, or DONE with its read data if it
+       completed before the reset. It is performed at most once, and never
+       after the reset. Every register then holds its reset value, and only
+       a write of PROG_WDATA3 can have left a trace, because a reset does not
+       clear the program store. You read the instruction back to tell. The
+       next access waits two more TCK cycles (shown as BUSY) before its
+       request is raised, so that an acknowledge sent before the reset is
+       never taken as its answer.
+   * - ``rst_n`` during an APB transfer
+     - A transfer that has not had its PREADY cycle when the engine enters
+       reset is started again after the reset, from the request it still
+       presents, and completes normally on the reset state. A write performed
+       before the reset is therefore performed a second time. A START or
+       repair command is then refused, because the fuse load has begun.
    * - First access after ``rst_n``
      - APB is served normally in the first cycle. A TAP access is served
        once STATUS bit [4] is 1, a few TCK cycles later, and NOT_READY
@@ -605,15 +686,45 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
      - The TAP is first moved from Test-Logic-Reset through a REG_ACCESS
        scan to Update-DR, and the access is then performed normally.
    * - APB and TAP accesses in the same cycle
-     - The APB access is performed first and the TAP access right after it.
-       A waiting TAP access is served before the next APB access, so it
-       waits for at most one APB access.
+     - The APB access is performed first, and the TAP access in the cycle
+       after the PREADY cycle of the APB access. A waiting TAP access is
+       served before the next APB access, so it waits for at most one APB
+       access. An access in progress always completes before the next one
+       begins.
    * - START and a program write by the other port in the same cycle
      - Performed in the order above. If START goes first, the write is
        refused (ERROR.PROG_REFUSED). If the write goes first, the checker
        reads the new instruction.
-   * - ABORT as the last channel ends
-     - Each channel reports either done or aborted, and the test ends
-       normally.
-   * - A register access while a repair command runs
-     - Served, with the lock above applied.
+   * - START, SOFT_REPAIR, FUSE_PROGRAM or a locked write while busy or
+       during the fuse load
+     - Refused as `Control`_ and `Busy state and lock`_ give. A register
+       access while a repair command runs is served with that lock.
+   * - ABORT or CHAN_ABORT as a channel ends
+     - The test ends normally either way. Let P be the PREADY cycle of the
+       APB write and h the handshake cycle of the channel's closing PREA. The
+       channel ends aborted (CH_STATUS.STATE = 3) if P <= h + max(0, tRP - 2)
+       and done (STATE = 2) if P is later. CHAN_ENDED reads 1 in both cases.
+       A channel that has already left the running state keeps its state.
+   * - CTRL.ERROR_CLEAR, or a write of 1 to an IRQ_STATUS bit, in the cycle
+       of an event that sets the same bit
+     - The event wins and the bit reads 1. A bit that was already 1 does not
+       count as a new error, so it does not set IRQ_STATUS.ERROR again. A
+       failed check in that cycle writes its CHK_ERR and CHK_PC.
+   * - CH_FIFO_POP in the cycle a record reaches a full fail FIFO
+     - The head record is removed and the new record is dropped. The dropped
+       counter increments and the overflow flag is set.
+   * - Two or more channels end in error or hung in the same cycle
+     - ERROR.CHAN_ERROR and IRQ_STATUS.ERROR are set once. ERROR does not
+       name a channel, so you read CH_STATUS of each channel window for its
+       state and error code. A channel that ends in error in a later cycle
+       sets CHAN_ERROR again, so a clear between the two does not hide it.
+   * - Fails of several channels in one cycle
+     - Every one is added to GFAIL, as `Global failing-bit counter`_ gives.
+
+The closing PREA marks the end of a channel at the port. A channel closes
+without one only when no bank is open at its end, which happens when a
+refresh or a pause comes after its last column command, and its end is then
+not visible at the ports. With REFRESH = 0 and a program whose last operation
+is a RD or WR, every test closes with a PREA. A TAP write is performed in a
+``clk`` cycle that the ports do not show, so you time an abort at this
+boundary through APB.

@@ -132,10 +132,11 @@ flipped makes the return stale, so it is counted as spurious and the next
 return raises ``CERR_TAG``, or the head times out when no return follows. It
 can also hold a read's return past the end of its test and deliver it in the
 next test, in the first free return cycle once a read with the same issue
-number is outstanding there. Either lane can be held not ready from a given
-cycle to hang the channel, and the column lane can be refused for an exact
-number of cycles counted from the first command it presents after a given
-cycle.
+number is outstanding there. Every read can be made to fail, for the whole
+test or from a given cycle on. Either lane can be held not ready from a
+given cycle to hang the channel, and the column lane can be refused for an
+exact number of cycles counted from the first command it presents after a
+given cycle.
 
 Fault classes
 ~~~~~~~~~~~~~
@@ -302,9 +303,9 @@ core (``TOP_JOBS``), and the script prints ``N passed, N failed``. The large
 build and its tests are the longest path of a run, so they take the cores
 first and the small build compiles and runs at a lower priority (``nice
 5``). Within a build, the tests that ran longest in the last release run
-start first. Each test group (core, algorithm, fault-class and repair
-tests) runs from a process of its own, so its tests compile into a file of
-their own. The bus models, the register and check tasks of ``aq_tb`` and the
+start first. Each test group (core, algorithm, fault-class, repair, array
+port and check tests) runs from a process of its own, so its tests compile
+into a file of their own. The bus models, the register and check tasks of ``aq_tb`` and the
 program builders are class methods, because Verilator inlines a module task
 or package function at every call site and compiles a class method once.
 When you add a testbench task with a long body, put the body in the
@@ -511,6 +512,18 @@ Tests
        fails equal the records). The next test opens with a PREA on the
        isolated channel
      - DR-18, DR-15
+   * - ``isolate_in_flight_late``
+     - The last channel runs alone at read latency 63 with a hang limit of
+       8. Five stuck-at-1 cells in each of rows 8 to 15 of bank 1 take all
+       of its spare rows, and a read of rows 0 to 7 then passes until the
+       analyzer is idle. Every read from the next row of bank 1 on fails,
+       and the column lane is refused 24 cycles later, so these reads return
+       after the isolation. When the engine is idle no return may be owed,
+       and there must be at least one such failing return. The records and
+       counters must be exact, and ANALYZED, DROPPED, EARLY and the verdicts
+       must match a must-repair model run over the records in order, which
+       finds bank 1 unrepairable
+     - DR-18, finalization
    * - ``timeout_then_start``
      - A read on channel 0 returns 100 cycles late at a timeout of 64, the
        channel ends in error, no return of the test is still owed when the
@@ -554,6 +567,43 @@ Tests
        aborted up to some cycle and done from the next on, both outcomes
        occur, and every record and counter is exact
      - DR-26
+   * - ``abort_in_check``
+     - A program of 499 words, one element a row over both banks, is
+       started, and ABORT is answered while STATUS still shows checking. This
+       is done at once after START in the first test after reset, and
+       halfway through the check after a full run of the program has
+       precharged every bank. Every channel must end aborted, with TEST_DONE
+       and IRQ_STATUS.TEST_DONE set, ERROR at 0, every channel in
+       CHAN_ENDED and BOUND holding the reference model's bound. A channel
+       may issue one PREA in the first case and no command in the second
+     - Abort during the check
+   * - ``chan_abort_in_check``
+     - The same program. Its check is first measured on a copy that fails at
+       its last word. CHAN_ABORT of every channel is then answered at once
+       after START, halfway through the check and 100 cycles before its end,
+       each while STATUS still shows checking. The test must end normally
+       with every record, counter and histogram exact and ERROR at 0
+     - CHAN_ABORT during the check
+   * - ``error_clear_at_check``
+     - March C- over four rows, in a failing form (a LOOP_END in place of
+       its END at pc 6) and in its passing form. Before each run a check
+       leaves ``CHK_ILLEGAL_OPCODE`` at pc 1 and a refused write leaves
+       WRITE_REFUSED in ERROR. The end of the check is bracketed by polling
+       STATUS, and ERROR_CLEAR is answered in every cycle from 8 before the
+       bracket to 8 after it. After the failing check ERROR must hold
+       exactly the new error (CHECK_FAIL and ``CHK_LOOP_UNBALANCED`` at pc
+       6) up to some cycle and read 0 from the next one on, and both must
+       occur. After the passing check ERROR must read 0 in every run
+     - ERROR_CLEAR at the end of a check
+   * - ``bound_after_check_fail``
+     - A branch skips a loop of 2\ :sup:`24` elements over the array, so the
+       bound passes 2\ :sup:`32` while the test runs March C- over four rows
+       alone. BOUND_LO and BOUND_HI must hold the reference model's bound
+       after the check passes at re-read counts 0 and 2. They must read 0
+       after the same program fails with ``CHK_LOOP_UNBALANCED`` at its last
+       word, and after two nested loops of 2\ :sup:`24` fail with
+       ``CHK_BOUND_OVERFLOW`` at pc 5
+     - BOUND after a passing and a failing check
    * - ``isolate_count``
      - Hang limit 40. The last channel's column lane is refused from its
        first blocked cycle p for 39 cycles, for 41 cycles and for good. 39
@@ -1040,7 +1090,9 @@ patch deletes that assertion too, so that the check of the test is what
 fails. Every test in the table passed on the unpatched tree before its bug
 was run, and the outcome column gives the first check that failed.
 
-The patches ran on five states of the repository. The rows from
+The patches ran on five states of the repository, and the patch of
+``isolate_in_flight_late`` on a later one, where that test passes
+unpatched. The rows from
 ``end_then_start`` to ``discarded_reads`` first ran before the split of the
 repair unit and the region rules were merged. The two fuse patches were then
 moved to the split files and run again with the same outcome, and the region
@@ -1054,9 +1106,16 @@ generation was merged, while the top-level testbench did not yet carry the
 these tests passed unpatched on that state. The scheduler was then split and
 given its start gap. The patches of ``end_then_start``,
 ``abort_then_start``, ``pause_twice`` and ``abort_in_pause`` were moved to
-the split files but have not run there, the ``lockstep_refresh`` patch does
-not apply to the split scheduler, and only ``timing_raised`` ran on that
-last state, where it passes unpatched.
+the split files and ran on commit 8a511af, where each of the four tests
+passes unpatched. They failed with the same messages as before the split.
+The ``lockstep_refresh`` patch was written anew for the split scheduler,
+where it gates the active input of ``aq_sched_maint`` with the head of the
+window, and it ran on the same commit with the same outcome.
+``timing_raised`` has run there unpatched only. The
+tests ``region_tiled_filter_empty``, ``region_adjoining_pairs`` and
+``region_zigzag_turn`` and their patches came later and ran on commit
+8a511af as well, where each test passes unpatched. The ``abort_in_check`` test passes
+unpatched on the state that added it, and its patch ran there.
 
 .. list-table:: Deliberate test bugs and their outcomes
    :header-rows: 1
@@ -1070,12 +1129,12 @@ last state, where it passes unpatched.
      - A test that reaches its end marker closes without the PREA, while an
        abort or a stop still closes with one. The bank term of
        ``a_end_precharged`` is dropped
-     - ``rtl/sched/aq_sched.sv``
+     - ``rtl/sched/aq_sched_run.sv``, ``rtl/sched/aq_sched.sv``
      - Caught: ``ch0 banks open at the end of the test: saw 2, expected 0``
    * - ``abort_then_start``
      - A test ended by ABORT closes without the PREA. The bank term of
        ``a_end_precharged`` is dropped
-     - ``rtl/sched/aq_sched.sv``
+     - ``rtl/sched/aq_sched_run.sv``, ``rtl/sched/aq_sched.sv``
      - Caught: ``ch0 banks open at the end of the test: saw 1, expected 0``
    * - ``isolate_in_flight``
      - The analyzer is finalized as soon as the channel leaves
@@ -1084,6 +1143,11 @@ last state, where it passes unpatched.
        deleted
      - ``rtl/chan/aq_chan.sv``, ``rtl/ra/aq_ra.sv``
      - Not caught
+   * - ``isolate_in_flight_late``
+     - The patch of ``isolate_in_flight``
+     - ``rtl/chan/aq_chan.sv``, ``rtl/ra/aq_ra.sv``
+     - Caught: ``ch3 returns still owed when the engine is idle: saw 39,
+       expected 0``
    * - ``timeout_then_start``
      - After a read-timeout or tag error the comparator reports settled at
        once, without the ``rd_timeout`` + 1 quiet cycles
@@ -1106,13 +1170,13 @@ last state, where it passes unpatched.
      - A pause at the head of the window goes ahead of a refresh that is
        due, so the refresh owed after a pause waits until after the next
        pause
-     - ``rtl/sched/aq_sched.sv``
+     - ``rtl/sched/aq_sched_maint.sv``
      - Caught: ``ch0: 1 operation stream mismatches`` (PREA before the owed
        REF)
    * - ``abort_in_pause``
      - An ABORT no longer ends a pause, which runs its full length
-     - ``rtl/sched/aq_sched.sv``
-     - Caught: ``no idle end within 20000 cycles``
+     - ``rtl/sched/aq_sched_maint.sv``
+     - Caught: ``no idle end within 20000 cycles, STATUS 00000006``
    * - ``fuse_damaged_upper``
      - A fuse word with the valid bit set loads as a record whatever is
        blown above the record, so bits 19 and 31 no longer mark it damaged.
@@ -1183,15 +1247,40 @@ last state, where it passes unpatched.
        because it takes the parity of ``row_lo`` instead of the row count
      - ``rtl/prog/aq_prog_check.sv``
      - Caught: ``TEST_DONE not set, STATUS 00000010``
+   * - ``abort_in_check``
+     - An ABORT held over the check is passed to the channels in the cycle of
+       the test start instead of the cycle after it, so the start clears it.
+       The assertion ``a_held_abort_after_start`` is deleted
+     - ``rtl/access/aq_regs.sv``
+     - Caught: ``ch0: state 2, expected 3``
+   * - ``region_tiled_filter_empty``
+     - The checker skips the empty-sweep check for a tiled class under a T
+       or C word-line filter over fewer than 5 columns
+     - ``rtl/prog/aq_prog_sweep.sv``
+     - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``
+   * - ``region_adjoining_pairs``
+     - The checker no longer refuses adjoining targets over rows that cut a
+       word-line pair
+     - ``rtl/prog/aq_prog_check.sv``
+     - Caught: ``no end within 20000 cycles``
+   * - ``region_zigzag_turn``
+     - The checker no longer refuses a resistive-open zigzag that runs the
+       other way from the first one of the program
+     - ``rtl/prog/aq_prog_check.sv``
+     - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``
 
 ``isolate_in_flight`` is a weak test for the finalization rule. Every read
 of the hung channel fails, so the analyzer FIFO still holds records when the
 early finalization comes. In a run of the patched tree with a probe in the
 analyzer, the 17 records from the cycle of the finalization on arrived one a
 cycle while the analyzer drained its FIFO, and the drain ended about 60
-cycles after the last of them, so every record was still analyzed. To catch
-the bug, a test needs reads in flight that fail after a spell without fails
-in which the analyzer FIFO has emptied.
+cycles after the last of them, so every record was still analyzed.
+``isolate_in_flight_late`` catches the bug, because its failing reads return
+after a spell without fails in which the analyzer has emptied its FIFO. On
+the patched tree STATUS showed the engine idle 13 cycles after the
+isolation with 39 returns still owed, and none of the 24 failing reads in
+flight at the isolation was analyzed. ANALYZED read 40 instead of 53 and DROPPED 0 instead of 11,
+and bank 1 read not analyzed instead of unrepairable.
 
 Not yet covered
 ---------------
