@@ -1040,29 +1040,32 @@ patch deletes that assertion too, so that the check of the test is what
 fails. Every test in the table passed on the unpatched tree before its bug
 was run, and the outcome column gives the first check that failed.
 
-The patches ran on five states of the repository. The rows from
+The patches ran on several states of the repository. The rows from
 ``end_then_start`` to ``discarded_reads`` first ran before the split of the
 repair unit and the region rules were merged. The two fuse patches were then
-moved to the split files and run again with the same outcome, and the region
-rows ran on that state. The channel engine bench ran after the tag
-generation was merged, while the top-level testbench did not yet carry the
-11-bit port tags. The tests of the array port (``stale_return`` to
+moved to the split files and run again with the same outcome, and the first
+three region rows ran on that state. The channel engine bench ran after the
+tag generation was merged, while the top-level testbench did not yet carry
+the 11-bit port tags. The tests of the array port (``stale_return`` to
 ``timing_lowered``) ran on the state that added them, together with
 ``discarded_reads``, whose patch had to move to
 ``rtl/cmp/aq_cmp_credit.sv``, and ``lockstep_refresh`` and
-``timeout_then_start``, which ran again there with the same outcome. Each of
-these tests passed unpatched on that state. The scheduler was then split and
-given its start gap. The patches of ``end_then_start``,
-``abort_then_start``, ``pause_twice`` and ``abort_in_pause`` were moved to
-the split files and ran on commit 8a511af, where each of the four tests
-passes unpatched. They failed with the same messages as before the split.
-The ``lockstep_refresh`` patch was written anew for the split scheduler,
-where it gates the active input of ``aq_sched_maint`` with the head of the
-window, and it ran on the same commit with the same outcome.
-``timing_raised`` has run there unpatched only. The
-tests ``region_tiled_filter_empty``, ``region_adjoining_pairs`` and
-``region_zigzag_turn`` and their patches came later and ran on commit
-8a511af as well, where each test passes unpatched.
+``timeout_then_start``, which ran again there with the same outcome.
+
+The scheduler was then split and given its start gap, and the checker was
+given its word-line pair and zigzag direction rules. The rows of the
+scheduler, of the array port and of the region rules ran on that state, at
+commit 8a511af, where each of their tests passes unpatched. These are
+``end_then_start``, ``abort_then_start``, ``lockstep_refresh``,
+``pause_twice``, ``abort_in_pause``, ``stale_return``, ``tag_flip``,
+``abort_at_end``, ``isolate_count``, ``timing_lowered``, ``timing_raised``
+and the six ``region_`` rows. The scheduler patches were moved to the split
+files, and the ``lockstep_refresh`` patch was written anew there. It gates
+the active input of ``aq_sched_maint`` with the head of the window. The
+three older region patches were moved onto the new region expression of
+``aq_prog_check``. Every one of these bugs was caught, and where the first
+failing message differs from an earlier run, the table gives the new one.
+The other rows last ran on the earlier states.
 
 .. list-table:: Deliberate test bugs and their outcomes
    :header-rows: 1
@@ -1146,12 +1149,14 @@ tests ``region_tiled_filter_empty``, ``region_adjoining_pairs`` and
        the previous test is taken for the current read with the same issue
        bits
      - ``rtl/cmp/aq_cmp_head.sv``
-     - Caught: ``ch0: error code 3, expected 0``
+     - Caught: ``ch0: state 4, expected 2``, then ``ch0: error code 3,
+       expected 0``
    * - ``tag_flip``
      - The comparator no longer checks the issue number of a return and
        takes any return of the current generation for the head's
      - ``rtl/cmp/aq_cmp_head.sv``
-     - Caught: ``ch0: error code 0, expected 3``
+     - Caught: ``ch0: state 2, expected 4``, then ``ch0: error code 0,
+       expected 3``
    * - ``abort_at_end``
      - A channel that has ended done turns aborted when an ABORT reaches it
        afterwards
@@ -1166,7 +1171,7 @@ tests ``region_tiled_filter_empty``, ``region_adjoining_pairs`` and
      - The channel engine keeps a tRFC that was lowered between two tests
        at its old value until the next reset
      - ``rtl/chan/aq_chan.sv``
-     - Caught: ``still busy after 200000 cycles``, then 221 array port
+     - Caught: ``still busy after 200000 cycles``, then 220 array port
        rule violations
    * - ``timing_raised``
      - The scheduler no longer holds the first command of a test for the
@@ -1178,7 +1183,7 @@ tests ``region_tiled_filter_empty``, ``region_adjoining_pairs`` and
      - The checker no longer refuses dummy reads over rows other than 0 to
        M - 1
      - ``rtl/prog/aq_prog_check.sv``
-     - Caught: ``STATUS 00000006, expected CHECK_FAIL alone``
+     - Caught: ``no end within 20000 cycles``
    * - ``region_zigzag_pairs``
      - The checker no longer refuses a resistive-open zigzag over an odd
        number of rows
