@@ -961,14 +961,26 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_prog_check``
+     - large
+     - 44a4e56
+     - 13,087
+     - 1,632
+     - 0.41
+     - 49.9, 0.0
+     - 42.5, 0.0
+     - -
+     - 0
+     - 0
+     - pass
 
 The runs of 68761e8 and 44a4e56 shared the machine three at a time, with
 two threads each, beside simulation and synthesis builds. Their wall-clock
 times and peak memory were: large sequencer 57 minutes and 4.1 GB, large
 data generator and FIFO 25 minutes and 2.7 GB, large comparator 73 minutes
 and 6.2 GB, large register access 65 minutes and 7.3 GB, large dispatcher 33
-minutes and 2.6 GB, small register access 51 minutes and 3.0 GB, small
-repair unit 98 minutes and 7.1 GB. The register access unit of 68761e8
+minutes and 2.6 GB, large program checker 80 minutes and 4.4 GB, small register
+access 51 minutes and 3.0 GB, small repair unit 98 minutes and 7.1 GB. The register access unit of 68761e8
 predates the abort and ERROR_CLEAR changes in ``aq_regs`` of 44a4e56.
 
 Clock insertion delay at the ports
@@ -1065,7 +1077,7 @@ The following was not completed:
 - ``aq_chan`` and ``aq_top`` are not laid out as a whole, and neither are
   the parts of them named under Units above.
 - These units of ``syn/pnr_units.txt`` have no finished layout: the address
-  generator, scheduler, logger and program checker of the large build, and
+  generator, scheduler and logger of the large build, and
   the address generator, logger and analyzer of the small build. A layout
   took 25 to 98 minutes and up to 7.3 GB on the shared machine, and the
   layouts were run two or three at a time, so these did not fit the time
