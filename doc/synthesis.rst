@@ -974,13 +974,14 @@ worst hold slack at BC on the macro inputs.
      - 0
      - pass
 
-The runs of 68761e8 and 44a4e56 shared the machine three at a time, with
-two threads each, beside simulation and synthesis builds. Their wall-clock
-times and peak memory were: large sequencer 57 minutes and 4.1 GB, large
-data generator and FIFO 25 minutes and 2.7 GB, large comparator 73 minutes
-and 6.2 GB, large register access 65 minutes and 7.3 GB, large dispatcher 33
-minutes and 2.6 GB, large program checker 80 minutes and 4.4 GB, small register
-access 51 minutes and 3.0 GB, small repair unit 98 minutes and 7.1 GB. The register access unit of 68761e8
+The runs of 68761e8 and 44a4e56 shared the machine two or three at a time,
+with two threads each, beside simulation and synthesis builds. Their
+wall-clock times and peak memory were: large sequencer 57 minutes and
+4.1 GB, large data generator and FIFO 25 minutes and 2.7 GB, large
+comparator 73 minutes and 6.2 GB, large register access 65 minutes and
+7.3 GB, large dispatcher 33 minutes and 2.6 GB, large program checker 80
+minutes and 4.4 GB, small register access 51 minutes and 3.0 GB, and small
+repair unit 98 minutes and 7.1 GB. The register access unit of 68761e8
 predates the abort and ERROR_CLEAR changes in ``aq_regs`` of 44a4e56.
 
 Clock insertion delay at the ports
