@@ -85,18 +85,18 @@ reported apart without failing the suite.
 
 ## Measured results
 
-Figures measured in this repository, with the command that measured each. None has been measured after place and route.
+Figures measured in this repository, with the command that measured each. Rows that name a commit were measured on that commit. The layouts are unit by unit, and the whole engine has not been placed.
 
 | figure | target | measured | command |
 |---|---|---|---|
-| mutants, 30 rows | every row killed or waived, at most two waivers, within ten minutes on eight cores | 29 killed, M21 waived, none failing, in 530 s with 8 rows at a time | `make mutants` (in `.ci/run`) |
-| coverage, unit benches and small-build top-level suite merged | at least 90 % of lines and of branches, every cover point reached or listed | 98.66 % of lines (4,407 of 4,467), 97.04 % of branches (1,900 of 1,958); 116 of 118 cover-point bins reached and the other 2 listed with their reasons in `dv/cov/unreached.tsv` | `make coverage` (from the data of `make test`) |
+| mutants, 30 rows | every row killed or waived, at most two waivers, within ten minutes on eight cores | 29 killed, M21 waived, none failing, in 873 s with 3 rows at a time while layouts shared the machine | `make mutants` (in `.ci/run`) |
+| coverage, unit benches and small-build top-level suite merged | at least 90 % of lines and of branches, every cover point reached or listed | 98.73 % of lines (4,649 of 4,709), 97.47 % of branches (2,080 of 2,134); 118 of 119 cover-point bins reached and the other 1 listed with its reason in `dv/cov/unreached.tsv` | `make coverage` (from the data of `make test`) |
 | lint, both builds | clean | clean (Verilator `-Wall`, slang) | `make lint` |
 | elaboration, both builds | no latch, loop, undriven or multiply driven net | none found | `make elab` |
-| unit benches | all pass | 11 of 11 benches pass | `make test` |
-| top-level tests, small build | all pass | 74 of 74 | `make test` (`dv/top/run.sh`) |
-| CI time, `bash .ci/run` on 8 cores | 30 minutes for lint, test, elab, coverage, formal and mutants | 1,392 s (23 minutes): lint 59 s, test 799 s, coverage 4 s, mutants 530 s, with formal (303 s) and elab (293 s) beside lint, test and coverage, in a clean clone with an empty HOME. Two channel-engine synthesis runs of two cores each shared the machine during the first half of the test step | `bash .ci/run` |
-| top-level tests, large build, every test group | all pass | 11 of 11, the longest (`algo_delta`) in 111 s | `make test` (`dv/top/run.sh`) |
+| unit benches | all pass | 12 of 12 benches pass | `make test` |
+| top-level tests, small build | all pass | 91 of 91 | `make test` (`dv/top/run.sh`) |
+| CI time, `bash .ci/run` on 8 cores | 30 minutes for lint, test, elab, coverage, formal and mutants | 3,228 s (54 minutes): lint 117 s, test 2,232 s, coverage 6 s, mutants 873 s, with formal (898 s) and elab (609 s) beside lint, test and coverage, in a clean clone with an empty HOME and 3 test jobs. Two unit layouts of two threads each, two synthesis runs and a netlist simulation shared the machine for the whole run, and the 30-minute target was missed under that load | `bash .ci/run` |
+| top-level tests, large build | all pass | 13 of 13 | `make test` (`dv/top/run.sh`) |
 | top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots, 100.25 % of 194N on every channel at both latencies | `make rate` (`rate_8`, `rate_63`) |
 | top-level command rate, as above on all 16 channels of the large build | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N at latency 8, 99.74 % and 100.26 % at latency 63, on every channel; 99.65 % with refresh at tREFI 3,900 (`rate_refresh`, printed only) | `BUILD=large make rate` (`rate_8`, `rate_63`) |
 | column-slot use in the scheduler bench, both builds, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
@@ -104,14 +104,14 @@ Figures measured in this repository, with the command that measured each. None h
 | detection, march tests (March C-, A, B: stuck-at, transition, inversion and idempotent coupling; RAW1, RAW and MD2: write-opened dynamic read destructive, deceptive read destructive, incorrect read, and for MD2 dynamic transition and write destructive), small build | at least 99 % of at least 2,000 instances per class | 2,045 to 2,048 of as many for each of the 23 pairs, no miss | `make detect` (`CLAIMS` set to these pairs) |
 | detection, the topological algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build | at least 99 % of at least 2,000 instances per class | 100 % for all 17 pairs, no miss. Tiled and two-group Type-1 static, passive and active NPSF; Delta-type static, passive and active NPSF; bit-line influence; word-line sensitive in both variants; NLTF static, passive and active: 2,016 to 2,048 instances each. Resistive opens under the resistive-open test with one and with three reads per word: 2,042 of 2,042 each | `make detect` (`CLAIMS` set to these pairs) |
 | detection, tiled Type-1, large build (16 channels, 128 faults each) | at least 99 % of at least 2,000 instances per class | static, passive and active NPSF: 2,048 of 2,048 each, no miss | `BUILD=large make detect` |
-| analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search) | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver | `make ra-figure` |
+| analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search), commit bd6f348 | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver | `make ra-figure` |
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model | no error | no error in 5,786,134 states, and each of the four flipped decisions gives its counterexample | `make model` |
-| formal proofs | pass | 11 of 11 proofs and the 8 matching Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
+| formal proofs | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
 | whole engine, small build, before placement, commit 8a511af | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,352 cells; setup WNS at WC +348 ps on all paths, +483 ps on data paths and on register to register paths; hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit 8a511af | 480 MHz, about 300 ps of register to register slack aimed at | 2,214,980 cells; setup WNS at WC -1,211 ps on all paths (missed, on the paths from the reset synchronizer, whose net is not buffered before placement), +448 ps on data paths, +491 ps register to register; hold WNS -2 ps at BC before hold buffering | `make synth` |
 | reset paths of the large build with a modelled reset tree, report only, commit 8a511af | 480 MHz | reset to outputs +577 ps, to flops +1,051 ps; setup WNS on all paths +448 ps. The model has no wire and stands in for the buffering of placement, and the figure above remains the measured one | `AQ_BUILD=large bash syn/run.sh reset-tree` after `make synth` |
-| layout | every net routed, no DRC, no negative slack | not run | `make pnr` |
+| layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | 17 unit layouts pass every check and 8 units have none (table in `doc/synthesis.rst`, Layout results). Large build: sequencer, data generator with operation FIFO, comparator, register access, program checker, dispatcher, program store, allocator. Small build: sequencer, data generator with operation FIFO, scheduler, comparator, register access, program store, program checker, dispatcher, repair unit. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +4.2 ps (small repair unit, on a macro input) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
 
 Operation counts of the top-level `algo_*` tests (column commands counted by the array model):
 
@@ -133,8 +133,10 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 
 - The large build misses setup before placement by 1,211 ps at WC, on the paths from the reset synchronizer to `o_fuse_req`, `o_rep_update`, `o_rep_shift` and the flops of every channel. The synchronized reset drives every module on one net, which is left unbuffered until placement, so its flop drives 1,755 pins with a delay of 1,625 ps. With the net buffered by a modelled tree in a report-only timing run, these paths have +577 ps or more, but the whole engine has not been placed, so no measured figure shows them closed.
 - The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
+- Eight units have no finished layout: the address generator, scheduler and logger of the large build, and the address generator, logger and analyzer of the small build, because the layouts took 25 to 98 minutes each on the shared machine and did not fit the time available, and the large analyzer front end and repair unit, whose one run each was stopped by the kernel for lack of memory in detailed routing (13 GB, beside other layouts), on the RTL before their split. The small scheduler and program checker layouts predate the scheduler's start gap and the checker's region rules, and the register access layout of the small build predates the abort and ERROR_CLEAR fix in `aq_regs`.
+- The synthesis figures were measured on commit 8a511af, before the analyzer front end registered its bound check and must-repair match and before the abort and ERROR_CLEAR fix.
 - Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,180 pins in the large build and 2,843 in the small one). No flop endpoint violates. The hold repair after clock tree synthesis is expected to add one delay cell each, but no run of the whole engine has reached it.
-- The detection figures of both builds were measured on the RTL before this release's address-generator output stage (the conjugate row computed one stage later) and the discarded-read counter were merged, and were not rerun. The address generator's bench and the top-level tests show the same tokens and cycles, and the counter changes no compare result.
+- The detection and command-rate figures and the protocol model's state count were measured on earlier RTL, before the address generator's output stage, the discarded-read counter, the scheduler's start gap and split, the tag generation, the checker's region rules and the analyzer's registered bound check, and were not run again.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
 - After a read-timeout or tag error, the reads still outstanding and the words still in classing are not logged. CH_DISCARDED counts them per channel, but their addresses are lost, because the comparator stops comparing at the error.
 - A read return that is a multiple of 16 tests late, or that was issued before an engine reset and arrives in the test with the same generation after it, is treated as a return of the current test, because only the 4-bit tag generation tells a stale return apart. Such a return breaks the array contract. A return seen at the port in the four cycles before a start or in the start cycle is counted nowhere.
@@ -146,5 +148,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The checker accepts writes to conjugate targets, which can lie outside the region. Its word-line pair and zigzag direction rules are stricter than the algorithms need: they also reject an element whose selection keeps every adjoining row inside the region, and two resistive-open tests of one program that run in opposite directions.
 - The full 2^32-cycle pause has run through the pause counter alone. Through the whole scheduler the longest pause run is 2^24 cycles.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
+- A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
+- The synchronized reset reaches every flop of the engine on one net, so the large build's reset timing depends on the buffering of placement. A reset register stage per channel engine would cut that fanout and has not been added.
 - Coverage is measured on the small build only.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
