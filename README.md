@@ -135,7 +135,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
 - Eight units have no finished layout: the address generator, scheduler and logger of the large build, and the address generator, logger and analyzer of the small build, because the layouts took 25 to 98 minutes each on the shared machine and did not fit the time available, and the large analyzer front end and repair unit, whose one run each was stopped by the kernel for lack of memory in detailed routing (13 GB, beside other layouts), on the RTL before their split. The small scheduler and program checker layouts predate the scheduler's start gap and the checker's region rules, and the register access layout of the small build predates the abort and ERROR_CLEAR fix in `aq_regs`.
 - The synthesis figures were measured on commit 8a511af, before the analyzer front end registered its bound check and must-repair match and before the abort and ERROR_CLEAR fix.
-- Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,180 pins in the large build and 2,843 in the small one). No flop endpoint violates. The hold repair after clock tree synthesis is expected to add one delay cell each, but no run of the whole engine has reached it.
+- Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,180 pins in the large build and 2,843 in the small one). No flop endpoint violates. The hold repair after clock tree synthesis fixed every such pin in the finished unit layouts (macro input hold slack at BC from +4.2 ps to +27.5 ps), but no run of the whole engine has reached it.
 - The detection and command-rate figures and the protocol model's state count were measured on earlier RTL, before the address generator's output stage, the discarded-read counter, the scheduler's start gap and split, the tag generation, the checker's region rules and the analyzer's registered bound check, and were not run again.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
 - After a read-timeout or tag error, the reads still outstanding and the words still in classing are not logged. CH_DISCARDED counts them per channel, but their addresses are lost, because the comparator stops comparing at the error.
