@@ -60,12 +60,14 @@ if grep -nE '^\s*initial\b|^\s*reg\b[^;]*=' "$netlist" | head -5 | grep .; then
   exit 1
 fi
 
-# Copy the netlist with the testbench probes
+# Split the netlist at the channel engine
 # The top-level testbench reads the dispatcher and the schedulers by their
 # RTL instance paths. The netlist names each channel engine with an escaped
-# identifier such as \g_chan[0].u_chan, so the copy gets generate blocks of
-# the RTL names that carry the same signals.
-if ! python3 dv/gls/probes.py "$netlist" "$out/aq_top_gls.v" >"$out/probes.log" 2>&1; then
+# identifier such as \g_chan[0].u_chan, so the top gets generate blocks of
+# the RTL names that carry the same signals. The channel engine goes to a
+# file of its own, with the scheduler's re-read pulse on an added port.
+if ! python3 dv/gls/probes.py "$netlist" "$out/aq_top_gls.v" "$out/aq_chan_gls.v" \
+  >"$out/probes.log" 2>&1; then
   cat "$out/probes.log"
   echo "gls: could not add the testbench probes to the netlist"
   echo "0 passed, 1 failed"
@@ -93,25 +95,47 @@ reset_test() {
 }
 
 # Build the top-level testbench on the netlist and run one test
-# The C++ files are compiled one by one at -O0, as dv/top/opt.mk sets it.
-# The netlist alone gives about 550 MB of C++, and -O1 took twice as long
-# per file. The dataflow optimizer is turned off to save memory, because
-# verilation with it peaked at 7.4 GB.
+# The channel engine is verilated once into a library that serves its four
+# instances, because the whole netlist needed 6.8 GB in Verilator. Verilator
+# builds no library with --timing when any source has a delay, and its own
+# --hierarchical mode hands the block every file of the testbench, so the
+# library is built apart from the channel engine's files alone. The C++
+# files are compiled one by one, and the dataflow optimizer stays off to
+# save memory. Against -O0, -O1 doubles the library's compile time but
+# halves the run time of the test, which is the longer of the two.
 march_test() {
   local start=$SECONDS
   local status=0
+  local opt="${GLS_OPT:--O1}"
   local tb=(dv/tb/aq_fault_pkg.sv dv/tb/aq_ref_pkg.sv dv/tb/aq_prog_lib_pkg.sv
     dv/tb/aq_array_model.sv dv/tb/aq_scoreboard.sv dv/tb/aq_apb_if.sv dv/tb/aq_jtag_if.sv
     dv/tb/aq_apb_bfm_pkg.sv dv/tb/aq_jtag_bfm_pkg.sv
     dv/tb/aq_chain_model.sv dv/tb/aq_fuse_model.sv dv/tb/aq_rbb.c dv/tb/aq_tb.sv)
+  local waivers=(-Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -Wno-TIMESCALEMOD -Wno-IMPLICITSTATIC
+    -Wno-UNUSED -Wno-UNDRIVEN -Wno-PINCONNECTEMPTY -Wno-SPECIFYIGN -Wno-MULTIDRIVEN)
+
+  # Build the channel engine library
+  echo "gls: building the channel engine library in Verilator"
+  rm -rf "$out/chan" "$out/top"
+  if ! verilator --cc --build --no-timing --lib-create aq_chan --build-jobs "${GLS_JOBS:-2}" \
+    --output-groups 0 -fno-dfg -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt" \
+    "${waivers[@]}" --top-module aq_chan -Mdir "$out/chan" \
+    "$out/aq_chan_gls.v" "${macros[@]}" "${cells[@]}" >"$out/chan_build.log" 2>&1; then
+    grep -E "%Error|error:" "$out/chan_build.log" | head -20
+    echo "gls: Verilator could not build the channel engine, see $out/chan_build.log"
+    result "$test build ($((SECONDS - start)) s)" 1
+    return
+  fi
+  echo "gls: channel engine library built in $((SECONDS - start)) s"
+
+  # Build the testbench around it
+  start=$SECONDS
   echo "gls: building the top-level testbench on the netlist in Verilator"
   if ! verilator --binary --timing --assert --build-jobs "${GLS_JOBS:-2}" --output-groups 0 -fno-dfg \
-    -MAKEFLAGS "-f $root/dv/top/opt.mk AQ_OPT=${GLS_OPT:--O0}" \
-    -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -Wno-TIMESCALEMOD -Wno-IMPLICITSTATIC \
-    -Wno-UNUSED -Wno-UNDRIVEN -Wno-PINCONNECTEMPTY -Wno-SPECIFYIGN -Wno-MULTIDRIVEN \
+    -MAKEFLAGS "-f $root/dv/top/opt.mk AQ_OPT=$opt" "${waivers[@]}" \
     +define+AQ_BUILD_SMALL -Idv/tests -Idv/tb --top-module aq_tb -Mdir "$out/top" -o aq_tb \
-    rtl/pkg/aq_pkg.sv "$out/aq_top_gls.v" "${macros[@]}" "${cells[@]}" \
-    "${tb[@]}" >"$out/top_build.log" 2>&1; then
+    rtl/pkg/aq_pkg.sv "$out/aq_top_gls.v" "$out/chan/aq_chan.sv" "$out/chan/libaq_chan.a" \
+    "${macros[@]}" "${cells[@]}" "${tb[@]}" >"$out/top_build.log" 2>&1; then
     grep -E "%Error|error:" "$out/top_build.log" | head -20
     echo "gls: Verilator could not build the testbench, see $out/top_build.log"
     result "$test build ($((SECONDS - start)) s)" 1
@@ -122,8 +146,8 @@ march_test() {
   # Run the test against the scoreboard
   start=$SECONDS
   echo "gls: running $test"
-  timeout "${GLS_TIMEOUT:-7200}" "$out/top/aq_tb" +TEST="$test" +seed=1 >"$out/$test.log" 2>&1
-  grep -E "^ERROR|^PASS|^FAIL|%Error|%Fatal" "$out/$test.log" | head -20
+  timeout "${GLS_TIMEOUT:-7200}" stdbuf -oL "$out/top/aq_tb" +TEST="$test" +seed=1 2>&1 |
+    tee "$out/$test.log" | grep --line-buffered -E "^\[|^ERROR|^PASS|^FAIL|%Error|%Fatal"
   grep -q "^1 passed, 0 failed" "$out/$test.log" || status=1
   result "$test ($((SECONDS - start)) s, log $out/$test.log)" "$status"
 }
