@@ -402,8 +402,9 @@ Measured results
 
 The figures below were measured on the whole ``aq_top`` with every channel
 engine, after synthesis and before placement, with an ideal clock and
-without wire parasitics. Both runs took the RTL and flow settings of commit
-8a511af. Setup slack is given for all paths, for the data-only view and for
+without wire parasitics. The small build took the RTL and flow settings of
+commit f41cd8f and the large build those of commit 8a511af, which differ in
+the analyzer front end and the register file. Setup slack is given for all paths, for the data-only view and for
 its register to register paths.
 
 .. list-table::
@@ -420,12 +421,12 @@ its register to register paths.
      - BC hold WNS (ps)
    * - small
      - ``AQ_BUILD=small make synth``
-     - 457,352
+     - 457,750
      - 104
-     - 104,436
-     - 348
-     - 483
-     - 483
+     - 104,262
+     - 366
+     - 422
+     - 422
      - -2
    * - large
      - ``make synth``
@@ -477,8 +478,8 @@ own logic.
      - ``g_chan[*].u_chan.u_seq``
      - 168,176
      - 22,857
-     - 41,196
-     - 5,621
+     - 41,408
+     - 5,666
    * - Address generator
      - ``g_chan[*].u_chan.u_agen``
      - 272,944
@@ -501,8 +502,8 @@ own logic.
      - ``g_chan[*].u_chan.u_sched``
      - 357,024
      - 43,800
-     - 63,524
-     - 7,951
+     - 63,388
+     - 7,923
    * - Comparator
      - ``g_chan[*].u_chan.u_cmp``
      - 133,904
@@ -519,8 +520,8 @@ own logic.
      - ``g_chan[*].u_chan.u_ra.u_front``
      - 542,192
      - 137,811
-     - 101,180
-     - 29,847
+     - 101,960
+     - 29,680
    * - Analyzer input FIFO
      - ``g_chan[*].u_chan.u_ra.u_fifo``
      - 9,776
@@ -537,20 +538,20 @@ own logic.
      - ``g_chan[*].u_chan.u_ra``
      - 205,008
      - 20,409
-     - 28,620
-     - 3,087
+     - 28,264
+     - 3,073
    * - Channel engines
      - ``g_chan[*].u_chan``
      - 2,155,424
      - 473,543
-     - 424,660
-     - 94,817
+     - 425,160
+     - 94,653
    * - Register access (APB, registers, TAP)
      - ``u_access``
      - 9,689
      - 1,151
-     - 6,729
-     - 905
+     - 6,713
+     - 902
    * - Program store
      - ``u_prog_store``
      - 1,105
@@ -561,8 +562,8 @@ own logic.
      - ``u_prog_check``
      - 13,021
      - 1,587
-     - 13,120
-     - 1,605
+     - 13,034
+     - 1,598
    * - Dispatcher
      - ``u_disp``
      - 5,576
@@ -585,11 +586,11 @@ own logic.
      - ``aq_top``
      - 2,214,980
      - 486,345
-     - 457,352
-     - 104,436
+     - 457,750
+     - 104,262
 
 A channel engine holds 134,714 cells and 34 macros in the large build and
-106,165 cells and 25 macros in the small one. The rest of the top holds 4
+106,290 cells and 25 macros in the small one. The rest of the top holds 4
 macros in either build.
 
 Worst paths
@@ -611,16 +612,22 @@ its fuse words (``u_repair/fuse_words_r``, 459 ps) and from ``i_col_ready``
 to the output register of the comparator's request FIFO
 (``u_cmp/u_request/o_data``, 512 ps).
 
-In the small build the same program checker path is the worst register to
-register path and the worst data path, with 483 ps. The sequencer follows
-with 511 ps, from the read pointer of its fetch queue
+In the small build the worst register to register path, which is also the
+worst data path, lies in the analyzer front end of every channel and has
+422 ps. It starts at the column match of the must-repair probe
+(``u_ra/u_front/o_probe_col_eq``), forms the sparse count of the next cycle,
+compares it with the bound and ends at the registered bound check
+(``u_ra/u_front/over_bound_r``). The front end holds 176 of the 300 worst
+register to register endpoints. The program checker follows with 450 ps on
+a path like the one above, from the window of the sweep check
+(``u_prog_check/u_sweep/window_r``) to the program bound. Then come the
+sequencer with 511 ps, from the read pointer of its fetch queue
 (``u_seq/u_fetch.u_queue/rd_ptr_r``) to its changed-class flops
-(``u_seq/changed_r``). Then come the scheduler's hold table
-(``u_sched/u_hold/count_r``, 568 ps from the partner output of the window),
-the bound unit (600 ps) and the analyzer front end (607 ps). The worst input
-paths run from ``i_fuse_ack`` and ``i_fuse_rdata`` into the repair
-interface (484 ps and 485 ps) and from ``i_col_ready`` to the scheduler's
-hold table (535 ps).
+(``u_seq/changed_r``), the scheduler's hold table
+(``u_sched/u_hold/count_r``, 547 ps from the partner output of the window)
+and the bound unit (566 ps). The worst input paths run from ``i_fuse_ack``
+into the repair interface (484 ps) and from ``i_col_ready`` to the
+comparator (545 ps).
 
 Paths from the reset synchronizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -630,12 +637,12 @@ drives the reset port of every module on one net, which is not buffered
 before placement. Synthesis buffers the reset inside a module, but the net
 across the hierarchy is left to placement. In the large build the flop
 therefore drives 1,755 pins and has a clock-to-output delay of 1,625 ps at
-WC, against 416 ps for 356 pins in the small build. The worst paths end at
+WC, against 402 ps for 340 pins in the small build. The worst paths end at
 ``o_fuse_req`` (-1,211 ps), ``o_rep_update`` (-1,164 ps) and
 ``o_rep_shift`` (-1,111 ps), which the repair interface gates with the
 reset, and at flops of the address generator in every channel (-714 ps,
-``u_agen/u_walk/held_r``). In the small build the same paths have 348 ps
-to the outputs and 771 ps to flops.
+``u_agen/u_walk/held_r``). In the small build the same paths have 366 ps
+to the outputs.
 
 To tell the missing buffering apart from a fault of the logic, you can time
 the reset paths through a modelled tree with::
@@ -651,32 +658,39 @@ tree has more levels than a flat tree of placement would need. It has no
 wire. ``syn/reset_paths.tcl`` then reports the paths from the synchronizer at
 WC in both netlists, into ``reset_paths_synthesized.txt`` and
 ``reset_paths_tree.txt``. The copy serves this report alone. Its figures
-below do not replace those of the table above.
+below do not replace those of the table above. The small build was modelled
+on the netlist of commit 8a511af, before the last change of the analyzer
+front end and the register file.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
+     - Commit
      - Netlist
      - WC setup WNS, all paths (ps)
      - Reset to outputs (ps)
      - Reset to flops (ps)
    * - small
+     - 8a511af
      - synthesized
      - 348
      - 348
      - 771
    * - small
+     - 8a511af
      - modelled reset tree
      - 484
      - 583
      - 949
    * - large
+     - 8a511af
      - synthesized
      - -1,211
      - -1,211
      - -714
    * - large
+     - 8a511af
      - modelled reset tree
      - 448
      - 577

@@ -108,7 +108,7 @@ Figures measured in this repository, with the command that measured each. None h
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model | no error | no error in 5,786,134 states, and each of the four flipped decisions gives its counterexample | `make model` |
 | formal proofs | pass | 11 of 11 proofs and the 8 matching Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
-| whole engine, small build, before placement, commit 8a511af | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,352 cells; setup WNS at WC +348 ps on all paths, +483 ps on data paths and on register to register paths; hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=small make synth` |
+| whole engine, small build, before placement, commit f41cd8f | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,750 cells; setup WNS at WC +366 ps on all paths, +422 ps on data paths and on register to register paths; hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit 8a511af | 480 MHz, about 300 ps of register to register slack aimed at | 2,214,980 cells; setup WNS at WC -1,211 ps on all paths (missed, on the paths from the reset synchronizer, whose net is not buffered before placement), +448 ps on data paths, +491 ps register to register; hold WNS -2 ps at BC before hold buffering | `make synth` |
 | reset paths of the large build with a modelled reset tree, report only, commit 8a511af | 480 MHz | reset to outputs +577 ps, to flops +1,051 ps; setup WNS on all paths +448 ps. The model has no wire and stands in for the buffering of placement, and the figure above remains the measured one | `AQ_BUILD=large bash syn/run.sh reset-tree` after `make synth` |
 | layout | every net routed, no DRC, no negative slack | not run | `make pnr` |
