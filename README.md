@@ -108,7 +108,7 @@ Figures measured in this repository, with the command that measured each. Rows t
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model | no error | no error in 5,786,134 states, and each of the four flipped decisions gives its counterexample | `make model` |
 | formal proofs | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
-| whole engine, small build, before placement, commit 8a511af | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,352 cells; setup WNS at WC +348 ps on all paths, +483 ps on data paths and on register to register paths; hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=small make synth` |
+| whole engine, small build, before placement, commit f41cd8f | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,750 cells; setup WNS at WC +366 ps on all paths, +422 ps on data paths and on register to register paths; hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit 8a511af | 480 MHz, about 300 ps of register to register slack aimed at | 2,214,980 cells; setup WNS at WC -1,211 ps on all paths (missed, on the paths from the reset synchronizer, whose net is not buffered before placement), +448 ps on data paths, +491 ps register to register; hold WNS -2 ps at BC before hold buffering | `make synth` |
 | reset paths of the large build with a modelled reset tree, report only, commit 8a511af | 480 MHz | reset to outputs +577 ps, to flops +1,051 ps; setup WNS on all paths +448 ps. The model has no wire and stands in for the buffering of placement, and the figure above remains the measured one | `AQ_BUILD=large bash syn/run.sh reset-tree` after `make synth` |
 | layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | 17 unit layouts pass every check and 8 units have none (table in `doc/synthesis.rst`, Layout results). Large build: sequencer, data generator with operation FIFO, comparator, register access, program checker, dispatcher, program store, allocator. Small build: sequencer, data generator with operation FIFO, scheduler, comparator, register access, program store, program checker, dispatcher, repair unit. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +4.2 ps (small repair unit, on a macro input) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
@@ -134,7 +134,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The large build misses setup before placement by 1,211 ps at WC, on the paths from the reset synchronizer to `o_fuse_req`, `o_rep_update`, `o_rep_shift` and the flops of every channel. The synchronized reset drives every module on one net, which is left unbuffered until placement, so its flop drives 1,755 pins with a delay of 1,625 ps. With the net buffered by a modelled tree in a report-only timing run, these paths have +577 ps or more, but the whole engine has not been placed, so no measured figure shows them closed.
 - The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
 - Eight units have no finished layout: the address generator, scheduler and logger of the large build, and the address generator, logger and analyzer of the small build, because the layouts took 25 to 98 minutes each on the shared machine and did not fit the time available, and the large analyzer front end and repair unit, whose one run each was stopped by the kernel for lack of memory in detailed routing (13 GB, beside other layouts), on the RTL before their split. The small scheduler and program checker layouts predate the scheduler's start gap and the checker's region rules, and the register access layout of the small build predates the abort and ERROR_CLEAR fix in `aq_regs`.
-- The synthesis figures were measured on commit 8a511af, before the analyzer front end registered its bound check and must-repair match and before the abort and ERROR_CLEAR fix.
+- The large build's synthesis figures were measured on commit 8a511af, before the analyzer front end registered its bound check and must-repair match and before the abort and ERROR_CLEAR fix. The small build's were measured again on f41cd8f, which has both.
 - Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,180 pins in the large build and 2,843 in the small one). No flop endpoint violates. The hold repair after clock tree synthesis fixed every such pin in the finished unit layouts (macro input hold slack at BC from +4.2 ps to +27.5 ps), but no run of the whole engine has reached it.
 - The detection and command-rate figures and the protocol model's state count were measured on earlier RTL, before the address generator's output stage, the discarded-read counter, the scheduler's start gap and split, the tag generation, the checker's region rules and the analyzer's registered bound check, and were not run again.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
