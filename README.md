@@ -150,5 +150,6 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
 - The synchronized reset reaches every flop of the engine on one net, so the large build's reset timing depends on the buffering of placement. A reset register stage per channel engine would cut that fanout and has not been added.
+- The last `bash .ci/run` took 54 minutes against its 30-minute target on 8 cores, with layouts, synthesis runs and a netlist simulation on the same machine. It has not been timed on an idle machine since the test list grew.
 - Coverage is measured on the small build only.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
