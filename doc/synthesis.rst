@@ -276,14 +276,26 @@ The march test builds the top-level testbench on the netlist instead of the
 RTL. Icarus cannot build that testbench, which uses unpacked structures,
 ``inside`` and DPI. Verilator 5.052 accepts the cell models, including the
 UDP tables of the flops, and ignores their specify blocks. Verilator has two
-states, so X is checked by the Icarus test alone. The testbench reads
-``u_disp.o_ch_adv_en``, ``u_disp.i_ch_room`` and
-``g_chan[ch].u_chan.u_sched.o_reread_issued`` inside the engine. The netlist
-keeps the dispatcher and the schedulers as modules with these ports, but
-names each channel engine with an escaped identifier
-(``\g_chan[0].u_chan``). ``dv/gls/probes.py`` therefore writes a copy of the
-netlist with generate blocks of the RTL names that carry the scheduler
-outputs, and it fails when one of these instances or ports is missing.
+states, so X is checked by the Icarus test alone.
+
+The whole netlist needed 6.8 GB in Verilator, so the march test verilates
+the channel engine once and shares it among its four instances.
+``dv/gls/probes.py`` splits the netlist into the channel engine, renamed
+``aq_chan``, and the rest of ``aq_top``. Verilator builds the channel engine
+alone into a library (``--lib-create``, without ``--timing``) and then the
+testbench around the top, with the library's wrapper standing for each
+channel engine. Verilator's own ``--hierarchical`` mode cannot be used,
+because it verilates the block with every file of the testbench, and it
+refuses to build a library with ``--timing`` once any of them holds a
+delay.
+
+The testbench reads ``u_disp.o_ch_adv_en``, ``u_disp.i_ch_room`` and
+``g_chan[ch].u_chan.u_sched.o_reread_issued`` inside the engine. Nothing
+outside the library can reach into it, so ``probes.py`` adds a port
+(``o_probe_reread_issued``) to the channel engine that carries the
+scheduler's re-read pulse, and it adds generate blocks of the RTL names to
+the top that carry the four ports. It fails when one of these instances or
+ports is missing, or when the channel engines are not one module.
 
 Running layout
 --------------
@@ -726,9 +738,8 @@ input of a finished unit layout has positive hold slack at BC.
 Netlist simulation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These results come from ``make gls`` on a netlist of the small build that
-was synthesized before the one in the table above, from the RTL before its
-last changes. They were not repeated on the new netlist.
+These results come from ``make gls`` on the netlist of the small build
+synthesized from commit 8a511af.
 
 .. list-table::
    :header-rows: 1
@@ -739,21 +750,19 @@ last changes. They were not repeated on the new netlist.
      - Notes
    * - Reset
      - passed
-     - 687 s (Icarus build 83 s)
+     - Icarus
      - 9 of the 10 control outputs unknown before the first clock, 50,120
        samples without X or Z, 384 fuse requests and 1,924 chain shifts
        after reset
    * - ``march_all``
-     - not run
-     - 
-     - The Verilator build was stopped by the kernel for lack of memory
+     - passed
+     - 1,734 s of simulation, 44 minutes in all
+     - Verilator, channel engine library built in 623 s and the testbench
+       in 287 s, 2.6 GB peak memory, checked by the same scoreboard as the
+       RTL test
 
 The 384 fuse requests are one per fuse word of the small build (4
-channels, 8 banks and 12 spares). The Icarus run needs about 1.5 GB. The
-Verilator build of the netlist needs 6.8 GB during verilation with the
-dataflow optimizer off (7.4 GB with it). Two builds were stopped by the
-kernel for lack of memory while layouts ran on the same machine, so you
-should start it when enough memory is free.
+channels, 8 banks and 12 spares). The Icarus run needs about 1.5 GB.
 
 Layout results
 --------------

@@ -112,6 +112,7 @@ Figures measured in this repository, with the command that measured each. Rows t
 | whole engine, large build, before placement, commit 8a511af | 480 MHz, about 300 ps of register to register slack aimed at | 2,214,980 cells; setup WNS at WC -1,211 ps on all paths (missed, on the paths from the reset synchronizer, whose net is not buffered before placement), +448 ps on data paths, +491 ps register to register; hold WNS -2 ps at BC before hold buffering | `make synth` |
 | reset paths of the large build with a modelled reset tree, report only, commit 8a511af | 480 MHz | reset to outputs +577 ps, to flops +1,051 ps; setup WNS on all paths +448 ps. The model has no wire and stands in for the buffering of placement, and the figure above remains the measured one | `AQ_BUILD=large bash syn/run.sh reset-tree` after `make synth` |
 | layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | 17 unit layouts pass every check and 8 units have none (table in `doc/synthesis.rst`, Layout results). Large build: sequencer, data generator with operation FIFO, comparator, register access, program checker, dispatcher, program store, allocator. Small build: sequencer, data generator with operation FIFO, scheduler, comparator, register access, program store, program checker, dispatcher, repair unit. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +4.2 ps (small repair unit, on a macro input) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
+| netlist simulation, small build, synthesized `aq_top` of 8a511af with the ASAP7 cell models | reset from X leaves every control output known, one march test passes | reset: 50,120 samples without X or Z in Icarus; `march_all` passed in Verilator against the RTL test's scoreboard (1,734 s of simulation, 2.6 GB) | `make gls` |
 
 Operation counts of the top-level `algo_*` tests (column commands counted by the array model):
 
