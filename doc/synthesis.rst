@@ -402,9 +402,8 @@ Measured results
 
 The figures below were measured on the whole ``aq_top`` with every channel
 engine, after synthesis and before placement, with an ideal clock and
-without wire parasitics. The small build took the RTL and flow settings of
-commit f41cd8f and the large build those of commit 8a511af, which differ in
-the analyzer front end and the register file. Setup slack is given for all paths, for the data-only view and for
+without wire parasitics. Both runs took the RTL and flow settings of commit
+f41cd8f. Setup slack is given for all paths, for the data-only view and for
 its register to register paths.
 
 .. list-table::
@@ -430,29 +429,29 @@ its register to register paths.
      - -2
    * - large
      - ``make synth``
-     - 2,214,980
+     - 2,217,006
      - 548
-     - 486,345
-     - -1,211
-     - 448
-     - 491
+     - 485,652
+     - -1,081
+     - 326
+     - 326
      - -2
 
 Every data path clears the 15 % of the period (312 ps) aimed at before
 placement in both builds, and the setup TNS of the data-only view is zero.
-The large build misses setup on all paths by 1,211 ps (TNS -30,502,136 ps),
+The large build misses setup on all paths by 1,081 ps (TNS -14,281,201 ps),
 on the paths from the reset synchronizer that are described below. The
 internal view gives the register to register figure in both builds. The log
 of each run lists one ABC run per kept module and none for a second channel
 engine, so the channel engine was mapped once in each build. The check pass
 of both runs reports no problem, and neither netlist contains a latch.
 
-The machine was shared with other jobs during both runs. Synthesis took 12
-minutes for the small build and 17 minutes for the large one, and Yosys
+The machine was shared with other jobs during both runs. Synthesis took 13
+minutes for the small build and 19 minutes for the large one, and Yosys
 stayed under 1 GB. The last step of the flow's ``synth`` target loads the
 netlist into OpenROAD, which took 1.3 GB for the small build and 5.2 GB for
-the large one. The timing took another 3 minutes for the small build and
-15 minutes for the large one.
+the large one. The timing took another 5 minutes for the small build and
+14 minutes for the large one.
 
 Cells per unit
 ~~~~~~~~~~~~~~
@@ -476,8 +475,8 @@ own logic.
      - Small area (um2)
    * - Sequencer
      - ``g_chan[*].u_chan.u_seq``
-     - 168,176
-     - 22,857
+     - 167,872
+     - 22,849
      - 41,408
      - 5,666
    * - Address generator
@@ -500,8 +499,8 @@ own logic.
      - 2,483
    * - Scheduler
      - ``g_chan[*].u_chan.u_sched``
-     - 357,024
-     - 43,800
+     - 358,416
+     - 43,914
      - 63,388
      - 7,923
    * - Comparator
@@ -518,8 +517,8 @@ own logic.
      - 23,112
    * - Analyzer front end
      - ``g_chan[*].u_chan.u_ra.u_front``
-     - 542,192
-     - 137,811
+     - 543,488
+     - 137,080
      - 101,960
      - 29,680
    * - Analyzer input FIFO
@@ -536,20 +535,20 @@ own logic.
      - 3,812
    * - Analyzer, other logic
      - ``g_chan[*].u_chan.u_ra``
-     - 205,008
-     - 20,409
+     - 204,400
+     - 20,319
      - 28,264
      - 3,073
    * - Channel engines
      - ``g_chan[*].u_chan``
-     - 2,155,424
-     - 473,543
+     - 2,157,200
+     - 472,827
      - 425,160
      - 94,653
    * - Register access (APB, registers, TAP)
      - ``u_access``
-     - 9,689
-     - 1,151
+     - 9,811
+     - 1,164
      - 6,713
      - 902
    * - Program store
@@ -560,8 +559,8 @@ own logic.
      - 2,752
    * - Program checker
      - ``u_prog_check``
-     - 13,021
-     - 1,587
+     - 13,149
+     - 1,596
      - 13,034
      - 1,598
    * - Dispatcher
@@ -584,46 +583,37 @@ own logic.
      - 43
    * - Whole engine
      - ``aq_top``
-     - 2,214,980
-     - 486,345
+     - 2,217,006
+     - 485,652
      - 457,750
      - 104,262
 
-A channel engine holds 134,714 cells and 34 macros in the large build and
+A channel engine holds 134,825 cells and 34 macros in the large build and
 106,290 cells and 25 macros in the small one. The rest of the top holds 4
 macros in either build.
 
 Worst paths
 ~~~~~~~~~~~
 
-In the large build the worst register to register path (491 ps) runs in the
-program checker. It starts at the column selection of the sweep check
-(``u_prog_check/u_sweep/col5_r``), finds the sweep empty, stops the bound
-unit (``product_stop``) and ends at the program bound
-(``u_prog_check/o_bound``). The analyzer front end of every channel follows
-with 526 ps. Its path starts at the pending mask
-(``u_ra/u_front/pending_r[62]``), ripples through a chain of 20 AO21 gates
-of about 600 ps, passes the sparse-line store (``u_store``) and ends at the
-must-repair rows (``u_ra/u_front/o_must_row``). The 300 worst register to
-register endpoints all lie in these two units. The worst data paths start
-at inputs. They run from ``i_fuse_rdata[19]`` to the error flops of the
-repair interface (``u_repair/err_bank_r``, 448 ps), from ``i_fuse_ack`` to
-its fuse words (``u_repair/fuse_words_r``, 459 ps) and from ``i_col_ready``
-to the output register of the comparator's request FIFO
-(``u_cmp/u_request/o_data``, 512 ps).
+In the large build the 300 worst endpoints of the data-only view all lie in
+the analyzer front end of a channel, between 326 and 355 ps, and the same
+holds for the register to register view. The worst path (326 ps) starts at
+the column match of the must-repair probe (``u_ra/u_front/o_probe_col_eq``),
+forms the sparse count of the next cycle, compares it with the bound and
+ends at the registered bound check (``u_ra/u_front/over_bound_r``). The
+other endpoints are the sparse counts (``u_ra/u_front/o_sparse``), which
+take the same adder. The path clears the 312 ps aimed at by 14 ps. No path
+of another unit is among the 300 reported.
 
-In the small build the worst register to register path, which is also the
-worst data path, lies in the analyzer front end of every channel and has
-422 ps. It starts at the column match of the must-repair probe
-(``u_ra/u_front/o_probe_col_eq``), forms the sparse count of the next cycle,
-compares it with the bound and ends at the registered bound check
-(``u_ra/u_front/over_bound_r``). The front end holds 176 of the 300 worst
-register to register endpoints. The program checker follows with 450 ps on
-a path like the one above, from the window of the sweep check
-(``u_prog_check/u_sweep/window_r``) to the program bound. Then come the
-sequencer with 511 ps, from the read pointer of its fetch queue
-(``u_seq/u_fetch.u_queue/rd_ptr_r``) to its changed-class flops
-(``u_seq/changed_r``), the scheduler's hold table
+In the small build the same front end path is the worst register to
+register path and the worst data path, with 422 ps, and the front end holds
+176 of the 300 worst register to register endpoints. The program checker
+follows with 450 ps. Its path starts at the window of the sweep check
+(``u_prog_check/u_sweep/window_r``), finds the sweep empty, stops the bound
+unit (``product_stop``) and ends at the program bound
+(``u_prog_check/o_bound``). Then come the sequencer with 511 ps, from the
+read pointer of its fetch queue (``u_seq/u_fetch.u_queue/rd_ptr_r``) to its
+changed-class flops (``u_seq/changed_r``), the scheduler's hold table
 (``u_sched/u_hold/count_r``, 547 ps from the partner output of the window)
 and the bound unit (566 ps). The worst input paths run from ``i_fuse_ack``
 into the repair interface (484 ps) and from ``i_col_ready`` to the
@@ -636,11 +626,11 @@ The last stage of the reset synchronizer (``u_rst_sync.g_sync.stage_r[1]``)
 drives the reset port of every module on one net, which is not buffered
 before placement. Synthesis buffers the reset inside a module, but the net
 across the hierarchy is left to placement. In the large build the flop
-therefore drives 1,755 pins and has a clock-to-output delay of 1,625 ps at
+therefore drives 1,643 pins and has a clock-to-output delay of 1,525 ps at
 WC, against 402 ps for 340 pins in the small build. The worst paths end at
-``o_fuse_req`` (-1,211 ps), ``o_rep_update`` (-1,164 ps) and
-``o_rep_shift`` (-1,111 ps), which the repair interface gates with the
-reset, and at flops of the address generator in every channel (-714 ps,
+``o_fuse_req`` (-1,081 ps), ``o_rep_update`` (-1,035 ps) and
+``o_rep_shift`` (-982 ps), which the repair interface gates with the
+reset, and at flops of the address generator in every channel (-584 ps,
 ``u_agen/u_walk/held_r``). In the small build the same paths have 366 ps
 to the outputs.
 
@@ -658,9 +648,9 @@ tree has more levels than a flat tree of placement would need. It has no
 wire. ``syn/reset_paths.tcl`` then reports the paths from the synchronizer at
 WC in both netlists, into ``reset_paths_synthesized.txt`` and
 ``reset_paths_tree.txt``. The copy serves this report alone. Its figures
-below do not replace those of the table above. The small build was modelled
-on the netlist of commit 8a511af, before the last change of the analyzer
-front end and the register file.
+below do not replace those of the table above. The rows of commit 8a511af
+were taken before the last change of the analyzer front end and the register
+file.
 
 .. list-table::
    :header-rows: 1
@@ -684,11 +674,11 @@ front end and the register file.
      - 583
      - 949
    * - large
-     - 8a511af
+     - f41cd8f
      - synthesized
-     - -1,211
-     - -1,211
-     - -714
+     - -1,081
+     - -1,081
+     - -584
    * - large
      - 8a511af
      - modelled reset tree
@@ -696,8 +686,8 @@ front end and the register file.
      - 577
      - 1,051
 
-With the modelled tree the reset reaches the first gate of these paths 330
-to 435 ps after the clock edge in the large build, every reset path passes,
+With the modelled tree of commit 8a511af the reset reaches the first gate
+of these paths 330 to 435 ps after the clock edge in the large build, every reset path passes,
 and the worst path of the whole engine is again the worst data path. The failure is therefore the missing
 buffering and not the logic, which is short behind the reset. The three
 outputs take one AND gate after it. The worst flop path is the longest use
@@ -715,8 +705,8 @@ Hold before buffering
 
 Every endpoint with negative hold slack at BC is an address or data pin of
 a macro driven straight from a flop (clock-to-output 48 ps against a macro
-hold time of 50 ps). There are 13,180 such endpoints in the large build and
-2,843 in the small one, with a hold TNS of -11,508 ps and -2,482 ps. No flop
+hold time of 50 ps). There are 13,196 such endpoints in the large build and
+2,843 in the small one, with a hold TNS of -11,473 ps and -2,482 ps. No flop
 endpoint has negative hold slack. These paths have well over a nanosecond of
 setup slack, so the hold repair of ``repair_timing`` after clock tree
 synthesis is expected to fix each of them with one delay cell. The whole
