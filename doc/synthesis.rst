@@ -674,22 +674,29 @@ file.
      - 583
      - 949
    * - large
-     - f41cd8f
+     - 8a511af
      - synthesized
-     - -1,081
-     - -1,081
-     - -584
+     - -1,211
+     - -1,211
+     - -714
    * - large
      - 8a511af
      - modelled reset tree
      - 448
      - 577
      - 1,051
+   * - large
+     - f41cd8f
+     - synthesized
+     - -1,081
+     - -1,081
+     - -584
 
 With the modelled tree of commit 8a511af the reset reaches the first gate
-of these paths 330 to 435 ps after the clock edge in the large build, every reset path passes,
-and the worst path of the whole engine is again the worst data path. The failure is therefore the missing
-buffering and not the logic, which is short behind the reset. The three
+of these paths 330 to 435 ps after the clock edge in the large build, every
+reset path passes, and the worst path of the whole engine is again the
+worst data path. The failure is therefore the missing buffering and not the
+logic, which is short behind the reset. The three
 outputs take one AND gate after it. The worst flop path is the longest use
 of the reset as data, because the sequencer gates its token ready
 (``o_tok_ready``) with ``rst_n`` and the handshake goes on into the address
