@@ -691,9 +691,15 @@ file.
      - -1,081
      - -1,081
      - -584
+   * - large
+     - f41cd8f
+     - modelled reset tree
+     - 326
+     - 577
+     - 1,051
 
-With the modelled tree of commit 8a511af the reset reaches the first gate
-of these paths 330 to 435 ps after the clock edge in the large build, every
+With the modelled tree the reset reaches the first gate of these paths 330
+to 435 ps after the clock edge in the large build of commit 8a511af, every
 reset path passes, and the worst path of the whole engine is again the
 worst data path. The failure is therefore the missing buffering and not the
 logic, which is short behind the reset. The three

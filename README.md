@@ -110,7 +110,7 @@ Figures measured in this repository, with the command that measured each. None h
 | formal proofs | pass | 11 of 11 proofs and the 8 matching Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
 | whole engine, small build, before placement, commit f41cd8f | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,750 cells; setup WNS at WC +366 ps on all paths, +422 ps on data paths and on register to register paths; hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit f41cd8f | 480 MHz, about 300 ps of register to register slack aimed at | 2,217,006 cells; setup WNS at WC -1,081 ps on all paths (missed, on the paths from the reset synchronizer, whose net is not buffered before placement), +326 ps on data paths and register to register; hold WNS -2 ps at BC before hold buffering | `make synth` |
-| reset paths of the large build with a modelled reset tree, report only, commit 8a511af | 480 MHz | reset to outputs +577 ps, to flops +1,051 ps; setup WNS on all paths +448 ps. The model has no wire and stands in for the buffering of placement, and the figure above remains the measured one | `AQ_BUILD=large bash syn/run.sh reset-tree` after `make synth` |
+| reset paths of the large build with a modelled reset tree, report only, commit f41cd8f | 480 MHz | reset to outputs +577 ps, to flops +1,051 ps; setup WNS on all paths +326 ps, the worst data path. The model has no wire and stands in for the buffering of placement, and the figure above remains the measured one | `AQ_BUILD=large bash syn/run.sh reset-tree` after `make synth` |
 | layout | every net routed, no DRC, no negative slack | not run | `make pnr` |
 
 Operation counts of the top-level `algo_*` tests (column commands counted by the array model):
@@ -131,7 +131,7 @@ Operation counts of the top-level `algo_*` tests (column commands counted by the
 
 Each line is a missed target, a test that is not written or fails, or a feature not yet built, with its reason.
 
-- The large build misses setup before placement by 1,081 ps at WC, on the paths from the reset synchronizer to `o_fuse_req`, `o_rep_update`, `o_rep_shift` and the flops of every channel. The synchronized reset drives every module on one net, which is left unbuffered until placement, so its flop drives 1,643 pins with a delay of 1,525 ps. With the net buffered by a modelled tree in a report-only timing run (on commit 8a511af), these paths had +577 ps or more, but the whole engine has not been placed, so no measured figure shows them closed.
+- The large build misses setup before placement by 1,081 ps at WC, on the paths from the reset synchronizer to `o_fuse_req`, `o_rep_update`, `o_rep_shift` and the flops of every channel. The synchronized reset drives every module on one net, which is left unbuffered until placement, so its flop drives 1,643 pins with a delay of 1,525 ps. With the net buffered by a modelled tree in a report-only timing run, these paths have +577 ps or more, but the whole engine has not been placed, so no measured figure shows them closed.
 - The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
 - Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,196 pins in the large build and 2,843 in the small one). No flop endpoint violates. The hold repair after clock tree synthesis is expected to add one delay cell each, but no run of the whole engine has reached it.
 - The detection figures of both builds were measured on the RTL before this release's address-generator output stage (the conjugate row computed one stage later) and the discarded-read counter were merged, and were not rerun. The address generator's bench and the top-level tests show the same tokens and cycles, and the counter changes no compare result.
