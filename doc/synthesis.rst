@@ -742,7 +742,7 @@ Netlist simulation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These results come from ``make gls`` on the netlist of the small build
-synthesized from commit 8a511af.
+synthesized from commit 8a511af, not the newer netlist of the table above.
 
 .. list-table::
    :header-rows: 1
