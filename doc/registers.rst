@@ -156,6 +156,12 @@ Global block
      - RO
      - no
      - [31:0] global failing-bit count bits [63:32] (0)
+   * - 0x0054
+     - VERSION
+     - RO
+     - no
+     - [7:0] minor release number, [15:8] major release number (1.0 reads
+       0x0000_0100)
 
 Control
 ^^^^^^^

@@ -34,6 +34,7 @@
 #define AQ_REG_BOUND_HI 0x0048u
 #define AQ_REG_GFAIL_LO 0x004Cu
 #define AQ_REG_GFAIL_HI 0x0050u
+#define AQ_REG_VERSION 0x0054u
 
 /* Configuration block, locked while busy */
 #define AQ_REG_MODE 0x0080u
@@ -105,6 +106,10 @@
 #define AQ_ID_CHANNELS(v) (((v) >> 8) & 0xFFu)
 #define AQ_ID_DATA_BITS(v) (((v) >> 16) & 0xFFu)
 #define AQ_ID_BANKS(v) (((v) >> 24) & 0xFFu)
+
+/* VERSION fields */
+#define AQ_VERSION_MINOR(v) ((v) & 0xFFu)
+#define AQ_VERSION_MAJOR(v) (((v) >> 8) & 0xFFu)
 
 /* CTRL bits */
 #define AQ_CTRL_START (1u << 0)

@@ -108,6 +108,8 @@ task automatic test_id_reset();
     reg_read(REG_ID, value);
   join
   expect_equal(value, {8'(BANKS), 8'(DATA_W), 8'(CHANNELS), BUILD_CODE}, "ID register");
+  reg_read(REG_VERSION, value);
+  expect_equal(value, 32'h0000_0100, "VERSION register");
   reg_read(REG_TIMING0, value);
   expect_equal(value, 32'h0204_0202, "TIMING0 reset value");
   reg_read(REG_READ, value);
@@ -119,6 +121,7 @@ task automatic test_id_reset();
                "CHAN_ENABLE reset value");
   reg_read(16'h0002, value, 1);
   reg_write(REG_ID, 32'h0, 1);
+  reg_write(REG_VERSION, 32'h0, 1);
 
   note("IDCODE after TRST and after the TMS reset");
   jtag.reset_trst();

@@ -285,6 +285,10 @@ module aq_regs
           local_rdata = gfail_hi;
           local_ro = 1'b1;
         end
+        REG_VERSION[7:0]: begin
+          local_rdata = {16'h0, VERSION_MAJOR, VERSION_MINOR};
+          local_ro = 1'b1;
+        end
         default: local_hit = 1'b0;
       endcase
     end else if (is_cfg) begin

@@ -15,6 +15,10 @@ package aq_pkg;
   localparam logic [7:0] BUILD_CODE = 8'h00;
 `endif
 
+  // Release
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
+
   // Array geometry
   localparam int unsigned ROW_W = 17;
   localparam int unsigned COL_W = 6;
@@ -585,6 +589,7 @@ package aq_pkg;
   localparam logic [REG_AW-1:0] REG_BOUND_HI = 16'h0048;
   localparam logic [REG_AW-1:0] REG_GFAIL_LO = 16'h004C;
   localparam logic [REG_AW-1:0] REG_GFAIL_HI = 16'h0050;
+  localparam logic [REG_AW-1:0] REG_VERSION = 16'h0054;
   localparam logic [REG_AW-1:0] REG_MODE = 16'h0080;
   localparam logic [REG_AW-1:0] REG_CHAN_ENABLE = 16'h0084;
   localparam logic [REG_AW-1:0] REG_GEOMETRY = 16'h0088;

@@ -61,6 +61,7 @@ module aq_top
 );
 
   logic core_rst_n;
+  logic [CHANNELS-1:0] chan_rst_n;
 
   // Register file and control
   cfg_t cfg;
@@ -132,11 +133,12 @@ module aq_top
 
   // Synchronize the engine reset
   aq_reset_sync #(
-      .ASYNC_ASSERT(1'b0)
+      .ASYNC_ASSERT(1'b0),
+      .COPIES      (CHANNELS + 1)
   ) u_rst_sync (
       .clk(clk),
       .i_rst_n(rst_n),
-      .o_rst_n(core_rst_n)
+      .o_rst_n({chan_rst_n, core_rst_n})
   );
 
   aq_access #(
@@ -259,7 +261,7 @@ module aq_top
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_chan
     aq_chan u_chan (
         .clk(clk),
-        .rst_n(core_rst_n),
+        .rst_n(chan_rst_n[ch]),
         .i_cfg(cfg),
         .i_enabled(cfg.chan_enable[ch]),
         .i_bound(bound),

@@ -507,6 +507,7 @@ module tb_access;
     logic [31:0] value;
     $display("test: reset values");
     apb_expect(REG_ID, {8'(BANKS), 8'(DATA_W), 8'(CHANNELS), BUILD_CODE});
+    apb_expect(REG_VERSION, 32'h0000_0100);
     apb_expect(REG_STATUS, 0);
     apb_expect(REG_ERROR, 0);
     apb_expect(REG_IRQ_ENABLE, 0);
@@ -539,7 +540,7 @@ module tb_access;
     logic [15:0] addrs[11];
     $display("test: unmapped, misaligned and read-only accesses");
     addrs = '{
-        16'h0054,
+        16'h0058,
         16'h007C,
         16'h00C0,
         16'h00FC,
@@ -561,6 +562,7 @@ module tb_access;
       check($sformatf("unmapped write 0x%04x errors", a), err);
     end
     apb_write(REG_ID, 32'h1, 1'b1);
+    apb_write(REG_VERSION, 32'h1, 1'b1);
     apb_write(REG_STATUS, 32'h1, 1'b1);
     apb_write(REG_BOUND_LO, 32'h1, 1'b1);
     apb_write(REG_PROG_RDATA0, 32'h1, 1'b1);
