@@ -2,14 +2,14 @@ Design of the engine
 ====================
 
 Aquileia-MBIST is built from one shared part and one channel engine per
-channel. The shared part holds the test access port, the APB4 slave, the
+channel. The shared part contains the test access port, the APB4 slave, the
 register file, the program store and checker, the channel dispatcher and the
-repair and fuse interface. Each channel engine holds the microcode
+repair and fuse interface. Each channel engine contains the microcode
 sequencer, the topological address generator, the data background generator,
 the operation FIFO, the command scheduler, the response comparator, the fail
-logger and the redundancy analyzer. All types and build parameters come from
-``aq_pkg``. The two builds differ only in that package, selected by the
-``AQ_BUILD_SMALL`` define in the build's file list.
+logger and the redundancy analyzer. Types and build parameters come from
+``aq_pkg``. The two builds differ only in that package, which is selected by
+the ``AQ_BUILD_SMALL`` define in the file list of the build.
 
 .. code-block:: text
 
@@ -31,25 +31,26 @@ logger and the redundancy analyzer. All types and build parameters come from
 Operation path
 --------------
 
-Inside a channel every stage passes a valid/ready stream, and a transfer
+Inside a channel the stages pass valid/ready streams, and a transfer
 takes place in a cycle in which both valid and ready are high. The
 sequencer loads an element (header and extension words) into its operation
 buffer and hands the sweep descriptor (``sweep_t``) to the address
 generator. The address generator returns one address token
 (``addr_tok_t``) per cycle, and the sequencer turns each token into the
-element's operations, one operation (``gen_op_t``) per cycle, with repeats
-expanded. The data generator adds the write or expected data and pushes a
-``chan_op_t`` into the 16-entry operation FIFO in front of the scheduler.
-The sequencer also emits a pause (``OPK_PAUSE``) and, once, the end marker
-(``OPK_END``) into the same stream, so the scheduler sees them in program
+operations of the element, one operation (``gen_op_t``) per cycle, with
+repeats expanded. The data generator adds the write or expected data and
+pushes a ``chan_op_t`` into the 16-entry operation FIFO in front of the
+scheduler. Pauses (``OPK_PAUSE``) and the end marker (``OPK_END``, emitted
+once) travel in the same stream, and the scheduler sees them in program
 order.
 
 Unit boundaries
 ---------------
 
-The port lists below are the contract between units. Names follow the house
-style (``i_``/``o_`` prefixes, ``clk`` and synchronous active-low ``rst_n``).
-A unit may add ports only by changing this section first.
+The port lists below are the contract between units. Inputs carry the
+``i_`` prefix and outputs ``o_``, and every unit has ``clk`` and a
+synchronous active-low ``rst_n``. If you add a port to a unit, change this
+section first.
 
 Channel units
 ~~~~~~~~~~~~~
@@ -61,7 +62,7 @@ Channel units
      input  cfg_t i_cfg,
      input  logic i_start,                 // begin at pc 0, clears all state
      input  logic i_abort,                 // stop at the next operation boundary
-     input  logic [BOUND_W-1:0] i_bound,   // checker's bound for this program
+     input  logic [BOUND_W-1:0] i_bound,   // bound from the checker
      input  logic i_adv_en,                // lockstep advance enable, 1 in independent mode
      output logic o_fetch_req,
      output logic [PC_W-1:0] o_fetch_pc,
@@ -74,7 +75,7 @@ Channel units
      input  logic i_tok_valid,
      output logic o_tok_ready,
      input  addr_tok_t i_tok,
-     output logic o_agen_flush,            // abort: drop the current sweep
+     output logic o_agen_flush,            // drop the current sweep on abort
      output logic o_op_valid,
      input  logic i_op_ready,
      output gen_op_t o_op,
@@ -110,7 +111,7 @@ Channel units
    );
 
    module aq_euler_rom (                   // constant table, combinational
-     input  logic i_rom5,                  // 0: 4-bit sequence, 1: 5-bit sequence
+     input  logic i_rom5,                  // 1 selects the 5-bit sequence
      input  logic [PAT_IDX_W-1:0] i_index,
      output logic [EULER_VEC_W-1:0] o_vector,
      output logic o_valid                  // index inside the selected table
@@ -135,7 +136,7 @@ Channel units
      input  logic i_release_valid,         // one per original read, when it is classed
      input  word_addr_t i_release_addr,
      input  logic i_drained,               // no read outstanding or being classed
-     input  logic i_stop,                  // comparator error: stop issuing
+     input  logic i_stop,                  // stop issuing after a comparator error
      output logic o_row_valid,
      input  logic i_row_ready,
      output row_cmd_e o_row_cmd,
@@ -210,7 +211,7 @@ Channel units
      input  fail_rec_t i_fail,
      output logic [ANA_LEVEL_W-1:0] o_level, // input FIFO occupancy
      input  logic i_finalize,              // pulse, once the channel has ended
-     input  logic i_complete,              // with i_finalize: done with every read compared
+     input  logic i_complete,              // with i_finalize, done with all reads compared
      output logic o_final_done,            // level, from the end of allocation to the next start
      output bank_verdict_t [BANKS-1:0] o_verdict,
      input  logic [BANK_W-1:0] i_alloc_bank,
@@ -227,7 +228,7 @@ Shared units
    module aq_prog_store (
      input  logic clk, rst_n,
      input  cfg_t i_cfg,
-     input  logic i_reg_req,               // register window: one instruction
+     input  logic i_reg_req,               // one instruction from the register window
      input  logic i_reg_write,
      input  logic [PC_W-1:0] i_reg_addr,
      input  logic [INSN_W-1:0] i_reg_wdata,
@@ -278,7 +279,7 @@ Shared units
      input  logic [CHANNELS-1:0] i_ch_ana_done,
      input  ch_state_e [CHANNELS-1:0] i_ch_state,
      input  logic [CHANNELS-1:0][POP_W-1:0] i_ch_pop,
-     output logic o_busy,                  // from i_start until every enabled channel's analysis is done
+     output logic o_busy,                  // from i_start until the analysis of each enabled channel is done
      output logic o_done,                  // pulse
      output logic [CNT_W-1:0] o_gfail
    );
@@ -288,7 +289,8 @@ Program checker units
 
 ``aq_prog_check`` fetches the program, decodes each word, keeps the
 element being checked and decides the error code and pc. The rest of the
-work is placed in its own submodules, each with its own assertions:
+work is placed in the submodules below, and each of them carries the
+assertions on its state.
 
 .. list-table::
    :header-rows: 1
@@ -302,8 +304,8 @@ work is placed in its own submodules, each with its own assertions:
        each conjugate type
    * - ``aq_prog_ops``
      - The format and pair checks of the operations of one element word, its
-       dummy and adjoining targets and its operation sums. One instance checks the header
-       and one the extension words
+       dummy and adjoining targets and its operation sums. One instance checks
+       the header and one the extension words
    * - ``aq_prog_branch``
      - The eight pending branches, their landing checks and the check for a
        branch left open at ``OPC_LOOP_END`` or ``OPC_END``
@@ -322,69 +324,17 @@ bound error or a comparator stop, and for ``CH_HUNG`` when the dispatcher
 isolates it. The analyzer is finalized once the comparator has settled, with
 ``i_complete`` set only for ``CH_DONE``.
 
-Every channel engine is the same module. ``aq_top`` drives its input
-``i_enabled`` from the channel's bit of ``chan_enable``, and the engine
-registers it with the rest of the configuration. A channel outside the mask
-reports ``CH_DISABLED`` whenever it is not running.
+All channel engines are instances of one module. ``aq_top`` drives the
+input ``i_enabled`` of each from the bit of that channel in
+``chan_enable``, and the engine registers it with the rest of the
+configuration. A channel outside the mask reports ``CH_DISABLED`` whenever
+it is not running.
 
-The engine also keeps the tag generation of the channel, a 4-bit count of its
-``i_start`` pulses that reset clears, and drives the scheduler's
-``i_tag_gen`` with it. The scheduler places it in bits 10 to 7 of every tag.
-The comparator keeps a count of its own in the same way and checks every
-return against it.
-
-Channel engine bench
-~~~~~~~~~~~~~~~~~~~~
-
-The bench (``dv/unit/chan/run.sh``) builds ``aq_chan`` with all of its units
-in both builds. It runs a March C- program over two banks of 8 rows and 4
-column words from its own program store, which is 320 operations and 647
-steps without re-reads. Its array model keeps the written words, places a
-stuck-at bit in a share of them, and returns every RD in issue order after the
-latency with its whole tag. It can also drop a read and every read after it.
-The bench watches the port and the record inputs of the analyzer and the
-logger, and at the end of each test it reads the logger's status, steps,
-failing-word and spurious counters.
-
-In every test the analyzer must be finalized exactly once, in a cycle in
-which the channel is not running, no read is left at the array and the last
-return is more than two cycles old. No record may reach the analyzer or the
-logger from the cycle of the finalization on.
-
-.. list-table:: Channel engine bench
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Checks
-   * - Normal end, R = 3, and R = 0 with backpressure
-     - ``CH_DONE``. Every RD has returned when the channel leaves
-       ``CH_RUNNING``. There are R + 1 failing returns per record, and every
-       stuck-at word is classed stable. The last row command is a PREA, and
-       the logger shows 647 + R x records steps.
-   * - Bound error with reads outstanding (bound 300 with R = 3, bound 450
-       with R = 0 and backpressure)
-     - ``CH_ERROR`` with ``CERR_BOUND``. Reads are at the array when the
-       sequencer raises the bound error. Every RD has returned and every
-       failing word has had its re-reads before the channel leaves
-       ``CH_RUNNING``, the closing PREA follows, and no command comes after
-       it. The step count lies above the bound and at most 4 plus the
-       re-reads above it.
-   * - Read timeout with late returns
-     - ``CH_ERROR`` with ``CERR_READ_TIMEOUT`` after a dropped read. The
-       finalization comes only after ``rd_timeout`` + 1 cycles without a RD
-       or a return.
-   * - Return of the previous test
-     - The read dropped in the test before comes back in the middle of a
-       normal test. The test ends in ``CH_DONE`` with one spurious return.
-   * - Isolation with words in classing, R = 15
-     - ``CH_HUNG``. Every RD of the test has returned before the
-       finalization, and the word that waits for its re-reads is logged
-       unclassed after the isolation.
-   * - Normal end after an isolation
-     - The test starts with banks left open and must end as a normal end.
-
-All 8 tests pass in each build.
+The engine also keeps the tag generation of the channel, a 4-bit count of
+its ``i_start`` pulses that reset clears, and drives ``i_tag_gen`` of the
+scheduler with it. The scheduler places the generation in bits 10 to 7 of
+each 11-bit tag, above the 7-bit issue number. The comparator keeps a
+second count in the same way and checks each return against it.
 
 Note that a return that comes later than ``rd_timeout`` after its RD can
 reach the comparator after the finalization, because the settle rule relies
@@ -396,8 +346,8 @@ Submodules
 
 A unit past about 600 lines of logic is split into submodules, one module
 per file. Their ports are internal to the unit and are not part of the
-contract above. The register file, the repair interface and the analyzer
-front end and the comparator contain these submodules.
+contract above. The register file, the repair interface, the analyzer front
+end and the comparator are split in this way.
 
 .. list-table::
    :header-rows: 1
@@ -414,12 +364,13 @@ front end and the comparator contain these submodules.
      - Configuration registers
    * - ``aq_repair``
      - ``aq_repair_fuse``
-     - Fuse sequencer: the fuse load after reset, programming and read-back
-       of the fuse words, the fuse handshake and its time-out
+     - Fuse sequencer, which performs the fuse load after reset, the
+       programming and read-back of the fuse words, the fuse handshake and
+       its time-out
    * - ``aq_repair``
      - ``aq_repair_chain``
-     - Chain shifter: loads one record of every channel, shifts it out and
-       compares the read-back pass
+     - Chain shifter, which loads one record of each channel, shifts it out
+       and compares the read-back pass
    * - ``aq_repair``
      - ``aq_repair_merge``
      - Merge of one allocation entry into a line of records
@@ -455,10 +406,9 @@ Command scheduler
 
 ``aq_sched`` holds the lane registers, the tag counter, the pair state, the
 tRFC timer, the start gap and the bank state, and it wires the submodules
-below. Its types
-and the window size come from ``aq_sched_pkg``. The timing and bank-state
-assertions of the whole scheduler stay in ``aq_sched``, and each submodule
-carries the assertions on its own state.
+below. Its types and the window size come from ``aq_sched_pkg``. The timing
+and bank-state assertions of the whole scheduler stay in ``aq_sched``, and
+each submodule carries the assertions on its state.
 
 .. list-table:: Submodules of ``aq_sched``
    :header-rows: 1
@@ -467,7 +417,7 @@ carries the assertions on its own state.
    * - Module
      - Contents
    * - ``aq_sched_window``
-     - The eight-entry look-ahead window, the row hit of every entry and the
+     - The eight-entry look-ahead window, the row hit of each entry and the
        scan for the first entry whose row is not open
    * - ``aq_sched_col``
      - The column decision: pair partner, re-read or head, with its timing,
