@@ -3,14 +3,14 @@ Verification
 
 The engine is verified at the top level by a module-based SystemVerilog
 testbench (``aq_tb``) that instantiates ``aq_top`` and drives it only through
-its ports. Every expected value comes from the testbench's own models, which
-are written from this specification and never from the RTL. Where a model and
-the RTL disagree, the specification decides which one is fixed.
+its ports. The expected values come from models in the testbench, which are
+written from the specification and not from the RTL. Where a model and the RTL
+disagree, the specification decides which one is fixed.
 
 Testbench
 ---------
 
-The testbench contains the following parts. They live in ``dv/tb``.
+The parts of the testbench are kept in ``dv/tb``.
 
 .. list-table::
    :header-rows: 1
@@ -29,8 +29,8 @@ The testbench contains the following parts. They live in ``dv/tb``.
    * - Array model
      - ``aq_array_model.sv``
      - One per channel. Sparse storage, the physical layout of the Array
-       topology section, timing checks, tagged read returns with parity,
-       backpressure and fault injection
+       topology and address generation section, timing checks, tagged read
+       returns with parity, backpressure and fault injection
    * - Fault classes
      - ``aq_fault_pkg.sv``
      - Fault descriptors at physical positions and a seeded generator
@@ -43,116 +43,130 @@ The testbench contains the following parts. They live in ``dv/tb``.
      - Algorithms written as programs from the fields of ``aq_pkg``
    * - Scoreboard
      - ``aq_scoreboard.sv``
-     - One per channel. Checks every column command against the reference
-       stream and predicts every record and counter from what the array
-       model returned
+     - One per channel. Checks each column command against the reference
+       stream and predicts the records and counters from what the array model
+       returned
    * - Chain and fuse models
      - ``aq_chain_model.sv``, ``aq_fuse_model.sv``
-     - Soft-repair chain and fuse macro as described in the Repair and fuse
-       interface section
+     - Soft-repair chain and fuse macro of the Repair and fuse interface
+       section
 
 Array model
 ~~~~~~~~~~~
 
 The model keeps the written words in an associative array keyed by bank,
-logical row and column word. A cell is addressed by bank, physical row,
-physical column and data bit (the mat), through the scrambles of the Array
-topology section, so you inject a fault at a physical position and its
-neighbors are the cells around it in the same mat. The true and complement
-map sets the discharged value of a cell. Every ACT rewrites its whole word
-line, which counts as a dummy read of every cell on it, restores the charge
-of leaky cells and senses the cells with a resistive open.
+logical row and column word. A cell is addressed through the scrambles of
+the Array topology and address generation section, by bank, physical row,
+physical column and data bit (the mat). You therefore inject a fault at a
+physical position, and its neighbors are the cells around it in the same
+mat. The true/complement map sets the discharged value of a cell. An ACT
+rewrites its whole word line. This counts as a dummy read of the cells on
+the line, restores the charge of leaky cells and senses the cells that have
+a resistive open.
 
-Every handshake is checked against these rules of the Array port section:
-tRCD, tRAS, tRP, tWR and tRFC distances, ACT only to a precharged bank,
-column commands only to an open bank, REF only with every bank precharged,
-the lane rules for the same cycle, the RD tag sequence, the refresh cadence,
-the pair contract and no command during a pause. The bank state and the
-cycle of every bank's last ACT, PRE and WR, of the last PREA and of the last
-REF are kept across tests and engine resets, because the array sees
-neither. Every distance is checked with the values of the test in which the
-later command is handshaked, so a distance from a command of an earlier test
-or from before a reset is checked like any other, and an ACT to a bank that
-the last test left open is caught. The first command after a reset, and the
-first of a test that starts with a bank open, must be a PREA. The first
-command of every test must also keep the start gap. It may be handshaked no
-earlier than the largest of the five distances of the new test after the last
-handshake on either lane, or after the last cycle of an engine reset when
-that is later. Note that after a reset the fuse load refuses START for 7,936
-cycles in the small build, longer than any start gap, so the gap is checked
-there but never decides the first command.
+The model checks each handshake against these rules of the Array port and
+command scheduler section:
+
+* the tRCD, tRAS, tRP, tWR and tRFC distances,
+* ACT only to a precharged bank, column commands only to an open bank and
+  REF only with all banks precharged,
+* the lane rules for the same cycle,
+* the RD tag sequence and the refresh cadence,
+* the pair contract,
+* no command during a pause.
+
+The array sees neither the tests nor the engine resets. The model therefore
+keeps the bank state across both, with the cycle of the last ACT, PRE and WR
+of each bank, of the last PREA and of the last REF. A distance is checked
+with the values of the test in which the later command is accepted. A
+distance from a command of an earlier test or from before a reset is thus
+checked like any other, and an ACT to a bank that the last test left open is
+caught. The first command after a reset, and the first of a test that starts
+with a bank open, must be a PREA.
+
+The first command of a test must also keep the start gap. It may be accepted
+no earlier than the largest of the five distances of the new test after the
+last handshake on either lane, or after the last cycle of an engine reset
+when that is later. Note that after a reset the fuse load refuses START for
+7,936 cycles in the small build, which is longer than any start gap. The gap
+is checked there but does not decide the first command.
 
 The RD tag sequence expects issue numbers from 0 modulo 128 in each test,
-under the test generation in bits 10 to 7. The testbench advances the
-generation by one modulo 16 at every START that reaches the channel (an
-accepted program with the channel enabled), so it is 1 in the first test
-after a reset, and it skips no test although a test without RDs shows none
-at the port. Reset clears it.
+with the test generation in bits 10 to 7. The testbench advances the
+generation by one modulo 16 at each START that reaches the channel (an
+accepted program with the channel enabled), and reset clears it. The
+generation is therefore 1 in the first test after a reset. It also counts a
+test without RDs, although such a test shows none at the port.
 
 Two REFs with no column command between them are a violation when a column
-command follows later in the same test, unless the interval held a pause or
-the channel stalled long enough to use up the room that the refresh interval
-leaves. A stall is a cycle before the refresh falls due in which the channel
-waited for the lockstep enable or presented a command without ready. Each
-stall delays the next column command by at most one cycle, because the
-sequencer emits one operation a cycle and only while the enable is high, and
-a refused command holds its lane for the cycle. The room is
-tREFI - tRFC - tRCD - 8 cycles, where the 8 cycles cover the path from the
-enable to a presented ACT. Every interval from the first REF of a test on is
-checked, and the model counts the intervals checked and those that the
-stalls excused. The testbench takes the wait from the dispatcher's
-``o_ch_adv_en`` and ``i_ch_room`` (instance ``u_disp``) in one place, the
-``g_lockstep_wait`` block of ``aq_tb``, because an operation FIFO that the
-enable leaves empty looks at the array port like a channel with nothing to
-do. A rule that fails is reported with the channel and cycle and counted,
-and every top-level test requires the count to be zero.
+command follows later in the same test. An interval is excused when it held
+a pause, or when the channel stalled long enough to use up the room that the
+refresh interval leaves. A stall is a cycle before the refresh falls due in
+which the channel waited for the lockstep enable or presented a command
+without ready. Each stall delays the next column command by at most one
+cycle, because the sequencer emits one operation a cycle and only while the
+enable is high, and a refused command holds its lane for the cycle. The room
+is tREFI - tRFC - tRCD - 8 cycles, where the 8 cycles cover the path from
+the enable to a presented ACT. The model checks each interval from the first
+REF of a test on, and it counts the intervals checked and those that stalls
+excused.
 
-The scoreboard checks the pauses against the reference stream. At the PREA
-of a pause every read must have returned and every failing word must have
-had its re-reads answered. The first command after the pause must come no
-earlier than the pause allows, and if a refresh was due before the pause
-ended, that command must be a PREA and the next row command its REF, with no
-ACT or column command between them. Each pause of a run of pauses needs its
-own PREA and its own length. A test that writes ABORT tells the scoreboard,
-and from then on a pause may end at once, so only the drain at its PREA is
-checked. The refresh timing comes from the reference model's configuration,
-and a REF in a test with a pause while that timing is missing is reported.
+The testbench takes the lockstep wait from ``o_ch_adv_en`` and
+``i_ch_room`` of the dispatcher (instance ``u_disp``), and it does so only in
+the ``g_lockstep_wait`` block of ``aq_tb``. It needs these signals because an
+operation FIFO that the enable leaves empty looks at the array port like a
+channel with nothing to do. A failing rule is reported with the channel and
+cycle and counted, and each top-level test requires the count to be zero.
 
-The refresh cadence is checked from the first command of a test, because the
-start cycle is internal. The upper bound is therefore exact and the lower
-bound is only checked between two REFs.
+The refresh cadence is checked from the first command of a test, because
+the start cycle is internal. The upper bound is therefore exact, and the
+lower bound is only checked between two REFs.
 
-Ready on either lane can be randomized with a percentage. The partner of a
-pair is always accepted in the cycle after the first unless a broken pair is
-injected. The read return path can drop a return, delay it, flip a parity
-bit, stop returning from a given read on, and send a spurious return at a
-given cycle. It can corrupt a returned tag in either field. One plus the
-issue number (bits 6 to 0) raises ``CERR_TAG`` at that return, and bit 7
-flipped makes the return stale, so it is counted as spurious and the next
-return raises ``CERR_TAG``, or the head times out when no return follows. It
-can also hold a read's return past the end of its test and deliver it in the
-next test, in the first free return cycle once a read with the same issue
-number is outstanding there. Every read can be made to fail, for the whole
-test or from a given cycle on. Either lane can be held not ready from a
-given cycle to hang the channel, and the column lane can be refused for an
-exact number of cycles counted from the first command it presents after a
-given cycle.
+The scoreboard checks pauses against the reference stream. At the PREA of a
+pause all reads must have returned, and all failing words must have had
+their re-reads answered. The first command after the pause must come no
+earlier than the pause allows. If a refresh was due before the pause ended,
+that command must be a PREA and the next row command its REF, with no ACT or
+column command between them. In a run of pauses, each pause needs a PREA and
+a length of its own. A test that writes ABORT tells the scoreboard. From then
+on a pause may end at once, and only the drain at its PREA is checked. The
+refresh timing comes from the configuration of the reference model, and a
+REF in a test with a pause while that timing is missing is reported.
+
+You can randomize ready on either lane with a percentage. The partner of a
+pair is accepted in the cycle after the first unless a broken pair is
+injected. The model can also do the following:
+
+* drop a return, delay it, flip a parity bit, stop returning from a given
+  read on, or send a spurious return at a given cycle,
+* corrupt a returned tag in either field. Adding one to the issue number
+  (bits 6 to 0) raises ``CERR_TAG`` at that return. Flipping bit 7 makes the
+  return stale. It is counted as spurious, and the next return raises
+  ``CERR_TAG``, or the head times out when no return follows,
+* hold the return of a read past the end of its test and deliver it in the
+  next test, in the first free return cycle once a read with the same issue
+  number is outstanding there,
+* make all reads fail, for the whole test or from a given cycle on,
+* hold either lane not ready from a given cycle to hang the channel,
+* refuse the column lane for a set number of cycles, counted from the first
+  command it presents after a given cycle.
 
 Fault classes
 ~~~~~~~~~~~~~
 
-A fault sits at a physical position: bank, mat (the data bit), physical row
-and physical column. The model reaches it through the scrambles, so a fault
-follows the layout of the array under test, not the logical address. Every
-value of a fault is a charge state, the logical data bit XOR the
-true/complement map, so a stuck-at 1 is a charged cell whether the cell is
-true or complement, and row twists move with the map. Each class applies the
-activation rule of the section of "Fault Models, Algorithms and Built-in
-Techniques for Testing DRAM Memory Circuits" that is named beside it in
-``aq_fault_pkg.sv``.
+A fault is placed at a physical position, given by bank, mat (the data
+bit), physical row and physical column. The model reaches it through the
+scrambles, and a fault therefore follows the layout of the array under test,
+not the logical address. The values of a fault are charge states, the
+logical data bit XOR the true/complement map. A stuck-at 1 is thus a charged
+cell whether the cell is true or complement, and row twists move with the
+map. Each class applies the activation rule of the section of "Fault Models,
+Algorithms and Built-in Techniques for Testing DRAM Memory Circuits" that is
+named beside it in ``aq_fault_pkg.sv``.
 
 The neighborhood faults take their pattern from one of two deleted
-neighborhoods, both inside the base cell's mat on the ``(pr, pc)`` grid:
+neighborhoods, both inside the mat of the base cell on the ``(pr, pc)``
+grid.
 
 .. list-table::
    :header-rows: 1
@@ -164,20 +178,20 @@ neighborhoods, both inside the base cell's mat on the ``(pr, pc)`` grid:
      - North, south, east and west of the base cell
      - Type-1 NPSF, NLTF
    * - Delta-type
-     - The other three cells of the base cell's tile (Array topology
-       section), in the order of their numbers
+     - The other three cells in the tile of the base cell (Array topology
+       and address generation section), in the order of their numbers
      - Delta-type NPSF, bit-line influence, word-line sensitive faults
 
 A neighbor outside the array drops out of the pattern.
 
 Bit lines follow the folded layout when ``folded`` is set. An ACT of word
-line ``r`` senses every cell on it and drives every bit line of the mat, the
-bit line of each cell ``(r, pc)`` to the cell's state and the other bit line
-of the pair to its complement. A write drives the two bit lines of its
-column the same way with the new state. A victim at ``(pr, pc)`` therefore
-sees the state of a cell ``(r, pc)`` when ``r[1] = pr[1]`` and its complement
-otherwise. In an open array every cell of a column drives the victim's bit
-line with its own state.
+line ``r`` senses the cells on it and drives all bit lines of the mat. The
+bit line of each cell ``(r, pc)`` goes to the state of the cell, and the
+other bit line of the pair to its complement. A write drives the two bit
+lines of its column in the same way with the new state. A victim at
+``(pr, pc)`` therefore sees the state of a cell ``(r, pc)`` when
+``r[1] = pr[1]`` and its complement otherwise. In an open array each cell of
+a column drives the bit line of the victim with its stored state.
 
 .. list-table::
    :header-rows: 1
@@ -185,7 +199,7 @@ line with its own state.
    * - Class
      - Activation in the model
    * - Stuck-at
-     - The cell holds its value on every write and read
+     - The cell holds its value on all writes and reads
    * - Transition
      - The named transition of a write does not happen
    * - Inversion, idempotent coupling
@@ -204,20 +218,20 @@ line with its own state.
        victim while the other neighbors hold the pattern
    * - Static, passive, active NLTF
      - As the three NPSF classes on the Type-1 neighborhood, with the
-       maximum-leakage patterns only: every neighbor holds the forced value
-       (static), every neighbor holds the complement of the failing
-       transition's end state (passive), every neighbor other than the
-       aggressor holds the forced value (active)
+       maximum-leakage patterns only. All neighbors hold the forced value
+       (static), all hold the complement of the end state of the failing
+       transition (passive), or all but the aggressor hold the forced value
+       (active)
    * - Bit-line influence
      - An ACT of another word line or a write on another word line that
        drives the victim's bit line to the fault's value, while the victim
        holds the complement and the Delta-type pattern holds, sets the
        victim to that value
    * - Word-line sensitive
-     - The same rule, but only for an ACT of, or a write in the victim's
-       column to, one word line: the adjoining word line ``pr ^ 1`` or the
-       word-line coupled word line (``pr + 1`` for odd ``pr``, ``pr - 1``
-       for even ``pr``)
+     - The same rule, but only for an ACT of, or a write in the column of
+       the victim to, the adjoining word line ``pr ^ 1`` or the word-line
+       coupled word line (``pr + 1`` for odd ``pr``, ``pr - 1`` for even
+       ``pr``)
    * - Dynamic read destructive, deceptive read destructive, incorrect read
      - A read that comes in the cycle after a column operation on the same
        word, with the cell in the named state, flips the cell and returns the
@@ -236,7 +250,7 @@ line with its own state.
      - A cell that goes longer than its retention time without an ACT, REF
        or write of its row drops to charge state 0
    * - Intermittent
-     - The cell is read wrong on every n-th read
+     - The cell is read wrong on each n-th read
 
 The fault generator places only faults that their definition lets fire. An
 active Delta-type fault is placed only where the tile has a cell inside the
@@ -252,13 +266,18 @@ a write as the first operation, because their pairs are all write and read.
 
 A resistive open keeps a charge level from -6 (robust 0) to +6 (robust 1).
 A write moves the level toward the written state by 6 + w, where w is the
-fault's weak level (1 or 2), so a write over a robust opposite state leaves
-a weak value of w. An ACT of the cell's word line senses the cell: the
-level is offset by the imbalance b (2 or 3) toward the last state that was
-driven on its bit line, the sign of the sum is the sensed state (a zero sum
-takes the bit line's state), the cell is restored to that state and its
-level moves 3 toward it. A column read of the cell also moves the level 3
-toward the state it returns. A weak cell that is sensed after an access with
+weak level of the fault (1 or 2). A write over a robust opposite state
+therefore leaves a weak value of w. An ACT of the word line senses the cell
+in three steps:
+
+#. The level is offset by the imbalance b (2 or 3) toward the last state
+   that was driven on the bit line of the cell.
+#. The sign of the sum is the sensed state. A zero sum takes the state of
+   the bit line.
+#. The cell is restored to that state, and its level moves 3 toward it.
+
+A column read of the cell also moves the level 3 toward the state it
+returns. A weak cell that is sensed after an access with
 the other state on its bit line therefore reads wrong, and a weak cell that
 is first sensed with the right bias becomes robust, as in charge
 accumulation.
@@ -267,28 +286,29 @@ Reference model and scoreboard
 ------------------------------
 
 The reference model runs the checker of the Program format section (error
-code, pc and bound) and expands an accepted program as the Microcode
-sequencer and Array topology sections describe: loops, pattern control,
-branches, element sweeps with their order, selection, class function,
-guards, targets, repeats and back-to-back pairs.
+code, pc and bound). It expands an accepted program as the Microcode
+sequencer and Array topology and address generation sections describe,
+with its loops, pattern control, branches, element sweeps with their order,
+selection, class function, guards, targets, repeats and back-to-back pairs.
 
-The scoreboard takes the expanded stream of its channel and checks every
+The scoreboard takes the expanded stream of its channel and checks each
 column handshake against the next operation, including the write data and
 the pair flag. A RD to a word that is waiting for its re-reads, issued after
-the word's report cycle, is taken as a re-read. The scoreboard then applies
-the comparator rules of the Fail logging section to the actual returns
-(generation, tag, age, late, parity, timeout and spurious), so it predicts
-every record with its class, and every counter, in the order the logger
-receives them. A return whose generation differs from the test's is stale.
-It is counted as spurious and never compared.
-At the end of a test the testbench compares the channel status, every
-counter, the steps, every record of the fail FIFO in order, the histograms
-and the global failing-bit count.
+the report cycle of the word, is taken as a re-read. The scoreboard applies
+the comparator rules of the Response comparator and fail logger section to
+the actual returns (generation, tag, age, late, parity, timeout and
+spurious). From them it predicts each record with its class, and each
+counter, in the order in which the logger receives them. A return whose
+generation differs from that of the test is stale. It is counted as spurious
+and not compared. At the end of a test the testbench compares the channel
+status, all counters, the steps, the records of the fail FIFO in order, the
+histograms and the global failing-bit count.
 
 Running
 -------
 
-You run the tests of both builds from the repository root:
+You run the tests of both builds, or of the small build alone, from the
+repository root:
 
 .. code-block:: text
 
@@ -296,50 +316,65 @@ You run the tests of both builds from the repository root:
    BUILDS=small dv/top/run.sh
 
 The script builds ``build/top_large`` and ``build/top_small`` side by side
-with Verilator (``--binary --timing --assert``), four C++ files at a time in
-each (``BUILD_JOBS``). Each build's tests start on seed 1 as soon as that
-build is ready, on the cores that the compilers leave, up to one test per
-core (``TOP_JOBS``), and the script prints ``N passed, N failed``. The large
-build and its tests are the longest path of a run, so they take the cores
-first and the small build compiles and runs at a lower priority (``nice
-5``). Within a build, the tests that ran longest in the last release run
-start first. Each test group (core, algorithm, fault-class, repair, array
-port and check tests) runs from a process of its own, so its tests compile
-into a file of their own. The bus models, the register and check tasks of ``aq_tb`` and the
-program builders are class methods, because Verilator inlines a module task
-or package function at every call site and compiles a class method once.
-When you add a testbench task with a long body, put the body in the
-``aq_tb_host`` class and leave a one-line task in the module. A failing test
-named in ``dv/top/known_failures.txt`` is reported apart and does not fail
-the run. ``TOP_TESTS`` runs the tests you name instead of the lists, and
-``TOP_OPT`` sets the C++ optimization of the model (``-O1`` by default). It
-fails at once when a file list or ``aq_top`` is missing. The model self-test
-runs without the RTL:
+with Verilator (``--binary --timing --assert``). The tests of a build start
+on seed 1 as soon as that build is ready, on the cores that the compilers
+leave, and the script prints ``N passed, N failed``. The large build and its
+tests are the longest path of a run. They take the cores first, and the
+small build compiles and runs at a lower priority (``nice 5``). Within a
+build, the tests that ran longest in the last release run start first. Each
+test group (core, algorithm, fault-class, repair, array port and check
+tests) runs from a separate process, and its tests compile into separate
+files. The script fails at once when a file list or ``aq_top`` is missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Setting
+     - Effect
+   * - ``BUILD_JOBS``
+     - C++ files compiled at a time in each build (four by default)
+   * - ``TOP_JOBS``
+     - Tests run side by side, up to one per core
+   * - ``TOP_TESTS``
+     - Runs the tests you name instead of the lists
+   * - ``TOP_OPT``
+     - C++ optimization of the model (``-O1`` by default)
+
+A failing test that is named in ``dv/top/known_failures.txt`` is reported
+apart and does not fail the run.
+
+The bus models, the register and check tasks of ``aq_tb`` and the program
+builders are class methods. Verilator inlines a module task or a package
+function at each call site, but it compiles a class method once. When you
+add a testbench task with a long body, put the body in the ``aq_tb_host``
+class and leave a one-line task in the module.
+
+The model self-test runs without the RTL:
 
 .. code-block:: text
 
    dv/tb/selftest/run.sh
 
-The testbench also runs one test on the synthesized netlist of the small
-build with ``make gls``, outside CI, beside a reset test of its own from X.
-Both are described in the Netlist simulation section of Synthesis and
-layout.
+``make gls`` runs one test on the synthesized netlist of the small build,
+outside CI, beside a separate reset test from X. Both are described in the
+Netlist simulation section of Synthesis and layout.
 
 Run time
 ~~~~~~~~
 
-In a profile of the small build's ``storm`` test at ``-O0``, almost all the
-run time is spent in the evaluation of the RTL and the testbench models, and
-a third of it in calls to Verilator's word accessors that the compiler
+In a profile of the ``storm`` test of the small build at ``-O0``, almost all
+the run time is spent in the evaluation of the RTL and the testbench models,
+and a third of it in calls to the Verilator word accessors that the compiler
 inlines from ``-O1`` up. The test sequences (the initial blocks of the test
 groups) take 0.2 % of the run time but about a fifth of the C++ of the large
-build, in its biggest files. The
-build therefore compiles every C++ file on its own (``--output-groups 0``),
-and ``dv/top/opt.mk``, which Verilator's make reads after its own makefile,
-compiles the files that ``dv/top/sequence_files.awk`` finds to hold the test
-sequences at ``-O0`` with the constructors and everything else at
-``TOP_OPT``. The unit benches run for seconds, so they compile without
-optimization, two files at a time, except the scheduler bench at ``-O1``.
+build, in its biggest files. The build therefore compiles each C++ file
+separately (``--output-groups 0``). ``dv/top/opt.mk``, which the Verilator
+make reads after its generated makefile, compiles the files that
+``dv/top/sequence_files.awk`` finds to hold the test sequences at ``-O0``
+together with the constructors, and everything else at ``TOP_OPT``. The unit
+benches run for seconds. They compile without optimization, two files at a
+time, except the scheduler bench, which compiles at ``-O1``.
 
 The figures below come from single runs on a shared 8-core machine (load
 average 4 to 10), with ``BUILDS=large BUILD_JOBS=2 TOP_JOBS=1
@@ -386,9 +421,9 @@ large binaries run side by side for each large test.
      - 3 s
 
 One file of the large build (1.9 MB of C++) compiled in 12 s at ``-O0``,
-17 s at ``-O1`` and 27 s at ``-O2``, of which 8 s is the header that the
-precompiled header saves, so ``-O2`` doubles the compile of ``-O1`` for a
-run time that was not measured.
+17 s at ``-O1`` and 27 s at ``-O2``. Of these times, 8 s is the header that
+the precompiled header saves. ``-O2`` therefore doubles the compile of
+``-O1``, for a run time that was not measured.
 
 Tests
 -----
@@ -407,19 +442,20 @@ Tests
    * - ``id_reset``
      - An APB access in the first cycle after reset, ID and reset values,
        IDCODE after TRST and after the TMS reset, register access by the TAP
-     - Reset rules of the Clocks and resets section
+     - Reset rules of the Clocks and resets section of the interface
+       specification
    * - ``march_one``
      - March C- on channel 0 with a stuck-at, a transition and an inversion
-       coupling fault, every record, counter and histogram bin checked, the
-       disabled channels silent
-     - First release, invariants 1 and 2
+       coupling fault. All records, counters and histogram bins are checked,
+       and the disabled channels stay silent
+     - Programmed timing kept, each miscompare counted once
    * - ``march_all``
-     - March C- on every channel with faults that differ per channel and
+     - March C- on all channels with faults that differ per channel and
        random backpressure
-     - Invariants 1 and 2
+     - Programmed timing kept, each miscompare counted once
    * - ``classing``
-     - Re-read count 3: a stuck-at is classed stable, an intermittent cell
-       intermittent, and a failing read that opens a pair with a write is
+     - At re-read count 3, a stuck-at is classed stable and an intermittent
+       cell intermittent. A failing read that opens a pair with a write is
        logged unclassed while the pair stays intact
      - DR-02
    * - ``return_dropped``
@@ -445,69 +481,68 @@ Tests
      - DR-12, pause counter wrap
    * - ``refresh_min``
      - A refresh interval one below the least accepted value is refused with
-       ``CHK_REFRESH`` at pc 0, as the reference model predicts, and March C-
-       at the least accepted value ends with exact results and a column
-       command between every two REFs
+       ``CHK_REFRESH`` at pc 0, as the reference model predicts. March C- at
+       the least accepted value ends with exact results and a column command
+       between each two REFs
      - Refresh-interval check, progress under refresh
    * - ``region_dummy_rows``, ``region_zigzag_pairs``
      - The bit-line influence test over rows 2 to M - 1 and the
        resistive-open test over rows 0 to M - 2 are refused with
-       ``CHK_REGION`` at the last word of the first element with a dummy
-       target and at pc 2, as the reference model predicts, and no command
-       reaches the array
+       ``CHK_REGION``, as the reference model predicts, at the last word of
+       the first element with a dummy target and at pc 2. No command reaches
+       the array
      - Region rules of the checker
    * - ``region_adjoining_pairs``, ``region_zigzag_turn``
      - The word-line sensitive test with multiple faults over rows 1 to
        M - 1 and the resistive-open test with steps 4 and 5 running down are
-       refused with ``CHK_REGION`` at the last word of the first element with
-       an adjoining target and at pc 4, as the reference model predicts, and
-       no command reaches the array
+       refused with ``CHK_REGION``, as the reference model predicts, at the
+       last word of the first element with an adjoining target and at pc 4.
+       No command reaches the array
      - Region rules of the checker
    * - ``region_tiled_filter_empty``
      - A sweep of the T cells of tiled class 5 in column 0 over rows 0 to 7,
        which selects no word, is refused with ``CHK_EMPTY_SWEEP`` at pc 0, as
-       the reference model predicts, and no command reaches the array
+       the reference model predicts. No command reaches the array
      - Empty-sweep check of tiled word-line selections
    * - ``region_zigzag_odd_start``
      - The resistive-open test over rows 1 to M - 2 of the folded array,
-       with one weak cell a channel in the last or the second-last column of
-       the first or the third row of the region, ends with 5N operations and
-       every weak cell failing
+       with one weak cell per channel in the last or the second-last column
+       of the first or the third row of the region, ends with 5N operations
+       and all weak cells failing
      - Region rules of the checker
    * - ``pause_refresh``
      - Pauses of 700 and 1 cycles at tREFI 200 with re-read count 3, each
-       right after a failing read, so the re-reads must finish before the
-       pause and a refresh is owed at its end
+       right after a failing read. The re-reads must finish before the pause,
+       and a refresh is owed at its end
      - Pause drain, owed refresh
    * - ``pause_twice``
      - Two pauses in a row (300 and 250 cycles, then 1 and 1) at tREFI 200
        with re-read count 2 and backpressure on half the channels. Each of
-       the four pauses needs its own PREA and length, the refresh owed after
-       each goes first, and the failing words and re-reads are exact
+       the four pauses needs a PREA and a length of its own, the refresh owed
+       after each goes first, and the failing words and re-reads are exact
      - Pause drain, owed refresh, pauses in a row
    * - ``abort_in_pause``
-     - ABORT 500 cycles into a pause of 200,000 cycles on every channel. The
-       test must end within 2,000 cycles of the ABORT with every channel
-       aborted, no command after the pause PREA and exact records, and a
-       March C- started at once runs clean
+     - ABORT 500 cycles into a pause of 200,000 cycles on all channels. The
+       test must end within 2,000 cycles of the ABORT with all channels
+       aborted, no command after the pause PREA and exact records. A March C-
+       started at once then runs clean
      - Abort during a pause
    * - ``lockstep_refresh``
-     - March C- on every channel in lockstep at the least accepted refresh
-       interval, first with random backpressure on every channel, then with
-       channel 0 ready a quarter of the time. Every record and counter is
-       exact, every channel issues at least 10 REFs, and every refresh
-       interval after the first REF is checked for progress. The test prints
-       how many intervals had no column command because stalls used up
-       their room
+     - March C- on all channels in lockstep at the least accepted refresh
+       interval, first with random backpressure on all channels, then with
+       channel 0 ready a quarter of the time. The records and counters are
+       exact, each channel issues at least 10 REFs, and each refresh interval
+       after the first REF is checked for progress. The test prints how many
+       intervals had no column command because stalls used up their room
      - Lockstep mode with refresh
    * - ``end_then_start``, ``abort_then_start``
-     - March C- on every channel ends normally or by ABORT, every bank is
+     - March C- on all channels ends normally or by ABORT, all banks are
        precharged at the end, and a second test starts as soon as the engine
        is idle
      - DR-15
    * - ``isolate_in_flight``
-     - The last channel fails on every read, its column lane hangs with a
-       hang limit of 8 at read latency 40, and every read accepted before the
+     - The last channel fails on all reads, and its column lane hangs with a
+       hang limit of 8 at read latency 40. Each read accepted before the
        isolation is compared, logged and analyzed (analyzed plus dropped
        fails equal the records). The next test opens with a PREA on the
        isolated channel
@@ -516,13 +551,13 @@ Tests
      - The last channel runs alone at read latency 63 with a hang limit of
        8. Five stuck-at-1 cells in each of rows 8 to 15 of bank 1 take all
        of its spare rows, and a read of rows 0 to 7 then passes until the
-       analyzer is idle. Every read from the next row of bank 1 on fails,
-       and the column lane is refused 24 cycles later, so these reads return
+       analyzer is idle. All reads from the next row of bank 1 on fail, and
+       the column lane is refused 24 cycles later, so that these reads return
        after the isolation. When the engine is idle no return may be owed,
        and there must be at least one such failing return. The records and
-       counters must be exact, and ANALYZED, DROPPED, EARLY and the verdicts
-       must match a must-repair model run over the records in order, which
-       finds bank 1 unrepairable
+       counters must be exact. ANALYZED, DROPPED, EARLY and the verdicts must
+       match a must-repair model run over the records in order, which finds
+       bank 1 unrepairable
      - DR-18, finalization
    * - ``timeout_then_start``
      - A read on channel 0 returns 100 cycles late at a timeout of 64, the
@@ -530,15 +565,15 @@ Tests
        engine is idle, and a test started at once runs clean
      - DR-19
    * - ``timing_raised``
-     - Short tests on every channel at the least accepted refresh interval,
+     - Short tests on all channels at the least accepted refresh interval,
        each followed at once by a test with one of tRCD, tRP, tRAS and tWR
        raised to 63 or tRFC raised to 900. The first command of the new test
-       must keep the start gap of the new values and come no more than 3
-       cycles after the later of the gap's end and the START latency that
-       was measured with no gap in force. The engine takes about 180 cycles
-       from the last handshake of a test to the first command of the next,
-       so only tRFC can hold that command, and the test requires that it
-       does
+       must keep the start gap of the new values. It must come no more than
+       3 cycles after the later of the end of the gap and the START latency
+       that was measured with no gap in force. The engine takes about 180
+       cycles from the last handshake of a test to the first command of the
+       next. Only tRFC can therefore hold that command, and the test requires
+       that it does
      - Start gap, DR-33
    * - ``timing_lowered``
      - As ``timing_raised``, with each value lowered from that setting back
@@ -550,7 +585,7 @@ Tests
        ends in ``CERR_READ_TIMEOUT``. A March C- started at once gets that
        return while its read with the same issue number is outstanding. The
        return counts in CH_SPURIOUS, the channel ends done without an error,
-       and every record and counter is exact
+       and the records and counters are exact
      - Tag generation, DR-32
    * - ``tag_flip``
      - One corrupted return tag per channel. A wrong issue number on
@@ -559,41 +594,42 @@ Tests
        read times out when it was the last of the test (channel 2)
      - DR-35
    * - ``abort_at_end``
-     - March C- on every channel at full ready, with ABORT written in every
-       cycle from 12 before the first channel's last handshake to 8 after the
-       last channel's (the channels end one cycle apart, so 24 runs in the
-       small build). Every run must end with TEST_DONE, without CHECK_FAIL or
-       CHAN_ERROR, and with every channel in CHAN_ENDED. Each channel ends
-       aborted up to some cycle and done from the next on, both outcomes
-       occur, and every record and counter is exact
+     - March C- on all channels at full ready, with ABORT written in each
+       cycle from 12 before the last handshake of the first channel to 8
+       after that of the last channel. The channels end one cycle apart,
+       which gives 24 runs in the small build. Each run must end with
+       TEST_DONE, without CHECK_FAIL or CHAN_ERROR, and with all channels in
+       CHAN_ENDED. Each channel ends aborted up to some cycle and done from
+       the next on, both outcomes occur, and the records and counters are
+       exact
      - DR-26
    * - ``abort_in_check``
      - A program of 499 words, one element a row over both banks, is
        started, and ABORT is answered while STATUS still shows checking. This
        is done at once after START in the first test after reset, and
        halfway through the check after a full run of the program has
-       precharged every bank. Every channel must end aborted, with TEST_DONE
-       and IRQ_STATUS.TEST_DONE set, ERROR at 0, every channel in
-       CHAN_ENDED and BOUND holding the reference model's bound. A channel
-       may issue one PREA in the first case and no command in the second
+       precharged all banks. All channels must end aborted and be shown in
+       CHAN_ENDED, with TEST_DONE and IRQ_STATUS.TEST_DONE set, ERROR at 0
+       and BOUND holding the bound of the reference model. A channel may
+       issue one PREA in the first case and no command in the second
      - Abort during the check
    * - ``chan_abort_in_check``
      - The same program. Its check is first measured on a copy that fails at
-       its last word. CHAN_ABORT of every channel is then answered at once
+       its last word. CHAN_ABORT of all channels is then answered at once
        after START, halfway through the check and 100 cycles before its end,
-       each while STATUS still shows checking. The test must end normally
-       with every record, counter and histogram exact and ERROR at 0
+       each while STATUS still shows checking. The test must end normally,
+       with the records, counters and histograms exact and ERROR at 0
      - CHAN_ABORT during the check
    * - ``error_clear_at_check``
      - March C- over four rows, in a failing form (a LOOP_END in place of
        its END at pc 6) and in its passing form. Before each run a check
        leaves ``CHK_ILLEGAL_OPCODE`` at pc 1 and a refused write leaves
        WRITE_REFUSED in ERROR. The end of the check is bracketed by polling
-       STATUS, and ERROR_CLEAR is answered in every cycle from 8 before the
-       bracket to 8 after it. After the failing check ERROR must hold
-       exactly the new error (CHECK_FAIL and ``CHK_LOOP_UNBALANCED`` at pc
-       6) up to some cycle and read 0 from the next one on, and both must
-       occur. After the passing check ERROR must read 0 in every run
+       STATUS, and ERROR_CLEAR is answered in each cycle from 8 before the
+       bracket to 8 after it. After the failing check ERROR must hold only
+       the new error (CHECK_FAIL and ``CHK_LOOP_UNBALANCED`` at pc 6) up to
+       some cycle and read 0 from the next one on, and both outcomes must
+       occur. After the passing check ERROR must read 0 in all runs
      - ERROR_CLEAR at the end of a check
    * - ``bound_after_check_fail``
      - A branch skips a loop of 2\ :sup:`24` elements over the array, so the
@@ -608,14 +644,14 @@ Tests
      - Hang limit 40. The last channel's column lane is refused from its
        first blocked cycle p for 39 cycles, for 41 cycles and for good. 39
        cycles do not isolate. After 41 the command is accepted in p + 41 and
-       nothing is presented later, and refused for good it is last presented
-       in p + 41. CH_STATUS, read back to back, must show ``CH_RUNNING`` in
-       every read that returns by p + 43 and ``CH_HUNG`` in every read called
-       from p + 42 on
+       nothing is presented later. Refused for good, it is last presented in
+       p + 41. CH_STATUS, read back to back, must show ``CH_RUNNING`` in each
+       read that returns by p + 43 and ``CH_HUNG`` in each read called from
+       p + 42 on
      - DR-27
    * - ``storm``
-     - Every bit of every channel fails on every read, with exact counters,
-       FIFO overflow and histograms
+     - All bits of all channels fail on each read, with exact counters, FIFO
+       overflow and histograms
      - DR-13, fail storm
    * - ``busy_lock``
      - Configuration, program and START writes during the check and the
@@ -626,11 +662,11 @@ Tests
      - TRST in mid-test, the test goes on and its results are intact
      - TAP reset in mid-test
    * - ``engine_reset``
-     - ``rst_n`` in mid-traffic: outputs idle, TAP not ready, registers at
-       reset values, then a clean test
+     - ``rst_n`` in mid-traffic. The outputs go idle, the TAP is not ready
+       and the registers hold reset values, and a clean test follows
      - Reset rules
    * - ``abort``
-     - ABORT in mid-element, every channel ends aborted with matching
+     - ABORT in mid-element. All channels end aborted with matching
        records
      - Abort
    * - ``hung_independent``, ``hung_lockstep``
@@ -643,14 +679,14 @@ Tests
        reads back two instructions through remote_bitbang, within 240 s
      - TAP
    * - ``march_lockstep``
-     - March C- on every channel in lockstep mode with the faults of
-       ``march_all`` and random backpressure. Every record and counter is
+     - March C- on all channels in lockstep mode with the faults of
+       ``march_all`` and random backpressure. The records and counters are
        compared with the prediction of independent mode
-     - Lockstep mode, invariants 1 and 2
+     - Lockstep mode, programmed timing kept, each miscompare counted once
    * - ``md2_classing``
      - MD2 at re-read count 3 with a stuck-at and a dynamic read-destructive
-       cell on every channel and random backpressure. No pair is broken, a
-       failing read that opens a pair is logged unclassed and the others are
+       cell on each channel and random backpressure. No pair is broken. A
+       failing read that opens a pair is logged unclassed, and the others are
        classed stable or intermittent
      - DR-02, back-to-back pairs
    * - ``repair_refused``
@@ -661,15 +697,14 @@ Tests
      - DR-01, verdicts of an incomplete test
    * - ``repairable``
      - Four stuck-at cells and a word-line short (a stuck-at cell in every
-       column word of one row) in bank 1 of channel 0. Every
-       bank reads complete and repairable, and the allocation covers exactly
-       the predicted failing words with the minimum number of spares, which
-       the testbench finds by brute force. Soft repair then loads the new
-       records into every chain, and each chain and the repair window must
-       hold them
+       column word of one row) in bank 1 of channel 0. All banks read
+       complete and repairable. The allocation covers exactly the predicted
+       failing words with the minimum number of spares, which the testbench
+       finds by brute force. Soft repair then loads the new records into the
+       chains, and each chain and the repair window must hold them
      - Analyzer allocation, soft repair
    * - ``spare_crossing``
-     - Bank 1 of every channel gets a word-line and a bit-line fault, which
+     - Bank 1 of each channel gets a word-line and a bit-line fault, which
        must be repaired with spare row 0 (row 5) and spare column 0 (column
        3). Then channel 0 gets a bad cell on the spare row and a main-array
        cell in the same column, which only a new spare column covers
@@ -678,7 +713,7 @@ Tests
        row, and the last channel the crossing cell alone. The failing words,
        the allocation, the complete repairable verdicts and the merged
        records (retired spares included) are checked against values worked
-       out in the test, the retest has no fail, the spares that must serve
+       out in the test. The retest has no fail, the spares that must serve
        the retest do and the retired ones do not, and the fuses are
        programmed
      - DR-21, spare faults and crossing cells
@@ -700,12 +735,12 @@ Tests
      - Failed fuse load
    * - ``discarded_reads``
      - Re-read count 2 and read-only sweeps, so no write hold stops the
-       reads after a lost return. Channels 0 and 1 fail every read, channel 0
+       reads after a lost return. Channels 0 and 1 fail all reads, channel 0
        stops returning at read 120 and channel 1 loses return 150. At each
        error at least two reads must be outstanding and a word in classing.
-       CH_DISCARDED of every channel equals the original reads that neither
+       CH_DISCARDED of each channel equals the original reads that neither
        passed nor produced a record, as the scoreboard counts them, and a
-       second test reads 0 on every channel
+       second test reads 0 on all channels
      - Discarded reads
    * - ``fault_delta_static``, ``fault_delta_passive``,
        ``fault_delta_active``, ``fault_bit_line``, ``fault_nwsf``,
@@ -713,10 +748,10 @@ Tests
        ``fault_ddrdf``, ``fault_dtf``, ``fault_dwdf``,
        ``fault_resistive_open``
      - Six faults of one class per channel in one bank, under the seeded
-       layout that the detection figure uses, run by an algorithm that claims the
-       class (``delta``, ``bit_line``, ``nwsf``, ``nltf``, ``march_md2`` or
-       ``resistive_open``). Every fault must be covered by a fail record,
-       and every counter must match the scoreboard
+       layout that the detection figure uses, run by an algorithm that claims
+       the class (``delta``, ``bit_line``, ``nwsf``, ``nltf``, ``march_md2``
+       or ``resistive_open``). Each fault must be covered by a fail record,
+       and the counters must match the scoreboard
      - Fault model, detection
 
 The large build runs a shorter list (the ``large`` lines of
@@ -727,43 +762,48 @@ Figures
 -------
 
 Two scripts outside the test list measure the targets. Both run the
-testbench binary that ``dv/top/run.sh`` built, the small build unless you
-set ``BUILD=large``.
+testbench binary that ``dv/top/run.sh`` built. They use the small build
+unless you set ``BUILD=large``.
 
 ``dv/top/run_rate.sh`` runs the tiled Type-1 test on 4,096 words per channel
 (two banks of 32 rows by 64 column words, tRCD = tRP = tWR = 2, tRAS = 4) at
 read latency 8 and 63 with refresh off, and at latency 8 with a refresh
-interval of 3,900 cycles. For every channel it prints the column commands,
+interval of 3,900 cycles. For each channel it prints the column commands,
 the cycles from the first to the last command, the share of column slots
 used and the cycles as a share of 194N. Because the specification does not
 list the 5-bit Eulerian sequence of the pattern ROM, this run checks the
-address, kind and count of every column command but not its data. The script
-fails when a test fails its own checks, when a channel prints no figure, or
-when a channel of the runs without refresh issues other than 194N column
-commands, uses less than 97 % of the column slots or takes more than 103 % of
-194N cycles. The refresh run is printed only, because refresh takes slots.
+address, kind and count of each column command but not its data. The script
+fails in these cases:
+
+* a test fails its checks,
+* a channel prints no figure,
+* in a run without refresh, a channel issues other than 194N column
+  commands, uses less than 97 % of the column slots or takes more than
+  103 % of 194N cycles.
+
+The refresh run is printed only, because refresh takes slots.
 ``RATE_TESTS`` names the tests to run and ``JOBS`` how many run side by side
 (one by default, one core each).
 
-``dv/top/run_detect.sh`` (``make detect``) measures detection. For every
-algorithm and every fault class that it claims, it runs the ``detect`` test
-on ``SEEDS`` seeds (2 by default), two simulations at a time (``JOBS``).
-Each run injects ``COUNT`` faults (256 by default) into every channel of an
-array of two banks of 16 rows by 8 column words, so a small-build run holds
-1,024 faults and two seeds hold 2,048. The faults are spread over the banks
-and mats. Two faults of one mat are at least 8 rows or 3 columns apart, and
-two bit-line faults of one mat never share a column, so that no fault masks
-another. A fault counts as detected when a fail record of its channel
-covers its cell at the logical address that the scrambles give. The script
-prints every miss with its fault, logical address and seed, then a table of
-the detected share per algorithm and class, and it fails below 2,000
-instances or 99 % for any pair, or when a run fails its own checks (the
-counters of every channel are compared with the scoreboard).
+``dv/top/run_detect.sh`` (``make detect``) measures detection. For each
+algorithm and each fault class that the algorithm claims, it runs the
+``detect`` test on ``SEEDS`` seeds (2 by default), two simulations at a time
+(``JOBS``). Each run injects ``COUNT`` faults (256 by default) into each
+channel of an array of two banks of 16 rows by 8 column words. A small-build
+run thus holds 1,024 faults, and two seeds hold 2,048. The faults are spread
+over the banks and mats. Two faults of one mat are at least 8 rows or 3
+columns apart, and two bit-line faults of one mat do not share a column, so
+that no fault masks another. A fault counts as detected when a fail record of
+its channel covers its cell at the logical address that the scrambles give.
+The script prints each miss with its fault, logical address and seed, then a
+table of the detected share per algorithm and class. It fails below 2,000
+instances or 99 % for any pair, or when a run fails its checks (the counters
+of each channel are compared with the scoreboard).
 
-Every algorithm other than the march tests runs with a seeded layout drawn
-by the test: a row and a column permutation that are not the identity,
+The algorithms other than the march tests run with a seeded layout that the
+test draws. It has a row and a column permutation that are not the identity,
 non-zero XOR masks, a true/complement map with the complement bit lines of
-the folded array (``row_mask`` bit 1), one row twist at a higher row bit and
+the folded array (``row_mask`` bit 1), one row twist at a higher row bit,
 random column, data-bit and invert terms, and ``folded`` set. The march tests
 run with the identity layout.
 
@@ -844,14 +884,15 @@ optimization (``-O0``).
        active NPSF), Delta-type NPSF, bit-line influence, word-line sensitive
        in both variants, NLTF
      - 99 % of at least 2,000 instances per class
-     - Every instance detected for each of the 15 pairs, no miss: 2,016
+     - All instances detected for each of the 15 pairs, no miss, with 2,016
        (active Delta-type NPSF) to 2,046 instances per pair
      - As above
 
-The large build simulates about 200 cycles a second at ``-O0``, so one
-rate test runs for about 67 minutes (two side by side) and one large-build
-detection run for 8 to 10 minutes. A small-build detection run takes 6 to 16 seconds for the
-march tests and about a minute for the tiled Type-1 test.
+The large build simulates about 200 cycles a second at ``-O0``. One rate
+test therefore runs for about 67 minutes (two side by side), and one
+large-build detection run for 8 to 10 minutes. A small-build detection run
+takes 6 to 16 seconds for the march tests and about a minute for the tiled
+Type-1 test.
 
 The rate tests were run again on the released RTL, with the testbench that
 ``dv/top/run.sh`` builds at ``-O1`` (``BUILD=large JOBS=3 make rate`` and
@@ -862,24 +903,77 @@ about 575 s, and ``rate_refresh`` took 797,362 to 797,397 cycles per channel
 per channel at latency 8 and 796,647 to 796,650 at latency 63 (99.75 % of
 column slots, 100.25 % of 194N).
 
+Channel engine bench
+--------------------
+
+You run the channel engine bench with ``dv/unit/chan/run.sh``. It builds
+``aq_chan`` with all its units in both builds and runs a March C- program
+over two banks of 8 rows and 4 column words from a program store in the
+bench. The program has 320 operations and 647 steps without re-reads. The
+array model of the bench keeps the written words and places a stuck-at bit in
+a share of them. It returns each RD in issue order after the latency with its
+whole tag, and it can drop a read and all reads after it. The bench watches
+the port and the record inputs of the analyzer and the logger. At the end of
+each test it reads the status, steps, failing-word and spurious counters of
+the logger.
+
+In each test the analyzer must be finalized exactly once, in a cycle in
+which the channel is not running, no read is left at the array and the last
+return is more than two cycles old. No record may reach the analyzer or the
+logger from the cycle of the finalization on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - Normal end, R = 3, and R = 0 with backpressure
+     - ``CH_DONE``. All RDs have returned when the channel leaves
+       ``CH_RUNNING``. There are R + 1 failing returns per record, and each
+       stuck-at word is classed stable. The last row command is a PREA, and
+       the logger shows 647 + R x records steps.
+   * - Bound error with reads outstanding (bound 300 with R = 3, bound 450
+       with R = 0 and backpressure)
+     - ``CH_ERROR`` with ``CERR_BOUND``. Reads are at the array when the
+       sequencer raises the bound error. All RDs have returned and all
+       failing words have had their re-reads before the channel leaves
+       ``CH_RUNNING``. The closing PREA follows, and no command comes after
+       it. The step count lies above the bound and at most 4 plus the
+       re-reads above it.
+   * - Read timeout with late returns
+     - ``CH_ERROR`` with ``CERR_READ_TIMEOUT`` after a dropped read. The
+       finalization comes only after ``rd_timeout`` + 1 cycles without a RD
+       or a return.
+   * - Return of the previous test
+     - The read dropped in the test before comes back in the middle of a
+       normal test. The test ends in ``CH_DONE`` with one spurious return.
+   * - Isolation with words in classing, R = 15
+     - ``CH_HUNG``. All RDs of the test have returned before the
+       finalization, and the word that waits for its re-reads is logged
+       unclassed after the isolation.
+   * - Normal end after an isolation
+     - The test starts with banks left open and must end as a normal end.
+
+All 8 tests pass in each build.
+
 Coverage
 --------
 
 Coverage is measured on the small build only, from the unit benches and
-the top-level suite. Every binary of the small build is compiled with
-``--coverage-line --coverage-user`` and writes its own data file.
+the top-level suite. Each binary of the small build is compiled with
+``--coverage-line --coverage-user`` and writes a data file.
 ``make coverage`` merges those files with ``verilator_coverage`` and prints
 the figures of the RTL under ``rtl/``.
 
-``make test`` collects the data itself. It puts a wrapper in front of
-Verilator (``scripts/coverage_wrap.py``), which instruments every build that
-defines ``AQ_BUILD_SMALL`` and leaves the large build untouched, and it
-stamps the data in ``build/coverage/data`` with a hash of ``rtl/`` and
-``dv/`` (``dv/cov/`` left out) and with the result of every test.
-``make coverage`` then reports from that data when the stamp matches the
-tree. Otherwise it runs the missing or stale part itself, so you can still
-run ``make coverage`` alone. ``TEST_COVERAGE=0 make test`` runs the suite
-without the wrapper.
+``make test`` collects the data. It puts a wrapper in front of Verilator
+(``scripts/coverage_wrap.py``), which instruments the builds that define
+``AQ_BUILD_SMALL`` and leaves the large build untouched. It stamps the data
+in ``build/coverage/data`` with a hash of ``rtl/`` and ``dv/`` (``dv/cov/``
+left out) and with the result of each test. ``make coverage`` then reports
+from that data when the stamp matches the tree, and otherwise it runs the
+missing or stale part. You can therefore also run ``make coverage`` alone.
+``TEST_COVERAGE=0 make test`` runs the suite without the wrapper.
 
 .. list-table::
    :header-rows: 1
@@ -891,7 +985,7 @@ without the wrapper.
      - Reuses a part whose stamp matches the tree and runs the others
    * - ``COVERAGE_REUSE=require``
      - Fails unless ``make test`` left usable data for both parts.
-       ``.ci/run`` sets it, so that the CI never runs the suite twice
+       ``.ci/run`` sets it, so that the CI does not run the suite twice
    * - ``COVERAGE_REUSE=never``
      - Runs both parts again
    * - ``COVERAGE_PARTS="unit"``, ``"top"``
@@ -900,15 +994,17 @@ without the wrapper.
      - With ``COVERAGE_PARTS=unit``, reruns only the named benches and
        keeps the stamp of the run it completes
 
-Data is never used when it is stale, when it comes from part of the suite
+Data is not used when it is stale, when it comes from part of the suite
 (``TOP_TESTS`` set, or a ``BUILDS`` variable without ``small``), or when a
-test failed that is not listed in ``dv/known_failures.txt`` (top-level
-tests listed in ``dv/top/known_failures.txt`` do not fail the top-level
-part). A run that has no stamp, because it stopped early, counts as
-missing. The report also fails when the line or the branch figure is below
-its target, when a cover-point bin is not reached and not listed, and when a
-module file of ``rtl/aq_small.f`` has no data and is not listed as holding
-no coverage point.
+test failed that is not listed in ``dv/known_failures.txt``. Top-level tests
+listed in ``dv/top/known_failures.txt`` do not fail the top-level part. A run
+that has no stamp, because it stopped early, counts as missing. The report
+also fails in these cases:
+
+* the line or the branch figure is below its target,
+* a cover-point bin is not reached and not listed,
+* a module file of ``rtl/aq_small.f`` has no data and is not listed as
+  holding no coverage point.
 
 .. list-table::
    :header-rows: 1
@@ -920,20 +1016,20 @@ no coverage point.
    * - Lines
      - 90 %
      - Source lines of the RTL inside a line or branch point that ran at
-       least once, over every instance
+       least once, over all instances
    * - Branches
      - 90 %
-     - Arms of every ``if``, ``else``, ``else if``, ``case`` item and
-       conditional operator that ran at least once
+     - Arms of ``if``, ``else``, ``else if``, ``case`` items and conditional
+       operators that ran at least once
    * - Cover points
-     - every bin
+     - All bins
      - Bins of the cover modules below, summed over instances
 
 The wrapper adds the cover module of each RTL unit in the build, so that the
-benches need no change. It turns line coverage off for every file under
-``dv/``, because counters in the top-level testbench's test code make its
-C++ files and their compile much larger. The data and the report are in
-``build/coverage``.
+benches need no change. It turns line coverage off for the files under
+``dv/``, because counters in the test code of the top-level testbench make
+its C++ files and their compile much larger. The data and the report are
+written to ``build/coverage``.
 
 The data is collected in the test step because a second run of the small
 suite costs far more than the instrumentation. The figures below were
@@ -958,13 +1054,13 @@ measured with ``scripts/coverage.sh`` and ``dv/top/run.sh`` on the shared
      - 308 s (10.5 % more)
 
 The 67 small-build top-level tests took 1,951 s of simulation CPU time
-with coverage, so the instrumentation adds roughly 190 CPU seconds to
+with coverage. The instrumentation therefore adds roughly 190 CPU seconds to
 ``make test``, about 25 s of wall time on eight busy cores. The longer
 compile is hidden while the small build compiles beside the large build,
-which takes longer. A separate coverage run would instead repeat all of
-the right-hand column: about 15 minutes of unit benches at two jobs, the
-compile and the whole small top-level suite. No ``make test`` was timed
-with and without the wrapper.
+which takes longer. A separate coverage run would instead repeat the whole
+right-hand column, which is about 15 minutes of unit benches at two jobs, the
+compile and the whole small top-level suite. No ``make test`` was timed with
+and without the wrapper.
 
 Exclusions are listed in ``dv/cov/exclusions.tsv`` with their reason, as a
 file pattern and the text of the excluded lines. The simulation models of
@@ -972,11 +1068,11 @@ the memory macros are excluded. Three files are listed with ``no points``
 because Verilator places no line or branch point in them: ``aq_top`` and
 ``aq_access`` hold only instances, concurrent assertions and one continuous
 assignment, and ``aq_ram_1rw`` only the instance of the tiling it selects.
-The report fails if such a file gets a point, so the row must go when code
-is added.
+The report fails if such a file gets a point. Remove the row when you add
+code to the file.
 
-The cover points of the test plan are covergroups in modules of their own,
-each bound into one unit and observing only its ports and named signals.
+The cover points are covergroups in separate modules. Each module is bound
+into one unit and observes only its ports and named signals.
 
 .. list-table::
    :header-rows: 1
@@ -987,49 +1083,48 @@ each bound into one unit and observing only its ports and named signals.
      - Bins
    * - ``aq_cov_seq``
      - ``aq_seq``
-     - Every executed opcode and extension word, every pattern operation
-       and both pattern ROMs
+     - Each executed opcode and extension word, each pattern operation and
+       both pattern ROMs
    * - ``aq_cov_agen``
      - ``aq_agen``
-     - Every selection, class function and sweep order taken
+     - Each selection, class function and sweep order taken
    * - ``aq_cov_check``
      - ``aq_prog_check``
-     - Every checker result code, ``CHK_OK`` included
+     - Each checker result code, ``CHK_OK`` included
    * - ``aq_cov_sched``
      - ``aq_sched``
-     - Every row command and column command kind, a pair, a pair broken by
+     - Each row command and column command kind, a pair, a pair broken by
        backpressure, and refresh owed, pause and re-read requests in the
        same cycle, pairwise
    * - ``aq_cov_log``
      - ``aq_log``
-     - Every channel state and error code, the fail FIFO full and
-       overflowing, every return event and every record class
+     - Each channel state and error code, the fail FIFO full and
+       overflowing, each return event and each record class
    * - ``aq_cov_ra``
      - ``aq_ra``
-     - Every bank with spares allocated, and every count of spare rows and
+     - Each bank with spares allocated, and each count of spare rows and
        spare columns
 
-Every covergroup takes its values as arguments of ``sample()``, which an
+Each covergroup takes its values as arguments of ``sample()``, which an
 ``always`` block of the cover module calls on the clock edge. Verilator
 5.052 resolves the signals that a covergroup names directly to one instance
-of the module, so every instance would count that one instance's signals.
-With the four channels of the small build, a read timeout raised on
-channel 0 alone was never counted in this way.
+of the module, and all instances would then count the signals of that one
+instance. With the four channels of the small build, a read timeout raised
+on channel 0 alone was not counted in that form.
 
 A bin that no test reaches is listed in ``dv/cov/unreached.tsv`` with its
-reason. Every figure is read from the merged data file, because Verilator
+reason. The figures are read from the merged data file, because Verilator
 returns 0 from ``get_coverage()``.
 
 Mutants
 -------
 
-``make mutants`` applies each row of ``dv/mutants/table.tsv`` to its own
-copy of ``rtl``, ``dv`` and ``scripts`` under ``build/mutants`` and runs
-the one test its row names there. A unit bench (``unit_<bench>``) runs in
-the small build only, and a top-level row (``top:<test>``) builds the
-small build for that single test. Each test also runs once on the
-unmutated tree, so a kill is only counted when the same test passes
-without the mutant.
+``make mutants`` applies each row of ``dv/mutants/table.tsv`` to a separate
+copy of ``rtl``, ``dv`` and ``scripts`` under ``build/mutants`` and runs the
+one test that the row names there. A unit bench (``unit_<bench>``) runs in
+the small build only, and a top-level row (``top:<test>``) builds the small
+build for that single test. Each test also runs once on the unmutated tree.
+A kill is only counted when the same test passes without the mutant.
 
 .. list-table::
    :header-rows: 1
@@ -1040,8 +1135,8 @@ without the mutant.
    * - killed
      - The test failed after a clean build. A test is stopped as soon as
        its output holds a ``FAIL`` line, a result line with failures or a
-       ``%Fatal``, so a
-       mutant that slows the bench down does not run into the time limit
+       ``%Fatal``, so that a mutant that slows the bench down does not run
+       into the time limit
    * - survived
      - The test passed. The run fails unless the row is waived
    * - build-error, time-out, line-gone
@@ -1055,18 +1150,18 @@ row. The runner prints where each row was found and says when it moved.
 revalidate rows after an RTL change.
 
 At most two rows are waived, in ``dv/mutants/waivers.tsv``. M21 is the one
-waiver and rests on the reason given in the file. M14 sets the multiplier's
-overflow flag in reset. The checker cannot see it, because every start
-clears the flag and the checker reads it only with done, so the program
-checker bench instantiates ``aq_prog_mul`` on its own and requires busy,
-done and overflow low after reset, from a random initial state
+waiver, and its reason is given in the file. M14 sets the overflow flag of
+the multiplier in reset. The checker cannot see it, because each start
+clears the flag and the checker reads it only with done. The program checker
+bench therefore instantiates ``aq_prog_mul`` alone and requires busy, done
+and overflow low after reset, from a random initial state
 (``+verilator+rand+reset+2``) and after a reset in the middle of an
 overflowing multiply. The same bench compares 400 random multiplies and the
 corner cases with a 128-bit reference sum.
 
 The table is committed before any row runs, a draw only adds rows, and a
 row leaves only if it does not build or its line is gone. Rows M23 to M30
-broke this rule: they were run before the commit that added them.
+broke this rule, because they were run before the commit that added them.
 
 Deliberate test bugs
 --------------------
@@ -1074,50 +1169,22 @@ Deliberate test bugs
 A deliberate test bug is a small patch to a copy of the RTL or of the array
 model that removes the one behavior a test checks. It shows that the test
 can fail. The patches are kept in ``dv/testbugs``, one per test and named
-after it, and ``dv/testbugs/run.sh`` runs them. You give it test names, or
-none to run every patch. For each test it copies the repository without
-``build`` into ``build/testbugs/<test>``, applies the patch there, builds
-the small build at ``-O0`` with two C++ jobs and runs that test alone. A
-unit bench is named ``unit_<bench>`` and runs through its own script in the
-small build. The product files are never patched, and the script is not part
-of ``make test`` or CI.
+after it. You run them with ``dv/testbugs/run.sh`` and give it test names,
+or none to run all patches. For each test the script copies the repository
+without ``build`` into ``build/testbugs/<test>``, applies the patch there,
+builds the small build at ``-O0`` with two C++ jobs and runs that test
+alone. A unit bench is named ``unit_<bench>`` and runs through its script in
+the small build. The product files are not patched, and the script is not
+part of ``make test`` or CI.
 
-A bug is caught only when the test ends with its own ``FAIL`` line, or the
-bench with a result line that counts failed tests. An RTL assertion, a build
-error or the time-out of ``dv/top/run.sh`` ends the run without one, and such
-a run has no verdict. Where an RTL assertion guards the removed behavior, the
-patch deletes that assertion too, so that the check of the test is what
-fails. Every test in the table passed on the unpatched tree before its bug
-was run, and the outcome column gives the first check that failed.
-
-The patches ran on several states of the repository. The rows from
-``end_then_start`` to ``discarded_reads`` first ran before the split of the
-repair unit and the region rules were merged. The two fuse patches were then
-moved to the split files and run again with the same outcome, and the first
-three region rows ran on that state. The channel engine bench ran after the
-tag generation was merged, while the top-level testbench did not yet carry
-the 11-bit port tags. The tests of the array port (``stale_return`` to
-``timing_lowered``) ran on the state that added them, together with
-``discarded_reads``, whose patch had to move to
-``rtl/cmp/aq_cmp_credit.sv``, and ``lockstep_refresh`` and
-``timeout_then_start``, which ran again there with the same outcome.
-
-The scheduler was then split and given its start gap, and the checker was
-given its word-line pair and zigzag direction rules. The rows of the
-scheduler, of the array port and of the region rules ran on that state, at
-commit 8a511af, where each of their tests passes unpatched. These are
-``end_then_start``, ``abort_then_start``, ``lockstep_refresh``,
-``pause_twice``, ``abort_in_pause``, ``stale_return``, ``tag_flip``,
-``abort_at_end``, ``isolate_count``, ``timing_lowered``, ``timing_raised``
-and the six ``region_`` rows. The scheduler patches were moved to the split
-files, and the ``lockstep_refresh`` patch was written anew there. It gates
-the active input of ``aq_sched_maint`` with the head of the window. The
-three older region patches were moved onto the new region expression of
-``aq_prog_check``. Every one of these bugs was caught, and where the first
-failing message differs from an earlier run, the table gives the new one.
-The other rows last ran on the earlier states. The patch of ``isolate_in_flight_late`` ran on a later
-state, and the patch of ``abort_in_check`` on the state that added that test,
-where each test passes unpatched.
+A bug is caught only when the test ends with its ``FAIL`` line, or the bench
+with a result line that counts failed tests. An RTL assertion, a build error
+or the time-out of ``dv/top/run.sh`` ends the run without such a line, and
+the run then has no verdict. Where an RTL assertion guards the removed
+behavior, the patch deletes that assertion too, so that the check of the
+test is what fails. Each test in the table passed on the unpatched tree
+before its bug was run, and the outcome column gives the first check that
+failed.
 
 .. list-table:: Deliberate test bugs and their outcomes
    :header-rows: 1
@@ -1273,18 +1340,68 @@ where each test passes unpatched.
      - ``rtl/prog/aq_prog_check.sv``
      - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``
 
-``isolate_in_flight`` is a weak test for the finalization rule. Every read
-of the hung channel fails, so the analyzer FIFO still holds records when the
+``isolate_in_flight`` is a weak test for the finalization rule. All reads of
+the hung channel fail, and the analyzer FIFO still holds records when the
 early finalization comes. In a run of the patched tree with a probe in the
 analyzer, the 17 records from the cycle of the finalization on arrived one a
-cycle while the analyzer drained its FIFO, and the drain ended about 60
-cycles after the last of them, so every record was still analyzed.
+cycle while the analyzer drained its FIFO. The drain ended about 60 cycles
+after the last of them, and all records were still analyzed.
 ``isolate_in_flight_late`` catches the bug, because its failing reads return
 after a spell without fails in which the analyzer has emptied its FIFO. On
-the patched tree STATUS showed the engine idle 13 cycles after the
-isolation with 39 returns still owed, and none of the 24 failing reads in
-flight at the isolation was analyzed. ANALYZED read 40 instead of 53 and DROPPED 0 instead of 11,
-and bank 1 read not analyzed instead of unrepairable.
+the patched tree STATUS showed the engine idle 13 cycles after the isolation
+with 39 returns still owed, and none of the 24 failing reads in flight at the
+isolation was analyzed. ANALYZED read 40 instead of 53, DROPPED 0 instead of
+11, and bank 1 read not analyzed instead of unrepairable.
+
+Where the patches ran
+~~~~~~~~~~~~~~~~~~~~~
+
+The patches were run on several states of the repository. The table below
+gives the runs in order. Where the first failing message of a later run
+differs from that of an earlier one, the table of bugs gives the new
+message.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - State of the repository
+     - Patches run
+   * - Before the split of the repair unit and the merge of the region rules
+     - First run of the rows from ``end_then_start`` to ``discarded_reads``
+   * - After the split of the repair unit
+     - The two fuse patches, moved to the split files, with the same outcome
+       as before, and the first three region rows
+   * - After the merge of the tag generation, while the top-level testbench
+       did not yet carry the 11-bit port tags
+     - The channel engine bench (``unit_chan``)
+   * - The state that added the array port tests
+     - The tests of the array port (``stale_return`` to
+       ``timing_lowered``), ``discarded_reads`` with its patch moved to
+       ``rtl/cmp/aq_cmp_credit.sv``, and ``lockstep_refresh`` and
+       ``timeout_then_start`` again, with the same outcome
+   * - Commit 8a511af, after the scheduler was split and given its start
+       gap and the checker was given its word-line pair and zigzag direction
+       rules
+     - The rows of the scheduler, the array port and the region rules, which
+       are ``end_then_start``, ``abort_then_start``, ``lockstep_refresh``,
+       ``pause_twice``, ``abort_in_pause``, ``stale_return``, ``tag_flip``,
+       ``abort_at_end``, ``isolate_count``, ``timing_lowered``,
+       ``timing_raised`` and the six ``region_`` rows. All of these bugs
+       were caught
+   * - A later state
+     - ``isolate_in_flight_late``
+   * - The state that added the test
+     - ``abort_in_check``
+
+The other rows last ran on the earlier states. The tests of the rows run at
+commit 8a511af pass unpatched there, and ``isolate_in_flight_late`` and
+``abort_in_check`` pass unpatched on the states where their patches ran. For
+commit 8a511af
+the scheduler patches were moved to the split files, and the
+``lockstep_refresh`` patch was written anew there. It gates the active input
+of ``aq_sched_maint`` with the head of the window. The three older region
+patches were moved onto the new region expression of ``aq_prog_check``.
 
 Not yet covered
 ---------------
