@@ -111,7 +111,7 @@ Channel units
    );
 
    module aq_euler_rom (                   // constant table, combinational
-     input  logic i_rom5,                  // 1 selects the 5-bit sequence
+     input  logic i_rom5,                  // 5-bit sequence when 1, 4-bit when 0
      input  logic [PAT_IDX_W-1:0] i_index,
      output logic [EULER_VEC_W-1:0] o_vector,
      output logic o_valid                  // index inside the selected table
