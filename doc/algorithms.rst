@@ -3,17 +3,18 @@ Algorithm library
 
 The engine runs the test algorithms of "Fault Models, Algorithms and
 Built-in Techniques for Testing DRAM Memory Circuits" as programs of
-elements, pattern instructions, loops and branches. This document gives
-each algorithm as the thesis defines it and the program that applies it.
-The program format is described in the program document, the cell classes,
-selections and targets in the topology document.
+elements, pattern instructions, loops and branches. The programs use the
+instruction fields of the Program format section and the cell classes,
+selections and targets of the Array topology and address generation
+section.
 
-Every count below is in word operations, with N the number of words that
-the program's sweeps cover. A word holds one cell of every mat at the same
-physical position, so a class is written in all mats by one word write and
-the thesis's counts per cell hold per word. Where a class holds a fraction
-of the words (N/5, N/8), the fraction is exact when the column count of a
-row is a multiple of the class period and approximate otherwise.
+Counts are given in word operations, with N the number of words that the
+sweeps of the program cover. A word holds one cell of each mat at the same
+physical position. One word write therefore writes a class in all mats, and
+the counts per cell in the thesis hold per word. Where a class holds a
+fraction of the words (N/5, N/8), the fraction is exact when the column
+count of a row is a multiple of the class period and approximate
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -96,7 +97,7 @@ row is a multiple of the class period and approximate otherwise.
 
 In the folded tests C is the number of column words of a row in the sweep
 and M the number of rows, and the terms in C and M are counted once per bank.
-For one bank with M = C they are the thesis's terms in sqrt(N).
+For one bank with M = C they are the terms in sqrt(N) of the thesis.
 
 Notation
 --------
@@ -111,18 +112,18 @@ source follows: ``0`` and ``1`` for ``SRC_ZERO`` and ``SRC_ONE``, ``c`` for
 second one has ``link`` set). ``r@dummy`` reads the token's dummy word line
 and ``first:`` puts ``GUARD_WL_FIRST`` on an operation. Pattern
 instructions are written by their ``pat_op_e`` name. Unless an element says
-otherwise it covers every bank, row and column of the test.
+otherwise it covers all banks, rows and columns of the test.
 
 The data written or expected for a pattern value is the stored charge
-state, so the true/complement map of the configuration decides the logical
-data of every bit. You must set that map for the array under test before
-you run any of the topological tests.
+state. The true/complement map of the configuration therefore decides the
+logical data of each bit, and you must set that map for the array under test
+before you run any of the topological tests.
 
 March tests
 -----------
 
-The march tests use ``CFN_NONE``, ``SEL_ALL`` and ``ORDER_ROW``, so the
-bank loop runs inside the row loop and the scheduler can stream each
+The march tests use ``CFN_NONE``, ``SEL_ALL`` and ``ORDER_ROW``. The bank
+loop then runs inside the row loop, and the scheduler can stream each
 activated row.
 
 .. code-block:: text
@@ -147,7 +148,7 @@ activated row.
               ROW down: r0, w1, w0
 
 The dynamic-fault tests apply the two operations that sensitize a fault as
-a back-to-back pair. In March RAW1 and March RAW every write is linked to
+a back-to-back pair. In March RAW1 and March RAW each write is linked to
 the read that follows it.
 
 .. code-block:: text
@@ -169,15 +170,15 @@ the read that follows it.
               ROW down: r1, w1 + r1, r1, w0 + r0
               ROW up: r0
 
-March MD2 has four elements of 16 operations, which fill an element's
-header and all three extension words. The operations of each element are
-applied as eight back-to-back pairs, the first and second operation, the
-third and fourth, and so on. The thesis's listing of the second element
-ends in ``w1, w0, w0, w1``, which would leave the cells at 1 before the
-third element reads 0, so the program takes the second and fourth elements
-as the complements of the first and third, which every legible operation
-matches. The thesis gives the cost as 70N, but its six elements have 66
-operations per word and no other form of the test is printed, so the
+March MD2 has four elements of 16 operations, which fill the header and
+all three extension words of an element. The operations of each element are
+applied as eight back-to-back pairs (the first and second operation, the
+third and fourth, and so on). In the thesis the listing of the second
+element ends in ``w1, w0, w0, w1``, which would leave the cells at 1 before
+the third element reads 0. The program therefore takes the second and fourth
+elements as the complements of the first and third, which all legible
+operations match. The thesis gives the cost as 70N, but its six elements
+have 66 operations per word and no other form of the test is printed. The
 program has 66N.
 
 .. code-block:: text
@@ -203,12 +204,11 @@ lowest-numbered unused bit. You keep a stack that starts with node 0. While
 the top node has an unused bit, you mark the lowest one used at that node and
 push the node that differs in it. When the top node has none left, you pop
 it and append it to the circuit. Entry ``i`` of the table is entry ``i`` of
-the reversed circuit, so entry 0 is node 0, entry 1 is node 1 and entry 160
-is node 0 again. Each arc is used once in each direction, because leaving
-node ``a`` by bit ``k`` and leaving node ``a ^ (1 << k)`` by bit ``k`` are
-two different arcs. Every step of the
-sequence changes one bit, so it rewrites one class, N/5 words, and then
-every word is read.
+the reversed circuit. Entry 0 is node 0, entry 1 is node 1 and entry 160 is
+node 0 again. Each arc is used once in each direction, because leaving node
+``a`` by bit ``k`` and leaving node ``a ^ (1 << k)`` by bit ``k`` are two
+different arcs. A step of the sequence changes one bit. It rewrites one
+class (N/5 words), and then all words are read.
 
 .. code-block:: text
 
@@ -230,8 +230,8 @@ Two-group Type-1 test
 
 TLAPNPSF1G splits the cells into two checkerboard groups (Figure 4.4). The
 classes 0 to 3 of ``CFN_TWO_GROUP`` are one group and the classes 4 to 7 the
-other, and every cell has one cell of each class of the other group among
-its four neighbors. A write of one class is a base-cell transition for the
+other. Each cell has one cell of each class of the other group among its four
+neighbors. A write of one class is a base-cell transition for the
 neighborhoods of that class and a deleted-cell transition for the
 neighborhoods of the four classes of the other group. The program writes
 one class at a time in the order of the sequencer's two-group table and
@@ -251,26 +251,24 @@ then reads the base cells of those five classes (``SEL_CHANGED_BASES``):
    LOOP_END
    END
 
-The program relies on START clearing the pattern index and the vector, so
-it has no ``PAT_SET_INDEX``. The 258 writes of the table take every one of
-the eight five-cell neighborhoods through all 160 arcs of its 5-bit graph,
-and the count is 2N + 258 x 3N/4 = 195.5N when every class holds N/8 words of
-the region. On other regions the program covers the same arcs and only the
-count changes, as given in the Two-group Type-1 program part of the program
-document. The top-level test checks the arcs on the table that the
-testbench holds, which is typed in from the sequencer section.
+The program has no ``PAT_SET_INDEX``, because START clears the pattern
+index and the vector. The 258 writes of the table take each of the eight
+five-cell neighborhoods through all 160 arcs of its 5-bit graph. The count is
+2N + 258 x 3N/4 = 195.5N when each class holds N/8 words of the region. On
+other regions the program covers the same arcs and only the count changes, as
+the Two-group Type-1 program section of Program format gives.
 
 The library also keeps the earlier form, which runs the 5-bit sequence of
 the tiled test once per group and reads all base cells of the group after
-every pattern. In group 1 the base cells are the classes 4 to 7 and the
-sub-groups A to D of their deleted neighborhoods are the classes 0 to 3,
-and group 2 swaps the two halves. A change of bit 4 rewrites every base
-cell of the group (N/2), and a change of a sub-group bit rewrites one
-sub-group (N/8). The base value is copied from bit 4 into the other base
-classes with ``PAT_SET_CLASS`` and ``PAT_CLEAR_CLASS`` after the branch on
+each pattern. In group 1 the base cells are the classes 4 to 7, and the
+sub-groups A to D of their deleted neighborhoods are the classes 0 to 3.
+Group 2 swaps the two halves. A change of bit 4 rewrites all base cells of
+the group (N/2), and a change of a sub-group bit rewrites one sub-group
+(N/8). The base value is copied from bit 4 into the other base classes with
+``PAT_SET_CLASS`` and ``PAT_CLEAR_CLASS`` after the branch on
 ``COND_CHANGED_IS`` 4, because the copies change the changed class. Group 2
 chooses its fixed-value elements with ``COND_CLASS_EQ`` against class 15,
-which is never set. That form costs
+which is not set. That form costs
 2N + 2 x (32 x N/2 + 128 x N/8 + 160 x N/2) = 226N.
 
 Delta-type test
@@ -302,16 +300,16 @@ Bit-line influence test
 TLAPNPSFBLΔT (Figure 5.9) extends the Delta-type test. The changed class is
 the T class and its conjugate (changed class XOR 1) is the C class. The
 T-C word lines are the rows of their conjugate type. A pattern in which the
-T and C classes have the same value X is inert in the thesis's sense. The
-program finds it with ``COND_CHANGED_IS`` (to learn the pair) and then
+T and C classes have the same value X is inert in the sense of the thesis.
+The program finds it with ``COND_CHANGED_IS`` (to learn the pair) and then
 ``COND_CLASS_EQ`` on classes 0 and 1, or 2 and 3. Note that this is not the
-sequencer's own inert flag, which reports an unchanged vector.
+inert flag of the sequencer, which reports an unchanged vector.
 
 The region must cover rows 0 to M - 1 of the array, with M of 8 or more,
 because the first and the last T-C word lines and the half boundary are
 rows of the array. The checker rejects an element with a dummy target over
-any other rows with ``CHK_REGION``. A pattern that is not inert is written and then read in
-two parts, the non-T-C word lines first:
+any other rows with ``CHK_REGION``. A pattern that is not inert is written
+and then read in two parts, the non-T-C word lines first:
 
 .. code-block:: text
 
@@ -323,9 +321,9 @@ An inert pattern takes the eight steps of section 5.5.2. The thesis reads
 the word lines drawn at the top first, which are the rows below M/2
 (``SEL_HALF_LOWER``). The dummy target of a token in those rows is the last
 T-C word line, and in the rows from M/2 up it is the first one. In the
-table, ``last_tc`` and ``first_tc`` are the rows defined in the topology
-document, and the argument of a word-line selection is written as
-``sel_arg[3:2]`` and ``sel_arg[1:0]``.
+table, ``last_tc`` and ``first_tc`` are the rows defined in the Array
+topology and address generation section, and the argument of a word-line
+selection is written as ``sel_arg[3:2]`` and ``sel_arg[1:0]``.
 
 .. list-table::
    :header-rows: 1
@@ -360,22 +358,22 @@ document, and the argument of a word-line selection is written as
      - ``ROW up, SEL_WL_FIRST_TC`` 0, 0: ``wc``
      - C
 
-Every row of the half starts with one dummy read, the non-T-C word lines
-as well as the T-C word lines, because the thesis costs steps 3 and 7 at
+Each row of the half starts with one dummy read, on the non-T-C word lines
+as well as on the T-C word lines, because the thesis costs steps 3 and 7 at
 M/2 operations each. The dummy before a non-T-C word line changes nothing
 that the test relies on, since a read does not change the cells. In step 6
-both classes of the first T-C word line hold X, so ``w~c`` writes not X to
-all of them. A dummy read has no compare, so its data source does not
-matter, and the checker requires ``SRC_ZERO`` or ``SRC_ONE`` on it. The
-row bound of step 1 depends on the T-C type, so the program branches on the
-changed class to one of two copies of the inert block.
+both classes of the first T-C word line hold X, and ``w~c`` writes not X to
+all of them. A dummy read has no compare, and its data source does not
+matter. The checker requires ``SRC_ZERO`` or ``SRC_ONE`` on it. The row
+bound of step 1 depends on the T-C type. The program therefore branches on
+the changed class to one of two copies of the inert block.
 
 Each inert pattern adds 3C + M operations to the 82N of the Delta-type test.
 With the sequence of Table 5.1, 32 of the 64 steps are inert, and the
 initial all-zero pattern is the 33rd, as the thesis counts. The program
 therefore gives the initial pattern the same steps. The changed class is 0
-at the start, so the initial pattern uses the 0-1 word lines, with its last
-T-C word line at row M - 3:
+at the start. The initial pattern thus uses the 0-1 word lines, with its
+last T-C word line at row M - 3:
 
 .. code-block:: text
 
@@ -387,8 +385,8 @@ T-C word line at row M - 3:
    steps 2 to 8, with step 5 as SEL_WL_LAST_TC 0, 1   its T cells to 0
 
 This costs N - C + C/2 for the write and 3C + M + N - C/2 for steps 2 to
-8, so the whole test has 2N + 64 (N/4 + N) + 33 (3C + M) operations, which
-is 82N + 132 sqrt(N) for one bank with M = C.
+8. The whole test has 2N + 64 (N/4 + N) + 33 (3C + M) operations, which is
+82N + 132 sqrt(N) for one bank with M = C.
 
 Word-line sensitive tests
 -------------------------
@@ -396,9 +394,9 @@ Word-line sensitive tests
 TLAPNPWSFΔT (Figure 5.10) writes each new pattern in two parts, the T cells
 of the upper T-C word lines (even rows) from the top and then those of the
 lower T-C word lines (odd rows) from the bottom. When the T and C classes of
-the new pattern differ, it then reads one word of every lower T-C word
-line. Every pattern ends with the non-T-C word lines read before the T-C
-word lines:
+the new pattern differ, it then reads one word of each lower T-C word
+line. Each pattern ends with the non-T-C word lines read before the T-C word
+lines:
 
 .. code-block:: text
 
@@ -413,15 +411,15 @@ word lines:
    LOOP_END
 
 The initial write and read take 2N, and 32 of the 64 patterns have
-different T and C values, so the count is 82N + 8M.
+different T and C values. The count is 82N + 8M.
 
 TLAPNPWSMΔT (Figure 5.11) adds two things to it. When T and C differ, the
-write of every T cell is followed by a read of the C cell that shares its
+write of each T cell is followed by a read of the C cell that shares its
 contact (``TGT_ADJOINING``), which lies on the neighboring T-C word line
-that the thesis reads. That read cannot use a class data source, so the
-program branches on the changed class and on the C value (``COND_CLASS_EQ``
-with class 15) to one of eight pairs of elements with ``r0@adj`` or
-``r1@adj``:
+that the thesis reads. That read cannot use a class data source. The program
+therefore branches on the changed class and on the C value
+(``COND_CLASS_EQ`` with class 15) to one of eight pairs of elements with
+``r0@adj`` or ``r1@adj``:
 
 .. code-block:: text
 
@@ -438,7 +436,7 @@ count is 90N + 8M.
 
 The region must hold whole word-line pairs (an even ``row_lo`` and an odd
 ``row_hi``). A pair cut by the region would send a read of the adjoining
-word line outside it, to a C cell that the test never wrote. The checker
+word line outside it, to a C cell that the test did not write. The checker
 rejects an element with ``TGT_ADJOINING`` over any other rows with
 ``CHK_REGION``.
 
@@ -450,9 +448,9 @@ of the address equations in Table 8.3 (``CFN_NLTF``, A0 to A3 as classes 0
 to 3 and B0 to B3 as classes 4 to 7). Phase 1 starts with group A at 0 and
 group B at 1 (vector ``0x00F0``) and phase 2 with the opposite (vector
 ``0x000F``). ``PAT_TOGGLE_CLASS`` makes the toggled class the changed
-class, so one element with ``SEL_CLASS_CHANGED`` writes exactly that
-sub-group. A class index is a field of the instruction, so the four
-iterations over ``i`` are written out. Phase 1 is:
+class, and one element with ``SEL_CLASS_CHANGED`` then writes that sub-group
+alone. A class index is a field of the instruction, and the four iterations
+over ``i`` are therefore written out. Phase 1 is:
 
 .. code-block:: text
 
@@ -484,33 +482,35 @@ Resistive-open test
 
 The test of section 7.7 (Figure 7.7) writes the checkerboard ``Cp`` and its
 complement. It uses ``CFN_RES_OPEN``, whose class bit 0 is the group (A is
-0) and bit 1 the lower word line of a pair, so ``Cp`` (A at 1, B at 0) is
-the vector ``0x0005``. Step 1 writes in row order, and the other steps use
-the zigzag order over word-line pairs, so that each access to a column is
+0) and bit 1 the lower word line of a pair. ``Cp`` (A at 1, B at 0) is thus
+the vector ``0x0005``. Step 1 writes in row order. The other steps use the
+zigzag order over word-line pairs, so that each access to a column is
 followed by an access with the other value on the same bit line.
 
-Requirement (ii) of section 7.7 asks that every dummy read between the write
+Requirement (ii) of section 7.7 asks that each dummy read between the write
 and the read of a cell senses with a bias toward the wrong value. In steps 3
 and 5 the first activation of the word line ``2k`` comes right after the
-previous pair, so every sense amplifier was last moved by the word line
+previous pair, and the sense amplifiers were last moved by the word line
 ``2k - 1``. The groups of ``CFN_RES_OPEN`` are therefore a checkerboard of
-sense-amplifier levels, so that this access leaves the bit line of each cell
-at the complement of its stored state in both the open and the folded
-layout. This matters most for the last column of an upper word
-line, whose first dummy read comes only in the next step. A checkerboard of
-stored states would bias that read toward the correct value on a folded
-array and strengthen a weak cell instead of flipping it. Because the class
-gives stored states, the rule holds for any true/complement map. Within a
-pattern the level of a column alternates from one row to the next in both
-layouts, so the rule also holds from the last word line of one step to the
-first word line of the next when the two differ in parity. The region must
-therefore hold an even number of rows. It can start on any row, and a pair
-cut at either end keeps its one row. The checker rejects a zigzag element
-of ``CFN_RES_OPEN`` over an odd number of rows with ``CHK_REGION``. Every
-zigzag step must also run in the same direction, because a step that runs
-down after one that ran up starts on the row where the previous step ended.
-The checker rejects a zigzag element of ``CFN_RES_OPEN`` whose ``down``
-differs from that of the first one in the program with ``CHK_REGION``.
+sense-amplifier levels. This access then leaves the bit line of each cell at
+the complement of its stored state in both the open and the folded layout.
+It matters most for the last column of an upper word line, whose first dummy
+read comes only in the next step. A checkerboard of stored states would bias
+that read toward the correct value on a folded array and strengthen a weak
+cell instead of flipping it. Because the class gives stored states, the rule
+holds for any true/complement map.
+
+Within a pattern the level of a column alternates from one row to the next
+in both layouts. The rule therefore also holds from the last word line of
+one step to the first word line of the next when the two differ in parity,
+and the region must hold an even number of rows. It can start on any row,
+and a pair cut at either end keeps its one row. The checker rejects a zigzag
+element of ``CFN_RES_OPEN`` over an odd number of rows with ``CHK_REGION``.
+All zigzag steps must also run in the same direction, because a step that
+runs down after one that ran up starts on the row where the previous step
+ended. The checker rejects a zigzag element of ``CFN_RES_OPEN`` whose
+``down`` differs from that of the first one in the program with
+``CHK_REGION``.
 
 .. code-block:: text
 
@@ -524,13 +524,13 @@ differs from that of the first one in the program with ``CHK_REGION``.
 
 The count is 5N. To expose charge accumulation with repeated reads, set
 ``repeat_m1`` to R - 1 on the reads of steps 3 and 5, which gives (3 + 2R)N
-operations. With re-read classing on, every re-read comes on top of these.
+operations. With re-read classing on, the re-reads come on top of these.
 
 Region limits
 -------------
 
-Every algorithm runs on any bank and column range. The row range and the
-count depend on the algorithm:
+All algorithms run on any bank and column range. The row range and the
+count depend on the algorithm.
 
 .. list-table::
    :header-rows: 1
@@ -543,8 +543,8 @@ count depend on the algorithm:
      - As in the table above
    * - TLAPNPSF1T, TLAPNPSFΔT
      - Any
-     - Each class write covers the words of that class, so the N/5 and N/4
-       terms are approximate unless every row holds each class equally
+     - Each class write covers the words of that class. The N/5 and N/4
+       terms are approximate unless all rows hold each class equally
    * - TLAPNPSF1G
      - Any
      - 194N + 2A + 4 N(7), with A the words of classes 0 to 3 and N(7) those
@@ -559,63 +559,6 @@ count depend on the algorithm:
      - Whole word-line pairs, checked (``CHK_REGION``)
      - As in the table above
    * - Resistive-open test
-     - An even number of rows, with every zigzag step in one direction,
+     - An even number of rows, with all zigzag steps in one direction,
        checked (``CHK_REGION``)
      - As in the table above
-
-Top-level tests
----------------
-
-Every algorithm has a top-level test in ``dv/top/lists/algo.lst`` that runs
-it on every channel of the small build. The test programs a row and a column
-scramble, a true/complement map with a row twist and alternating mats, and
-for the folded tests the folded layout (``tc.row_mask`` bit 1 and the MODE
-bit), all drawn from the seed, and sets the array model to the same layout.
-A few stuck-at, transition and coupling faults on every channel and random
-ready on both lanes make the scoreboard predict fail records, counters and
-histograms. The test then checks the column commands that the array model
-counted, less the re-reads, against the thesis formula, which is typed into
-the test, and against the expansion of the reference model.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Program and region
-     - Formula
-   * - ``algo_march_raw1``, ``algo_march_raw``, ``algo_march_md2``
-     - Two banks of 16 rows by 16 words, MD2 with two re-reads, every pair
-       issued whole
-     - 13N, 26N, 66N
-   * - ``algo_tiled``, ``algo_two_group``, ``algo_two_group_euler``
-     - One bank of 16 rows by 16 words, and for ``algo_two_group`` the 160
-       arcs of every neighborhood checked on the table
-     - 194N, 195.5N, 226N
-   * - ``algo_delta``
-     - Two banks, folded
-     - 82N
-   * - ``algo_bit_line``, ``algo_nwsf``, ``algo_nwsf_multiple``
-     - One bank of 16 rows by 16 words, folded
-     - 82N + 132 sqrt(N), 82N + 8 sqrt(N), 90N + 8 sqrt(N)
-   * - ``algo_nltf``
-     - Two banks
-     - 26N
-   * - ``algo_resistive_open``, ``algo_resistive_open_reads``
-     - One bank, folded, a resistive open on every channel, the second with
-       three reads per word and two re-reads
-     - 5N, 9N
-   * - ``algo_checkerboard``
-     - Checkerboard of ``CFN_CHECKER`` on both banks
-     - The charge state of every cell in the array model alternates along
-       the physical rows and columns, and the logical view is not a
-       checkerboard
-   * - ``algo_dummy_edge``, ``algo_dummy_scrambled``
-     - Bit-line influence test on bank 1, columns 2 to 13, rows up to the
-       last word line of the bank, with no row scramble and with one that
-       moves the last word line into the middle of the logical rows
-     - 82N + 33 (3C + M), dummy reads only on the first and last T-C word
-       lines and at least one on the word line at the array edge, and no
-       word outside the region written or read
-
-The large build runs ``algo_delta``, ``algo_nltf`` and
-``algo_resistive_open``.
