@@ -758,6 +758,66 @@ The large build runs a shorter list (the ``large`` lines of
 ``dv/top/lists``), the tests that depend on the channel count, because it
 simulates about ten times slower than the small build.
 
+Algorithm tests
+~~~~~~~~~~~~~~~
+
+Each algorithm of the Algorithm library has a top-level test in
+``dv/top/lists/algo.lst`` that runs it on all channels of the small build.
+The test draws a row and a column scramble and a true/complement map with a
+row twist and alternating mats from the seed, and for the folded tests the
+folded layout (``tc.row_mask`` bit 1 and the MODE bit). It programs that
+layout and sets the array model to the same layout. A few stuck-at,
+transition and coupling faults on each channel and random ready on both
+lanes make the scoreboard predict fail records, counters and histograms. The
+test then checks the column commands that the array model counted, less the
+re-reads, against the thesis formula, which is typed into the test, and
+against the expansion of the reference model. ``algo_two_group`` checks the
+arcs on a copy of the two-group table that is typed into the testbench from
+the Microcode sequencer section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Program and region
+     - Formula
+   * - ``algo_march_raw1``, ``algo_march_raw``, ``algo_march_md2``
+     - Two banks of 16 rows by 16 words, MD2 with two re-reads, each pair
+       issued whole
+     - 13N, 26N, 66N
+   * - ``algo_tiled``, ``algo_two_group``, ``algo_two_group_euler``
+     - One bank of 16 rows by 16 words, and for ``algo_two_group`` the 160
+       arcs of each neighborhood checked on the table
+     - 194N, 195.5N, 226N
+   * - ``algo_delta``
+     - Two banks, folded
+     - 82N
+   * - ``algo_bit_line``, ``algo_nwsf``, ``algo_nwsf_multiple``
+     - One bank of 16 rows by 16 words, folded
+     - 82N + 132 sqrt(N), 82N + 8 sqrt(N), 90N + 8 sqrt(N)
+   * - ``algo_nltf``
+     - Two banks
+     - 26N
+   * - ``algo_resistive_open``, ``algo_resistive_open_reads``
+     - One bank, folded, a resistive open on each channel, the second with
+       three reads per word and two re-reads
+     - 5N, 9N
+   * - ``algo_checkerboard``
+     - Checkerboard of ``CFN_CHECKER`` on both banks
+     - The charge state of each cell in the array model alternates along
+       the physical rows and columns, and the logical view is not a
+       checkerboard
+   * - ``algo_dummy_edge``, ``algo_dummy_scrambled``
+     - Bit-line influence test on bank 1, columns 2 to 13, rows up to the
+       last word line of the bank, with no row scramble and with one that
+       moves the last word line into the middle of the logical rows
+     - 82N + 33 (3C + M), dummy reads only on the first and last T-C word
+       lines and at least one on the word line at the array edge, and no
+       word outside the region written or read
+
+The large build runs ``algo_delta``, ``algo_nltf`` and
+``algo_resistive_open``.
+
 Figures
 -------
 
