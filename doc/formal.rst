@@ -2,38 +2,38 @@ Formal proofs
 =============
 
 The formal proofs cover the properties that random simulation misses most
-easily: order, nothing lost or duplicated, isolation only at the limit, and
-command timing. Each proof is a harness module in ``formal/`` that
-instantiates one unit, adds reference logic on the unit's ports and states
-the property there. The RTL is read unchanged.
+easily, which are order, nothing lost or duplicated, isolation only at the
+limit, and command timing. Each proof is a harness module in ``formal/``
+that instantiates one unit, adds reference logic on the ports of the unit
+and states the property there. The RTL is read unchanged.
 
-Every property is written twice in its harness. Under ``FORMAL`` it is a
+Each property is written twice in its harness. Under ``FORMAL`` it is a
 clocked ``assert property`` of one expression, built from helper signals in
 the harness, because Yosys takes only that form through ``read_slang``.
 Otherwise it is a concurrent assertion with implications, and Verilator runs
-it with a short random stimulus from the harness testbench. The unit's own
-assertions are left out of the proofs (``SYNTHESIS`` is defined for Yosys)
+it with a short random stimulus from the harness testbench. The assertions
+in the unit are left out of the proofs (``SYNTHESIS`` is defined for Yosys)
 and run in the simulations.
 
 All harnesses use the small build (``AQ_BUILD_SMALL``). The FIFO is
 parameterized and is proved with 4-bit words at 4 entries and again at 3
 entries, because at 4 entries the pointer wrap is the plain binary overflow
-and its compare is never used. The other units take their sizes from
-``aq_pkg``, so they are proved at the small build's 4 channels, 32-bit words
-and 8 banks.
+and its compare is not used. The other units take their sizes from
+``aq_pkg`` and are proved at the 4 channels, 32-bit words and 8 banks of the
+small build.
 
 Running the proofs
 ------------------
 
-You run every proof and every simulation with ``make formal`` or
+You run the proofs and their simulations with ``make formal`` or
 ``bash formal/run.sh`` from the repository root. The script runs each
-``.sby`` file in ``formal/`` in its own folder ``build/formal/<name>``,
-and builds and runs each harness testbench in ``build/formal/sim_<name>``,
-two steps at a time (``FORMAL_JOBS``) with the longest proofs first.
-It prints one line per step and ends with ``N passed, N failed``. A proof
-passes only when every task of its file ends in PASS. A failed, undecided
-(UNKNOWN), errored or timed-out proof fails, and so does a missing tool.
-Each proof has 900 s, each simulation 120 s.
+``.sby`` file in ``formal/`` in a folder ``build/formal/<name>``, and builds
+and runs each harness testbench in ``build/formal/sim_<name>``. It runs two
+steps at a time (``FORMAL_JOBS``) with the longest proofs first, prints one
+line per step and ends with ``N passed, N failed``. A proof passes only when
+all tasks of its file end in PASS. A failed, undecided (UNKNOWN), errored or
+timed-out proof fails, and so does a missing tool. Each proof has 900 s and
+each simulation 120 s.
 
 A failed proof leaves its counterexample in
 ``build/formal/<name>/<name>_<task>/engine_0/`` as a VCD trace.
@@ -41,11 +41,11 @@ A failed proof leaves its counterexample in
 Properties
 ----------
 
-A complete proof holds for every reachable state. It is found by k-induction
+A complete proof holds for all reachable states. It is found by k-induction
 or, for ``access_tap_cdc_result`` and ``access_tap_cdc_time``, by
-property-directed reachability (``abc pdr``), which builds its own inductive
-invariant. A bounded proof holds for every input
-sequence of the stated number of cycles from reset.
+property-directed reachability (``abc pdr``), which builds an inductive
+invariant of its own. A bounded proof holds for all input sequences of the
+stated number of cycles from reset.
 
 .. list-table::
    :header-rows: 1
@@ -59,63 +59,63 @@ sequence of the stated number of cycles from reset.
    * - ``fifo``
      - ``aq_fifo``
      - Words leave in the order they entered, each exactly once. The level
-       equals words in minus words out and never exceeds DEPTH.
+       equals words in minus words out and does not exceed DEPTH.
        ``o_valid`` and ``o_ready`` follow the level.
      - complete, BMC to 20
      - smtbmc yices
    * - ``disp_hang``
      - ``aq_disp``
-     - ``o_ch_isolate`` of a channel rises exactly when its blocked cycles,
-       counted by the table of the dispatcher's Hang isolation section,
-       reach ``hang_limit``. A pausing channel, or one with room that waits
-       for the lockstep enable, never counts.
+     - ``o_ch_isolate`` of a channel rises when, and only when, its blocked
+       cycles, counted by the table of the Hang isolation section of Channel
+       dispatcher, reach ``hang_limit``. A pausing channel, or one with room
+       that waits for the lockstep enable, does not count.
      - complete, BMC to 24
      - smtbmc yices
    * - ``disp_gfail``
      - ``aq_disp``
-     - ``o_gfail`` equals the sum of every ``i_ch_pop`` presented since reset
-       or ``i_start``, up to 5 cycles before, in every cycle.
+     - In each cycle ``o_gfail`` equals the sum of the ``i_ch_pop`` values
+       presented since reset or ``i_start``, up to 5 cycles before.
      - complete, BMC to 12
      - smtbmc yices
    * - ``cmp``
      - ``aq_cmp``
-     - Releases never outnumber original reads, in total and for any one
-       word. Fail records of a word never outnumber the compared original
-       reads of that word, and records never outnumber read returns.
+     - Releases do not outnumber original reads, in total or for any one
+       word. Fail records of a word do not outnumber the compared original
+       reads of that word, and records do not outnumber read returns.
      - bounded, 12
      - smtbmc bitwuzla
    * - ``sched_timing``
      - ``aq_sched``
      - No RD or WR handshake to a bank within tRCD of its ACT, and no ACT
        within tRP of a PRE to that bank or a PREA. No PRE within tRAS of
-       the bank's ACT or tWR of its last WR, and no PREA within those
+       the ACT of the bank or tWR of its last WR, and no PREA within those
        distances of any bank. A programmed 0 counts as 1. The distances run
-       on across every start and reset and are checked with the values in
-       force at the later handshake, and the first command of a test waits
-       for the start gap.
+       on across starts and resets and are checked with the values in force
+       at the later handshake. The first command of a test waits for the
+       start gap.
      - bounded, 16
      - smtbmc yices
    * - ``sched_pause``
      - ``aq_sched_pause``
-     - The pause lasts exactly N + 1 cycles across every carry. This proof
-       belongs to the scheduler and is described in its Formal proof
-       section.
+     - The pause lasts exactly N + 1 cycles across each carry. The proof is
+       described in the Formal proof section of Array port and command
+       scheduler.
      - complete, BMC to 24
      - smtbmc
    * - ``ra_input``
      - ``aq_ra``
-     - Every fail presented since reset or ``i_start`` is counted once by
+     - Each fail presented since reset or ``i_start`` is counted once by
        the ANALYZED or DROPPED counter, or is still held in the input FIFO
-       or stage A: presented = analyzed + dropped + ``o_level`` + stage A,
-       in every cycle. No fail is both analyzed and dropped, and the level
-       never exceeds 128.
+       or stage A. In each cycle, presented = analyzed + dropped +
+       ``o_level`` + stage A. No fail is both analyzed and dropped, and the
+       level does not exceed 128.
      - complete, BMC to 20
      - smtbmc yices
    * - ``access_tap_cdc``
      - ``aq_tap_cdc``
-     - Across any reset of the TAP, the engine or both, every register
+     - Across any reset of the TAP, the engine or both, each register
        access reaches the register engine at most once, only after its
-       request and with its own address, write flag and data.
+       request and with the address, write flag and data of that access.
      - bounded, 96
      - smtbmc bitwuzla
    * - ``access_tap_cdc_result``
@@ -137,7 +137,7 @@ sequence of the stated number of cycles from reset.
      - A read of any of the nine counters answers with the number of
        events of its kind presented since reset or ``i_start``, up to two
        cycles before the read. The failing-bit counter adds the popcount of
-       every fail, and the dropped counter counts every fail that met a full
+       each fail, and the dropped counter counts each fail that met a full
        FIFO. A high half read returns the high half of the value whose low
        half was last read.
      - complete, BMC to 12
@@ -145,8 +145,8 @@ sequence of the stated number of cycles from reset.
 
 The FIFO proof follows one word chosen by a free input at its push and
 counts the words ahead of it. When that count reaches zero, the word popped
-must be the chosen one. Because any word can be chosen, this covers every
-word.
+must be the chosen one. Because any word can be chosen, this covers all
+words.
 
 The ``ra_input`` proof runs on the whole analyzer with its RAMs as flop
 arrays, so the front end's stalls, swaps, cascades and the allocator all
@@ -156,26 +156,31 @@ and stage A's valid bit, and ties the input FIFO's level to its RAM count,
 read-ahead and head entries for the induction.
 
 The ``disp_gfail`` proof starts from any accumulator value with an empty
-adder tree, so the bounded part also crosses the carry between the two
-32-bit halves. Random simulation cannot reach that carry in a short run.
+adder tree. Its bounded part therefore also crosses the carry between the two
+32-bit halves, which random simulation cannot reach in a short run.
 
 Four harnesses read internal state, only to make the induction hold. They
-assert that the unit's state matches the harness's reference: the FIFO slot
-and pointers, the dispatcher's hang counters and member mask, every stage of
-the failing-bit adder tree, and the logger's counter halves, carries,
-snapshots, input register and fail FIFO level. These helper assertions are
-proved along with the property.
+assert that the state of the unit matches the reference in the harness. The
+state checked is:
+
+* the FIFO slot and pointers,
+* the hang counters and member mask of the dispatcher,
+* each stage of the failing-bit adder tree,
+* the counter halves, carries, snapshots, input register and fail FIFO level
+  of the logger.
+
+These helper assertions are proved along with the property.
 
 The ``log_count`` harness counts the events at its inputs in 64-bit
-registers and mirrors the fail FIFO level from the bus, so the drops are
-predicted from the ports. The induction starts from any state that meets
-the helper assertions, so it also covers the carry between the 32-bit
+registers and mirrors the fail FIFO level from the bus, and it predicts the
+drops from the ports. The induction starts from any state that meets the
+helper assertions. It therefore also covers the carry between the 32-bit
 halves, which no simulation reaches.
 
 Assumptions
 -----------
 
-Every proof except ``disp_gfail`` starts from reset. Where a unit reads the
+All proofs except ``disp_gfail`` start from reset. Where a unit reads the
 configuration, the harness holds it stable, as the register file does while
 the engine runs. The other input constraints are listed below.
 
@@ -208,7 +213,7 @@ the engine runs. The other input constraints are listed below.
        operation data to 2 bits, so a pause lasts at most 4 cycles.
    * - ``ra_input``
      - A fail is presented only while ``o_level`` is below 128, as the
-       comparator's reservation guarantees, and never in the cycle of
+       reservation in the comparator guarantees, and not in the cycle of
        ``i_start``. Seeds, fails, finalize, the allocation bank and window
        requests are otherwise free.
    * - ``access_tap_cdc``, ``access_tap_cdc_result``, ``access_tap_cdc_time``
@@ -221,37 +226,39 @@ the engine runs. The other input constraints are listed below.
 
 The three TAP crossing proofs use one harness, ``aq_tap_cdc_formal``, which
 selects its properties with ``TAP_CDC_FRESH``, ``TAP_CDC_RESULT`` or
-``TAP_CDC_TIME``. The harness does not contain ``aq_tap``, because a JTAG scan is
-far deeper than any bound the solver reaches. It models the TCK half of the
-handshake in ``aq_tap`` instead (the reset synchronizer and its release on
-TCK, the synchronizers reset from their own flop, the launch, request and
-drain states) and gives each access a new tag in its write data. Keep that
-model in step with ``aq_tap``. The synchronizers are modeled without
-metastability, and TCK edges fall on ``clk`` edges. Tags wrap, so a fresh
-delivery is one whose tag equals the last launched tag and differs from the
-last delivered one. The check would miss only a stale access a multiple of
-256 tags old, and the crossing's single payload register is rewritten by
-every access it takes.
+``TAP_CDC_TIME``. The harness does not contain ``aq_tap``, because a JTAG
+scan is far deeper than any bound the solver reaches. Instead it models the
+TCK half of the handshake in ``aq_tap`` (the reset synchronizer and its
+release on TCK, the synchronizers reset from their own flop, the launch,
+request and drain states) and gives each access a new tag in its write data.
+If you change the TCK side of ``aq_tap``, change this model with it. The
+synchronizers are modeled without metastability, and TCK edges fall on
+``clk`` edges. Tags wrap, and a fresh delivery is therefore one whose tag
+equals the last launched tag and differs from the last delivered one. The
+check would miss only a stale access a multiple of 256 tags old, and the
+single payload register of the crossing is rewritten by each access it
+takes.
 
 The response bound is well above the latency of a single access, which is
 the request synchronizer, up to 49 engine cycles and up to three TCK periods
 to take the acknowledge. After a TAP reset the engine can still be busy with
-a dropped access while the TCK side launches the next one, so that access
-waits for both engine answers. The random simulation reached 86 cycles. PDR
-proves the result properties in seconds and the response time in a few
+a dropped access while the TCK side launches the next one, and that access
+then waits for both engine answers. The random simulation reached 86 cycles.
+PDR proves the result properties in seconds and the response time in a few
 minutes. It did not prove the delivery property of ``access_tap_cdc`` within
-15 minutes on a loaded machine, so that property is bounded instead.
+15 minutes on a loaded machine, and that property is bounded instead.
 Counting synchronizer stages and TCK edges at the shortest TCK period, the
-first access can be launched about 24 cycles after reset, so depth 96 just
+first access can be launched about 24 cycles after reset. Depth 96 thus just
 fits one access answered after the full 48 cycles. No cover run confirms
 that count. Shorter accesses meet resets of either side and are followed by
 others within the bound, but an access that waits behind a dropped one is
 not reached.
 
-An earlier, bounded form of this proof found two faults that the
-simulations had not: a result register cleared by the engine reset while the
-TCK side was still taking its acknowledge, and a new access launched while
-an acknowledge from before the reset was still in the TCK synchronizer.
+An earlier, bounded form of this proof found two faults that the simulations
+had not found. A result register was cleared by the engine reset while the
+TCK side was still taking its acknowledge, and a new access was launched
+while an acknowledge from before the reset was still in the TCK
+synchronizer.
 
 The narrowing in ``cmp`` and ``sched_timing`` keeps the solver within a few
 minutes. The properties compare counts and bank timers, which do not depend
@@ -265,7 +272,7 @@ Simulation runs
 ---------------
 
 Each harness testbench drives the harness with ``$urandom`` on a fixed seed
-and checks that the property was exercised, so a run that never reaches the
+and checks that the property was exercised. A run that does not reach the
 check fails.
 
 .. list-table::
@@ -376,26 +383,31 @@ whole script, with the Verilator builds, takes about four minutes.
 
 The TAP crossing rows come from a later ``make formal`` run than the other
 rows, on a machine shared with other builds. The ``sched_timing`` row comes
-from a run of that proof and its simulation alone, after the reference clocks
-were kept across starts, on a shared machine. The PDR time varies from run to
-run, and ``access_tap_cdc_time`` took 68 s in an earlier run.
+from a run of that proof and its simulation alone, on a shared machine,
+after the reference clocks were kept across starts. The PDR time varies from
+run to run, and ``access_tap_cdc_time`` took 68 s in an earlier run.
 ``access_tap_cdc`` also passed BMC to 128 cycles in 255 s, run alone outside
 ``make formal``. A planted fault that returns DONE for an engine error was
 caught by ``access_tap_cdc_result``, and a response bound of 60 cycles fails
 ``access_tap_cdc_time`` with a counterexample of 133 cycles.
 
 Each harness was also run against a unit with one line changed, to show that
-the proof can fail. A FIFO pointer that skips the wrap (at 3 entries), a
-high half without the carry, a hang limit compared one cycle late, a tRCD
-timer loaded one short, a tRAS timer read one cycle early and a release at
-every re-read were each caught, by the proof or by the simulation. A start
-gap that never holds the first command fails ``sched_timing`` at step 7,
-with a PREA at tRP 2, a start with tRP 4 and an ACT three cycles after the
-PREA. A dropped
-pulse withheld from fails that also sit on a must-repair line was caught by
-the ``ra_input`` induction, although BMC to 20 cycles does not reach it. In
-the same way, a late-return counter fed from the spurious flag was caught by
-both the ``log_count`` proof and its simulation.
+the proof can fail. The proof or the simulation caught each of these
+changes:
+
+* a FIFO pointer that skips the wrap (at 3 entries),
+* a high half without the carry,
+* a hang limit compared one cycle late,
+* a tRCD timer loaded one short,
+* a tRAS timer read one cycle early,
+* a release at each re-read.
+
+A start gap that does not hold the first command fails ``sched_timing`` at
+step 7, with a PREA at tRP 2, a start with tRP 4 and an ACT three cycles
+after the PREA. A dropped pulse withheld from fails that are also placed on
+a must-repair line was caught by the ``ra_input`` induction, although BMC to
+20 cycles does not reach it. A late-return counter fed from the spurious flag
+was caught by both the ``log_count`` proof and its simulation.
 
 Limits
 ------
@@ -407,8 +419,8 @@ itself, and the response time is bounded only from the request, not from
 Update-DR. They hold for TCK periods of 4 to 8 ``clk`` cycles and register
 answers within 48 cycles. A slower answer or a TCK period above 8 ``clk``
 cycles is covered neither by the proofs nor by the simulation. The
-scheduler's remaining rules (PREA to REF, tRFC, bank state and the lane
-rules) are checked by the scheduler's own assertions in simulation, not
+remaining rules of the scheduler (PREA to REF, tRFC, bank state and the lane
+rules) are checked by assertions in the scheduler during simulation, not
 here. The pause counter harness has no random simulation in this script,
-because the same carry properties run inside ``aq_sched_split_cnt`` in every
+because the same carry properties run inside ``aq_sched_split_cnt`` in each
 scheduler simulation.
