@@ -62,10 +62,13 @@ where that test has not run yet.
        one's late return, every later compare shifts by one word, and fails
        are logged at the wrong address.
      - high
-     - Each RD carries a 7-bit tag that returns with its data. A tag
-       mismatch or a missing return at the timeout raises the read-timeout
-       error at once, the return is not compared and the channel is
-       isolated.
+     - Each RD carries an 11-bit tag that returns with its data. Bits 6 to 0
+       hold the issue number of the RD in its test, and bits 10 to 7 the
+       4-bit test generation (DR-32). A mismatch of the issue number or a
+       missing return at the timeout raises the read-timeout error at once
+       (``CERR_TAG`` for the mismatch), the return is not compared and the
+       channel is isolated. A return of another generation is stale and is
+       counted as spurious.
      - Top-level tests ``return_dropped``, ``return_late``, ``return_never`` and ``return_spurious`` in the small build in CI. They also passed once in the large build outside CI. Comparator bench tag and timeout cases.
    * - DR-06
      - MD2 elements have 16 operations. An element of four operations
@@ -278,13 +281,15 @@ list.
        analyzer is finalized without waiting for the comparator.
    * - DR-19
      - A read times out, the test ends in error, and a new test is started
-       at once. The late return of the old test meets the new test's tags,
-       which restart at 0.
+       at once. The late return of the old test meets the issue numbers of
+       the new test, which restart at 0.
      - medium
      - The channel finishes only once its return lane has settled (every RD
        returned, or after a comparator error rd_timeout + 1 quiet cycles), and
        START is refused until then. An isolated channel withdraws its
-       commands, so no RD of an old test can be accepted after its end.
+       commands, so no RD of an old test can be accepted after its end. A
+       return that comes later still carries the generation of the old test
+       and is counted as spurious (DR-32).
      - Comparator bench in both builds: ``o_settled`` checked in every cycle
        after a read timeout, a tag error and a dropped return, with late
        returns restarting the quiet count. Four scenarios fail with the quiet
@@ -301,9 +306,9 @@ list.
      - medium
      - The array serves a word whose row and column are both repaired from
        the crossing of the spare row and the spare column, as the array
-       model does (``doc/repair.rst``, chain protocol). The analyzer treats
+       model does (Repair and fuse interface, Chain protocol). The analyzer treats
        the fail as an ordinary fault, and both covers are then correct
-       (``doc/analyzer.rst``, seeds and free spares). No RTL change.
+       (Redundancy analyzer, Seeds and free spares). No RTL change.
      - ``spare_crossing`` (small build): a bad cell of a spare row that only
        a new spare column can cover, a bad crossing cell that forces a new
        spare column and retires the old one, one that forces a new spare
@@ -316,7 +321,8 @@ list.
      - medium
      - Such a word is damaged. Its spare is counted as used, never merged
        into, programmed or read back, goes into the chains as 0 and shows
-       bit 19 in REP_REC_DATA (``doc/repair.rst``, fuse records at reset).
+       bit 19 in REP_REC_DATA (Repair and fuse interface, Fuse records at
+       reset).
      - Repair bench, damaged fuse words: three damaged words loaded, a row
        and a column merged and programmed around them, chains, counts,
        window and fuse contents checked, and a second load.
