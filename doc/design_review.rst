@@ -1,12 +1,12 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in
-it. They worked concrete cases through it and reported the faults below,
-each with its failing case. A second review of the plan added the cases
-marked R2. Every fault was fixed in the plan before the units were built.
-The last column names the test or run that covers the case, and says so
-where that test has not run yet.
+Before the units were built, reviewers who had no part in the design worked
+concrete cases through it and reported the faults below, each with its
+failing case. A second review added the cases marked R2. Each fault was
+fixed in the design before the units were built. The last column names the
+test or run that covers the case, and says so where that test has not run
+yet.
 
 .. list-table::
    :header-rows: 1
@@ -19,48 +19,59 @@ where that test has not run yet.
      - Test or run
    * - DR-01
      - A channel is isolated at 10 % of a lockstep test. The allocator covers
-       the few fails logged so far, reports repairable, and fuses are
+       the few fails logged so far and reports repairable, and fuses are
        programmed over an untested word-line short. An abort, timeout or
        bound error ends the same way.
      - high
-     - Every bank verdict carries a complete bit, set only when its channel
-       reached done with every read compared. Otherwise the verdict reads
+     - Each bank verdict carries a complete bit, set only when its channel
+       reached done with all reads compared. Otherwise the verdict reads
        not analyzed, and soft repair and fuse programming refuse it.
-     - Analyzer bench: an incomplete test leaves the complete bit clear. Repair bench: soft repair and fuse programming refuse a bank that is not complete. Top-level test ``repair_refused``: a channel is isolated, its verdicts read not analyzed, and soft repair and fuse programming are refused with nothing changed.
+     - Analyzer bench: an incomplete test leaves the complete bit clear.
+       Repair bench: soft repair and fuse programming refuse a bank that is
+       not complete. Top-level test ``repair_refused``: a channel is
+       isolated, its verdicts read not analyzed, and soft repair and fuse
+       programming are refused with nothing changed.
    * - DR-02
      - March C- up(r0,w1) with re-read classing R = 3. The write issues once
-       the read returns, before the re-reads, so a stuck-at cell is classed
-       intermittent. With MD2's linked r0-w1 pair, the write hold splits the
-       pair or deadlocks.
+       the read returns, before the re-reads, and a stuck-at cell is then
+       classed intermittent. With the linked r0-w1 pair of MD2, the write
+       hold splits the pair or deadlocks.
      - high
      - A write is held while a read of the same word is unclassed, and
        re-reads go ahead of held writes. A read that opens an atomic pair
        with a write to the same word is not re-read and is logged
        unclassed.
-     - Top-level test ``classing`` (stuck-at stable, intermittent cell intermittent, atomic pair unclassed) in the small build in CI. It also passed once in the large build outside CI. Scheduler bench write-hold cases. The channel protocol model checks the hold and the re-read order.
+     - Top-level test ``classing`` (stuck-at stable, intermittent cell
+       intermittent, atomic pair unclassed) in the small build in CI. It also
+       passed once in the large build outside CI. Scheduler bench write-hold
+       cases. The channel protocol model checks the hold and the re-read
+       order.
    * - DR-03
      - While the checker runs, a TAP scan overwrites a checked word with a
        backward branch, or APB changes the read latency, tRP or the row
-       scramble mid-test, so compares misalign or rows alias.
+       scramble mid-test. Compares misalign or rows alias.
      - high
-     - The engine is busy from START until every channel and analyzer is
-       done. Every write to the program store or to a configuration
-       register is refused while busy, by APB and TAP alike.
-     - Top-level test ``busy_lock`` (APB and TAP writes refused during the check and the test, result unchanged) in both builds. Access bench lock cases.
+     - The engine is busy from START until all channels and analyzers are
+       done. While it is busy, writes to the program store and to
+       configuration registers are refused, by APB and TAP alike.
+     - Top-level test ``busy_lock`` (APB and TAP writes refused during the
+       check and the test, result unchanged) in both builds. Access bench
+       lock cases.
    * - DR-04
      - An MD2 w1-r1 pair meets array backpressure and is split by three
        cycles without any report. A pair whose second operation targets
        another row of the same bank waits forever.
      - high
-     - The first command of a pair carries the pair flag, the array must
-       accept the partner in the next cycle, a broken pair is counted and
-       flagged, and the checker rejects a link between two rows of one
-       bank.
-     - Scheduler bench pair and broken-pair cases. Checker bench rejects a link between two rows. The array model checks the pair contract on every command of every top-level test.
+     - The first command of a pair carries the pair flag, and the array must
+       accept the partner in the next cycle. A broken pair is counted and
+       flagged. The checker rejects a link between two rows of one bank.
+     - Scheduler bench pair and broken-pair cases. Checker bench rejects a
+       link between two rows. The array model checks the pair contract on
+       each command of each top-level test.
    * - DR-05
-     - One return is dropped. The next return is taken as the missing
-       one's late return, every later compare shifts by one word, and fails
-       are logged at the wrong address.
+     - One return is dropped. The next return is taken as the late return of
+       the missing one, each later compare shifts by one word, and fails are
+       logged at the wrong address.
      - high
      - Each RD carries an 11-bit tag that returns with its data. Bits 6 to 0
        hold the issue number of the RD in its test, and bits 10 to 7 the
@@ -69,137 +80,164 @@ where that test has not run yet.
        (``CERR_TAG`` for the mismatch), the return is not compared and the
        channel is isolated. A return of another generation is stale and is
        counted as spurious.
-     - Top-level tests ``return_dropped``, ``return_late``, ``return_never`` and ``return_spurious`` in the small build in CI. They also passed once in the large build outside CI. Comparator bench tag and timeout cases.
+     - Top-level tests ``return_dropped``, ``return_late``,
+       ``return_never`` and ``return_spurious`` in the small build in CI.
+       They also passed once in the large build outside CI. Comparator bench
+       tag and timeout cases.
    * - DR-06
      - MD2 elements have 16 operations. An element of four operations
-       splits them into separate sweeps, so the back-to-back pairs across
-       the cuts are never applied.
+       splits them into separate sweeps, and the back-to-back pairs across
+       the cuts are not applied.
      - high
      - An element holds up to 16 operations in a header and three extension
        words, loaded into a 16-entry buffer before the sweep. Links may
        cross words.
-     - Sequencer bench: elements of 16 operations across three extension words with links. Top-level test ``md2_classing`` runs MD2 with classing on and checks every pair and record.
+     - Sequencer bench: elements of 16 operations across three extension
+       words with links. Top-level test ``md2_classing`` runs MD2 with
+       classing on and checks each pair and record.
    * - DR-07
-     - Every bank of a channel has five scattered single-cell fails. A
-       shared 64-entry sparse store overflows and a repairable bank is
-       scrapped.
+     - Each bank of a channel has five scattered single-cell fails. A shared
+       64-entry sparse store overflows, and a repairable bank is scrapped.
      - high
-     - Each bank has its own 64-entry sparse-fault store, held in RAM one
-       line per bank, with a match stage for the bank being updated.
-     - Analyzer bench: a bank at the full 64-entry bound beside other faulty banks, and multi-bank maps among the 10,000 seeded maps.
+     - Each bank has a 64-entry sparse-fault store of its own, held in RAM
+       one line per bank, with a match stage for the bank being updated.
+     - Analyzer bench: a bank at the full 64-entry bound beside other faulty
+       banks, and multi-bank maps among the 10,000 seeded maps.
    * - DR-08
      - After soft repair a retest finds a fail on a spare row. The analyzer
-       restarts with all spares free and the repair interface loads only
-       the new allocation, dropping the old repair or reusing the bad
+       restarts with all spares free, and the repair interface loads only
+       the new allocation, which drops the old repair or reuses the bad
        spare.
      - high
      - The analyzer is seeded with the spares already used, the repair
        interface writes the union of old and new records, and fuses are
        programmed only with complete, repairable verdicts.
-     - Repair bench: merge of old and new records and readback. Analyzer bench: seeded spare counts. Top-level test ``repairable`` checks the allocation against a minimum cover and the soft-repair chain contents. The re-test with a faulty spare is not written yet.
+     - Repair bench: merge of old and new records and readback. Analyzer
+       bench: seeded spare counts. Top-level test ``repairable`` checks the
+       allocation against a minimum cover and the soft-repair chain
+       contents. The re-test with a faulty spare is not written yet.
    * - DR-09
      - up(w1), pause, up(r1). The open-page policy leaves one row per bank
-       open through the pause, so retention faults of that row escape.
+       open through the pause, and retention faults of that row escape.
      - high
      - A pause drains the channel, issues PREA once tRAS and tWR allow, and
        counts from the PREA handshake with refresh suppressed.
-     - Top-level test ``retention`` (leaky cell in the last row swept before the pause) in the small build in CI, and once in the large build outside CI. The array model flags any command during a pause.
+     - Top-level test ``retention`` (leaky cell in the last row swept before
+       the pause) in the small build in CI, and once in the large build
+       outside CI. The array model flags any command during a pause.
    * - DR-10
-     - At read latency 63, 64 outstanding slots give 95.5 % read issue, so
+     - At read latency 63, 64 outstanding slots give 95.5 % read issue, and
        3.9 % of 194N is lost before any other cost. The analyzer input had
        no reserved depth.
      - high
      - The outstanding-read queue and the analyzer input FIFO have 128
        entries each, under one credit loop.
-     - Comparator bench credit cases. Scheduler bench command rate of 100.00 % at latency 8 and 63. Top-level ``rate_8`` (``make rate``): 99.76 % of column slots in the small build.
+     - Comparator bench credit cases. Scheduler bench command rate of
+       100.00 % at latency 8 and 63. Top-level ``rate_8`` (``make rate``):
+       99.76 % of column slots in the small build.
    * - DR-11
-     - Rows 0 to 7 hold four fails each. Column X then becomes must-repair,
-       leaving three free columns, but rows 0 to 7 are not re-checked, and
-       the bound later calls a repairable bank unrepairable.
+     - Rows 0 to 7 hold four fails each. Column X then becomes must-repair
+       and leaves three free columns, but rows 0 to 7 are not re-checked,
+       and the bound later calls a repairable bank unrepairable.
      - high
-     - After each promotion the bank's entries are re-checked against the
-       new free-spare counts until no promotion follows. The bound is
+     - After each promotion the entries of the bank are re-checked against
+       the new free-spare counts until no promotion follows. The bound is
        applied only then.
-     - Analyzer bench: the directed DR-11 orders and 10,000 seeded maps in random fail order.
+     - Analyzer bench: the directed DR-11 orders and 10,000 seeded maps in
+       random fail order.
    * - DR-12
      - A pause of up to 2^32 cycles takes hours of simulation at the top
-       level, so the wrap of the pause counter cannot run in CI.
+       level, and the wrap of the pause counter cannot run in CI.
      - medium
      - Pause counter and refresh timer are split into 16-bit halves with a
-       registered carry. CI covers each half's wrap, a formal property
+       registered carry. CI covers the wrap of each half, a formal property
        covers the carry, and the full-length pause runs outside CI.
-     - Scheduler bench: a pause across each counter half's wrap (CI). Formal proof ``sched_pause`` (induction, depth 4). A full 2^32-cycle pause of the pause counter ran once outside CI (``dv/unit/sched/run_long.sh``).
+     - Scheduler bench: a pause across the wrap of each counter half (CI).
+       Formal proof ``sched_pause`` (induction, depth 4). A full
+       2^32-cycle pause of the pause counter ran once outside CI
+       (``dv/unit/sched/run_long.sh``).
    * - DR-13
      - Histogram read-modify-write needs one read and one write a cycle in
-       a storm, but the single-port RAM models cannot do it.
+       a storm, which the single-port RAM models cannot do.
      - medium
      - Histograms are held in one-read one-write register files behind
-       ``aq_ram_1r1w``, with models written against the macros' Liberty
-       pins.
-     - Logger bench storms with exact counters and histograms. Top-level test ``storm`` (every bit of every channel fails every cycle) in both builds.
+       ``aq_ram_1r1w``, with models written against the Liberty pins of the
+       macros.
+     - Logger bench storms with exact counters and histograms. Top-level
+       test ``storm`` (all bits of all channels fail in each cycle) in both
+       builds.
    * - R2-1
      - A test completes and fuse programming starts. A TAP START arrives
-       while record 5 of 40 is being programmed, is accepted because no
-       channel runs, and reseeds the analyzer, so later fuse words come
+       while record 5 of 40 is being programmed. It is accepted because no
+       channel runs, and it reseeds the analyzer. Later fuse words then come
        from mixed state.
      - high
-     - Busy lasts through the analyzers' final allocation and every repair
-       or fuse command. START, further repair commands and configuration
-       writes are refused during that time.
-     - Access bench: START, repair commands and configuration writes refused while the allocation or a repair command keeps the engine busy. Top-level ``busy_lock`` covers the check and test phases.
+     - Busy lasts through the final allocation of the analyzers and through
+       each repair or fuse command. START, further repair commands and
+       configuration writes are refused during that time.
+     - Access bench: START, repair commands and configuration writes refused
+       while the allocation or a repair command keeps the engine busy.
+       Top-level ``busy_lock`` covers the check and test phases.
    * - R2-2
      - TCK is held low by an APB-only integrator. TRST_N is low at power-up
-       but no TCK edge arrives, so the crossing's request flop can power up
-       set and perform a random register access.
+       but no TCK edge arrives. The request flop of the crossing can then
+       power up set and perform a random register access.
      - high
-     - TRST_N resets the TAP and the crossing's control flops
+     - TRST_N resets the TAP and the control flops of the crossing
        asynchronously and is released on TCK. Payload registers are not
        reset.
-     - Access bench: TRST_N asserted with TCK stopped resets the TAP and the crossing, and no register access follows.
+     - Access bench: TRST_N asserted with TCK stopped resets the TAP and the
+       crossing, and no register access follows.
    * - R2-3
      - 0 loop A x2, 1 loop B x3, 2 branch to 5, 3 element, 4 loop end,
-       5 element, 6 loop end, 7 end. The branch leaves loop B on the stack,
-       so element 5 runs three times and loop A never finishes.
+       5 element, 6 loop end, 7 end. The branch leaves loop B on the stack.
+       Element 5 runs three times, and loop A does not finish.
      - high
      - A branch target must be a first instruction word inside the same
-       innermost loop body as the branch, or that loop's own end.
-     - Checker bench: this program and nine variants are rejected with CHK_BRANCH_TARGET.
+       innermost loop body as the branch, or the end of that loop.
+     - Checker bench: this program and nine variants are rejected with
+       CHK_BRANCH_TARGET.
    * - R2-4
      - Spare row 0 repairs row 100 and turns out defective. Spare row 1 is
-       allocated to row 100 and the union loads both, so the defective
+       allocated to row 100 and the union loads both, and the defective
        spare still answers.
      - high
-     - A new record for an address replaces the old one, and the old
-       spare's record is marked retired. The retired bit can be programmed
+     - A new record for an address replaces the old one, and the record of
+       the old spare is marked retired. The retired bit can be programmed
        into fuses later.
-     - Repair bench: a new record for a repaired address retires the old spare's record.
+     - Repair bench: a new record for a repaired address retires the record
+       of the old spare.
    * - R2-5
      - In lockstep, channel 3 holds ready low while the other channels wait
-       for the shared enable. Their hang counters expire first and the
+       for the shared enable. Their hang counters expire first, and the
        healthy channels are isolated.
      - high
-     - The hang counter counts only while the channel's own port holds a
-       command without ready, and holds during lockstep waits and pauses.
-     - Dispatcher bench: only the blocked channel is isolated while the others wait in lockstep or pause. Formal proof ``disp_hang`` (induction). Top-level ``hung_lockstep``.
+     - The hang counter counts only while the port of its channel holds a
+       command without ready, and it holds during lockstep waits and
+       pauses.
+     - Dispatcher bench: only the blocked channel is isolated while the
+       others wait in lockstep or pause. Formal proof ``disp_hang``
+       (induction). Top-level ``hung_lockstep``.
    * - R2-6
      - A bank with four working spare columns gets a new word-line fault
        that fails all 64 column words, including the repaired ones. Marking
-       those spares bad leaves no spare column and scraps a bank one spare
-       row repairs.
+       those spares bad leaves no spare column and scraps a bank that one
+       spare row repairs.
      - high
      - Fails at repaired addresses are ordinary faults in analysis. A spare
        is replaced only when the chosen cover names its line again.
-     - Analyzer bench: the directed case comes out repairable with one spare row and no column.
+     - Analyzer bench: the directed case comes out repairable with one spare
+       row and no column.
 
 Review of the registered port, fuse load and two-group changes
 --------------------------------------------------------------
 
 The registered array port, the operation FIFO in a register file, the fuse
-read-back at reset, the analyzer's RAM-backed input FIFO, the two-group
+read-back at reset, the RAM-backed input FIFO of the analyzer, the two-group
 class-write table with its selection, and the new checker errors were
 reviewed in the same way, from the requirements and the specification alone.
-Where the fix column says none, the case stands in the README's known-issues
-list.
+Where the fix column says none, the case is listed under Known issues in the
+README.
 
 .. list-table::
    :header-rows: 1
@@ -218,7 +256,7 @@ list.
      - high
      - While a re-read request is pending, the scheduler decides only that
        re-read or nothing, including in the cycle of a re-read handshake.
-       The rule is stated in the array-port section.
+       Array port and command scheduler gives the rule.
      - Scheduler bench assertion ``a_reread_credit_kept`` in both builds,
        and the bench tests "re-read credit kept with the analyzer at 127
        entries" and "at 128 entries" (R = 15, both builds). With the rule
@@ -226,24 +264,24 @@ list.
        reports original reads on the kept credit.
    * - DR-15
      - A test ends with rows open (open-page policy). End, abort, isolation
-       and a bound error issue no PREA, so the next test, such as the
-       re-test after soft repair, can start with an ACT to an open bank.
+       and a bound error issue no PREA. The next test, such as the re-test
+       after soft repair, can then start with an ACT to an open bank.
      - high
-     - Every way to end a test closes it with one PREA when a bank is open,
+     - Each way to end a test closes it with one PREA when a bank is open,
        after tRAS and tWR and before the end is reported, and the end waits
        for tRP. An isolated channel withdraws its commands and presents no
        PREA. Bank state and timers are kept across tests, and a test that
        starts with a bank open, or the first after a reset, begins with a
-       PREA. The rule is in the array-port section.
+       PREA. Array port and command scheduler gives the rule.
      - Scheduler bench in both builds: closing PREA after the end marker,
        an abort and a stop, an isolation that withdraws a held row command,
        and the start after it, which must begin with a PREA. The checker
-       keeps the bank state across tests, checks every end for closed banks
-       and every first test after a reset for its PREA. Against the scheduler
-       before the fix all 36 bench tests fail (small build). Assertions
-       ``a_end_precharged`` and ``a_no_act_unknown``. The six top-level
-       tests named under DR-18 passed once with the array model's bank
-       checks.
+       keeps the bank state across tests and checks each end for closed
+       banks and each first test after a reset for its PREA. Against the
+       scheduler before the fix all 36 bench tests fail (small build).
+       Assertions ``a_end_precharged`` and ``a_no_act_unknown``. The six
+       top-level tests named under DR-18 passed once with the bank checks of
+       the array model.
    * - DR-16
      - An engine reset falls while the fuse macro works on an access. The
        reset load starts, and the late acknowledge of the old access is
@@ -254,9 +292,9 @@ list.
      - Repair bench: reset in the middle of a slow fuse access (fails
        without the wait).
    * - DR-17
-     - The fuse load times out part way. The chains keep what an earlier,
-       never fused soft repair put there, while the analyzers are seeded
-       blank, so the next soft repair drops that repair with no error.
+     - The fuse load times out part way. The chains keep what an earlier
+       soft repair, not yet fused, put there, while the analyzers are seeded
+       blank. The next soft repair then drops that repair with no error.
      - medium
      - After a load timeout the records read so far are loaded into the
        chains, the rest blank, and LOAD_FAIL is set.
@@ -266,39 +304,39 @@ list.
        the read latency), or stops on a bound error with operations queued,
        and the analyzer is finalized before the last fail record arrives.
      - medium
-     - The analyzer is finalized only once the comparator has settled: every
-       RD compared, the words left in classing by an isolation logged
-       unclassed, or after a comparator error the return lane quiet for
-       rd_timeout + 1 cycles. A bound error drains like an abort. The rule is
-       in the array-port section.
+     - The analyzer is finalized only once the comparator has settled. All
+       RDs are then compared and the words left in classing by an isolation
+       logged unclassed, or, after a comparator error, the return lane has
+       been quiet for rd_timeout + 1 cycles. A bound error drains like an
+       abort. Array port and command scheduler gives the rule.
      - Comparator bench in both builds: isolation with reads in flight and
-       words in classing (every word logged unclassed, ``o_settled`` low
+       words in classing (each word logged unclassed, ``o_settled`` low
        while anything is outstanding). It fails with the unclassed logging
        removed. The channel engine bench checks the finalization wait and
        the bound-error drain. The top-level test ``isolate_in_flight_late``
        lets the analyzer drain, then isolates the channel with failing reads
-       in flight and checks every one of them analyzed. It fails when the
+       in flight and checks that all of them are analyzed. It fails when the
        analyzer is finalized without waiting for the comparator.
    * - DR-19
      - A read times out, the test ends in error, and a new test is started
        at once. The late return of the old test meets the issue numbers of
        the new test, which restart at 0.
      - medium
-     - The channel finishes only once its return lane has settled (every RD
-       returned, or after a comparator error rd_timeout + 1 quiet cycles), and
-       START is refused until then. An isolated channel withdraws its
-       commands, so no RD of an old test can be accepted after its end. A
+     - The channel finishes only once its return lane has settled (all RDs
+       returned, or after a comparator error rd_timeout + 1 quiet cycles),
+       and START is refused until then. An isolated channel withdraws its
+       commands, and no RD of an old test can be accepted after its end. A
        return that comes later still carries the generation of the old test
        and is counted as spurious (DR-32).
-     - Comparator bench in both builds: ``o_settled`` checked in every cycle
+     - Comparator bench in both builds: ``o_settled`` checked in each cycle
        after a read timeout, a tag error and a dropped return, with late
-       returns restarting the quiet count. Four scenarios fail with the quiet
-       count removed.
+       returns restarting the quiet count. Four scenarios fail with the
+       quiet count removed.
    * - DR-20
      - FUSE_TIMEOUT is written during the fuse load, to a value that makes
-       the load time out or never end.
+       the load time out or not end.
      - medium
-     - The load uses its own fixed timeout of 1,024 cycles.
+     - The load uses a fixed timeout of 1,024 cycles of its own.
      - Repair bench.
    * - DR-21
      - A spare row has a bad cell, and the allocator covers the fail with a
@@ -306,23 +344,24 @@ list.
      - medium
      - The array serves a word whose row and column are both repaired from
        the crossing of the spare row and the spare column, as the array
-       model does (Repair and fuse interface, Chain protocol). The analyzer treats
-       the fail as an ordinary fault, and both covers are then correct
-       (Redundancy analyzer, Seeds and free spares). No RTL change.
-     - ``spare_crossing`` (small build): a bad cell of a spare row that only
-       a new spare column can cover, a bad crossing cell that forces a new
-       spare column and retires the old one, one that forces a new spare
-       row, and a lone crossing cell, each checked through the verdict, the
-       merged records, the retest and fuse programming.
+       model does (Repair and fuse interface, Chain protocol). The analyzer
+       treats the fail as an ordinary fault, and both covers are then
+       correct (Redundancy analyzer, Seeds and free spares). No RTL change.
+     - ``spare_crossing`` (small build) covers four cases: a bad cell of a
+       spare row that only a new spare column can cover, a bad crossing cell
+       that forces a new spare column and retires the old one, one that
+       forces a new spare row, and a lone crossing cell. Each is checked
+       through the verdict, the merged records, the retest and fuse
+       programming.
    * - DR-22
      - A fuse word with its valid bit clear and other bits blown is read as
-       blank and reused, so every later programming ends in a mismatch, and
+       blank and reused. Each later programming then ends in a mismatch, and
        after a reset the word reads as a record of the wrong row.
      - medium
-     - Such a word is damaged. Its spare is counted as used, never merged
-       into, programmed or read back, goes into the chains as 0 and shows
-       bit 19 in REP_REC_DATA (Repair and fuse interface, Fuse records at
-       reset).
+     - Such a word is damaged. Its spare is counted as used. It is not
+       merged into, programmed or read back, goes into the chains as 0 and
+       shows bit 19 in REP_REC_DATA (Repair and fuse interface, Fuse records
+       at reset).
      - Repair bench, damaged fuse words: three damaged words loaded, a row
        and a column merged and programmed around them, chains, counts,
        window and fuse contents checked, and a second load.
@@ -332,45 +371,45 @@ list.
        sweeps the address generator does not define.
      - medium
      - Both are rejected with ``CHK_ELEM_FORMAT`` at the element header.
-       While testing this, a walker fault on tiled sweeps with a row filter
-       was found and fixed.
+       While this was tested, a walker fault on tiled sweeps with a row
+       filter was found and fixed.
      - Checker bench (six rejected and seven accepted neighboring cases).
        Address-generator bench ``run_sparse``.
    * - DR-24
      - Refresh stops when a channel stops on an error or is isolated, but
        the refresh-cadence rule does not exempt those intervals.
      - low
-     - Refresh goes on through the drain at the end, after an abort and after a
-       bound error, and stops at the closing, a comparator error and
-       isolation. The cadence bound applies only to intervals that end with a
-       REF.
-     - Scheduler bench refresh checks, which stop at the closing, a stop and an
-       isolation.
+     - Refresh goes on through the drain at the end, after an abort and
+       after a bound error, and stops at the closing, a comparator error and
+       isolation. The cadence bound applies only to intervals that end with
+       a REF.
+     - Scheduler bench refresh checks, which stop at the closing, a stop and
+       an isolation.
    * - DR-25
-     - The dispatcher and array-port sections disagree on what releases an
-       isolated channel's held command.
+     - The dispatcher and array-port sections disagree on what releases the
+       held command of an isolated channel.
      - low
      - The isolation withdraws the presented commands one cycle after it
-       rises. An abort does nothing to an isolated channel. Both sections say
-       so.
+       rises. An abort does nothing to an isolated channel. Both sections
+       say so.
      - Scheduler bench: the commands are gone in the cycle after
        ``i_isolate`` and nothing new follows.
    * - DR-26
      - The interface and register sections disagree on an ABORT in the cycle
        the last channel ends.
      - low
-     - The registers section was right. The channel ends done or aborted,
+     - The register section was right. The channel ends done or aborted,
        depending on whether it still runs when the abort reaches it, and the
        test ends normally. The interface and dispatcher sections say so.
-     - Top-level ``abort_at_end``: ABORT written in every cycle around the
-       ends of a March C- on every channel. Every run ends normally, each
+     - Top-level ``abort_at_end``: ABORT written in each cycle around the
+       ends of a March C- on all channels. All runs end normally, each
        channel ends aborted up to one cycle and done from the next, and the
        records and counters are exact.
    * - DR-27
-     - The isolation cycle is not given from the port, so the ``CH_HUNG``
-       timing cannot be checked exactly.
+     - The isolation cycle is not given from the port, and the ``CH_HUNG``
+       timing cannot be checked to the cycle.
      - low
-     - The dispatcher section gives the isolation cycle, the withdrawal of the
+     - Channel dispatcher gives the isolation cycle, the withdrawal of the
        commands and the state change, counted from the first blocked cycle
        at the port.
      - Dispatcher bench (isolation exactly at the limit, unchanged) and
@@ -386,23 +425,22 @@ list.
        read can wait about 40 cycles during the fuse load.
      - low
      - The harness allows TCK periods of 4 to 8 ``clk`` cycles and register
-       answers within 48 cycles. The result properties and the response bound
-       of 128 cycles from the request are proved for every reachable state.
-       The delivery property is bounded to 96 cycles, which does not reach
-       an access queued behind a dropped one. TCK periods above 8 cycles are
-       still outside the proof.
+       answers within 48 cycles. The result properties and the response
+       bound of 128 cycles from the request are proved for all reachable
+       states. The delivery property is bounded to 96 cycles, which does not
+       reach an access queued behind a dropped one. TCK periods above 8
+       cycles are still outside the proof.
      - ``make formal``: ``access_tap_cdc_result`` and
        ``access_tap_cdc_time`` proved with ``abc pdr``, ``access_tap_cdc``
-       by BMC to 96 cycles, and the ``tap_cdc``
-       simulation with TCK periods of 4 to 8 and answers after up to 47
-       cycles.
+       by BMC to 96 cycles, and the ``tap_cdc`` simulation with TCK periods
+       of 4 to 8 and answers after up to 47 cycles.
    * - DR-29
      - A fuse word has its valid bit and one of bits 31 to 19 blown. The load
-       takes bits 18 to 0 as a record, and every later FUSE_PROGRAM reads the
+       takes bits 18 to 0 as a record, and each later FUSE_PROGRAM reads the
        word back with all 32 bits and reports ``REP_FUSE_MISMATCH``.
      - medium
      - Such a word is damaged, like a word with the valid bit clear and
-       another bit blown. Its spare counts as used, and the word is never
+       another bit blown. Its spare counts as used, and the word is not
        written or read back.
      - Repair bench in both builds: valid words with bit 31 and with bit 19
        blown read back as damaged in REP_REC_DATA, a merge of the same
@@ -414,20 +452,20 @@ list.
        incomplete repair settings.
      - medium
      - A load that ends with an error places it in STATUS.REP_ERR and sets
-       ERROR.REPAIR_ERROR when LOADING falls, so IRQ_STATUS.ERROR follows the
-       usual rule.
+       ERROR.REPAIR_ERROR when LOADING falls. IRQ_STATUS.ERROR then follows
+       the usual rule.
      - Access bench in both builds: a timed-out and a miscomparing load,
        with the interrupt enabled and disabled, ERROR_CLEAR during the load,
        the W1C clear and a later command replacing REP_ERR.
    * - DR-31
      - After a read-timeout or tag error, the reads still outstanding and
-       the words in classing are neither logged nor counted, so the fail
+       the words in classing are neither logged nor counted, and the fail
        counts of the test look complete.
      - low
      - Each channel counts them in CH_DISCARDED, 32 bits wide and
        saturating, cleared at the start of a test.
-     - Comparator bench in both builds: ``o_discard`` checked in every cycle,
-       and every original read of the six error scenarios ends released,
+     - Comparator bench in both builds: ``o_discard`` checked in each cycle,
+       and each original read of the six error scenarios ends released,
        recorded or discarded. Logger bench: the counter, its saturation and
        its clear.
 
@@ -437,9 +475,10 @@ Review of the start-gap and tag-generation rules
 The start gap across a change of the timing registers and the test
 generation in the read tag were reviewed in the same way before their RTL
 was written, from the specification alone. Each case was worked cycle by
-cycle through the array port, comparator, interface, dispatcher, register,
-repair, program and verification sections. The rows below are the cases
-that failed.
+cycle through Array port and command scheduler, Response comparator and fail
+logger, the interface specification, Channel dispatcher, Registers and test
+access, Repair and fuse interface, Program format and Verification. The rows
+below are the cases that failed.
 
 .. list-table::
    :header-rows: 1
@@ -454,17 +493,16 @@ that failed.
      - Test k stops on a read timeout of its RD 3:5 (generation 3, issue
        number 5), and the return lane settles. Test k+1 has RD 4:5 at the
        head of the queue when the array, against its contract, returns tag
-       3:5. The array-port section counts that return as
-       spurious without an error. The comparator section was not changed. It
-       still takes the head's tag as the issue number modulo 128 and raises
-       ``CERR_TAG`` for any other tag, so the return is either compared as
-       the data of RD 4:5 (7-bit compare) or ends the channel in
-       ``CH_ERROR`` (11-bit compare). It keeps no generation of its own, and
-       the ``aq_sched`` and ``aq_cmp`` ports in the design section are still
-       ``TAG_W`` wide.
+       3:5. The array-port section counts that return as spurious without an
+       error. The comparator section was not changed. It still takes the tag
+       of the head as the issue number modulo 128 and raises ``CERR_TAG`` for
+       any other tag. The return is then either compared as the data of
+       RD 4:5 (7-bit compare) or ends the channel in ``CH_ERROR`` (11-bit
+       compare). The comparator keeps no generation, and the ``aq_sched`` and
+       ``aq_cmp`` ports in the design section are still ``TAG_W`` wide.
      - high
-     - The comparator keeps its own generation, cleared by reset and
-       advanced by every ``i_start`` modulo 16, as the scheduler does. A
+     - The comparator keeps a generation of its own, cleared by reset and
+       advanced by each ``i_start`` modulo 16, as the scheduler does. A
        return whose tag bits 10 to 7 differ from it is stale. It is not
        compared, raises no error, is not the return of any read (re-reads
        included) and is counted as spurious. Acceptance and ``CERR_TAG``
@@ -473,26 +511,27 @@ that failed.
        ``i_rd_tag`` are ``PORT_TAG_W`` wide, and ``rd_issue_t.tag`` keeps
        ``TAG_W`` bits (bits 6 to 0). The comparator and design sections say
        so.
-     - Not yet written. Comparator bench: a stale return with the head's
-       issue number, one between two re-read returns of a word in classing,
-       and one after a read-timeout error. Top-level: a return delayed past
-       the settle into a test started at once, with matching issue numbers.
+     - Not yet written. Comparator bench: a stale return with the issue
+       number of the head, one between two re-read returns of a word in
+       classing, and one after a read-timeout error. Top-level: a return
+       delayed past the settle into a test started at once, with matching
+       issue numbers.
    * - DR-33
      - Test k ends with a REF at cycle r under tRFC = 8. tRFC is then set to
        1,000 and test k+1 starts at r + 300. A scheduler without the start
        gap hands over its first ACT at r + 310, where the rule asks for
-       r + 1,000. The scheduler bench's checker keeps its timers across
-       tests "as the scheduler does", loaded with 8 at r, so it passes the
+       r + 1,000. The checker of the scheduler bench keeps its timers across
+       tests "as the scheduler does", loaded with 8 at r, and passes the
        ACT. The same miss follows for tRP after a closing PREA, and for tRAS
        and tWR before the PREA that opens a test after an isolation. No test
        changes timing between back-to-back tests, and the ``sched_timing``
        proof clears its reference clocks at a start.
      - medium
      - The bench checker keeps, across tests and resets, the bank state and
-       the handshake cycle of every bank's last ACT, PRE or PREA and WR and
-       of the last REF, and checks each distance with the values of the
-       test in which the later command is handshaked. The Scheduler bench
-       text says so. No change to the rule.
+       the handshake cycle of the last ACT, PRE or PREA and WR of each bank
+       and of the last REF. It checks each distance with the values of the
+       test in which the later command is accepted. The Scheduler bench text
+       says so. No change to the rule.
      - Not yet written. Scheduler bench: each of the five values raised to
        its maximum and lowered to 0 between back-to-back tests, after a test
        that ends on a REF, on a closing PREA, and on an isolation with a
@@ -502,45 +541,45 @@ that failed.
      - A stale return arrives two cycles before ``i_start``. The array-port
        section counts it in the counters of the test that ran last, but its
        spurious event reaches the logger after the start has cleared the
-       compare pipeline and the counters, so it is lost or lands in the new
-       test, depending on the RTL. The generation that judges a return in
-       the cycle of ``i_start`` is not given either.
+       compare pipeline and the counters. Depending on the RTL, it is lost
+       or lands in the new test. The generation that judges a return in the
+       cycle of ``i_start`` is not given either.
      - low
      - With s the cycle of ``i_start``, a return seen at the port in cycle p
-       is counted in the ending test's counters when p + 4 < s, is counted
-       nowhere when s - 4 <= p <= s, and is judged with the new generation
-       from p = s + 1 on. ``i_start`` drops the events still in the compare
-       pipeline and in the logger's input register. The Tags and read return
-       section and the comparator section say so.
+       is counted in the counters of the ending test when p + 4 < s, is
+       counted nowhere when s - 4 <= p <= s, and is judged with the new
+       generation from p = s + 1 on. ``i_start`` drops the events still in
+       the compare pipeline and in the input register of the logger. The
+       Tags and read return section and the comparator section say so.
      - Not yet written. Comparator and logger benches: stale returns in
-       every cycle from s - 6 to s + 1.
+       each cycle from s - 6 to s + 1.
    * - DR-35
-     - A top-level test corrupts bit 8 of a return's tag to provoke
-       ``CERR_TAG``. Under the new rule that return is stale, is counted as
-       spurious, and ``CERR_TAG`` follows only at the next return, or
-       ``CERR_READ_TIMEOUT`` if the corrupted return was the test's last. The
-       verification section says only that the array model can corrupt a
-       tag, and its check of the RD tag sequence does not say how the
+     - A top-level test corrupts bit 8 of a return tag to provoke
+       ``CERR_TAG``. Under the new rule that return is stale and is counted
+       as spurious, and ``CERR_TAG`` follows only at the next return, or
+       ``CERR_READ_TIMEOUT`` if the corrupted return was the last of the
+       test. The verification section says only that the array model can
+       corrupt a tag. Its check of the RD tag sequence does not say how the
        generation runs at the port, where it skips a test without RDs and
        restarts after a reset.
      - low
-     - The array model's tag corruption names the bits it flips. A flip in
-       bits 6 to 0 raises ``CERR_TAG`` at that return. A flip in bits 10 to 7
-       is counted as spurious and raises ``CERR_TAG`` at the next return, or
-       ``CERR_READ_TIMEOUT`` when none follows. The RD tag sequence check
-       expects issue numbers from 0 modulo 128 in each test and the
-       generation of the previous test plus one modulo 16, or 1 in the first
-       test after a reset. The verification section says so.
+     - The tag corruption of the array model names the bits it flips. A flip
+       in bits 6 to 0 raises ``CERR_TAG`` at that return. A flip in bits 10
+       to 7 is counted as spurious and raises ``CERR_TAG`` at the next
+       return, or ``CERR_READ_TIMEOUT`` when none follows. The RD tag
+       sequence check expects issue numbers from 0 modulo 128 in each test
+       and the generation of the previous test plus one modulo 16, or 1 in
+       the first test after a reset. The verification section says so.
      - Not yet written. Top-level tests with a flip in each field.
    * - DR-36
      - Two known issues in the README contradict the new rules once their
        RTL is merged. One says that a return later than its timeout can meet
-       the next test's tags undetected, and the other that distances from
-       the previous test's commands keep the old timing values.
+       the tags of the next test undetected, and the other that distances
+       from the commands of the previous test keep the old timing values.
      - low
      - When the RTL is merged, the first known issue says that a return a
        multiple of 16 tests late, or issued before an engine reset and
        arriving in the test with the same generation, is treated as a
        return of the current test. The second is removed, or names what
-       still has not run once DR-33's tests exist. No RTL change.
+       still has not run once the tests of DR-33 exist. No RTL change.
      - A document change, no test.
