@@ -283,9 +283,9 @@ README.
        top-level tests named under DR-18 passed once with the bank checks of
        the array model.
    * - DR-16
-     - An engine reset falls while the fuse macro works on an access. The
-       reset load starts, and the late acknowledge of the old access is
-       taken as fuse word 0.
+     - The engine reset is asserted while the fuse macro is busy with an
+       access. The reset load starts, and the late acknowledge of the old
+       access is taken as fuse word 0.
      - high
      - After reset the load waits until the acknowledge has been low for
        1,024 cycles. The macro must abandon an access whose request falls.
@@ -448,7 +448,7 @@ README.
        without reading them.
    * - DR-30
      - The fuse load times out or miscompares, and only REP_STATUS shows it.
-       A host that polls STATUS or waits for the interrupt works on with
+       A host that polls STATUS or waits for the interrupt continues with
        incomplete repair settings.
      - medium
      - A load that ends with an error places it in STATUS.REP_ERR and sets
@@ -519,7 +519,7 @@ below are the cases that failed.
    * - DR-33
      - Test k ends with a REF at cycle r under tRFC = 8. tRFC is then set to
        1,000 and test k+1 starts at r + 300. A scheduler without the start
-       gap hands over its first ACT at r + 310, where the rule asks for
+       gap issues its first ACT at r + 310, where the rule asks for
        r + 1,000. The checker of the scheduler bench keeps its timers across
        tests "as the scheduler does", loaded with 8 at r, and passes the
        ACT. The same miss follows for tRP after a closing PREA, and for tRAS
