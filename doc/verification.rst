@@ -1407,7 +1407,7 @@ analyzer, the 17 records from the cycle of the finalization on arrived one a
 cycle while the analyzer drained its FIFO. The drain ended about 60 cycles
 after the last of them, and all records were still analyzed.
 ``isolate_in_flight_late`` catches the bug, because its failing reads return
-after a spell without fails in which the analyzer has emptied its FIFO. On
+after a period without fails in which the analyzer has emptied its FIFO. On
 the patched tree STATUS showed the engine idle 13 cycles after the isolation
 with 39 returns still owed, and none of the 24 failing reads in flight at the
 isolation was analyzed. ANALYZED read 40 instead of 53, DROPPED 0 instead of
