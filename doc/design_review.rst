@@ -115,7 +115,8 @@ yet.
      - Repair bench: merge of old and new records and readback. Analyzer
        bench: seeded spare counts. Top-level test ``repairable`` checks the
        allocation against a minimum cover and the soft-repair chain
-       contents. The re-test with a faulty spare is not written yet.
+       contents. Top-level tests ``repair_retest`` and ``faulty_spare``
+       re-test after soft repair, the second with a faulty spare row.
    * - DR-09
      - up(w1), pause, up(r1). The open-page policy leaves one row per bank
        open through the pause, and retention faults of that row escape.
@@ -236,8 +237,8 @@ The registered array port, the operation FIFO in a register file, the fuse
 read-back at reset, the RAM-backed input FIFO of the analyzer, the two-group
 class-write table with its selection, and the new checker errors were
 reviewed in the same way, from the requirements and the specification alone.
-Where the fix column says none, the case is listed under Known issues in the
-README.
+A case that remains a limitation after its fix is listed under Known issues
+in the README.
 
 .. list-table::
    :header-rows: 1
@@ -511,9 +512,9 @@ below are the cases that failed.
        ``i_rd_tag`` are ``PORT_TAG_W`` wide, and ``rd_issue_t.tag`` keeps
        ``TAG_W`` bits (bits 6 to 0). The comparator and design sections say
        so.
-     - Not yet written. Comparator bench: a stale return with the issue
-       number of the head, one between two re-read returns of a word in
-       classing, and one after a read-timeout error. Top-level: a return
+     - Comparator bench: a stale return with the issue number of the head,
+       one between two re-read returns of a word in classing, and one after
+       a read-timeout error. Top-level test ``stale_return``: a return
        delayed past the settle into a test started at once, with matching
        issue numbers.
    * - DR-33
@@ -532,11 +533,11 @@ below are the cases that failed.
        and of the last REF. It checks each distance with the values of the
        test in which the later command is accepted. The Scheduler bench text
        says so. No change to the rule.
-     - Not yet written. Scheduler bench: each of the five values raised to
-       its maximum and lowered to 0 between back-to-back tests, after a test
-       that ends on a REF, on a closing PREA, and on an isolation with a
-       bank open after a WR, with the next start as early as the bench
-       allows. Top-level: tRFC raised between back-to-back tests.
+     - Scheduler bench: each of the five values raised to its maximum and
+       lowered to 0 between back-to-back tests, at a start, after an
+       isolation, across a reset and after a REF, with the next start as
+       early as the bench allows. Top-level tests ``timing_raised`` and
+       ``timing_lowered``.
    * - DR-34
      - A stale return arrives two cycles before ``i_start``. The array-port
        section counts it in the counters of the test that ran last, but its
@@ -551,8 +552,8 @@ below are the cases that failed.
        generation from p = s + 1 on. ``i_start`` drops the events still in
        the compare pipeline and in the input register of the logger. The
        Tags and read return section and the comparator section say so.
-     - Not yet written. Comparator and logger benches: stale returns in
-       each cycle from s - 6 to s + 1.
+     - Comparator bench: stale returns in each cycle from s - 6 to s + 1.
+       The logger bench has no case of its own for this window.
    * - DR-35
      - A top-level test corrupts bit 8 of a return tag to provoke
        ``CERR_TAG``. Under the new rule that return is stale and is counted
@@ -570,7 +571,7 @@ below are the cases that failed.
        sequence check expects issue numbers from 0 modulo 128 in each test
        and the generation of the previous test plus one modulo 16, or 1 in
        the first test after a reset. The verification section says so.
-     - Not yet written. Top-level tests with a flip in each field.
+     - Top-level test ``tag_flip``.
    * - DR-36
      - Two known issues in the README contradict the new rules once their
        RTL is merged. One says that a return later than its timeout can meet
