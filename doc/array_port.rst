@@ -480,8 +480,8 @@ write-hold count of the isolated test, which the next ``i_start`` clears.
 cycle in which a row or column command is presented without ready, and the
 dispatcher uses it to detect a hung port.
 
-Start and reset
-~~~~~~~~~~~~~~~
+Start, reset and the next test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``i_start`` clears the scheduler. It drops the window, clears the issue number
 of the tag counter, advances the tag generation, clears the write-hold table
@@ -500,6 +500,17 @@ knows nothing of, so the first test after every reset begins with this PREA.
 The bank and tRFC timers count from reset as expired, and the start gap counts
 from the end of reset, so the PREA keeps every distance from a command handed
 over before the reset.
+
+A test therefore leaves little for the next one at the port. Every bank is
+precharged, except after an isolation, and then the PREA that opens the next
+test closes them before its first ACT. Every distance from a command of the
+earlier test meets the values of the new test through the start gap (see
+`Timing rules`_). No read of the earlier test is still due (see `Tags and
+read return`_). The scrambles, the geometry and the true/complement map
+apply only to the test that runs with them, because no column command goes
+to a row that an earlier test opened, so you can change them freely between
+tests. A channel issues no REF from the end of one test to the start of
+the next, so the array's own retention must cover that time.
 
 From the first clock edge with ``rst_n`` low, every valid and ready output of
 the scheduler is low (``o_row_valid``, ``o_col_valid``, ``o_rd_issue_valid``,

@@ -8,9 +8,9 @@ channel in parallel. Each channel has its own array port. Fails are counted,
 logged and analyzed per bank, and the resulting repair is loaded into the
 soft-repair chains or programmed into the fuse macro on command.
 
-This document specifies everything you see at the ports and in the
-registers. It is written so that a testbench can be built from it alone. The
-sections it includes are part of it.
+The behavior at the ports and in the registers is given by this document,
+the sections that follow it and the register header ``sw/aq_regs.h``. The
+README describes the project and its results, and it adds no rule to them.
 
 Builds
 ------
@@ -59,11 +59,16 @@ TAP and the TCK half of one request/acknowledge crossing. Its target is
 60 MHz, asynchronous to ``clk``.
 
 ``rst_n`` is the engine reset. It is synchronous and active low, and it
-passes through a two-stage reset synchronizer, so the engine enters reset two
-``clk`` cycles after ``rst_n`` falls and leaves it two ``clk`` cycles after
-``rst_n`` rises. Hold ``rst_n`` low for at least four ``clk`` cycles. The
-outputs of the engine are idle from the fourth rising edge of ``clk`` after
-``rst_n`` falls.
+passes through a two-stage reset synchronizer. Hold ``rst_n`` low for at
+least four ``clk`` cycles. Count the rising edges of ``clk`` at which
+``rst_n`` is sampled low as L1, L2 and so on, and those at which it is
+sampled high again as H1, H2 and so on. The synchronizer output falls at
+L1, and the engine is held in reset at L2 and at every later edge up to
+and including H2. Every ``clk``-domain output is therefore idle from
+L2 on, and ``o_fuse_req``, ``o_rep_shift`` and ``o_rep_update``, which are
+gated with the synchronized reset, are 0 from L1 on. The cycle that begins
+at H2 is the first cycle after reset, so the engine acts on its inputs again
+at H3.
 
 ``i_trst_n`` is the TAP reset. It is
 asserted asynchronously, so it resets the TAP with TCK stopped, and it is
@@ -281,13 +286,13 @@ Timing budgets
      - 40 %, 5 %
    * - Read return
      - 40 %, 5 %
-     -
+     - (no outputs)
    * - Repair chain and fuse
      - 50 %, 5 %
      - 50 %, 5 %
    * - TAP
-     - 40 %, 5 % of the TCK period
-     - 40 %, 5 % of the TCK period
+     - 40 %, 5 % of the TCK period, from the rising edge
+     - 40 %, 5 % of the TCK period, from the falling edge
    * - ``o_irq``, ``o_busy``
      -
      - 50 %, 5 %
@@ -295,9 +300,11 @@ Timing budgets
      - 40 %, 5 %
      - 40 %, 5 %
 
-Every output is driven from a flop or through at most a few gates from one,
-and every input reaches a flop within the engine's share of the period.
-Reset inputs are false paths into their synchronizers.
+Every output comes straight from a flop, with three exceptions.
+``o_busy`` is decoded from the two state flops of the register file, and
+``o_fuse_req``, ``o_rep_shift`` and ``o_rep_update`` are their flops ANDed
+with the synchronized reset. Every input reaches a flop within the engine's
+share of the period. Reset inputs are false paths into their synchronizers.
 
 A unit such as the scheduler or the repair block can be laid out on its own.
 Its ports that are not top-level ports then take the block port budget. The
@@ -310,19 +317,10 @@ found by name, so a block port named like a top-level port (``o_busy`` of
 the dispatcher) takes the budget of that group. ``rst_n`` of such a unit is
 timed with the block port budget.
 
-Every array-port output comes straight from a lane register of the
-channel's scheduler, which decides each command one cycle ahead. An operation
-that the data generator writes into an empty operation FIFO in cycle t is
-presented on the column lane in cycle t + 3 at the earliest, when its row is
-open and the timing rules allow it. Of these cycles, the FIFO's head register
-takes one, the scheduler's window one and the lane register one. `Lane
-registers and latency`_ describes the lane registers and what they change at
-the port.
-
-The status lines of each channel to the dispatcher (state, room, blocked,
-pausing, failing bits and analysis done) come from flops as well. The blocked
-flag, the failing bits and the analysis-done flag are registered copies, so
-the dispatcher sees each of them one cycle after the event in the channel.
+Every array-port output comes from a lane register of the channel's
+scheduler, as `Lane registers and latency`_ describes, so the array may
+compute ``i_row_ready`` and ``i_col_ready`` from the valids of the same
+cycle.
 
 Operation
 ---------
@@ -340,18 +338,22 @@ A test runs as follows:
 #. Each channel runs the program, logs its fails and analyzes them. When
    every channel has ended and every analyzer has finished its final
    allocation, the engine leaves busy and raises the done interrupt.
-#. You read the results (see `Counters`_, `Fail FIFO`_, `Histograms`_ and
-   `Verdicts`_), and you may command a soft repair or fuse programming.
+#. You read the results (see `Counters`_, `Fail FIFO`_, `Histograms`_,
+   `Verdicts`_ and `Wide counters`_), and you may command a soft repair or
+   fuse programming. The results are final by the time you can see
+   STATUS.BUSY or ``o_busy`` at 0, apart from the counts of returns that
+   arrive after the test (see `Tags and read return`_).
 
 While a test or a repair command runs, the engine is busy and refuses
 program and configuration writes and further commands, as `Busy state and
 lock`_ gives. The engine has no soft reset. ABORT and CHAN_ABORT stop a test
 and leave the engine as `Control`_ gives.
 
-Every test ends with the banks of every channel precharged, and the first
-test after a reset or after an isolation begins with a PREA. `End of a test`_
-gives the commands that end a test on each channel, and `Hang isolation`_ the
-cycle of an isolation.
+Every test ends with the banks of every channel precharged, except on a
+channel that was isolated, and the first test after a reset or after an
+isolation begins with a PREA. `End of a test`_ gives the commands that end a
+test on each channel, `Hang isolation`_ the cycle of an isolation, and
+`Start, reset and the next test`_ what one test leaves for the next.
 
 Requests that meet
 ------------------
