@@ -34,8 +34,9 @@ The access types in the tables are:
    * - W1P
      - Write-1 pulse. Writing 1 to a bit starts its action once. Reads return 0.
 
-A register marked *locked* refuses writes while the engine is busy (see
-`Busy state and lock`_).
+In every register, a bit that the tables do not name reads 0 and ignores
+writes. A register marked *locked* refuses writes while the engine is busy
+(see `Busy state and lock`_).
 
 Indices outside the build
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -115,7 +116,8 @@ Global block
      - CHAN_ENDED
      - RO
      - no
-     - [CH-1:0] channel has ended (done, aborted, error or hung)
+     - [CH-1:0] 1 while the channel's CH_STATUS.STATE is done, aborted,
+       error or hung (2 to 5), all 0
    * - 0x001C
      - CHAN_ABORT
      - W1P
@@ -173,13 +175,17 @@ register, ABORT is passed to the dispatcher, and then at most one command
   command ends with an error, and ERROR_CLEAR or ABORT in the same write
   still act.
 - The same three commands are refused in the same way while the fuse
-  records are read back after reset (REP_STATUS.LOADING = 1), although
-  STATUS shows the engine idle then.
+  records are read back after reset (see `Busy state and lock`_).
 - An accepted START clears STATUS.TEST_DONE and STATUS.CHECK_FAIL and starts
-  the program checker. If the checker passes the program, every enabled
-  channel starts at once. If it fails, STATUS.CHECK_FAIL and ERROR.CHECK_FAIL
-  are set and ERROR.CHK_ERR and ERROR.CHK_PC record the error code and the
-  failing instruction index.
+  the program checker. STATE reads checking from the cycle after the write
+  is performed (see `APB4 port`_). If the checker passes the program,
+  STATE changes to running and every enabled channel starts in the next
+  cycle. If it fails, STATE returns to idle and, in the same cycle,
+  STATUS.CHECK_FAIL and ERROR.CHECK_FAIL are set and ERROR.CHK_ERR and
+  ERROR.CHK_PC record the error code and the failing instruction index.
+- A START with CHAN_ENABLE at 0 runs the check as usual. If the program
+  passes, STATE reads running for three cycles, and the test then ends with
+  TEST_DONE set and no command at any array port.
 - ABORT while the checker runs takes effect when the check ends. If the
   program passes, the channels start and are aborted in the next cycle, and
   they end as aborted.
@@ -188,10 +194,8 @@ register, ABORT is passed to the dispatcher, and then at most one command
   When it ends,
   STATUS.REPAIR_DONE is set and STATUS.REP_ERR holds its result. A result
   other than ``REP_OK`` also sets ERROR.REPAIR_ERROR.
-- A fuse load after reset that ends with a result other than ``REP_OK``
-  places it in STATUS.REP_ERR and sets ERROR.REPAIR_ERROR one cycle after
-  REP_STATUS.LOADING falls, and leaves STATUS.REPAIR_DONE at 0 (see `Fuse
-  records at reset`_).
+- A fuse load after reset that fails is reported as `Fuse records at
+  reset`_ gives.
 
 CHAN_ABORT aborts the channels whose bits are 1, and is always allowed. A
 channel that has already ended keeps its state. The outcome of an abort
@@ -233,16 +237,21 @@ Status, errors and interrupt
 
 STATUS.TEST_DONE is set when the dispatcher reports that every enabled
 channel has ended, in whatever state, and every analyzer has finished its
-final allocation.
-STATUS.BUSY is 1 exactly when STATE is not idle.
+final allocation. In that cycle STATE returns to idle, BUSY falls and
+IRQ_STATUS.TEST_DONE is set. In the same way, the end of a repair command
+returns STATE to idle and sets STATUS.REPAIR_DONE, STATUS.REP_ERR and
+IRQ_STATUS.REPAIR_DONE in one cycle. STATUS.BUSY is 1 whenever STATE is not
+idle.
 
 ERROR holds sticky bits. A bit is set by its event and cleared only by
 CTRL.ERROR_CLEAR or reset. CHK_ERR and CHK_PC are overwritten by every failed
 check, and a passing check leaves them as they are, so after a pass they
 still show the last failure until you clear them. `Checking`_ gives the
 trigger and reported pc of every code, and `Error order`_ the code reported
-when several apply. CHK_ERR is 5 bits wide, and its bit 4 sits in ERROR[13] so that CHK_PC
-keeps its place, so you read the code as ``ERROR[3:0] | (ERROR[13] << 4)``. CHAN_ERROR is set when an enabled channel ends in error or hung.
+when several apply. CHK_ERR is 5 bits wide. Its bit 4 is placed in
+ERROR[13] so that CHK_PC keeps its place, and you read the code as
+``ERROR[3:0] | (ERROR[13] << 4)``. CHAN_ERROR is set when a channel of the
+test leaves the running state as error or hung (CH_STATUS.STATE 4 or 5).
 REPAIR_ERROR is set when a repair command or the fuse load after reset ends
 with a result other than ``REP_OK``.
 
@@ -277,8 +286,14 @@ BOUND and GFAIL are read as LO then HI. Reading LO returns bits [31:0] and,
 in the same cycle, copies the upper bits into a snapshot that HI returns
 until the next read of LO. BOUND is the checker's bound of the program
 checked last. It is cleared at START, counts up while the check runs, keeps
-the bound when the check passes and reads 0 after a failed check. GFAIL is
-the dispatcher's global failing-bit count.
+the bound when the check passes and reads 0 after a failed check.
+
+GFAIL is the dispatcher's global failing-bit count (see `Global failing-bit
+counter`_). It is cleared when the channels start, and at the end of the
+test it equals the sum of CH_FAIL_BITS over the channels of the test. A
+GFAIL_LO read whose setup phase is in or after the first cycle with
+``o_busy`` at 0 returns that final sum, and so does every read made after
+you have seen STATUS.BUSY at 0.
 
 Configuration block
 ~~~~~~~~~~~~~~~~~~~
@@ -430,8 +445,7 @@ Repair window
      - REP_REC_DATA
      - RO
      - Loaded record selected by REP_REC_SEL: [16:0] address, [17] retired,
-       [18] valid, [19] damaged (the spare's fuse word read at reset was
-       neither 0 nor a word with valid set and bits [31:19] all 0)
+       [18] valid, [19] damaged (see `Fuse records at reset`_)
    * - 0x0C
      - REP_USED
      - RO
@@ -498,11 +512,17 @@ APB4 port
 ~~~~~~~~~
 
 The APB4 slave takes PSEL, PENABLE, PWRITE, PADDR, PWDATA, PSTRB and PPROT.
-PPROT is ignored. The register engine starts an access in the setup phase
-and PREADY is held low until it ends, so every access has at least two wait
-states. It has more while another access is served, while the program
-store grants or reads, and while a window answers. PRDATA and PSLVERR are
-valid in the cycle in which PREADY is 1, and PRDATA is 0 for writes.
+PPROT is ignored. The slave captures the transfer in its setup phase (cycle
+S), and the register engine takes it in the first access-phase cycle S + 1
+if no other access is in progress. An access is performed in the cycle in
+which a global or configuration register is read or written (S + 2 at the
+earliest), the program store takes the write or returns the read data, or a
+window answers. PREADY is 1 two cycles after the access is performed, so
+every transfer has at least three wait states and its earliest PREADY cycle
+is S + 4. A write takes effect at the end of the cycle in which it is
+performed, two cycles before PREADY. Further wait states come from another
+access in progress, the program store and the windows. PRDATA and PSLVERR
+are valid in the cycle in which PREADY is 1, and PRDATA is 0 for writes.
 
 PSTRB selects byte lanes. A partial write to an RW register merges the
 enabled lanes into the stored value. For W1C and W1P registers the bits of
