@@ -5,7 +5,8 @@ The dispatcher (``aq_disp``) starts and aborts the channel engines under the
 channel enable mask, paces them in lockstep mode, isolates a channel whose
 array port hangs, tells the register file when the test is over, and keeps
 the global failing-bit count. It holds no program state. Everything it does
-is decided from the per-channel status lines in the table below.
+is decided from the per-channel status lines in the table below, each of
+which comes from a flop in the channel.
 
 Ports
 ~~~~~
@@ -75,8 +76,10 @@ In the cycle after ``i_start``, ``o_ch_start`` pulses for every channel in
 ``chan_enable``, and ``o_busy`` rises. The mask is recorded at the start,
 and the channels in it are the members of the test. A channel outside the
 mask is never started, takes no part in lockstep or hang checking, and does
-not hold up the end of the test. The status registers show it as
-``CH_DISABLED``.
+not hold up the end of the test. Whenever a channel is not running and its
+CHAN_ENABLE bit is 0, CH_STATUS.STATE reads ``CH_DISABLED`` and its
+CHAN_ENDED bit reads 0, while its window keeps the other results of its last
+test. Setting the bit again shows the state of that test.
 
 A member has finished when it has been seen in ``CH_RUNNING`` since the
 start, has left ``CH_RUNNING`` (for ``CH_DONE``, ``CH_ABORTED``,
@@ -198,9 +201,18 @@ matches the high half, and ``o_gfail`` is therefore exact in every cycle.
      - 4 x 32 = 128
 
 A popcount presented in cycle ``t`` is included in ``o_gfail`` from cycle
-``t + 3 + log2(CHANNELS)`` on, which gives the latencies above. ``i_start``
-clears the tree and the accumulator, so popcounts presented up to and
-including the cycle of ``i_start`` are not counted.
+``t + 3 + log2(CHANNELS)`` on, which gives the latencies above. A channel
+presents the popcount of each fail record in the cycle after the record, so
+``o_gfail`` adds up the records of every member, which is the sum of their
+CH_FAIL_BITS. ``i_start`` clears the tree and the accumulator, so popcounts
+presented up to and including the cycle of ``i_start`` are not counted.
+
+A channel's analyzer raises ``o_final_done`` at least four cycles after the
+channel's last record, and the engine's ``o_busy`` falls three cycles after
+that. The count
+is therefore complete before ``o_busy`` falls in the small build and at the
+latest one cycle after it in the large build. No register read can see that
+cycle, as `Wide counters`_ gives.
 
 Reset
 ~~~~~
