@@ -83,12 +83,10 @@ first seen at 0. The two chain passes then take
 2 x BANKS x 12 x (CH + 20) cycles. With a = 3 and r = 1 the whole load
 takes 7,936 cycles in the small build and 33,280 in the large build.
 
-While the load runs, REP_STATUS.BUSY and REP_STATUS.LOADING are 1. STATUS
-shows the engine idle, and configuration, program and window accesses are
-served as usual. START, SOFT_REPAIR and FUSE_PROGRAM are refused as if the
-engine were busy: ERROR.START_REFUSED or ERROR.WRITE_REFUSED is set and the
-write ends with an error. You wait for REP_STATUS.LOADING to read 0 before
-you start a test or a repair command.
+While the load runs, REP_STATUS.BUSY and REP_STATUS.LOADING are 1 and
+STATUS shows the engine idle. Commands are refused meanwhile, as `Busy state
+and lock`_ gives, so you wait for REP_STATUS.LOADING to read 0 before you
+start a test or a repair command.
 
 When the load ends, LOADING falls, REP_STATUS.DONE is set and
 REP_STATUS.ERR holds its result, ``REP_OK``, ``REP_FUSE_TIMEOUT`` or
@@ -121,7 +119,9 @@ allowed.
 Soft repair
 ~~~~~~~~~~~
 
-CTRL.SOFT_REPAIR runs these steps:
+A repair command works on the channels in CHAN_ENABLE and the banks up to
+banks_m1 of GEOMETRY as they are when the command is accepted, whatever the
+last test ran on. CTRL.SOFT_REPAIR runs these steps:
 
 #. The verdict of every bank 0 to banks_m1 of every enabled channel is
    checked. If any is not complete, the command ends with
@@ -138,8 +138,7 @@ CTRL.SOFT_REPAIR runs these steps:
 
 The command ends with the first error it found: ``REP_NO_SPARE`` or
 ``REP_CHAIN_MISMATCH``, else ``REP_UNREPAIRABLE`` if a bank was skipped,
-else ``REP_OK``. REP_STATUS records the channel, bank and spare of the
-first error.
+else ``REP_OK``. REP_STATUS records where, as `Result codes`_ gives.
 
 Merge
 ^^^^^
@@ -286,6 +285,65 @@ If the awaited level is not seen at any of the FUSE_TIMEOUT rising edges
 after ``o_fuse_req`` changed (or after the wait of step 1 began), the
 command ends with ``REP_FUSE_TIMEOUT`` and ``o_fuse_req`` is 0 from then on.
 FUSE_TIMEOUT = 0 turns the timeout off.
+
+Result codes
+~~~~~~~~~~~~
+
+Every command and the fuse load end with one code of ``rep_err_e``, which
+STATUS.REP_ERR and REP_STATUS.ERR show. REP_STATUS.ERR_CHANNEL, ERR_BANK
+and ERR_SPARE show where the code arose, and they read 0 where the table
+gives no place. Where several channels or banks qualify, the place is the
+first in the order given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 36 34
+
+   * - Code
+     - Value
+     - Ends a command or the load when
+     - Place
+   * - ``REP_OK``
+     - 0
+     - Nothing went wrong
+     -
+   * - ``REP_BUSY``
+     - 1
+     - Never. A command while busy is refused by the register file (see
+       `Control`_)
+     -
+   * - ``REP_NOT_COMPLETE``
+     - 2
+     - A checked verdict is not complete
+     - Channel and bank, lowest channel first, then lowest bank
+   * - ``REP_UNREPAIRABLE``
+     - 3
+     - FUSE_PROGRAM finds a checked bank unrepairable, or SOFT_REPAIR
+       skipped an unrepairable bank and found no other error
+     - Channel and bank. For FUSE_PROGRAM lowest channel first, then lowest
+       bank. For SOFT_REPAIR lowest bank first, then lowest channel, the
+       order of the merge
+   * - ``REP_NO_SPARE``
+     - 4
+     - A merge finds no free spare for a new address
+     - Channel, bank, and the allocation entry in ERR_SPARE (k for
+       ``row_addr[k]``, 8 + k for ``col_addr[k]``)
+   * - ``REP_CHAIN_MISMATCH``
+     - 5
+     - The second chain pass reads back a bit that differs
+     - The record being sent at the first differing shift: lowest channel
+       that differs, its bank and spare
+   * - ``REP_FUSE_MISMATCH``
+     - 6
+     - A fuse word read back by FUSE_PROGRAM differs from its record
+     - Channel, bank and spare of the first such word
+   * - ``REP_FUSE_TIMEOUT``
+     - 7
+     - A fuse handshake times out, or FUSE_PROGRAM runs while
+       REP_STATUS.LOAD_FAIL is 1
+     - The word of the handshake. Channel 0, bank 0 and spare 0 for a
+       timeout in the first step of the load and for a refusal after
+       LOAD_FAIL
 
 Ports
 ~~~~~
