@@ -270,7 +270,10 @@ changes nothing. Unused bits read 0.
    * - 0x04
      - VERDICT_LO
      - R
-     - Banks 0 to 7, four bits each (bits 1:0 verdict, bit 2 complete)
+     - Banks 0 to 7, four bits each (bits 1:0 verdict, bit 2 complete).
+       The verdict reads 0 for ``VERDICT_NOT_ANALYZED``, 1 for
+       ``VERDICT_ANALYZING``, 2 for ``VERDICT_REPAIRABLE`` and 3 for
+       ``VERDICT_UNREPAIRABLE``
    * - 0x08
      - VERDICT_HI
      - R

@@ -110,7 +110,8 @@ for every failing original read, at most one per cycle.
    * - ``pattern``, ``pc``
      - From the read's ``rd_issue_t``
    * - ``fclass``
-     - ``CLS_NONE``, ``CLS_UNCLASSED``, ``CLS_STABLE`` or ``CLS_INTERMITTENT``
+     - ``CLS_NONE`` (0), ``CLS_STABLE`` (1), ``CLS_INTERMITTENT`` (2) or
+       ``CLS_UNCLASSED`` (3)
    * - ``parity_err``
      - The original read's return had a parity error
 
@@ -333,7 +334,8 @@ The column histogram counts failing words per bank and column word, in
 failing words per row bin, in 256 bins with index
 ``(row >> i_cfg.row_bin_shift) & 255``, summed over all banks. Every record
 adds one to one bin of each histogram. A bin is 48 bits wide, enough for the
-largest program bound, and ``i_start`` clears every bin at once.
+largest program bound, and ``i_start`` clears every bin at once. A read
+leaves the bin as it is.
 
 The bins sit in one-read one-write RAMs with a read-modify-write pipeline. An
 update that meets earlier updates of the same bin still in the pipeline adds

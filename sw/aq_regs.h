@@ -98,6 +98,21 @@
 #define AQ_CH_HIST_DATA_HI 0x80u
 #define AQ_CH_DISCARDED 0x84u
 
+/* Analyzer window offsets */
+#define AQ_ANA_STATUS 0x00u
+#define AQ_ANA_VERDICT_LO 0x04u
+#define AQ_ANA_VERDICT_HI 0x08u
+#define AQ_ANA_EARLY 0x0Cu
+#define AQ_ANA_ALLOC_BANK 0x10u
+#define AQ_ANA_ALLOC_COUNT 0x14u
+#define AQ_ANA_ALLOC_ROW(k) (0x20u + 4u * (k))
+#define AQ_ANA_ALLOC_COL(k) (0x40u + 4u * (k))
+#define AQ_ANA_ANALYZED_LO 0x50u
+#define AQ_ANA_DROPPED_LO 0x54u
+#define AQ_ANA_NODES 0x58u
+#define AQ_ANA_ANALYZED_HI 0x5Cu
+#define AQ_ANA_DROPPED_HI 0x60u
+
 /* ID fields */
 #define AQ_ID_BUILD(v) ((v) & 0xFFu)
 #define AQ_ID_BUILD_LARGE 0x00u
@@ -203,6 +218,51 @@
 #define AQ_CH_STATUS_FIFO_NOT_EMPTY (1u << 16)
 #define AQ_CH_STATUS_FIFO_FULL (1u << 17)
 #define AQ_CH_STATUS_FIFO_OVERFLOW (1u << 18)
+
+/* Channel window FIFO, head record and histogram fields */
+#define AQ_CH_FIFO_LEVEL(v) ((v) & 0x7Fu)
+#define AQ_CH_FIFO_FULL (1u << 8)
+#define AQ_CH_FIFO_OVERFLOW (1u << 9)
+#define AQ_CH_HEAD0_ROW(v) ((v) & 0x1FFFFu)
+#define AQ_CH_HEAD0_COL(v) (((v) >> 17) & 0x3Fu)
+#define AQ_CH_HEAD0_BANK(v) (((v) >> 23) & 0xFu)
+#define AQ_CH_HEAD0_VALID (1u << 31)
+#define AQ_CH_HEAD2_POPCOUNT(v) ((v) & 0x7Fu)
+#define AQ_CH_HEAD2_PATTERN(v) (((v) >> 8) & 0xFFu)
+#define AQ_CH_HEAD2_PC(v) (((v) >> 16) & 0x1FFu)
+#define AQ_CH_HEAD2_CLASS(v) (((v) >> 25) & 0x3u)
+#define AQ_CH_HEAD2_PARITY (1u << 27)
+#define AQ_CH_HIST_INDEX(i) ((uint32_t)(i) & 0x3FFu)
+#define AQ_CH_HIST_COLUMN 0u
+#define AQ_CH_HIST_ROW (1u << 16)
+
+/* Fail record classes (CH_HEAD2 class) */
+enum aq_fail_class {
+  AQ_CLS_NONE = 0,
+  AQ_CLS_STABLE = 1,
+  AQ_CLS_INTERMITTENT = 2,
+  AQ_CLS_UNCLASSED = 3
+};
+
+/* Analyzer window fields */
+#define AQ_ANA_STATUS_FINAL_DONE (1u << 0)
+#define AQ_ANA_STATUS_IN_PROGRESS (1u << 1)
+#define AQ_ANA_STATUS_COMPLETE (1u << 2)
+#define AQ_ANA_STATUS_IDLE (1u << 3)
+#define AQ_ANA_STATUS_LEVEL(v) (((v) >> 8) & 0xFFu)
+#define AQ_ANA_VERDICT(v, bank) (((v) >> (4u * ((bank) & 7u))) & 0x3u)
+#define AQ_ANA_VERDICT_COMPLETE(v, bank) \
+  (((v) >> (4u * ((bank) & 7u) + 2u)) & 0x1u)
+#define AQ_ANA_ALLOC_ROWS(v) ((v) & 0xFu)
+#define AQ_ANA_ALLOC_COLS(v) (((v) >> 8) & 0x7u)
+
+/* Bank verdicts (VERDICT_LO and VERDICT_HI) */
+enum aq_verdict {
+  AQ_VERDICT_NOT_ANALYZED = 0,
+  AQ_VERDICT_ANALYZING = 1,
+  AQ_VERDICT_REPAIRABLE = 2,
+  AQ_VERDICT_UNREPAIRABLE = 3
+};
 
 /* Channel states (CH_STATUS.STATE) */
 enum aq_ch_state {
