@@ -34,7 +34,11 @@ port cycle p is accepted when the queue holds an outstanding read, its tag bits
 6 to 0 equal the head's issue number, and its age (p minus the head's issue
 cycle) is at most ``i_cfg.rd_timeout``. An accepted return with an age above
 ``i_cfg.rd_latency`` is late. A return earlier than the latency is accepted
-like one on time.
+like one on time. The READ register is not checked, so note what its edge
+values do. A ``rd_latency`` of 0 makes every accepted return late. A
+``rd_timeout`` of 0 raises the read-timeout error one cycle after every RD,
+and a ``rd_timeout`` below ``rd_latency`` raises it at the first RD whose
+return would come at the latency.
 
 Every accepted return is checked for parity. The parity of byte k is
 ``par[k] = ^data[8k+7:8k]``, and a mismatch in any byte of ``i_rd_par`` is one
@@ -102,7 +106,8 @@ for every failing original read, at most one per cycle.
    * - Field
      - Value
    * - ``bank``, ``row``, ``col``
-     - Address of the read
+     - Address of the read as presented at the array port (logical row and
+       column word)
    * - ``mask``
      - Miscompare mask of the original read
    * - ``popcount``
@@ -258,8 +263,10 @@ when s - 4 <= p <= s, because the start drops the events still in the compare
 pipeline and in the logger's input register. From p = s + 1 on, returns are
 judged with the new generation. ``o_rd_room`` is high in the
 cycle after ``i_start``. Reset is synchronous, so from the second cycle of
-``rst_n`` low every valid and pulse output of the comparator is low,
-``o_rd_room`` included, and it stays low until the first ``i_start``.
+``rst_n`` low every valid and pulse output of the comparator is low, and
+``o_rd_room`` stays low until the first ``i_start``. A return that arrives
+after reset and before the first ``i_start`` is spurious, so CH_SPURIOUS
+counts it until that start clears the counters.
 
 Fail logger
 ~~~~~~~~~~~
@@ -312,7 +319,9 @@ keeps the results of the last test in which it ran.
 You read a 64-bit counter low word first. A read of the LO register returns the low
 half and captures the high half, with any registered carry added, into the
 counter's own snapshot. A read of the HI register returns that snapshot, so the
-two words form the exact value at the cycle of the LO read. A HI read without a
+two words form the exact value at the cycle of the LO read. A LO read taken in
+the cycle of ``i_start`` returns the low half from before the clear, and the
+start clears the snapshot. A HI read without a
 LO read since the start returns 0.
 
 Fail FIFO
@@ -453,13 +462,22 @@ the next cycle, or two cycles after it for ``CH_HIST_DATA``. All registers are
      - R
      - Discarded reads, saturating at 0xFFFFFFFF (0)
 
-The head registers read 0 while the FIFO is empty. Unused bits read 0. The bin
-index uses its low bits only (10 bits for the column histogram of the large
-build, 9 in the small build, 8 for the row histogram). Because
-``CH_HIST_DATA`` advances the index, you can read a whole histogram after one
-write to ``CH_HIST_ADDR``. A read of an offset not listed returns 0 with
+The head registers read 0 while the FIFO is empty. Unused bits read 0.
+``CH_HIST_ADDR`` stores a 10-bit index, which ``CH_HIST_DATA`` advances
+modulo 1,024. A bin is selected by the low bits of the index only (10 bits
+for the column histogram of the large build, 9 in the small build, 8 for
+the row histogram), so a read past the last bin starts again at bin 0.
+Because ``CH_HIST_DATA`` advances the index, you can read a whole histogram
+after one write to ``CH_HIST_ADDR``. A read of an offset not listed returns 0 with
 ``err`` set. A write to any offset other than ``CH_FIFO_POP`` and
 ``CH_HIST_ADDR`` sets ``err`` and changes nothing.
+
+``CH_STATUS.ERR`` holds the first error of the test and is set when the
+channel leaves the running state. A read-timeout or tag error and a bound
+error in the same cycle record the comparator's error. An isolation records
+the hang code 4 only when no error came before it. A channel outside
+CHAN_ENABLE keeps the error code and the isolated flag of its last test.
+The field is cleared at the channel's start.
 
 Reads during a test
 ^^^^^^^^^^^^^^^^^^^

@@ -117,7 +117,8 @@ Global block
      - RO
      - no
      - [CH-1:0] 1 while the channel's CH_STATUS.STATE is done, aborted,
-       error or hung (2 to 5), all 0
+       error or hung (2 to 5), all 0. A bit rises in the cycle in which the
+       state leaves running, before the channel's analysis is final
    * - 0x001C
      - CHAN_ABORT
      - W1P
@@ -172,12 +173,12 @@ register, ABORT is passed to the dispatcher, and then at most one command
   ERROR.WRITE_REFUSED and ends with an error.
 - START while busy is refused and sets ERROR.START_REFUSED. SOFT_REPAIR or
   FUSE_PROGRAM while busy is refused and sets ERROR.WRITE_REFUSED. A refused
-  command ends with an error, and ERROR_CLEAR or ABORT in the same write
-  still act.
+  command ends with an error, and ERROR_CLEAR in the same write still
+  acts.
 - The same three commands are refused in the same way while the fuse
   records are read back after reset (see `Busy state and lock`_).
-- An accepted START clears STATUS.TEST_DONE and STATUS.CHECK_FAIL and starts
-  the program checker. STATE reads checking from the cycle after the write
+- An accepted START clears STATUS.TEST_DONE and STATUS.CHECK_FAIL, leaves
+  STATUS.REPAIR_DONE as it is and starts the program checker. STATE reads checking from the cycle after the write
   is performed (see `APB4 port`_). If the checker passes the program,
   STATE changes to running and every enabled channel starts in the next
   cycle. If it fails, STATE returns to idle and, in the same cycle,
@@ -186,9 +187,11 @@ register, ABORT is passed to the dispatcher, and then at most one command
 - A START with CHAN_ENABLE at 0 runs the check as usual. If the program
   passes, STATE reads running for three cycles, and the test then ends with
   TEST_DONE set and no command at any array port.
-- ABORT while the checker runs takes effect when the check ends. If the
-  program passes, the channels start and are aborted in the next cycle, and
-  they end as aborted.
+- ABORT while the checker runs, up to and including the cycle in which the
+  check ends, takes effect when the check ends. If the program passes, the
+  channels start and are aborted in the next cycle, and they end as
+  aborted. If it fails, the ABORT has no further effect, and the next test
+  is not aborted by it.
 - An accepted SOFT_REPAIR or FUSE_PROGRAM clears STATUS.REPAIR_DONE and
   starts the repair command (see `Soft repair`_ and `Fuse programming`_).
   When it ends,
@@ -276,17 +279,21 @@ program store and returns its bits [32k+31:32k]. Reading PROG_RDATA3 then
 increments PROG_ADDR. PROG_ADDR wraps from 511 to 0.
 
 PROG_ADDR is not locked, so you can read the program back during a test.
-The four PROG_WDATA registers are locked, and a refused write to any of them
-sets ERROR.PROG_REFUSED.
+A PROG_RDATA read is served only in a cycle in which no channel fetches, so
+it can wait for as long as the channels keep fetching. The four PROG_WDATA
+registers are locked, and a refused write to any of them sets
+ERROR.PROG_REFUSED and leaves PROG_ADDR unchanged.
 
 Wide counters
 ^^^^^^^^^^^^^
 
 BOUND and GFAIL are read as LO then HI. Reading LO returns bits [31:0] and,
 in the same cycle, copies the upper bits into a snapshot that HI returns
-until the next read of LO. BOUND is the checker's bound of the program
-checked last. It is cleared at START, counts up while the check runs, keeps
-the bound when the check passes and reads 0 after a failed check.
+until the next read of LO. Each wide counter has one snapshot, which both
+ports share. BOUND is the checker's bound of the program checked last. It is
+cleared at START, counts up while the check runs, keeps the bound when the
+check passes and reads 0 after a failed check. A read during the check
+returns a partial sum, which you should not rely on.
 
 GFAIL is the dispatcher's global failing-bit count (see `Global failing-bit
 counter`_). It is cleared when the channels start, and at the end of the
@@ -490,8 +497,8 @@ The engine is in one of four states, shown in STATUS.STATE.
      - accepted SOFT_REPAIR or FUSE_PROGRAM
      - the repair command ends
 
-The engine is busy in every state but idle. ``o_busy`` follows
-STATUS.BUSY. While the engine is busy, these writes are refused:
+The engine is busy in every state but idle. ``o_busy`` equals STATUS.BUSY
+in every cycle. While the engine is busy, these writes are refused:
 
 - every configuration register (0x0080 to 0x00BC), which sets
   ERROR.WRITE_REFUSED,
@@ -536,10 +543,12 @@ cycle after reset is served normally and reads reset values.
 Test access port
 ~~~~~~~~~~~~~~~~
 
-The TAP has the sixteen states of IEEE 1149.1 and a 4-bit instruction
-register. ``i_trst_n`` resets the TAP controller asynchronously, so it works
+The TAP has the sixteen-state controller of IEEE 1149.1 and a 4-bit
+instruction register, with the instructions listed below. It has no
+boundary-scan register, so SAMPLE/PRELOAD and EXTEST are not provided. ``i_trst_n`` resets the TAP controller asynchronously, so it works
 with TCK stopped, and the TAP leaves reset on the second rising TCK edge
-after ``i_trst_n`` rises. Five TCK cycles with TMS high also reach
+after ``i_trst_n`` rises. While ``i_trst_n`` is low, ``o_tdo`` and
+``o_tdo_en`` are 0 and the overrun and in-flight flags read 0. Five TCK cycles with TMS high also reach
 Test-Logic-Reset. Test-Logic-Reset selects IDCODE. TDI and TMS are sampled
 on the rising edge of TCK, and TDO changes on the falling edge. ``o_tdo_en``
 is 1 in Shift-IR and Shift-DR. Capture-IR loads 0b0001. Every data register
@@ -607,9 +616,10 @@ The access status codes are:
      - BUSY
      - An access is in flight, or the overrun flag is set
 
-Update-DR with OP read or write starts the access if no access is in
-flight. If one is in flight, the new access is dropped and the overrun flag
-is set. While the overrun flag is set every new access is dropped. OP 3
+Update-DR acts on the 50 bits that the register holds, however many bits
+were shifted. With OP read or write it starts the access if no access is in
+flight at that Update-DR. If one is in flight, the new access is dropped and
+the overrun flag is set. While the overrun flag is set every new access is dropped. OP 3
 clears the overrun flag. A TAP write always writes all four bytes.
 
 You poll by shifting OP 0 until the captured status is no longer BUSY. An
@@ -672,9 +682,9 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
      - An access that ``clk`` has taken is completed whole and its result is
        discarded. An access not yet taken is never performed. ``clk`` takes
        a request within four ``clk`` cycles of its rise. The request rises at
-       the rising TCK edge that leaves Update-DR, provided the previous
-       access had ended before the Capture-DR of the scan and all 50 bits
-       were shifted. The TAP keeps no record of the access, because
+       the rising TCK edge that leaves Update-DR if the acknowledge of the
+       previous access has already been seen low, and at a later rising
+       edge otherwise. The TAP keeps no record of the access, because
        REG_ACCESS then captures DONE with address and data 0, so you read the
        target back to tell whether a write was performed.
    * - ``rst_n`` alone, TCK running
@@ -726,8 +736,10 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
        and done (STATE = 2) if P is later. CHAN_ENDED reads 1 in both cases.
        A channel that has already left the running state keeps its state.
    * - CTRL.ERROR_CLEAR, or a write of 1 to an IRQ_STATUS bit, in the cycle
-       of an event that sets the same bit
-     - The event wins and the bit reads 1. A bit that was already 1 does not
+       of an event that sets the same bit (a write occupies the cycle in
+       which it is performed, see `APB4 port`_)
+     - The event wins and the bit reads 1. This includes a refusal by the
+       same CTRL write. A bit that was already 1 does not
        count as a new error, so it does not set IRQ_STATUS.ERROR again. A
        failed check in that cycle writes its CHK_ERR and CHK_PC.
    * - CH_FIFO_POP in the cycle a record reaches a full fail FIFO
@@ -744,7 +756,9 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
 The closing PREA marks the end of a channel at the port. A channel closes
 without one only when no bank is open at its end, which happens when a
 refresh or a pause comes after its last column command, and its end is then
-not visible at the ports. With REFRESH = 0 and a program whose last operation
-is a RD or WR, every test closes with a PREA. A TAP write is performed in a
+not visible at the ports. Let h be the handshake cycle of the last command
+of such a test (the REF, or the PREA of the pause). The channel ends aborted
+if P <= h, and for a later P either state is correct. With REFRESH = 0 and a
+program whose last operation is a RD or WR, every test closes with a PREA. A TAP write is performed in a
 ``clk`` cycle that the ports do not show, so you time an abort at this
 boundary through APB.
