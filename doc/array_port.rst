@@ -33,8 +33,8 @@ Ports
 The array port has three streams. A command lane uses valid and ready, and the
 read return uses valid only. While a valid is low, the other fields of its
 stream carry no meaning. A presented command is held with stable fields until
-it is accepted. The only exceptions are an isolation, a start and a reset,
-which withdraw it (see End of a test).
+it is accepted. The only exceptions are an isolation and a reset, which
+withdraw it (see End of a test).
 
 .. list-table:: Array port of one channel
    :header-rows: 1
@@ -245,8 +245,13 @@ Refresh
 A refresh is due ``tREFI`` cycles after the ``i_start`` cycle or after the
 previous REF handshake. Once it is due, the scheduler finishes the command in
 progress (and the second command of an open pair), presents nothing new,
-issues PREA once tRAS and tWR allow, then REF after tRP. New commands follow
-after tRFC. A programmed ``tREFI`` of 0 disables refresh.
+issues PREA once tRAS and tWR allow, then REF after tRP. The PREA is issued
+even when no bank is open. New commands follow after tRFC. A programmed
+``tREFI`` of 0 disables refresh.
+
+A refresh that falls due during a pause is owed until the pause ends, and
+only one REF is owed however many intervals the pause covers. The next
+interval counts from that REF's handshake.
 
 You can check the cadence as follows. Every REF is at least ``tREFI`` cycles
 after the start or the previous REF. Every REF handshake, the first included,
@@ -272,7 +277,8 @@ Retention pause
 An ``OPK_PAUSE`` operation with ``data[31:0]`` = N pauses the channel for
 N + 1 cycles (1 to 2^32). Before it starts, every earlier operation must have
 been issued, ``i_drained`` must be high and no re-read may be pending. The
-scheduler then issues one PREA once tRAS and tWR allow.
+scheduler then issues one PREA once tRAS and tWR allow, even when no bank is
+open.
 
 ``o_pausing`` is asserted from the cycle after that PREA handshake for exactly
 N + 1 cycles. No command is presented while it is asserted, and refresh is
@@ -315,8 +321,9 @@ A return whose generation differs from the current test's is a stale return of
 an earlier test. It is never compared, raises no error, does not count as the
 return of any outstanding read and does not stop the channel. It is counted as
 spurious in the current test's counters (or, between tests, in the counters of
-the test that ran last, which hold until the next ``i_start``), and it counts
-as activity on the return lane for the settle rule below. Only the generation
+the test that ran last, which hold until the next ``i_start``), except in the
+cycles around a start given in `Start and reset`_, and it counts as activity
+on the return lane for the settle rule below. Only the generation
 tells a stale return apart, so a return that is a multiple of 16 tests late, or
 that was issued before an engine reset and arrives in the test with the same
 generation after it, is treated like a return of the current test. The array

@@ -276,7 +276,9 @@ errors, ``CHK_GEOMETRY`` is reported first, then ``CHK_SCRAMBLE``, then
    * - ``CHK_GEOMETRY``
      - 7
      - ``row_bits`` is 0 or above 17, ``col_bits`` is above 6, or
-       ``banks_m1`` is not below the build's bank count.
+       ``banks_m1`` is not below the build's bank count. The last case
+       cannot arise from the registers, because GEOMETRY stores only BW
+       bits of ``banks_m1``.
    * - ``CHK_SCRAMBLE``
      - 8
      - The row or column scramble is not a bijection (see below).
@@ -405,7 +407,8 @@ that case at run time (see `Tokens`_). The error is
 reported at the element's last word.
 
 A refresh interval ``t_refi`` other than 0 is rejected with ``CHK_REFRESH``
-when it is below ``t_rfc + t_rp + max(t_ras, t_wr) + t_rcd + 16``. A refresh
+when it is below ``t_rfc + t_rp + max(t_ras, t_wr) + t_rcd + 16``, taken
+with the programmed values as they are (a 0 counts as 0 here). A refresh
 interval is counted from one REF to the next, so an accepted setting leaves
 at least ``t_rp + max(t_ras, t_wr) + t_rcd + 16`` cycles after every tRFC for
 an activation and its column commands before the next refresh falls due.
@@ -506,8 +509,8 @@ time of the check. For an element it counts
 
 and ``S`` the sum over its operations of ``(repeat_m1 + 1) x (1 + R)`` for a
 read and ``repeat_m1 + 1`` for a write. A loop counts
-``1 + count x (body + 1)``, where ``body`` is the count of the instructions
-between ``OPC_LOOP`` and its ``OPC_LOOP_END``. Every other instruction,
+``1 + count x (body + 1)``, where ``body`` is the bound of the instructions
+between ``OPC_LOOP`` and its ``OPC_LOOP_END``, counted by these same rules. Every other instruction,
 including ``OPC_END``, counts 1.
 
 The checker keeps one partial sum per open loop level and one for the top
@@ -587,7 +590,8 @@ Results
 
 The check takes one cycle a word, plus at most 50 cycles for each element
 and each ``OPC_LOOP_END`` and a few cycles at the start and the end, so a
-program of 512 words is checked in under 27,000 cycles.
+program of 512 words is checked in under 27,000 cycles. The exact length is
+not specified, so a test must not depend on it.
 
 Program store
 ~~~~~~~~~~~~~

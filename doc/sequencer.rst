@@ -230,28 +230,57 @@ two-group table instead, as described below.
 
    * - ``op``
      - Effect
-   * - ``PAT_SET_INDEX``
+   * - ``PAT_SET_INDEX`` (0)
      - index := ``index`` field
-   * - ``PAT_STEP``
+   * - ``PAT_STEP`` (1)
      - index := index + 1 (modulo 256)
-   * - ``PAT_LOAD_ROM``
+   * - ``PAT_LOAD_ROM`` (2)
      - vector[4:0] := ROM(``rom5``, index), vector[15:5] := 0
-   * - ``PAT_STEP_LOAD``
+   * - ``PAT_STEP_LOAD`` (3)
      - index := index + 1, then the load of ``PAT_LOAD_ROM`` with the new
        index
-   * - ``PAT_SET_CLASS``
+   * - ``PAT_SET_CLASS`` (4)
      - vector[``class_idx``] := 1
-   * - ``PAT_CLEAR_CLASS``
+   * - ``PAT_CLEAR_CLASS`` (5)
      - vector[``class_idx``] := 0
-   * - ``PAT_TOGGLE_CLASS``
+   * - ``PAT_TOGGLE_CLASS`` (6)
      - vector[``class_idx``] := not vector[``class_idx``]
-   * - ``PAT_SET_VECTOR``
+   * - ``PAT_SET_VECTOR`` (7)
      - vector := ``vector`` field
 
 With ``rom2g = 1``, ``PAT_LOAD_ROM`` toggles ``vector[G(index, half)]`` and
 ``PAT_STEP_LOAD`` first adds 1 to the index and then toggles
 ``vector[G(index, half)]`` with the new index. ``G`` is the two-group table
 below. For an index outside 1 to 129 the vector is left as it is.
+
+The two Eulerian tables are below, one hexadecimal entry per index with bit
+``i`` the value of class ``i``. The 4-bit table has 65 entries (index 0 to
+64) and is the sequence of Table 5.1 of the thesis. The 5-bit table has 161
+entries (index 0 to 160) and is an Eulerian circuit of the 5-cube, generated
+by ``rtl/dgen/gen_euler_rom.py``. Both start and end at 0, and each step
+changes one bit.
+
+.. code-block:: text
+
+   4-bit table
+     0- 15  00 01 03 02 06 07 05 04 0C 0D 0F 0E 0A 0B 09 08
+    16- 31  09 01 00 08 0A 02 03 0B 0F 07 06 0E 0C 04 05 0D
+    32- 47  05 01 09 0D 0C 08 00 04 06 02 0A 0E 0F 0B 03 07
+    48- 63  03 01 05 07 0F 0D 09 0B 0A 08 0C 0E 06 04 00 02
+    64      00
+
+   5-bit table
+     0- 15  00 01 00 02 03 02 00 04 05 04 06 07 06 04 00 08
+    16- 31  09 08 0A 0B 0A 08 0C 0D 0C 0E 0F 0E 0C 08 00 10
+    32- 47  11 10 12 13 12 10 14 15 14 16 17 16 14 10 18 19
+    48- 63  18 1A 1B 1A 18 1C 1D 1C 1E 1F 1D 1F 1B 19 1B 1F
+    64- 79  17 15 17 13 11 13 17 1F 0F 0D 0F 0B 09 0B 0F 07
+    80- 95  05 07 03 01 05 01 09 0D 09 01 11 15 11 19 1D 15
+    96-111  1D 0D 05 15 05 0D 1D 19 09 19 11 01 03 0B 03 13
+   112-127  1B 0B 1B 13 03 07 17 07 0F 1F 1E 1A 1E 16 12 16
+   128-143  1E 0E 0A 0E 06 02 0A 02 12 1A 0A 1A 12 02 06 16
+   144-159  06 0E 1E 1C 14 1C 0C 04 14 04 0C 1C 18 08 18 10
+   160      00
 
 Every operation except ``PAT_SET_INDEX`` and ``PAT_STEP`` also updates the
 change state. The inert flag is set when the new vector equals the old one
@@ -317,21 +346,21 @@ open loop.
 
    * - ``cond``
      - Condition
-   * - ``COND_ALWAYS``
+   * - ``COND_ALWAYS`` (0)
      - 1
-   * - ``COND_CLASS_EQ``
+   * - ``COND_CLASS_EQ`` (1)
      - vector[``arg[3:0]``] equals vector[``arg[7:4]``]
-   * - ``COND_CLASS_NE``
+   * - ``COND_CLASS_NE`` (2)
      - vector[``arg[3:0]``] differs from vector[``arg[7:4]``]
-   * - ``COND_CHANGED_IS``
+   * - ``COND_CHANGED_IS`` (3)
      - The changed class equals ``arg[3:0]``
-   * - ``COND_INERT``
+   * - ``COND_INERT`` (4)
      - The inert flag
-   * - ``COND_LOOP_ODD``
+   * - ``COND_LOOP_ODD`` (5)
      - The iteration index of the selected loop is odd
-   * - ``COND_LOOP_LAST``
+   * - ``COND_LOOP_LAST`` (6)
      - The selected loop is in its last iteration
-   * - ``COND_AGEN_EVENT``
+   * - ``COND_AGEN_EVENT`` (7)
      - Bit ``arg[2:0]`` of ``addr_evt_t`` was set on any token of the most
        recent element
 
