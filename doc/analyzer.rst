@@ -7,7 +7,8 @@ test runs, and after the test covers the remaining faults of each bank with
 the spares that are left. The repair element is one row or one column word
 of one bank. Each bank has 8 spare rows and 4 spare columns. Only the bank,
 row and column of a fail record are analyzed, so a word that fails in many
-bits or many times is one fault.
+bits or many times is one fault. These are the logical addresses of the
+array port, and so are every row and column that the analyzer reports.
 
 The analyzer is built from three parts. ``aq_ra_front`` runs the must-repair
 analysis and keeps the sparse faults of every bank, with the match stage and
@@ -220,6 +221,23 @@ the cover. ``o_alloc`` gives them for the bank selected by ``i_alloc_bank``
 in the previous cycle, with ``rows`` and ``cols`` giving the number of valid
 addresses. The addresses past those counts read zero.
 
+The order of the new spares is fixed, because the repair interface places
+them in that order. To predict it, you model the store as follows.
+
+* A new sparse fault takes the lowest free entry of its bank's 64, and a
+  promotion frees the entries on its line.
+* A fail that takes its row and its column past their limits at once
+  promotes its row.
+* The cascade re-checks the remaining entries in ascending entry order.
+* The must-repair rows, and the must-repair columns, are listed in the order
+  of their promotions.
+* The allocator branches on the uncovered fault in the lowest entry, first
+  on a spare row and then on a spare column. It keeps a cover only when it
+  uses fewer spares than the best one found before, so of several minimum
+  covers it returns the first that this search reaches.
+* The lines of the cover follow the must-repair lines of their kind, in the
+  order of the search from the root of the tree.
+
 Verdicts
 ~~~~~~~~
 
@@ -245,7 +263,10 @@ Verdicts
 A bank is reported repairable only with a complete cover of a complete test.
 After an abort, an isolation or an error the complete bit stays 0 and the
 repair interface refuses the bank. ``o_final_done`` rises once every bank is
-decided, and stays high until the next start.
+decided, and stays high until the next start. Every bank of the build is
+decided, including the banks above ``banks_m1``, which have no fails and
+read repairable after a complete test. An analyzer whose channel does not
+take part in a test keeps its verdicts, allocation and counters.
 
 Register window
 ~~~~~~~~~~~~~~~
@@ -285,7 +306,9 @@ changes nothing. Unused bits read 0.
    * - 0x10
      - ALLOC_BANK
      - R/W
-     - Bank shown by the allocation registers
+     - [BW-1:0] bank shown by the allocation registers (0). A start keeps
+       it. It is separate from ``i_alloc_bank``, so a write never changes
+       what the repair interface merges
    * - 0x14
      - ALLOC_COUNT
      - R
@@ -293,11 +316,11 @@ changes nothing. Unused bits read 0.
    * - 0x20 to 0x3C
      - ALLOC_ROW0 to ALLOC_ROW7
      - R
-     - Row addresses of the new spare rows
+     - [16:0] row addresses of the new spare rows
    * - 0x40 to 0x4C
      - ALLOC_COL0 to ALLOC_COL3
      - R
-     - Column words of the new spare columns
+     - [5:0] column words of the new spare columns
    * - 0x50
      - ANALYZED_LO
      - R
@@ -309,7 +332,7 @@ changes nothing. Unused bits read 0.
    * - 0x58
      - NODES
      - R
-     - Allocator nodes used in this test
+     - Allocator nodes used in this test, summed over the banks (32 bits)
    * - 0x5C
      - ANALYZED_HI
      - R

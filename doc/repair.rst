@@ -113,15 +113,16 @@ settings always match the analyzers' seeds. REP_STATUS.ERR holds
 REP_STATUS.ERR_CHANNEL, ERR_BANK and ERR_SPARE name the word that timed
 out. While LOAD_FAIL is 1, every FUSE_PROGRAM ends with
 ``REP_FUSE_TIMEOUT`` after the verdict check and makes no fuse access,
-because a word that was not read may hold a record. Soft repair is still
-allowed.
+because a word that was not read may hold a record. It merges nothing and
+leaves MERGED as it is. Soft repair is still allowed.
 
 Soft repair
 ~~~~~~~~~~~
 
 A repair command works on the channels in CHAN_ENABLE and the banks up to
 banks_m1 of GEOMETRY as they are when the command is accepted, whatever the
-last test ran on. CTRL.SOFT_REPAIR runs these steps:
+last test ran on. A channel that did not take part in the last test
+therefore brings the verdicts and allocation of its own last test. CTRL.SOFT_REPAIR runs these steps:
 
 #. The verdict of every bank 0 to banks_m1 of every enabled channel is
    checked. If any is not complete, the command ends with
@@ -130,8 +131,12 @@ last test ran on. CTRL.SOFT_REPAIR runs these steps:
    (REP_STATUS.MERGED), each such bank's new allocation is merged into its
    records.
    A bank whose verdict is unrepairable is not merged, and its records are
-   kept. MERGED is set when merging begins and cleared when the next test
-   starts, so one allocation is never merged twice.
+   kept. MERGED is set when merging begins and cleared when the channels of
+   the next test start. A START whose check fails leaves it as it is.
+   One allocation is never merged twice, so a channel whose allocation was
+   merged before and that has not run a test since is checked but not
+   merged again, even after a later test of other channels has cleared
+   MERGED.
 #. Every record of every bank is shifted into the chains, the chains are
    updated, and then every record is shifted again and compared with what
    comes back.
@@ -143,9 +148,11 @@ else ``REP_OK``. REP_STATUS records where, as `Result codes`_ gives.
 Merge
 ^^^^^
 
-The allocation of bank b is read by driving ``o_alloc_bank`` = b. The
-analyzers return ``bank_alloc_t`` for that bank on ``i_alloc`` one cycle
-later, for every channel at once. Row addresses are taken in the order
+The merge takes the banks 0 to banks_m1 in ascending order and, within
+each bank, the enabled channels in ascending order. The allocation of bank b
+is read by driving ``o_alloc_bank`` = b. The analyzers return
+``bank_alloc_t`` for that bank on ``i_alloc`` one cycle later, for every
+channel at once. Row addresses are taken in the order
 ``row_addr[0]`` to ``row_addr[rows-1]``, then columns in the order
 ``col_addr[0]`` to ``col_addr[cols-1]``. For each new address:
 
@@ -227,7 +234,8 @@ out. Otherwise every word is read back, and the command ends with
 ``REP_FUSE_MISMATCH`` if any word differed, else with ``REP_OK``.
 REP_FUSE_WORDS counts the words written by the command, each once its
 acknowledge is seen, so after ``REP_FUSE_MISMATCH`` it holds every word of
-step 3.
+step 3. Every accepted FUSE_PROGRAM clears it first, also one that ends in
+step 1, and SOFT_REPAIR leaves it as it is.
 
 The records of one channel and bank are marked as in the fuses together,
 once every new word of that bank has been written. After a timeout in
@@ -278,7 +286,8 @@ The fuse macro is synchronous to ``clk`` and uses a four-phase handshake.
 An engine reset can drop ``o_fuse_req`` before ``i_fuse_ack`` rises. The
 macro may then finish the access, but it must raise ``i_fuse_ack`` within
 1,024 cycles of the request and lower it once it sees ``o_fuse_req`` at 0.
-A write cut off this way can leave any of its new bits programmed.
+A write cut off this way can leave any of its new bits programmed. Apart
+from that case the macro never raises ``i_fuse_ack`` without a request.
 
 Each wait for ``i_fuse_ack`` to change is limited to FUSE_TIMEOUT cycles.
 If the awaited level is not seen at any of the FUSE_TIMEOUT rising edges

@@ -285,27 +285,28 @@ a T-C word line when ``pr[1] = t``. The first T-C word line of the array is
 
    * - Selection
      - Words visited
-   * - ``SEL_ALL``
+   * - ``SEL_ALL`` (0)
      - Every word
-   * - ``SEL_CLASS``
+   * - ``SEL_CLASS`` (1)
      - Class equals ``sel_arg``
-   * - ``SEL_CLASS_CHANGED``
+   * - ``SEL_CLASS_CHANGED`` (2)
      - Class equals ``changed_class``
-   * - ``SEL_GROUP``
+   * - ``SEL_GROUP`` (3)
      - ``class[3:2]`` equals ``sel_arg[1:0]``
-   * - ``SEL_WL_TC``
+   * - ``SEL_WL_TC`` (4)
      - Rows that are T-C word lines
-   * - ``SEL_WL_NON_TC``
+   * - ``SEL_WL_NON_TC`` (5)
      - Rows that are not T-C word lines
-   * - ``SEL_HALF_UPPER``
+   * - ``SEL_HALF_UPPER`` (6)
      - Rows with ``pr >= M / 2``
-   * - ``SEL_HALF_LOWER``
+   * - ``SEL_HALF_LOWER`` (7)
      - Rows with ``pr < M / 2``
-   * - ``SEL_ONE_PER_WL``
-     - The first word of every row, in visiting order
-   * - ``SEL_WL_FIRST_TC``
+   * - ``SEL_ONE_PER_WL`` (8)
+     - The first word of every row of every bank, in visiting order, that
+       passes the word filter of ``sel_arg[1:0]``
+   * - ``SEL_WL_FIRST_TC`` (9)
      - Row ``first_tc``
-   * - ``SEL_WL_LAST_TC``
+   * - ``SEL_WL_LAST_TC`` (10)
      - Row ``last_tc``
    * - ``SEL_CHANGED_BASES`` (11)
      - Class equals ``changed_class``, or class bit 2 differs from
