@@ -114,6 +114,14 @@ more than its FIFO depth ahead of the others. A channel leaves the group
 when it stops running or is isolated, and the enable no longer waits for it
 from the next cycle on.
 
+Because the members run one program on one configuration and advance in the
+same cycles, their sequencers request the same pc in the same cycle, and the
+program store answers them with one read (an assertion in the store checks
+that the pcs are equal). At the array ports lockstep shows only as this
+pacing. A member whose array holds back its commands stops the others once
+its operation FIFO has no room. Each member runs the same operations as in
+independent mode, and only their timing changes.
+
 Hang isolation
 ~~~~~~~~~~~~~~
 
@@ -204,7 +212,8 @@ A popcount presented in cycle ``t`` is included in ``o_gfail`` from cycle
 ``t + 3 + log2(CHANNELS)`` on, which gives the latencies above. A channel
 presents the popcount of each fail record in the cycle after the record, so
 ``o_gfail`` adds up the records of every member, which is the sum of their
-CH_FAIL_BITS. ``i_start`` clears the tree and the accumulator, so popcounts
+CH_FAIL_BITS. A record counts whether the fail FIFO keeps or drops it, and
+so do the unclassed records of an isolation. ``i_start`` clears the tree and the accumulator, so popcounts
 presented up to and including the cycle of ``i_start`` are not counted.
 
 A channel's analyzer raises ``o_final_done`` at least four cycles after the
