@@ -496,12 +496,14 @@ and restarts the refresh timer. The bank state, the start gap and the bank
 and tRFC timers are kept, because they follow the handshakes at the port,
 which a start does not change. Nothing is presented at a start, because
 every way to end a test leaves both lanes empty. Operations are accepted from
-the cycle after ``i_start``.
+the cycle after ``i_start``, and with ``i_start`` in cycle s no command is
+presented before cycle s + 2.
 
 If any bank is open at ``i_start``, which only an isolation leaves behind, or
 if no PREA has been handshaked since reset, the first command of the test is a
 PREA. It is presented once tRAS, tWR, tRFC and the start gap allow, and
-nothing else is decided until its handshake. The first ACT follows it by tRP
+nothing else is decided until its handshake. An abort that comes before it
+does not drop it, so the channel presents it and then closes. The first ACT follows it by tRP
 or more. After an engine reset the array may hold open rows that the scheduler
 knows nothing of, so the first test after every reset begins with this PREA.
 The bank and tRFC timers count from reset as expired, and the start gap counts

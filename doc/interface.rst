@@ -58,9 +58,11 @@ the APB4 port. Its target is 480 MHz (2,083 ps) on ASAP7. ``i_tck`` runs the
 TAP and the TCK half of one request/acknowledge crossing. Its target is
 60 MHz, asynchronous to ``clk``.
 
-``rst_n`` is the engine reset. It is synchronous and active low, and it
-passes through a two-stage reset synchronizer. Hold ``rst_n`` low for at
-least four ``clk`` cycles. Count the rising edges of ``clk`` at which
+``rst_n`` is the engine reset, active low. A two-stage reset synchronizer
+samples it on the rising edge of ``clk``, so it may also change
+asynchronously to ``clk``, and the engine's reset is synchronous behind the
+synchronizer. Hold ``rst_n`` low for at least four ``clk`` cycles, because
+a shorter pulse is outside this specification. Count the rising edges of ``clk`` at which
 ``rst_n`` is sampled low as L1, L2 and so on, and those at which it is
 sampled high again as H1, H2 and so on. The synchronizer output falls at
 L1, and the engine is held in reset at L2 and at every later edge up to

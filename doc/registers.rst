@@ -689,7 +689,8 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
        target back to tell whether a write was performed.
    * - ``rst_n`` alone, TCK running
      - The engine and every register reset. Every array, repair and fuse
-       output is idle (every valid and request low) and APB holds PREADY low
+       output is idle (every valid, request, shift, update and serial data
+       output low) and APB holds PREADY low
        until the engine leaves reset. The TAP keeps working. A new access
        returns NOT_READY without being performed until ``clk`` is out of
        reset and STATUS bit [4] is 1.

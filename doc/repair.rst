@@ -21,7 +21,8 @@ one record (``rep_rec_t``).
      - The spare was found bad and replaced. It no longer responds.
    * - [16:0]
      - addr
-     - Row address, or column word in [5:0] with [16:6] zero
+     - Row address, or column word in [5:0] with [16:6] zero, as logical
+       addresses of the array port
 
 Spare index 0 to 7 names spare rows 0 to 7 and index 8 to 11 names spare
 columns 0 to 3. Records are held in a RAM, one line per channel and bank.
