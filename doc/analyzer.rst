@@ -7,8 +7,8 @@ test runs, and after the test covers the remaining faults of each bank with
 the spares that are left. The repair element is one row or one column word
 of one bank. Each bank has 8 spare rows and 4 spare columns. Only the bank,
 row and column of a fail record are analyzed, so a word that fails in many
-bits or many times is one fault. These are the logical addresses of the
-array port, and so are every row and column that the analyzer reports.
+bits or many times is one fault. These are logical addresses as at the
+array port, and the analyzer reports its rows and columns in the same form.
 
 The analyzer is built from three parts. ``aq_ra_front`` runs the must-repair
 analysis and keeps the sparse faults of every bank, with the match stage and
@@ -233,8 +233,8 @@ them in that order. To predict it, you model the store as follows.
   of their promotions.
 * The allocator branches on the uncovered fault in the lowest entry, first
   on a spare row and then on a spare column. It keeps a cover only when it
-  uses fewer spares than the best one found before, so of several minimum
-  covers it returns the first that this search reaches.
+  uses fewer spares than the best one found before. Of several minimum
+  covers it therefore returns the first that this search reaches.
 * The lines of the cover follow the must-repair lines of their kind, in the
   order of the search from the root of the tree.
 
@@ -263,10 +263,10 @@ Verdicts
 A bank is reported repairable only with a complete cover of a complete test.
 After an abort, an isolation or an error the complete bit stays 0 and the
 repair interface refuses the bank. ``o_final_done`` rises once every bank is
-decided, and stays high until the next start. Every bank of the build is
-decided, including the banks above ``banks_m1``, which have no fails and
-read repairable after a complete test. An analyzer whose channel does not
-take part in a test keeps its verdicts, allocation and counters.
+decided, and stays high until the next start. The banks above ``banks_m1`` are
+decided as well. They have no fails and read repairable after a complete test.
+An analyzer whose channel does not take part in a test keeps its verdicts,
+allocation and counters.
 
 Register window
 ~~~~~~~~~~~~~~~
@@ -307,8 +307,8 @@ changes nothing. Unused bits read 0.
      - ALLOC_BANK
      - R/W
      - [BW-1:0] bank shown by the allocation registers (0). A start keeps
-       it. It is separate from ``i_alloc_bank``, so a write never changes
-       what the repair interface merges
+       it. It is separate from ``i_alloc_bank``, and a write does not
+       change what the repair interface merges
    * - 0x14
      - ALLOC_COUNT
      - R

@@ -501,25 +501,25 @@ presented before cycle s + 2.
 
 If any bank is open at ``i_start``, which only an isolation leaves behind, or
 if no PREA has been handshaked since reset, the first command of the test is a
-PREA. It is presented once tRAS, tWR, tRFC and the start gap allow, and
-nothing else is decided until its handshake. An abort that comes before it
-does not drop it, so the channel presents it and then closes. The first ACT follows it by tRP
-or more. After an engine reset the array may hold open rows that the scheduler
-knows nothing of, so the first test after every reset begins with this PREA.
-The bank and tRFC timers count from reset as expired, and the start gap counts
-from the end of reset, so the PREA keeps every distance from a command handed
-over before the reset.
+PREA. It is presented once tRAS, tWR, tRFC and the start gap allow, and nothing
+else is decided until its handshake. An abort that comes before it does not
+drop it, so the channel presents it and then closes. The first ACT follows it
+by tRP or more. After an engine reset the array may hold open rows that the
+scheduler knows nothing of, so the first test after every reset begins with
+this PREA. The bank and tRFC timers count from reset as expired, and the start
+gap counts from the end of reset, so the PREA keeps every distance from a
+command handed over before the reset.
 
-A test therefore leaves little for the next one at the port. Every bank is
+A test therefore leaves little for the next one at the port. The banks are all
 precharged, except after an isolation, and then the PREA that opens the next
-test closes them before its first ACT. Every distance from a command of the
-earlier test meets the values of the new test through the start gap (see
-`Timing rules`_). No read of the earlier test is still due (see `Tags and
-read return`_). The scrambles, the geometry and the true/complement map
-apply only to the test that runs with them, because no column command goes
-to a row that an earlier test opened, so you can change them freely between
-tests. A channel issues no REF from the end of one test to the start of
-the next, so the array's own retention must cover that time.
+test closes them before its first ACT. Distances from commands of the earlier
+test meet the values of the new test through the start gap (see `Timing
+rules`_). No read of the earlier test is still due (see `Tags and read
+return`_). The scrambles, the geometry and the true/complement map apply only
+to the test that runs with them, because no column command goes to a row that
+an earlier test opened, so you can change them freely between tests. A channel
+issues no REF from the end of one test to the start of the next, and the
+array's own retention must cover that time.
 
 From the first clock edge with ``rst_n`` low, every valid and ready output of
 the scheduler is low (``o_row_valid``, ``o_col_valid``, ``o_rd_issue_valid``,

@@ -211,10 +211,11 @@ matches the high half, and ``o_gfail`` is therefore exact in every cycle.
 A popcount presented in cycle ``t`` is included in ``o_gfail`` from cycle
 ``t + 3 + log2(CHANNELS)`` on, which gives the latencies above. A channel
 presents the popcount of each fail record in the cycle after the record, so
-``o_gfail`` adds up the records of every member, which is the sum of their
+``o_gfail`` adds up the records of all members, which is the sum of their
 CH_FAIL_BITS. A record counts whether the fail FIFO keeps or drops it, and
-so do the unclassed records of an isolation. ``i_start`` clears the tree and the accumulator, so popcounts
-presented up to and including the cycle of ``i_start`` are not counted.
+so do the unclassed records of an isolation. ``i_start`` clears the tree and
+the accumulator, so popcounts presented up to and including the cycle of
+``i_start`` are not counted.
 
 A channel's analyzer raises ``o_final_done`` at least four cycles after the
 channel's last record, and the engine's ``o_busy`` falls three cycles after

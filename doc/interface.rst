@@ -59,23 +59,20 @@ TAP and the TCK half of one request/acknowledge crossing. Its target is
 60 MHz, asynchronous to ``clk``.
 
 ``rst_n`` is the engine reset, active low. A two-stage reset synchronizer
-samples it on the rising edge of ``clk``, so it may also change
-asynchronously to ``clk``, and the engine's reset is synchronous behind the
-synchronizer. Hold ``rst_n`` low for at least four ``clk`` cycles, because
-a shorter pulse is outside this specification. Count the rising edges of ``clk`` at which
-``rst_n`` is sampled low as L1, L2 and so on, and those at which it is
-sampled high again as H1, H2 and so on. The synchronizer output falls at
-L1, and the engine is held in reset at L2 and at every later edge up to
-and including H2. Every ``clk``-domain output is therefore idle from
-L2 on, and ``o_fuse_req``, ``o_rep_shift`` and ``o_rep_update``, which are
-gated with the synchronized reset, are 0 from L1 on. The cycle that begins
-at H2 is the first cycle after reset, so the engine acts on its inputs again
-at H3.
+samples it on the rising edge of ``clk``, so it may also change asynchronously
+to ``clk``, and the engine's reset is synchronous behind the synchronizer. Hold
+``rst_n`` low for at least four ``clk`` cycles. This specification does not
+cover a shorter pulse. Count the rising edges of ``clk`` at which ``rst_n`` is
+sampled low as L1, L2 and so on, and those at which it is sampled high again as
+H1, H2 and so on. The synchronizer output falls at L1, and the engine is held
+in reset at L2 and at every later edge up to and including H2. Every
+``clk``-domain output is therefore idle from L2 on, and ``o_fuse_req``,
+``o_rep_shift`` and ``o_rep_update``, which are gated with the synchronized
+reset, are 0 from L1 on. The cycle that begins at H2 is the first cycle after
+reset, so the engine acts on its inputs again at H3.
 
-``i_trst_n`` is the TAP reset. It is
-asserted asynchronously, so it resets the TAP with TCK stopped, and it is
-released on TCK through a synchronizer. The five-TMS reset of IEEE 1149.1
-resets the TAP controller as usual.
+``i_trst_n`` is the TAP reset. It is asserted asynchronously, so it resets the
+TAP with TCK stopped, and it is released on TCK through a synchronizer.
 
 A reset of one domain alone does not disturb the other. The outcome of each
 reset, alone or during a register access, is given in `Resets and meeting
@@ -302,7 +299,7 @@ Timing budgets
      - 40 %, 5 %
      - 40 %, 5 %
 
-Every output comes straight from a flop, with three exceptions.
+The outputs come straight from flops, with three exceptions.
 ``o_busy`` is decoded from the two state flops of the register file, and
 ``o_fuse_req``, ``o_rep_shift`` and ``o_rep_update`` are their flops ANDed
 with the synchronized reset. Every input reaches a flop within the engine's
@@ -319,10 +316,9 @@ found by name, so a block port named like a top-level port (``o_busy`` of
 the dispatcher) takes the budget of that group. ``rst_n`` of such a unit is
 timed with the block port budget.
 
-Every array-port output comes from a lane register of the channel's
-scheduler, as `Lane registers and latency`_ describes, so the array may
-compute ``i_row_ready`` and ``i_col_ready`` from the valids of the same
-cycle.
+Every array-port output comes from a lane register of the channel's scheduler,
+as `Lane registers and latency`_ describes, and the array may therefore compute
+``i_row_ready`` and ``i_col_ready`` from the valids of the same cycle.
 
 Operation
 ---------

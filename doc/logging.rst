@@ -34,9 +34,10 @@ port cycle p is accepted when the queue holds an outstanding read, its tag bits
 6 to 0 equal the head's issue number, and its age (p minus the head's issue
 cycle) is at most ``i_cfg.rd_timeout``. An accepted return with an age above
 ``i_cfg.rd_latency`` is late. A return earlier than the latency is accepted
-like one on time. The READ register is not checked, so note what its edge
-values do. A ``rd_latency`` of 0 makes every accepted return late. A
-``rd_timeout`` of 0 raises the read-timeout error one cycle after every RD,
+like one on time. The checker does not check the READ register, and its
+edge values act as follows. A ``rd_latency`` of 0 makes each accepted return
+late. A ``rd_timeout`` of 0 raises the read-timeout error one cycle after
+the first RD,
 and a ``rd_timeout`` below ``rd_latency`` raises it at the first RD whose
 return would come at the latency.
 
@@ -265,7 +266,7 @@ judged with the new generation. ``o_rd_room`` is high in the
 cycle after ``i_start``. Reset is synchronous, so from the second cycle of
 ``rst_n`` low every valid and pulse output of the comparator is low, and
 ``o_rd_room`` stays low until the first ``i_start``. A return that arrives
-after reset and before the first ``i_start`` is spurious, so CH_SPURIOUS
+after reset and before the first ``i_start`` is spurious, and CH_SPURIOUS
 counts it until that start clears the counters.
 
 Fail logger
@@ -463,12 +464,12 @@ the next cycle, or two cycles after it for ``CH_HIST_DATA``. All registers are
      - Discarded reads, saturating at 0xFFFFFFFF (0)
 
 The head registers read 0 while the FIFO is empty. Unused bits read 0.
-``CH_HIST_ADDR`` stores a 10-bit index, which ``CH_HIST_DATA`` advances
-modulo 1,024. A bin is selected by the low bits of the index only (10 bits
-for the column histogram of the large build, 9 in the small build, 8 for
-the row histogram), so a read past the last bin starts again at bin 0.
-Because ``CH_HIST_DATA`` advances the index, you can read a whole histogram
-after one write to ``CH_HIST_ADDR``. A read of an offset not listed returns 0 with
+``CH_HIST_ADDR`` stores a 10-bit index, which ``CH_HIST_DATA`` advances modulo
+1,024. A bin is selected by the low bits of the index only (10 bits for the
+column histogram of the large build, 9 in the small build, 8 for the row
+histogram), so a read past the last bin starts again at bin 0. Because
+``CH_HIST_DATA`` advances the index, you can read a whole histogram after one
+write to ``CH_HIST_ADDR``. A read of an offset not listed returns 0 with
 ``err`` set. A write to any offset other than ``CH_FIFO_POP`` and
 ``CH_HIST_ADDR`` sets ``err`` and changes nothing.
 

@@ -510,8 +510,8 @@ time of the check. For an element it counts
 and ``S`` the sum over its operations of ``(repeat_m1 + 1) x (1 + R)`` for a
 read and ``repeat_m1 + 1`` for a write. A loop counts
 ``1 + count x (body + 1)``, where ``body`` is the bound of the instructions
-between ``OPC_LOOP`` and its ``OPC_LOOP_END``, counted by these same rules. Every other instruction,
-including ``OPC_END``, counts 1.
+between ``OPC_LOOP`` and its ``OPC_LOOP_END``, counted by these same rules.
+Every other instruction, including ``OPC_END``, counts 1.
 
 The checker keeps one partial sum per open loop level and one for the top
 level, and compares them with 2\ :sup:`48` only at the points below. You
@@ -591,7 +591,7 @@ Results
 The check takes one cycle a word, plus at most 50 cycles for each element
 and each ``OPC_LOOP_END`` and a few cycles at the start and the end, so a
 program of 512 words is checked in under 27,000 cycles. The exact length is
-not specified, so a test must not depend on it.
+not specified, and a test must not depend on it.
 
 Program store
 ~~~~~~~~~~~~~

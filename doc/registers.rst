@@ -34,9 +34,8 @@ The access types in the tables are:
    * - W1P
      - Write-1 pulse. Writing 1 to a bit starts its action once. Reads return 0.
 
-In every register, a bit that the tables do not name reads 0 and ignores
-writes. A register marked *locked* refuses writes while the engine is busy
-(see `Busy state and lock`_).
+A bit that the tables do not name reads 0 and ignores writes. A register marked
+*locked* refuses writes while the engine is busy (see `Busy state and lock`_).
 
 Indices outside the build
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -178,12 +177,13 @@ register, ABORT is passed to the dispatcher, and then at most one command
 - The same three commands are refused in the same way while the fuse
   records are read back after reset (see `Busy state and lock`_).
 - An accepted START clears STATUS.TEST_DONE and STATUS.CHECK_FAIL, leaves
-  STATUS.REPAIR_DONE as it is and starts the program checker. STATE reads checking from the cycle after the write
-  is performed (see `APB4 port`_). If the checker passes the program,
-  STATE changes to running and every enabled channel starts in the next
-  cycle. If it fails, STATE returns to idle and, in the same cycle,
-  STATUS.CHECK_FAIL and ERROR.CHECK_FAIL are set and ERROR.CHK_ERR and
-  ERROR.CHK_PC record the error code and the failing instruction index.
+  STATUS.REPAIR_DONE as it is and starts the program checker. STATE reads
+  checking from the cycle after the write is performed (see `APB4 port`_). If
+  the checker passes the program, STATE changes to running and every enabled
+  channel starts in the next cycle. If it fails, STATE returns to idle and, in
+  the same cycle, STATUS.CHECK_FAIL and ERROR.CHECK_FAIL are set and
+  ERROR.CHK_ERR and ERROR.CHK_PC record the error code and the failing
+  instruction index.
 - A START with CHAN_ENABLE at 0 runs the check as usual. If the program
   passes, STATE reads running for three cycles, and the test then ends with
   TEST_DONE set and no command at any array port.
@@ -299,7 +299,7 @@ GFAIL is the dispatcher's global failing-bit count (see `Global failing-bit
 counter`_). It is cleared when the channels start, and at the end of the
 test it equals the sum of CH_FAIL_BITS over the channels of the test. A
 GFAIL_LO read whose setup phase is in or after the first cycle with
-``o_busy`` at 0 returns that final sum, and so does every read made after
+``o_busy`` at 0 returns that final sum, and so does any read made after
 you have seen STATUS.BUSY at 0.
 
 Configuration block
@@ -497,8 +497,8 @@ The engine is in one of four states, shown in STATUS.STATE.
      - accepted SOFT_REPAIR or FUSE_PROGRAM
      - the repair command ends
 
-The engine is busy in every state but idle. ``o_busy`` equals STATUS.BUSY
-in every cycle. While the engine is busy, these writes are refused:
+The engine is busy in every state but idle. ``o_busy`` is STATUS.BUSY
+itself, with no delay. While the engine is busy, these writes are refused:
 
 - every configuration register (0x0080 to 0x00BC), which sets
   ERROR.WRITE_REFUSED,
@@ -524,8 +524,8 @@ S), and the register engine takes it in the first access-phase cycle S + 1
 if no other access is in progress. An access is performed in the cycle in
 which a global or configuration register is read or written (S + 2 at the
 earliest), the program store takes the write or returns the read data, or a
-window answers. PREADY is 1 two cycles after the access is performed, so
-every transfer has at least three wait states and its earliest PREADY cycle
+window answers. PREADY is 1 two cycles after the access is performed, so a
+transfer has at least three wait states and its earliest PREADY cycle
 is S + 4. A write takes effect at the end of the cycle in which it is
 performed, two cycles before PREADY. Further wait states come from another
 access in progress, the program store and the windows. PRDATA and PSLVERR
@@ -543,16 +543,16 @@ cycle after reset is served normally and reads reset values.
 Test access port
 ~~~~~~~~~~~~~~~~
 
-The TAP has the sixteen-state controller of IEEE 1149.1 and a 4-bit
-instruction register, with the instructions listed below. It has no
-boundary-scan register, so SAMPLE/PRELOAD and EXTEST are not provided. ``i_trst_n`` resets the TAP controller asynchronously, so it works
-with TCK stopped, and the TAP leaves reset on the second rising TCK edge
-after ``i_trst_n`` rises. While ``i_trst_n`` is low, ``o_tdo`` and
-``o_tdo_en`` are 0 and the overrun and in-flight flags read 0. Five TCK cycles with TMS high also reach
-Test-Logic-Reset. Test-Logic-Reset selects IDCODE. TDI and TMS are sampled
-on the rising edge of TCK, and TDO changes on the falling edge. ``o_tdo_en``
-is 1 in Shift-IR and Shift-DR. Capture-IR loads 0b0001. Every data register
-shifts least significant bit first.
+The TAP has the sixteen-state controller of IEEE 1149.1 and a 4-bit instruction
+register, with the instructions listed below. It has no boundary-scan register,
+so SAMPLE/PRELOAD and EXTEST are not provided. ``i_trst_n`` resets the TAP
+controller asynchronously, so it works with TCK stopped, and the TAP leaves
+reset on the second rising TCK edge after ``i_trst_n`` rises. While
+``i_trst_n`` is low, ``o_tdo`` and ``o_tdo_en`` are 0 and the overrun and
+in-flight flags read 0. Test-Logic-Reset selects IDCODE. TDI and TMS are
+sampled on the rising edge of TCK, and TDO changes on the falling edge.
+``o_tdo_en`` is 1 in Shift-IR and Shift-DR. Capture-IR loads 0b0001. Every data
+register shifts least significant bit first.
 
 .. list-table::
    :header-rows: 1
@@ -616,11 +616,11 @@ The access status codes are:
      - BUSY
      - An access is in flight, or the overrun flag is set
 
-Update-DR acts on the 50 bits that the register holds, however many bits
-were shifted. With OP read or write it starts the access if no access is in
-flight at that Update-DR. If one is in flight, the new access is dropped and
-the overrun flag is set. While the overrun flag is set every new access is dropped. OP 3
-clears the overrun flag. A TAP write always writes all four bytes.
+Update-DR acts on the 50 bits that the register holds, however many bits were
+shifted. With OP read or write it starts the access if no access is in flight
+at that Update-DR. If one is in flight, the new access is dropped and the
+overrun flag is set. While the overrun flag is set every new access is dropped.
+OP 3 clears the overrun flag. A TAP write always writes all four bytes.
 
 You poll by shifting OP 0 until the captured status is no longer BUSY. An
 access normally takes a few TCK cycles (two synchronizer stages each way and
@@ -689,8 +689,8 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
        target back to tell whether a write was performed.
    * - ``rst_n`` alone, TCK running
      - The engine and every register reset. Every array, repair and fuse
-       output is idle (every valid, request, shift, update and serial data
-       output low) and APB holds PREADY low
+       output is idle (valids, requests, shift, update and serial data
+       outputs low) and APB holds PREADY low
        until the engine leaves reset. The TAP keeps working. A new access
        returns NOT_READY without being performed until ``clk`` is out of
        reset and STATUS bit [4] is 1.
@@ -755,11 +755,11 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
      - Every one is added to GFAIL, as `Global failing-bit counter`_ gives.
 
 The closing PREA marks the end of a channel at the port. A channel closes
-without one only when no bank is open at its end, which happens when a
-refresh or a pause comes after its last column command, and its end is then
-not visible at the ports. Let h be the handshake cycle of the last command
-of such a test (the REF, or the PREA of the pause). The channel ends aborted
-if P <= h, and for a later P either state is correct. With REFRESH = 0 and a
-program whose last operation is a RD or WR, every test closes with a PREA. A TAP write is performed in a
-``clk`` cycle that the ports do not show, so you time an abort at this
-boundary through APB.
+without one only when no bank is open at its end, which happens when a refresh
+or a pause comes after its last column command, and its end is then not visible
+at the ports. Let h be the handshake cycle of the last command of such a test
+(the REF, or the PREA of the pause). The channel ends aborted if P <= h, and
+for a later P either state is correct. With REFRESH = 0 and a program whose
+last operation is a RD or WR, every test closes with a PREA. A TAP write is
+performed in a ``clk`` cycle that the ports do not show, so you time an abort
+at this boundary through APB.

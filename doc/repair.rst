@@ -122,8 +122,9 @@ Soft repair
 
 A repair command works on the channels in CHAN_ENABLE and the banks up to
 banks_m1 of GEOMETRY as they are when the command is accepted, whatever the
-last test ran on. A channel that did not take part in the last test
-therefore brings the verdicts and allocation of its own last test. CTRL.SOFT_REPAIR runs these steps:
+last test ran on. A channel that did not take part in the last test therefore
+brings the verdicts and allocation of its own last test. CTRL.SOFT_REPAIR runs
+these steps:
 
 #. The verdict of every bank 0 to banks_m1 of every enabled channel is
    checked. If any is not complete, the command ends with
