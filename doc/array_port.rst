@@ -33,8 +33,8 @@ Ports
 The array port has three streams. A command lane uses valid and ready, and the
 read return uses valid only. While a valid is low, the other fields of its
 stream carry no meaning. A presented command is held with stable fields until
-it is accepted. The only exceptions are an isolation, a start and a reset,
-which withdraw it (see End of a test).
+it is accepted. The only exceptions are an isolation and a reset, which
+withdraw it (see End of a test).
 
 .. list-table:: Array port of one channel
    :header-rows: 1
@@ -245,8 +245,13 @@ Refresh
 A refresh is due ``tREFI`` cycles after the ``i_start`` cycle or after the
 previous REF handshake. Once it is due, the scheduler finishes the command in
 progress (and the second command of an open pair), presents nothing new,
-issues PREA once tRAS and tWR allow, then REF after tRP. New commands follow
-after tRFC. A programmed ``tREFI`` of 0 disables refresh.
+issues PREA once tRAS and tWR allow, then REF after tRP. The PREA is issued
+even when no bank is open. New commands follow after tRFC. A programmed
+``tREFI`` of 0 disables refresh.
+
+A refresh that falls due during a pause is owed until the pause ends, and
+only one REF is owed however many intervals the pause covers. The next
+interval counts from that REF's handshake.
 
 You can check the cadence as follows. Every REF is at least ``tREFI`` cycles
 after the start or the previous REF. Every REF handshake, the first included,
@@ -272,7 +277,8 @@ Retention pause
 An ``OPK_PAUSE`` operation with ``data[31:0]`` = N pauses the channel for
 N + 1 cycles (1 to 2^32). Before it starts, every earlier operation must have
 been issued, ``i_drained`` must be high and no re-read may be pending. The
-scheduler then issues one PREA once tRAS and tWR allow.
+scheduler then issues one PREA once tRAS and tWR allow, even when no bank is
+open.
 
 ``o_pausing`` is asserted from the cycle after that PREA handshake for exactly
 N + 1 cycles. No command is presented while it is asserted, and refresh is
@@ -315,8 +321,9 @@ A return whose generation differs from the current test's is a stale return of
 an earlier test. It is never compared, raises no error, does not count as the
 return of any outstanding read and does not stop the channel. It is counted as
 spurious in the current test's counters (or, between tests, in the counters of
-the test that ran last, which hold until the next ``i_start``), and it counts
-as activity on the return lane for the settle rule below. Only the generation
+the test that ran last, which hold until the next ``i_start``), except in the
+cycles around a start given in `Start and reset`_, and it counts as activity
+on the return lane for the settle rule below. Only the generation
 tells a stale return apart, so a return that is a multiple of 16 tests late, or
 that was issued before an engine reset and arrives in the test with the same
 generation after it, is treated like a return of the current test. The array
@@ -480,8 +487,8 @@ write-hold count of the isolated test, which the next ``i_start`` clears.
 cycle in which a row or column command is presented without ready, and the
 dispatcher uses it to detect a hung port.
 
-Start and reset
-~~~~~~~~~~~~~~~
+Start, reset and the next test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``i_start`` clears the scheduler. It drops the window, clears the issue number
 of the tag counter, advances the tag generation, clears the write-hold table
@@ -489,17 +496,30 @@ and restarts the refresh timer. The bank state, the start gap and the bank
 and tRFC timers are kept, because they follow the handshakes at the port,
 which a start does not change. Nothing is presented at a start, because
 every way to end a test leaves both lanes empty. Operations are accepted from
-the cycle after ``i_start``.
+the cycle after ``i_start``, and with ``i_start`` in cycle s no command is
+presented before cycle s + 2.
 
 If any bank is open at ``i_start``, which only an isolation leaves behind, or
 if no PREA has been handshaked since reset, the first command of the test is a
-PREA. It is presented once tRAS, tWR, tRFC and the start gap allow, and
-nothing else is decided until its handshake. The first ACT follows it by tRP
-or more. After an engine reset the array may hold open rows that the scheduler
-knows nothing of, so the first test after every reset begins with this PREA.
-The bank and tRFC timers count from reset as expired, and the start gap counts
-from the end of reset, so the PREA keeps every distance from a command handed
-over before the reset.
+PREA. It is presented once tRAS, tWR, tRFC and the start gap allow, and nothing
+else is decided until its handshake. An abort that comes before it does not
+drop it, so the channel presents it and then closes. The first ACT follows it
+by tRP or more. After an engine reset the array may hold open rows that the
+scheduler knows nothing of, so the first test after every reset begins with
+this PREA. The bank and tRFC timers count from reset as expired, and the start
+gap counts from the end of reset, so the PREA keeps every distance from a
+command handed over before the reset.
+
+A test therefore leaves little for the next one at the port. The banks are all
+precharged, except after an isolation, and then the PREA that opens the next
+test closes them before its first ACT. Distances from commands of the earlier
+test meet the values of the new test through the start gap (see `Timing
+rules`_). No read of the earlier test is still due (see `Tags and read
+return`_). The scrambles, the geometry and the true/complement map apply only
+to the test that runs with them, because no column command goes to a row that
+an earlier test opened, so you can change them freely between tests. A channel
+issues no REF from the end of one test to the start of the next, and the
+array's own retention must cover that time.
 
 From the first clock edge with ``rst_n`` low, every valid and ready output of
 the scheduler is low (``o_row_valid``, ``o_col_valid``, ``o_rd_issue_valid``,

@@ -34,8 +34,8 @@ The access types in the tables are:
    * - W1P
      - Write-1 pulse. Writing 1 to a bit starts its action once. Reads return 0.
 
-A register marked *locked* refuses writes while the engine is busy (see
-`Busy state and lock`_).
+A bit that the tables do not name reads 0 and ignores writes. A register marked
+*locked* refuses writes while the engine is busy (see `Busy state and lock`_).
 
 Indices outside the build
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -115,7 +115,9 @@ Global block
      - CHAN_ENDED
      - RO
      - no
-     - [CH-1:0] channel has ended (done, aborted, error or hung)
+     - [CH-1:0] 1 while the channel's CH_STATUS.STATE is done, aborted,
+       error or hung (2 to 5), all 0. A bit rises in the cycle in which the
+       state leaves running, before the channel's analysis is final
    * - 0x001C
      - CHAN_ABORT
      - W1P
@@ -176,28 +178,33 @@ register, ABORT is passed to the dispatcher, and then at most one command
   ERROR.WRITE_REFUSED and ends with an error.
 - START while busy is refused and sets ERROR.START_REFUSED. SOFT_REPAIR or
   FUSE_PROGRAM while busy is refused and sets ERROR.WRITE_REFUSED. A refused
-  command ends with an error, and ERROR_CLEAR or ABORT in the same write
-  still act.
+  command ends with an error, and ERROR_CLEAR in the same write still
+  acts.
 - The same three commands are refused in the same way while the fuse
-  records are read back after reset (REP_STATUS.LOADING = 1), although
-  STATUS shows the engine idle then.
-- An accepted START clears STATUS.TEST_DONE and STATUS.CHECK_FAIL and starts
-  the program checker. If the checker passes the program, every enabled
-  channel starts at once. If it fails, STATUS.CHECK_FAIL and ERROR.CHECK_FAIL
-  are set and ERROR.CHK_ERR and ERROR.CHK_PC record the error code and the
-  failing instruction index.
-- ABORT while the checker runs takes effect when the check ends. If the
-  program passes, the channels start and are aborted in the next cycle, and
-  they end as aborted.
+  records are read back after reset (see `Busy state and lock`_).
+- An accepted START clears STATUS.TEST_DONE and STATUS.CHECK_FAIL, leaves
+  STATUS.REPAIR_DONE as it is and starts the program checker. STATE reads
+  checking from the cycle after the write is performed (see `APB4 port`_). If
+  the checker passes the program, STATE changes to running and every enabled
+  channel starts in the next cycle. If it fails, STATE returns to idle and, in
+  the same cycle, STATUS.CHECK_FAIL and ERROR.CHECK_FAIL are set and
+  ERROR.CHK_ERR and ERROR.CHK_PC record the error code and the failing
+  instruction index.
+- A START with CHAN_ENABLE at 0 runs the check as usual. If the program
+  passes, STATE reads running for three cycles, and the test then ends with
+  TEST_DONE set and no command at any array port.
+- ABORT while the checker runs, up to and including the cycle in which the
+  check ends, takes effect when the check ends. If the program passes, the
+  channels start and are aborted in the next cycle, and they end as
+  aborted. If it fails, the ABORT has no further effect, and the next test
+  is not aborted by it.
 - An accepted SOFT_REPAIR or FUSE_PROGRAM clears STATUS.REPAIR_DONE and
   starts the repair command (see `Soft repair`_ and `Fuse programming`_).
   When it ends,
   STATUS.REPAIR_DONE is set and STATUS.REP_ERR holds its result. A result
   other than ``REP_OK`` also sets ERROR.REPAIR_ERROR.
-- A fuse load after reset that ends with a result other than ``REP_OK``
-  places it in STATUS.REP_ERR and sets ERROR.REPAIR_ERROR one cycle after
-  REP_STATUS.LOADING falls, and leaves STATUS.REPAIR_DONE at 0 (see `Fuse
-  records at reset`_).
+- A fuse load after reset that fails is reported as `Fuse records at
+  reset`_ gives.
 
 CHAN_ABORT aborts the channels whose bits are 1, and is always allowed. A
 channel that has already ended keeps its state. The outcome of an abort
@@ -239,16 +246,21 @@ Status, errors and interrupt
 
 STATUS.TEST_DONE is set when the dispatcher reports that every enabled
 channel has ended, in whatever state, and every analyzer has finished its
-final allocation.
-STATUS.BUSY is 1 exactly when STATE is not idle.
+final allocation. In that cycle STATE returns to idle, BUSY falls and
+IRQ_STATUS.TEST_DONE is set. In the same way, the end of a repair command
+returns STATE to idle and sets STATUS.REPAIR_DONE, STATUS.REP_ERR and
+IRQ_STATUS.REPAIR_DONE in one cycle. STATUS.BUSY is 1 whenever STATE is not
+idle.
 
 ERROR holds sticky bits. A bit is set by its event and cleared only by
 CTRL.ERROR_CLEAR or reset. CHK_ERR and CHK_PC are overwritten by every failed
 check, and a passing check leaves them as they are, so after a pass they
 still show the last failure until you clear them. `Checking`_ gives the
 trigger and reported pc of every code, and `Error order`_ the code reported
-when several apply. CHK_ERR is 5 bits wide, and its bit 4 sits in ERROR[13] so that CHK_PC
-keeps its place, so you read the code as ``ERROR[3:0] | (ERROR[13] << 4)``. CHAN_ERROR is set when an enabled channel ends in error or hung.
+when several apply. CHK_ERR is 5 bits wide. Its bit 4 is placed in
+ERROR[13] so that CHK_PC keeps its place, and you read the code as
+``ERROR[3:0] | (ERROR[13] << 4)``. CHAN_ERROR is set when a channel of the
+test leaves the running state as error or hung (CH_STATUS.STATE 4 or 5).
 REPAIR_ERROR is set when a repair command or the fuse load after reset ends
 with a result other than ``REP_OK``.
 
@@ -273,18 +285,28 @@ program store and returns its bits [32k+31:32k]. Reading PROG_RDATA3 then
 increments PROG_ADDR. PROG_ADDR wraps from 511 to 0.
 
 PROG_ADDR is not locked, so you can read the program back during a test.
-The four PROG_WDATA registers are locked, and a refused write to any of them
-sets ERROR.PROG_REFUSED.
+A PROG_RDATA read is served only in a cycle in which no channel fetches, so
+it can wait for as long as the channels keep fetching. The four PROG_WDATA
+registers are locked, and a refused write to any of them sets
+ERROR.PROG_REFUSED and leaves PROG_ADDR unchanged.
 
 Wide counters
 ^^^^^^^^^^^^^
 
 BOUND and GFAIL are read as LO then HI. Reading LO returns bits [31:0] and,
 in the same cycle, copies the upper bits into a snapshot that HI returns
-until the next read of LO. BOUND is the checker's bound of the program
-checked last. It is cleared at START, counts up while the check runs, keeps
-the bound when the check passes and reads 0 after a failed check. GFAIL is
-the dispatcher's global failing-bit count.
+until the next read of LO. Each wide counter has one snapshot, which both
+ports share. BOUND is the checker's bound of the program checked last. It is
+cleared at START, counts up while the check runs, keeps the bound when the
+check passes and reads 0 after a failed check. A read during the check
+returns a partial sum, which you should not rely on.
+
+GFAIL is the dispatcher's global failing-bit count (see `Global failing-bit
+counter`_). It is cleared when the channels start, and at the end of the
+test it equals the sum of CH_FAIL_BITS over the channels of the test. A
+GFAIL_LO read whose setup phase is in or after the first cycle with
+``o_busy`` at 0 returns that final sum, and so does any read made after
+you have seen STATUS.BUSY at 0.
 
 Configuration block
 ~~~~~~~~~~~~~~~~~~~
@@ -436,8 +458,7 @@ Repair window
      - REP_REC_DATA
      - RO
      - Loaded record selected by REP_REC_SEL: [16:0] address, [17] retired,
-       [18] valid, [19] damaged (the spare's fuse word read at reset was
-       neither 0 nor a word with valid set and bits [31:19] all 0)
+       [18] valid, [19] damaged (see `Fuse records at reset`_)
    * - 0x0C
      - REP_USED
      - RO
@@ -482,8 +503,8 @@ The engine is in one of four states, shown in STATUS.STATE.
      - accepted SOFT_REPAIR or FUSE_PROGRAM
      - the repair command ends
 
-The engine is busy in every state but idle. ``o_busy`` follows
-STATUS.BUSY. While the engine is busy, these writes are refused:
+The engine is busy in every state but idle. ``o_busy`` is STATUS.BUSY
+itself, with no delay. While the engine is busy, these writes are refused:
 
 - every configuration register (0x0080 to 0x00BC), which sets
   ERROR.WRITE_REFUSED,
@@ -504,11 +525,17 @@ APB4 port
 ~~~~~~~~~
 
 The APB4 slave takes PSEL, PENABLE, PWRITE, PADDR, PWDATA, PSTRB and PPROT.
-PPROT is ignored. The register engine starts an access in the setup phase
-and PREADY is held low until it ends, so every access has at least two wait
-states. It has more while another access is served, while the program
-store grants or reads, and while a window answers. PRDATA and PSLVERR are
-valid in the cycle in which PREADY is 1, and PRDATA is 0 for writes.
+PPROT is ignored. The slave captures the transfer in its setup phase (cycle
+S), and the register engine takes it in the first access-phase cycle S + 1
+if no other access is in progress. An access is performed in the cycle in
+which a global or configuration register is read or written (S + 2 at the
+earliest), the program store takes the write or returns the read data, or a
+window answers. PREADY is 1 two cycles after the access is performed, so a
+transfer has at least three wait states and its earliest PREADY cycle
+is S + 4. A write takes effect at the end of the cycle in which it is
+performed, two cycles before PREADY. Further wait states come from another
+access in progress, the program store and the windows. PRDATA and PSLVERR
+are valid in the cycle in which PREADY is 1, and PRDATA is 0 for writes.
 
 PSTRB selects byte lanes. A partial write to an RW register merges the
 enabled lanes into the stored value. For W1C and W1P registers the bits of
@@ -522,14 +549,16 @@ cycle after reset is served normally and reads reset values.
 Test access port
 ~~~~~~~~~~~~~~~~
 
-The TAP has the sixteen states of IEEE 1149.1 and a 4-bit instruction
-register. ``i_trst_n`` resets the TAP controller asynchronously, so it works
-with TCK stopped, and the TAP leaves reset on the second rising TCK edge
-after ``i_trst_n`` rises. Five TCK cycles with TMS high also reach
-Test-Logic-Reset. Test-Logic-Reset selects IDCODE. TDI and TMS are sampled
-on the rising edge of TCK, and TDO changes on the falling edge. ``o_tdo_en``
-is 1 in Shift-IR and Shift-DR. Capture-IR loads 0b0001. Every data register
-shifts least significant bit first.
+The TAP has the sixteen-state controller of IEEE 1149.1 and a 4-bit instruction
+register, with the instructions listed below. It has no boundary-scan register,
+so SAMPLE/PRELOAD and EXTEST are not provided. ``i_trst_n`` resets the TAP
+controller asynchronously, so it works with TCK stopped, and the TAP leaves
+reset on the second rising TCK edge after ``i_trst_n`` rises. While
+``i_trst_n`` is low, ``o_tdo`` and ``o_tdo_en`` are 0 and the overrun and
+in-flight flags read 0. Test-Logic-Reset selects IDCODE. TDI and TMS are
+sampled on the rising edge of TCK, and TDO changes on the falling edge.
+``o_tdo_en`` is 1 in Shift-IR and Shift-DR. Capture-IR loads 0b0001. Every data
+register shifts least significant bit first.
 
 .. list-table::
    :header-rows: 1
@@ -593,10 +622,11 @@ The access status codes are:
      - BUSY
      - An access is in flight, or the overrun flag is set
 
-Update-DR with OP read or write starts the access if no access is in
-flight. If one is in flight, the new access is dropped and the overrun flag
-is set. While the overrun flag is set every new access is dropped. OP 3
-clears the overrun flag. A TAP write always writes all four bytes.
+Update-DR acts on the 50 bits that the register holds, however many bits were
+shifted. With OP read or write it starts the access if no access is in flight
+at that Update-DR. If one is in flight, the new access is dropped and the
+overrun flag is set. While the overrun flag is set every new access is dropped.
+OP 3 clears the overrun flag. A TAP write always writes all four bytes.
 
 You poll by shifting OP 0 until the captured status is no longer BUSY. An
 access normally takes a few TCK cycles (two synchronizer stages each way and
@@ -658,14 +688,15 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
      - An access that ``clk`` has taken is completed whole and its result is
        discarded. An access not yet taken is never performed. ``clk`` takes
        a request within four ``clk`` cycles of its rise. The request rises at
-       the rising TCK edge that leaves Update-DR, provided the previous
-       access had ended before the Capture-DR of the scan and all 50 bits
-       were shifted. The TAP keeps no record of the access, because
+       the rising TCK edge that leaves Update-DR if the acknowledge of the
+       previous access has already been seen low, and at a later rising
+       edge otherwise. The TAP keeps no record of the access, because
        REG_ACCESS then captures DONE with address and data 0, so you read the
        target back to tell whether a write was performed.
    * - ``rst_n`` alone, TCK running
      - The engine and every register reset. Every array, repair and fuse
-       output is idle (every valid and request low) and APB holds PREADY low
+       output is idle (valids, requests, shift, update and serial data
+       outputs low) and APB holds PREADY low
        until the engine leaves reset. The TAP keeps working. A new access
        returns NOT_READY without being performed until ``clk`` is out of
        reset and STATUS bit [4] is 1.
@@ -712,8 +743,10 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
        and done (STATE = 2) if P is later. CHAN_ENDED reads 1 in both cases.
        A channel that has already left the running state keeps its state.
    * - CTRL.ERROR_CLEAR, or a write of 1 to an IRQ_STATUS bit, in the cycle
-       of an event that sets the same bit
-     - The event wins and the bit reads 1. A bit that was already 1 does not
+       of an event that sets the same bit (a write occupies the cycle in
+       which it is performed, see `APB4 port`_)
+     - The event wins and the bit reads 1. This includes a refusal by the
+       same CTRL write. A bit that was already 1 does not
        count as a new error, so it does not set IRQ_STATUS.ERROR again. A
        failed check in that cycle writes its CHK_ERR and CHK_PC.
    * - CH_FIFO_POP in the cycle a record reaches a full fail FIFO
@@ -728,9 +761,11 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
      - Every one is added to GFAIL, as `Global failing-bit counter`_ gives.
 
 The closing PREA marks the end of a channel at the port. A channel closes
-without one only when no bank is open at its end, which happens when a
-refresh or a pause comes after its last column command, and its end is then
-not visible at the ports. With REFRESH = 0 and a program whose last operation
-is a RD or WR, every test closes with a PREA. A TAP write is performed in a
-``clk`` cycle that the ports do not show, so you time an abort at this
-boundary through APB.
+without one only when no bank is open at its end, which happens when a refresh
+or a pause comes after its last column command, and its end is then not visible
+at the ports. Let h be the handshake cycle of the last command of such a test
+(the REF, or the PREA of the pause). The channel ends aborted if P <= h, and
+for a later P either state is correct. With REFRESH = 0 and a program whose
+last operation is a RD or WR, every test closes with a PREA. A TAP write is
+performed in a ``clk`` cycle that the ports do not show, so you time an abort
+at this boundary through APB.

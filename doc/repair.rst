@@ -21,7 +21,8 @@ one record (``rep_rec_t``).
      - The spare was found bad and replaced. It no longer responds.
    * - [16:0]
      - addr
-     - Row address, or column word in [5:0] with [16:6] zero
+     - Row address, or column word in [5:0] with [16:6] zero, as logical
+       addresses of the array port
 
 Spare index 0 to 7 names spare rows 0 to 7 and index 8 to 11 names spare
 columns 0 to 3. Records are held in a RAM, one line per channel and bank.
@@ -83,12 +84,10 @@ first seen at 0. The two chain passes then take
 2 x BANKS x 12 x (CH + 20) cycles. With a = 3 and r = 1 the whole load
 takes 7,936 cycles in the small build and 33,280 in the large build.
 
-While the load runs, REP_STATUS.BUSY and REP_STATUS.LOADING are 1. STATUS
-shows the engine idle, and configuration, program and window accesses are
-served as usual. START, SOFT_REPAIR and FUSE_PROGRAM are refused as if the
-engine were busy: ERROR.START_REFUSED or ERROR.WRITE_REFUSED is set and the
-write ends with an error. You wait for REP_STATUS.LOADING to read 0 before
-you start a test or a repair command.
+While the load runs, REP_STATUS.BUSY and REP_STATUS.LOADING are 1 and
+STATUS shows the engine idle. Commands are refused meanwhile, as `Busy state
+and lock`_ gives, so you wait for REP_STATUS.LOADING to read 0 before you
+start a test or a repair command.
 
 When the load ends, LOADING falls, REP_STATUS.DONE is set and
 REP_STATUS.ERR holds its result, ``REP_OK``, ``REP_FUSE_TIMEOUT`` or
@@ -115,13 +114,17 @@ settings always match the analyzers' seeds. REP_STATUS.ERR holds
 REP_STATUS.ERR_CHANNEL, ERR_BANK and ERR_SPARE name the word that timed
 out. While LOAD_FAIL is 1, every FUSE_PROGRAM ends with
 ``REP_FUSE_TIMEOUT`` after the verdict check and makes no fuse access,
-because a word that was not read may hold a record. Soft repair is still
-allowed.
+because a word that was not read may hold a record. It merges nothing and
+leaves MERGED as it is. Soft repair is still allowed.
 
 Soft repair
 ~~~~~~~~~~~
 
-CTRL.SOFT_REPAIR runs these steps:
+A repair command works on the channels in CHAN_ENABLE and the banks up to
+banks_m1 of GEOMETRY as they are when the command is accepted, whatever the
+last test ran on. A channel that did not take part in the last test therefore
+brings the verdicts and allocation of its own last test. CTRL.SOFT_REPAIR runs
+these steps:
 
 #. The verdict of every bank 0 to banks_m1 of every enabled channel is
    checked. If any is not complete, the command ends with
@@ -130,23 +133,28 @@ CTRL.SOFT_REPAIR runs these steps:
    (REP_STATUS.MERGED), each such bank's new allocation is merged into its
    records.
    A bank whose verdict is unrepairable is not merged, and its records are
-   kept. MERGED is set when merging begins and cleared when the next test
-   starts, so one allocation is never merged twice.
+   kept. MERGED is set when merging begins and cleared when the channels of
+   the next test start. A START whose check fails leaves it as it is.
+   One allocation is never merged twice, so a channel whose allocation was
+   merged before and that has not run a test since is checked but not
+   merged again, even after a later test of other channels has cleared
+   MERGED.
 #. Every record of every bank is shifted into the chains, the chains are
    updated, and then every record is shifted again and compared with what
    comes back.
 
 The command ends with the first error it found: ``REP_NO_SPARE`` or
 ``REP_CHAIN_MISMATCH``, else ``REP_UNREPAIRABLE`` if a bank was skipped,
-else ``REP_OK``. REP_STATUS records the channel, bank and spare of the
-first error.
+else ``REP_OK``. REP_STATUS records where, as `Result codes`_ gives.
 
 Merge
 ^^^^^
 
-The allocation of bank b is read by driving ``o_alloc_bank`` = b. The
-analyzers return ``bank_alloc_t`` for that bank on ``i_alloc`` one cycle
-later, for every channel at once. Row addresses are taken in the order
+The merge takes the banks 0 to banks_m1 in ascending order and, within
+each bank, the enabled channels in ascending order. The allocation of bank b
+is read by driving ``o_alloc_bank`` = b. The analyzers return
+``bank_alloc_t`` for that bank on ``i_alloc`` one cycle later, for every
+channel at once. Row addresses are taken in the order
 ``row_addr[0]`` to ``row_addr[rows-1]``, then columns in the order
 ``col_addr[0]`` to ``col_addr[cols-1]``. For each new address:
 
@@ -228,7 +236,8 @@ out. Otherwise every word is read back, and the command ends with
 ``REP_FUSE_MISMATCH`` if any word differed, else with ``REP_OK``.
 REP_FUSE_WORDS counts the words written by the command, each once its
 acknowledge is seen, so after ``REP_FUSE_MISMATCH`` it holds every word of
-step 3.
+step 3. Every accepted FUSE_PROGRAM clears it first, also one that ends in
+step 1, and SOFT_REPAIR leaves it as it is.
 
 The records of one channel and bank are marked as in the fuses together,
 once every new word of that bank has been written. After a timeout in
@@ -279,13 +288,73 @@ The fuse macro is synchronous to ``clk`` and uses a four-phase handshake.
 An engine reset can drop ``o_fuse_req`` before ``i_fuse_ack`` rises. The
 macro may then finish the access, but it must raise ``i_fuse_ack`` within
 1,024 cycles of the request and lower it once it sees ``o_fuse_req`` at 0.
-A write cut off this way can leave any of its new bits programmed.
+A write cut off this way can leave any of its new bits programmed. Apart
+from that case the macro never raises ``i_fuse_ack`` without a request.
 
 Each wait for ``i_fuse_ack`` to change is limited to FUSE_TIMEOUT cycles.
 If the awaited level is not seen at any of the FUSE_TIMEOUT rising edges
 after ``o_fuse_req`` changed (or after the wait of step 1 began), the
 command ends with ``REP_FUSE_TIMEOUT`` and ``o_fuse_req`` is 0 from then on.
 FUSE_TIMEOUT = 0 turns the timeout off.
+
+Result codes
+~~~~~~~~~~~~
+
+Every command and the fuse load end with one code of ``rep_err_e``, which
+STATUS.REP_ERR and REP_STATUS.ERR show. REP_STATUS.ERR_CHANNEL, ERR_BANK
+and ERR_SPARE show where the code arose, and they read 0 where the table
+gives no place. Where several channels or banks qualify, the place is the
+first in the order given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 36 34
+
+   * - Code
+     - Value
+     - Ends a command or the load when
+     - Place
+   * - ``REP_OK``
+     - 0
+     - Nothing went wrong
+     -
+   * - ``REP_BUSY``
+     - 1
+     - Never. A command while busy is refused by the register file (see
+       `Control`_)
+     -
+   * - ``REP_NOT_COMPLETE``
+     - 2
+     - A checked verdict is not complete
+     - Channel and bank, lowest channel first, then lowest bank
+   * - ``REP_UNREPAIRABLE``
+     - 3
+     - FUSE_PROGRAM finds a checked bank unrepairable, or SOFT_REPAIR
+       skipped an unrepairable bank and found no other error
+     - Channel and bank. For FUSE_PROGRAM lowest channel first, then lowest
+       bank. For SOFT_REPAIR lowest bank first, then lowest channel, the
+       order of the merge
+   * - ``REP_NO_SPARE``
+     - 4
+     - A merge finds no free spare for a new address
+     - Channel, bank, and the allocation entry in ERR_SPARE (k for
+       ``row_addr[k]``, 8 + k for ``col_addr[k]``)
+   * - ``REP_CHAIN_MISMATCH``
+     - 5
+     - The second chain pass reads back a bit that differs
+     - The record being sent at the first differing shift: lowest channel
+       that differs, its bank and spare
+   * - ``REP_FUSE_MISMATCH``
+     - 6
+     - A fuse word read back by FUSE_PROGRAM differs from its record
+     - Channel, bank and spare of the first such word
+   * - ``REP_FUSE_TIMEOUT``
+     - 7
+     - A fuse handshake times out, or FUSE_PROGRAM runs while
+       REP_STATUS.LOAD_FAIL is 1
+     - The word of the handshake. Channel 0, bank 0 and spare 0 for a
+       timeout in the first step of the load and for a refusal after
+       LOAD_FAIL
 
 Ports
 ~~~~~
