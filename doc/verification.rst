@@ -322,8 +322,8 @@ leave, and the script prints ``N passed, N failed``. The large build and its
 tests are the longest path of a run. They take the cores first, and the
 small build compiles and runs at a lower priority (``nice 5``). Within a
 build, the tests that ran longest in the last release run start first. Each
-test group (core, algorithm, fault-class, repair, array port and check
-tests) runs from a separate process, and its tests compile into separate
+test group (core, algorithm, fault-class, repair, array port, check and
+release tests) runs from a separate process, and its tests compile into separate
 files. The script fails at once when a file list or ``aq_top`` is missing.
 
 .. list-table::
@@ -640,6 +640,17 @@ Tests
        word, and after two nested loops of 2\ :sup:`24` fail with
        ``CHK_BOUND_OVERFLOW`` at pc 5
      - BOUND after a passing and a failing check
+   * - ``abort_at_check_fail``
+     - The 499-word program of ``abort_in_check`` with a LOOP_END in place
+       of its END fails its check at the last word. The end of the check is
+       bracketed by polling STATUS, and ABORT is answered in each cycle from
+       8 before the bracket to 8 after it. Each run must end with CHECK_FAIL
+       and the error of the reference model, and no channel may issue a
+       command. A March C- over four rows started next must end with
+       TEST_DONE and all channels done, with exact records and counters. At
+       least one ABORT must be followed by a STATUS read that still shows
+       checking, and at least one must come after the bracket
+     - ABORT at the end of a failing check
    * - ``isolate_count``
      - Hang limit 40. The last channel's column lane is refused from its
        first blocked cycle p for 39 cycles, for 41 cycles and for good. 39
@@ -674,6 +685,16 @@ Tests
        finish, then soft repair and fuse programming are refused with
        ``REP_NOT_COMPLETE`` and no fuse is written
      - DR-01
+   * - ``chan_error_on_enable``
+     - The last channel hangs in one test, and channel 0 loses a return in
+       two later tests and ends in error. Each of these tests must set
+       ERROR.CHAN_ERROR, IRQ_STATUS.ERROR and ``o_irq`` with IRQ_ENABLE.ERROR.
+       After ERROR and IRQ_STATUS are cleared, the failed channel is disabled
+       and enabled again while the engine is idle. Its CH_STATUS.STATE must
+       read ``CH_DISABLED`` and then the state of its last test, and ERROR,
+       IRQ_STATUS and ``o_irq`` must stay 0. A clean test in between must
+       leave ERROR at 0
+     - CHAN_ERROR
    * - ``openocd``
      - OpenOCD reads the IDCODE, writes and reads a register and loads and
        reads back two instructions through remote_bitbang, within 240 s
@@ -717,6 +738,16 @@ Tests
        the retest do and the retired ones do not, and the fuses are
        programmed
      - DR-21, spare faults and crossing cells
+   * - ``merge_once``
+     - Test 1 runs March C- on channels 0 and 1 with repairable faults on
+       both, and SOFT_REPAIR merges it. Test 2 runs on channel 1 alone with
+       new faults, which clears MERGED. With channel 0 enabled again,
+       SOFT_REPAIR must end with ``REP_OK`` and set MERGED. Channel 0 must
+       keep the records of the first merge, with no retired record and the
+       same REP_USED, and the new allocation of channel 1 must be merged. The
+       repair window and the chains are compared with the records worked out
+       by the testbench, and a retest of both channels has no fail
+     - Merge, one allocation merged once
    * - ``fuse_damaged_upper``
      - Fuse words with the valid bit and bit 19 or bit 31 blown, and a word
        with the valid bit clear and another bit blown, are loaded at reset as
