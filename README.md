@@ -98,12 +98,12 @@ Figures measured in this repository, with the command that measured each. Rows t
 | CI time, `bash .ci/run` on 8 cores | 30 minutes for lint, test, elab, coverage, formal and mutants | 3,228 s (54 minutes): lint 117 s, test 2,232 s, coverage 6 s, mutants 873 s, with formal (898 s) and elab (609 s) beside lint, test and coverage, in a clean clone with an empty HOME and 3 test jobs. Two unit layouts of two threads each, two synthesis runs and a netlist simulation shared the machine for the whole run, and the 30-minute target was missed under that load | `bash .ci/run` |
 | top-level tests, large build | all pass | 13 of 13 | `make test` (`dv/top/run.sh`) |
 | top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots, 100.25 % of 194N on every channel at both latencies | `make rate` (`rate_8`, `rate_63`) |
-| top-level command rate, as above on all 16 channels of the large build | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N at latency 8, 99.74 % and 100.26 % at latency 63, on every channel; 99.65 % with refresh at tREFI 3,900 (`rate_refresh`, printed only) | `BUILD=large make rate` (`rate_8`, `rate_63`) |
+| top-level command rate, as above on all 16 channels of the large build, commit 929bae5 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N at latency 8, 99.74 % and 100.26 % at latency 63, on every channel. With refresh at tREFI 3,900 (`rate_refresh`, printed only) 99.65 to 99.66 % of slots. The three tests ran side by side in 719 s on the `-O1` testbench | `BUILD=large JOBS=3 make rate` (`rate_8`, `rate_63`, `rate_refresh`) |
 | column-slot use in the scheduler bench, both builds, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
 | operation counts, every algorithm, 256 words per channel with non-identity scrambles, a true/complement map and row twists, data checked | the thesis formula | exactly the formula on every channel (table below) | `make test` (`algo_*`) |
 | detection, march tests (March C-, A, B: stuck-at, transition, inversion and idempotent coupling; RAW1, RAW and MD2: write-opened dynamic read destructive, deceptive read destructive, incorrect read, and for MD2 dynamic transition and write destructive), small build | at least 99 % of at least 2,000 instances per class | 2,045 to 2,048 of as many for each of the 23 pairs, no miss | `make detect` (`CLAIMS` set to these pairs) |
 | detection, the topological algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build | at least 99 % of at least 2,000 instances per class | 100 % for all 17 pairs, no miss. Tiled and two-group Type-1 static, passive and active NPSF; Delta-type static, passive and active NPSF; bit-line influence; word-line sensitive in both variants; NLTF static, passive and active: 2,016 to 2,048 instances each. Resistive opens under the resistive-open test with one and with three reads per word: 2,042 of 2,042 each | `make detect` (`CLAIMS` set to these pairs) |
-| detection, tiled Type-1, large build (16 channels, 128 faults each) | at least 99 % of at least 2,000 instances per class | static, passive and active NPSF: 2,048 of 2,048 each, no miss | `BUILD=large make detect` |
+| detection, tiled Type-1, large build (16 channels, 128 faults each), commit 929bae5 | at least 99 % of at least 2,000 instances per class | static, passive and active NPSF: 2,048 of 2,048 each, no miss. The three runs took 94 s side by side on the `-O1` testbench | `BUILD=large JOBS=3 make detect` |
 | analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search), commit bd6f348 | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver | `make ra-figure` |
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model | no error | no error in 5,786,134 states, and each of the four flipped decisions gives its counterexample | `make model` |
@@ -136,7 +136,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
 - Eight units have no finished layout: the address generator, scheduler and logger of the large build, and the address generator, logger and analyzer of the small build, because the layouts took 25 to 98 minutes each on the shared machine and did not fit the time available, and the large analyzer front end and repair unit, whose one run each was stopped by the kernel for lack of memory in detailed routing (13 GB, beside other layouts), on the RTL before their split. The small scheduler and program checker layouts predate the scheduler's start gap and the checker's region rules, and the register access layout of the small build predates the abort and ERROR_CLEAR fix in `aq_regs`.
 - Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,196 pins in the large build and 2,843 in the small one). No flop endpoint violates. The hold repair after clock tree synthesis is expected to add one delay cell each, but no run of the whole engine has reached it.
-- The detection and command-rate figures and the protocol model's state count were measured on earlier RTL, before the address generator's output stage, the discarded-read counter, the scheduler's start gap and split, the tag generation, the checker's region rules and the analyzer's registered bound check, and were not run again.
+- The small build's detection and command-rate figures and the protocol model's state count were measured on earlier RTL, before the address generator's output stage, the discarded-read counter, the scheduler's start gap and split, the tag generation, the checker's region rules and the analyzer's registered bound check, and were not run again.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
 - After a read-timeout or tag error, the reads still outstanding and the words still in classing are not logged. CH_DISCARDED counts them per channel, but their addresses are lost, because the comparator stops comparing at the error.
 - A read return that is a multiple of 16 tests late, or that was issued before an engine reset and arrives in the test with the same generation after it, is treated as a return of the current test, because only the 4-bit tag generation tells a stale return apart. Such a return breaks the array contract. A return seen at the port in the four cycles before a start or in the start cycle is counted nowhere.
