@@ -799,9 +799,11 @@ narrow a run with ``CLAIMS`` (for example ``CLAIMS="delta:dsnpsf"``).
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured on the RTL of commit ``6b1f005`` of
-``main``, with both testbenches built by ``dv/top/run.sh`` at its default C++
-optimization (``-O0``).
+The large-build figures below were measured on the RTL of commit
+``929bae5``, with the testbench that ``dv/top/run.sh`` builds at its default
+C++ optimization (``-O1``, test sequences at ``-O0``). The small-build figures
+were measured on the RTL of commit ``6b1f005``, with the testbench built at
+``-O0``, the default of that time.
 
 .. list-table::
    :header-rows: 1
@@ -817,17 +819,23 @@ optimization (``-O0``).
      - 794,624 column commands (194N) in 796,616 to 796,631 cycles per
        channel, 99.75 % of column slots and 100.25 % of 194N on every
        channel
-     - ``BUILD=large JOBS=2 RATE_TESTS="rate_8 rate_63" make rate``
+     - ``BUILD=large JOBS=3 make rate``
    * - Command rate, large build, as above at latency 63
      - 97 % of column slots and within 3 % of 194N on every channel
      - 794,624 column commands in 796,671 to 796,686 cycles per channel,
        99.74 % of column slots and 100.26 % of 194N on every channel
      - As above
+   * - Command rate, large build, as above at latency 8 with a refresh
+       interval of 3,900 cycles
+     - Printed only, because refresh takes slots
+     - 794,624 column commands in 797,362 to 797,397 cycles per channel,
+       99.65 to 99.66 % of column slots
+     - As above
    * - Detection, large build, tiled Type-1, static, passive and active
        NPSF
      - 99 % of at least 2,000 instances per class
      - 2,048 of 2,048 in each class, no miss
-     - ``BUILD=large make detect``
+     - ``BUILD=large JOBS=3 make detect``
    * - Detection, small build, March C-, A and B, stuck-at, transition,
        inversion and idempotent coupling
      - 99 % of at least 2,000 instances per class
@@ -848,19 +856,18 @@ optimization (``-O0``).
        (active Delta-type NPSF) to 2,046 instances per pair
      - As above
 
-The large build simulates about 200 cycles a second at ``-O0``, so one
-rate test runs for about 67 minutes (two side by side) and one large-build
-detection run for 8 to 10 minutes. A small-build detection run takes 6 to 16 seconds for the
+The large build simulates about 1,100 cycles a second at ``-O1``. With the
+three tests side by side, each rate test ran for 702 to 718 s and the whole
+``make rate`` for 719 s, and each large-build detection run took 89 to 94 s
+and the whole ``make detect`` 94 s. The testbench itself compiled in 707 s
+at two C++ jobs (``BUILDS=large TOP_TESTS=id_reset BUILD_JOBS=2
+dv/top/run.sh``). A small-build detection run takes 6 to 16 seconds for the
 march tests and about a minute for the tiled Type-1 test.
 
-The rate tests were run again on the released RTL, with the testbench that
-``dv/top/run.sh`` builds at ``-O1`` (``BUILD=large JOBS=3 make rate`` and
-``BUILD=small JOBS=2 RATE_TESTS="rate_8 rate_63" make rate``). The large
-build gave the same cycle counts as above at both latencies, each test in
-about 575 s, and ``rate_refresh`` took 797,362 to 797,397 cycles per channel
-(99.65 % of column slots). The small build took 796,592 to 796,595 cycles
-per channel at latency 8 and 796,647 to 796,650 at latency 63 (99.75 % of
-column slots, 100.25 % of 194N).
+The small build's rate tests were run on earlier RTL with the ``-O1``
+testbench (``BUILD=small JOBS=2 RATE_TESTS="rate_8 rate_63" make rate``).
+They took 796,592 to 796,595 cycles per channel at latency 8 and 796,647 to
+796,650 at latency 63 (99.75 % of column slots, 100.25 % of 194N).
 
 Coverage
 --------
