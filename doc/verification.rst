@@ -799,9 +799,9 @@ narrow a run with ``CLAIMS`` (for example ``CLAIMS="delta:dsnpsf"``).
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured on the RTL of commit ``6b1f005`` of
-``main``, with both testbenches built by ``dv/top/run.sh`` at its default C++
-optimization (``-O0``).
+The large build's figures were measured on the RTL of commit
+``6b1f005`` of ``main``, with the testbench that ``dv/top/run.sh`` built at
+the default C++ optimization of that commit (``-O0``).
 
 .. list-table::
    :header-rows: 1
@@ -828,11 +828,35 @@ optimization (``-O0``).
      - 99 % of at least 2,000 instances per class
      - 2,048 of 2,048 in each class, no miss
      - ``BUILD=large make detect``
+
+The large build simulates about 200 cycles a second at ``-O0``, so one
+rate test runs for about 67 minutes (two side by side) and one large-build
+detection run for 8 to 10 minutes.
+
+The large build's rate tests were run again on later RTL, with the
+testbench that ``dv/top/run.sh`` builds at ``-O1`` (``BUILD=large JOBS=3
+make rate``). They gave the same cycle counts as above at both latencies,
+each test in about 575 s, and ``rate_refresh`` took 797,362 to 797,397
+cycles per channel (99.65 % of column slots).
+
+The small build's figures below were measured on commit ``929bae5``, with the
+testbench that ``BUILDS=small TOP_TESTS=id_reset BUILD_JOBS=2 dv/top/run.sh``
+built at ``-O1`` in 282 s. Other builds and layouts shared the 8-core machine
+at a load average of 7 to 12, and the wall times include that load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 30 20
+
+   * - Figure
+     - Target
+     - Result
+     - Command
    * - Detection, small build, March C-, A and B, stuck-at, transition,
        inversion and idempotent coupling
      - 99 % of at least 2,000 instances per class
      - 2,047 of 2,047 for each of the 12 pairs, no miss
-     - ``make detect`` with ``CLAIMS`` set to these pairs
+     - ``JOBS=3 make detect`` (the default ``CLAIMS``)
    * - Detection, small build, March RAW1 and RAW (read destructive,
        deceptive read destructive, incorrect read) and MD2 (the same three,
        dynamic transition, write destructive)
@@ -847,20 +871,36 @@ optimization (``-O0``).
      - Every instance detected for each of the 15 pairs, no miss: 2,016
        (active Delta-type NPSF) to 2,046 instances per pair
      - As above
+   * - Detection, small build, resistive opens under the resistive-open
+       test with one and with three reads per word
+     - 99 % of at least 2,000 instances per class
+     - 2,042 of 2,042 for each of the 2 pairs, no miss
+     - As above
+   * - Command rate, small build, tiled Type-1 on 4,096 words per channel,
+       latency 8
+     - 97 % of column slots and within 3 % of 194N on every channel
+     - 794,624 column commands (194N) in 796,592 to 796,595 cycles per
+       channel, 99.75 % of column slots and 100.25 % of 194N on every
+       channel
+     - ``BUILD=small RATE_TESTS="rate_8 rate_63 rate_refresh" JOBS=2
+       make rate``
+   * - Command rate, small build, as above at latency 63
+     - 97 % of column slots and within 3 % of 194N on every channel
+     - 794,624 column commands in 796,647 to 796,650 cycles per channel,
+       99.75 % of column slots and 100.25 % of 194N on every channel
+     - As above
+   * - Command rate, small build, as above at latency 8 with refresh at a
+       tREFI of 3,900 cycles
+     - None (printed only)
+     - 794,624 column commands in 797,340 to 797,349 cycles per channel,
+       99.66 % of column slots and 100.34 % of 194N
+     - As above
 
-The large build simulates about 200 cycles a second at ``-O0``, so one
-rate test runs for about 67 minutes (two side by side) and one large-build
-detection run for 8 to 10 minutes. A small-build detection run takes 6 to 16 seconds for the
-march tests and about a minute for the tiled Type-1 test.
-
-The rate tests were run again on the released RTL, with the testbench that
-``dv/top/run.sh`` builds at ``-O1`` (``BUILD=large JOBS=3 make rate`` and
-``BUILD=small JOBS=2 RATE_TESTS="rate_8 rate_63" make rate``). The large
-build gave the same cycle counts as above at both latencies, each test in
-about 575 s, and ``rate_refresh`` took 797,362 to 797,397 cycles per channel
-(99.65 % of column slots). The small build took 796,592 to 796,595 cycles
-per channel at latency 8 and 796,647 to 796,650 at latency 63 (99.75 % of
-column slots, 100.25 % of 194N).
+The detection run took 164 s for the 40 pairs at two seeds each, 80
+simulations three at a time. A simulation of a march test took 2 to 6 s,
+one of the tiled or two-group Type-1 test 12 to 16 s, and one of the
+bit-line influence test, the longest, 21 to 25 s. The three rate tests ran
+two at a time in 220 s, 108 to 115 s each.
 
 Coverage
 --------
