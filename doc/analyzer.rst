@@ -481,8 +481,9 @@ bench with ``NODE_BUDGET`` = 256 (a parameter of ``aq_ra``) and runs 1,000
 covers it, but only when the budget ran out, and every repairable verdict
 must still have a cover that the solver accepts.
 
-The last run of ``make ra-figure`` gave these figures. Every repairable
-bank of the product run got a minimum cover (149,474 banks).
+``make ra-figure`` gave these figures on commit ``929bae5`` in 369 s, the
+reduced-budget run included. Every repairable bank of the product run got a
+minimum cover (149,474 banks).
 
 .. list-table::
    :header-rows: 1

@@ -104,7 +104,7 @@ Figures measured in this repository, with the command that measured each. Rows t
 | detection, march tests (March C-, A, B: stuck-at, transition, inversion and idempotent coupling; RAW1, RAW and MD2: write-opened dynamic read destructive, deceptive read destructive, incorrect read, and for MD2 dynamic transition and write destructive), small build, commit 929bae5 | at least 99 % of at least 2,000 instances per class | 2,045 to 2,048 of as many for each of the 23 pairs, no miss. One run of every claimed pair of the small build, for this row and the next, took 164 s | `JOBS=3 make detect` (the default `CLAIMS`) |
 | detection, the topological algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build, commit 929bae5 | at least 99 % of at least 2,000 instances per class | 100 % for all 17 pairs, no miss. Tiled and two-group Type-1 NPSF, Delta-type NPSF and NLTF (static, passive and active each), bit-line influence and word-line sensitive faults in both variants had 2,016 to 2,046 instances per pair. Resistive opens under the resistive-open test with one and with three reads per word had 2,042 of 2,042 each | `JOBS=3 make detect` (the default `CLAIMS`) |
 | detection, tiled Type-1, large build (16 channels, 128 faults each) | at least 99 % of at least 2,000 instances per class | static, passive and active NPSF: 2,048 of 2,048 each, no miss | `BUILD=large make detect` |
-| analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search), commit bd6f348 | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver | `make ra-figure` |
+| analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search), commit 929bae5 | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver, in 369 s with the reduced-budget run | `make ra-figure` |
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model | no error | no error in 5,786,134 states, and each of the four flipped decisions gives its counterexample | `make model` |
 | formal proofs | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
