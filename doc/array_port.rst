@@ -547,8 +547,9 @@ any cycle. The column lane is a register. A column decision pops the window,
 takes the tag and counts the write hold, and the command is handshaked in a
 later cycle, when the array accepts it. The model starts with any bank open,
 so the first command must be the start PREA, and it ends the test through the
-closing PREA. The full check explores about 5.8 million states in about three
-and a half minutes on two threads.
+closing PREA. On commit ``929bae5`` the full check explored 5,786,134 states
+in 191 s on two threads, and the whole ``make model`` run, with the four
+flipped decisions below, took 265 s.
 
 The model checks the following:
 

@@ -106,7 +106,7 @@ Figures measured in this repository, with the command that measured each. Rows t
 | detection, tiled Type-1, large build (16 channels, 128 faults each) | at least 99 % of at least 2,000 instances per class | static, passive and active NPSF: 2,048 of 2,048 each, no miss | `BUILD=large make detect` |
 | analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search), commit 929bae5 | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver, in 369 s with the reduced-budget run | `make ra-figure` |
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
-| channel protocol model | no error | no error in 5,786,134 states, and each of the four flipped decisions gives its counterexample | `make model` |
+| channel protocol model, commit 929bae5 | no error | no error in 5,786,134 states (191 s of the 300 s limit), and each of the four flipped decisions gives its counterexample. The whole run took 265 s | `make model` |
 | formal proofs | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
 | whole engine, small build, before placement, commit f41cd8f | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,750 cells; setup WNS at WC +366 ps on all paths, +422 ps on data paths and on register to register paths; hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit f41cd8f | 480 MHz, about 300 ps of register to register slack aimed at | 2,217,006 cells; setup WNS at WC -1,081 ps on all paths (missed, on the paths from the reset synchronizer, whose net is not buffered before placement), +326 ps on data paths and register to register; hold WNS -2 ps at BC before hold buffering | `make synth` |
