@@ -136,7 +136,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
 - Eight units have no finished layout: the address generator, scheduler and logger of the large build, and the address generator, logger and analyzer of the small build, because the layouts took 25 to 98 minutes each on the shared machine and did not fit the time available, and the large analyzer front end and repair unit, whose one run each was stopped by the kernel for lack of memory in detailed routing (13 GB, beside other layouts), on the RTL before their split. The small scheduler and program checker layouts predate the scheduler's start gap and the checker's region rules, and the register access layout of the small build predates the abort and ERROR_CLEAR fix in `aq_regs`.
 - Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,196 pins in the large build and 2,843 in the small one). No flop endpoint violates. The hold repair after clock tree synthesis is expected to add one delay cell each, but no run of the whole engine has reached it.
-- The detection and command-rate figures and the protocol model's state count were measured on earlier RTL, before the address generator's output stage, the discarded-read counter, the scheduler's start gap and split, the tag generation, the checker's region rules and the analyzer's registered bound check, and were not run again.
+- The large build's detection and command-rate figures predate commit 929bae5, which gave every channel engine its own last reset stage. The detection figure comes from commit 6b1f005, before the address generator's output stage, the discarded-read counter, the scheduler's start gap and split, the tag generation, the checker's region rules and the analyzer's registered bound check.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
 - After a read-timeout or tag error, the reads still outstanding and the words still in classing are not logged. CH_DISCARDED counts them per channel, but their addresses are lost, because the comparator stops comparing at the error.
 - A read return that is a multiple of 16 tests late, or that was issued before an engine reset and arrives in the test with the same generation after it, is treated as a return of the current test, because only the 4-bit tag generation tells a stale return apart. Such a return breaks the array contract. A return seen at the port in the four cycles before a start or in the start cycle is counted nowhere.
