@@ -49,7 +49,10 @@ in the first test.
 
 #. The interface waits until ``i_fuse_ack`` has been 0 for 1,024
    cycles in a row. An access cut off by the reset can then no longer
-   answer a read of the load.
+   answer a read of the load. The load ends with ``REP_FUSE_TIMEOUT`` in
+   the 1,024th cycle of this wait in which ``i_fuse_ack`` is 1, whether
+   those cycles are in a row or not, so an acknowledge that keeps
+   toggling cannot hold the load.
 #. Every fuse word is read with the fuse handshake (``o_fuse_write`` = 0),
    in the order channel, bank, spare, each ascending. This includes
    channels that are not enabled and banks above banks_m1, so

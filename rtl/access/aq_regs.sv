@@ -109,7 +109,8 @@ module aq_regs
   logic [IRQ_W-1:0] irq_status_r;
   logic irq_r;
   logic [CHANNELS-1:0] ch_fault;
-  logic [CHANNELS-1:0] ch_fault_r;
+  logic [CHANNELS-1:0] ch_running_r;
+  logic check_failing;
 
   // Configuration and program window
   cfg_t cfg_r;
@@ -299,13 +300,16 @@ module aq_regs
     end
   end
 
-  // Detect channels that end in error
+  // Detect channels of the test that leave running in error. The shown state
+  // follows the enable mask, so a change of the mask alone must not count.
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      ch_fault[c] = cfg_r.chan_enable[c] &&
+      ch_fault[c] = ch_running_r[c] &&
           ((i_ch_state[c] == CH_ERROR) || (i_ch_state[c] == CH_HUNG));
     end
   end
+
+  assign check_failing = i_chk_done && (i_chk_err != CHK_OK) && (eng_state_r == ENG_CHECKING);
 
   // Report a fuse load that ends badly as a repair error, in the cycle LOADING falls
   assign load_failed = rep_loading_r && !i_rep_loading && (i_rep_err != REP_OK);
@@ -314,10 +318,10 @@ module aq_regs
   always_comb begin
     err_set   = '0;
     err_clear = ctrl_write && ctrl_bits[2];
-    if (i_chk_done && (i_chk_err != CHK_OK) && (eng_state_r == ENG_CHECKING)) begin
+    if (check_failing) begin
       err_set[ERR_CHECK-16] = 1'b1;
     end
-    if (|(ch_fault & ~ch_fault_r)) begin
+    if (|ch_fault) begin
       err_set[ERR_CHAN-16] = 1'b1;
     end
     if (i_rep_done && (i_rep_err != REP_OK) && (eng_state_r == ENG_REPAIRING)) begin
@@ -368,7 +372,7 @@ module aq_regs
       irq_enable_r    <= '0;
       irq_status_r    <= '0;
       irq_r           <= 1'b0;
-      ch_fault_r      <= '0;
+      ch_running_r    <= '0;
       rep_loading_r   <= 1'b0;
     end else begin
       start_r       <= 1'b0;
@@ -377,7 +381,9 @@ module aq_regs
       chan_abort_r  <= '0;
       rep_soft_r    <= 1'b0;
       rep_fuse_r    <= 1'b0;
-      ch_fault_r    <= ch_fault;
+      for (int c = 0; c < CHANNELS; c++) begin
+        ch_running_r[c] <= (i_ch_state[c] == CH_RUNNING);
+      end
       err_flags_r   <= err_flags_nxt;
       rep_loading_r <= i_rep_loading;
 
@@ -439,15 +445,14 @@ module aq_regs
       end
 
       // Apply a CTRL write
-      if (err_clear &&
-          !(i_chk_done && (eng_state_r == ENG_CHECKING) && (i_chk_err != CHK_OK))) begin
+      if (err_clear && !check_failing) begin
         chk_err_r <= CHK_OK;
         chk_pc_r  <= '0;
       end
       if (ctrl_write) begin
         if (ctrl_bits[1]) begin
           abort_r <= 1'b1;
-          if (eng_state_r == ENG_CHECKING) begin
+          if ((eng_state_r == ENG_CHECKING) && !check_failing) begin
             abort_pending_r <= 1'b1;
           end
         end else if (!ctrl_multi && !cmd_locked) begin
@@ -518,6 +523,9 @@ module aq_regs
   a_held_abort_after_start :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (test_start_r && abort_pending_r) |=> abort_r);
+  a_no_abort_held_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (eng_state_r == ENG_IDLE || eng_state_r == ENG_REPAIRING) |-> !abort_pending_r);
   a_load_before_commands :
   assert property (@(posedge clk) disable iff (!rst_n)
                    load_failed |-> (eng_state_r != ENG_REPAIRING));

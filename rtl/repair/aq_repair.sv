@@ -59,12 +59,15 @@ module aq_repair
   rep_state_e state_r;
   logic fuse_cmd_r;
   logic merged_r;
+  logic [CHANNELS-1:0] fresh_r;
+  logic [CHANNELS-1:0] merge_set_r;
   logic busy_r;
   logic done_r;
   logic done_flag_r;
   logic loading_r;
   logic load_fail_r;
   logic merge_this;
+  logic repairable_here;
   logic start_fuse;
   logic start_chain;
 
@@ -164,8 +167,9 @@ module aq_repair
   assign ram_line = ram_rdata[RECS_W-1:0];
   assign ram_pend = ram_rdata[RECS_W+:SPARES];
   assign ram_damaged = ram_rdata[LINE_W-1-:SPARES];
-  assign merge_this = i_cfg.chan_enable[ch_r] && i_verdict[ch_r][bank_r].complete &&
+  assign repairable_here = i_verdict[ch_r][bank_r].complete &&
       (i_verdict[ch_r][bank_r].verdict == VERDICT_REPAIRABLE);
+  assign merge_this = merge_set_r[ch_r] && repairable_here;
 
   // Check the verdicts of one channel
   always_comb begin
@@ -329,6 +333,8 @@ module aq_repair
       loading_r <= 1'b1;
       fuse_cmd_r <= 1'b0;
       merged_r <= 1'b0;
+      fresh_r <= '0;
+      merge_set_r <= '0;
       busy_r <= 1'b0;
       done_r <= 1'b0;
       done_flag_r <= 1'b0;
@@ -342,8 +348,10 @@ module aq_repair
     end else begin
       done_r <= 1'b0;
 
+      // Mark the allocations of the test's channels as not yet merged
       if (i_test_start) begin
         merged_r <= 1'b0;
+        fresh_r  <= fresh_r | i_cfg.chan_enable;
       end
 
       unique case (state_r)
@@ -383,8 +391,11 @@ module aq_repair
           if (nc_found_r || (fuse_cmd_r && (ur_found_r || load_fail_r))) begin
             state_r <= RS_FINISH;
           end else if (!merged_r) begin
-            merged_r <= 1'b1;
-            state_r  <= RS_M_BANK;
+            // Merge only allocations that no earlier command has merged
+            merged_r    <= 1'b1;
+            merge_set_r <= fresh_r & i_cfg.chan_enable;
+            fresh_r     <= fresh_r & ~i_cfg.chan_enable;
+            state_r     <= RS_M_BANK;
           end else if (fuse_cmd_r) begin
             state_r <= RS_FUSE;
           end else begin
@@ -515,7 +526,7 @@ module aq_repair
 
         // A skipped channel leaves its position without an error code
         RS_M_CHAN: begin
-          if (!merge_this && i_cfg.chan_enable[ch_r] && !skipped_r) begin
+          if (i_cfg.chan_enable[ch_r] && !repairable_here && !skipped_r) begin
             skipped_r  <= 1'b1;
             err_ch_r   <= 8'(ch_r);
             err_bank_r <= 8'(bank_r);
@@ -661,6 +672,9 @@ module aq_repair
   assert property (@(posedge clk) disable iff (!rst_n)
                    (fuse_ram_en || fuse_fetch || fuse_loaded || fuse_programmed) |->
                    (state_r == RS_FUSE));
+  a_merge_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state_r == RS_M_BANK) |-> ((merge_set_r & fresh_r) == '0));
   a_chain_in_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (chain_ram_en || chain_miscompare) |-> (state_r == RS_CHAIN));

@@ -277,12 +277,13 @@ module aq_repair_fuse
         end
         FS_WAIT_LOW: wait_r <= i_fuse_ack ? wait_r + 1'b1 : '0;
         FS_WAIT_ACK: wait_r <= i_fuse_ack ? '0 : wait_r + 1'b1;
+        // Count every acknowledge cycle toward the load timeout, in a row or
+        // not, so that an acknowledge that keeps toggling cannot hold the load
         FS_QUIET: begin
           if (i_fuse_ack) begin
             quiet_r <= '0;
             wait_r  <= wait_r + 1'b1;
           end else begin
-            wait_r  <= '0;
             quiet_r <= quiet_r + 1'b1;
           end
         end

@@ -745,6 +745,7 @@ module tb_access;
     pulse_chk(CHK_OK, 0);
     repeat (2) @(negedge clk);
     check("test start after a passed check", test_start_pulses == 1);
+    for (int c = 0; c < CHANNELS; c++) ch_state[c] = CH_RUNNING;
     apb_expect(REG_STATUS, 32'h6);
     apb_write(REG_MODE, 32'h1, 1'b1);
     // Channels end
@@ -1161,6 +1162,40 @@ module tb_access;
     apb_read(REG_STATUS, value);
   endtask
 
+  task automatic test_chan_error_enable();
+    $display("test: CHAN_ERROR only when a channel of the test ends in error");
+    for (int c = 0; c < CHANNELS; c++) ch_state[c] = CH_IDLE;
+    repeat (2) @(negedge clk);
+    apb_write(REG_CTRL, 32'h4);
+    apb_write(REG_IRQ_STATUS, 32'hF);
+    apb_write(REG_IRQ_ENABLE, 32'h8);
+
+    // Hide and show a hung channel through the enable mask
+    ch_state[1] = CH_HUNG;
+    repeat (2) @(negedge clk);
+    apb_write(REG_CHAN_ENABLE, 32'hFFFF_FFFD);
+    ch_state[1] = CH_DISABLED;
+    repeat (2) @(negedge clk);
+    apb_write(REG_CHAN_ENABLE, 32'hFFFF_FFFF);
+    ch_state[1] = CH_HUNG;
+    repeat (2) @(negedge clk);
+    apb_expect(REG_ERROR, 0);
+    apb_expect(REG_IRQ_STATUS, 0);
+    check("no error interrupt from the mask", !irq);
+
+    // A channel that leaves running as hung still counts
+    ch_state[2] = CH_RUNNING;
+    repeat (2) @(negedge clk);
+    ch_state[2] = CH_ERROR;
+    repeat (2) @(negedge clk);
+    apb_expect(REG_ERROR, 32'(1) << 20);
+    apb_expect(REG_IRQ_STATUS, 32'h8);
+    apb_write(REG_CTRL, 32'h4);
+    apb_write(REG_IRQ_STATUS, 32'hF);
+    apb_write(REG_IRQ_ENABLE, 32'h0);
+    for (int c = 0; c < CHANNELS; c++) ch_state[c] = CH_IDLE;
+  endtask
+
   task automatic test_wide_snapshot();
     logic [31:0] value;
     $display("test: LO read snapshots HI, other reads leave it");
@@ -1229,6 +1264,7 @@ module tb_access;
     test_rst_alone();
     test_first_cycle();
     test_wide_snapshot();
+    test_chan_error_enable();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);

@@ -50,6 +50,7 @@ module tb_repair;
   int fuse_dead_after = -1;
   logic fuse_fixed = 1'b0;
   int fuse_slow = 0;
+  logic fuse_toggle = 1'b0;
   int fuse_cut = 0;
   int fuse_writes = 0;
   int fuse_reads = 0;
@@ -128,7 +129,11 @@ module tb_repair;
     forever begin
       @(posedge clk);
       if (fuse_dead_after >= 0 && fuse_reads >= fuse_dead_after) fuse_dead = 1'b1;
-      if (fuse_req && !fuse_ack && !fuse_dead) begin
+      if (fuse_toggle) begin
+        fuse_ack <= !fuse_ack;
+      end else if (!fuse_req) begin
+        fuse_ack <= 1'b0;
+      end else if (!fuse_ack && !fuse_dead) begin
         logic write;
         logic [FUSE_AW-1:0] addr;
         logic [FUSE_DW-1:0] wdata;
@@ -519,6 +524,7 @@ module tb_repair;
     check_records("blank load");
 
     $display("test: first soft repair loads and verifies the chains");
+    new_test();
     random_alloc(3, 2);
     for (int c = 0; c < CHANNELS; c++) for (int b = 0; b < BANKS; b++) void'(ref_merge(c, b));
     shifts  = shift_count;
@@ -534,6 +540,20 @@ module tb_repair;
     $display("test: a repeated soft repair does not merge again");
     run_command(1'b0, REP_OK, "repeated soft repair");
     check_records("repeated soft repair");
+
+    $display("test: an allocation is merged only once");
+    cfg.chan_enable = '0;
+    cfg.chan_enable[1] = 1'b1;
+    new_test();
+    for (int b = 0; b < BANKS; b++) alloc_tab[1][b] = '0;
+    alloc_tab[1][0].cols = 1;
+    alloc_tab[1][0].col_addr[0] = COL_W'($urandom);
+    void'(ref_merge(1, 0));
+    cfg.chan_enable = '1;
+    run_command(1'b0, REP_OK, "soft repair after a test of channel 1 alone");
+    check_records("merged once");
+    win(1'b0, 8'h00, 0, value, rsp_err);
+    check("REP_STATUS done and merged after the second merge", value == 32'h0A0);
 
     $display("test: a new allocation on a repaired address retires the old spare");
     new_test();
@@ -934,6 +954,20 @@ module tb_repair;
       check("the cut-off read was answered late", fuse_cut == cut + 1);
     end
     check_records("load after a cut-off read");
+
+    $display("test: an acknowledge that keeps toggling after reset ends the load");
+    records_from_fuses();
+    begin
+      int reads_before;
+      reads_before = fuse_reads;
+      fuse_toggle  = 1'b1;
+      reset_and_load(REP_FUSE_TIMEOUT, "load with a toggling acknowledge");
+      fuse_toggle = 1'b0;
+      check("no fuse word read while the acknowledge toggles", fuse_reads == reads_before);
+    end
+    records_from_fuses();
+    reset_and_load(REP_OK, "load after the toggling acknowledge");
+    check_records("load after the toggling acknowledge");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
