@@ -163,8 +163,8 @@ task automatic abort_then_pass(insn_word_t failing[$], insn_word_t passing[$], l
   reg_read(REG_STATUS, value);
   in_check = value[1:0] == 2'd1;
   wait_idle(20_000);
-  note($sformatf("ABORT %0d cycles after START, performed %0d after o_busy fell, %s after it",
-                 answered - started, answered - 2 - idle_from, in_check ? "checking" : "idle"));
+  note($sformatf("ABORT %0d cycles after START, performed %0d after o_busy fell, then STATE %0d",
+                 answered - started, answered - 2 - idle_from, value[1:0]));
   answered -= started;
   when = $sformatf("with ABORT answered %0d cycles after START", answered);
   reg_read(REG_STATUS, value);
