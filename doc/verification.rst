@@ -323,8 +323,9 @@ tests are the longest path of a run. They take the cores first, and the
 small build compiles and runs at a lower priority (``nice 5``). Within a
 build, the tests that ran longest in the last release run start first. Each
 test group (core, algorithm, fault-class, repair, array port, check and
-release tests) runs from a separate process, and its tests compile into separate
-files. The script fails at once when a file list or ``aq_top`` is missing.
+release tests) runs from a separate process, and its tests compile into
+separate files. The script fails at once when a file list or ``aq_top`` is
+missing.
 
 .. list-table::
    :header-rows: 1
