@@ -102,6 +102,17 @@ module aq_array_model
   longint t_prea_all = NEVER;
   longint t_last_ref = NEVER;
 
+  // Values in force at the handshake that started each distance
+  // The scheduler loads its bank and tRFC timers at the handshake and they keep running across a
+  // start, so a distance from a command of an earlier test must also keep the value of that test.
+  // Reset expires the timers, so it clears these values.
+  int unsigned rcd_held[BANKS];
+  int unsigned ras_held[BANKS];
+  int unsigned rp_held[BANKS];
+  int unsigned wr_held[BANKS];
+  int unsigned prea_rp_held = 0;
+  int unsigned rfc_held = 0;
+
   // Refresh cadence
   longint refresh_base = -1;
   longint blocked_in_interval = 0;
@@ -110,6 +121,8 @@ module aq_array_model
   bit started = 0;
   int unsigned idle_run = 0;
   bit first_ref_of_test = 1;
+  longint start_called = NEVER;
+  longint first_ref = -1;
 
   // Refresh progress
   longint unsigned columns_since_ref = 0;
@@ -233,6 +246,18 @@ module aq_array_model
     t_prea_all = NEVER;
     t_last_ref = NEVER;
     pair_open  = 0;
+    clear_held();
+  endfunction
+
+  function automatic void clear_held();
+    for (int b = 0; b < BANKS; b++) begin
+      rcd_held[b] = 0;
+      ras_held[b] = 0;
+      rp_held[b]  = 0;
+      wr_held[b]  = 0;
+    end
+    prea_rp_held = 0;
+    rfc_held = 0;
   endfunction
 
   function automatic void set_timing(int rcd, int rp, int ras, int wr, int rfc, longint refi,
@@ -300,6 +325,8 @@ module aq_array_model
     pause_in_interval = 0;
     refresh_overdue_flagged = 0;
     first_ref_of_test = 1;
+    start_called = cycle;
+    first_ref = -1;
     columns_since_ref = 0;
     idle_refresh_interval = -1;
     stalls_before_due = 0;
@@ -812,6 +839,15 @@ module aq_array_model
     ) + 8 + blocked_in_interval;
   endfunction
 
+  // A distance that keeps the value now in force but not the one in force at its first command
+  task automatic check_held(string rule, string from, int bank, longint since, int unsigned value,
+                            int unsigned held);
+    longint distance = cycle - since;
+    if (distance >= effective(value) && distance < longint'(held))
+      violation($sformatf("%s %0d cycles after %s%s, %0d in force at the %s", rule, distance, from,
+                          (bank >= 0) ? $sformatf(" bank %0d", bank) : "", held, from));
+  endtask
+
   // Handshake checks
   task automatic check_column(bit row_fire);
     int b = int'(i_col_bank);
@@ -821,6 +857,8 @@ module aq_array_model
       violation($sformatf("tRCD: column %0d cycles after ACT bank %0d", cycle - t_act[b], b));
     if (cycle - t_last_ref < effective(t_rfc))
       violation($sformatf("tRFC: column %0d cycles after REF", cycle - t_last_ref));
+    check_held("tRCD: column", "ACT", b, t_act[b], t_rcd, rcd_held[b]);
+    check_held("tRFC: column", "REF", -1, t_last_ref, t_rfc, rfc_held);
     if (row_fire && (i_row_cmd == ROW_PREA || i_row_cmd == ROW_REF || int'(i_row_bank) == b))
       violation($sformatf("row %s and column to bank %0d in one cycle", i_row_cmd.name(), b));
   endtask
@@ -829,6 +867,7 @@ module aq_array_model
     int b = int'(i_row_bank);
     if (cycle - t_last_ref < effective(t_rfc))
       violation($sformatf("tRFC: %s %0d cycles after REF", i_row_cmd.name(), cycle - t_last_ref));
+    check_held($sformatf("tRFC: %s", i_row_cmd.name()), "REF", -1, t_last_ref, t_rfc, rfc_held);
     case (i_row_cmd)
       ROW_ACT: begin
         if (bank_open[b]) violation($sformatf("ACT to open bank %0d", b));
@@ -836,6 +875,8 @@ module aq_array_model
           violation($sformatf("tRP: ACT %0d cycles after PRE bank %0d", cycle - t_pre[b], b));
         if (cycle - t_prea_all < effective(t_rp))
           violation($sformatf("tRP: ACT %0d cycles after PREA", cycle - t_prea_all));
+        check_held("tRP: ACT", "PRE", b, t_pre[b], t_rp, rp_held[b]);
+        check_held("tRP: ACT", "PREA", -1, t_prea_all, t_rp, prea_rp_held);
         if (int'(i_row_addr) >= (1 << row_bits))
           violation($sformatf("ACT row %0h outside the geometry", i_row_addr));
       end
@@ -844,6 +885,8 @@ module aq_array_model
           violation($sformatf("tRAS: PRE %0d cycles after ACT bank %0d", cycle - t_act[b], b));
         if (cycle - t_last_wr[b] < effective(t_wr))
           violation($sformatf("tWR: PRE %0d cycles after WR bank %0d", cycle - t_last_wr[b], b));
+        if (bank_open[b]) check_held("tRAS: PRE", "ACT", b, t_act[b], t_ras, ras_held[b]);
+        check_held("tWR: PRE", "WR", b, t_last_wr[b], t_wr, wr_held[b]);
       end
       ROW_PREA: begin
         for (int k = 0; k < BANKS; k++) begin
@@ -851,6 +894,8 @@ module aq_array_model
             violation($sformatf("tRAS: PREA %0d cycles after ACT bank %0d", cycle - t_act[k], k));
           if (cycle - t_last_wr[k] < effective(t_wr))
             violation($sformatf("tWR: PREA %0d cycles after WR bank %0d", cycle - t_last_wr[k], k));
+          if (bank_open[k]) check_held("tRAS: PREA", "ACT", k, t_act[k], t_ras, ras_held[k]);
+          check_held("tWR: PREA", "WR", k, t_last_wr[k], t_wr, wr_held[k]);
         end
       end
       default: begin
@@ -858,14 +903,21 @@ module aq_array_model
         if (bank_open[k]) violation($sformatf("REF with bank %0d open", k));
         if (cycle - t_prea_all < effective(t_rp))
           violation($sformatf("tRP: REF %0d cycles after PREA", cycle - t_prea_all));
+        check_held("tRP: REF", "PREA", -1, t_prea_all, t_rp, prea_rp_held);
         if (t_refi != 0) check_refresh_cadence();
       end
     endcase
   endtask
 
-  // The first interval is measured from the first command, which comes after the start
+  // The first interval is measured from the first command, which comes after the start, and the
+  // first REF is held at least tREFI after the models were armed for the START write
   task automatic check_refresh_cadence();
     longint interval;
+
+    // The refresh timer restarts at the start, which comes after the models are armed
+    if (first_ref_of_test && cycle - start_called < longint'(t_refi))
+      violation($sformatf("refresh early: first REF of the test %0d cycles after START, tREFI %0d",
+                          cycle - start_called, t_refi));
     if (refresh_base < 0) return;
     interval = cycle - refresh_base;
     if (!pause_in_interval && interval > refresh_limit())
@@ -992,6 +1044,7 @@ module aq_array_model
       // The array keeps its open rows through the engine's reset
       prea_since_reset = 0;
       last_reset = cycle;
+      clear_held();
       generation = 0;
       pair_open = 0;
       return_queue.delete();
@@ -1062,6 +1115,7 @@ module aq_array_model
         if (i_col_write) begin
           writes++;
           t_last_wr[int'(i_col_bank)] = cycle;
+          wr_held[int'(i_col_bank)] = effective(t_wr);
           column_write(int'(i_col_bank), bank_row[int'(i_col_bank)], int'(i_col_addr), i_col_wdata);
         end else begin
           rd_return_t  entry;
@@ -1113,6 +1167,8 @@ module aq_array_model
             bank_open[b] = 1;
             bank_row[b] = int'(i_row_addr);
             t_act[b] = cycle;
+            rcd_held[b] = effective(t_rcd);
+            ras_held[b] = effective(t_ras);
             activate(b, int'(i_row_addr));
             if (last_prea >= 0 && pauses_expected && !any_valid) act_in_idle_window = 1;
           end
@@ -1120,18 +1176,22 @@ module aq_array_model
             pres++;
             bank_open[b] = 0;
             t_pre[b] = cycle;
+            rp_held[b] = effective(t_rp);
           end
           ROW_PREA: begin
             preas++;
             prea_since_reset = 1;
             for (int k = 0; k < BANKS; k++) bank_open[k] = 0;
             t_prea_all = cycle;
-            last_prea  = cycle;
+            prea_rp_held = effective(t_rp);
+            last_prea = cycle;
           end
           default: begin
             refs++;
             if (t_refi != 0 && started) check_refresh_progress();
             t_last_ref = cycle;
+            rfc_held = effective(t_rfc);
+            if (first_ref_of_test) first_ref = cycle;
             refresh_all();
             refresh_base = cycle;
             blocked_in_interval = 0;

@@ -504,6 +504,46 @@ module aq_selftest_tb;
     repeat (20) tick();
   endtask
 
+  // Timing changed between runs: an ACT that keeps the new tRP after the last run's PREA but not
+  // the tRP in force at that PREA, and a first REF within tREFI of the start, must each be flagged
+  task automatic test_held_timing();
+    int errors_before;
+    array.start_test(0);
+    array.quiet = 1;
+    board.active = 0;
+    array.t_rp = 30;
+    open_run();
+
+    array.t_rp = 2;
+    array.start_test(0);
+    wait_for(now + array.start_gap_need() + 1);
+    errors_before = array.errors;
+    row_command(ROW_ACT, 0, 1);
+    drv_act[0]  = now;
+    drv_open[0] = 1;
+    drv_row[0]  = 1;
+    check(array.errors == errors_before + 1, "ACT inside the tRP in force at the last PREA flagged");
+
+    wait_for(now + 30);
+    row_command(ROW_PRE, 0, 0);
+    drv_pre[0]  = now;
+    drv_open[0] = 0;
+    wait_for(now + 30);
+    array.t_refi = 40;
+    array.start_test(0);
+    wait_for(now + 10);
+    errors_before = array.errors;
+    row_command(ROW_REF, 0, 0);
+    check(array.errors == errors_before + 1, "first REF within tREFI of the start flagged");
+
+    wait_for(now + array.t_rfc);
+    array.t_refi = 0;
+    array.quiet  = 0;
+    array.errors = 0;
+    board.active = 1;
+    repeat (20) tick();
+  endtask
+
   // Return faults against the comparator rules
   task automatic test_returns();
     aq_ref_model model = small_model();
@@ -646,6 +686,7 @@ module aq_selftest_tb;
     test_march_stuck();
     test_violations();
     test_refresh_progress();
+    test_held_timing();
     test_returns();
     test_backpressure();
     test_retention();
