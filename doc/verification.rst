@@ -80,7 +80,10 @@ earlier than the largest of the five distances of the new test after the last
 handshake on either lane, or after the last cycle of an engine reset when
 that is later. Note that after a reset the fuse load refuses START for 7,936
 cycles in the small build, longer than any start gap, so the gap is checked
-there but never decides the first command.
+there but never decides the first command. The model also keeps the value in
+force at each ACT, PRE, PREA, WR and REF, and a later command must keep that
+value too, because the scheduler's bank and tRFC timers keep running across a
+start. An engine reset expires those timers, so it clears the kept values.
 
 The RD tag sequence expects issue numbers from 0 modulo 128 in each test,
 under the test generation in bits 10 to 7. The testbench advances the
@@ -119,8 +122,10 @@ checked. The refresh timing comes from the reference model's configuration,
 and a REF in a test with a pause while that timing is missing is reported.
 
 The refresh cadence is checked from the first command of a test, because the
-start cycle is internal. The upper bound is therefore exact and the lower
-bound is only checked between two REFs.
+start cycle is internal. The first REF of a test must also come at least
+tREFI cycles after the testbench armed the models for the START write, which
+is earlier than the start, and the lower bound is otherwise checked between
+two REFs.
 
 Ready on either lane can be randomized with a percentage. The partner of a
 pair is always accepted in the cycle after the first unless a broken pair is
@@ -304,8 +309,8 @@ build and its tests are the longest path of a run, so they take the cores
 first and the small build compiles and runs at a lower priority (``nice
 5``). Within a build, the tests that ran longest in the last release run
 start first. Each test group (core, algorithm, fault-class, repair, array
-port and check tests) runs from a process of its own, so its tests compile
-into a file of their own. The bus models, the register and check tasks of ``aq_tb`` and the
+port, check and configuration-change tests) runs from a process of its own,
+so its tests compile into a file of their own. The bus models, the register and check tasks of ``aq_tb`` and the
 program builders are class methods, because Verilator inlines a module task
 or package function at every call site and compiles a class method once.
 When you add a testbench task with a long body, put the body in the
@@ -545,6 +550,57 @@ Tests
        to the default. After tRFC 900 the first command must come with the
        START latency, long before the old start gap would end
      - Start gap
+   * - ``cfg_timing_lowered``
+     - March C- over two banks of 16 rows on every channel with tRCD 40, tRP
+       50, tRAS 63, tWR 60, tRFC 900 and tREFI 3,000, then TIMING0, TIMING1
+       and REFRESH rewritten with 2, 2, 4, 2, 8 and 80 and the same test
+       started as soon as the engine is idle. Every distance of the second
+       test must keep the new value and the value in force at its first
+       command. Its first command must come within 3 cycles of the START
+       latency, long before the old start gap would end, and its first REF
+       at least tREFI after START and within the cadence bound after its
+       first command, with at least two REFs. Every record and counter is
+       exact
+     - Timing rules across a start, refresh timer restart
+   * - ``cfg_timing_raised``
+     - As ``cfg_timing_lowered``, from the short values to the long ones.
+       The new tRFC of 900 must hold the first command of the second test
+       until the start gap ends, and it must end after the START latency
+     - Start gap, refresh timer restart
+   * - ``cfg_after_isolation``
+     - March C- over two banks of 16 rows at the long values with tREFI
+       1,500 and a hang limit of 200. At the refresh due after the last REF
+       but one, channel 2's row lane is refused from 10 cycles before it is
+       due and channel 3's column lane from 150 cycles before, so both are
+       isolated with the refresh owed, and channel 3 with banks open.
+       Channel 1's reads stop returning at the same point, so it ends in a
+       read timeout. The short values are written and a test starts at
+       once. The isolated channels must open it with a PREA, every distance
+       and the start gap must hold, and the first REF of every channel must
+       come at least tREFI after START, so no refresh owed by the isolated
+       test is carried over. Every record and counter is exact
+     - Refresh and timers across an isolation and a read timeout
+   * - ``cfg_read_scramble``
+     - Three runs of March C- over two banks of 16 rows, each with its own
+       seeded row and column scramble and the faults at the same physical
+       cells. READ goes from latency 40 and timeout 255 to 8 and 60 and back.
+       In the second run a return of channel 1 is 20 cycles late, which is
+       late only at latency 8, and one of channel 2 is 70 cycles late, which
+       times out only at timeout 60. Every record, counter and the error
+       code must follow the new values, and the first failing words of
+       channel 0 must move with the scramble
+     - Read latency, read timeout and scrambles between tests
+   * - ``cfg_after_abort``
+     - W0, R0 W1, R1 over four rows at the long values without refresh and
+       latency 40, started at once after a test at the short values, with
+       ABORT written from 12 cycles before the closing PREA to 4 cycles after
+       the end of its tRP window (26 runs). With P the PREADY cycle of the
+       ABORT write and h the closing PREA, each channel must end aborted when
+       P <= h + tRP - 2 and done otherwise, and both must occur with P after
+       h. The short values and latency 8 are then written and a test starts
+       at once, with one return of channel 1 late by 20 cycles. Its start
+       gap, refresh and results are checked as in ``cfg_timing_lowered``
+     - Abort at the end of a test, reconfiguration after an abort
    * - ``stale_return``
      - Channel 0 holds back the return of the last read of a test, which
        ends in ``CERR_READ_TIMEOUT``. A March C- started at once gets that

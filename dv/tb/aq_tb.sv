@@ -824,11 +824,12 @@ module aq_tb;
   `include "aq_top_tests.svh"
   `include "aq_port_tests.svh"
   `include "aq_check_tests.svh"
+  `include "aq_cfg_tests.svh"
 
   // Test groups
   // Each group runs from a process of its own, so Verilator builds one coroutine per group
   // instead of one that inlines every test, and the C++ compiles in parallel.
-  localparam int TEST_GROUPS = 6;
+  localparam int TEST_GROUPS = 7;
   bit test_go;
   bit test_found;
   int groups_declined;
@@ -877,6 +878,13 @@ module aq_tb;
     bit found;
     wait (test_go);
     run_check_test(test_name, found);
+    group_result(found);
+  end
+
+  initial begin : cfg_group
+    bit found;
+    wait (test_go);
+    run_cfg_test(test_name, found);
     group_result(found);
   end
 
