@@ -593,9 +593,10 @@ Tests
    * - ``cfg_after_abort``
      - W0, R0 W1, R1 over four rows at the long values without refresh and
        latency 40, started at once after a test at the short values, with
-       ABORT written from 12 cycles before the closing PREA to 4 cycles after
-       the end of its tRP window (26 runs). With P the PREADY cycle of the
-       ABORT write and h the closing PREA, each channel must end aborted when
+       ABORT written in 27 runs, its PREADY every 6 cycles from 6 cycles
+       before channel 0's closing PREA to 42 cycles after it, then every
+       cycle up to 61 cycles after it. With P the PREADY cycle of the ABORT
+       write and h the closing PREA, each channel must end aborted when
        P <= h + tRP - 2 and done otherwise, and both must occur with P after
        h. The short values and latency 8 are then written and a test starts
        at once, with one return of channel 1 late by 20 cycles. Its start
@@ -1347,3 +1348,13 @@ Not yet covered
 
 The resistive-open model senses a cell at the ACT of its word line and not
 at a refresh.
+
+The rule that a distance from a command of an earlier test keeps the value in
+force at that command is checked by the array model, but no top-level test can
+make it decide a command. A test ends only after tRP has passed since its
+closing PREA and tRFC since its last REF, and the next test's first command
+comes about 180 cycles or more after the last handshake of a test that ended
+normally or by ABORT, above the largest tRCD, tRP, tRAS and tWR of 63. An
+isolated channel has no closing PREA, but the START latency alone (107 cycles
+for a program of four words) keeps its next command further away. The
+scheduler bench checks the rule where its own timers still run.
