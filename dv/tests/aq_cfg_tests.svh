@@ -132,8 +132,8 @@ task automatic check_start_gap(tb_cfg_t old_cfg, tb_cfg_t new_cfg, longint last[
          "%s ch%0d: last handshake %0d, START written %0d, first command %0d, new gap ends %0d, old gap %0d",
          label, ch, last[ch], start_done, s.first, earliest, old_end));
     if (s.first < earliest)
-      fail($sformatf("%s ch%0d: first command in cycle %0d, before the start gap ends in %0d", label,
-                     ch, s.first, earliest));
+      fail($sformatf("%s ch%0d: first command in cycle %0d, before the start gap ends in %0d",
+                     label, ch, s.first, earliest));
     if (s.first > expected + SLACK)
       fail($sformatf("%s ch%0d: first command in cycle %0d, more than %0d cycles after %0d", label,
                      ch, s.first, SLACK, expected));
@@ -168,10 +168,10 @@ task automatic check_first_refresh(tb_cfg_t c, string label);
 endtask
 
 // Long timing then short timing at once, or the reverse
-// Test A runs March C- over two banks of 16 rows with one setting, TIMING0, TIMING1 and REFRESH are rewritten and test B
-// starts as soon as the engine is idle. The array models check every distance of B with both the
-// new values and the values in force at the earlier command, and the first REF of B against the
-// new interval.
+// Test A runs March C- over two banks of 16 rows with one setting, TIMING0, TIMING1 and REFRESH
+// are rewritten and test B starts as soon as the engine is idle. The array models check every
+// distance of B with both the new values and the values in force at the earlier command, and the
+// first REF of B against the new interval.
 task automatic test_cfg_timing(bit raise);
   tb_cfg_t fast = fast_timing(default_cfg());
   tb_cfg_t slow = slow_timing(default_cfg());
@@ -212,11 +212,11 @@ task automatic test_cfg_timing(bit raise);
 endtask
 
 // A channel isolated with a refresh owed, then short timing at once
-// Test A runs March C- over two banks of 16 rows at long timing with tREFI 1,500. Near the end of A, channel 2 refuses its
-// row lane from 10 cycles before a refresh falls due and channel 3 its column lane from 150
-// cycles before, so both are isolated with that refresh owed and banks open. The reads of
-// channel 1 stop returning at the same point, so it ends in a read timeout. TIMING0, TIMING1 and
-// REFRESH are then rewritten with short values and B starts at once on every channel.
+// Test A runs March C- over two banks of 16 rows at long timing with tREFI 1,500. Near the end
+// of A, channel 2 refuses its row lane from 10 cycles before a refresh falls due and channel 3
+// its column lane from 150 cycles before, so both are isolated with that refresh owed. The reads
+// of channel 1 stop returning at the same point, so it ends in a read timeout. TIMING0, TIMING1
+// and REFRESH are then rewritten with short values and B starts at once on every channel.
 task automatic test_cfg_after_isolation();
   localparam int TIMED_OUT = 1;
   localparam int ROW_HUNG = 2;
@@ -304,7 +304,8 @@ task automatic test_cfg_after_isolation();
         (ch == ROW_HUNG || ch == COL_HUNG) ? int'(CH_HUNG) : int'(CH_DONE);
     reg_read(REG_CHAN_BASE + 16'(ch * CHAN_WINDOW) + CH_STATUS, value);
     expect_equal(value[2:0], want_state, $sformatf("ch%0d state of A", ch));
-    if (ch == TIMED_OUT) expect_equal(value[6:4], CERR_READ_TIMEOUT, $sformatf("ch%0d error of A", ch));
+    if (ch == TIMED_OUT)
+      expect_equal(value[6:4], CERR_READ_TIMEOUT, $sformatf("ch%0d error of A", ch));
     if (ch == ROW_HUNG || ch == COL_HUNG) begin
       longint last_valid;
       longint last_ref;
@@ -382,7 +383,6 @@ task automatic test_cfg_read_scramble();
   foreach (c[i]) begin
     logic [31:0] status;
     logic [31:0] value;
-    longint start_done;
     longint unsigned late;
     reconfigure(c[i]);
     clear_arrays();
@@ -394,7 +394,6 @@ task automatic test_cfg_read_scramble();
       `AQ_ON_CHANNEL(TIMED_OUT, array.late_reads[80] = 70)
     end
     start_test();
-    start_done = cycle;
     wait_not_busy(400_000, status);
     repeat (20) @(posedge clk);
     for (int ch = 0; ch < CHANNELS; ch++)
