@@ -90,6 +90,10 @@ last handshake on either lane, or after the last cycle of an engine reset
 when that is later. Note that after a reset the fuse load refuses START for
 7,936 cycles in the small build, which is longer than any start gap. The gap
 is checked there but does not decide the first command.
+The model also keeps the value in force at each ACT, PRE, PREA, WR and REF,
+and a later command must keep that value too, because the scheduler's bank
+and tRFC timers keep running across a start. An engine reset expires those
+timers, so it clears the kept values.
 
 The RD tag sequence expects issue numbers from 0 modulo 128 in each test,
 with the test generation in bits 10 to 7. The testbench advances the
@@ -118,9 +122,11 @@ operation FIFO that the enable leaves empty looks at the array port like a
 channel with nothing to do. A failing rule is reported with the channel and
 cycle and counted, and each top-level test requires the count to be zero.
 
-The refresh cadence is checked from the first command of a test, because
-the start cycle is internal. The upper bound is therefore exact, and the
-lower bound is only checked between two REFs.
+The refresh cadence is checked from the first command of a test, because the
+start cycle is internal. The first REF of a test must also come at least
+tREFI cycles after the testbench armed the models for the START write, which
+is earlier than the start, and the lower bound is otherwise checked between
+two REFs.
 
 The scoreboard checks pauses against the reference stream. At the PREA of a
 pause all reads must have returned, and all failing words must have had
@@ -322,8 +328,9 @@ leave, and the script prints ``N passed, N failed``. The large build and its
 tests are the longest path of a run. They take the cores first, and the
 small build compiles and runs at a lower priority (``nice 5``). Within a
 build, the tests that ran longest in the last release run start first. Each
-test group (core, algorithm, fault-class, repair, array port, check and
-release tests) runs from a separate process, and its tests compile into
+test group (core, algorithm, fault-class, repair, array port, check,
+release and configuration-change tests) runs from a separate process, and
+its tests compile into
 separate files. The script fails at once when a file list or ``aq_top`` is
 missing.
 
@@ -581,6 +588,58 @@ Tests
        to the default. After tRFC 900 the first command must come with the
        START latency, long before the old start gap would end
      - Start gap
+   * - ``cfg_timing_lowered``
+     - March C- over two banks of 16 rows on every channel with tRCD 40, tRP
+       50, tRAS 63, tWR 60, tRFC 900 and tREFI 3,000, then TIMING0, TIMING1
+       and REFRESH rewritten with 2, 2, 4, 2, 8 and 80 and the same test
+       started as soon as the engine is idle. Every distance of the second
+       test must keep the new value and the value in force at its first
+       command. Its first command must come within 3 cycles of the START
+       latency, long before the old start gap would end, and its first REF
+       at least tREFI after START and within the cadence bound after its
+       first command, with at least two REFs. Every record and counter is
+       exact
+     - Timing rules across a start, refresh timer restart
+   * - ``cfg_timing_raised``
+     - As ``cfg_timing_lowered``, from the short values to the long ones.
+       The new tRFC of 900 must hold the first command of the second test
+       until the start gap ends, and it must end after the START latency
+     - Start gap, refresh timer restart
+   * - ``cfg_after_isolation``
+     - March C- over two banks of 16 rows at the long values with tREFI
+       1,500 and a hang limit of 200. At the refresh due after the last REF
+       but one, channel 2's row lane is refused from 10 cycles before it is
+       due and channel 3's column lane from 150 cycles before, so both are
+       isolated with the refresh owed, and channel 3 with banks open.
+       Channel 1's reads stop returning at the same point, so it ends in a
+       read timeout. The short values are written and a test starts at
+       once. The isolated channels must open it with a PREA, every distance
+       and the start gap must hold, and the first REF of every channel must
+       come at least tREFI after START, so no refresh owed by the isolated
+       test is carried over. Every record and counter is exact
+     - Refresh and timers across an isolation and a read timeout
+   * - ``cfg_read_scramble``
+     - Three runs of March C- over two banks of 16 rows, each with its own
+       seeded row and column scramble and the faults at the same physical
+       cells. READ goes from latency 40 and timeout 255 to 8 and 60 and back.
+       In the second run a return of channel 1 is 20 cycles late, which is
+       late only at latency 8, and one of channel 2 is 70 cycles late, which
+       times out only at timeout 60. Every record, counter and the error
+       code must follow the new values, and the first failing words of
+       channel 0 must move with the scramble
+     - Read latency, read timeout and scrambles between tests
+   * - ``cfg_after_abort``
+     - W0, R0 W1, R1 over four rows at the long values without refresh and
+       latency 40, started at once after a test at the short values, with
+       ABORT written in 27 runs, its PREADY every 6 cycles from 6 cycles
+       before channel 0's closing PREA to 42 cycles after it, then every
+       cycle up to 61 cycles after it. With P the PREADY cycle of the ABORT
+       write and h the closing PREA, each channel must end aborted when
+       P <= h + tRP - 2 and done otherwise, and both must occur with P after
+       h. The short values and latency 8 are then written and a test starts
+       at once, with one return of channel 1 late by 20 cycles. Its start
+       gap, refresh and results are checked as in ``cfg_timing_lowered``
+     - Abort at the end of a test, reconfiguration after an abort
    * - ``stale_return``
      - Channel 0 holds back the return of the last read of a test, which
        ends in ``CERR_READ_TIMEOUT``. A March C- started at once gets that
@@ -1542,3 +1601,13 @@ Not yet covered
 
 The resistive-open model senses a cell at the ACT of its word line and not
 at a refresh.
+
+The rule that a distance from a command of an earlier test keeps the value in
+force at that command is checked by the array model, but no top-level test can
+make it decide a command. A test ends only after tRP has passed since its
+closing PREA and tRFC since its last REF, and the next test's first command
+comes about 180 cycles or more after the last handshake of a test that ended
+normally or by ABORT, above the largest tRCD, tRP, tRAS and tWR of 63. An
+isolated channel has no closing PREA, but the START latency alone (107 cycles
+for a program of four words) keeps its next command further away. The
+scheduler bench checks the rule where its own timers still run.

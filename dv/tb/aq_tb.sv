@@ -825,6 +825,7 @@ module aq_tb;
   `include "aq_port_tests.svh"
   `include "aq_check_tests.svh"
   `include "aq_release_tests.svh"
+  `include "aq_cfg_tests.svh"
 
   // Test groups
   // Each group runs from a process of its own, so Verilator builds one coroutine per group
@@ -885,6 +886,13 @@ module aq_tb;
     bit found;
     wait (test_go);
     run_release_test(test_name, found);
+    group_result(found);
+  end
+
+  initial begin : cfg_group
+    bit found;
+    wait (test_go);
+    run_cfg_test(test_name, found);
     group_result(found);
   end
 
