@@ -830,7 +830,7 @@ module aq_tb;
   // Test groups
   // Each group runs from a process of its own, so Verilator builds one coroutine per group
   // instead of one that inlines every test, and the C++ compiles in parallel.
-  localparam int TEST_GROUPS = 7;
+  localparam int TEST_GROUPS = 8;
   bit test_go;
   bit test_found;
   int groups_declined;
