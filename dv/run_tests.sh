@@ -3,7 +3,9 @@
 set -uo pipefail
 cd "$(dirname "$0")/.."
 known_file=dv/known_failures.txt
-jobs="${TEST_JOBS:-4}"
+# Run up to four benches side by side, fewer on a machine with fewer cores
+cores=$(nproc)
+jobs="${TEST_JOBS:-$((cores < 4 ? cores : 4))}"
 mkdir -p build/logs
 
 # Build the small build's benches under the coverage wrapper, so that make coverage can report

@@ -222,7 +222,7 @@ def main():
 
     # Run every test once unmutated beside the rows, so that a kill means the mutant was seen
     tests = sorted({row[6] for row in rows})
-    jobs = int(os.environ.get("MUTANT_JOBS", str(os.cpu_count() or 2)))
+    jobs = int(os.environ.get("MUTANT_JOBS", str(len(os.sched_getaffinity(0)) or 2)))
     print(f"mutants: {len(rows)} rows and {len(tests)} baselines, {jobs} at a time", flush=True)
     started = time.time()
     work = [("base_" + test.replace(":", "_"), test, None) for test in tests]
