@@ -217,7 +217,7 @@ for corner in WC BC; do
     echo "syn: timing at $corner FAILED, see $reports/aq_sta_${corner}.txt"
     status=1
   fi
-  grep '^sta:\|^worst slack\|^tns\|^endpoints\|^Error' "$reports/aq_sta_${corner}.txt" || true
+  grep '^sta:\|^worst slack\|^tns\|^endpoints\|^reset stage\|^Error' "$reports/aq_sta_${corner}.txt" || true
 done
 echo "syn: counts in $reports/synth_stat.txt, paths in $reports/aq_sta_WC.txt and aq_sta_BC.txt"
 exit "$status"

@@ -30,13 +30,45 @@ if {$::env(AQ_CORNER) eq "WC"} {
     -fields {fanout} -digits 0
 }
 
+# List the last stages of the reset synchronizer
+# Each stage drives the reset of one channel engine or of the rest of the
+# top. The load count is taken through the hierarchy, down to the cell pins.
+if {$::env(AQ_CORNER) eq "WC"} {
+  set stages [get_cells -quiet {u_rst_sync.o_rst_n*}]
+  if {[llength $stages] == 0} {
+    set stages [get_cells -quiet {u_rst_sync/o_rst_n*}]
+  }
+  if {[llength $stages] > 0} {
+    puts "\n==== WC setup, last stages of the reset synchronizer ===="
+  }
+  foreach stage $stages {
+    set output [get_pins -of_objects $stage -filter "direction == output"]
+    set net [get_nets -of_objects $output]
+    with_output_to_variable connections [list report_net [get_full_name $net]]
+    if {![regexp {Number of loads: (\d+)} $connections -> loads]} {
+      error "no load count for [get_full_name $net]"
+    }
+    # Read the path slack before the pin arrival, because the other order
+    # crashed OpenSTA
+    set paths [find_timing_paths -path_delay max -from $stage]
+    set slack none
+    if {[llength $paths] > 0} {
+      set slack [format %.0f [get_property [lindex $paths 0] slack]]
+    }
+    set arrival [expr {max([get_property $output arrival_max_rise], \
+      [get_property $output arrival_max_fall])}]
+    puts [format "reset stage %s net %s loads %d arrival %.0f worst slack %s" \
+      [get_full_name $stage] [get_full_name $net] $loads $arrival $slack]
+  }
+}
+
 # Cut the reset tree for a data-only view
 # The reset nets are not buffered before placement, so a path through one
-# carries the delay of a single gate driving every flop.
-# The synchronizer is flattened into aq_top when the channel engines are
-# black boxes, and then its flops are cut instead, which also cuts the short
-# paths between its stages.
-set reset_pins [get_pins -quiet u_rst_sync/o_rst_n]
+# carries the delay of a single flop driving a whole channel engine.
+# The synchronizer is below the keep size and is normally flattened into
+# aq_top. Its flops are then cut instead, which also cuts the short paths
+# between its stages.
+set reset_pins [get_pins -quiet {u_rst_sync/o_rst_n*}]
 set reset_flops [get_cells -quiet {u_rst_sync.*}]
 if {[llength $reset_pins] > 0} {
   set_false_path -through $reset_pins
