@@ -7,7 +7,7 @@ root="$PWD"
 # Pick the step and the block
 # A layout takes one unit, because a channel engine or the top is far past
 # the 40,000 cells that route in an hour or two.
-step="${1:?usage: syn/run.sh synth|pnr|pnr-check|sta|reset-tree}"
+step="${1:?usage: syn/run.sh synth|pnr|pnr-check|sta}"
 top="${AQ_TOP:-aq_top}"
 case "$step" in
   synth)
@@ -25,12 +25,12 @@ case "$step" in
       target=
     fi
     ;;
-  sta | reset-tree)
+  sta)
     build="${AQ_BUILD:-large}"
     target=
     ;;
   *)
-    echo "syn: unknown step $step (synth, pnr, pnr-check, sta or reset-tree)"
+    echo "syn: unknown step $step (synth, pnr, pnr-check or sta)"
     exit 1
     ;;
 esac
@@ -112,7 +112,7 @@ fi
 # Copy the RTL and the flow settings
 # Work in rtl/ and syn/ goes on while a layout runs for hours, so the flow
 # reads a copy with the original timestamps, taken when the run starts.
-if [ "$step" != pnr-check ] && [ "$step" != reset-tree ]; then
+if [ "$step" != pnr-check ]; then
   mkdir -p "$work/syn"
   rm -rf "$work/rtl"
   cp -rp rtl "$work/rtl"
@@ -179,32 +179,6 @@ fi
 if [ ! -f "$netlist" ]; then
   echo "syn: no netlist at $netlist"
   exit 1
-fi
-
-# Time the reset paths through a modelled reset tree
-# This only estimates what the buffering during placement gives. The copy
-# of the netlist is never used for anything else, and the figures of the
-# run stay those of aq_sta_WC.txt.
-if [ "$step" = reset-tree ]; then
-  model="$work/reset_tree"
-  mkdir -p "$model"
-  python3 syn/reset_tree.py "$netlist" "$model/1_2_yosys_tree.v" >"$model/reset_tree.txt"
-  head -1 "$model/reset_tree.txt"
-  libs="$("${flow[@]}" -s print-WC_LIB_FILES 2>/dev/null | sed -n "s/^WC_LIB_FILES: //p")"
-  for copy in "$netlist" "$model/1_2_yosys_tree.v"; do
-    name=synthesized
-    if [ "$copy" != "$netlist" ]; then
-      name=tree
-    fi
-    echo "syn: reset paths at WC of the $name netlist"
-    if ! AQ_LIBS="$libs" AQ_NETLIST="$copy" AQ_SDC="$results/1_synth.sdc" AQ_TOP="$top" \
-      sta -no_splash -exit "$root/syn/reset_paths.tcl" >"$model/reset_paths_${name}.txt" 2>&1; then
-      echo "syn: reset path timing FAILED, see $model/reset_paths_${name}.txt"
-      status=1
-    fi
-    grep '^reset:\|^worst slack\|^tns\|^Error' "$model/reset_paths_${name}.txt" || true
-  done
-  exit "$status"
 fi
 
 # Time the synthesized netlist at both corners
