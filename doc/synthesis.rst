@@ -69,10 +69,12 @@ The results are found under ``reports/asap7/aquileia/base`` of the run folder:
      - Cell, flop and macro counts and area per module
    * - ``aq_sta_WC.txt``
      - Setup at WC: worst slack and TNS of all paths, the 10 worst paths of
-       each clock with the reset tree, worst slack and TNS of the data-only
-       view and of its internal paths, the worst register to register slack,
-       the 300 worst endpoints, the 300 worst register to register endpoints
-       and the 100 worst internal endpoints
+       each clock with the reset tree, one line per last stage of the reset
+       synchronizer (``reset stage``, with its net, load count, arrival and
+       worst slack), worst slack and TNS of the data-only view and of its
+       internal paths, the worst register to register slack, the 300 worst
+       endpoints, the 300 worst register to register endpoints and the 100
+       worst internal endpoints
    * - ``aq_sta_BC.txt``
      - Hold at BC: worst slack, TNS, the number of endpoints with negative
        slack and how many of them are macro pins, and the 50 worst endpoints
@@ -195,9 +197,11 @@ engine synthesized alone takes the synchronized reset on ``rst_n``, which
 stays timed.
 
 Before placement the reset nets are not buffered. The timing script
-therefore also reports a data-only view in which the synchronized reset
-(``u_rst_sync/o_rst_n``, or ``rst_n`` of a lone channel engine) is cut. When
-the synchronizer is flattened into the top, its flops are cut instead.
+therefore also reports a data-only view in which the synchronized reset is
+cut. The synchronizer is far below the keep size and is flattened into the
+top, so its flops (``u_rst_sync.*``) are cut. The output pins
+``u_rst_sync/o_rst_n`` are cut instead when the module is kept, and
+``rst_n`` is cut for a lone channel engine.
 Within the data-only view, the register to register figure takes only paths
 between flops, and the internal view cuts every input and output port, so
 it adds the paths that start or end at a macro or a black box.
@@ -414,56 +418,63 @@ Measured results
 
 The figures below were measured on the whole ``aq_top`` with every channel
 engine, after synthesis and before placement, with an ideal clock and
-without wire parasitics. Both runs took the RTL and flow settings of commit
-f41cd8f. Setup slack is given for all paths, for the data-only view and for
-its register to register paths.
+without wire parasitics. The commit of a row is the one whose RTL and flow
+settings the run copied. Commits 929bae5 and bd2237c have the same RTL and
+the same synthesis settings. The large build's netlist of 929bae5 was timed
+again with the timing script of bd2237c, which adds the lines of the reset
+stages, and gave the same slack and TNS at both corners. Setup slack is
+given for all paths, for the data-only view and for its register to
+register paths.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
+     - Commit
      - Command
      - Cells
      - Macros
      - Area (um2)
-     - WC setup WNS, all paths (ps)
+     - WC setup WNS, TNS, all paths (ps)
      - WC setup WNS, data-only (ps)
      - WC register to register WNS (ps)
      - BC hold WNS (ps)
    * - small
+     - bd2237c
      - ``AQ_BUILD=small make synth``
-     - 457,750
+     - 458,177
      - 104
-     - 104,262
-     - 366
+     - 104,288
+     - 422, 0
      - 422
      - 422
      - -2
    * - large
+     - 929bae5
      - ``make synth``
-     - 2,217,006
+     - 2,212,061
      - 548
-     - 485,652
-     - -1,081
+     - 485,392
+     - 326, 0
      - 326
      - 326
      - -2
 
-Every data path clears the 15 % of the period (312 ps) aimed at before
-placement in both builds, and the setup TNS of the data-only view is zero.
-The large build misses setup on all paths by 1,081 ps (TNS -14,281,201 ps),
-on the paths from the reset synchronizer that are described below. The
-internal view gives the register to register figure in both builds. The log
-of each run lists one ABC run per kept module and none for a second channel
+Both builds meet setup on all paths, and the setup TNS is zero in every
+view. The worst path of either build is a register to register path of the
+analyzer front end, so all three setup figures agree. Both builds clear the
+15 % of the period (312 ps) aimed at before placement, the large one by
+14 ps. The internal view gives the same figure in both builds. The log of
+each run lists one ABC run per kept module and none for a second channel
 engine, so the channel engine was mapped once in each build. The check pass
 of both runs reports no problem, and neither netlist contains a latch.
 
 The machine was shared with other jobs during both runs. Synthesis took 13
-minutes for the small build and 19 minutes for the large one, and Yosys
+minutes for the small build and 14 minutes for the large one, and Yosys
 stayed under 1 GB. The last step of the flow's ``synth`` target loads the
 netlist into OpenROAD, which took 1.3 GB for the small build and 5.2 GB for
-the large one. The timing took another 5 minutes for the small build and
-14 minutes for the large one.
+the large one. The timing took another 4 minutes and at most 1.7 GB for the
+small build, and 16 minutes and 7.7 GB for the large one.
 
 Cells per unit
 ~~~~~~~~~~~~~~
@@ -487,10 +498,10 @@ own logic.
      - Small area (um2)
    * - Sequencer
      - ``g_chan[*].u_chan.u_seq``
-     - 167,872
-     - 22,849
-     - 41,408
-     - 5,666
+     - 165,808
+     - 22,668
+     - 41,432
+     - 5,663
    * - Address generator
      - ``g_chan[*].u_chan.u_agen``
      - 272,944
@@ -499,10 +510,10 @@ own logic.
      - 7,777
    * - Data generator and channel control
      - ``g_chan[*].u_chan.u_dgen``, ``g_chan[*].u_chan``
-     - 15,840
-     - 3,603
-     - 3,452
-     - 792
+     - 15,632
+     - 3,605
+     - 3,652
+     - 809
    * - Operation FIFO
      - ``g_chan[*].u_chan.u_op_fifo``
      - 26,832
@@ -547,22 +558,22 @@ own logic.
      - 3,812
    * - Analyzer, other logic
      - ``g_chan[*].u_chan.u_ra``
-     - 204,400
-     - 20,319
+     - 201,984
+     - 20,250
      - 28,264
      - 3,073
    * - Channel engines
      - ``g_chan[*].u_chan``
-     - 2,157,200
-     - 472,827
-     - 425,160
-     - 94,653
+     - 2,152,512
+     - 472,579
+     - 425,384
+     - 94,666
    * - Register access (APB, registers, TAP)
      - ``u_access``
-     - 9,811
-     - 1,164
-     - 6,713
-     - 902
+     - 9,745
+     - 1,155
+     - 6,752
+     - 909
    * - Program store
      - ``u_prog_store``
      - 1,105
@@ -571,10 +582,10 @@ own logic.
      - 2,752
    * - Program checker
      - ``u_prog_check``
-     - 13,149
-     - 1,596
-     - 13,034
-     - 1,598
+     - 12,942
+     - 1,588
+     - 13,194
+     - 1,602
    * - Dispatcher
      - ``u_disp``
      - 5,576
@@ -589,20 +600,25 @@ own logic.
      - 4,085
    * - Top's own logic
      - ``aq_top``
-     - 3
-     - 1
-     - 430
-     - 43
+     - 19
+     - 7
+     - 434
+     - 44
    * - Whole engine
      - ``aq_top``
-     - 2,217,006
-     - 485,652
-     - 457,750
-     - 104,262
+     - 2,212,061
+     - 485,392
+     - 458,177
+     - 104,288
 
-A channel engine holds 134,825 cells and 34 macros in the large build and
-106,290 cells and 25 macros in the small one. The rest of the top holds 4
-macros in either build.
+A channel engine holds 134,532 cells and 34 macros in the large build and
+106,346 cells and 25 macros in the small one. The rest of the top holds 4
+macros in either build. The top's own logic holds the reset synchronizer,
+whose last stage now has one flop per channel engine and one for the top.
+
+Against the runs of f41cd8f, the sequencer, the analyzer's own logic, the
+program checker and the channel's own logic differ by 6 to 207 cells per
+instance, although their RTL is the same. The cause was not investigated.
 
 Worst paths
 ~~~~~~~~~~~
@@ -619,111 +635,97 @@ of another unit is among the 300 reported.
 
 In the small build the same front end path is the worst register to
 register path and the worst data path, with 422 ps, and the front end holds
-176 of the 300 worst register to register endpoints. The program checker
-follows with 450 ps. Its path starts at the window of the sweep check
-(``u_prog_check/u_sweep/window_r``), finds the sweep empty, stops the bound
-unit (``product_stop``) and ends at the program bound
-(``u_prog_check/o_bound``). Then come the sequencer with 511 ps, from the
-read pointer of its fetch queue (``u_seq/u_fetch.u_queue/rd_ptr_r``) to its
-changed-class flops (``u_seq/changed_r``), the scheduler's hold table
-(``u_sched/u_hold/count_r``, 547 ps from the partner output of the window)
-and the bound unit (566 ps). The worst input paths run from ``i_fuse_ack``
-into the repair interface (484 ps) and from ``i_col_ready`` to the
-comparator (545 ps).
+216 of the 300 worst register to register endpoints. The program checker
+follows with 505 ps. Its path starts at a column register of the sweep
+check (``u_prog_check/u_sweep/col5_r``), runs through the sweep check and
+the bound unit and ends at the program bound (``u_prog_check/o_bound``).
+Then come the sequencer with 511 ps, from the read pointer of its fetch
+queue (``u_seq/u_fetch.u_queue/rd_ptr_r``) to its changed-class flops
+(``u_seq/changed_r``), and the scheduler's hold table
+(``u_sched/u_hold/count_r``, 547 ps from the partner output of the window).
+The 300 worst register to register endpoints end at 567 ps. The worst input
+paths run from ``i_fuse_ack`` into the repair interface (484 ps) and from
+``i_col_ready`` to the comparator (545 ps).
 
 Paths from the reset synchronizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The last stage of the reset synchronizer (``u_rst_sync.g_sync.stage_r[1]``)
-drives the reset port of every module on one net, which is not buffered
-before placement. Synthesis buffers the reset inside a module, but the net
-across the hierarchy is left to placement. In the large build the flop
-therefore drives 1,643 pins and has a clock-to-output delay of 1,525 ps at
-WC, against 402 ps for 340 pins in the small build. The worst paths end at
-``o_fuse_req`` (-1,081 ps), ``o_rep_update`` (-1,035 ps) and
-``o_rep_shift`` (-982 ps), which the repair interface gates with the
-reset, and at flops of the address generator in every channel (-584 ps,
-``u_agen/u_walk/held_r``). In the small build the same paths have 366 ps
-to the outputs.
+The engine reset synchronizer (``u_rst_sync``) has one last stage per
+channel engine and one for the rest of the top, set by the ``COPIES``
+parameter of ``aq_reset_sync``. Every stage carries the ``keep`` attribute,
+because synthesis would otherwise merge the equal flops back into one. Both
+netlists hold every stage as a ``DFFHQx4`` of its own, named
+``u_rst_sync.o_rst_n[0]`` for the top and ``u_rst_sync.o_rst_n[1]`` to
+``[4]`` (small) or ``[16]`` (large) for the channel engines. Synthesis
+buffers the reset inside every kept module, but the net that a stage drives
+across the hierarchy is left to placement.
 
-To tell the missing buffering apart from a fault of the logic, you can time
-the reset paths through a modelled tree with::
-
-   AQ_BUILD=large bash syn/run.sh reset-tree
-
-``syn/reset_tree.py`` writes a copy of the netlist to ``reset_tree/`` of the
-run folder. In every module it removes the buffers that synthesis put on the
-reset port and drives the loads through a balanced tree of ``BUFx4`` cells,
-where the reset port of a module below counts as one load. No buffer drives
-more than 8 pins, and a module's reset port drives a single buffer, so the
-tree has more levels than a flat tree of placement would need. It has no
-wire. ``syn/reset_paths.tcl`` then reports the paths from the synchronizer at
-WC in both netlists, into ``reset_paths_synthesized.txt`` and
-``reset_paths_tree.txt``. The copy serves this report alone. Its figures
-below do not replace those of the table above. The rows of commit 8a511af
-were taken before the last change of the analyzer front end and the register
-file.
+The table gives the ``reset stage`` lines of ``aq_sta_WC.txt``. The loads
+are the cell input pins that the stage reaches through the hierarchy, and
+the worst endpoint comes from ``report_checks -from`` on the stage. Every
+channel stage of a build has the same figures.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
      - Commit
-     - Netlist
-     - WC setup WNS, all paths (ps)
-     - Reset to outputs (ps)
-     - Reset to flops (ps)
+     - Stage
+     - Reset of
+     - Loads
+     - Clock to output (ps)
+     - WC setup WNS (ps)
+     - Worst endpoint
    * - small
-     - 8a511af
-     - synthesized
-     - 348
-     - 348
-     - 771
+     - bd2237c
+     - ``o_rst_n[0]``
+     - rest of the top
+     - 46
+     - 141
+     - 707
+     - ``o_fuse_req``
    * - small
-     - 8a511af
-     - modelled reset tree
-     - 484
-     - 583
-     - 949
+     - bd2237c
+     - ``o_rst_n[1]`` to ``[4]``
+     - one channel engine each
+     - 75
+     - 170
+     - 1,114
+     - ``u_agen/u_walk/mask_lower_r``
    * - large
-     - 8a511af
-     - synthesized
-     - -1,211
-     - -1,211
-     - -714
+     - 929bae5
+     - ``o_rst_n[0]``
+     - rest of the top
+     - 41
+     - 140
+     - 712
+     - ``o_fuse_req``
    * - large
-     - 8a511af
-     - modelled reset tree
-     - 448
-     - 577
-     - 1,051
-   * - large
-     - f41cd8f
-     - synthesized
-     - -1,081
-     - -1,081
-     - -584
-   * - large
-     - f41cd8f
-     - modelled reset tree
-     - 326
-     - 577
-     - 1,051
+     - 929bae5
+     - ``o_rst_n[1]`` to ``[16]``
+     - one channel engine each
+     - 98
+     - 187
+     - 1,141
+     - ``u_agen/u_walk/held_r``
 
-With the modelled tree the reset reaches the first gate of these paths 330
-to 435 ps after the clock edge in the large build of commit 8a511af, every
-reset path passes, and the worst path of the whole engine is again the
-worst data path. The failure is therefore the missing buffering and not the
-logic, which is short behind the reset. The three
-outputs take one AND gate after it. The worst flop path is the longest use
-of the reset as data, because the sequencer gates its token ready
-(``o_tok_ready``) with ``rst_n`` and the handshake goes on into the address
-generator's walker, about 700 ps of logic in all. The scheduler gates
-``o_op_ready`` in the same way. A placed tree can thus be about 570 ps
-slower than the model before the first of these paths fails. The model
-leaves out the wire delay of a tree spread over the whole engine, so these
-paths must be timed again after placement, which has not been run on the
-whole engine.
+Every reset path passes in both builds, so the worst path of the whole
+engine is a data path. The worst paths of the top's stage end at
+``o_fuse_req``, ``o_rep_update`` and ``o_rep_shift`` (712, 759 and 806 ps in
+the large build), which the repair interface gates with the reset. In a
+channel engine the longest use of the reset as data starts in the
+sequencer, which gates its token ready (``o_tok_ready``) with ``rst_n``. The
+handshake goes on into the address generator's walker, about 800 ps of
+logic behind the stage. The scheduler gates ``o_op_ready`` in the same way.
+
+Before the stages were split, one flop drove the reset of the whole engine
+(1,643 pins in the large build) with a clock-to-output delay of 1,525 ps,
+and the large build missed setup by 1,081 ps at ``o_fuse_req``. A
+report-only timing run through a modelled reset tree
+(``syn/run.sh reset-tree``) showed then that the failure was the missing
+buffering. That step and its scripts have been removed, because the reset
+paths now pass in the synthesized netlist itself. The nets still carry no
+wire delay here, so these paths must be timed again after placement.
 
 Hold before buffering
 ~~~~~~~~~~~~~~~~~~~~~
@@ -731,7 +733,7 @@ Hold before buffering
 Every endpoint with negative hold slack at BC is an address or data pin of
 a macro driven straight from a flop (clock-to-output 48 ps against a macro
 hold time of 50 ps). There are 13,196 such endpoints in the large build and
-2,843 in the small one, with a hold TNS of -11,473 ps and -2,482 ps. No flop
+2,843 in the small one, with a hold TNS of -11,491 ps and -2,478 ps. No flop
 endpoint has negative hold slack. These paths have well over a nanosecond of
 setup slack, so the hold repair of ``repair_timing`` after clock tree
 synthesis is expected to fix each of them with one delay cell. The whole

@@ -108,9 +108,8 @@ Figures measured in this repository, with the command that measured each. Rows t
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model | no error | no error in 5,786,134 states, and each of the four flipped decisions gives its counterexample | `make model` |
 | formal proofs | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
-| whole engine, small build, before placement, commit f41cd8f | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,750 cells; setup WNS at WC +366 ps on all paths, +422 ps on data paths and on register to register paths; hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=small make synth` |
-| whole engine, large build, before placement, commit f41cd8f | 480 MHz, about 300 ps of register to register slack aimed at | 2,217,006 cells; setup WNS at WC -1,081 ps on all paths (missed, on the paths from the reset synchronizer, whose net is not buffered before placement), +326 ps on data paths and register to register; hold WNS -2 ps at BC before hold buffering | `make synth` |
-| reset paths of the large build with a modelled reset tree, report only, commit f41cd8f | 480 MHz | reset to outputs +577 ps, to flops +1,051 ps; setup WNS on all paths +326 ps, the worst data path. The model has no wire and stands in for the buffering of placement, and the figure above remains the measured one | `AQ_BUILD=large bash syn/run.sh reset-tree` after `make synth` |
+| whole engine, small build, before placement, commit bd2237c | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 458,177 cells; setup WNS at WC +422 ps on all paths with TNS 0, the same on data paths and on register to register paths; the reset paths +707 ps or more, with one last reset stage per channel engine (75 loads each); hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=small make synth` |
+| whole engine, large build, before placement, commit 929bae5 | 480 MHz, about 300 ps of register to register slack aimed at | 2,212,061 cells; setup WNS at WC +326 ps on all paths with TNS 0, the same on data paths and on register to register paths; the reset paths +712 ps or more, with one last reset stage per channel engine (98 loads each); hold WNS -2 ps at BC before hold buffering | `make synth` |
 | layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | 17 unit layouts pass every check and 8 units have none (table in `doc/synthesis.rst`, Layout results). Large build: sequencer, data generator with operation FIFO, comparator, register access, program checker, dispatcher, program store, allocator. Small build: sequencer, data generator with operation FIFO, scheduler, comparator, register access, program store, program checker, dispatcher, repair unit. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +4.2 ps (small repair unit, on a macro input) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
 | netlist simulation, small build, synthesized `aq_top` of 8a511af with the ASAP7 cell models | reset from X leaves every control output known, one march test passes | reset: 50,120 samples without X or Z in Icarus; `march_all` passed in Verilator against the RTL test's scoreboard (1,734 s of simulation, 2.6 GB) | `make gls` |
 
@@ -132,7 +131,6 @@ Operation counts of the top-level `algo_*` tests (column commands counted by the
 
 Each line is a missed target, a test that is not written or fails, or a feature not yet built, with its reason.
 
-- The large build misses setup before placement by 1,081 ps at WC, on the paths from the reset synchronizer to `o_fuse_req`, `o_rep_update`, `o_rep_shift` and the flops of every channel. The synchronized reset drives every module on one net, which is left unbuffered until placement, so its flop drives 1,643 pins with a delay of 1,525 ps. With the net buffered by a modelled tree in a report-only timing run, these paths have +577 ps or more, but the whole engine has not been placed, so no measured figure shows them closed.
 - The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
 - Eight units have no finished layout: the address generator, scheduler and logger of the large build, and the address generator, logger and analyzer of the small build, because the layouts took 25 to 98 minutes each on the shared machine and did not fit the time available, and the large analyzer front end and repair unit, whose one run each was stopped by the kernel for lack of memory in detailed routing (13 GB, beside other layouts), on the RTL before their split. The small scheduler and program checker layouts predate the scheduler's start gap and the checker's region rules, and the register access layout of the small build predates the abort and ERROR_CLEAR fix in `aq_regs`.
 - Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,196 pins in the large build and 2,843 in the small one). No flop endpoint violates. The hold repair after clock tree synthesis is expected to add one delay cell each, but no run of the whole engine has reached it.
@@ -149,7 +147,6 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The full 2^32-cycle pause has run through the pause counter alone. Through the whole scheduler the longest pause run is 2^24 cycles.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
-- The synchronized reset reaches every flop of the engine on one net, so the large build's reset timing depends on the buffering of placement. A reset register stage per channel engine would cut that fanout and has not been added.
 - The last `bash .ci/run` took 54 minutes against its 30-minute target on 8 cores, with layouts, synthesis runs and a netlist simulation on the same machine. It has not been timed on an idle machine since the test list grew.
 - Coverage is measured on the small build only.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
