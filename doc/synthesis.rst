@@ -80,7 +80,9 @@ The results are found under ``reports/asap7/aquileia/base`` of the run folder:
        slack and how many of them are macro pins, and the 50 worst endpoints
 
 ``syn/run.sh sta`` repeats the timing of an existing netlist without
-synthesizing again. ``syn/units.py`` sums the cells, macros and area of
+synthesizing again. Note that it copies ``rtl/`` and the flow settings again
+and writes the current commit to ``commit.txt``, although the netlist stays
+that of the earlier run. ``syn/units.py`` sums the cells, macros and area of
 ``synth_stat.txt`` per unit, for example two levels below the top::
 
    syn/units.py syn/build/large_aq_top/reports/asap7/aquileia/base/synth_stat.txt 2
