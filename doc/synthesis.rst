@@ -1003,6 +1003,18 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_agen``
+     - large
+     - e7e59ed
+     - 16,469
+     - 1,956
+     - 0.40
+     - 96.6, 0.0
+     - 51.6, 0.0
+     - -
+     - 0
+     - 0
+     - pass
 
 The runs of 68761e8 and 44a4e56 shared the machine two or three at a time,
 with two threads each, beside simulation and synthesis builds. Their
@@ -1013,6 +1025,9 @@ comparator 73 minutes and 6.2 GB, large register access 65 minutes and
 minutes and 4.4 GB, small register access 51 minutes and 3.0 GB, and small
 repair unit 98 minutes and 7.1 GB. The register access unit of 68761e8
 predates the abort and ERROR_CLEAR changes in ``aq_regs`` of 44a4e56.
+The large address generator of e7e59ed ran beside the second run of the
+large analyzer front end and took 92 minutes and 5.3 GB. Its RTL is the same
+in the release.
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1068,6 +1083,13 @@ global-route stage, timed by the flow with estimated parasitics.
      - -41.5
      - 18.6
      - 80 % of the first routing pass, 13.0 GB
+   * - ``aq_ra_front``
+     - large
+     - e7e59ed
+     - 43,331
+     - 2.5
+     - 10.7
+     - 90 % of the first routing pass, 16.7 GB
    * - ``aq_repair``
      - large
      - edb1699
@@ -1077,10 +1099,17 @@ global-route stage, timed by the flow with estimated parasitics.
      - 25 % of the first routing pass, 13.3 GB
 
 The detailed router of either unit grew past 12 GB in its first pass while a
-second layout or a 7 GB simulation build shared the 24 GiB machine. Both
-runs used RTL from before the split of the front end and the repair unit.
-Each needs a rerun alone on the machine, which did not fit the time
-available.
+second layout or a 7 GB simulation build shared the 24 GiB machine. The
+first two runs used RTL from before the split of the front end and the
+repair unit. The second run of the front end, on the RTL with the registered
+bound check, had the address generator's layout (5.3 GB) and simulation
+builds beside it, and the kernel stopped its router at 16.7 GB. Its global
+route meets setup (+2.5 ps) where the first run missed by 41.5 ps. The
+router of this unit needs more memory than the machine has left beside any
+other job, so it is listed as a miss after two attempts. The second run of
+the large repair unit was started on the release RTL and stopped in global
+placement to free the machine for the release runs, so it has had only one
+attempt that reached routing.
 
 The layout of the front end misses setup at one endpoint, ``o_idle``. The
 path starts at ``current_bank_r``, selects that bank's sparse count, compares
@@ -1093,8 +1122,8 @@ with that bank's bound a cycle ahead, and keeps the result in a flop
 bits, the pending cascade mask, the swap state and that flag, and it changes
 in the same cycles as before. The match of a fail against the must-repair
 lists, which lay on the paths to ``o_fail_ready``, ``o_analyzed`` and
-``o_dropped``, is taken a cycle ahead into a flop in the same way. No layout
-has been run on this RTL.
+``o_dropped``, is taken a cycle ahead into a flop in the same way. The
+second run above is on this RTL.
 
 The large repair unit has 5,751 pins. Its first run failed at pin placement
 (PPL-0024) with the 40 % core, which led to the pin rule of
@@ -1107,14 +1136,16 @@ The following was not completed:
 
 - ``aq_chan`` and ``aq_top`` are not laid out as a whole, and neither are
   the parts of them named under Units above.
-- These units of ``syn/pnr_units.txt`` have no finished layout: the address
-  generator, scheduler and logger of the large build, and
-  the address generator, logger and analyzer of the small build. A layout
-  took 25 to 98 minutes and up to 7.3 GB on the shared machine, and the
-  layouts were run two or three at a time, so these did not fit the time
+- These units of ``syn/pnr_units.txt`` have no finished layout: the
+  scheduler and logger of the large build, and the address generator,
+  logger and analyzer of the small build. A layout took 25 to 98 minutes
+  and up to 7.3 GB on the shared machine, so these did not fit the time
   available. The large analyzer front end and repair unit did not finish
-  (see Layouts that did not finish), and neither has been run again on the
-  RTL after their split or after the front end's registered bound check.
+  (see Layouts that did not finish).
+- The layouts of the register access unit and the repair unit predate the
+  release RTL, which changed ``aq_regs`` (CHAN_ERROR, an ABORT that meets a
+  failing check, the VERSION register), the reset synchronizer inside the
+  TAP and ``aq_repair`` (merge once, fuse-load quiet wait).
 - The layouts of the small scheduler (bdfeca2) and the small program checker
   (93d9fb0) were run before the scheduler split with its start gap and before
   the checker's region rules, and have not been run again.
