@@ -85,7 +85,7 @@ reported apart without failing the suite.
 
 ## Measured results
 
-Figures measured in this repository, with the command that measured each. Rows that name a commit were measured on that commit. The layouts are unit by unit, and the whole engine has not been placed.
+Release 1.0 (the VERSION register reads 0x0000_0100). The figures below were measured in this repository, with the command that measured each. Rows that name a commit were measured on that commit. The RTL of the release differs from 929bae5 only in `aq_regs` (CHAN_ERROR, an ABORT that meets a failing check) and `aq_repair` (merge once, the fuse-load quiet wait), which the rate, detection, analyzer and model runs do not reach except through the start and abort paths of `aq_regs`. The layouts are unit by unit, and the whole engine has not been placed.
 
 | figure | target | measured | command |
 |---|---|---|---|
@@ -94,7 +94,7 @@ Figures measured in this repository, with the command that measured each. Rows t
 | lint, both builds | clean | clean (Verilator `-Wall`, slang) | `make lint` |
 | elaboration, both builds | no latch, loop, undriven or multiply driven net | none found | `make elab` |
 | unit benches | all pass | 12 of 12 benches pass | `make test` |
-| top-level tests, small build | all pass | 91 of 91 | `make test` (`dv/top/run.sh`) |
+| top-level tests, small build | all pass | 99 of 99 | `make test` (`dv/top/run.sh`) |
 | CI time, `bash .ci/run` on 8 cores | 30 minutes for lint, test, elab, coverage, formal and mutants | 3,228 s (54 minutes): lint 117 s, test 2,232 s, coverage 6 s, mutants 873 s, with formal (898 s) and elab (609 s) beside lint, test and coverage, in a clean clone with an empty HOME and 3 test jobs. Two unit layouts of two threads each, two synthesis runs and a netlist simulation shared the machine for the whole run, and the 30-minute target was missed under that load | `bash .ci/run` |
 | top-level tests, large build | all pass | 13 of 13 | `make test` (`dv/top/run.sh`) |
 | top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port, commit 929bae5 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies. With refresh at tREFI 3,900, 99.66 % of column slots (`rate_refresh`, printed only). The three tests took 220 s, two at a time | `BUILD=small RATE_TESTS="rate_8 rate_63 rate_refresh" JOBS=2 make rate` |
@@ -110,7 +110,7 @@ Figures measured in this repository, with the command that measured each. Rows t
 | formal proofs | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
 | whole engine, small build, before placement, commit bd2237c | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 458,177 cells; setup WNS at WC +422 ps on all paths with TNS 0, the same on data paths and on register to register paths; the reset paths +707 ps or more, with one last reset stage per channel engine (75 loads each); hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit 929bae5 | 480 MHz, about 300 ps of register to register slack aimed at | 2,212,061 cells; setup WNS at WC +326 ps on all paths with TNS 0, the same on data paths and on register to register paths; the reset paths +712 ps or more, with one last reset stage per channel engine (98 loads each); hold WNS -2 ps at BC before hold buffering | `make synth` |
-| layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | 17 unit layouts pass every check and 8 units have none (table in `doc/synthesis.rst`, Layout results). Large build: sequencer, data generator with operation FIFO, comparator, register access, program checker, dispatcher, program store, allocator. Small build: sequencer, data generator with operation FIFO, scheduler, comparator, register access, program store, program checker, dispatcher, repair unit. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +4.2 ps (small repair unit, on a macro input) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
+| layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | 18 unit layouts pass every check and 7 units have none (table in `doc/synthesis.rst`, Layout results). Large build: sequencer, address generator, data generator with operation FIFO, comparator, register access, program checker, dispatcher, program store, allocator. Small build: sequencer, data generator with operation FIFO, scheduler, comparator, register access, program store, program checker, dispatcher, repair unit. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +4.2 ps (small repair unit, on a macro input) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
 | netlist simulation, small build, synthesized `aq_top` of 8a511af with the ASAP7 cell models | reset from X leaves every control output known, one march test passes | reset: 50,120 samples without X or Z in Icarus; `march_all` passed in Verilator against the RTL test's scoreboard (1,734 s of simulation, 2.6 GB) | `make gls` |
 
 Operation counts of the top-level `algo_*` tests (column commands counted by the array model):
@@ -132,8 +132,8 @@ Operation counts of the top-level `algo_*` tests (column commands counted by the
 Each line is a missed target, a test that is not written or fails, or a feature not yet built, with its reason.
 
 - The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
-- Eight units have no finished layout: the address generator, scheduler and logger of the large build, and the address generator, logger and analyzer of the small build, because the layouts took 25 to 98 minutes each on the shared machine and did not fit the time available, and the large analyzer front end and repair unit, whose one run each was stopped by the kernel for lack of memory in detailed routing (13 GB, beside other layouts), on the RTL before their split. The small scheduler and program checker layouts predate the scheduler's start gap and the checker's region rules, and the register access layout of the small build predates the abort and ERROR_CLEAR fix in `aq_regs`.
-- Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,196 pins in the large build and 2,843 in the small one). No flop endpoint violates. The hold repair after clock tree synthesis is expected to add one delay cell each, but no run of the whole engine has reached it.
+- Layout misses and gaps: the large analyzer front end did not finish in two attempts, because its detailed router needs more than 16.7 GB, more than the 24 GiB machine leaves beside any other job (its global route meets setup at +2.5 ps). The large repair unit reached routing once, on earlier RTL, and its second run was stopped in placement to free the machine for the release runs. The scheduler and logger of the large build and the address generator, logger and analyzer of the small build have no finished layout, because each layout takes 25 to 98 minutes and 3 to 7 GB and they did not fit the time available. The small scheduler and program checker layouts predate the scheduler's start gap and the checker's region rules, and the register access and repair layouts of both builds predate the release changes in `aq_regs` and `aq_repair`.
+- Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,196 pins in the large build and 2,843 in the small one). No flop endpoint violates. In every finished unit layout the hold repair leaves these pins at +4.2 ps or more, but no run of the whole engine has reached hold repair.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
 - After a read-timeout or tag error, the reads still outstanding and the words still in classing are not logged. CH_DISCARDED counts them per channel, but their addresses are lost, because the comparator stops comparing at the error.
 - A read return that is a multiple of 16 tests late, or that was issued before an engine reset and arrives in the test with the same generation after it, is treated as a return of the current test, because only the 4-bit tag generation tells a stale return apart. Such a return breaks the array contract. A return seen at the port in the four cycles before a start or in the start cycle is counted nowhere.
