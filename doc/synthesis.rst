@@ -243,7 +243,7 @@ from ``rtl/``.
      - the small build's netlist
      - Netlist to simulate
    * - ``GLS_OPT``
-     - ``-O0``
+     - ``-O1``
      - C++ optimization of the netlist model
    * - ``GLS_JOBS``
      - 2
@@ -745,8 +745,10 @@ input of a finished unit layout has positive hold slack at BC.
 Netlist simulation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These results come from ``make gls`` on the netlist of the small build
-synthesized from commit 8a511af, not the newer netlist of the table above.
+These results come from ``make gls`` on the netlist of the small build in
+the table above, synthesized from commit bd2237c. The two tests were run one
+after the other, with ``GLS_STEPS=reset`` and then ``GLS_STEPS=march``, and
+the default ``GLS_OPT`` of ``-O1``.
 
 .. list-table::
    :header-rows: 1
@@ -757,19 +759,21 @@ synthesized from commit 8a511af, not the newer netlist of the table above.
      - Notes
    * - Reset
      - passed
-     - Icarus
+     - 970 s in Icarus, of which 127 s to build, 4.1 GB peak memory
      - 9 of the 10 control outputs unknown before the first clock, 50,120
        samples without X or Z, 384 fuse requests and 1,924 chain shifts
        after reset
    * - ``march_all``
      - passed
-     - 1,734 s of simulation, 44 minutes in all
-     - Verilator, channel engine library built in 623 s and the testbench
-       in 287 s, 2.6 GB peak memory, checked by the same scoreboard as the
-       RTL test
+     - 664 s of simulation, 31 minutes in all, 2.6 GB peak memory
+     - Verilator, channel engine library built in 778 s and the testbench
+       in 410 s, checked by the same scoreboard as the RTL test
 
 The 384 fuse requests are one per fuse word of the small build (4
-channels, 8 banks and 12 spares). The Icarus run needs about 1.5 GB.
+channels, 8 banks and 12 spares). The march test runs March C- with
+injected faults and array backpressure on every channel. It ended after
+3,312 cycles with 6 or 7 fail records per channel, which the scoreboard
+checked.
 
 Layout results
 --------------
