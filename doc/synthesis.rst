@@ -451,6 +451,16 @@ register paths.
      - 422
      - 422
      - -2
+   * - small
+     - 99de80e
+     - ``AQ_BUILD=small make synth``
+     - 457,828
+     - 104
+     - 104,242
+     - 485, 0
+     - 485
+     - 496
+     - -2
    * - large
      - 929bae5
      - ``make synth``
@@ -461,6 +471,13 @@ register paths.
      - 326
      - 326
      - -2
+
+Commit 99de80e holds the release RTL, which changed ``aq_regs`` and
+``aq_repair`` after bd2237c. Its small build was synthesized and timed in 32
+minutes beside the release runs. Its reset stages have 47 loads (top, 142 ps
+clock to output, +712 ps) and 69 loads per channel engine (165 ps, +1,003
+ps), and its 2,846 hold violations are all at macro pins. The large build
+has not been synthesized on the release RTL.
 
 Both builds meet setup on all paths, and the setup TNS is zero in every
 view. The worst path of either build is a register to register path of the
