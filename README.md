@@ -108,7 +108,6 @@ Release 1.0 (the VERSION register reads 0x0000_0100). The figures below were mea
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model, commit 929bae5 | no error | no error in 5,786,134 states (191 s of the 300 s limit), and each of the four flipped decisions gives its counterexample. The whole run took 265 s | `make model` |
 | formal proofs | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
-| whole engine, small build, before placement, commit bd2237c | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 458,177 cells; setup WNS at WC +422 ps on all paths with TNS 0, the same on data paths and on register to register paths; the reset paths +707 ps or more, with one last reset stage per channel engine (75 loads each); hold WNS -2 ps at BC before hold buffering | `AQ_BUILD=small make synth` |
 | whole engine, small build, before placement, release RTL (commit 99de80e) | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,828 cells; setup WNS at WC +485 ps on all paths with TNS 0, +485 ps on data paths, +496 ps register to register; the reset paths +712 ps or more, with one last reset stage per channel engine (69 loads each); hold WNS -2 ps at BC before hold buffering, all 2,846 violations at macro pins | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit 929bae5 | 480 MHz, about 300 ps of register to register slack aimed at | 2,212,061 cells; setup WNS at WC +326 ps on all paths with TNS 0, the same on data paths and on register to register paths; the reset paths +712 ps or more, with one last reset stage per channel engine (98 loads each); hold WNS -2 ps at BC before hold buffering | `make synth` |
 | layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | 18 unit layouts pass every check and 7 units have none (table in `doc/synthesis.rst`, Layout results). Large build: sequencer, address generator, data generator with operation FIFO, comparator, register access, program checker, dispatcher, program store, allocator. Small build: sequencer, data generator with operation FIFO, scheduler, comparator, register access, program store, program checker, dispatcher, repair unit. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +4.2 ps (small repair unit, on a macro input) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
