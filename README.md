@@ -34,7 +34,8 @@ Circuits", which "the thesis" means below.
 
 `rtl/aq_models.f` lists the simulation models of the ASAP7 memory macros
 behind the RAM wrappers. The register header for software is
-`sw/aq_regs.h`.
+`sw/aq_regs.h`. The VERSION register (0x0054) reads the release, 0x0000_0100
+for 1.0, and ID gives the build.
 
 ## Features
 
