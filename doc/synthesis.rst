@@ -1036,6 +1036,18 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_sched``
+     - large
+     - c41bd6f
+     - 21,669
+     - 2,785
+     - 0.41
+     - 115.4, 0.0
+     - 50.5, 0.0
+     - -
+     - 0
+     - 0
+     - pass
 
 The runs of 68761e8 and 44a4e56 shared the machine two or three at a time,
 with two threads each, beside simulation and synthesis builds. Their
@@ -1048,7 +1060,8 @@ repair unit 98 minutes and 7.1 GB. The register access unit of 68761e8
 predates the abort and ERROR_CLEAR changes in ``aq_regs`` of 44a4e56.
 The large address generator of e7e59ed ran beside the second run of the
 large analyzer front end and took 92 minutes and 5.3 GB. Its RTL is the same
-in the release.
+in the release. The large scheduler of c41bd6f, the release RTL, took 109
+minutes and 7.0 GB.
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1158,7 +1171,7 @@ The following was not completed:
 - ``aq_chan`` and ``aq_top`` are not laid out as a whole, and neither are
   the parts of them named under Units above.
 - These units of ``syn/pnr_units.txt`` have no finished layout: the
-  scheduler and logger of the large build, and the address generator,
+  logger of the large build, and the address generator,
   logger and analyzer of the small build. A layout took 25 to 98 minutes
   and up to 7.3 GB on the shared machine, so these did not fit the time
   available. The large analyzer front end and repair unit did not finish

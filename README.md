@@ -111,7 +111,7 @@ Release 1.0 (the VERSION register reads 0x0000_0100). The figures below were mea
 | formal proofs | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
 | whole engine, small build, before placement, release RTL (commit 99de80e) | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,828 cells; setup WNS at WC +485 ps on all paths with TNS 0, +485 ps on data paths, +496 ps register to register; the reset paths +712 ps or more, with one last reset stage per channel engine (69 loads each); hold WNS -2 ps at BC before hold buffering, all 2,846 violations at macro pins | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit 929bae5 | 480 MHz, about 300 ps of register to register slack aimed at | 2,212,061 cells; setup WNS at WC +326 ps on all paths with TNS 0, the same on data paths and on register to register paths; the reset paths +712 ps or more, with one last reset stage per channel engine (98 loads each); hold WNS -2 ps at BC before hold buffering | `make synth` |
-| layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | 18 unit layouts pass every check and 7 units have none (table in `doc/synthesis.rst`, Layout results). Large build: sequencer, address generator, data generator with operation FIFO, comparator, register access, program checker, dispatcher, program store, allocator. Small build: sequencer, data generator with operation FIFO, scheduler, comparator, register access, program store, program checker, dispatcher, repair unit. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +4.2 ps (small repair unit, on a macro input) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
+| layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | 19 unit layouts pass every check and 6 units have none (table in `doc/synthesis.rst`, Layout results). Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, register access, program checker, dispatcher, program store, allocator. Small build: sequencer, data generator with operation FIFO, scheduler, comparator, register access, program store, program checker, dispatcher, repair unit. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +4.2 ps (small repair unit, on a macro input) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
 | netlist simulation, small build, synthesized `aq_top` of bd2237c with the ASAP7 cell models | reset from X leaves every control output known, one march test passes | reset: 50,120 samples without X or Z in Icarus; `march_all` passed in Verilator against the RTL test's scoreboard (664 s of simulation, 2.6 GB) | `make gls` |
 
 Operation counts of the top-level `algo_*` tests (column commands counted by the array model):
@@ -133,7 +133,7 @@ Operation counts of the top-level `algo_*` tests (column commands counted by the
 Each line is a missed target, a test that is not written or fails, or a feature not yet built, with its reason.
 
 - The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
-- Layout misses and gaps: the large analyzer front end did not finish in two attempts, because its detailed router needs more than 16.7 GB, more than the 24 GiB machine leaves beside any other job (its global route meets setup at +2.5 ps). The large repair unit reached routing once, on earlier RTL, and its second run was stopped in placement to free the machine for the release runs. The scheduler and logger of the large build and the address generator, logger and analyzer of the small build have no finished layout, because each layout takes 25 to 98 minutes and 3 to 7 GB and they did not fit the time available. The small scheduler and program checker layouts predate the scheduler's start gap and the checker's region rules, and the register access and repair layouts of both builds predate the release changes in `aq_regs` and `aq_repair`.
+- Layout misses and gaps: the large analyzer front end did not finish in two attempts, because its detailed router needs more than 16.7 GB, more than the 24 GiB machine leaves beside any other job (its global route meets setup at +2.5 ps). The large repair unit reached routing once, on earlier RTL, and its second run was stopped in placement to free the machine for the release runs. The logger of the large build and the address generator, logger and analyzer of the small build have no finished layout, because each layout takes 25 to 98 minutes and 3 to 7 GB and they did not fit the time available. The small scheduler and program checker layouts predate the scheduler's start gap and the checker's region rules, and the register access and repair layouts of both builds predate the release changes in `aq_regs` and `aq_repair`.
 - Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,196 pins in the large build and 2,843 in the small one). No flop endpoint violates. In every finished unit layout the hold repair leaves these pins at +4.2 ps or more, but no run of the whole engine has reached hold repair.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
 - After a read-timeout or tag error, the reads still outstanding and the words still in classing are not logged. CH_DISCARDED counts them per channel, but their addresses are lost, because the comparator stops comparing at the error.
