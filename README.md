@@ -86,7 +86,7 @@ reported apart without failing the suite.
 
 ## Measured results
 
-Release 1.0 (the VERSION register reads 0x0000_0100). The figures below were measured in this repository, with the command that measured each. Rows that name a commit were measured on that commit. The RTL of the release differs from 929bae5 only in `aq_regs` (CHAN_ERROR, an ABORT that meets a failing check) and `aq_repair` (merge once, the fuse-load quiet wait), which the rate, detection, analyzer and model runs do not reach except through the start and abort paths of `aq_regs`. The layouts are unit by unit, and the whole engine has not been placed.
+The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). The figures below were measured in this repository, with the command that measured each. Rows marked release RTL were measured on the RTL of the release, which has not changed since c41bd6f, with the testbench of the commit they name. Other rows name the commit they were measured on. The analyzer figure (929bae5) ran on an analyzer whose RTL is the same in the release, and the protocol model does not use the RTL. The large build's synthesis (929bae5) predates the release changes in `aq_regs` and `aq_repair`. The layouts are unit by unit, and the whole engine has not been placed.
 
 | figure | target | measured | command |
 |---|---|---|---|
@@ -98,13 +98,13 @@ Release 1.0 (the VERSION register reads 0x0000_0100). The figures below were mea
 | top-level tests, small build | all pass | 99 of 99 | `make test` (`dv/top/run.sh`) |
 | CI time, `bash .ci/run` on 8 cores | 30 minutes for lint, test, elab, coverage, formal and mutants | 3,228 s (54 minutes): lint 117 s, test 2,232 s, coverage 6 s, mutants 873 s, with formal (898 s) and elab (609 s) beside lint, test and coverage, in a clean clone with an empty HOME and 3 test jobs. Two unit layouts of two threads each, two synthesis runs and a netlist simulation shared the machine for the whole run, and the 30-minute target was missed under that load | `bash .ci/run` |
 | top-level tests, large build | all pass | 13 of 13 | `make test` (`dv/top/run.sh`) |
-| top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port, commit 929bae5 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies. With refresh at tREFI 3,900, 99.66 % of column slots (`rate_refresh`, printed only). The three tests took 220 s, two at a time | `BUILD=small RATE_TESTS="rate_8 rate_63 rate_refresh" JOBS=2 make rate` |
-| top-level command rate, as above on all 16 channels of the large build, commit 929bae5 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N at latency 8, 99.74 % and 100.26 % at latency 63, on every channel. With refresh at tREFI 3,900 (`rate_refresh`, printed only) 99.65 to 99.66 % of slots. The three tests ran side by side in 719 s on the `-O1` testbench | `BUILD=large JOBS=3 make rate` (`rate_8`, `rate_63`, `rate_refresh`) |
+| top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port, release RTL (testbench of cacec4b) | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies. With refresh at tREFI 3,900, 99.66 % of column slots (`rate_refresh`, printed only). The three tests took 154 s, three at a time | `BUILD=small RATE_TESTS="rate_8 rate_63 rate_refresh" JOBS=3 make rate` |
+| top-level command rate, as above on all 16 channels of the large build, release RTL (testbench of cacec4b) | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N at latency 8, 99.74 % and 100.26 % at latency 63, on every channel. With refresh at tREFI 3,900 (`rate_refresh`, printed only) 99.65 to 99.66 % of slots. The three tests ran side by side in 960 s on the `-O1` testbench | `BUILD=large JOBS=3 make rate` (`rate_8`, `rate_63`, `rate_refresh`) |
 | column-slot use in the scheduler bench, both builds, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
 | operation counts, every algorithm, 256 words per channel with non-identity scrambles, a true/complement map and row twists, data checked | the thesis formula | exactly the formula on every channel (table below) | `make test` (`algo_*`) |
-| detection, march tests (March C-, A, B: stuck-at, transition, inversion and idempotent coupling; RAW1, RAW and MD2: write-opened dynamic read destructive, deceptive read destructive, incorrect read, and for MD2 dynamic transition and write destructive), small build, commit 929bae5 | at least 99 % of at least 2,000 instances per class | 2,045 to 2,048 of as many for each of the 23 pairs, no miss. One run of every claimed pair of the small build, for this row and the next, took 164 s | `JOBS=3 make detect` (the default `CLAIMS`) |
-| detection, the topological algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build, commit 929bae5 | at least 99 % of at least 2,000 instances per class | 100 % for all 17 pairs, no miss. Tiled and two-group Type-1 NPSF, Delta-type NPSF and NLTF (static, passive and active each), bit-line influence and word-line sensitive faults in both variants had 2,016 to 2,046 instances per pair. Resistive opens under the resistive-open test with one and with three reads per word had 2,042 of 2,042 each | `JOBS=3 make detect` (the default `CLAIMS`) |
-| detection, tiled Type-1, large build (16 channels, 128 faults each), commit 929bae5 | at least 99 % of at least 2,000 instances per class | static, passive and active NPSF: 2,048 of 2,048 each, no miss. The three runs took 94 s side by side on the `-O1` testbench | `BUILD=large JOBS=3 make detect` |
+| detection, march tests (March C-, A, B: stuck-at, transition, inversion and idempotent coupling; RAW1, RAW and MD2: write-opened dynamic read destructive, deceptive read destructive, incorrect read, and for MD2 dynamic transition and write destructive), small build, release RTL (testbench of cacec4b) | at least 99 % of at least 2,000 instances per class | 2,045 to 2,048 of as many for each of the 23 pairs, no miss. One run of every claimed pair of the small build, for this row and the next, took 177 s | `JOBS=3 make detect` (the default `CLAIMS`) |
+| detection, the topological algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build, release RTL (testbench of cacec4b) | at least 99 % of at least 2,000 instances per class | 100 % for all 17 pairs, no miss. Tiled and two-group Type-1 NPSF, Delta-type NPSF and NLTF (static, passive and active each), bit-line influence and word-line sensitive faults in both variants had 2,016 to 2,046 instances per pair. Resistive opens under the resistive-open test with one and with three reads per word had 2,042 of 2,042 each | `JOBS=3 make detect` (the default `CLAIMS`) |
+| detection, tiled Type-1, large build (16 channels, 128 faults each), release RTL (testbench of cacec4b) | at least 99 % of at least 2,000 instances per class | static, passive and active NPSF: 2,048 of 2,048 each, no miss. The three runs took 401 s side by side on the `-O1` testbench | `BUILD=large JOBS=3 make detect` |
 | analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search), commit 929bae5 | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver, in 369 s with the reduced-budget run | `make ra-figure` |
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model, commit 929bae5 | no error | no error in 5,786,134 states (191 s of the 300 s limit), and each of the four flipped decisions gives its counterexample. The whole run took 265 s | `make model` |
