@@ -990,9 +990,14 @@ narrow a run with ``CLAIMS`` (for example ``CLAIMS="delta:dsnpsf"``).
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The large-build figures below were measured on the RTL of commit
-``929bae5``, with the testbench that ``dv/top/run.sh`` builds at its default
-C++ optimization (``-O1``, test sequences at ``-O0``).
+The figures below were first measured on the RTL of commit ``929bae5``, with
+the testbench that ``dv/top/run.sh`` builds at its default C++ optimization
+(``-O1``, test sequences at ``-O0``). They were measured again on the release
+RTL, which has not changed since ``c41bd6f``, with the testbench of
+``cacec4b``, and every cycle count and instance count came out the same. The
+release runs took 960 s for the large build's rate tests, 401 s for its
+detection, 154 s for the small build's rate tests and 177 s for its
+detection, beside a CI run on the same machine.
 
 .. list-table::
    :header-rows: 1
