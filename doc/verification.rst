@@ -1537,6 +1537,26 @@ failed.
        other way from the first one of the program
      - ``rtl/prog/aq_prog_check.sv``
      - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``
+   * - ``chan_error_on_enable``
+     - CHAN_ERROR is set when an enabled channel shows error or hung and did
+       not in the cycle before, so a change of CHAN_ENABLE alone sets it
+     - ``rtl/access/aq_regs.sv``
+     - Caught: ``ERROR 00100000 after CHAN_ENABLE f, expected 00000000``
+   * - ``abort_at_check_fail``
+     - An ABORT in the cycle a failing check ends is held for the next test.
+       The assertion ``a_no_abort_held_when_idle`` is deleted
+     - ``rtl/access/aq_regs.sv``
+     - Caught: ``ch0: state 3, expected 2``
+   * - ``merge_once``
+     - Every enabled channel with a repairable verdict is merged while
+       MERGED is clear, including a channel merged before that has not run
+       a test since
+     - ``rtl/repair/aq_repair.sv``
+     - Caught: ``ch0 retired records after the second soft repair: saw 3,
+       expected 0``
+
+The configuration-change tests (``cfg_*``) have no patch. Each was made to
+fail once with a wrong expected value in a copy that was not kept.
 
 ``isolate_in_flight`` is a weak test for the finalization rule. All reads of
 the hung channel fail, and the analyzer FIFO still holds records when the
@@ -1591,6 +1611,9 @@ message.
      - ``isolate_in_flight_late``
    * - The state that added the test
      - ``abort_in_check``
+   * - Commit 85c0f5b, the release RTL
+     - ``chan_error_on_enable``, ``abort_at_check_fail`` and ``merge_once``,
+       whose tests pass unpatched there
 
 The other rows last ran on the earlier states. The tests of the rows run at
 commit 8a511af pass unpatched there, and ``isolate_in_flight_late`` and
