@@ -1611,7 +1611,7 @@ message.
      - ``isolate_in_flight_late``
    * - The state that added the test
      - ``abort_in_check``
-   * - Commit 85c0f5b, the release RTL
+   * - The release RTL (unchanged since c41bd6f)
      - ``chan_error_on_enable``, ``abort_at_check_fail`` and ``merge_once``,
        whose tests pass unpatched there
 
