@@ -148,5 +148,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
 - `bash .ci/run` has not been timed on all 8 cores of an idle machine. Its last runs took 37 minutes on 6 cores beside the release runs, against the 30-minute target on 8 cores, and 95 minutes on 2 cores.
+- The large build's synthesis (929bae5) and the netlist simulation (small netlist of bd2237c) predate the release changes in `aq_regs` and `aq_repair`. The small build was synthesized again on the release RTL, the large one was not, because its run did not fit beside the final CI run.
+- The two-core CI run is a measured time of a run in which the repair bench failed on a defect of its own merge-once case, fixed afterwards in the bench alone. No two-core run has passed end to end.
 - Coverage is measured on the small build only.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
