@@ -354,6 +354,17 @@ region:
   row ``pr ^ 1`` of a row in a cut pair lies outside the region, where the
   word-line sensitive test with multiple faults would read a C cell that it
   never wrote. Reads and writes count alike.
+- one of its operations has ``TGT_CONJUGATE`` and the conjugate row of a row
+  of the element lies outside its rows. The conjugate row of ``pr`` is
+  ``pr + 3`` for odd ``pr`` and ``pr - 3`` for even ``pr``, or ``pr ^ 1``
+  where that row would fall outside the array (see `Tokens`_).
+  With ``M = 2^row_bits`` and ``row_bits`` of 3 or more, every
+  conjugate row lies inside exactly when ``row_lo <= 1`` and
+  ``row_hi >= M - 2``. With ``row_bits`` of 1 or 2 it does exactly when the
+  rows are whole word-line pairs (``row_lo`` even and ``row_hi`` odd). A
+  conjugate row outside the region is a row the program never wrote, and a
+  write there would change cells outside the region. Reads and writes count
+  alike.
 - its ``order`` is ``ORDER_ZIGZAG``, its ``class_fn`` is ``CFN_RES_OPEN``
   and it covers an odd number of rows (``row_lo`` and ``row_hi`` have the same
   parity). The first activation of a resistive-open pass must follow a word
