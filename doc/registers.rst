@@ -4,9 +4,9 @@ Registers and test access
 The registers are reached through two ports. The APB4 slave runs on ``clk``,
 and the IEEE 1149.1 TAP runs on TCK and passes each register access across
 to ``clk`` through a request/acknowledge handshake. Both ports see the same
-32-bit registers at the same byte addresses, and every register access is
-performed by one register engine in ``clk``, one access at a time. Results
-and status can be read by either port at any time.
+32-bit registers at the same byte addresses. One register engine in ``clk``
+performs the accesses of both ports, one at a time. Results and status can be
+read through either port at any time.
 
 Register access
 ~~~~~~~~~~~~~~~
@@ -54,7 +54,7 @@ follows.
    * - GEOMETRY banks_m1
      - Only bits [BW+15:16] are stored. Higher bits are ignored and read 0
    * - Channel and analyzer windows
-     - Unmapped, so an access ends with an error and reads 0
+     - Unmapped. An access ends with an error and reads 0
    * - REP_REC_SEL
      - Stored as written. REP_REC_DATA and REP_USED read 0 for a selection
        outside the build, and so does a spare above 11
@@ -115,9 +115,9 @@ Global block
      - CHAN_ENDED
      - RO
      - no
-     - [CH-1:0] 1 while the channel's CH_STATUS.STATE is done, aborted,
+     - [CH-1:0] 1 while CH_STATUS.STATE of the channel is done, aborted,
        error or hung (2 to 5), all 0. A bit rises in the cycle in which the
-       state leaves running, before the channel's analysis is final
+       state leaves running, before the analysis of the channel is final
    * - 0x001C
      - CHAN_ABORT
      - W1P
@@ -168,25 +168,23 @@ Global block
 Control
 ^^^^^^^
 
-CTRL bits act in this order within one write: ERROR_CLEAR clears the ERROR
-register, ABORT is passed to the dispatcher, and then at most one command
-(START, SOFT_REPAIR or FUSE_PROGRAM) is taken.
+Within one write, the CTRL bits act in a fixed order. ERROR_CLEAR clears the
+ERROR register first, ABORT is then passed to the dispatcher, and at most one
+command (START, SOFT_REPAIR or FUSE_PROGRAM) is taken last.
 
 - ABORT and ERROR_CLEAR are always allowed. A write with ABORT set ignores
   any command bit in the same write, without an error.
 - A write with more than one command bit set takes none of them, sets
   ERROR.WRITE_REFUSED and ends with an error.
-- START while busy is refused and sets ERROR.START_REFUSED. SOFT_REPAIR or
-  FUSE_PROGRAM while busy is refused and sets ERROR.WRITE_REFUSED. A refused
-  command ends with an error, and ERROR_CLEAR in the same write still
-  acts.
-- The same three commands are refused in the same way while the fuse
-  records are read back after reset (see `Busy state and lock`_).
+- START while busy, or while the fuse records are read back after reset, is
+  refused and sets ERROR.START_REFUSED. SOFT_REPAIR or FUSE_PROGRAM in
+  either case is refused and sets ERROR.WRITE_REFUSED. A refused command
+  ends with an error, and ERROR_CLEAR in the same write still acts.
 - An accepted START clears STATUS.TEST_DONE and STATUS.CHECK_FAIL, leaves
   STATUS.REPAIR_DONE as it is and starts the program checker. STATE reads
   checking from the cycle after the write is performed (see `APB4 port`_). If
-  the checker passes the program, STATE changes to running and every enabled
-  channel starts in the next cycle. If it fails, STATE returns to idle and, in
+  the checker passes the program, STATE changes to running and the enabled
+  channels start in the next cycle. If it fails, STATE returns to idle and, in
   the same cycle, STATUS.CHECK_FAIL and ERROR.CHECK_FAIL are set and
   ERROR.CHK_ERR and ERROR.CHK_PC record the error code and the failing
   instruction index.
@@ -211,9 +209,9 @@ channel that has already ended keeps its state. The outcome of an abort
 that meets the end of a channel is given under `Resets and meeting
 requests`_.
 
-The engine has no soft reset, and CTRL has no reset bit, so ``rst_n`` is the
-only way to reset the engine. An abort stops a running test and leaves the
-engine as follows.
+The engine has no soft reset, and CTRL has no reset bit. Only ``rst_n``
+resets the engine. An abort stops a running test and leaves the engine as
+follows.
 
 .. list-table::
    :header-rows: 1
@@ -221,21 +219,21 @@ engine as follows.
    * - Part
      - After an aborted test
    * - Array
-     - Every bank of an aborted channel precharged by its closing PREA (see
+     - All banks of an aborted channel precharged by the closing PREA (see
        `End of a test`_). An isolated channel is not touched.
    * - Channel state
      - ``CH_ABORTED``, or ``CH_ERROR`` when the channel had recorded a bound
        or comparator error first
    * - Counters, fail FIFO and histograms
-     - Kept until the channel's next start
+     - Kept until the channel starts again
    * - Analyzer
      - Verdicts not complete, except banks found unrepairable during the
-       test (see `Verdicts`_), so SOFT_REPAIR and FUSE_PROGRAM end with
+       test (see `Verdicts`_). SOFT_REPAIR and FUSE_PROGRAM then end with
        ``REP_NOT_COMPLETE``
    * - Configuration, CHAN_ENABLE and program store
      - Unchanged
    * - STATUS, ERROR and IRQ_STATUS
-     - TEST_DONE and IRQ_STATUS.TEST_DONE set once every analyzer is done.
+     - TEST_DONE and IRQ_STATUS.TEST_DONE set once all analyzers are done.
        The abort itself sets no ERROR bit
    * - ABORT or CHAN_ABORT while idle, during a repair command or during the
        fuse load, and CHAN_ABORT while the checker runs
@@ -244,19 +242,18 @@ engine as follows.
 Status, errors and interrupt
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-STATUS.TEST_DONE is set when the dispatcher reports that every enabled
-channel has ended, in whatever state, and every analyzer has finished its
-final allocation. In that cycle STATE returns to idle, BUSY falls and
+STATUS.TEST_DONE is set when the dispatcher reports that all enabled channels
+have ended, in any state, and all analyzers have finished their final
+allocation. In that cycle STATE returns to idle, BUSY falls and
 IRQ_STATUS.TEST_DONE is set. In the same way, the end of a repair command
 returns STATE to idle and sets STATUS.REPAIR_DONE, STATUS.REP_ERR and
-IRQ_STATUS.REPAIR_DONE in one cycle. STATUS.BUSY is 1 whenever STATE is not
-idle.
+IRQ_STATUS.REPAIR_DONE in one cycle.
 
 ERROR holds sticky bits. A bit is set by its event and cleared only by
-CTRL.ERROR_CLEAR or reset. CHK_ERR and CHK_PC are overwritten by every failed
-check, and a passing check leaves them as they are, so after a pass they
-still show the last failure until you clear them. `Checking`_ gives the
-trigger and reported pc of every code, and `Error order`_ the code reported
+CTRL.ERROR_CLEAR or reset. CHK_ERR and CHK_PC are overwritten by each failed
+check. A passing check leaves them as they are, and after a pass they still
+show the last failure until you clear them. `Checking`_ gives the
+trigger and reported pc of each code, and `Error order`_ the code reported
 when several apply. CHK_ERR is 5 bits wide. Its bit 4 is placed in
 ERROR[13] so that CHK_PC keeps its place, and you read the code as
 ``ERROR[3:0] | (ERROR[13] << 4)``. CHAN_ERROR is set when a channel of the
@@ -264,10 +261,10 @@ test leaves the running state as error or hung (CH_STATUS.STATE 4 or 5).
 REPAIR_ERROR is set when a repair command or the fuse load after reset ends
 with a result other than ``REP_OK``.
 
-An IRQ_STATUS bit is set by its event whatever IRQ_ENABLE holds: TEST_DONE
-when STATUS.TEST_DONE is set, CHECK_FAIL when a check fails, REPAIR_DONE
-when a repair command ends and ERROR when any of ERROR[21:16] goes from 0
-to 1. A bit is cleared only by writing 1 to it or by reset, and
+An IRQ_STATUS bit is set by its event whatever IRQ_ENABLE holds. TEST_DONE is
+set with STATUS.TEST_DONE, CHECK_FAIL when a check fails, REPAIR_DONE when a
+repair command ends, and ERROR when any of ERROR[21:16] goes from 0 to 1. A
+bit is cleared only by writing 1 to it or by reset, and
 CTRL.ERROR_CLEAR leaves IRQ_STATUS as it is. ``o_irq`` is 1 while any bit of
 IRQ_STATUS AND IRQ_ENABLE is 1, one cycle after that condition.
 
@@ -280,13 +277,14 @@ then PROG_WDATA3. Writing PROG_WDATA3 writes the instruction
 at PROG_ADDR and then increments PROG_ADDR. The write completes when the
 program store has taken it.
 
-Every read of PROG_RDATAk reads the instruction at PROG_ADDR from the
+A read of PROG_RDATAk reads the instruction at PROG_ADDR from the
 program store and returns its bits [32k+31:32k]. Reading PROG_RDATA3 then
 increments PROG_ADDR. PROG_ADDR wraps from 511 to 0.
 
-PROG_ADDR is not locked, so you can read the program back during a test.
-A PROG_RDATA read is served only in a cycle in which no channel fetches, so
-it can wait for as long as the channels keep fetching. The four PROG_WDATA
+Because PROG_ADDR is not locked, you can read the program back during a
+test. A PROG_RDATA read is served only in a cycle in which no channel
+fetches, and it can wait for as long as the channels keep fetching. The four
+PROG_WDATA
 registers are locked, and a refused write to any of them sets
 ERROR.PROG_REFUSED and leaves PROG_ADDR unchanged.
 
@@ -296,12 +294,13 @@ Wide counters
 BOUND and GFAIL are read as LO then HI. Reading LO returns bits [31:0] and,
 in the same cycle, copies the upper bits into a snapshot that HI returns
 until the next read of LO. Each wide counter has one snapshot, which both
-ports share. BOUND is the checker's bound of the program checked last. It is
+ports share. BOUND holds the bound that the checker found for the program
+checked last. It is
 cleared at START, counts up while the check runs, keeps the bound when the
 check passes and reads 0 after a failed check. A read during the check
 returns a partial sum, which you should not rely on.
 
-GFAIL is the dispatcher's global failing-bit count (see `Global failing-bit
+GFAIL is the global failing-bit count of the dispatcher (see `Global failing-bit
 counter`_). It is cleared when the channels start, and at the end of the
 test it equals the sum of CH_FAIL_BITS over the channels of the test. A
 GFAIL_LO read whose setup phase is in or after the first cycle with
@@ -311,8 +310,8 @@ you have seen STATUS.BUSY at 0.
 Configuration block
 ~~~~~~~~~~~~~~~~~~~
 
-The configuration registers drive the engine's ``cfg_t`` directly. Every one
-is RW and locked. Unused bits read as 0. The checker, not the register file,
+The configuration registers drive the ``cfg_t`` of the engine directly. All
+are RW and locked. Unused bits read as 0. The checker, not the register file,
 rejects values outside the build.
 
 .. list-table::
@@ -397,7 +396,7 @@ Windows
 ~~~~~~~
 
 The windows below are forwarded over the internal register bus, one bus
-per window and channel. Their registers are documented by their owners.
+per window and channel. Their registers are described with their units.
 
 .. list-table::
    :header-rows: 1
@@ -497,29 +496,29 @@ The engine is in one of four states, shown in STATUS.STATE.
      - check failed (to idle) or passed (to running)
    * - running
      - check passed
-     - every enabled channel has ended and every analyzer has finished its
-       final allocation
+     - all enabled channels have ended and all analyzers have finished
+       their final allocation
    * - repairing
      - accepted SOFT_REPAIR or FUSE_PROGRAM
      - the repair command ends
 
-The engine is busy in every state but idle. ``o_busy`` is STATUS.BUSY
-itself, with no delay. While the engine is busy, these writes are refused:
+STATUS.BUSY is 1 whenever STATE is not idle, and ``o_busy`` is the same
+signal with no delay. While the engine is busy, these writes are refused:
 
-- every configuration register (0x0080 to 0x00BC), which sets
+- the configuration registers (0x0080 to 0x00BC), which set
   ERROR.WRITE_REFUSED,
-- PROG_WDATA0 to PROG_WDATA3, which sets ERROR.PROG_REFUSED,
+- PROG_WDATA0 to PROG_WDATA3, which set ERROR.PROG_REFUSED,
 - START, SOFT_REPAIR and FUSE_PROGRAM, as listed under `Control`_.
 
 A refused write leaves the register unchanged and ends with an error
 (PSLVERR = 1 on APB, status ERROR on the TAP). The lock is the same for both
 ports. ABORT, CHAN_ABORT, ERROR_CLEAR, the IRQ registers, PROG_ADDR, the
-windows and every read are always allowed.
+windows and all reads are always allowed.
 
-After every engine reset the repair interface reads the fuse records back
-(REP_STATUS.LOADING = 1). The engine stays idle and unlocked meanwhile, so
-you can configure it and load a program, but START, SOFT_REPAIR and
-FUSE_PROGRAM are refused until LOADING falls.
+After each engine reset the repair interface reads the fuse records back
+(REP_STATUS.LOADING = 1). The engine stays idle and unlocked meanwhile, and
+you can configure it and load a program. Only START, SOFT_REPAIR and
+FUSE_PROGRAM wait until LOADING falls (see `Control`_).
 
 APB4 port
 ~~~~~~~~~
@@ -530,9 +529,9 @@ S), and the register engine takes it in the first access-phase cycle S + 1
 if no other access is in progress. An access is performed in the cycle in
 which a global or configuration register is read or written (S + 2 at the
 earliest), the program store takes the write or returns the read data, or a
-window answers. PREADY is 1 two cycles after the access is performed, so a
-transfer has at least three wait states and its earliest PREADY cycle
-is S + 4. A write takes effect at the end of the cycle in which it is
+window answers. PREADY is 1 two cycles after the access is performed. A
+transfer therefore has at least three wait states, and its earliest PREADY
+cycle is S + 4. A write takes effect at the end of the cycle in which it is
 performed, two cycles before PREADY. Further wait states come from another
 access in progress, the program store and the windows. PRDATA and PSLVERR
 are valid in the cycle in which PREADY is 1, and PRDATA is 0 for writes.
@@ -550,15 +549,15 @@ Test access port
 ~~~~~~~~~~~~~~~~
 
 The TAP has the sixteen-state controller of IEEE 1149.1 and a 4-bit instruction
-register, with the instructions listed below. It has no boundary-scan register,
-so SAMPLE/PRELOAD and EXTEST are not provided. ``i_trst_n`` resets the TAP
-controller asynchronously, so it works with TCK stopped, and the TAP leaves
+register, with the instructions listed below. It has no boundary-scan
+register and provides neither SAMPLE/PRELOAD nor EXTEST. ``i_trst_n`` resets
+the TAP controller asynchronously, also with TCK stopped, and the TAP leaves
 reset on the second rising TCK edge after ``i_trst_n`` rises. While
 ``i_trst_n`` is low, ``o_tdo`` and ``o_tdo_en`` are 0 and the overrun and
 in-flight flags read 0. Test-Logic-Reset selects IDCODE. TDI and TMS are
 sampled on the rising edge of TCK, and TDO changes on the falling edge.
-``o_tdo_en`` is 1 in Shift-IR and Shift-DR. Capture-IR loads 0b0001. Every data
-register shifts least significant bit first.
+``o_tdo_en`` is 1 in Shift-IR and Shift-DR. Capture-IR loads 0b0001. All data
+registers shift least significant bit first.
 
 .. list-table::
    :header-rows: 1
@@ -576,7 +575,7 @@ register shifts least significant bit first.
    * - 0x9
      - STATUS
      - 32 bits, status capture
-   * - 0xF and every other code
+   * - 0xF and all other codes
      - BYPASS
      - 1 bit, captures 0
 
@@ -616,8 +615,8 @@ The access status codes are:
        returned PSLVERR = 1 for it)
    * - 2
      - NOT_READY
-     - ``clk`` was in reset, so the access was not performed, or the access
-       met a ``clk`` reset and was performed at most once
+     - The access was not performed because ``clk`` was in reset, or it met
+       a ``clk`` reset and was performed at most once
    * - 3
      - BUSY
      - An access is in flight, or the overrun flag is set
@@ -625,12 +624,12 @@ The access status codes are:
 Update-DR acts on the 50 bits that the register holds, however many bits were
 shifted. With OP read or write it starts the access if no access is in flight
 at that Update-DR. If one is in flight, the new access is dropped and the
-overrun flag is set. While the overrun flag is set every new access is dropped.
+overrun flag is set. While the overrun flag is set, new accesses are dropped.
 OP 3 clears the overrun flag. A TAP write always writes all four bytes.
 
 You poll by shifting OP 0 until the captured status is no longer BUSY. An
 access normally takes a few TCK cycles (two synchronizer stages each way and
-the register engine's own wait). After ``i_trst_n`` is released the
+the wait in the register engine). After ``i_trst_n`` is released the
 captured status is DONE with data and address 0, until the first access
 completes.
 
@@ -638,7 +637,7 @@ STATUS instruction
 ^^^^^^^^^^^^^^^^^^
 
 Capture-DR loads the following. Update-DR does nothing. Bits [7:4] come
-from ``clk`` through separate synchronizers, so they can lag by up to three
+from ``clk`` through separate synchronizers. They can lag by up to three
 TCK cycles and are not sampled together.
 
 .. list-table::
@@ -669,11 +668,11 @@ Resets and meeting requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The crossing is a four-phase request/acknowledge handshake. TCK raises the
-request with the access held in registers that no reset clears, ``clk``
+request with the access held in registers that no reset clears. ``clk``
 takes the access when it sees the request, performs it and raises the
-acknowledge with the result, and the request and acknowledge then fall in
-turn. A request is taken only on its rising edge as seen by ``clk``, and no
-reset of either side raises the request, so no reset can start an access.
+acknowledge with the result. The request and acknowledge then fall in turn.
+A request is taken only on its rising edge as seen by ``clk``, and no reset
+of either side raises the request. A reset therefore cannot start an access.
 The crossing assumes that the TCK period is at least four ``clk`` periods.
 
 .. list-table::
@@ -682,33 +681,33 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
    * - Event
      - Outcome
    * - ``i_trst_n`` alone, in mid-test
-     - The TAP resets. The test keeps running and every result and register
-       is kept.
+     - The TAP resets. The test keeps running, and all results and
+       registers are kept.
    * - ``i_trst_n`` during a TAP access
      - An access that ``clk`` has taken is completed whole and its result is
-       discarded. An access not yet taken is never performed. ``clk`` takes
+       discarded. An access not yet taken is not performed. ``clk`` takes
        a request within four ``clk`` cycles of its rise. The request rises at
        the rising TCK edge that leaves Update-DR if the acknowledge of the
        previous access has already been seen low, and at a later rising
-       edge otherwise. The TAP keeps no record of the access, because
-       REG_ACCESS then captures DONE with address and data 0, so you read the
-       target back to tell whether a write was performed.
+       edge otherwise. REG_ACCESS then captures DONE with address and data 0
+       and keeps no record of the access. Read the target back to tell
+       whether a write was performed.
    * - ``rst_n`` alone, TCK running
-     - The engine and every register reset. Every array, repair and fuse
-       output is idle (valids, requests, shift, update and serial data
-       outputs low) and APB holds PREADY low
+     - The engine and all registers reset. The array, repair and fuse
+       outputs are idle (valids, requests, shift, update and serial data
+       outputs low), and APB holds PREADY low
        until the engine leaves reset. The TAP keeps working. A new access
        returns NOT_READY without being performed until ``clk`` is out of
        reset and STATUS bit [4] is 1.
    * - ``rst_n`` during a TAP access
      - The access returns NOT_READY, or DONE with its read data if it
-       completed before the reset. It is performed at most once, and never
-       after the reset. Every register then holds its reset value, and only
-       a write of PROG_WDATA3 can have left a trace, because a reset does not
-       clear the program store. You read the instruction back to tell. The
-       next access waits two more TCK cycles (shown as BUSY) before its
-       request is raised, so that an acknowledge sent before the reset is
-       never taken as its answer.
+       completed before the reset. It is performed at most once, and not
+       after the reset. All registers then hold their reset values. Only a
+       write of PROG_WDATA3 can have left a trace, because a reset does not
+       clear the program store, and you read the instruction back to tell.
+       The next access waits two more TCK cycles (shown as BUSY) before its
+       request is raised, to avoid taking an acknowledge sent before the
+       reset as its answer.
    * - ``rst_n`` during an APB transfer
      - A transfer that has not had its PREADY cycle when the engine enters
        reset is started again after the reset, from the request it still
@@ -725,8 +724,8 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
    * - APB and TAP accesses in the same cycle
      - The APB access is performed first, and the TAP access in the cycle
        after the PREADY cycle of the APB access. A waiting TAP access is
-       served before the next APB access, so it waits for at most one APB
-       access. An access in progress always completes before the next one
+       served before the next APB access and therefore waits for at most one
+       APB access. An access in progress always completes before the next one
        begins.
    * - START and a program write by the other port in the same cycle
      - Performed in the order above. If START goes first, the write is
@@ -738,7 +737,7 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
        access while a repair command runs is served with that lock.
    * - ABORT or CHAN_ABORT as a channel ends
      - The test ends normally either way. Let P be the PREADY cycle of the
-       APB write and h the handshake cycle of the channel's closing PREA. The
+       APB write and h the handshake cycle of the closing PREA. The
        channel ends aborted (CH_STATUS.STATE = 3) if P <= h + max(0, tRP - 2)
        and done (STATE = 2) if P is later. CHAN_ENDED reads 1 in both cases.
        A channel that has already left the running state keeps its state.
@@ -746,19 +745,19 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
        of an event that sets the same bit (a write occupies the cycle in
        which it is performed, see `APB4 port`_)
      - The event wins and the bit reads 1. This includes a refusal by the
-       same CTRL write. A bit that was already 1 does not
-       count as a new error, so it does not set IRQ_STATUS.ERROR again. A
+       same CTRL write. A bit that was already 1 is not a new error and does
+       not set IRQ_STATUS.ERROR again. A
        failed check in that cycle writes its CHK_ERR and CHK_PC.
    * - CH_FIFO_POP in the cycle a record reaches a full fail FIFO
      - The head record is removed and the new record is dropped. The dropped
        counter increments and the overflow flag is set.
    * - Two or more channels end in error or hung in the same cycle
      - ERROR.CHAN_ERROR and IRQ_STATUS.ERROR are set once. ERROR does not
-       name a channel, so you read CH_STATUS of each channel window for its
-       state and error code. A channel that ends in error in a later cycle
-       sets CHAN_ERROR again, so a clear between the two does not hide it.
+       name a channel. Read CH_STATUS in each channel window for the state
+       and error code. A channel that ends in error in a later cycle sets
+       CHAN_ERROR again, and a clear between the two does not hide it.
    * - Fails of several channels in one cycle
-     - Every one is added to GFAIL, as `Global failing-bit counter`_ gives.
+     - All are added to GFAIL, as `Global failing-bit counter`_ gives.
 
 The closing PREA marks the end of a channel at the port. A channel closes
 without one only when no bank is open at its end, which happens when a refresh
@@ -766,6 +765,6 @@ or a pause comes after its last column command, and its end is then not visible
 at the ports. Let h be the handshake cycle of the last command of such a test
 (the REF, or the PREA of the pause). The channel ends aborted if P <= h, and
 for a later P either state is correct. With REFRESH = 0 and a program whose
-last operation is a RD or WR, every test closes with a PREA. A TAP write is
-performed in a ``clk`` cycle that the ports do not show, so you time an abort
-at this boundary through APB.
+last operation is a RD or WR, each test closes with a PREA. Time an abort at
+this boundary through APB, because the ports do not show the ``clk`` cycle in
+which a TAP write is performed.
