@@ -3,20 +3,19 @@ Aquileia-MBIST interface specification
 
 Aquileia-MBIST tests and repairs the DRAM arrays of a stacked DRAM from its
 logic base die. You load a microcode program through the APB4 port or the
-JTAG test access port, start it, and the engine runs it on every enabled
-channel in parallel. Each channel has its own array port. Fails are counted,
+JTAG test access port, start it, and the engine runs it on all enabled
+channels in parallel, each on a separate array port. Fails are counted,
 logged and analyzed per bank, and the resulting repair is loaded into the
 soft-repair chains or programmed into the fuse macro on command.
 
-The behavior at the ports and in the registers is given by this document,
-the sections that follow it and the register header ``sw/aq_regs.h``. The
-README describes the project and its results, and it adds no rule to them.
+The register header ``sw/aq_regs.h`` belongs to this specification. The
+README adds no rule to it.
 
 Builds
 ------
 
 One top, ``aq_top``, serves both builds. The build is chosen by the
-``AQ_BUILD_SMALL`` define, which the build's file list sets.
+``AQ_BUILD_SMALL`` define, which the file list of the build sets.
 
 .. list-table::
    :header-rows: 1
@@ -45,45 +44,47 @@ One top, ``aq_top``, serves both builds. The build is chosen by the
 
 In the tables below, ``CH`` is the channel count, ``W`` the data-word width,
 ``BW`` the bank-address width (4 or 3) and ``FAW`` the fuse-address width
-(12 or 9). The register header ``sw/aq_regs.h`` takes the same define, so
+(12 or 9). The register header ``sw/aq_regs.h`` takes the same define, and
 you compile software for the small build with ``AQ_BUILD_SMALL`` defined.
 `Indices outside the build`_ gives what a build does with a channel or bank
 index that it does not have.
 
-Clocks and resets
------------------
+Operation
+---------
 
-The engine clock ``clk`` runs every unit except the TAP, and it also clocks
-the APB4 port. Its target is 480 MHz (2,083 ps) on ASAP7. ``i_tck`` runs the
-TAP and the TCK half of one request/acknowledge crossing. Its target is
-60 MHz, asynchronous to ``clk``.
+A test runs as follows:
 
-``rst_n`` is the engine reset, active low. A two-stage reset synchronizer
-samples it on the rising edge of ``clk``, so it may also change asynchronously
-to ``clk``, and the engine's reset is synchronous behind the synchronizer. Hold
-``rst_n`` low for at least four ``clk`` cycles. This specification does not
-cover a shorter pulse. Count the rising edges of ``clk`` at which ``rst_n`` is
-sampled low as L1, L2 and so on, and those at which it is sampled high again as
-H1, H2 and so on. The synchronizer output falls at L1, and the engine is held
-in reset at L2 and at every later edge up to and including H2. Every
-``clk``-domain output is therefore idle from L2 on, and ``o_fuse_req``,
-``o_rep_shift`` and ``o_rep_update``, which are gated with the synchronized
-reset, are 0 from L1 on. The cycle that begins at H2 is the first cycle after
-reset, so the engine acts on its inputs again at H3.
+#. You program the configuration registers (geometry, scrambles,
+   true/complement map, timing, read latency and timeout, re-read count,
+   hang limit, channel enable and mode).
+#. You load the program into the program store through the program window.
+#. You write START. The checker validates the program in one pass. A bad
+   program is refused with an error code and the index of the failing
+   instruction, and no channel starts (see `Checking`_ and `Error order`_).
+   A good program starts all enabled channels.
+#. Each channel runs the program, logs its fails and analyzes them. When
+   all channels have ended and all analyzers have finished their final
+   allocation, the engine leaves busy and raises the done interrupt.
+#. You read the results (see `Counters`_, `Fail FIFO`_, `Histograms`_,
+   `Verdicts`_ and `Wide counters`_), and you may command a soft repair or
+   fuse programming. The results are final by the time you can see
+   STATUS.BUSY or ``o_busy`` at 0, apart from the counts of returns that
+   arrive after the test (see `Tags and read return`_).
 
-``i_trst_n`` is the TAP reset. It is asserted asynchronously, so it resets the
-TAP with TCK stopped, and it is released on TCK through a synchronizer.
+While a test or a repair command runs, the engine is busy and refuses
+program and configuration writes and further commands, as `Busy state and
+lock`_ gives. ABORT and CHAN_ABORT stop a test and leave the engine as
+`Control`_ gives.
 
-A reset of one domain alone does not disturb the other. The outcome of each
-reset, alone or during a register access, is given in `Resets and meeting
-requests`_. After every engine reset the repair interface reads the fuse
-records back before it accepts START or a repair command, as `Fuse records at
-reset`_ describes.
+A test leaves the banks of its channels precharged, except on an isolated
+channel. `End of a test`_ gives the commands that end a test on each channel,
+`Hang isolation`_ the cycle of an isolation, and `Start, reset and the next
+test`_ what one test leaves for the next.
 
 Ports
 -----
 
-Every port is synchronous to the clock named in the table. Input and output
+Each port is synchronous to the clock named in the table. Input and output
 budgets are the share of the clock period left to the logic outside the
 block, and the synthesis constraints use them as separate minimum and
 maximum delays.
@@ -302,56 +303,53 @@ Timing budgets
 The outputs come straight from flops, with three exceptions.
 ``o_busy`` is decoded from the two state flops of the register file, and
 ``o_fuse_req``, ``o_rep_shift`` and ``o_rep_update`` are their flops ANDed
-with the synchronized reset. Every input reaches a flop within the engine's
-share of the period. Reset inputs are false paths into their synchronizers.
+with the synchronized reset. All inputs reach a flop within the share of the
+period left to the engine. Reset inputs are false paths into their
+synchronizers.
 
-A unit such as the scheduler or the repair block can be laid out on its own.
+A unit such as the scheduler or the repair block can be laid out alone.
 Its ports that are not top-level ports then take the block port budget. The
 budget assumes that a block output comes from a flop or through a few gates
 from one, as an engine output does. A path that reaches a block output
 through deeper logic, or runs on through a second unit, is not covered by
 the layouts of the units alone and must be timed where the units are laid
-out together. The port groups are
-found by name, so a block port named like a top-level port (``o_busy`` of
-the dispatcher) takes the budget of that group. ``rst_n`` of such a unit is
-timed with the block port budget.
+out together. The port groups are found by name, and a block port named like
+a top-level port (``o_busy`` of the dispatcher) takes the budget of that
+group. ``rst_n`` of such a unit is timed with the block port budget.
 
-Every array-port output comes from a lane register of the channel's scheduler,
-as `Lane registers and latency`_ describes, and the array may therefore compute
+The array-port outputs come from the lane registers of the scheduler (see
+`Lane registers and latency`_). The array may therefore compute
 ``i_row_ready`` and ``i_col_ready`` from the valids of the same cycle.
 
-Operation
----------
+Clocks and resets
+-----------------
 
-A test runs as follows:
+The engine clock ``clk`` runs all units except the TAP, and it also clocks
+the APB4 port. Its target is 480 MHz (2,083 ps) on ASAP7. ``i_tck`` runs the
+TAP and the TCK half of one request/acknowledge crossing. Its target is
+60 MHz, asynchronous to ``clk``.
 
-#. You program the configuration registers (geometry, scrambles,
-   true/complement map, timing, read latency and timeout, re-read count,
-   hang limit, channel enable and mode).
-#. You load the program into the program store through the program window.
-#. You write START. The checker validates the program in one pass. A bad
-   program is refused with an error code and the index of the failing
-   instruction, and no channel starts (see `Checking`_ and `Error order`_).
-   A good program starts every enabled channel.
-#. Each channel runs the program, logs its fails and analyzes them. When
-   every channel has ended and every analyzer has finished its final
-   allocation, the engine leaves busy and raises the done interrupt.
-#. You read the results (see `Counters`_, `Fail FIFO`_, `Histograms`_,
-   `Verdicts`_ and `Wide counters`_), and you may command a soft repair or
-   fuse programming. The results are final by the time you can see
-   STATUS.BUSY or ``o_busy`` at 0, apart from the counts of returns that
-   arrive after the test (see `Tags and read return`_).
+``rst_n`` is the engine reset, active low. A two-stage reset synchronizer
+samples it on the rising edge of ``clk``. It may therefore also change
+asynchronously to ``clk``, and the engine reset is synchronous behind the
+synchronizer. Hold
+``rst_n`` low for at least four ``clk`` cycles. This specification does not
+cover a shorter pulse. Count the rising edges of ``clk`` at which ``rst_n`` is
+sampled low as L1, L2 and so on, and those at which it is sampled high again as
+H1, H2 and so on. The synchronizer output falls at L1, and the engine is held
+in reset at L2 and at each later edge up to and including H2. All
+``clk``-domain outputs are therefore idle from L2 on, and ``o_fuse_req``,
+``o_rep_shift`` and ``o_rep_update``, which are gated with the synchronized
+reset, are 0 from L1 on. The cycle that begins at H2 is the first cycle after
+reset, and the engine acts on its inputs again at H3.
 
-While a test or a repair command runs, the engine is busy and refuses
-program and configuration writes and further commands, as `Busy state and
-lock`_ gives. The engine has no soft reset. ABORT and CHAN_ABORT stop a test
-and leave the engine as `Control`_ gives.
+``i_trst_n`` is the TAP reset. It is asserted asynchronously and released on
+TCK through a synchronizer (see `Test access port`_).
 
-Every test ends with the banks of every channel precharged, except on a
-channel that was isolated, and the first test after a reset or after an
-isolation begins with a PREA. `End of a test`_ gives the commands that end a
-test on each channel, `Hang isolation`_ the cycle of an isolation, and
-`Start, reset and the next test`_ what one test leaves for the next.
+A reset of one domain alone does not disturb the other. The outcome of each
+reset, alone or during a register access, is given in `Resets and meeting
+requests`_. After an engine reset the repair interface first reads the fuse
+records back (see `Fuse records at reset`_).
 
 Requests that meet
 ------------------
