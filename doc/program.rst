@@ -2,17 +2,16 @@ Program format
 --------------
 
 A program is a list of 128-bit words in the program store, executed from
-pc 0. The store holds 512 words (pc 0 to 511). Every instruction is one word,
+pc 0. The store holds 512 words (pc 0 to 511). Each instruction is one word,
 except an element, which is a header word followed by up to three extension
-words. The opcode sits in bits 127:124 of every word. ``OPC_ILLEGAL`` is 0,
-so a word that was never written (all zeros) is rejected.
+words. The opcode is placed in bits 127:124 of each word. ``OPC_ILLEGAL`` is
+0, and a word that was never written (all zeros) is therefore rejected.
 
 When you write START, the program checker (``aq_prog_check``) reads the
 program from pc 0 and validates it. It either rejects the program with an
 error code and the pc of the failing word, or accepts it and reports its
 bound, the largest number of sequencer steps the program can take. No channel
-starts on a rejected program. How an accepted program runs is described in
-`Microcode sequencer`_.
+starts on a rejected program.
 
 Opcodes
 ~~~~~~~
@@ -25,7 +24,7 @@ Opcodes
      - Instruction
    * - ``OPC_ILLEGAL``
      - 0
-     - Never valid
+     - Not valid
    * - ``OPC_ELEM``
      - 1
      - Element header
@@ -53,7 +52,7 @@ Opcodes
      - End of program
    * - (none)
      - 9 to 15
-     - Never valid
+     - Not valid
 
 Bits not listed in the tables below are reserved. The checker ignores them,
 and you should write them as 0.
@@ -64,7 +63,7 @@ Element header
 The header (``insn_elem_t``) holds the sweep and the first four operations.
 An element has ``ops_m1 + 1`` operations, from 1 to 16. Operation ``k`` is
 entry ``k mod 4`` of word ``k / 4`` of the element, where word 0 is the
-header, so the header carries operations 0 to 3 and extension word ``j``
+header. The header thus carries operations 0 to 3, and extension word ``j``
 carries operations ``4j`` to ``4j + 3``. Entries past operation ``ops_m1``
 are ignored.
 
@@ -234,10 +233,10 @@ Checking
 ~~~~~~~~
 
 The checker first checks the geometry, the scrambles and the refresh
-interval of the configuration, then reads the program one word a cycle from pc 0 until it
-reaches the first ``OPC_END``. Words after that are never read. It stops at
-the first error and reports it with its code and pc. Geometry and scramble
-errors report pc 0, and so do refresh errors. Of the three configuration
+interval of the configuration. It then reads the program one word a cycle
+from pc 0 until it reaches the first ``OPC_END``, and words after that are
+not read. It stops at the first error and reports it with its code and pc.
+Geometry, scramble and refresh errors report pc 0. Of the three configuration
 errors, ``CHK_GEOMETRY`` is reported first, then ``CHK_SCRAMBLE``, then
 ``CHK_REFRESH``.
 
@@ -276,7 +275,7 @@ errors, ``CHK_GEOMETRY`` is reported first, then ``CHK_SCRAMBLE``, then
    * - ``CHK_GEOMETRY``
      - 7
      - ``row_bits`` is 0 or above 17, ``col_bits`` is above 6, or
-       ``banks_m1`` is not below the build's bank count. The last case
+       ``banks_m1`` is not below the bank count of the build. The last case
        cannot arise from the registers, because GEOMETRY stores only BW
        bits of ``banks_m1``.
    * - ``CHK_SCRAMBLE``
@@ -299,8 +298,8 @@ errors, ``CHK_GEOMETRY`` is reported first, then ``CHK_SCRAMBLE``, then
      - ``PAT_SET_INDEX`` has an index of 161 or more.
    * - ``CHK_EMPTY_SWEEP``
      - 14
-     - An element's sweep selects no word whatever the pattern state (see
-       below).
+     - The sweep of an element selects no word whatever the pattern state
+       (see below).
    * - ``CHK_REFRESH``
      - 15
      - The refresh interval is not 0 and is too short for operations to
@@ -313,8 +312,8 @@ errors, ``CHK_GEOMETRY`` is reported first, then ``CHK_SCRAMBLE``, then
 
 The scramble rules apply to the row permutation over the low ``row_bits``
 entries and to the column permutation over the low ``col_bits`` entries.
-Every entry ``i`` below the bit count must hold a value below the bit count,
-and no two of them may be equal. Every XOR mask bit at or above the bit count
+Each entry ``i`` below the bit count must hold a value below the bit count,
+and no two of them may be equal. All XOR mask bits at or above the bit count
 must be 0. Entries at or above the bit count are ignored.
 
 An element is rejected with ``CHK_ELEM_FORMAT`` in these cases:
@@ -330,9 +329,9 @@ An element is rejected with ``CHK_ELEM_FORMAT`` in these cases:
   ``TGT_CURRENT``.
 
 The address generator does not define the two column-order combinations
-(see `Selections`_). Their tokens and their end would
-be unspecified, so the checker refuses them at the element header. Every
-other combination of ``order``, ``sel`` and ``class_fn`` is accepted.
+(see `Selections`_). The checker refuses them at the element header, because
+their tokens and their end would be unspecified. All other combinations of
+``order``, ``sel`` and ``class_fn`` are accepted.
 
 An operation ``k`` with ``link`` set forms a back-to-back pair with
 operation ``k - 1``. It is rejected with ``CHK_PAIR_LINK`` when ``k`` is 0,
@@ -383,15 +382,15 @@ that differs. Elements after ``OPC_END`` are never read, so they do not
 count. Other class functions, orders and targets have no row-range rule.
 
 An element whose sweep can select no word is rejected with
-``CHK_EMPTY_SWEEP``. The checker decides this without the pattern state,
-so it rejects a sweep only when it selects no word for every value of the
-changed class. For each conjugate type ``t`` (0 and 1) it applies the row
+``CHK_EMPTY_SWEEP``. The checker decides this without the pattern state. It
+rejects a sweep only when it selects no word for every value of the changed
+class. For each conjugate type ``t`` (0 and 1) it applies the row
 limits of the selection (the half boundary and the first and last T-C word
 lines of type ``t``, see `Selections`_) and looks for a word in the
 first 20 rows and the first 5 columns of what is left. A word counts when
-its row passes the selection's row filter for ``t`` and its class passes
-the test below. Every selection repeats with a period of 4 or 5 along a row
-and of 20 rows down a column, so this finds a word whenever the sweep has
+its row passes the row filter of the selection for ``t`` and its class passes
+the test below. Because each selection repeats with a period of 4 or 5 along
+a row and of 20 rows down a column, this finds a word whenever the sweep has
 one.
 
 .. list-table::
@@ -414,17 +413,18 @@ For example, ``SEL_CLASS`` 5 with ``CFN_DELTA`` is rejected, and so is
 ``SEL_HALF_UPPER`` over rows that all lie below ``M / 2``. ``SEL_WL_LAST_TC``
 over the rows ``M - 2`` and ``M - 1`` is accepted, although it selects no
 word when the changed class has ``t = 0``. The address generator handles
-that case at run time (see `Tokens`_). The error is
-reported at the element's last word.
+that case at run time (see `Tokens`_). The error is reported at the last
+word of the element.
 
 A refresh interval ``t_refi`` other than 0 is rejected with ``CHK_REFRESH``
 when it is below ``t_rfc + t_rp + max(t_ras, t_wr) + t_rcd + 16``, taken
-with the programmed values as they are (a 0 counts as 0 here). A refresh
-interval is counted from one REF to the next, so an accepted setting leaves
-at least ``t_rp + max(t_ras, t_wr) + t_rcd + 16`` cycles after every tRFC for
-an activation and its column commands before the next refresh falls due.
+with the programmed values as they are (a 0 counts as 0 here). Because a
+refresh interval is counted from one REF to the next, an accepted setting
+leaves at least ``t_rp + max(t_ras, t_wr) + t_rcd + 16`` cycles after each
+tRFC for an activation and its column commands before the next refresh falls
+due.
 
-A branch target must be above the branch's own pc, must be the first word of
+A branch target must be above the pc of the branch, must be the first word of
 an instruction (not an extension word), and must lie in the same innermost
 loop body as the branch. The ``OPC_LOOP_END`` that closes that body is a
 legal target, and so is an ``OPC_LOOP`` in the same body. At the top level
@@ -461,7 +461,8 @@ is reported where the scan finds it, which can be after the branch:
      - The branch
    * - Target is an extension word or lies in another loop body
      - The target word
-   * - Target lies after the ``OPC_LOOP_END`` that closes the branch's body
+   * - Target lies after the ``OPC_LOOP_END`` that closes the body of the
+       branch
      - That ``OPC_LOOP_END``
    * - Target lies after ``OPC_END``
      - ``OPC_END``
@@ -470,8 +471,8 @@ When one word has several errors, the first one in this list is reported:
 
 #. ``CHK_BRANCH_TARGET`` for a pending branch whose target is this word.
 #. ``CHK_NO_END`` at pc 511 for any word but an ``OPC_END`` instruction. A
-   word at pc 511 where an extension word is due is never one.
-#. The word's own checks, in the order below.
+   word at pc 511 where an extension word is due is not one.
+#. The checks of the word itself, in the order below.
 #. ``CHK_REGION``, for the last word of an element.
 #. ``CHK_EMPTY_SWEEP``, for the last word of an element.
 #. ``CHK_BOUND_OVERFLOW``, for the last word of an element, an
@@ -481,7 +482,7 @@ When one word has several errors, the first one in this list is reported:
    :header-rows: 1
 
    * - Word
-     - Own checks, in order
+     - Checks, in order
    * - Element header
      - ``CHK_ELEM_FORMAT`` for the operation count, ``order``, ``sel``,
        ``class_fn`` or their combination, then ``CHK_ADDR_RANGE``, then the
@@ -510,10 +511,10 @@ Bound
 ~~~~~
 
 The bound is the largest number of sequencer steps the program can take,
-counted as in `Steps and the bound`_. The checker assumes that no branch is taken, that every address of
-an element's range is swept whatever its selection, and that every read is
-re-read R times, where R is the re-read count of the MODE register at the
-time of the check. For an element it counts
+counted as in `Steps and the bound`_. The checker assumes that no branch is
+taken, that the whole range of an element is swept whatever its selection,
+and that each read is re-read R times, where R is the re-read count of the
+MODE register at the time of the check. For an element it counts
 
 ``1 + W x S``, with ``W = (bank_hi - bank_lo + 1) x (row_hi - row_lo + 1) x
 (col_hi - col_lo + 1)``
@@ -522,7 +523,7 @@ and ``S`` the sum over its operations of ``(repeat_m1 + 1) x (1 + R)`` for a
 read and ``repeat_m1 + 1`` for a write. A loop counts
 ``1 + count x (body + 1)``, where ``body`` is the bound of the instructions
 between ``OPC_LOOP`` and its ``OPC_LOOP_END``, counted by these same rules.
-Every other instruction, including ``OPC_END``, counts 1.
+Any other instruction, including ``OPC_END``, counts 1.
 
 The checker keeps one partial sum per open loop level and one for the top
 level, and compares them with 2\ :sup:`48` only at the points below. You
@@ -540,17 +541,17 @@ need this to predict the pc of ``CHK_BOUND_OVERFLOW``:
    OPC_END:                    sum[0] += 1;                check sum[0]
 
 A check fails when the exact value reaches 2\ :sup:`48`, and the bound is
-``sum[0]`` after ``OPC_END``. It is 48 bits wide and is given to every
-channel's sequencer with the start.
+``sum[0]`` after ``OPC_END``. It is 48 bits wide and is given to the
+sequencer of each channel with the start.
 
 Two-group Type-1 program
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The two-group Type-1 test (TLAPNPSF1G) steps through the two-group table of
-the sequencer with ``rom2g`` set. Every class write is followed by a read of
-the base cells whose neighborhoods it changed. Written in the notation of
-the algorithm library, with every element over the whole region and
-``CFN_TWO_GROUP``:
+the sequencer with ``rom2g`` set. Each class write is followed by a read of
+the base cells whose neighborhoods it changed. In the notation of the
+algorithm library, with all elements over the whole region and
+``CFN_TWO_GROUP``, the program is:
 
 .. code-block:: text
 
@@ -566,15 +567,15 @@ the algorithm library, with every element over the whole region and
    LOOP_END
    END
 
-START clears the pattern index and the vector, so the first
-``PAT_STEP_LOAD`` reads entry 1. The table writes class 7 34 times and every
+Because START clears the pattern index and the vector, the first
+``PAT_STEP_LOAD`` reads entry 1. The table writes class 7 34 times and each
 other class 32 times. A write of class ``c`` writes the N(c) words of that
-class and then reads them and every word of the other group, so the count
-is 194N + 2A + 4 N(7) for any region, where A is the number of words of
-classes 0 to 3. When the region holds every class equally, as it does
+class and then reads them and all words of the other group. The count is
+therefore 194N + 2A + 4 N(7) for any region, where A is the number of words
+of classes 0 to 3. When the region holds all classes equally, as it does
 when its rows are a multiple of 2 and its columns a multiple of 4, this is
 2N + 258 x 3N/4 = 195.5N. Any other region runs the same class writes and
-reads on every base cell, so its fault coverage is unchanged and only the
+reads on all base cells. Its fault coverage is unchanged, and only the
 count differs. For example, a region of 5 rows by 3 columns starting at row
 1 and column 3 holds A = 8 and N(7) = 1, so it takes 194 x 15 + 16 + 4 = 2,930
 operations instead of 195.5 x 15.
@@ -600,9 +601,9 @@ Results
        start
 
 The check takes one cycle a word, plus at most 50 cycles for each element
-and each ``OPC_LOOP_END`` and a few cycles at the start and the end, so a
-program of 512 words is checked in under 27,000 cycles. The exact length is
-not specified, and a test must not depend on it.
+and each ``OPC_LOOP_END`` and a few cycles at the start and the end. A
+program of 512 words is therefore checked in under 27,000 cycles. The exact
+length is not specified, and a test must not depend on it.
 
 Program store
 ~~~~~~~~~~~~~
@@ -612,21 +613,21 @@ by pc bit 8. It serves one read or write a cycle, with read data one cycle
 after the grant. The requesters are served in this priority:
 
 #. The checker, which runs only while nothing else uses the store.
-#. The channel sequencers' fetches. In independent mode the requesting
-   channels are served round robin, one a cycle. In lockstep mode every
-   requesting channel is granted in the same cycle with one read, and all of
-   them get the same word. Their pcs must be equal.
+#. The fetches of the channel sequencers. In independent mode the requesting
+   channels are served round robin, one a cycle. In lockstep mode all
+   requesting channels are granted in the same cycle with one read and get
+   the same word. Their pcs must be equal.
 #. The register window (whole 128-bit instructions). The register file
    refuses program writes while the engine is busy.
 
-Every grant gives exactly one read-data cycle (``o_fetch_valid`` for the
-granted channels, ``o_reg_rvalid`` or ``o_chk_rvalid``) in the next cycle,
-so read data come back in grant order. A write gives none.
+Each grant gives exactly one read-data cycle (``o_fetch_valid`` for the
+granted channels, ``o_reg_rvalid`` or ``o_chk_rvalid``) in the next cycle.
+Read data therefore come back in grant order. A write gives none.
 
 No request is granted while ``rst_n`` is low, and a request in the first
-cycle after reset is served normally. A reset does not clear the program,
-but it ends a check in progress without ``o_done``, so the register file
-must treat the check as not done.
+cycle after reset is served normally. A reset does not clear the program.
+It ends a check in progress without ``o_done``, and the register file must
+then treat the check as not done.
 
 Bound arithmetic
 ~~~~~~~~~~~~~~~~
@@ -641,29 +642,37 @@ sum, and the fold of the single steps before it), and an ``OPC_LOOP_END``
 takes three. While a product runs, the checker stops reading, and it reads
 the next word again afterwards.
 
-Verification
-~~~~~~~~~~~~
+Checker testbench
+~~~~~~~~~~~~~~~~~
 
 The program checker testbench (``dv/unit/prog_check``) runs the store and the
 checker together in both builds. Its expected results come from a reference
 checker in the testbench, written from this section on 128-bit integer
-arithmetic (its empty-sweep test scans up to 40 rows and every column of
-the sweep instead of the 20 by 5 window), and every directed case also has
-a hand-written expected code, pc and, where given, bound. The directed
-cases provoke every error code, the branch example above and its variants (a branch into a loop body, to an
-inner ``OPC_LOOP_END``, to an extension word, past ``OPC_END``, and nine
-pending branches), bounds up to exactly 2\ :sup:`48` - 1 and the three
-overflow points, empty sweeps of every kind of selection (including tiled
-word-line selections over one column whose first selected word lies beyond
-the fifth row, and an error at an extension word), dummy targets over every
-row and over one row fewer at either end, adjoining targets over whole
-word-line pairs and over pairs cut at either end, resistive-open zigzags
-over even and odd row counts and in both directions after a first one up or
-down (including a turned zigzag skipped by a branch, on another region and
-after ``OPC_END``), two-group elements over regions that are and are not
-multiples of 4, and refresh intervals one below and at the least accepted
-value. Then 300 random legal programs and 1,500 corrupted ones
-are compared with the reference on fixed seeds, and the store is checked for
-register reads, round-robin and lockstep fetch with their read data, the
-priority of the checker, and a reset in the middle of a check with fetch and
-register requests pending.
+arithmetic. The reference scans up to 40 rows and all columns of a sweep for
+the empty-sweep test, instead of the 20 by 5 window. Each directed case also
+has a hand-written expected code, pc and, where given, bound.
+
+The directed cases cover these inputs:
+
+- all error codes,
+- the branch example above and its variants (a branch into a loop body, to
+  an inner ``OPC_LOOP_END``, to an extension word, past ``OPC_END``, and nine
+  pending branches),
+- bounds up to exactly 2\ :sup:`48` - 1 and the three overflow points,
+- empty sweeps of each kind of selection, including tiled word-line
+  selections over one column whose first selected word lies beyond the fifth
+  row, and an error at an extension word,
+- dummy targets over all rows and over one row fewer at either end,
+- adjoining targets over whole word-line pairs and over pairs cut at either
+  end,
+- resistive-open zigzags over even and odd row counts and in both directions
+  after a first one up or down, including a turned zigzag skipped by a
+  branch, on another region and after ``OPC_END``,
+- two-group elements over regions that are and are not multiples of 4,
+- refresh intervals one below and at the least accepted value.
+
+Then 300 random legal programs and 1,500 corrupted ones are compared with the
+reference on fixed seeds. The store is checked for register reads,
+round-robin and lockstep fetch with their read data, the priority of the
+checker, and a reset in the middle of a check with fetch and register
+requests pending.
