@@ -1,18 +1,17 @@
 Microcode sequencer
 -------------------
 
-Each channel has its own sequencer (``aq_seq``). It fetches the program from
-the shared program store into a four-entry instruction queue, executes the
-control instructions one per cycle, and turns every element into a stream of
+Each channel has a sequencer (``aq_seq``). It fetches the program from the
+shared program store into a four-entry instruction queue, executes the
+control instructions one per cycle, and turns each element into a stream of
 operations (``gen_op_t``) for the data background generator. An element is
 loaded into a 16-entry operation buffer before its sweep (``sweep_t``) is
-handed to the address generator. For every address token (``addr_tok_t``)
-that comes back, the element's operations are expanded in order, one
+handed to the address generator. For each address token (``addr_tok_t``)
+that comes back, the operations of the element are expanded in order, one
 operation per cycle. The sequencer holds two element buffers. One is being
-expanded while the next element is loaded into the other, so the control
-instructions between two elements run while the first element is still
-sweeping. The operation stream is the same whatever the fetch latency,
-backpressure or advance enable, and only its timing changes.
+expanded while the next element is loaded into the other. The operation
+stream is the same whatever the fetch latency, backpressure or advance
+enable, and only its timing changes.
 
 The program reaching the sequencer has passed the checker described in
 `Checking`_. The sequencer relies on that and has no error path
@@ -79,10 +78,10 @@ Ports
      - out
      - Step count (48 bits)
 
-Every stream transfers in a cycle in which valid and ready are both high. A
+A stream transfers in a cycle in which valid and ready are both high. A
 valid output, with its payload, is held until it is transferred, except that
-``o_op_valid`` and ``o_sweep_valid`` are withdrawn at a stop (see Abort). Every
-output depends on registers only, except ``o_tok_ready``, which also depends
+``o_op_valid`` and ``o_sweep_valid`` are withdrawn at a stop (see Abort). All
+outputs depend on registers only, except ``o_tok_ready``, which also depends
 on ``i_op_ready`` and ``i_adv_en`` in the same cycle.
 
 Start
@@ -112,7 +111,7 @@ Elements
 ~~~~~~~~
 
 An element is a header word followed by its extension words, in the layout
-given in `Program format`_. The header and every extension word are
+given in `Program format`_. The header and its extension words are
 loaded into the free element buffer before the sweep is offered. The header
 takes one cycle and each extension word one more. The sweep carries these
 fields:
@@ -136,9 +135,9 @@ with the element when its header is executed. Control instructions that
 follow the element can change them before the element has finished without
 affecting its operations.
 
-For every address token, in token order, and for every operation ``k`` from
-0 to ``ops_m1`` in order, the operation is expanded if its guard holds for
-the token:
+For each address token, in token order, the operations ``k`` from 0 to
+``ops_m1`` are taken in order, and an operation is expanded if its guard
+holds for the token:
 
 .. list-table::
    :header-rows: 1
@@ -175,7 +174,7 @@ below. Each carries these fields:
    * - ``value``
      - 0 for ``SRC_ZERO``, 1 for ``SRC_ONE``, ``vector[cell_class]`` for
        ``SRC_CLASS`` and its complement for ``SRC_CLASS_N``, using the
-       element's recorded vector
+       vector recorded with the element
    * - ``compare``
      - 1 for a read, except a read with ``TGT_DUMMY``, which gives 0. Always
        0 for a write
@@ -186,9 +185,9 @@ below. Each carries these fields:
      - 1 for a read unless it has ``pair_first`` set and operation ``k + 1``
        is a write. Always 0 for a write
    * - ``pattern``
-     - The element's recorded pattern index
+     - The pattern index recorded with the element
    * - ``pc``
-     - The pc of the element's header
+     - The pc of the element header
    * - ``pause_m1``
      - 0
 
@@ -196,10 +195,10 @@ The two operations of a pair are expanded for the same token and presented
 in consecutive cycles. Once the first has been transferred, the second is
 presented in the next cycle even if ``i_adv_en`` is low. A pair partner whose
 guard does not hold is not expanded, and the operation before it then has
-``pair_first`` clear. The checker keeps a linked operation's guard equal to
-its partner's, so this case only arises from a program that bypassed it.
+``pair_first`` clear. The checker requires equal guards in a pair, and this
+case only arises in a program that bypassed the checker.
 
-The address generator must return at least one token for every sweep and
+The address generator must return at least one token for each sweep and
 mark the last one with ``events.sweep_last``. The sequencer uses that flag
 alone to find the end of the element. A token with ``empty`` set comes from
 a sweep that selects no word, and no operation is expanded for it.
@@ -282,7 +281,7 @@ changes one bit.
    144-159  06 0E 1E 1C 14 1C 0C 04 14 04 0C 1C 18 08 18 10
    160      00
 
-Every operation except ``PAT_SET_INDEX`` and ``PAT_STEP`` also updates the
+All operations except ``PAT_SET_INDEX`` and ``PAT_STEP`` also update the
 change state. The inert flag is set when the new vector equals the old one
 and cleared otherwise. When they differ, the changed class becomes the index
 of the lowest set bit of (new vector XOR old vector). When they are equal,
@@ -295,7 +294,7 @@ The two-group Type-1 test writes one class of ``CFN_TWO_GROUP`` at a time,
 in the order of the table below. Entry ``i`` (1 to 129) holds two writes,
 ``G(i, 0)`` and ``G(i, 1)``, and the 258 writes in table order are
 ``G(1, 0)``, ``G(1, 1)``, ``G(2, 0)`` and so on. Each line gives eight
-entries from the index at its left, every entry as its two classes
+entries from the index at its left, each entry as its two classes
 ``G(i, 0)`` then ``G(i, 1)``.
 
 .. code-block:: text
@@ -322,12 +321,12 @@ Starting from the all-zero vector, the 258 writes return to it. Treat the
 classes as bits of an 8-bit vector, with group A in classes 0 to 3 and
 group B in classes 4 to 7. The neighborhood of a base cell of class ``x``
 holds ``x`` and the four classes of the other group, so its state is 5 bits
-of the vector. Every write changes the state of five neighborhoods: the one
-whose base class was written and the four of the other group. Over the 258
-writes the state of each of the eight neighborhoods walks every one of the
-160 arcs of its 5-bit graph (5 x 32), as the count in `Two-group Type-1
-program`_ assumes. At least 256 writes are needed (1,280 arcs, 5 a write). The table
-has two more, so 10 of its 1,290 arc steps walk an arc a second time.
+of the vector. Each write changes the state of five neighborhoods, namely the
+one whose base class was written and the four of the other group. Over the
+258 writes the state of each of the eight neighborhoods walks all 160 arcs of
+its 5-bit graph (5 x 32), as the count in `Two-group Type-1 program`_
+assumes. At least 256 writes are needed (1,280 arcs, 5 a write). The table
+has two more, and 10 of its 1,290 arc steps walk an arc a second time.
 
 ``scripts/gen_two_group.py`` generates the table into
 ``rtl/dgen/aq_two_group_table.sv`` and checks the arcs.
@@ -367,7 +366,7 @@ open loop.
 For ``COND_AGEN_EVENT`` the bit index is the packed bit order of
 ``addr_evt_t``: 0 ``upper_half``, 1 ``sweep_last``, 2 ``array_edge``,
 3 ``wl_last`` and 4 ``wl_first``. Indices 5 to 7 give 0. Before the first
-element of a program every event reads as 0. A branch on this condition
+element of a program all events read as 0. A branch on this condition
 waits until the last token of the most recent element has been received.
 
 Pause and end
@@ -376,8 +375,8 @@ Pause and end
 ``OPC_PAUSE`` emits one ``OPK_PAUSE`` operation with
 ``pause_m1 = cycles - 1``. The scheduler drains the channel and pauses.
 ``OPC_END`` emits one ``OPK_END`` operation and stops fetching. In both
-operations every field other than ``kind``, ``pause_m1`` and ``pc`` (the
-instruction's pc) is 0. ``OPK_END`` is the last operation of a program, and
+operations, all fields other than ``kind``, ``pause_m1`` and ``pc`` (the pc
+of the instruction) are 0. ``OPK_END`` is the last operation of a program, and
 ``o_ended`` rises and ``o_running`` falls in the cycle after it is
 transferred.
 
@@ -411,34 +410,34 @@ operations plus the re-reads. The count keeps running after the end, because
 re-reads of the last reads can still arrive.
 
 The counter is split into two 24-bit halves with a registered carry, and
-``o_steps`` always shows the exact count. In every cycle the count shown on
+``o_steps`` always shows the exact count. In each cycle the count shown on
 ``o_steps`` is compared with ``i_bound``, and when it is greater,
 ``o_bound_err`` is raised in the next cycle and stays high until the next
 start. ``OPK_END`` is presented one cycle after the step of ``OPC_END`` is
-counted, so a bound error caused by that step withdraws it. A program whose
+counted, and a bound error caused by that step withdraws it. A program whose
 bound is exactly its step count therefore ends normally, and one with a
 bound one lower ends with a bound error and no ``OPK_END``.
 In the cycle in which ``o_steps`` first exceeds the bound, one more
 operation can be transferred and one more instruction executed. From the
-next cycle on, only the rest of an open pair is transferred (see Abort), so
-with no re-reads the final count is at most the bound plus 4 plus the number
-of such pair partners.
+next cycle on, only the rest of an open pair is transferred (see Abort).
+With no re-reads, the final count is therefore at most the bound plus 4 plus
+the number of such pair partners.
 
 Abort
 ~~~~~
 
-The sequencer registers ``i_abort``, so a one-cycle pulse is enough. From
+The sequencer registers ``i_abort``, and a one-cycle pulse is enough. From
 the cycle after ``i_abort`` is high, no instruction is executed and no
 operation is presented except the partner of a pair whose first operation
 has already been transferred. A partner that itself opens a pair is followed
-by its own partner in the same way. The stop takes effect in the first cycle
+by its partner in the same way. The stop takes effect in the first cycle
 in which no pair is open, which is the cycle after the abort unless a pair
 is in progress. In the cycle after the stop, ``o_running`` is low,
 ``o_sweep_valid`` is low and ``o_agen_flush`` is high for one cycle. An
 operation or sweep that was presented but not transferred is withdrawn. No
 ``OPK_END`` is emitted and ``o_ended`` stays low. Instruction returns still
 in flight are discarded when they arrive. The operations transferred before
-the stop are a prefix of the program's stream.
+the stop are a prefix of the stream of the program.
 
 A bound error stops the sequencer in the same way, starting in the cycle in
 which ``o_bound_err`` is high.
@@ -447,7 +446,7 @@ Throughput
 ~~~~~~~~~~
 
 The sequencer emits one operation per cycle while tokens arrive and while
-``i_op_ready`` and ``i_adv_en`` are high, so an element of one operation
+``i_op_ready`` and ``i_adv_en`` are high. An element of one operation thus
 sweeps one word per cycle. The first operation of a token is presented two
 cycles after the token is taken (one cycle in the token register, one in the
 output register). The gaps the sequencer adds are listed below. Gaps caused
@@ -460,8 +459,8 @@ token, come on top.
    * - Case
      - Cycles without an operation
    * - Inside an element
-     - 0, except 1 for each token on which no operation's guard holds and
-       for the token of an empty sweep
+     - 0, except 1 for each token on which no guard holds and for the token
+       of an empty sweep
    * - Between two elements, with the next element loaded in time
      - 0
    * - Executing an element header and its extension words
@@ -471,19 +470,19 @@ token, come on top.
    * - Taken ``OPC_BRANCH``, ``OPC_LOOP_END`` looping back
      - 1 cycle plus the refetch, spent while the previous element sweeps
    * - ``COND_AGEN_EVENT`` branch
-     - Waits for the last token of the previous element, so the next sweep
+     - Waits for the last token of the previous element. The next sweep
        starts only after it
    * - ``OPC_PAUSE``
-     - Waits until every earlier operation has left the expander
+     - Waits until all earlier operations have left the expander
    * - ``OPC_END``
-     - Waits until every earlier operation is transferred, then 2 cycles
+     - Waits until all earlier operations are transferred, then 2 cycles
 
 The control instructions between two elements are executed while the first
 element sweeps. They cost cycles at the operation port only when that
 element has fewer operations than they need cycles. The elements of the
-tiled Type-1 neighborhood test are a fifth of the words tested long, so the
-sequencer adds no cycles between them, and only the address generator's
-start latency remains at each element boundary.
+tiled Type-1 neighborhood test are a fifth of the words tested long. The
+sequencer adds no cycles between them, and only the start latency of the
+address generator remains at each element boundary.
 
 Unit testbench
 ~~~~~~~~~~~~~~
@@ -493,10 +492,10 @@ builds against a program-store model with random grant delays and return
 latencies of 1 to 12 cycles, a simple row-major token source with random
 start latency and gaps, random ``i_op_ready``, ``i_adv_en`` and
 ``i_reread_issued``, and a reference expansion of the program written from
-this section. Every operation, sweep and the final step count are compared.
-It uses the Eulerian ROM of ``rtl/dgen`` when present. A second, short
-bench runs the sequencer with the address generator RTL. These results were
-measured in both builds, with seeds 1, 2 and 3 for the first bench.
+this section. All operations and sweeps and the final step count are
+compared. It uses the Eulerian ROM of ``rtl/dgen`` when present. A second,
+short testbench runs the sequencer with the address generator RTL. Both gave
+the results below in both builds, the first with seeds 1, 2 and 3.
 
 .. list-table::
    :header-rows: 1
@@ -509,19 +508,19 @@ measured in both builds, with seeds 1, 2 and 3 for the first bench.
      - Stream, sweeps and steps match
    * - MD2-like elements
      - 16 operations over three extension words, linked pairs, repeats,
-       every target and data source, bank fields wider than ``BANK_W``
+       all targets and data sources, bank fields wider than ``BANK_W``
      - Stream, sweeps and steps match
    * - Guards
-     - Every guard, tokens on which no guard holds
+     - All guards, tokens on which no guard holds
      - Stream, sweeps and steps match
    * - Loops
-     - Four nested levels, loop conditions at every level, a count of 300
+     - Four nested levels, loop conditions at each level, a count of 300
      - Stream, sweeps and steps match
    * - Branches
-     - Every condition, negated and not, every event bit index
+     - All conditions, negated and not, all event bit indices
      - Stream, sweeps and steps match
    * - Pattern
-     - Every ``OPC_PAT`` operation, both ROM tables, indices past the
+     - All ``OPC_PAT`` operations, both ROM tables, indices past the
        tables and past 255
      - Stream, sweeps and steps match
    * - Two-group table
@@ -546,7 +545,7 @@ measured in both builds, with seeds 1, 2 and 3 for the first bench.
      - Ends normally only with the exact bound, overshoot within the rule
    * - Restart and reset
      - Abort with fetches in flight, reset in mid-run, then a new program
-     - Stale returns discarded, the new program runs exactly
+     - Stale returns discarded, the new program matches
    * - Throughput
      - Five one-operation elements of 256 words, no backpressure
      - 1,280 operations in 1,296 cycles, no gap inside an element, and 16
@@ -559,7 +558,7 @@ measured in both builds, with seeds 1, 2 and 3 for the first bench.
 Checks in the RTL
 ~~~~~~~~~~~~~~~~~
 
-The RTL carries concurrent assertions, on in every simulation, for these
+The RTL has concurrent assertions, enabled in all simulations, for these
 rules:
 
 * a fetch request is held stable until granted, and a sweep or operation
