@@ -2,30 +2,28 @@ Array topology and address generation
 -------------------------------------
 
 The engine tests a DRAM array in its physical layout. The address generator
-(``aq_agen``) walks the physical rows and columns of a sweep, and for every
-word it visits it returns the logical address that goes to the array port,
-the physical position, the cell class of the position, the target rows of
-the element's operations and the address events. The data generator
-(``aq_dgen``) turns the pattern value of each operation into the write or
-expected data of every bit. The array model of the testbench uses the same
-rules to place the cells, so this document is the single description of the
-layout that both sides implement.
+(``aq_agen``) walks the physical rows and columns of a sweep. For each word
+it visits, it returns the logical address that goes to the array port, the
+physical position, the cell class of the position, the target rows of the
+operations and the address events. The data generator (``aq_dgen``) turns
+the pattern value of each operation into the write or expected data of each
+bit. The array model of the testbench places its cells by the same rules.
 
 The algorithms follow "Fault Models, Algorithms and Built-in Techniques for
 Testing DRAM Memory Circuits". Its figures are drawings, and the mappings
-below are the project's exact reading of them. Section references in this
-document are to that thesis.
+below are the reading of them that the engine implements. Section references
+below are to that thesis.
 
 Physical model
 ~~~~~~~~~~~~~~
 
-Every bank of a channel is ``DATA_W`` mats placed side by side, one mat per
-data bit. Bit ``b`` of the column word ``c`` in the logical row ``r`` sits
+Each bank of a channel is ``DATA_W`` mats placed side by side, one mat per
+data bit. Bit ``b`` of the column word ``c`` in the logical row ``r`` lies
 in mat ``b`` at the physical row ``pr`` and the physical column ``pc``. A
 physical row is a word line of the mat. A physical column selects one cell
-of that word line in every mat, so a 64-bit word spans 64 interleaved
-physical columns of the bank, and every bit of one word has the same
-``(pr, pc)`` in its own mat.
+of that word line in each mat. A 64-bit word thus spans 64 interleaved
+physical columns of the bank, and all bits of one word have the same
+``(pr, pc)``, each in its mat.
 
 The geometry comes from ``cfg_t``. The array has ``M = 2^row_bits`` rows and
 ``C = 2^col_bits`` column words per bank, with ``row_bits`` of at most
@@ -35,15 +33,15 @@ Scrambles
 ^^^^^^^^^
 
 The logical and the physical addresses are related by a bit permutation and
-an XOR mask (``cfg_t.scramble``). For every ``i`` below ``row_bits``:
+an XOR mask (``cfg_t.scramble``). For each ``i`` below ``row_bits``:
 
 .. code-block:: text
 
    pr[i] = r[row_perm[i]] ^ row_xor[i]
 
-and every bit of ``pr`` at or above ``row_bits`` is 0. Columns use
+and all bits of ``pr`` at or above ``row_bits`` are 0. Columns use
 ``col_perm``, ``col_xor`` and ``col_bits`` the same way. The address
-generator works in physical space and needs the inverse, which for every
+generator works in physical space and needs the inverse, which for each
 ``i`` below ``row_bits`` is
 
 .. code-block:: text
@@ -54,13 +52,13 @@ with the bits of ``r`` at or above ``row_bits`` at 0. The permutation must be
 a bijection on the bits below ``row_bits`` (the program checker enforces
 this). For example, with ``row_bits = 3``, ``row_perm = {2, 0, 1}`` (entry 0
 first) and ``row_xor = 3'b001``, the logical row 6 (``3'b110``) gives
-``pr[0] = r[2] ^ 1 = 0``, ``pr[1] = r[0] = 0`` and ``pr[2] = r[1] = 1``, so
-``pr = 4``.
+``pr[0] = r[2] ^ 1 = 0``, ``pr[1] = r[0] = 0`` and ``pr[2] = r[1] = 1``,
+which is ``pr = 4``.
 
 Neighborhoods are taken inside one mat on the ``(pr, pc)`` grid. The class
-of a cell therefore depends on ``(pr, pc)`` only, and every bit of one word
-has the same class. This is why the operation counts of the thesis, given
-there per cell, hold here per word with N the number of words tested.
+of a cell therefore depends on ``(pr, pc)`` only, and all bits of one word
+have the same class. The operation counts of the thesis, given there per
+cell, therefore hold here per word, with N the number of words tested.
 
 True and complement storage
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -81,12 +79,12 @@ expects on a read, the logical data
 
    data[b] = value ^ tc(pr, pc, b)
 
-for every bit ``b`` of the word, so the state stored in every mat is
+for each bit ``b`` of the word, and the state stored in each mat is then
 ``value``. The map is linear, which covers complement bit lines, row twists
 at power-of-two row boundaries and alternating data bits. A twist scheme that
 depends on the row and the column together cannot be expressed. For the
 folded array below, ``tc.row_mask = 2`` describes the cells of the 2-3 word
-lines, which sit on the complement bit line of their sense amplifier.
+lines, which lie on the complement bit line of their sense amplifier.
 
 Folded array
 ^^^^^^^^^^^^
@@ -94,8 +92,8 @@ Folded array
 With ``cfg_t.folded = 1`` the mat is a folded bit-line array laid out as in
 section 5.3 of the thesis. Physical row ``pr`` is word line ``pr``, and
 physical column ``pc`` is sense amplifier ``pc``, which connects the true
-bit line ``2pc`` and the complement bit line ``2pc + 1``. Every word line
-crosses both bit lines of a pair but holds a cell on one of them only:
+bit line ``2pc`` and the complement bit line ``2pc + 1``. Each word line
+crosses both bit lines of a pair but holds a cell on only one of them:
 
 .. code-block:: text
 
@@ -106,7 +104,7 @@ same bit line share a contact. The even word line of a pair is the upper one
 and the odd word line the lower one, because the thesis draws row 0 at the
 top. Word lines with ``pr[1] = 0`` are the 0-1 word lines (true bit lines)
 and word lines with ``pr[1] = 1`` are the 2-3 word lines (complement bit
-lines), so the types repeat as 0-1, 0-1, 2-3, 2-3.
+lines). The types thus repeat as 0-1, 0-1, 2-3, 2-3.
 
 The Delta-type neighborhood of section 5.4 has four cells numbered 0 to 3.
 The number of a cell is
@@ -161,15 +159,15 @@ uses them for bit-line influence and word-line coupling:
      - ``(pr + 1, pc)`` for odd ``pr``, ``(pr - 1, pc)`` for even ``pr``
      - 0 and 2, 1 and 3
 
-Every word line and every bit line holds cells of one conjugate pair only,
-and a read of a word line moves every bit line of the mat: the bit line of
-each cell ``(pr, pc)`` goes to the cell's stored state and the other bit line
-of the pair goes to its complement. A write moves the two bit lines of the
-written column the same way with the new state.
+Each word line and each bit line holds cells of one conjugate pair only. A
+read of a word line moves all bit lines of the mat. The bit line of each
+cell ``(pr, pc)`` goes to the stored state of the cell, and the other bit
+line of the pair goes to its complement. A write moves the two bit lines of
+the written column the same way with the new state.
 
 The worked figure shows rows 0 to 7 and columns 0 to 3 of one mat. Each
 cell gives its bit line, its number and its tile (D for a down triangle, U
-for an up triangle, with the anchor's position).
+for an up triangle, with the position of the anchor).
 
 .. code-block:: text
 
@@ -183,13 +181,13 @@ for an up triangle, with the anchor's position).
    6   2-3   upper  BL1 2 D(5,0)     BL3 3 D(5,2)     BL5 2 D(5,2)     BL7 3 D(5,4)
    7   2-3   lower  BL1 3 U(8,1)     BL3 2 U(8,1)     BL5 3 U(8,3)     BL7 2 U(8,3)
 
-Reading the figure for word line 1: its adjoining word line is 0, its
-conjugate word line is 4 and its word-line coupled neighbor is 2. When the
+In the figure, word line 1 has the adjoining word line 0, the conjugate word
+line 4 and the word-line coupled neighbor 2. When the
 changed class of a pattern is 0 or 1, the T-C word lines are 0, 1, 4 and 5,
 and when it is 2 or 3 they are 2, 3, 6 and 7.
 
 With ``cfg_t.folded = 0`` the mat is an open bit-line array. Cell
-``(pr, pc)`` sits on bit line ``pc``, every word line holds a cell on every
+``(pr, pc)`` lies on bit line ``pc``, each word line holds a cell on each
 bit line, and the reference bit line lies in the neighboring mat. The
 address generator computes the same classes and targets in both cases,
 because they depend on ``(pr, pc)`` only. The flag changes how the array
@@ -198,10 +196,10 @@ model couples cells and bit lines.
 Cell classes
 ~~~~~~~~~~~~
 
-The sweep's class function (``class_fn_e``) gives every position a 4-bit
+The class function of the sweep (``class_fn_e``) gives each position a 4-bit
 class. A residue modulo 5 is kept by incremental counters and, where a start
-value is needed, by folding nibble sums (``16 = 1`` modulo 5), so no divider
-is used.
+value is needed, by folding nibble sums (``16 = 1`` modulo 5). No divider is
+used.
 
 .. list-table::
    :header-rows: 1
@@ -228,16 +226,17 @@ is used.
    * - ``CFN_RES_OPEN`` (8)
      - ``{2'b0, pr[0], (pr ^ pc)[0] ^ (folded & pr[1])}``
 
-``CFN_TILE5`` is the tiling of the Type-1 neighborhood in Figure 4.2(a):
-every row holds the numbers 3, 1, 0, 2, 4 in a cycle and each row is shifted
-by two positions, so every cell and its four neighbors carry the five
-different numbers. Row 0 starts 3, 1, 0, 2, 4 and row 1 starts 0, 2, 4, 3, 1.
+``CFN_TILE5`` is the tiling of the Type-1 neighborhood in Figure 4.2(a).
+Each row holds the numbers 3, 1, 0, 2, 4 in a cycle and is shifted by two
+positions against the row before, and each cell and its four neighbors
+carry the five different numbers. Row 0 starts 3, 1, 0, 2, 4 and row 1
+starts 0, 2, 4, 3, 1.
 
 ``CFN_NLTF`` follows Figure 8.3 and Table 8.3 of section 8.3. Class bit 2 is
 the group (0 for group A, where ``C0 = R0``, and 1 for group B), and bits 1
 and 0 are the number ``{R0, C1 ^ R1}``. The class is therefore
 ``4 * group + number``, with A0 to A3 as classes 0 to 3 and B0 to B3 as
-classes 4 to 7. Every cell of one group has exactly one cell of each number
+classes 4 to 7. Each cell of one group has exactly one cell of each number
 of the other group among its four neighbors. The two-group method of
 Figure 4.4 uses the same checkerboard and the same four sub-groups, so
 ``CFN_TWO_GROUP`` gives the same classes. Its group 1 has the base cells of
@@ -253,9 +252,9 @@ which holds ``(0, 0)``) and the lower word line of the word-line pair in
 bit 1. In the formula, ``folded`` is ``cfg_t.folded``. The groups are a
 checkerboard of the level that each cell puts on its sense amplifier, not of
 the stored state. In an open array the two are the same. In a folded array
-the 2-3 word lines sit on the complement bit line, so their group bit is
-inverted, and the stored states of the word lines ``2k - 1`` and ``2k``
-are equal in every column. The class does not depend on ``cfg_t.tc``,
+the 2-3 word lines lie on the complement bit line. Their group bit is
+therefore inverted, and the stored states of the word lines ``2k - 1`` and
+``2k`` are equal in each column. The class does not depend on ``cfg_t.tc``,
 because the pattern value is a stored state and the data generator applies
 the true/complement map to it. For example, in a folded array with
 ``C = 4`` the row ``pr = 2`` has the classes 1, 0, 1, 0 and the row
@@ -267,9 +266,9 @@ Sweeps
 
 A sweep (``sweep_t``) covers the banks ``bank_lo`` to ``bank_hi``, the
 physical rows ``row_lo`` to ``row_hi`` and the physical column words
-``col_lo`` to ``col_hi``. The ranges are physical, so a full-range sweep
-visits every logical address once. The checker keeps every bound inside the
-programmed geometry and every low bound at or below its high bound.
+``col_lo`` to ``col_hi``. Because the ranges are physical, a full-range sweep
+visits each logical address once. The checker keeps all bounds inside the
+programmed geometry and each low bound at or below its high bound.
 
 Selections
 ^^^^^^^^^^
@@ -286,7 +285,7 @@ a T-C word line when ``pr[1] = t``. The first T-C word line of the array is
    * - Selection
      - Words visited
    * - ``SEL_ALL`` (0)
-     - Every word
+     - All words
    * - ``SEL_CLASS`` (1)
      - Class equals ``sel_arg``
    * - ``SEL_CLASS_CHANGED`` (2)
@@ -302,7 +301,7 @@ a T-C word line when ``pr[1] = t``. The first T-C word line of the array is
    * - ``SEL_HALF_LOWER`` (7)
      - Rows with ``pr < M / 2``
    * - ``SEL_ONE_PER_WL`` (8)
-     - The first word of every row of every bank, in visiting order, that
+     - The first word of each row of each bank, in visiting order, that
        passes the word filter of ``sel_arg[1:0]``
    * - ``SEL_WL_FIRST_TC`` (9)
      - Row ``first_tc``
@@ -314,7 +313,7 @@ a T-C word line when ``pr[1] = t``. The first T-C word line of the array is
 
 The word-line selections (``SEL_WL_TC`` to ``SEL_WL_LAST_TC``) read
 ``sel_arg`` as two fields. ``sel_arg[1:0]`` filters the words of each row:
-0 and 3 keep every word, 1 keeps the T cells (class equals
+0 and 3 keep all words, 1 keeps the T cells (class equals
 ``changed_class``) and 2 keeps the C cells (class equals
 ``changed_class ^ 1``). ``sel_arg[3:2]`` filters the rows:
 
@@ -326,8 +325,8 @@ The word-line selections (``SEL_WL_TC`` to ``SEL_WL_LAST_TC``) read
      - ``SEL_HALF_UPPER``, ``SEL_HALF_LOWER``, ``SEL_ONE_PER_WL``
      - ``SEL_WL_FIRST_TC``, ``SEL_WL_LAST_TC``
    * - 0
-     - every such row
-     - every row
+     - all such rows
+     - all rows
      - the one row
    * - 1
      - upper rows (even ``pr``) only
@@ -338,34 +337,35 @@ The word-line selections (``SEL_WL_TC`` to ``SEL_WL_LAST_TC``) read
      - non-T-C word lines only
      - the one row
    * - 3
-     - every such row
+     - all such rows
      - lower T-C word lines (odd ``pr``) only
      - the one row
 
-Rows outside the sweep's row range are never visited, so a selected row
+Rows outside the row range of the sweep are not visited, and a selected row
 outside ``row_lo`` to ``row_hi`` gives no word. In the half selections, note
-that the thesis's "upper half word lines" are drawn at the top and are the
-rows below ``M / 2`` here (``SEL_HALF_LOWER``).
+that the "upper half word lines" of the thesis are drawn at the top and are
+the rows below ``M / 2`` here (``SEL_HALF_LOWER``).
 
-The generator never spends a cycle on a word that the selection skips. For
-every class function the selected columns of one row repeat with a period
-of 4 (5 for ``CFN_TILE5``), so the next word of a row is found among the
-next 5 columns, and the generator looks 5 lines ahead for the next line that
+The generator spends no cycle on a word that the selection skips. For each
+class function the selected columns of one row repeat with a period of 4 (5
+for ``CFN_TILE5``). The next word of a row is therefore found among the next
+5 columns, and the generator looks 5 lines ahead for the next line that
 holds a selected word. A line is a row in ``ORDER_ROW`` and
 ``ORDER_ZIGZAG`` (a row pair) and a column in ``ORDER_COL``. Tokens
 therefore leave one per cycle from the first to the last token of a sweep
 whenever the next line with a selected word is at most 5 lines away. This
 holds for ``SEL_ALL``, ``SEL_CLASS``, ``SEL_CLASS_CHANGED``, ``SEL_GROUP``
-and ``SEL_CHANGED_BASES`` with every class function and any ranges. A row filter of a
-word-line selection combined with a column range narrower than the period
-can leave longer runs of empty lines, and the generator then takes one
-extra cycle for every 5 empty lines it passes.
+and ``SEL_CHANGED_BASES`` with all class functions and any ranges. A row
+filter of a word-line selection combined with a column range narrower than
+the period can leave longer runs of empty lines. The generator then takes
+one extra cycle for each 5 empty lines it passes.
 
 ``SEL_ONE_PER_WL`` is defined for ``ORDER_ROW`` and ``ORDER_ZIGZAG``. In
 ``ORDER_COL`` the word-line selections other than ``SEL_ONE_PER_WL`` are
-defined for every class function except ``CFN_TILE5``. The column walk keeps
-only the period-5 residue of a row with ``CFN_TILE5``, so it cannot apply a
-row filter, and it does not stop after the first word of a row. The program
+defined for all class functions except ``CFN_TILE5``. The column walk cannot
+apply a row filter with ``CFN_TILE5``, because it keeps only the period-5
+residue of a row, and it does not stop after the first word of a row. The
+program
 checker rejects both combinations with ``CHK_ELEM_FORMAT``, and you must
 not give them to ``aq_agen`` directly.
 
@@ -391,9 +391,9 @@ the selection keeps gives one token:
        lower row ``2k + 1``
 
 In ``ORDER_ZIGZAG`` a pair that is cut by the row range keeps only its row
-inside the range. The zigzag is the address order (ii) of section 7.7: the
-accesses alternate between the two word lines of a pair, which share the
-bit lines, column by column.
+inside the range. The zigzag is the address order (ii) of section 7.7, in
+which the accesses alternate column by column between the two word lines of
+a pair, which share the bit lines.
 
 With ``down = 1`` the whole sequence is reversed. The first token of an
 ``ORDER_ROW`` sweep with ``SEL_ALL`` is therefore ``(bank_lo, row_lo,
@@ -403,17 +403,17 @@ first selected word of this sequence.
 
 A sweep that selects no word still returns one token, because the sequencer
 finds the end of an element by ``sweep_last`` alone. That token has
-``empty`` and ``sweep_last`` set and every other event clear, and its
+``empty`` and ``sweep_last`` set and all other events clear, and its
 address fields are those of the first word of the sequence as if
-``SEL_ALL`` had been given. The sequencer expands no operation for it. The
-program checker rejects a sweep that is empty for every changed class, so
-this token only comes from a selection that depends on the changed class,
-such as ``SEL_WL_LAST_TC`` over rows of the other conjugate type.
+``SEL_ALL`` had been given. Because the program checker rejects a sweep that
+is empty for every changed class, this token only comes from a selection
+that depends on the changed class, such as ``SEL_WL_LAST_TC`` over rows of
+the other conjugate type.
 
 Tokens
 ~~~~~~
 
-Every token (``addr_tok_t``) carries these fields:
+A token (``addr_tok_t``) carries these fields:
 
 .. list-table::
    :header-rows: 1
@@ -443,38 +443,39 @@ Every token (``addr_tok_t``) carries these fields:
    * - ``events``
      - See below
 
-Every target row is taken modulo ``M``, and a target uses the token's bank
-and column. The dummy word line is the last T-C word line while the rows
+Each target row is taken modulo ``M``, and a target uses the bank and column
+of the token. The dummy word line is the last T-C word line while the rows
 below ``M / 2`` are read and the first one while the rows above are read, as
 in Figure 5.9 of the thesis. Both lie at the array edge or next to it, and
 the conjugate row falls back to the adjoining row there. For example, with
-``M = 64`` and changed class 3, every token of the rows 0 to 31 has
+``M = 64`` and changed class 3, all tokens of the rows 0 to 31 have
 ``dummy_prow = 63``, and the last T-C word line 63 has ``conj_prow = 62``.
 The rule holds for ``row_bits`` of 2 or more. The targets of a smaller array
 are the same expressions taken modulo ``M``.
 
 The dummy word line and the first and last T-C word lines are rows of the
-array given by the geometry, not of the sweep. A sweep's row range limits
-the words it visits and never moves these rows. Two cases follow:
+array given by the geometry, not of the sweep. The row range of a sweep
+limits the words it visits and does not move these rows. Two cases follow:
 
 - A region that ends on the last word line of the array (``row_hi = M - 1``)
-  holds its own last T-C word line at the array edge. With changed class 3,
+  holds the last T-C word line at the array edge. With changed class 3,
   ``last_tc = M - 1`` and its conjugate falls back to ``M - 2``. With
   changed class 1, ``last_tc = M - 3`` and its conjugate falls back to ``M - 4``.
 - A region that does not hold ``first_tc`` or ``last_tc`` takes its dummy
-  reads outside itself, on rows it never writes. For example, with
+  reads outside itself, on rows it does not write. For example, with
   ``M = 64``, a region one word-line pair high at rows 6 and 7 and changed
-  class 3 (``t = 1``), the rows 6 and 7 are T-C word lines, every dummy read
-  goes to row 63 because both rows lie below ``M / 2``, and a
+  class 3 (``t = 1``), the rows 6 and 7 are T-C word lines, all dummy reads
+  go to row 63 because both rows lie below ``M / 2``, and a
   ``SEL_WL_LAST_TC`` element over rows 6 and 7 writes nothing. With changed
   class 1 (``t = 0``) the rows 6 and 7 are not T-C word lines, and the
   dummy reads go to row 61.
 
-A dummy read never writes, so nothing outside the sweep's range is written.
-The bit-line influence test needs its dummy word line written to not X
-before its dummy reads, so you must run it on a row range that holds
-``first_tc`` and ``last_tc`` of both types. The program checker therefore
-accepts a dummy target only in an element over every row of the array.
+A dummy read does not write, and nothing outside the range of the sweep is
+written. The bit-line influence test needs its dummy word line written to a
+known value (not X) before its dummy reads. You must therefore run it on a
+row range that holds ``first_tc`` and ``last_tc`` of both types, and the
+program checker accepts a dummy target only in an element over all rows of
+the array.
 The row scramble moves the logical row that each of these physical rows
 answers to, and the token carries both (``dummy_prow`` and ``dummy_row``).
 
@@ -494,43 +495,43 @@ answers to, and the token carries both (``dummy_prow`` and ``dummy_row``).
    * - ``upper_half``
      - ``pr >= M / 2``
 
-Because columns are visited in the same direction for every order, the first
+Because columns are visited in the same direction in all orders, the first
 selected word of a row is its lowest selected column going up and its
-highest going down, also in ``ORDER_COL``, where the row's words are spread
-over the sweep.
+highest going down. This also holds in ``ORDER_COL``, where the words of a
+row are spread over the sweep.
 
 Interface
 ~~~~~~~~~
 
 ``aq_agen`` takes a sweep when ``i_sweep_valid`` and ``o_sweep_ready`` are
-both high. It computes the sweep's bounds, residues and lookup tables in
-four cycles. The first token is valid 7 cycles after the handshake when the
-first selected word lies within the first 5 lines of the sweep, and the
-generator takes one more cycle for every further 5 lines that it passes
+both high. It computes the bounds, residues and lookup tables of the sweep
+in four cycles. The first token is valid 7 cycles after the handshake when
+the first selected word lies within the first 5 lines of the sweep, and the
+generator takes one more cycle for each further 5 lines that it passes
 before that word. The token of a sweep that selects no word comes one cycle
 earlier than that. ``o_sweep_ready`` is high whenever the generator has
 produced the last token of the previous sweep, even if that token is still
-waiting at the output, so tokens of two sweeps follow each other in order.
+waiting at the output. Tokens of two sweeps thus follow each other in order.
 It is low while ``rst_n`` is low and in the first cycle after. The output
 is registered and holds its token while ``i_tok_ready`` is low.
 
-``i_flush`` drops the current sweep and every token not yet transferred.
+``i_flush`` drops the current sweep and all tokens not yet transferred.
 The output is not valid in the cycle after ``i_flush``, and no sweep is
 taken in a cycle with ``i_flush`` high.
 
 ``cfg_t`` must not change while a sweep runs. The generator reads the
 geometry, the scrambles and the true/complement map from it. It registers
-the row and column counts and the inverse scrambles, because they are
-static while the engine is busy, so a change takes one cycle to reach them.
+the row and column counts and the inverse scrambles, which are static while
+the engine is busy. A change therefore takes one cycle to reach them.
 
 Data generator
 ~~~~~~~~~~~~~~
 
-``aq_dgen`` is one registered stage. For every ``gen_op_t`` it gives a
-``chan_op_t`` with ``data[b] = value ^ tc(prow, pcol, b)`` for every bit and
-every other field passed through. For ``OPK_PAUSE`` the data carries the
-pause length, ``data[31:0] = pause_m1`` and the other bits 0, and
-``OPK_END`` has data 0. The stage accepts an operation in every cycle in
+``aq_dgen`` is one registered stage. For each ``gen_op_t`` it gives a
+``chan_op_t`` with ``data[b] = value ^ tc(prow, pcol, b)`` for each bit, and
+it passes the other fields through. For ``OPK_PAUSE`` the data carries the
+pause length (``data[31:0] = pause_m1`` and the other bits 0), and
+``OPK_END`` has data 0. The stage accepts an operation in each cycle in
 which its output is empty or is being taken, except while ``rst_n`` is low
 and in the first cycle after. ``i_flush`` empties it, and an operation
 offered in the same cycle is dropped.
