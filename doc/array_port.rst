@@ -1,31 +1,31 @@
 Array port and command scheduler
 --------------------------------
 
-Each channel drives its own array port through one command scheduler
-(``aq_sched``). The scheduler takes the channel's operations in program order
-from the operation FIFO and turns them into row commands (ACT, PRE, PREA, REF)
-and column commands (RD, WR). Row and column commands travel on separate
-lanes, as in stacked DRAM, so a row command to one bank and a column command to
-another bank can be accepted in the same cycle.
+Each channel drives an array port through one command scheduler
+(``aq_sched``). The scheduler takes the operations of the channel in program
+order from the operation FIFO and turns them into row commands (ACT, PRE,
+PREA, REF) and column commands (RD, WR). Row and column commands travel on
+separate lanes, and a row command to one bank and a column command to another
+bank can be accepted in the same cycle.
 
 The scheduler keeps one open row per bank (open-page policy). It pops up to
-eight operations into its own look-ahead window. The head of the window is the
+eight operations into a look-ahead window. The head of the window is the
 next operation for the column lane, and the row lane works further down the
 window, precharging and activating the row of another bank while the current
 bank streams column commands. Column commands always issue in program order,
 except re-reads, which go ahead of queued operations.
 
-Column commands to the open row of the head's bank go out one a cycle. The row
+Column commands to the open row of the bank of the head go out one a cycle. The row
 lane serves the first window entry whose row is not open, provided no earlier
 entry uses the same bank, and it looks no further than a pause or the end
 marker. A pending re-read is served before the window on both lanes. With the
 look-ahead, a precharge and activation of the next bank is hidden behind the
-column stream, so the tiled Type-1 sweep keeps the column lane busy (see
+column stream, and the tiled Type-1 sweep keeps the column lane busy (see
 Results).
 
-All signals are in the ``clk`` domain. Every rule below counts cycles between
-handshakes. The handshake cycle of command X, written t(X), is the cycle in
-which its valid and ready are both high.
+All signals are in the ``clk`` domain, and the rules below count cycles
+between handshakes. The handshake cycle of command X, written t(X), is the
+cycle in which its valid and ready are both high.
 
 Ports
 ~~~~~
@@ -95,8 +95,8 @@ withdraw it (see End of a test).
      - in
      - Tag of the RD that the data belongs to
 
-The scheduler also talks to the channel's comparator. These signals carry the
-credit loop, the re-read requests and the classing releases described below.
+The scheduler and the comparator of the channel exchange the credit loop,
+the re-read requests and the classing releases described below.
 
 .. list-table:: Scheduler and comparator
    :header-rows: 1
@@ -107,7 +107,7 @@ credit loop, the re-read requests and the classing releases described below.
      - Meaning
    * - ``o_rd_issue_valid``
      - out
-     - High exactly in the cycle of each RD handshake
+     - High in the cycle of each RD handshake and in no other cycle
    * - ``o_rd_issue``
      - out
      - ``rd_issue_t`` of that RD (tag, address, expected data, compare,
@@ -117,8 +117,8 @@ credit loop, the re-read requests and the classing releases described below.
      - Result space can be reserved for new reads
    * - ``i_reread_valid``, ``o_reread_ready``, ``i_reread``
      - in, out, in
-     - Re-read request stream (``reread_req_t``), accepted at the re-read's
-       RD handshake
+     - Re-read request stream (``reread_req_t``), accepted at the RD
+       handshake of the re-read
    * - ``i_release_valid``, ``i_release_addr``
      - in
      - An original read of this word has been classed
@@ -134,23 +134,24 @@ Timing rules
 
 A rule "A to B, T" means that t(B) - t(A) >= T must hold. The values come from
 ``i_cfg.timing`` and are read as unsigned cycle counts, and a programmed value
-of 0 counts as 1. Every distance is checked against the values in force when
-command B is handshaked, including a distance from a command of an earlier
-test. The timing registers can change only between tests, so within a test
+of 0 counts as 1. Each distance is checked against the values in force when
+command B is accepted, including a distance from a command of an earlier
+test. The timing registers can change only between tests, and within a test
 one set of values applies.
 
 The scheduler loads each bank timer and its tRFC timer at the handshake of the
 command that starts it. Across a start it cannot rely on these timers, because
 they were loaded with the values of the previous test. It therefore keeps the
 start gap, the number of cycles since the last row or column handshake of the
-channel, saturating at 1,023. The counter is cleared by reset and by every
-handshake on either lane. The first command of a test is handshaked no earlier
+channel, saturating at 1,023. The counter is cleared by reset and by each
+handshake on either lane. The first command of a test is accepted no earlier
 than the cycle in which the start gap reaches the largest of tRCD, tRP, tRAS,
-tWR and tRFC of the new test (each 0 counted as 1), so every distance from a
-command of the previous test meets the new values. Because the start gap is
-cleared by reset, the first test after a reset also waits that long after the
-end of reset. The old timers keep running as well, so a lowered value never
-shortens a distance below the old value within the cycles it still runs. This
+tWR and tRFC of the new test (each 0 counted as 1). All distances from
+commands of the previous test then meet the new values. Because the start gap
+is cleared by reset, the first test after a reset also waits that long after
+the end of reset. The old timers keep running as well, and a lowered value
+does not shorten a distance below the old value within the cycles it still
+runs. This
 only delays the first command, by at most 1,023 cycles. The start gap
 reads 0 in the first cycle after reset and 1 in the cycle after a handshake.
 
@@ -180,33 +181,33 @@ reads 0 in the first cycle after reset and 1 in the cycle after a handshake.
      - any row or column command
      - tRFC
 
-The bank state must also hold at every handshake:
+The bank state must also hold at each handshake:
 
 * An ACT goes only to a precharged bank.
 * A RD or WR goes only to an open bank, and addresses the row named by the
-  bank's last ACT.
-* A REF is issued only while every bank is precharged.
+  last ACT to that bank.
+* A REF is issued only while all banks are precharged.
 * The two lanes can hand over commands in the same cycle only for different
-  banks, and never a PREA or REF together with a column command.
+  banks, and a PREA or REF is not handed over together with a column command.
 
-A bank is open from its ACT until its PRE or the next PREA. PREA and REF
-address every bank, so their ``o_row_bank`` carries no meaning.
+PREA and REF address all banks, and their ``o_row_bank`` carries no meaning.
 
 Lane registers and latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every output of the array port comes from a lane register. Each lane has one
+All outputs of the array port come from lane registers. Each lane has one
 register, which holds the presented command with all its fields, and for the
 column lane also the ``rd_issue_t`` of a RD. The scheduler decides the next
 command of each lane one cycle ahead. The decision is loaded when the lane
-register is empty or its command is accepted in that cycle, so a lane still
-hands over one command a cycle. The window pop, the tag, the write-hold count
-and the pair state change when a decision is loaded. The bank state and every
-timer change at the handshake at the port, as the rules above require.
+register is empty or its command is accepted in that cycle. A lane thus
+still hands over one command a cycle. The window pop, the tag, the
+write-hold count and the pair state change when a decision is loaded. The
+bank state and the timers change at the handshake at the port, as the rules
+above require.
 
 A decision made in cycle t must be legal in cycle t + 1 and later. The
 scheduler therefore checks each timer for the next cycle, and it keeps clear
-of every command still presented:
+of all commands still presented:
 
 * A row command is not decided for a bank whose previous row command is still
   presented, and neither lane decides anything while a PREA or REF is
@@ -215,16 +216,16 @@ of every command still presented:
 * A PRE is not decided for a bank that the column lane presents or is about to
   load.
 
-The scheduler never goes below a rule of the table, but it can add a cycle to
+The scheduler does not go below a rule of the table, but it can add a cycle to
 it. Two row commands to one bank are at least two cycles apart, and so are an
 ACT and the first column command to its bank and a REF and the next command,
 even where the programmed value is 0 or 1.
 
 An operation accepted from the operation FIFO in cycle t is presented on the
 column lane in cycle t + 2 at the earliest, once its row is open and its
-timing allows. The operation FIFO adds one cycle (see `Operation FIFO`_), so an
-operation written into an empty FIFO in cycle t can be presented in cycle
-t + 3.
+timing allows. The operation FIFO adds one cycle (see `Operation FIFO`_), and
+an operation written into an empty FIFO in cycle t can therefore be presented
+in cycle t + 3.
 
 Operation FIFO
 ~~~~~~~~~~~~~~
@@ -233,10 +234,10 @@ The 16-entry operation FIFO of each channel stores its words in a register
 file behind the ``aq_ram_1r1w`` wrapper, two ``fakeregfile_64x64`` macros side
 by side (a ``chan_op_t`` is 80 bits in the small build and 113 bits in the
 large build). Only 16 of the 64 words of each macro are used. Two flop entries
-in front of the register file form the FIFO's head. A word written while the
-register file is empty goes straight into the head, so it is offered to the
-scheduler in the next cycle, and the head is refilled from the register file
-one word a cycle. The scheduler's own window of eight operations, in flops,
+in front of the register file form the head of the FIFO. A word written while
+the register file is empty goes straight into the head and is offered to the
+scheduler in the next cycle. The head is refilled from the register file one
+word a cycle. The window of eight operations in the scheduler, held in flops,
 provides the look-ahead of the row lane.
 
 Refresh
@@ -251,12 +252,12 @@ even when no bank is open. New commands follow after tRFC. A programmed
 
 A refresh that falls due during a pause is owed until the pause ends, and
 only one REF is owed however many intervals the pause covers. The next
-interval counts from that REF's handshake.
+interval counts from the handshake of that REF.
 
-You can check the cadence as follows. Every REF is at least ``tREFI`` cycles
-after the start or the previous REF. Every REF handshake, the first included,
+You can check the cadence as follows. Each REF is at least ``tREFI`` cycles
+after the start or the previous REF. Each REF handshake, the first included,
 comes no later than max(tREFI, tRFC) + tRAS + tWR + tRP + 8 cycles after the
-start or the previous REF, plus one cycle for every cycle of that interval in
+start or the previous REF, plus one cycle for each cycle of that interval in
 which a row or column command is presented without ready.
 
 Refresh goes on while the scheduler drains at the end of a test and after an
@@ -275,7 +276,7 @@ Retention pause
 ~~~~~~~~~~~~~~~
 
 An ``OPK_PAUSE`` operation with ``data[31:0]`` = N pauses the channel for
-N + 1 cycles (1 to 2^32). Before it starts, every earlier operation must have
+N + 1 cycles (1 to 2^32). Before it starts, all earlier operations must have
 been issued, ``i_drained`` must be high and no re-read may be pending. The
 scheduler then issues one PREA once tRAS and tWR allow, even when no bank is
 open.
@@ -292,9 +293,10 @@ Back-to-back pairs
 
 An operation with ``pair_first`` set and the operation after it form an atomic
 pair. The first is presented with ``o_col_pair`` = 1 only when both commands
-are legal, so the scheduler waits for both rows to be open, both tRCD timers,
-credits for both and the write hold of both. The partner is presented in the
-cycle after the first's handshake and is held until it is accepted.
+are legal. The scheduler therefore waits for both rows to be open, both tRCD
+timers, credits for both and the write hold of both. The partner is presented
+in the cycle after the handshake of the first and is held until it is
+accepted.
 
 The array must accept the partner in the cycle after it accepted the first. If
 it does not, ``o_broken_pair`` pulses once in that cycle and the partner is
@@ -303,56 +305,58 @@ idle, and the row lane presents nothing until the partner is accepted. No row
 command and no re-read is handed over from t(first) to t(partner). A pair of
 two RDs is not started while another RD is still presented (see Read credits).
 
-A pair never contains a re-read, refresh or pause. If the operation after a
+A pair does not contain a re-read, refresh or pause. If the operation after a
 ``pair_first`` operation is a pause or the end marker, the first is issued
 alone with ``o_col_pair`` = 0.
 
 Tags and read return
 ~~~~~~~~~~~~~~~~~~~~
 
-Every RD handshake takes the next tag. A tag has 11 bits. Bits 6 to 0 hold
-the RD's issue number within the test modulo 128, starting at 0 at each
+Each RD handshake takes the next tag. A tag has 11 bits. Bits 6 to 0 hold
+the issue number of the RD within the test modulo 128, starting at 0 at each
 ``i_start``. Bits 10 to 7 hold the test generation, the number of
 ``i_start`` pulses the channel has seen since reset, modulo 16. Re-reads are
 RDs and take tags too. ``o_col_tag`` carries no meaning for a WR, and the array
 returns the whole 11-bit tag of the RD unchanged on ``i_rd_tag``.
 
-A return whose generation differs from the current test's is a stale return of
-an earlier test. It is never compared, raises no error, does not count as the
-return of any outstanding read and does not stop the channel. It is counted as
-spurious in the current test's counters (or, between tests, in the counters of
+A return whose generation differs from that of the current test is a stale
+return of an earlier test. It is not compared, raises no error, does not count
+as the return of any outstanding read and does not stop the channel. It is
+counted as spurious in the counters of the current test (or, between tests,
+in the counters of
 the test that ran last, which hold until the next ``i_start``), except in the
 cycles around a start given in `Start and reset`_, and it counts as activity
-on the return lane for the settle rule below. Only the generation
-tells a stale return apart, so a return that is a multiple of 16 tests late, or
-that was issued before an engine reset and arrives in the test with the same
-generation after it, is treated like a return of the current test. The array
-contract below rules out every such return.
+on the return lane for the settle rule below. Only the generation tells a
+stale return apart. A return that is a multiple of 16 tests late, or that was
+issued before an engine reset and arrives in the test with the same
+generation after it, is therefore treated like a return of the current test.
+The array contract below rules out all such returns.
 
-The array returns each RD's data in issue order with its tag, nominally exactly
+The array returns the data of each RD in issue order with its tag, nominally
 ``rd_latency`` (1 to 63) cycles after the RD handshake, and no later than
 ``rd_timeout`` cycles after it, or not at all. The comparator accepts a return
 up to ``rd_timeout`` cycles after the handshake and counts it as late if it
-comes after the nominal latency. A return whose tag is not the oldest
-outstanding read's tag, or no return by ``rd_timeout`` cycles after the
+comes after the nominal latency. A return whose tag is not the tag of the
+oldest outstanding read, or no return by ``rd_timeout`` cycles after the
 handshake, raises the read-timeout error (``CERR_READ_TIMEOUT``, or
 ``CERR_TAG`` for the tag) at once. That return is not compared, the comparator
-asserts ``i_stop``, and every later return of the test is counted as spurious
+asserts ``i_stop``, and all later returns of the test are counted as spurious
 and discarded. A return with no read outstanding is spurious.
 
-A return of one test should never reach the next, and the generation catches
+A return of one test should not reach the next, and the generation catches
 it when it does. The channel finishes a test only when its return lane has
 settled:
 
-* after a normal end, an abort or a bound error, every RD of the test has
+* after a normal end, an abort or a bound error, all RDs of the test have
   returned, because the scheduler waits for ``i_drained``,
-* after isolation, every RD handshaked up to the isolation has returned and
-  been compared, or has raised the read-timeout error,
+* after isolation, all RDs accepted up to the isolation have returned and
+  been compared, or have raised the read-timeout error,
 * after a read-timeout or tag error, neither a RD handshake nor a return has
   been seen for ``rd_timeout`` + 1 consecutive cycles.
 
-The channel's analysis is finalized only then (see Finalization), and the
-engine accepts no START before every channel's analysis is finished. A return
+The analysis of the channel is finalized only then (see Finalization), and
+the engine accepts no START before the analysis of all channels is finished.
+A return
 that is still to come is then later than ``rd_timeout`` after its RD and later
 than ``rd_timeout`` + 1 cycles after the last activity of the lane, which the
 array contract above rules out.
@@ -361,64 +365,67 @@ Read credits
 ~~~~~~~~~~~~
 
 A read is issued only when the comparator and the analyzer have reserved room
-for its result, so no fail is lost except by the fail logger's FIFO, whose
-overflow is counted. A reservation lasts from the RD handshake until the
-compare result of that read is known. The comparator's queue and the
-analyzer's input FIFO each hold 128 entries, which sustains one read a cycle
+for its result. No fail is therefore lost except in the FIFO of the fail
+logger, whose overflow is counted. A reservation lasts from the RD handshake
+until the compare result of that read is known. The queue of the comparator
+and the input FIFO of the analyzer each hold 128 entries, which sustains one
+read a cycle
 at a latency of 63 plus the compare pipeline.
 
 The comparator asserts ``i_rd_room`` while at least two more results can be
-reserved, counting every RD handshake before the current cycle. The scheduler
+reserved, counting all RD handshakes before the current cycle. The scheduler
 decides a new RD (a single read, a re-read or the first of a pair) only in a
 cycle with ``i_rd_room`` high, and presents it in a later cycle. The RD
 still presented in the cycle of that decision takes one of the two
-reservations and the new RD the other. A pair of two RDs needs both, so its
-first is decided only while no RD is presented. The partner RD of a pair
-follows without looking at ``i_rd_room``. Once presented, a RD is held until
-accepted, so the comparator must not lower ``i_rd_room`` for any reason other
-than RD handshakes. While a re-read request is pending, the scheduler
-decides no original RD, so a credit that the comparator grants for a waiting
-re-read alone is spent on that re-read. An assertion in ``aq_sched`` checks
-this in every simulation.
+reservations and the new RD the other. A pair of two RDs needs both. Its
+first is therefore decided only while no RD is presented. The partner RD of a pair
+follows without looking at ``i_rd_room``. Because a presented RD is held until
+accepted, the comparator must not lower ``i_rd_room`` for any reason other
+than RD handshakes. While a re-read request is pending, the scheduler decides
+no original RD. A credit that the comparator grants for a waiting re-read
+alone is thus spent on that re-read. An assertion in ``aq_sched`` checks this
+in all simulations.
 
 Re-reads and the write hold
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 When classing is enabled (``i_cfg.reread`` != 0), the comparator requests
 re-reads of a failing word on ``i_reread``. A re-read is a RD with the
-request's address, its ``rd_issue_t`` has ``reread`` = 1, ``compare`` = 1 and
-``reread_ok`` = 0, and the request is accepted (``o_reread_ready``) in the
+address of the request. Its ``rd_issue_t`` has ``reread`` = 1, ``compare`` = 1
+and ``reread_ok`` = 0, and the request is accepted (``o_reread_ready``) in the
 cycle of its RD handshake, when ``o_reread_issued`` also pulses. A pending
-re-read goes ahead of every queued operation. It never comes between the two
+re-read goes ahead of all queued operations. It does not come between the two
 commands of a pair, and it waits for a refresh in progress. The request stays
-on ``i_reread`` until its RD handshake, so the scheduler takes no request while
-a re-read is presented, and two re-reads are at least two cycles apart.
+on ``i_reread`` until its RD handshake. The scheduler therefore takes no
+request while a re-read is presented, and two re-reads are at least two
+cycles apart.
 
-Every RD that is not a re-read is an original read. The comparator releases
+A RD that is not a re-read is an original read. The comparator releases
 each original read exactly once, in a cycle after its handshake, with
-``i_release_valid`` and the word's address, once the read is classed (its
+``i_release_valid`` and the address of the word, once the read is classed (its
 compare passed, its last re-read was issued, or it cannot be re-read).
 
 While classing is enabled, a WR is not presented while an original read of the
 same word is between its handshake and its release. The re-reads of that word
 go ahead of the held write. The scheduler tracks this in a small table of
-counters indexed by a hash of bank, row and column, so a write can also be held
-by a read of another word that shares its table entry. That only delays the
-write. A read that opens a pair with a write to the same word never holds that
-write, because the pair is atomic. Note that with classing enabled a write
-after a read of the same word waits for that read's compare, which lowers the
-command rate.
+counters indexed by a hash of bank, row and column. A write can therefore
+also be held by a read of another word that shares its table entry, which
+only delays the write. A read that opens a pair with a write to the same word
+does not hold that write, because the pair is atomic. Note that with
+classing enabled a write after a read of the same word waits for the compare
+of that read, which lowers the command rate.
 
 End of a test
 ~~~~~~~~~~~~~
 
-A test ends with every bank precharged. Once the scheduler has finished the
-test's commands, it closes the test: if any bank is open, it presents one PREA,
-as soon as tRAS and tWR allow and no command is presented, and it reports the
-end (``o_ended`` or ``o_aborted``) only when no bank is open, tRP has passed
-since that PREA and tRFC since the last REF. If no bank is open, no PREA is
-presented. No command follows the closing PREA in the same test. The table
-gives the commands that end a test, as seen at the port.
+A test ends with all banks precharged. Once the scheduler has finished the
+commands of the test, it closes the test. If any bank is open, it presents
+one PREA as soon as tRAS and tWR allow and no command is presented. If no
+bank is open, no PREA is presented. The scheduler reports the end
+(``o_ended`` or ``o_aborted``) only when no bank is open, tRP has passed
+since that PREA and tRFC since the last REF. No command follows the closing
+PREA in the same test. The table gives the commands that end a test, as seen
+at the port.
 
 .. list-table:: How a test ends at the port
    :header-rows: 1
@@ -429,12 +436,12 @@ gives the commands that end a test, as seen at the port.
      - Last commands of the test
    * - End marker
      - ``CH_DONE``
-     - Every operation before the end marker, the re-reads of every failing
-       word, then the closing PREA if a bank is open
+     - All operations before the end marker, the re-reads of all failing
+       words, then the closing PREA if a bank is open
    * - Abort
      - ``CH_ABORTED``
-     - The command in progress and an open pair, the re-reads of every
-       failing word, then the closing PREA if a bank is open
+     - The command in progress and an open pair, the re-reads of all
+       failing words, then the closing PREA if a bank is open
    * - Bound error
      - ``CH_ERROR``
      - As for an abort
@@ -454,36 +461,38 @@ closes and asserts ``o_ended`` until the next ``i_start``.
 
 ``i_abort`` stops the scheduler at the next operation boundary. It finishes the
 command in progress and an open pair, ends a pause at once, drops the window,
-and accepts and discards every further operation. Re-reads are still issued so
+and accepts and discards all further operations. Re-reads are still issued so
 that the comparator can class its outstanding reads. Once nothing is presented,
 no re-read is pending and ``i_drained`` is high, the scheduler closes and
 asserts ``o_aborted`` until the next ``i_start``. The channel engine ends a
-bound error the same way, with the abort raised by the sequencer's error.
+bound error the same way, with the abort raised by the error of the
+sequencer.
 
 The scheduler takes ``i_drained`` into account only from the second cycle after
-a RD handshake, so the comparator must lower it no later than the cycle after
-each RD handshake.
+a RD handshake. The comparator must therefore lower it no later than the cycle
+after each RD handshake.
 
-``i_stop`` stops every new command but the closing PREA, including re-reads,
-the partner of an open pair and refresh. A command that is already presented stays
-presented with stable fields until it is accepted. Once nothing is presented,
-the scheduler closes and asserts ``o_aborted``. A port that never accepts the
-presented command keeps the channel running, so the dispatcher isolates it.
+``i_stop`` stops all new commands except the closing PREA, including re-reads,
+the partner of an open pair and refresh. A command that is already presented
+stays presented with stable fields until it is accepted. Once nothing is
+presented, the scheduler closes and asserts ``o_aborted``. A port that does
+not accept the presented command keeps the channel running until the
+dispatcher isolates it.
 A channel isolated before its closing ends reports ``CH_HUNG``, and its error
 code keeps the bound or comparator error recorded first.
 
-``i_isolate`` stops every new command and withdraws the presented ones. If
+``i_isolate`` stops all new commands and withdraws the presented ones. If
 ``i_isolate`` is first high in cycle k, a command presented in cycle k can
 still be accepted in cycle k, and ``o_row_valid`` and ``o_col_valid`` are low
 from cycle k + 1 until the next ``i_start``. The scheduler presents no PREA
-for an isolated port and never asserts ``o_ended`` or ``o_aborted``.
+for an isolated port and asserts neither ``o_ended`` nor ``o_aborted``.
 Inside the scheduler, ``i_isolate`` reaches only the lane valids, the
 operation ready and the end of a test directly. The decisions see it one
-cycle later, so a decision made in cycle k is loaded but withdrawn together
-with the lane registers in cycle k + 1. It can advance the tag and the
+cycle later. A decision made in cycle k is therefore loaded but withdrawn
+together with the lane registers in cycle k + 1. It can advance the tag and the
 write-hold count of the isolated test, which the next ``i_start`` clears.
 
-``o_blocked`` is a registered flag. It is asserted in the cycle after every
+``o_blocked`` is a registered flag. It is asserted in the cycle after each
 cycle in which a row or column command is presented without ready, and the
 dispatcher uses it to detect a hung port.
 
@@ -494,60 +503,62 @@ Start, reset and the next test
 of the tag counter, advances the tag generation, clears the write-hold table
 and restarts the refresh timer. The bank state, the start gap and the bank
 and tRFC timers are kept, because they follow the handshakes at the port,
-which a start does not change. Nothing is presented at a start, because
-every way to end a test leaves both lanes empty. Operations are accepted from
+which a start does not change. Nothing is presented at a start, because all
+ways of ending a test leave both lanes empty. Operations are accepted from
 the cycle after ``i_start``, and with ``i_start`` in cycle s no command is
 presented before cycle s + 2.
 
 If any bank is open at ``i_start``, which only an isolation leaves behind, or
-if no PREA has been handshaked since reset, the first command of the test is a
+if no PREA has been accepted since reset, the first command of the test is a
 PREA. It is presented once tRAS, tWR, tRFC and the start gap allow, and nothing
 else is decided until its handshake. An abort that comes before it does not
 drop it, so the channel presents it and then closes. The first ACT follows it
 by tRP or more. After an engine reset the array may hold open rows that the
-scheduler knows nothing of, so the first test after every reset begins with
-this PREA. The bank and tRFC timers count from reset as expired, and the start
-gap counts from the end of reset, so the PREA keeps every distance from a
-command handed over before the reset.
+scheduler does not know of. The first test after each reset therefore begins
+with this PREA. The bank and tRFC timers count from reset as expired, and the
+start gap counts from the end of reset. The PREA thus keeps all distances
+from commands handed over before the reset.
 
-A test therefore leaves little for the next one at the port. The banks are all
+A test leaves little for the next one at the port. The banks are all
 precharged, except after an isolation, and then the PREA that opens the next
 test closes them before its first ACT. Distances from commands of the earlier
 test meet the values of the new test through the start gap (see `Timing
 rules`_). No read of the earlier test is still due (see `Tags and read
 return`_). The scrambles, the geometry and the true/complement map apply only
 to the test that runs with them, because no column command goes to a row that
-an earlier test opened, so you can change them freely between tests. A channel
+an earlier test opened. You can change them freely between tests. A channel
 issues no REF from the end of one test to the start of the next, and the
-array's own retention must cover that time.
+retention of the array must cover that time.
 
-From the first clock edge with ``rst_n`` low, every valid and ready output of
-the scheduler is low (``o_row_valid``, ``o_col_valid``, ``o_rd_issue_valid``,
-``o_op_ready``, ``o_reread_ready``) and every pulse and level output is low. After reset the
+From the first clock edge with ``rst_n`` low, all valid and ready outputs of
+the scheduler are low (``o_row_valid``, ``o_col_valid``, ``o_rd_issue_valid``,
+``o_op_ready``, ``o_reread_ready``), and so are all pulse and level outputs.
+After reset the
 scheduler is idle until ``i_start``, and it presents nothing.
 
 Finalization
 ~~~~~~~~~~~~
 
-The channel engine finalizes the channel's analyzer once the channel has left
-``CH_RUNNING`` and the comparator reports ``o_settled``, so no fail record of
-the test can reach the analyzer or the logger after the finalization. The
+The channel engine finalizes the analyzer of the channel once the channel has
+left ``CH_RUNNING`` and the comparator reports ``o_settled``. No fail record
+of the test can then reach the analyzer or the logger after the finalization.
+The
 comparator asserts ``o_settled`` in a cycle in which its return register, its
 compare stage and its fail-record register are empty, and
 
-* every RD handshaked in the test has been compared, and no word is waiting
+* all RDs accepted in the test have been compared, and no word is waiting
   for re-reads, or
-* the channel is isolated, every RD handshaked up to the isolation has been
+* the channel is isolated, all RDs accepted up to the isolation have been
   compared, and the words still waiting for re-reads have been logged, or
 * a read-timeout or tag error was raised, and for the last ``rd_timeout`` + 1
   cycles there was neither a RD handshake nor a return.
 
 A word whose re-reads cannot all be issued, because the channel was isolated,
-is logged once every RD of the test is compared. Its record carries the
+is logged once all RDs of the test are compared. Its record carries the
 class ``CLS_UNCLASSED`` and the mask of its original read, one record a cycle.
-After a read-timeout or tag error, nothing more is compared, so the reads still
-outstanding and the words still waiting for re-reads at the error are not
-logged and not analyzed. The test is incomplete then, and the analyzer reports
+After a read-timeout or tag error nothing more is compared. The reads still
+outstanding and the words still waiting for re-reads at the error are then
+not logged and not analyzed. The test is incomplete, and the analyzer reports
 its banks as not analyzed.
 
 Protocol model
@@ -564,29 +575,29 @@ timing values are tRCD 2, tRP 1, tRAS 2, tWR 2, tRFC 2, tREFI 7, a read latency
 of 2 and a pause of 2 cycles. The operation stream may stall in any cycle,
 which also covers the lockstep stall, and the array may refuse any command in
 any cycle. The column lane is a register. A column decision pops the window,
-takes the tag and counts the write hold, and the command is handshaked in a
-later cycle, when the array accepts it. The model starts with any bank open,
-so the first command must be the start PREA, and it ends the test through the
-closing PREA. On commit ``929bae5`` the full check explored 5,786,134 states
+takes the tag and counts the write hold, and the command is accepted in a
+later cycle. The model starts with any bank open, so the first command must
+be the start PREA, and it ends the test through the closing PREA. On commit
+``929bae5`` the full check explored 5,786,134 states
 in 191 s on two threads, and the whole ``make model`` run, with the four
 flipped decisions below, took 265 s.
 
 The model checks the following:
 
-* every handshake against the timing and bank state rules above, including
+* each handshake against the timing and bank state rules above, including
   the lane rules, and no command during a pause or inside a pair,
-* returns arrive in issue order with the expected tag, and a return never
+* returns arrive in issue order with the expected tag, and no return
   arrives with no read outstanding,
-* every issued read is compared exactly once by the time the end is reached,
-* the test ends with every bank precharged, tRP after the closing PREA and
+* each issued read is compared exactly once by the time the end is reached,
+* the test ends with all banks precharged, tRP after the closing PREA and
   tRFC after the last REF, nothing presented and no read outstanding, and no
   command follows the closing PREA or comes before the start PREA,
 * no PRE goes to a bank whose column command is still presented,
-* the result entries are never exceeded,
-* a re-read sees the word exactly as its failing read saw it,
-* the scheduler never delays the partner of a pair by itself,
+* the result entries are not exceeded,
+* a re-read sees the same data in the word as its failing read,
+* the scheduler does not delay the partner of a pair by itself,
 * no row stays open through a pause,
-* the end can be reached from every state, which rules out deadlock and
+* the end can be reached from all states, which rules out deadlock and
   livelock.
 
 The model leaves out the cycle-level presentation of row commands (a row
@@ -603,11 +614,12 @@ These decisions were made while writing the model:
 
 * ``i_rd_room`` reserves room for two reads, so the partner RD of a pair
   always has an entry.
-* The write hold of a pair's partner is checked before the first command
-  issues. Afterwards the partner is never held, even by its own first read.
+* The write hold of the partner of a pair is checked before the first
+  command issues. Afterwards the partner is not held, even by the first read
+  of its pair.
 * A read that opens a pair with a write to the same word is not re-read. The
   sequencer clears its ``reread_ok`` and the comparator logs it unclassed.
-* Every original read is counted in the hold table and released exactly once,
+* Each original read is counted in the hold table and released exactly once,
   whether or not classing is enabled.
 * A re-read is served ahead of the window on both lanes but waits for an open
   pair and for a refresh in progress.
@@ -616,7 +628,8 @@ These decisions were made while writing the model:
 * A pause needs, besides the drain, that no re-read is pending.
 
 ``model/run.sh`` also flips each protective decision in turn and requires the
-model to fail. Each counterexample is a directed test in the scheduler bench.
+model to fail. Each counterexample is a directed test in the scheduler
+testbench.
 
 .. list-table:: Counterexamples found by the model
    :header-rows: 1
@@ -629,17 +642,17 @@ model to fail. Each counterexample is a directed test in the scheduler bench.
      - A read fails, and a write to the same word is issued before the
        re-read, which then sees the new data.
      - write hold with re-reads first
-   * - Pair write held by its own read
-     - The partner write waits for the release of the pair's read, so the
-       scheduler splits the pair.
+   * - Pair write held by its read
+     - The partner write waits for the release of the read of the pair, and
+       the scheduler splits the pair.
      - pair write not held by its read
    * - Pair read allowed a re-read
-     - The pair's read fails, the pair's write follows at once, and the
+     - The read of the pair fails, its write follows at once, and the
        re-read sees the written data.
      - pair read not re-read
    * - ``i_rd_room`` for one read
-     - RDs back to back with three entries: the RD taken in the cycle of the
-       next decision is not yet counted, so the next RD finds no entry.
+     - RDs back to back with three entries. The RD taken in the cycle of the
+       next decision is not yet counted, and the next RD finds no entry.
      - pair of reads with little room
 
 Formal proof
@@ -653,33 +666,33 @@ reset runs to depth 24. It shows that ``o_pausing`` lasts exactly N + 1
 cycles for every N, and that the split value of each counter, high half minus
 a pending borrow followed by the low half, always equals the flat count. The
 same carry properties are written as concurrent assertions in
-``aq_sched_split_cnt`` and run in every simulation.
+``aq_sched_split_cnt`` and run in all simulations.
 
-Scheduler bench
-~~~~~~~~~~~~~~~
+Scheduler testbench
+~~~~~~~~~~~~~~~~~~~
 
-The unit bench (``dv/unit/sched/run.sh``) builds both builds with Verilator and
-runs each test on a fixed seed. It has its own array responder (random ready on
-both lanes, returns after the latency with their tags) and a comparator
-stand-in (result entries, the analyzer's entries with the bypass for a waiting
-re-read, releases, re-reads with a fail injected on the returned data,
-``i_drained``), both written from this document. An independent checker keeps
-the bank state and timers across tests and through a reset, and tests every
-handshake against the rules above with the values in force at that handshake,
-and also with the values programmed at the earlier handshake where the
-scheduler's own timers still run. It checks the first command of every test
-against the start gap, the column commands against the program order, pairs,
-tags, refresh cadence, pause length and drain, the write hold, the closing of
-every test and the PREA that begins a test after an isolation or a reset. It
-checks that ``o_blocked`` follows the port one cycle later and that every newly
-presented RD had ``i_rd_room`` high in the cycle before.
+The unit testbench (``dv/unit/sched/run.sh``) builds both builds with
+Verilator and runs each test on a fixed seed. It has an array responder
+(random ready on both lanes, returns after the latency with their tags) and a
+comparator stand-in (result entries, the entries of the analyzer with the
+bypass for a waiting re-read, releases, re-reads with a fail injected on the
+returned data, ``i_drained``), both written from this section. An independent
+checker keeps the bank state and timers across tests and through a reset. It
+tests each handshake against the rules above with the values in force at that
+handshake, and also with the values programmed at the earlier handshake where
+the timers of the scheduler still run. It checks the first command of each
+test against the start gap, the column commands against the program order,
+pairs, tags, refresh cadence, pause length and drain, the write hold, the
+closing of each test and the PREA that begins a test after an isolation or a
+reset. It checks that ``o_blocked`` follows the port one cycle later and that
+each newly presented RD had ``i_rd_room`` high in the cycle before.
 
 The full-length pause is run by ``dv/unit/sched/run_long.sh``, which is not
 part of ``make test``. It runs a pause of 2^24 cycles through the whole
 scheduler and then a pause of 2^32 cycles on the pause counter alone, because
 the whole scheduler simulates at only a few hundred thousand cycles a second.
 
-.. list-table:: Bench tests
+.. list-table:: Testbench tests
    :header-rows: 1
    :widths: 35 65
 
@@ -730,13 +743,13 @@ Results
 ~~~~~~~
 
 The command rate is measured on the tiled Type-1 sweep of 4,096 words (32 rows
-in each of two banks, 64 column words, bank loop inside the row loop): the
-initial write and read of every word, then 160 patterns that each write one
-class and read every word, 794,624 operations in all. Timing is tRCD = tRP =
-tWR = 2 and tRAS = 4, the array is always ready and the operation FIFO never
-runs dry. The figure is the share of cycles with a column handshake, from the
-first column command to the last. The specification's target is 97 % with
-refresh disabled.
+in each of two banks, 64 column words, bank loop inside the row loop). The
+sweep writes and reads each word once and then runs 160 patterns that each
+write one class and read all words, 794,624 operations in all. Timing is
+tRCD = tRP = tWR = 2 and tRAS = 4, the array is always ready and the
+operation FIFO does not run dry. The figure is the share of cycles with a
+column handshake, from the first column command to the last. The target is
+97 % with refresh disabled.
 
 .. list-table:: Column slot use, both builds (``dv/unit/sched/run.sh``)
    :header-rows: 1
@@ -755,9 +768,9 @@ refresh disabled.
      - 794,624 / 875,307
      - 90.78 %
 
-The 2^24-cycle run was repeated on the current scheduler, with its driver
-built as ``run_long.sh`` builds it. The 2^32-cycle run on the pause counter was
-made before the lane registers were added and has not been repeated since.
+The 2^24-cycle run was made on the current scheduler, with its driver built
+as ``run_long.sh`` builds it. The 2^32-cycle run on the pause counter predates
+the lane registers and has not been repeated since.
 
 .. list-table:: Long pause runs (``run_long.sh``, outside CI)
    :header-rows: 1
