@@ -1,8 +1,8 @@
 Response comparator and fail logger
 -----------------------------------
 
-Every channel checks its own read returns in the response comparator
-(``aq_cmp``) and keeps its own fail log in the fail logger (``aq_log``). The
+Each channel checks its read returns in the response comparator
+(``aq_cmp``) and keeps a fail log in the fail logger (``aq_log``). The
 comparator holds each outstanding read in a queue of 128 entries in issue
 order, compares each return with the expected data of the oldest read, classes
 failing words by re-reading them, and sends one fail record per failing word to
@@ -17,22 +17,22 @@ cycle in which a signal is seen at the comparator or logger ports.
 Compare
 ~~~~~~~
 
-The scheduler pushes every RD into the comparator with ``i_rd_issue_valid`` in
+The scheduler pushes each RD into the comparator with ``i_rd_issue_valid`` in
 the cycle of its column handshake (the issue cycle). The array returns the
 reads in issue order, and the comparator checks each return against the oldest
 outstanding read, the head of the queue. A read is outstanding from the cycle
 after its issue cycle until its return is accepted.
 
-The queue does not store tags. The head's issue number is counted modulo 128
-from ``i_start``, which is the numbering the scheduler gives every RD in bits 6
-to 0 of the tag. The comparator keeps its own test generation, which reset
-clears and every ``i_start`` advances by one modulo 16, as the channel's
-scheduler does. A return in port cycle p whose tag bits 10 to 7 differ from the
+The queue does not store tags. The issue number of the head is counted modulo
+128 from ``i_start``, which is the numbering that the scheduler gives each RD
+in bits 6 to 0 of the tag. The comparator keeps a separate test generation,
+which reset clears and each ``i_start`` advances by one modulo 16, as the
+scheduler of the channel does. A return in port cycle p whose tag bits 10 to 7 differ from the
 generation is stale. It is not compared, raises no error, is not the return of
 any read (re-reads included) and is counted as spurious. Any other return in
 port cycle p is accepted when the queue holds an outstanding read, its tag bits
-6 to 0 equal the head's issue number, and its age (p minus the head's issue
-cycle) is at most ``i_cfg.rd_timeout``. An accepted return with an age above
+6 to 0 equal the issue number of the head, and its age (p minus the issue
+cycle of the head) is at most ``i_cfg.rd_timeout``. An accepted return with an age above
 ``i_cfg.rd_latency`` is late. A return earlier than the latency is accepted
 like one on time. The checker does not check the READ register, and its
 edge values act as follows. A ``rd_latency`` of 0 makes each accepted return
@@ -41,17 +41,16 @@ the first RD,
 and a ``rd_timeout`` below ``rd_latency`` raises it at the first RD whose
 return would come at the latency.
 
-Every accepted return is checked for parity. The parity of byte k is
-``par[k] = ^data[8k+7:8k]``, and a mismatch in any byte of ``i_rd_par`` is one
-parity error. A parity error does not suppress the compare.
+Each accepted return is checked for parity (one even-parity bit per byte on
+``i_rd_par``), and a mismatch in any byte is one parity error. A parity error
+does not suppress the compare.
 
 An accepted return of an original read (``reread`` = 0) with ``compare`` = 1 is
-compared bit by bit. The miscompare mask is ``data ^ expected``, the read fails
-when the mask is not zero, and the popcount is the number of ones in the mask.
-An original read with ``compare`` = 0 is a dummy read. It is not compared and
-never produces a record. A re-read (``reread`` = 1) is always compared,
-whatever its ``compare`` and ``reread_ok`` fields say, and it never counts as a
-new miscompare.
+compared bit by bit. The miscompare mask is ``data ^ expected``, and the read
+fails when the mask is not zero. An original read with ``compare`` = 0 is a
+dummy read. It is not compared and produces no record. A re-read
+(``reread`` = 1) is always compared, whatever its ``compare`` and
+``reread_ok`` fields say, and it does not count as a new miscompare.
 
 The results of a return in port cycle p (record, events and release) are
 presented in cycle p + 3, its report cycle. The compare takes two pipeline
@@ -74,23 +73,24 @@ test runs. A failing original read is handled as follows.
      - Record with class ``CLS_NONE`` in its report cycle
    * - R > 0, ``reread_ok`` = 0
      - Record with class ``CLS_UNCLASSED`` in its report cycle. Such a read
-       opens an atomic pair with a write, so it is not re-read.
+       opens an atomic pair with a write and is not re-read.
    * - R > 0, ``reread_ok`` = 1
      - R re-read requests, then one record with class ``CLS_STABLE`` or
        ``CLS_INTERMITTENT``
 
 In the last case the word enters classing. The comparator presents R requests
-on ``o_reread`` (``reread_req_t``) with the word's address, expected data,
-pattern and pc, one after the other. A request is accepted in a cycle with
-``o_reread_valid`` and ``i_reread_ready`` both high, which is the re-read's RD
-handshake. Words in classing are served in the order in which they failed,
-and every request of one word is made before the first request of the next.
+on ``o_reread`` (``reread_req_t``) with the address, expected data, pattern
+and pc of the word, one after the other. A request is accepted in a cycle with
+``o_reread_valid`` and ``i_reread_ready`` both high, which is the RD handshake
+of the re-read. Words in classing are served in the order in which they
+failed, and all requests of one word are made before the first request of the
+next.
 
 Re-read returns are matched to words in the same order, R returns per word.
 Each re-read return is compared with the expected data, and its mask is
 compared with the mask of the original read. When the R-th re-read of a word
-returns, the word is classed ``CLS_STABLE`` if every re-read mask equals the
-original mask exactly, and ``CLS_INTERMITTENT`` otherwise, and its record is
+returns, the word is classed ``CLS_STABLE`` if all re-read masks equal the
+original mask, and ``CLS_INTERMITTENT`` otherwise, and its record is
 presented in the report cycle of that R-th return. The record carries the mask,
 popcount and parity flag of the original read.
 
@@ -98,7 +98,7 @@ Records and events
 ~~~~~~~~~~~~~~~~~~
 
 A record (``fail_rec_t`` on ``o_fail`` with ``o_fail_valid``) is presented once
-for every failing original read, at most one per cycle.
+for each failing original read, at most one per cycle.
 
 .. list-table:: Record fields
    :header-rows: 1
@@ -112,14 +112,14 @@ for every failing original read, at most one per cycle.
    * - ``mask``
      - Miscompare mask of the original read
    * - ``popcount``
-     - Number of ones in ``mask``
+     - Failing bits in ``mask``
    * - ``pattern``, ``pc``
-     - From the read's ``rd_issue_t``
+     - From the ``rd_issue_t`` of the read
    * - ``fclass``
      - ``CLS_NONE`` (0), ``CLS_STABLE`` (1), ``CLS_INTERMITTENT`` (2) or
        ``CLS_UNCLASSED`` (3)
    * - ``parity_err``
-     - The original read's return had a parity error
+     - The return of the original read had a parity error
 
 The event pulses on ``o_evt`` are presented in the report cycle of the return
 that causes them. Several kinds can be high in one cycle, and each is high for
@@ -132,30 +132,31 @@ one cycle per event.
    * - Event
      - Pulse
    * - ``parity_err``
-     - Every accepted return with a parity error (original, dummy or re-read)
+     - Each accepted return with a parity error (original, dummy or re-read)
    * - ``late``
-     - Every late accepted return
+     - Each late accepted return
    * - ``spurious``
-     - Every return that is not accepted and does not raise an error
+     - Each return that is not accepted and does not raise an error
    * - ``reread``
-     - Every accepted re-read return
+     - Each accepted re-read return
    * - ``intermittent``
-     - With every record of class ``CLS_INTERMITTENT``
+     - With each record of class ``CLS_INTERMITTENT``
    * - ``broken_pair``
-     - Always 0 here (the channel adds the scheduler's pulse)
+     - Always 0 here (the channel adds the pulse of the scheduler)
 
 Errors and stop
 ~~~~~~~~~~~~~~~
 
 Two conditions stop the comparator. A return in port cycle p that is not
-stale and whose tag bits 6 to 0 are not the head's issue number, while a read is outstanding and the head has not timed out,
-raises ``CERR_TAG``. That return is not compared and not counted. If the head
+stale and whose tag bits 6 to 0 are not the issue number of the head, while a
+read is outstanding and the head has not timed out, raises ``CERR_TAG``. That
+return is not compared and not counted. If the head
 is outstanding and its age in port cycle p is above ``i_cfg.rd_timeout``, the
 timeout raises ``CERR_READ_TIMEOUT`` in that cycle whether or not a return
 arrives, and such a return is counted as spurious. ``o_stop`` and ``o_err``
 are asserted from cycle p + 2 until the next ``i_start``.
 
-After the error every return is spurious and discarded, nothing more is
+After the error all returns are spurious and discarded, nothing more is
 compared, and no new re-read request is presented. A request already presented
 stays presented until it is accepted. Returns accepted before the error are
 completed and reported as usual, but words in classing that still wait for
@@ -172,27 +173,27 @@ The original reads that an error leaves without a result are counted as
 discarded. After a read-timeout or tag error raised in port cycle p, these
 are:
 
-* every original read, dummy reads included, issued up to cycle p + 1 whose
+* each original read, dummy reads included, issued up to cycle p + 1 whose
   return was not accepted before the error,
-* every word in classing that will produce no record, including a word that
+* each word in classing that will produce no record, including a word that
   enters classing from a return accepted before the error,
-* every original read whose RD handshake comes in cycle p + 2 or later.
+* each original read whose RD handshake comes in cycle p + 2 or later.
 
-So every original read of a test ends in exactly one way. It is released in
+Each original read of a test thus ends in exactly one way. It is released in
 its report cycle without a record (a passing or dummy read), it produces a
-record, or it is discarded. Re-reads are never counted, because their word
+record, or it is discarded. Re-reads are not counted, because their word
 is counted once.
 
 ``o_discard`` carries the number of reads discarded in a cycle and is 0
 otherwise. The reads outstanding and the words in classing are presented
-together in cycle p + 3, and an original read handshaked in cycle p + 2 or
+together in cycle p + 3, and an original read accepted in cycle p + 2 or
 later adds one in the cycle after its handshake. An isolation without an
 error discards nothing, because its words in classing are logged unclassed.
 
 Release and drain
 ~~~~~~~~~~~~~~~~~
 
-The comparator releases every original read exactly once, with
+The comparator releases each original read exactly once, with
 ``o_release_valid`` and its address on ``o_release_addr``, so that the
 scheduler can stop holding writes to that word.
 
@@ -214,7 +215,7 @@ presented.
 
 ``o_drained`` is high when no read is outstanding, no return is in the compare
 pipeline, no word is in classing and no release is waiting. It is low in the
-cycle after every RD handshake.
+cycle after each RD handshake.
 
 ``o_settled`` tells the channel engine when it can finalize the analyzer, and
 ``i_isolate`` makes the comparator log the words left in classing by an
@@ -223,14 +224,15 @@ isolation. Both follow the rules of `Finalization`_.
 Read credit
 ~~~~~~~~~~~
 
-A read is issued only with credit (``o_rd_room``), so the queue never overflows
-and every record finds room in the analyzer's input FIFO of 128 entries. Every
-original read holds a reservation from its issue cycle until its report cycle,
+A read is issued only with credit (``o_rd_room``). The queue therefore does
+not overflow, and each record finds room in the input FIFO of the analyzer
+(128 entries). Each original read holds a reservation from its issue cycle
+until its report cycle,
 or for a word in classing until the report cycle of its record. A re-read
 holds no reservation, because its word already holds one.
 
 ``o_rd_room`` is low from reset until the first ``i_start``. After that it is
-high in cycle c + 1 when, counting every event of cycle c, all of the following
+high in cycle c + 1 when, counting all events of cycle c, all of the following
 hold:
 
 * the comparator has not stopped,
@@ -243,28 +245,28 @@ hold:
 The margin of two covers a pair, whose partner is issued without credit. The
 analyzer must count a record in its level from the cycle after
 ``o_fail_valid``. The bypass for a waiting re-read request keeps classing from
-locking up when every reservation belongs to a word that waits for its
+locking up when all reservations belong to words that wait for their
 re-reads. It is safe because a re-read adds no record, provided that the
 scheduler spends a credit seen only through the bypass on the pending re-read
-and never on a new read.
+and not on a new read.
 
 A passing read holds its reservation for the latency plus four cycles, and
 its queue entry for the latency plus one cycle. At the largest latency (63) a
-credit is reused after 67 cycles, so 128 reservations sustain one read a cycle
-with the analyzer keeping pace.
+credit is reused after 67 cycles, and 128 reservations sustain one read a
+cycle while the analyzer keeps pace.
 
 Start and reset
 ~~~~~~~~~~~~~~~
 
 ``i_start`` clears the queue, classing, the pipeline, the credit and the
-error, and advances the generation, so the issue numbers of the new test start
+error, and advances the generation. The issue numbers of the new test start
 at 0. With s the cycle of ``i_start``, a return seen at the port in cycle p is
-counted in the ending test's counters when p + 4 < s and is counted nowhere
-when s - 4 <= p <= s, because the start drops the events still in the compare
-pipeline and in the logger's input register. From p = s + 1 on, returns are
-judged with the new generation. ``o_rd_room`` is high in the
-cycle after ``i_start``. Reset is synchronous, so from the second cycle of
-``rst_n`` low every valid and pulse output of the comparator is low, and
+counted in the counters of the ending test when p + 4 < s and is counted
+nowhere when s - 4 <= p <= s, because the start drops the events still in the
+compare pipeline and in the input register of the logger. From p = s + 1 on,
+returns are judged with the new generation. ``o_rd_room`` is high in the
+cycle after ``i_start``. Reset is synchronous. From the second cycle of
+``rst_n`` low, all valid and pulse outputs of the comparator are low, and
 ``o_rd_room`` stays low until the first ``i_start``. A return that arrives
 after reset and before the first ``i_start`` is spurious, and CH_SPURIOUS
 counts it until that start clears the counters.
@@ -272,20 +274,21 @@ counts it until that start clears the counters.
 Fail logger
 ~~~~~~~~~~~
 
-The logger takes the comparator's records and events and the channel's state.
-It registers its inputs, so a record or event presented in cycle c updates the
-counters at the end of cycle c + 1 and enters the fail FIFO in that cycle.
-The logger accepts one record and one event of every kind in each cycle.
+The logger takes the records and events of the comparator and the state of
+the channel. It registers its inputs. A record or event presented in cycle c
+therefore updates the counters at the end of cycle c + 1 and enters the fail
+FIFO in that cycle. The logger accepts one record and one event of each kind
+in each cycle.
 
 Counters
 ^^^^^^^^
 
-The counters are 64 bits wide and never saturate. Each is held as two 32-bit
+The counters are 64 bits wide and do not saturate. Each is held as two 32-bit
 halves, and the carry out of the low half is registered and added to the high
 half in the next cycle. The discarded-read counter is the exception. It is
 32 bits wide, adds ``i_discard`` and stays at 2^32 - 1 once it gets there.
-``i_start`` clears every counter. It is the channel's own start, which a
-channel outside CHAN_ENABLE does not get, so the window of such a channel
+``i_start`` clears all counters. It is the start of the channel itself, which
+a channel outside CHAN_ENABLE does not get. The window of such a channel
 keeps the results of the last test in which it ran.
 
 .. list-table:: Counters
@@ -299,7 +302,7 @@ keeps the results of the last test in which it ran.
    * - Failing words
      - Records
    * - Failing bits
-     - Sum of the records' popcounts
+     - Sum of the popcounts of the records
    * - Parity errors
      - ``parity_err`` events
    * - Late
@@ -317,21 +320,20 @@ keeps the results of the last test in which it ran.
    * - Discarded reads
      - Sum of ``i_discard``
 
-You read a 64-bit counter low word first. A read of the LO register returns the low
-half and captures the high half, with any registered carry added, into the
-counter's own snapshot. A read of the HI register returns that snapshot, so the
-two words form the exact value at the cycle of the LO read. A LO read taken in
-the cycle of ``i_start`` returns the low half from before the clear, and the
-start clears the snapshot. A HI read without a
-LO read since the start returns 0.
+You read a 64-bit counter LO then HI, in the same way as the `Wide counters`_
+of the global block. The LO read captures the high half with any registered carry added,
+and each counter has a separate snapshot. The two words form the exact value
+at the cycle of the LO read. A LO read taken in the cycle of ``i_start``
+returns the low half from before the clear, and the start clears the
+snapshot. A HI read without a LO read since the start returns 0.
 
 Fail FIFO
 ^^^^^^^^^
 
-Every record is pushed into the fail FIFO of 64 entries. When the FIFO is full
+Each record is pushed into the fail FIFO of 64 entries. When the FIFO is full
 the record is dropped, the dropped counter increments, and the overflow flag
-is set until the next ``i_start``. The counters and histograms count every
-record, dropped or not. You read the oldest record in ``CH_HEAD0`` to
+is set until the next ``i_start``. The counters and histograms count all
+records, dropped or not. You read the oldest record in ``CH_HEAD0`` to
 ``CH_HEAD3`` and remove it with any write to ``CH_FIFO_POP``. A pop of an empty
 FIFO does nothing. A pop that meets a record arriving at a full FIFO is
 covered in `Resets and meeting requests`_.
@@ -342,17 +344,17 @@ Histograms
 The column histogram counts failing words per bank and column word, in
 ``BANKS`` x 64 bins with index bank x 64 + column. The row histogram counts
 failing words per row bin, in 256 bins with index
-``(row >> i_cfg.row_bin_shift) & 255``, summed over all banks. Every record
+``(row >> i_cfg.row_bin_shift) & 255``, summed over all banks. Each record
 adds one to one bin of each histogram. A bin is 48 bits wide, enough for the
-largest program bound, and ``i_start`` clears every bin at once. A read
+largest program bound, and ``i_start`` clears all bins at once. A read
 leaves the bin as it is.
 
-The bins sit in one-read one-write RAMs with a read-modify-write pipeline. An
-update that meets earlier updates of the same bin still in the pipeline adds
-their count to the value it reads, so a fail every cycle is counted exactly,
-also when consecutive records hit one bin. Every histogram is written into a
-second copy that only the register window reads, so a register read never
-competes with the updates.
+The bins are held in one-read one-write RAMs with a read-modify-write
+pipeline. An update that meets earlier updates of the same bin still in the
+pipeline adds their count to the value it reads. A fail in each cycle is thus
+counted exactly, also when consecutive records hit one bin. Each histogram is
+written into a second copy that only the register window reads, and a
+register read does not compete with the updates.
 
 Register window
 ~~~~~~~~~~~~~~~
@@ -467,7 +469,7 @@ The head registers read 0 while the FIFO is empty. Unused bits read 0.
 ``CH_HIST_ADDR`` stores a 10-bit index, which ``CH_HIST_DATA`` advances modulo
 1,024. A bin is selected by the low bits of the index only (10 bits for the
 column histogram of the large build, 9 in the small build, 8 for the row
-histogram), so a read past the last bin starts again at bin 0. Because
+histogram). A read past the last bin therefore starts again at bin 0. Because
 ``CH_HIST_DATA`` advances the index, you can read a whole histogram after one
 write to ``CH_HIST_ADDR``. A read of an offset not listed returns 0 with
 ``err`` set. A write to any offset other than ``CH_FIFO_POP`` and
@@ -475,27 +477,27 @@ write to ``CH_HIST_ADDR``. A read of an offset not listed returns 0 with
 
 ``CH_STATUS.ERR`` holds the first error of the test and is set when the
 channel leaves the running state. A read-timeout or tag error and a bound
-error in the same cycle record the comparator's error. An isolation records
-the hang code 4 only when no error came before it. A channel outside
+error in the same cycle record the error of the comparator. An isolation
+records the hang code 4 only when no error came before it. A channel outside
 CHAN_ENABLE keeps the error code and the isolated flag of its last test.
-The field is cleared at the channel's start.
+The field is cleared when the channel starts.
 
 Reads during a test
 ^^^^^^^^^^^^^^^^^^^
 
-Every register can be read while a test runs, also during a fail storm. A
+All registers can be read while a test runs, also during a fail storm. A
 status, counter or head read returns the state of the cycle in which the logger
-takes the request. A counter then includes every record and event presented two
-or more cycles before that cycle, and the FIFO every record presented two or
-more cycles before it.
+takes the request. A counter then includes all records and events presented
+two or more cycles before that cycle, and the FIFO all records presented two
+or more cycles before it.
 
-A histogram read returns the bin as last written. It includes every record
+A histogram read returns the bin as last written. It includes all records
 presented four or more cycles before the request was taken, and it can include
 some later ones. Four cycles after the last record of a test has been
-presented, every counter, bin and the FIFO are final.
+presented, the counters, the bins and the FIFO are final.
 
 ``i_start`` clears the counters, their snapshots, the FIFO, the overflow flag
-and every bin. It keeps ``CH_HIST_ADDR``. Reset clears all of that and
+and all bins. It keeps ``CH_HIST_ADDR``. Reset clears all of that and
 ``CH_HIST_ADDR`` too, and the window takes a request in the first cycle after
 reset.
 
@@ -533,22 +535,22 @@ Unit tests
 
 Each unit has a self-checking Verilator testbench that runs in both builds
 (``dv/unit/cmp/run.sh`` and ``dv/unit/log/run.sh``, run from the repository
-root). The comparator bench drives a scheduler stand-in and an array stand-in
-with fixed seeds and checks every output in every cycle against a model written
-from this document. The logger bench checks every register read against its
-own model.
+root). The comparator testbench drives a scheduler stand-in and an array
+stand-in with fixed seeds and checks all outputs in each cycle against a model
+written from this section. The logger testbench checks each register read
+against a separate model.
 
-.. list-table:: Unit benches
+.. list-table:: Unit testbenches
    :header-rows: 1
    :widths: 20 60 20
 
-   * - Bench
+   * - Testbench
      - Stimulus
      - Result
    * - Comparator
      - R = 0, 1, 3 and 15, latencies 1 to 63, late, extra and mis-tagged
-       returns, stale returns on the head's tag bits and on a re-read of a
-       word in classing, after a read timeout, between tests and in every
+       returns, stale returns on the tag bits of the head and on a re-read of
+       a word in classing, after a read timeout, between tests and in each
        cycle from six cycles before a start to one after it, dropped
        returns, a read that never returns, parity flips,
        stable and intermittent faults, unclassed pairs, a slow analyzer and a
