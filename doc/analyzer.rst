@@ -1,17 +1,17 @@
 Redundancy analyzer
 -------------------
 
-Every channel has its own analyzer (``aq_ra``). It takes the fail records of
+Each channel has an analyzer (``aq_ra``). It takes the fail records of
 its comparator, finds the rows and columns that must be repaired while the
 test runs, and after the test covers the remaining faults of each bank with
 the spares that are left. The repair element is one row or one column word
 of one bank. Each bank has 8 spare rows and 4 spare columns. Only the bank,
-row and column of a fail record are analyzed, so a word that fails in many
-bits or many times is one fault. These are logical addresses as at the
+row and column of a fail record are analyzed. A word that fails in many bits
+or many times is therefore one fault. These are logical addresses as at the
 array port, and the analyzer reports its rows and columns in the same form.
 
 The analyzer is built from three parts. ``aq_ra_front`` runs the must-repair
-analysis and keeps the sparse faults of every bank, with the match stage and
+analysis and keeps the sparse faults of each bank, with the match stage and
 the line RAM in its submodule ``aq_ra_store``. ``aq_ra_alloc`` is the
 branch-and-bound allocator. ``aq_ra`` holds the input FIFO, steps through the
 banks after the test and serves the register window.
@@ -42,10 +42,10 @@ Ports
      - Input FIFO occupancy (0 to 128)
    * - ``i_finalize``, ``i_complete``
      - in
-     - End of the test, and whether every read was compared
+     - End of the test, and whether all reads were compared
    * - ``o_final_done``
      - out
-     - Every bank is decided (level, until the next start)
+     - All banks are decided (level, until the next start)
    * - ``o_verdict``
      - out
      - Verdict and complete bit of each bank
@@ -59,7 +59,7 @@ Ports
 Seeds and free spares
 ~~~~~~~~~~~~~~~~~~~~~
 
-At ``i_start`` the analyzer clears every bank and takes ``i_seed``. A bank
+At ``i_start`` the analyzer clears all banks and takes ``i_seed``. A bank
 with ``rows`` spare rows and ``cols`` spare columns in use has 8 - ``rows``
 free spare rows and 4 - ``cols`` free spare columns (a seed past the spares
 counts as none free). The analyzer does not know which addresses are
@@ -77,8 +77,8 @@ the two spares (see `Chain protocol`_). A fail at ``(r, c)`` on the spare
 row of ``r`` is covered correctly by a new spare row for ``r``, which
 retires the old one, or by a spare column for ``c``, which moves the word
 to the crossing of the old spare row and the new spare column. Where ``c``
-was repaired before, the fail sits at the crossing itself, and either cover
-replaces one of its two spares, so the word moves to a new crossing cell.
+was repaired before, the fail lies at the crossing itself. Either cover then
+replaces one of its two spares, and the word moves to a new crossing cell.
 The retest after the repair shows whether that cell is good.
 
 Must-repair front end
@@ -87,16 +87,16 @@ Must-repair front end
 The input FIFO holds 128 fail addresses in a ``fakeregfile_128x64`` macro
 behind ``aq_ram_1r1w``, with two head entries in flops that are read ahead so
 that the front end can take one fail a cycle. The comparator reserves room in
-it through ``o_level``, so it never overflows, and an assertion checks this.
+it through ``o_level``, and an assertion checks that it does not overflow.
 The front end takes one fail a cycle from the FIFO into a two-stage pipeline.
 
 In stage A the fail is compared with the must-repair rows and columns of
 its bank and with the 64 entries of the match stage, which holds the sparse
-faults of one bank. The must-repair lists of every bank are kept in flops
+faults of one bank. The must-repair lists of all banks are kept in flops
 (up to 8 rows and 4 columns a bank). The fail is matched against the lists
 of its bank in the cycle before, while it waits at the head of the FIFO, and
 stage A keeps only the result. In stage B the front end counts the entries
-that share the fail's row and column, and updates the state. The outcome of
+that share the row and column of the fail, and updates the state. The outcome of
 each fail is one of these.
 
 .. list-table::
@@ -131,18 +131,18 @@ store is full only past the bound described below.
 Promotion cascade and bounds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every promotion takes one free spare, so a row or column that was within the
+Each promotion takes one free spare, and a row or column that was within the
 limit before can exceed it now. After each promotion the front end re-checks
-every remaining entry of the bank, one a cycle, by counting the entries in
+all remaining entries of the bank, one a cycle, by counting the entries in
 its row and in its column. Any further promotion restarts the pass, and the
 cascade ends after a pass with no promotion. A bank has at most 12
 promotions. While the cascade runs, the input FIFO is stalled.
 
 Only when the cascade has ended is the bank tested against the sparse bound.
-After must-repair analysis every row holds at most as many faults as there
-are free spare columns, and every column at most as many as there are free
-spare rows, so a bank with more than 2 x (free rows) x (free columns) sparse
-faults cannot be repaired. Such a bank is reported unrepairable at once, and
+After must-repair analysis each row holds at most as many faults as there
+are free spare columns, and each column at most as many as there are free
+spare rows. A bank with more than 2 x (free rows) x (free columns) sparse
+faults therefore cannot be repaired. Such a bank is reported unrepairable at once, and
 its later fails are dropped. With all spares free the bound is 64, the size
 of the store.
 
@@ -152,21 +152,21 @@ that the cascade reaches does not depend on the order of the fails.
 Sparse-fault store
 ~~~~~~~~~~~~~~~~~~
 
-Each bank has its own 64-entry store, so a bank at the full bound does not
-crowd out the others. An entry is a valid bit, a 17-bit row and a 6-bit
-column, so the store of one bank is a 1,536-bit line. The line is kept as
+Each bank has a separate 64-entry store, and a bank at the full bound does
+not crowd out the others. An entry is a valid bit, a 17-bit row and a 6-bit
+column, which makes the store of one bank a 1,536-bit line. The line is kept as
 four 384-bit words of a single-port RAM (``aq_ram_1rw``), entries 0 to 15 in
 word 0 and so on. The match stage holds the line of one bank in flops. When a
 fail of another bank needs the store, the match stage writes its four words
-back if the line changed, then reads the new bank's line one word a cycle.
-Both steps shift the line by one word a cycle, so the RAM always sees entries
-0 to 15 and a word needs no select. The write-back rotates the line through
-all four words, which leaves it in place. This takes 9 cycles after a
-change and 5 cycles otherwise, and it stalls only the input FIFO. A bank
-whose line was never written since the start loads an empty line at once.
-Fails that are filtered by the must-repair lines or dropped do not change the
-bank of the match stage, so a word-line short in one bank causes no swaps
-once its row is promoted.
+back if the line changed, then reads the line of the new bank one word a
+cycle. Both steps shift the line by one word a cycle. The RAM thus always
+sees entries 0 to 15, and a word needs no select. The write-back rotates the
+line through all four words, which leaves it in place. This takes 9 cycles
+after a change and 5 cycles otherwise, and it stalls only the input FIFO. A
+bank whose line has not been written since the start loads an empty line at
+once. Fails that are filtered by the must-repair lines or dropped do not
+change the bank of the match stage. A word-line short in one bank therefore
+causes no swaps once its row is promoted.
 
 The lines take three ``fakeram_256x128`` macros per channel in both builds
 (64 of the 256 words are used in the large build, 32 in the small one). The
@@ -176,16 +176,16 @@ in the large build, 26 in the small one).
 Pipeline hazards
 ~~~~~~~~~~~~~~~~
 
-Stage A compares against the state before stage B commits, so a fail in
-stage A holds for one cycle whenever stage B holds a new fault. It is
+Stage A compares against the state before stage B commits. A fail in stage A
+therefore holds for one cycle whenever stage B holds a new fault. It is
 compared again in the next cycle and sees the entry just written. Repeats,
 filtered and dropped fails change no state and pass at one a cycle. A fail
 also waits in stage A while a cascade or a bank swap is in progress, and for
 one cycle after a must-repair list changes, because its match against the
 lists is taken a cycle ahead.
 
-The cascade and the allocator's probes use the same 64-entry compare and the
-same counters as stage A and stage B. They never share a cycle, because a
+The cascade and the probes of the allocator use the same 64-entry compare and
+the same counters as stage A and stage B. They do not share a cycle, because a
 probe in flight always stalls stage A. The checks that are in flight when a
 promotion commits are discarded, because the next pass checks them again.
 The free entry for the next new fault, the free spares of the loaded bank and
@@ -210,9 +210,9 @@ after the must-repair lines. It takes the first uncovered fault and branches
 on covering it with a spare row or a spare column, on an explicit stack of
 at most 12 levels. Each node takes about five cycles. A complete cover is
 kept if it uses fewer spares than the best so far, and a branch that cannot
-beat the best cover is pruned, so the search returns a minimum cover. The
-node budget is 4,096 nodes a bank. The full tree for 8 spare rows and 4
-spare columns has 2,001 nodes, so the budget cannot run out in either
+beat the best cover is pruned. The search therefore returns a minimum cover.
+The node budget is 4,096 nodes a bank. The full tree for 8 spare rows and 4
+spare columns has 2,001 nodes, and the budget cannot run out in either
 build. Should it run out, the bank is reported repairable only if a cover
 was already found, and unrepairable otherwise.
 
@@ -224,8 +224,8 @@ addresses. The addresses past those counts read zero.
 The order of the new spares is fixed, because the repair interface places
 them in that order. To predict it, you model the store as follows.
 
-* A new sparse fault takes the lowest free entry of its bank's 64, and a
-  promotion frees the entries on its line.
+* A new sparse fault takes the lowest free of the 64 entries of its bank, and
+  a promotion frees the entries on its line.
 * A fail that takes its row and its column past their limits at once
   promotes its row.
 * The cascade re-checks the remaining entries in ascending entry order.
@@ -262,7 +262,7 @@ Verdicts
 
 A bank is reported repairable only with a complete cover of a complete test.
 After an abort, an isolation or an error the complete bit stays 0 and the
-repair interface refuses the bank. ``o_final_done`` rises once every bank is
+repair interface refuses the bank. ``o_final_done`` rises once all banks are
 decided, and stays high until the next start. The banks above ``banks_m1`` are
 decided as well. They have no fails and read repairable after a complete test.
 An analyzer whose channel does not take part in a test keeps its verdicts,
@@ -342,93 +342,71 @@ changes nothing. Unused bits read 0.
      - R
      - Bits 63:32 of the dropped count, as captured by the last DROPPED_LO read
 
-The analyzed and dropped counters are 64 bits wide and never saturate. They
-work like the logger's counters: the carry out of the low half is registered,
-and a read of the LO register captures the high half with any pending carry,
-so you read LO first and then HI to get the exact value at the LO read. A HI
+The analyzed and dropped counters are 64 bits wide and do not saturate. You
+read them LO then HI, in the same way as the counters of the logger (see
+`Counters`_). A HI
 read without a LO read since the start returns 0. At one fail a cycle, a
 64-bit counter does not wrap within the life of a part. NODES is at most
-4,096 per bank, so it cannot wrap either. All three are cleared at the start.
+4,096 per bank and cannot wrap either. All three are cleared at the start.
 
 Size and timing
 ~~~~~~~~~~~~~~~
 
 The table gives the cells of one analyzer, synthesized alone before
 placement with ``AQ_BUILD=small AQ_TOP=aq_ra bash syn/run.sh synth`` and
-the same with ``AQ_BUILD=large``. Each count includes the unit's macros. The
-earlier design kept the input FIFO in flops, had separate compare, count and
-select logic for stage A and for the cascade and probes, and published the
-masked lists of every bank.
+the same with ``AQ_BUILD=large``. Each count includes the macros of the unit.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Small, earlier
-     - Small, this design
-     - Large, earlier
-     - Large, this design
+     - Small
+     - Large
    * - Front end (``aq_ra_front``, with 3 ``fakeram_256x128``)
-     - 34,756
      - 24,484
-     - 44,639
      - 33,004
-   * - Input FIFO (with 1 ``fakeregfile_128x64`` in this design)
-     - 18,298
+   * - Input FIFO (with 1 ``fakeregfile_128x64``)
      - 597
-     - 19,500
      - 608
    * - Allocator (``aq_ra_alloc``)
-     - 6,905
      - 6,800
-     - 6,933
      - 6,664
    * - ``aq_ra`` itself (window, counters, verdicts)
-     - 6,552
      - 7,088
-     - 12,046
      - 6,777
    * - Whole analyzer
-     - 66,511
      - 38,969
-     - 83,118
      - 53,053
    * - Worst setup slack at WC, data paths, 480 MHz
-     - +574 ps
      - +558 ps
-     - +542 ps
      - +650 ps
    * - Worst hold slack at BC, data paths, before hold buffering
-     - +33 ps
      - -2 ps
-     - +33 ps
      - -2 ps
 
-In this design the worst setup path of the small build runs from the
-compare registers through the count to the sparse count of the bank. The
-hold figure is the path from the input FIFO's read pointer straight into the
-address pins of its macro, which is left to hold buffering after placement. ``aq_ra``
-itself gained the two 64-bit counters and lost the masked lists of every
-bank. The largest remaining parts of the front end are the 64 entries of the
-match stage with their compare (about 1,500 flops and 1,500 comparator bits)
-and the must-repair lists of every bank in flops (1,280 bits in the small
-build, 2,560 in the large one) with the match of stage A against them.
+The worst setup path of the small build runs from the compare registers
+through the count to the sparse count of the bank. The hold figure is the
+path from the read pointer of the input FIFO straight into the address pins
+of its macro, which is left to hold buffering after placement. The largest
+parts of the front end are the 64 entries of the match stage with their
+compare (about 1,500 flops and 1,500 comparator bits) and the must-repair
+lists of all banks in flops (1,280 bits in the small build, 2,560 in the
+large one) with the match of stage A against them.
 
-Verification
-~~~~~~~~~~~~
+Analyzer testbench
+~~~~~~~~~~~~~~~~~~
 
 The analyzer testbench (``dv/unit/ra``) feeds seeded fail maps into
-``aq_ra``, finalizes each map and records every bank's verdict and
-allocation. A map is a channel with its seeds and its fails in the order in
-which they are fed. An exhaustive solver (``dv/ra/solver.py``) decides each
-bank on its own, by trying every column both as a spare column and as a set
-of spare rows, and gives a minimum cover. Each run first checks the solver
-against a brute-force search over every set of rows and columns on 2,000
-small random banks. The maps come from
-``dv/ra/gen_maps.py`` with seed 1. Each seeded map is of one of the kinds
-below, drawn with the given weight. Every kind repeats some fails of the same
-word, and one map in ten is fed as a storm with a fail every cycle, the rest
-with random gaps.
+``aq_ra``, finalizes each map and records the verdict and allocation of each
+bank. A map is a channel with its seeds and its fails in the order in which
+they are fed. An exhaustive solver (``dv/ra/solver.py``) decides each bank
+separately, by trying each column both as a spare column and as a set of
+spare rows, and gives a minimum cover. Each run first checks the solver
+against a brute-force search over all sets of rows and columns on 2,000
+small random banks. The maps come from ``dv/ra/gen_maps.py`` with seed 1.
+Each seeded map is of one of the kinds below, drawn with the given weight.
+Each kind repeats some fails of the same word, and one map in ten is fed as
+a storm with a fail every cycle, the rest with random gaps.
 
 .. list-table::
    :header-rows: 1
@@ -454,7 +432,7 @@ with random gaps.
      - One or two banks whose minimum cover is exactly 8 spare rows and 4
        spare columns (checked with the solver when the map is drawn), some
        lines shorted past the limit. A fifth of them have one fault more off
-       every line.
+       all lines.
    * - ``storefull``
      - 10 %
      - One or two banks that fill all 64 entries: at the bound, at the bound
@@ -477,21 +455,21 @@ fails, and another is restarted while the allocator searches. Both are then
 run again from the start.
 
 The ``mixed``, ``repaired``, ``storefull`` and ``deepsearch`` kinds also add
-ordinary faults to up to two more banks, so the store swaps lines while it
-is full. The bench records each bank's fullest store and its allocator nodes,
-and the comparison prints them for each kind.
+ordinary faults to up to two more banks, and the store then swaps lines
+while it is full. The testbench records the fullest store and the allocator nodes of
+each bank, and the comparison prints them for each kind.
 
-A map matches when every bank's verdict agrees with the solver. A bank
-reported repairable must also have an allocation that covers every fault
+A map matches when the verdicts of all its banks agree with the solver. A
+bank reported repairable must also have an allocation that covers all faults
 within its free spares, and a repairable verdict where the solver finds no
 cover fails the run on its own. Directed maps must also get a minimum
 cover. The testbench also checks the verdict rules above, the window against
 the ports, and that analyzed plus dropped fails equal the fails fed.
 
-The bench also carries the ANALYZED and DROPPED counters across their low
-halves before the first map. It sets both low halves a few counts below the
-wrap, feeds fails at one a cycle while it reads the counters, and checks
-every value read and the final 64-bit counts.
+The testbench also carries the ANALYZED and DROPPED counters across their
+low halves before the first map. It sets both low halves a few counts below
+the wrap, feeds fails at one a cycle while it reads the counters, and checks
+each value read and the final 64-bit counts.
 
 ``dv/unit/ra/run.sh`` runs the first 1,000 of the 10,000 seeded maps in the
 large build and 200 maps with 8 banks in the small build, because all 10,000
@@ -500,15 +478,15 @@ take longer than three minutes. ``dv/unit/ra/run_figure.sh`` (or
 of each kind. The requirement is a match on at least 99.5 % of the maps and
 no repairable verdict that the solver rejects.
 
-The full search tree has 2,001 nodes, so the product's budget of 4,096 is
-never reached. To exercise the budget, ``run_figure.sh`` then builds the
-bench with ``NODE_BUDGET`` = 256 (a parameter of ``aq_ra``) and runs 1,000
-``deepsearch`` maps. There a bank may come out unrepairable where the solver
-covers it, but only when the budget ran out, and every repairable verdict
-must still have a cover that the solver accepts.
+Because the full search tree has 2,001 nodes, the budget of 4,096 is not
+reached in the product. To exercise the budget, ``run_figure.sh`` then
+builds the testbench with ``NODE_BUDGET`` = 256 (a parameter of ``aq_ra``)
+and runs 1,000 ``deepsearch`` maps. There a bank may come out unrepairable
+where the solver covers it, but only when the budget ran out, and each
+repairable verdict must still have a cover that the solver accepts.
 
 ``make ra-figure`` gave these figures on commit ``929bae5`` in 369 s, the
-reduced-budget run included. Every repairable bank of the product run got a
+reduced-budget run included. All repairable banks of the product run got a
 minimum cover (149,474 banks).
 
 .. list-table::
