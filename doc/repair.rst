@@ -4,8 +4,8 @@ Repair and fuse interface
 The repair interface keeps the repair records that are loaded into the
 soft-repair chains, merges each new allocation of the analyzers into them,
 loads and verifies the chains, and programs the records into the fuse
-macro. Every bank has 8 spare rows and 4 spare columns, and each spare has
-one record (``rep_rec_t``).
+macro. Each spare row and spare column of a bank has one record
+(``rep_rec_t``).
 
 .. list-table::
    :header-rows: 1
@@ -26,14 +26,14 @@ one record (``rep_rec_t``).
 
 Spare index 0 to 7 names spare rows 0 to 7 and index 8 to 11 names spare
 columns 0 to 3. Records are held in a RAM, one line per channel and bank.
-``rst_n`` clears every record to 0, and the records are then read back from
+``rst_n`` clears all records to 0, and the records are then read back from
 the fuses as described below.
 
 The analyzers are seeded from the records. For each channel and bank,
 ``o_used`` gives the number of row records and column records with valid
-set, retired or not, plus the damaged spares of each kind (see below), so
-an analyzer never allocates a spare that has been used before or that
-cannot hold a record.
+set, retired or not, plus the damaged spares of each kind (see below). An
+analyzer therefore does not allocate a spare that has been used before or
+that cannot hold a record.
 
 A verdict counts as complete when its complete bit is set and it reads
 repairable or unrepairable. Banks above banks_m1 and channels that are not
@@ -42,7 +42,7 @@ enabled are not checked.
 Fuse records at reset
 ~~~~~~~~~~~~~~~~~~~~~
 
-Every time the engine leaves reset, the interface reads every fuse word and
+Each time the engine leaves reset, the interface reads all fuse words and
 loads the records it finds. A part whose fuses already hold records
 therefore starts repaired, and its analyzers are seeded from those records
 in the first test.
@@ -51,35 +51,34 @@ in the first test.
    cycles in a row. An access cut off by the reset can then no longer
    answer a read of the load. The load ends with ``REP_FUSE_TIMEOUT`` in
    the 1,024th cycle of this wait in which ``i_fuse_ack`` is 1, whether
-   those cycles are in a row or not, so an acknowledge that keeps
-   toggling cannot hold the load.
-#. Every fuse word is read with the fuse handshake (``o_fuse_write`` = 0),
+   those cycles are in a row or not. An acknowledge that keeps toggling
+   therefore cannot hold the load.
+#. All fuse words are read with the fuse handshake (``o_fuse_write`` = 0),
    in the order channel, bank, spare, each ascending. This includes
-   channels that are not enabled and banks above banks_m1, so
-   CH x BANKS x 12 words are read (384 in the small build, 3,072 in the
-   large build).
+   channels that are not enabled and banks above banks_m1, CH x BANKS x 12
+   words in all (384 in the small build, 3,072 in the large build).
 #. A word with bit 18 (valid) set and bits [31:19] all 0 is loaded as
    the record of its spare, with bits [18:0] as read. A word that reads
    0 leaves its spare free.
-#. Every other word is damaged. That is a word with bit 18 clear and any
+#. Any other word is damaged. That is a word with bit 18 clear and any
    other bit set, and a word with bit 18 set and any of bits [31:19] set.
-   Its record stays 0, so it goes into the chains as 0 and the spare does
-   not respond. The spare counts as used in ``o_used`` and REP_USED, never
-   receives a record in a merge, and its word is never written or read
-   back by FUSE_PROGRAM. REP_REC_DATA shows the spare with bit 19 set.
+   Its record stays 0. It goes into the chains as 0, and the spare does
+   not respond. The spare counts as used in ``o_used`` and REP_USED,
+   receives no record in a merge, and FUSE_PROGRAM neither writes nor
+   reads back its word. REP_REC_DATA shows the spare with bit 19 set.
    The mark lasts until the next reset, which reads the word again.
 #. A retired record is loaded retired. Its spare counts as used in
-   ``o_used`` and is never given out again, and it goes into the chains
-   with retired set, so the spare does not respond.
-#. Once every word is read, every record is shifted into the chains, the
+   ``o_used`` and is not given out again. The record goes into the chains
+   with retired set, and the spare does not respond.
+#. Once all words are read, all records are shifted into the chains, the
    chains are updated and the records are shifted again and compared, as
-   for soft repair. A blank part thus starts with every chain cleared.
+   for soft repair. A blank part thus starts with all chains cleared.
 
 The load starts in the first cycle after reset and uses a handshake
 timeout of 1,024 cycles, the reset value of FUSE_TIMEOUT, whatever
 FUSE_TIMEOUT holds. The wait of step 1 takes 1,024 cycles with a quiet
-macro. A fuse word takes
-a + r + 2 cycles, where a is the number of cycles from the rising edge of
+macro. A fuse word takes a + r + 2 cycles, where a is the number of cycles
+from the rising edge of
 ``clk`` at which ``o_fuse_req`` is first 1 to the one at which
 ``i_fuse_ack`` is first seen at 1, and r the number from the edge at which
 ``o_fuse_req`` is first 0 again to the one at which ``i_fuse_ack`` is
@@ -88,9 +87,9 @@ first seen at 0. The two chain passes then take
 takes 7,936 cycles in the small build and 33,280 in the large build.
 
 While the load runs, REP_STATUS.BUSY and REP_STATUS.LOADING are 1 and
-STATUS shows the engine idle. Commands are refused meanwhile, as `Busy state
-and lock`_ gives, so you wait for REP_STATUS.LOADING to read 0 before you
-start a test or a repair command.
+STATUS shows the engine idle. Commands are refused meanwhile (see `Busy state
+and lock`_). Wait for REP_STATUS.LOADING to read 0 before you start a test
+or a repair command.
 
 When the load ends, LOADING falls, REP_STATUS.DONE is set and
 REP_STATUS.ERR holds its result, ``REP_OK``, ``REP_FUSE_TIMEOUT`` or
@@ -98,11 +97,13 @@ REP_STATUS.ERR holds its result, ``REP_OK``, ``REP_FUSE_TIMEOUT`` or
 ``REP_OK`` changes nothing in STATUS, ERROR or IRQ_STATUS.
 
 A load that ends with ``REP_FUSE_TIMEOUT`` or ``REP_CHAIN_MISMATCH`` has
-left the active repair settings incomplete or unconfirmed, so it is also
-reported as a repair error. One cycle after LOADING falls, STATUS.REP_ERR
-takes the result and ERROR.REPAIR_ERROR is set. IRQ_STATUS.ERROR is then set
-as for every new ERROR bit, and ``o_irq`` follows IRQ_ENABLE as usual. STATUS.REPAIR_DONE and IRQ_STATUS.REPAIR_DONE are not set, because no
-command has run. STATUS.REP_ERR keeps the result until a repair command ends,
+left the active repair settings incomplete or unconfirmed and is therefore
+also reported as a repair error. One cycle after LOADING falls,
+STATUS.REP_ERR takes the result and ERROR.REPAIR_ERROR is set.
+IRQ_STATUS.ERROR is then set as for any new ERROR bit, and ``o_irq`` follows
+IRQ_ENABLE as usual. STATUS.REPAIR_DONE and IRQ_STATUS.REPAIR_DONE are not
+set, because no command has run. STATUS.REP_ERR keeps the result until a
+repair command ends,
 and ERROR.REPAIR_ERROR until CTRL.ERROR_CLEAR. A register access served
 before LOADING falls sees neither, and an ERROR_CLEAR written during the load
 does not clear an error that the load reports later. You therefore read
@@ -111,11 +112,11 @@ STATUS and ERROR, or wait for the interrupt, after LOADING has fallen.
 A handshake timeout ends the reads at once, and so does ``i_fuse_ack``
 staying 1 for 1,024 cycles in step 1. The records of the banks read
 completely before it are kept and the other banks read as blank. These
-records are then loaded into the chains as in step 5, so the active repair
-settings always match the analyzers' seeds. REP_STATUS.ERR holds
-``REP_FUSE_TIMEOUT`` and REP_STATUS.LOAD_FAIL is set until the next reset.
-REP_STATUS.ERR_CHANNEL, ERR_BANK and ERR_SPARE name the word that timed
-out. While LOAD_FAIL is 1, every FUSE_PROGRAM ends with
+records are then loaded into the chains as in the last step of the load.
+The active repair settings thus always match the seeds of the analyzers.
+REP_STATUS.ERR holds ``REP_FUSE_TIMEOUT`` and REP_STATUS.LOAD_FAIL is set
+until the next reset. REP_STATUS.ERR_CHANNEL, ERR_BANK and ERR_SPARE name
+the word that timed out. While LOAD_FAIL is 1, each FUSE_PROGRAM ends with
 ``REP_FUSE_TIMEOUT`` after the verdict check and makes no fuse access,
 because a word that was not read may hold a record. It merges nothing and
 leaves MERGED as it is. Soft repair is still allowed.
@@ -125,25 +126,25 @@ Soft repair
 
 A repair command works on the channels in CHAN_ENABLE and the banks up to
 banks_m1 of GEOMETRY as they are when the command is accepted, whatever the
-last test ran on. A channel that did not take part in the last test therefore
-brings the verdicts and allocation of its own last test. CTRL.SOFT_REPAIR runs
-these steps:
+last test ran on. A channel that did not take part in the last test
+therefore brings the verdicts and allocation of the last test in which it
+ran. CTRL.SOFT_REPAIR runs these steps:
 
-#. The verdict of every bank 0 to banks_m1 of every enabled channel is
+#. The verdicts of banks 0 to banks_m1 of all enabled channels are
    checked. If any is not complete, the command ends with
    ``REP_NOT_COMPLETE`` and nothing changes.
 #. Unless the allocation of the last test was merged already
-   (REP_STATUS.MERGED), each such bank's new allocation is merged into its
-   records.
+   (REP_STATUS.MERGED), the new allocation of each such bank is merged into
+   its records.
    A bank whose verdict is unrepairable is not merged, and its records are
    kept. MERGED is set when merging begins and cleared when the channels of
    the next test start. A START whose check fails leaves it as it is.
-   One allocation is never merged twice, so a channel whose allocation was
+   One allocation is not merged twice. A channel whose allocation was
    merged before and that has not run a test since is checked but not
    merged again, even after a later test of other channels has cleared
    MERGED.
-#. Every record of every bank is shifted into the chains, the chains are
-   updated, and then every record is shifted again and compared with what
+#. All records of all banks are shifted into the chains, the chains are
+   updated, and then all records are shifted again and compared with what
    comes back.
 
 The command ends with the first error it found: ``REP_NO_SPARE`` or
@@ -156,12 +157,12 @@ Merge
 The merge takes the banks 0 to banks_m1 in ascending order and, within
 each bank, the enabled channels in ascending order. The allocation of bank b
 is read by driving ``o_alloc_bank`` = b. The analyzers return
-``bank_alloc_t`` for that bank on ``i_alloc`` one cycle later, for every
-channel at once. Row addresses are taken in the order
+``bank_alloc_t`` for that bank on ``i_alloc`` one cycle later, for all
+channels at once. Row addresses are taken in the order
 ``row_addr[0]`` to ``row_addr[rows-1]``, then columns in the order
 ``col_addr[0]`` to ``col_addr[cols-1]``. For each new address:
 
-#. Every record of the same kind (row or column) that is valid, not retired
+#. Each record of the same kind (row or column) that is valid, not retired
    and has this address gets retired set. Its spare was found bad, because
    the analyzer allocated a new spare for an address that was already
    repaired. This way only one spare responds to an address.
@@ -172,13 +173,13 @@ channel at once. Row addresses are taken in the order
    unchanged, banks merged before it stay merged, and the chains are not
    shifted.
 
-A retired record stays valid, so its spare is never reused.
+A retired record stays valid, and its spare is not reused.
 
 Chain protocol
 ^^^^^^^^^^^^^^
 
 Each channel has one chain of ``REP_CHAIN_LEN`` = banks x 12 x 19 bits
-(3,648 in the large build, 1,824 in the small build). Every chain shifts
+(3,648 in the large build, 1,824 in the small build). All chains shift
 together. A chain model must behave as follows, with ``c`` the chain and
 ``L`` its length:
 
@@ -187,11 +188,11 @@ together. A chain model must behave as follows, with ``c`` the chain and
   ``{c[L-2:0], o_rep_sdo[ch]}``.
 - At a rising ``clk`` edge with ``o_rep_update`` = 1, the active repair
   settings of the channel take the value of ``c``.
-- ``o_rep_shift`` and ``o_rep_update`` are never 1 in the same cycle.
+- ``o_rep_shift`` and ``o_rep_update`` are not both 1 in the same cycle.
 
-After a full pass, the record of bank b and spare s sits in
+After a full pass, the record of bank b and spare s is held in
 ``c[(12b + s) x 19 + 18 : (12b + s) x 19]``, in the bit order of the record
-table. So the records are sent from bank banks-1, spare 11 down to bank 0,
+table. The records are thus sent from bank banks-1, spare 11 down to bank 0,
 spare 0, and each record is sent from bit 18 down to bit 0.
 ``o_rep_shift`` is 1 for exactly ``L`` cycles in each pass, and it may drop
 between records while the RAM is read.
@@ -202,14 +203,15 @@ column has no responding spare column is served by the spare row. A word
 whose column has a responding spare column and whose row has none is
 served by the spare column. A word whose row and column both have one is
 served by the cell where that spare row and that spare column cross, which
-belongs to neither line's main array. Every other word is served by the
+belongs to the main array of neither line. Any other word is served by the
 main array.
 
 The first pass loads the records. ``o_rep_update`` is then 1 for one cycle.
 The second pass sends the same bits again, and at each shift the bit on
 ``i_rep_sdi`` must equal the bit on ``o_rep_sdo``, because it is the bit
-that the first pass sent at the same step. The first difference is recorded
-and the pass is always completed, so the chains end up holding the records.
+that the first pass sent at the same step. The first difference is
+recorded, and the pass is always completed. The chains thus end up holding
+the records.
 The chains are not updated after the second pass.
 
 Fuse programming
@@ -217,61 +219,59 @@ Fuse programming
 
 CTRL.FUSE_PROGRAM runs these steps:
 
-#. The verdict of every bank 0 to banks_m1 of every enabled channel is
+#. The verdicts of banks 0 to banks_m1 of all enabled channels are
    checked. The command ends with ``REP_NOT_COMPLETE`` if any is not
    complete, else with ``REP_UNREPAIRABLE`` if any is unrepairable. A
    refused command makes no fuse access.
 #. If the allocation of the last test has not been merged, it is merged as
    for soft repair. The chains are not shifted. If merging ends with
    ``REP_NO_SPARE``, the command ends without a fuse access.
-#. Every valid record that is not yet in the fuses is written to its fuse
+#. Each valid record that is not yet in the fuses is written to its fuse
    word, in the order channel, bank, spare, each ascending. A record is in
    the fuses once it was loaded at reset or written by an earlier
    FUSE_PROGRAM, and it leaves that state when it is retired. Words that
-   already hold their record are not written again, and a retired spare's
-   word is written again with bit 17 added.
-#. The fuse word of every valid record of every channel, bank and spare is
-   read back in the same order and compared with the record. This includes
+   already hold their record are not written again, and the word of a
+   retired spare is written again with bit 17 added.
+#. The fuse words of all valid records of all channels, banks and spares are
+   read back in the same order and compared with the records. This includes
    the records that were in the fuses before the command.
 
 The command ends with ``REP_FUSE_TIMEOUT`` at once when a handshake times
-out. Otherwise every word is read back, and the command ends with
+out. Otherwise all words are read back, and the command ends with
 ``REP_FUSE_MISMATCH`` if any word differed, else with ``REP_OK``.
 REP_FUSE_WORDS counts the words written by the command, each once its
-acknowledge is seen, so after ``REP_FUSE_MISMATCH`` it holds every word of
-step 3. Every accepted FUSE_PROGRAM clears it first, also one that ends in
-step 1, and SOFT_REPAIR leaves it as it is.
+acknowledge is seen. After ``REP_FUSE_MISMATCH`` it therefore holds all
+words of step 3. Each accepted FUSE_PROGRAM clears it first, also one that
+ends in step 1, and SOFT_REPAIR leaves it as it is.
 
 The records of one channel and bank are marked as in the fuses together,
-once every new word of that bank has been written. After a timeout in
+once all new words of that bank have been written. After a timeout in
 step 3, the bank being written keeps all its new records unmarked, even
 those whose words were written, and the next FUSE_PROGRAM writes them again
 with the same bits. A timeout leaves the records and REP_STATUS.MERGED as
 they were after step 2, and ``o_fuse_req`` stays 0 until the next command.
 
-Fuse programming is refused, with no fuse access, when any checked bank is
-unrepairable. This includes a bank that the analyzer reported unrepairable
-early, during the test, because its verdict stays unrepairable. A verdict
-that is not complete refuses it as well. Fuse programming is never partial
-across banks: either every bank passes the check or nothing is programmed.
+A bank that the analyzer reported unrepairable early, during the test, also
+refuses fuse programming in step 1, because its verdict stays unrepairable.
+Fuse programming is therefore not partial across banks. Either all checked
+banks pass the check or nothing is programmed.
 
 After ``REP_FUSE_TIMEOUT`` or ``REP_FUSE_MISMATCH``, STATUS.REP_ERR and
-REP_STATUS.ERR hold that code and ERROR.REPAIR_ERROR is set. No later event
-but a new repair command changes them, so the part never reads as repaired
-after a failed fuse command.
+REP_STATUS.ERR hold that code and ERROR.REPAIR_ERROR is set. Only a new
+repair command changes them, and the part does not read as repaired after a
+failed fuse command.
 
-Each record has its own fuse word, at ``o_fuse_addr`` = {channel, bank,
-spare} with the spare in the low 4 bits. The word holds the record in
-[18:0] and zero in [31:19]. Fuse bits can only go from 0 to 1, and a record
-only gains bits over time (valid, then retired), so a word is programmed
-again when its spare is retired. Because the records are read back at
-reset, a new record always goes to a spare whose word was read blank, after
-the records already in the fuses. A damaged word is skipped, because
-a record written over its blown bits would read back wrong and, after a
-reset, be loaded with a wrong address or not at all. For the same reason a
+Each record has a fuse word, at ``o_fuse_addr`` = {channel, bank, spare}
+with the spare in the low 4 bits. The word holds the record in [18:0] and
+zero in [31:19]. A record only gains bits over time (valid, then retired),
+and a word is programmed again when its spare is retired. Because the
+records are read back at reset, a new record always goes to a spare whose
+word was read blank, after the records already in the fuses. Damaged words
+are left alone, because a record written over blown bits would read back
+wrong and, after a reset, be loaded with a wrong address or not at all. A
 word with the valid bit and any of bits [31:19] blown is damaged rather than
-loaded, because FUSE_PROGRAM compares all 32 bits of every word it reads
-back and would report ``REP_FUSE_MISMATCH`` on it after every reset.
+loaded for a similar reason. FUSE_PROGRAM compares all 32 bits of each word
+it reads back and would report ``REP_FUSE_MISMATCH`` on it after each reset.
 
 Fuse handshake
 ^^^^^^^^^^^^^^
@@ -292,7 +292,7 @@ An engine reset can drop ``o_fuse_req`` before ``i_fuse_ack`` rises. The
 macro may then finish the access, but it must raise ``i_fuse_ack`` within
 1,024 cycles of the request and lower it once it sees ``o_fuse_req`` at 0.
 A write cut off this way can leave any of its new bits programmed. Apart
-from that case the macro never raises ``i_fuse_ack`` without a request.
+from that case the macro does not raise ``i_fuse_ack`` without a request.
 
 Each wait for ``i_fuse_ack`` to change is limited to FUSE_TIMEOUT cycles.
 If the awaited level is not seen at any of the FUSE_TIMEOUT rising edges
@@ -303,7 +303,7 @@ FUSE_TIMEOUT = 0 turns the timeout off.
 Result codes
 ~~~~~~~~~~~~
 
-Every command and the fuse load end with one code of ``rep_err_e``, which
+Each command and the fuse load end with one code of ``rep_err_e``, which
 STATUS.REP_ERR and REP_STATUS.ERR show. REP_STATUS.ERR_CHANNEL, ERR_BANK
 and ERR_SPARE show where the code arose, and they read 0 where the table
 gives no place. Where several channels or banks qualify, the place is the
@@ -396,7 +396,7 @@ Ports
    * - ``o_used``
      - out
      - ``bank_used_t [CH][BANKS]``
-     - Spares in use, the analyzers' seed
+     - Spares in use, the seed of the analyzers
    * - ``o_rep_shift``, ``o_rep_update``, ``o_rep_sdo``, ``i_rep_sdi``
      - out, out, out, in
      - 1, 1, CH, CH
