@@ -3,12 +3,12 @@
 Aquileia-MBIST is a programmable DRAM array test and repair engine for the
 logic base die of a stacked DRAM. Each channel runs topology-aware
 neighborhood-pattern, leakage-and-transition and march algorithms from a
-512-microinstruction program, schedules them onto its array port with
-programmed DRAM timing, compares read data with re-read classing, logs every
-fail exactly, analyzes redundancy per bank (8 spare rows and 4 spare columns)
-and drives soft repair and fuse programming. The algorithms follow the thesis
-"Fault Models, Algorithms and Built-in Techniques for Testing DRAM Memory
-Circuits", which "the thesis" means below.
+512-microinstruction program and schedules them onto its array port with
+programmed DRAM timing. It compares the read data, classes failing words by
+re-reading them, counts the fails exactly and logs them, analyzes redundancy
+per bank (8 spare rows and 4 spare columns), and drives soft repair and fuse
+programming. The algorithms follow the thesis "Fault Models, Algorithms and
+Built-in Techniques for Testing DRAM Memory Circuits".
 
 ```
         TCK domain  |                         clk domain
@@ -39,48 +39,51 @@ for 1.0, and ID gives the build.
 
 ## Features
 
-- One `aq_top` for both builds, selected by the `AQ_BUILD_SMALL` define in the build's file list.
-- IEEE 1149.1 TAP on its own TCK domain (all sixteen states, TRST_N asserted asynchronously, BYPASS, IDCODE, register-access and status instructions) and an APB4 slave with wait states and PSLVERR. Both reach every register, and a busy lock refuses program and configuration writes, starts and repair commands from START until the analyzers finish and during every repair command. While the fuse records are loaded after reset, only starts and repair commands are refused.
-- Program store of 512 x 128-bit microinstructions in two `fakeram_256x128` macros, and a one-pass checker that rejects illegal opcodes, unbalanced or too deep loops, zero or oversized counts, bound overflow, addresses outside the geometry, bad geometry or scrambles, branches that leave their loop body, links across rows of one bank, sweeps that select no word, region shapes on which an algorithm would miss faults (dummy targets over part of the rows, adjoining targets over cut word-line pairs, resistive-open zigzags with an odd row count or opposite directions), order and selection pairs the address generator does not define, a refresh interval too short to leave room for operations, and a missing end. It computes the program bound with a shift-and-add multiplier.
-- Per channel: a sequencer with four nested loops, 16-operation elements across three extension words, pattern control with the 4-bit Eulerian sequence (Table 5.1 of the thesis), a generated 5-bit sequence and a generated two-group table of 258 class writes, forward branches, pauses and a step counter checked against the bound; a topological address generator walking physical space through the scrambles with tiled Type-1, two-group, Delta-type, NLTF, checkerboard, stripe and resistive-open classes and word-line selections; a data generator with a programmable true/complement map.
-- Per channel: an open-page command scheduler that decides each command a cycle ahead into a registered output on each lane, with look-ahead on separate row and column lanes, programmed tRCD, tRP, tRAS, tWR, tRFC and refresh interval, back-to-back pairs with broken-pair reporting, pauses of up to 2^32 cycles with drain, PREA and refresh suppressed, read credits and the write hold during classing. A test's first command waits until the largest programmed timing value has passed since the channel's last command, so timing changed between tests is honored across the start. Every test ends with every bank precharged, and a test that may find a bank open (the first after a reset, or after an isolation) begins with a PREA. The operation FIFO sits in two `fakeregfile_64x64` macros and the channel configuration passes a register stage of its own.
-- Per channel: a comparator with 128 outstanding tagged reads, each tag carrying a 4-bit test generation so that a return from an earlier test is counted as spurious and never compared, latency 1 to 63, parity, late, spurious and timeout handling with isolation, a return lane that must settle before the channel ends, and re-read classing (0 to 15 re-reads: stable, intermittent, unclassed); a logger with exact 64-bit counters, a 64-entry fail FIFO and exact column and row histograms under a fail every cycle, and a count of the reads that a read-timeout or tag error leaves without a result.
-- Per channel: a redundancy analyzer (8 spare rows and 4 spare columns per bank) with must-repair cascades, a per-bank 64-entry sparse store, a RAM-backed input FIFO, exact analyzed and dropped counters, early unrepairable reports and a branch-and-bound allocator that gives a minimum cover.
-- Dispatcher with lockstep and independent modes, hang isolation of a blocked channel only, and a pipelined global failing-bit count. Repair interface with soft-repair chains (merge, retire, readback), fuse programming of new records with readback, and a read-back of the fuse records after every engine reset that loads the chains and seeds the analyzers. Damaged fuse words (valid clear with other bits blown, or valid set with any bit above the record blown) are skipped and their spares counted as used, and a fuse load that times out or miscompares raises a repair error (and the interrupt when its enable is set).
+- One `aq_top` for both builds, selected by the `AQ_BUILD_SMALL` define in the file list of the build.
+- An IEEE 1149.1 TAP in a separate TCK domain (all sixteen states, TRST_N asserted asynchronously, BYPASS, IDCODE, register-access and status instructions) and an APB4 slave with wait states and PSLVERR. Both reach all registers, and a busy lock protects the program and the configuration while a test or a repair command runs.
+- A program store of 512 x 128-bit microinstructions in two `fakeram_256x128` macros. A one-pass checker rejects malformed programs, bad geometry, scrambles or refresh settings, and region shapes on which an algorithm would miss faults. It computes the program bound with a shift-and-add multiplier.
+- Per channel, a sequencer with four nested loops, 16-operation elements across three extension words, forward branches, pauses and a step counter checked against the bound. Its pattern control steps through the 4-bit Eulerian sequence (Table 5.1 of the thesis), a generated 5-bit sequence and a generated two-group table of 258 class writes.
+- Per channel, a topological address generator that walks physical space through the scrambles, with tiled Type-1, two-group, Delta-type, NLTF, checkerboard, stripe and resistive-open classes and word-line selections, and a data generator with a programmable true/complement map.
+- Per channel, an open-page command scheduler with look-ahead on separate row and column lanes and a registered output on each lane. It applies the programmed tRCD, tRP, tRAS, tWR, tRFC and refresh interval, also across a start after the timing was changed, and handles back-to-back pairs with broken-pair reporting, pauses of up to 2^32 cycles, read credits and the write hold during classing. Each test ends with all banks precharged. The operation FIFO is held in two `fakeregfile_64x64` macros, and the channel configuration passes through a separate register stage.
+- Per channel, a comparator with 128 outstanding tagged reads and latency 1 to 63. It handles parity, late, spurious and timed-out returns, and re-read classing (0 to 15 re-reads, giving stable, intermittent or unclassed words). A 4-bit test generation in each tag keeps returns of an earlier test out of the compare, and the analysis of a channel is finalized only once its return lane has settled.
+- Per channel, a logger with exact 64-bit counters, a 64-entry fail FIFO and exact column and row histograms under a fail every cycle, and a count of the reads that a read-timeout or tag error leaves without a result.
+- Per channel, a redundancy analyzer with must-repair cascades, a 64-entry sparse store per bank, a RAM-backed input FIFO, exact analyzed and dropped counters, early unrepairable reports and a branch-and-bound allocator that gives a minimum cover.
+- A dispatcher with lockstep and independent modes, hang isolation of a blocked channel only, and a pipelined global failing-bit count.
+- A repair interface with soft-repair chains (merge, retire, readback) and fuse programming of new records with readback. After each engine reset it reads the fuse records back, loads them into the chains and seeds the analyzers with them.
 
-## Using it
+## Usage
 
 The specification is `doc/interface.rst` (ports, registers, program format,
 topology, array port, logging, analysis, repair). `doc/design.rst` gives the
-unit boundaries, `doc/algorithms.rst` the program of every algorithm and
+unit boundaries, `doc/algorithms.rst` the program of each algorithm and
 `doc/design_review.rst` the design-review tables.
 
 | command | what it does | in CI |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds | yes |
-| `make test` | every unit bench and the top-level suite of both builds | yes |
+| `make test` | all unit testbenches and the top-level suite of both builds | yes |
 | `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net | yes |
 | `make formal` | SymbiYosys proofs, each property also run as SVA in Verilator | yes |
-| `make coverage` | line and branch coverage of the RTL from the unit benches and the small build's top-level suite merged, with the test plan's cover points | yes (reports the data that `make test` leaves) |
-| `make mutants` | the 30-row mutation run, each row against its own test in the small build, rows in parallel | yes |
+| `make coverage` | line and branch coverage of the RTL, merged from the unit testbenches and the top-level suite of the small build, with the functional cover points | yes (reports the data that `make test` leaves) |
+| `make mutants` | the 30-row mutation run, each row against its test in the small build, rows in parallel | yes |
 | `make model` | the Murphi model of the channel protocol (installs rumur) | no |
 | `make rate` | the command-rate figure | no |
 | `make detect` | the detection figure | no |
 | `make ra-figure` | the analyzer against the exhaustive solver on 10,000 maps | no |
 | `make synth` | synthesis and timing of the whole `aq_top` (`AQ_BUILD=small` for the small build) with the OpenROAD flow | no |
-| `AQ_TOP=<unit> make pnr` | layout of one unit (`AQ_BUILD` defaults to `small`), `make pnr-all` every unit of `syn/pnr_units.txt`, `make pnr-report` one line per laid-out unit | no |
-| `make gls` | simulation of the small build's synthesized netlist: reset from X in Icarus and a march test | no |
+| `AQ_TOP=<unit> make pnr` | layout of one unit (`AQ_BUILD` defaults to `small`), `make pnr-all` each unit of `syn/pnr_units.txt`, `make pnr-report` one line per laid-out unit | no |
+| `make gls` | simulation of the synthesized netlist of the small build (reset from X in Icarus and a march test) | no |
 
 The test command is `make lint test coverage elab formal mutants`. `.ci/run`
 starts `make formal` and `make elab` beside `make lint`, `make test` and
-`make coverage`, because they run Yosys and need little memory, runs
-`make mutants` after them with the whole machine, and prints the time of
-every step at the end. `make test` builds the small build's benches with
-coverage, and `make coverage` then reports from that data, which must match
-the tree and come from a complete passing run. The top-level suite compiles
-both builds side by side, each with every test group, at `-O1` with the test
-sequences at `-O0`, and starts each build's tests, the longest first, as soon
-as that build is ready. Top-level tests that fail and stand in the
+`make coverage`, because they run Yosys and need little memory. It then runs
+`make mutants` with the whole machine and prints the time of each step at
+the end. `make test` builds the testbenches of the small build with
+coverage, and `make coverage` then reports from that data. The data must
+match the tree and come from a complete passing run. The top-level suite
+compiles both builds side by side, each with all test groups, at `-O1` with
+the test sequences at `-O0`. It starts the tests of each build, the longest
+first, as soon as that build is ready. Top-level tests that fail and stand in the
 known-issues list below are named in `dv/top/known_failures.txt`, and are
 reported apart without failing the suite.
 
