@@ -124,7 +124,7 @@ Operation
 ~~~~~~~~~
 
 Each operation (``uop_t``) is 12 bits. The bit numbers below are within the
-operation, so bit ``b`` of entry ``i`` is word bit ``12i + b``.
+operation. Bit ``b`` of entry ``i`` is thus word bit ``12i + b``.
 
 .. list-table::
    :header-rows: 1

@@ -147,9 +147,9 @@ ran. CTRL.SOFT_REPAIR runs these steps:
    updated, and then all records are shifted again and compared with what
    comes back.
 
-The command ends with the first error it found: ``REP_NO_SPARE`` or
-``REP_CHAIN_MISMATCH``, else ``REP_UNREPAIRABLE`` if a bank was skipped,
-else ``REP_OK``. REP_STATUS records where, as `Result codes`_ gives.
+The command ends with the first error it found, ``REP_NO_SPARE`` or
+``REP_CHAIN_MISMATCH``. Without such an error it ends with
+``REP_UNREPAIRABLE`` if a bank was skipped, and otherwise with ``REP_OK``. REP_STATUS records where, as `Result codes`_ gives.
 
 Merge
 ^^^^^
