@@ -139,12 +139,12 @@ cascade ends after a pass with no promotion. A bank has at most 12
 promotions. While the cascade runs, the input FIFO is stalled.
 
 Only when the cascade has ended is the bank tested against the sparse bound.
-After must-repair analysis each row holds at most as many faults as there
-are free spare columns, and each column at most as many as there are free
-spare rows. A bank with more than 2 x (free rows) x (free columns) sparse
-faults therefore cannot be repaired. Such a bank is reported unrepairable at once, and
-its later fails are dropped. With all spares free the bound is 64, the size
-of the store.
+After must-repair analysis each row holds at most as many faults as there are
+free spare columns, and each column at most as many as there are free spare
+rows. A bank with more than 2 x (free rows) x (free columns) sparse faults
+therefore cannot be repaired. Such a bank is reported unrepairable at once,
+and its later fails are dropped. With all spares free the bound is 64, the
+size of the store.
 
 Because promotions only ever remove spares, the set of must-repair lines
 that the cascade reaches does not depend on the order of the fails.
@@ -455,8 +455,8 @@ fails, and another is restarted while the allocator searches. Both are then
 run again from the start.
 
 The ``mixed``, ``repaired``, ``storefull`` and ``deepsearch`` kinds also add
-ordinary faults to up to two more banks, and the store then swaps lines
-while it is full. The testbench records the fullest store and the allocator nodes of
+ordinary faults to up to two more banks, and the store then swaps lines while
+it is full. The testbench records the fullest store and the allocator nodes of
 each bank, and the comparison prints them for each kind.
 
 A map matches when the verdicts of all its banks agree with the solver. A

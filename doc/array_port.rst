@@ -15,12 +15,12 @@ window, precharging and activating the row of another bank while the current
 bank streams column commands. Column commands always issue in program order,
 except re-reads, which go ahead of queued operations.
 
-Column commands to the open row of the bank of the head go out one a cycle. The row
-lane serves the first window entry whose row is not open, provided no earlier
-entry uses the same bank, and it looks no further than a pause or the end
-marker. A pending re-read is served before the window on both lanes. With the
-look-ahead, a precharge and activation of the next bank is hidden behind the
-column stream, and the tiled Type-1 sweep keeps the column lane busy (see
+Column commands to the open row of the bank of the head go out one a cycle.
+The row lane serves the first window entry whose row is not open, provided no
+earlier entry uses the same bank, and it looks no further than a pause or the
+end marker. A pending re-read is served before the window on both lanes. With
+the look-ahead, a precharge and activation of the next bank is hidden behind
+the column stream, and the tiled Type-1 sweep keeps the column lane busy (see
 Results).
 
 All signals are in the ``clk`` domain, and the rules below count cycles
@@ -375,11 +375,11 @@ at a latency of 63 plus the compare pipeline.
 The comparator asserts ``i_rd_room`` while at least two more results can be
 reserved, counting all RD handshakes before the current cycle. The scheduler
 decides a new RD (a single read, a re-read or the first of a pair) only in a
-cycle with ``i_rd_room`` high, and presents it in a later cycle. The RD
-still presented in the cycle of that decision takes one of the two
-reservations and the new RD the other. A pair of two RDs needs both. Its
-first is therefore decided only while no RD is presented. The partner RD of a pair
-follows without looking at ``i_rd_room``. Because a presented RD is held until
+cycle with ``i_rd_room`` high, and presents it in a later cycle. The RD still
+presented in the cycle of that decision takes one of the two reservations and
+the new RD the other. A pair of two RDs needs both. Its first is therefore
+decided only while no RD is presented. The partner RD of a pair follows
+without looking at ``i_rd_room``. Because a presented RD is held until
 accepted, the comparator must not lower ``i_rd_room`` for any reason other
 than RD handshakes. While a re-read request is pending, the scheduler decides
 no original RD. A credit that the comparator grants for a waiting re-read

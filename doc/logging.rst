@@ -27,19 +27,19 @@ The queue does not store tags. The issue number of the head is counted modulo
 128 from ``i_start``, which is the numbering that the scheduler gives each RD
 in bits 6 to 0 of the tag. The comparator keeps a separate test generation,
 which reset clears and each ``i_start`` advances by one modulo 16, as the
-scheduler of the channel does. A return in port cycle p whose tag bits 10 to 7 differ from the
-generation is stale. It is not compared, raises no error, is not the return of
-any read (re-reads included) and is counted as spurious. Any other return in
-port cycle p is accepted when the queue holds an outstanding read, its tag bits
-6 to 0 equal the issue number of the head, and its age (p minus the issue
-cycle of the head) is at most ``i_cfg.rd_timeout``. An accepted return with an age above
-``i_cfg.rd_latency`` is late. A return earlier than the latency is accepted
-like one on time. The checker does not check the READ register, and its
-edge values act as follows. A ``rd_latency`` of 0 makes each accepted return
-late. A ``rd_timeout`` of 0 raises the read-timeout error one cycle after
-the first RD,
-and a ``rd_timeout`` below ``rd_latency`` raises it at the first RD whose
-return would come at the latency.
+scheduler of the channel does. A return in port cycle p whose tag bits 10 to 7
+differ from the generation is stale. It is not compared, raises no error, is
+not the return of any read (re-reads included) and is counted as spurious. Any
+other return in port cycle p is accepted when the queue holds an outstanding
+read, its tag bits 6 to 0 equal the issue number of the head, and its age (p
+minus the issue cycle of the head) is at most ``i_cfg.rd_timeout``. An
+accepted return with an age above ``i_cfg.rd_latency`` is late. A return
+earlier than the latency is accepted like one on time. The checker does not
+check the READ register, and its edge values act as follows. A ``rd_latency``
+of 0 makes each accepted return late. A ``rd_timeout`` of 0 raises the
+read-timeout error one cycle after the first RD, and a ``rd_timeout`` below
+``rd_latency`` raises it at the first RD whose return would come at the
+latency.
 
 Each accepted return is checked for parity (one even-parity bit per byte on
 ``i_rd_par``), and a mismatch in any byte is one parity error. A parity error
@@ -321,11 +321,11 @@ keeps the results of the last test in which it ran.
      - Sum of ``i_discard``
 
 You read a 64-bit counter LO then HI, in the same way as the `Wide counters`_
-of the global block. The LO read captures the high half with any registered carry added,
-and each counter has a separate snapshot. The two words form the exact value
-at the cycle of the LO read. A LO read taken in the cycle of ``i_start``
-returns the low half from before the clear, and the start clears the
-snapshot. A HI read without a LO read since the start returns 0.
+of the global block. The LO read captures the high half with any registered
+carry added, and each counter has a separate snapshot. The two words form the
+exact value at the cycle of the LO read. A LO read taken in the cycle of
+``i_start`` returns the low half from before the clear, and the start clears
+the snapshot. A HI read without a LO read since the start returns 0.
 
 Fail FIFO
 ^^^^^^^^^

@@ -149,7 +149,8 @@ ran. CTRL.SOFT_REPAIR runs these steps:
 
 The command ends with the first error it found, ``REP_NO_SPARE`` or
 ``REP_CHAIN_MISMATCH``. Without such an error it ends with
-``REP_UNREPAIRABLE`` if a bank was skipped, and otherwise with ``REP_OK``. REP_STATUS records where, as `Result codes`_ gives.
+``REP_UNREPAIRABLE`` if a bank was skipped, and otherwise with ``REP_OK``.
+REP_STATUS records where, as `Result codes`_ gives.
 
 Merge
 ^^^^^
