@@ -80,6 +80,10 @@ module aq_prog_check
   logic adjoining_nxt;
   logic rows_paired_r;
   logic rows_paired_nxt;
+  logic conjugate_r;
+  logic conjugate_nxt;
+  logic rows_conjugate_r;
+  logic rows_conjugate_nxt;
   logic zigzag_turn_r;
   logic zigzag_turn_nxt;
   logic region_bad;
@@ -144,11 +148,13 @@ module aq_prog_check
   logic addr_bad;
   chk_err_e hdr_err;
   logic hdr_dummy;
+  logic hdr_conjugate;
   logic hdr_adjoining;
   logic [REP_SUM_W-1:0] hdr_all;
   logic [REP_SUM_W-1:0] hdr_reads;
   chk_err_e ext_err;
   logic ext_dummy;
+  logic ext_conjugate;
   logic ext_adjoining;
   logic [REP_SUM_W-1:0] ext_all;
   logic [REP_SUM_W-1:0] ext_reads;
@@ -184,6 +190,7 @@ module aq_prog_check
       .i_earlier('0),
       .o_err(hdr_err),
       .o_dummy(hdr_dummy),
+      .o_conjugate(hdr_conjugate),
       .o_adjoining(hdr_adjoining),
       .o_all(hdr_all),
       .o_reads(hdr_reads)
@@ -198,6 +205,7 @@ module aq_prog_check
       .i_earlier(prev_op_r),
       .o_err(ext_err),
       .o_dummy(ext_dummy),
+      .o_conjugate(ext_conjugate),
       .o_adjoining(ext_adjoining),
       .o_all(ext_all),
       .o_reads(ext_reads)
@@ -283,12 +291,13 @@ module aq_prog_check
       ((elem.row_hi & row_over_mask_r) != '0) || (elem.col_lo > elem.col_hi) ||
       ((elem.col_hi & col_over_mask_r) != '0);
 
-  // Dummy reads need every row of the array, and adjoining targets need whole word-line pairs. A
-  // resistive-open zigzag needs an even row count and the direction of the first one, so that the
-  // last word line of one pass and the first word line of the next differ in parity.
+  // Dummy reads need every row of the array, adjoining targets need whole word-line pairs and
+  // conjugate targets need every conjugate row. A resistive-open zigzag needs an even row count and
+  // the direction of the first one, so that the last word line of one pass and the first word line
+  // of the next differ in parity.
   assign res_zigzag = (elem.order == ORDER_ZIGZAG) && (elem.class_fn == CFN_RES_OPEN);
   assign region_bad = (dummy_r && !rows_whole_r) || (adjoining_r && !rows_paired_r) ||
-      zigzag_odd_r || zigzag_turn_r;
+      (conjugate_r && !rows_conjugate_r) || zigzag_odd_r || zigzag_turn_r;
   assign product_stop = product_first && (region_bad || sweep_empty);
 
   // Scan sequencing
@@ -305,6 +314,8 @@ module aq_prog_check
     zigzag_odd_nxt = zigzag_odd_r;
     adjoining_nxt = adjoining_r;
     rows_paired_nxt = rows_paired_r;
+    conjugate_nxt = conjugate_r;
+    rows_conjugate_nxt = rows_conjugate_r;
     zigzag_turn_nxt = zigzag_turn_r;
     zigzag_seen_nxt = zigzag_seen_r;
     zigzag_down_nxt = zigzag_down_r;
@@ -369,6 +380,7 @@ module aq_prog_check
             end else begin
               ext_take      = 1'b1;
               dummy_nxt     = dummy_r || ext_dummy;
+              conjugate_nxt = conjugate_r || ext_conjugate;
               adjoining_nxt = adjoining_r || ext_adjoining;
               prev_op_nxt   = ext.ops[OPS_PER_WORD-1];
               ext_left_nxt  = ext_left_r - 1'b1;
@@ -396,6 +408,12 @@ module aq_prog_check
                   zigzag_odd_nxt = res_zigzag && (elem.row_lo[0] == elem.row_hi[0]);
                   adjoining_nxt = hdr_adjoining;
                   rows_paired_nxt = !elem.row_lo[0] && elem.row_hi[0];
+                  conjugate_nxt = hdr_conjugate;
+                  // Bit 2 of the over mask marks an array of 4 rows or fewer. There the conjugate
+                  // row is the adjoining row, elsewhere it is 3 rows away except at the edges.
+                  rows_conjugate_nxt = row_over_mask_r[2] ? (!elem.row_lo[0] && elem.row_hi[0]) :
+                      ((elem.row_lo[ROW_W-1:1] == '0) &&
+                       ((elem.row_hi[ROW_W-1:1] | row_over_mask_r[ROW_W-1:1]) == '1));
                   zigzag_turn_nxt = res_zigzag && zigzag_seen_r && (elem.down != zigzag_down_r);
                   if (res_zigzag && !zigzag_seen_r) begin
                     zigzag_seen_nxt = 1'b1;
@@ -539,21 +557,23 @@ module aq_prog_check
   // Datapath state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      word_pc_r       <= '0;
-      calc_pc_r       <= '0;
-      row_over_mask_r <= '0;
-      col_over_mask_r <= '0;
-      ext_index_r     <= '0;
-      ops_m1_r        <= '0;
-      prev_op_r       <= '0;
-      dummy_r         <= 1'b0;
-      rows_whole_r    <= 1'b0;
-      zigzag_odd_r    <= 1'b0;
-      adjoining_r     <= 1'b0;
-      rows_paired_r   <= 1'b0;
-      zigzag_turn_r   <= 1'b0;
-      zigzag_seen_r   <= 1'b0;
-      zigzag_down_r   <= 1'b0;
+      word_pc_r        <= '0;
+      calc_pc_r        <= '0;
+      row_over_mask_r  <= '0;
+      col_over_mask_r  <= '0;
+      ext_index_r      <= '0;
+      ops_m1_r         <= '0;
+      prev_op_r        <= '0;
+      dummy_r          <= 1'b0;
+      rows_whole_r     <= 1'b0;
+      zigzag_odd_r     <= 1'b0;
+      adjoining_r      <= 1'b0;
+      rows_paired_r    <= 1'b0;
+      conjugate_r      <= 1'b0;
+      rows_conjugate_r <= 1'b0;
+      zigzag_turn_r    <= 1'b0;
+      zigzag_seen_r    <= 1'b0;
+      zigzag_down_r    <= 1'b0;
     end else begin
       if (o_chk_req && i_chk_gnt) begin
         word_pc_r <= o_chk_addr;
@@ -562,18 +582,20 @@ module aq_prog_check
         row_over_mask_r <= row_over_mask;
         col_over_mask_r <= col_over_mask;
       end
-      calc_pc_r     <= calc_pc_nxt;
-      ext_index_r   <= ext_index_nxt;
-      ops_m1_r      <= ops_m1_nxt;
-      prev_op_r     <= prev_op_nxt;
-      dummy_r       <= dummy_nxt;
-      rows_whole_r  <= rows_whole_nxt;
-      zigzag_odd_r  <= zigzag_odd_nxt;
-      adjoining_r   <= adjoining_nxt;
-      rows_paired_r <= rows_paired_nxt;
-      zigzag_turn_r <= zigzag_turn_nxt;
-      zigzag_seen_r <= zigzag_seen_nxt;
-      zigzag_down_r <= zigzag_down_nxt;
+      calc_pc_r        <= calc_pc_nxt;
+      ext_index_r      <= ext_index_nxt;
+      ops_m1_r         <= ops_m1_nxt;
+      prev_op_r        <= prev_op_nxt;
+      dummy_r          <= dummy_nxt;
+      rows_whole_r     <= rows_whole_nxt;
+      zigzag_odd_r     <= zigzag_odd_nxt;
+      adjoining_r      <= adjoining_nxt;
+      rows_paired_r    <= rows_paired_nxt;
+      conjugate_r      <= conjugate_nxt;
+      rows_conjugate_r <= rows_conjugate_nxt;
+      zigzag_turn_r    <= zigzag_turn_nxt;
+      zigzag_seen_r    <= zigzag_seen_nxt;
+      zigzag_down_r    <= zigzag_down_nxt;
     end
   end
 
@@ -601,6 +623,8 @@ module aq_prog_check
   ) |-> !i_chk_rvalid);
   a_product_only_in_calc :
   assert property (@(posedge clk) disable iff (!rst_n) product_done |-> (state_r == ST_CALC));
+  a_whole_rows_hold_conjugates :
+  assert property (@(posedge clk) disable iff (!rst_n) rows_whole_r |-> rows_conjugate_r);
 `endif
 
 endmodule

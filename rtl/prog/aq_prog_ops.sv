@@ -14,6 +14,7 @@ module aq_prog_ops
     /* verilator lint_on UNUSEDSIGNAL */
     output chk_err_e                    o_err,
     output logic                        o_dummy,
+    output logic                        o_conjugate,
     output logic                        o_adjoining,
     output logic     [       SUM_W-1:0] o_all,
     output logic     [       SUM_W-1:0] o_reads
@@ -30,6 +31,7 @@ module aq_prog_ops
     logic link_bad;
     o_err = CHK_OK;
     o_dummy = 1'b0;
+    o_conjugate = 1'b0;
     o_adjoining = 1'b0;
     o_all = '0;
     o_reads = '0;
@@ -50,6 +52,7 @@ module aq_prog_ops
           end
         end
         o_dummy = o_dummy || (i_ops[i].target == TGT_DUMMY);
+        o_conjugate = o_conjugate || (i_ops[i].target == TGT_CONJUGATE);
         o_adjoining = o_adjoining || (i_ops[i].target == TGT_ADJOINING);
         o_all = o_all + SUM_W'(i_ops[i].repeat_m1) + 1'b1;
         if (!i_ops[i].write) begin

@@ -295,13 +295,33 @@ module tb_prog_check;
       return w[117:116] == 2'd2 && w[106:103] == 4'd8;
     endfunction
 
+    // Conjugate row of a physical row, as the address generator forms it
+    static function int conjugate_row(input int row, input int rows);
+      int conjugate = (row % 2 == 1) ? row + 3 : row - 3;
+      if (conjugate < 0 || conjugate >= rows) conjugate = row ^ 1;
+      return conjugate;
+    endfunction
+
+    // Whether a conjugate row of the rows lies outside them. A row more than 2 rows inside both
+    // ends has its conjugate within 3 rows, so only the rows near the ends are tried.
+    static function bit conjugate_outside(input cfg_t c, input int row_lo, input int row_hi);
+      int rows = 1 << c.row_bits;
+      for (int k = 0; k < 6; k++) begin
+        int row = (k < 3) ? row_lo + k : row_hi - 5 + k;
+        int conjugate = conjugate_row(row, rows);
+        if (row >= row_lo && row <= row_hi && (conjugate < row_lo || conjugate > row_hi)) return 1;
+      end
+      return 0;
+    endfunction
+
     // Whether an element's rows do not suit its targets or its resistive-open zigzag. The
     // direction of the first resistive-open zigzag of the program is 0 or 1, or -1 before it.
     static function bit region_bad(input cfg_t c, input logic [INSN_W-1:0] w, input bit dummy,
-                                   input bit adjoining, input int zigzag_down);
+                                   input bit conjugate, input bit adjoining, input int zigzag_down);
       int row_lo = int'(w[94:78]), row_hi = int'(w[77:61]);
       if (dummy && (row_lo != 0 || row_hi != (1 << c.row_bits) - 1)) return 1;
       if (adjoining && (row_lo % 2 != 0 || row_hi % 2 != 1)) return 1;
+      if (conjugate && conjugate_outside(c, row_lo, row_hi)) return 1;
       if (!res_zigzag(w)) return 0;
       return (row_lo % 2) == (row_hi % 2) || (zigzag_down >= 0 && int'(w[115]) != zigzag_down);
     endfunction
@@ -425,6 +445,7 @@ module tb_prog_check;
             longint unsigned steps = 0;
             logic [11:0] prev = '0;
             bit dummy = 0;
+            bit conjugate = 0;
             bit adjoining = 0;
             if (!(4 * ext_words < ops && ops <= 4 * (ext_words + 1)) || w[117:116] == 3 ||
                 w[114:111] > 11 || w[106:103] > 8) begin
@@ -484,13 +505,14 @@ module tb_prog_check;
                     return r;
                   end
                   if (target == 1) dummy = 1;
+                  if (target == 2) conjugate = 1;
                   if (target == 3) adjoining = 1;
                   steps += longint'(rep + 1) * (write ? 1 : 1 + longint'(c.reread));
                 end
                 prev = o;
               end
             end
-            if (region_bad(c, w, dummy, adjoining, zigzag_down)) begin
+            if (region_bad(c, w, dummy, conjugate, adjoining, zigzag_down)) begin
               r.err = CHK_REGION;
               return r;
             end
@@ -1112,10 +1134,10 @@ module tb_prog_check;
             insn::end_word()};
     load();
     expect_result("adjoining write over rows 1 to 4", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 1, 6, 0, 15, {36'd0, insn::op_word(0, 0, 2, 0, 0, 0)}),
+    prog = {insn::elem_word(0, 0, 0, 0, 1, 1022, 0, 15, {36'd0, insn::op_word(0, 0, 2, 0, 0, 0)}),
             insn::end_word()};
     load();
-    expect_result("conjugate reads over rows 1 to 6", CHK_OK, 0);
+    expect_result("conjugate reads over rows 1 to M - 2", CHK_OK, 0);
     prog = {insn::elem_word(1, 4, 0, 0, 1, 8, 0, 15, ops, 0, 7),
             insn::ext_word({12'h0, 12'h0, 12'h0, insn::op_word(0, 0, 3, 0, 0, 0)}),
             insn::end_word()};
@@ -1235,7 +1257,7 @@ module tb_prog_check;
     expect_result("link to another row of the bank", CHK_PAIR_LINK, 1);
 
     ops  = {12'h0, 12'h0, insn::op_word(1, 0, 2, 0, 1, 0), insn::op_word(0, 1, 2, 0, 0, 0)};
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 0, 0, 0, ops), insn::end_word()};
+    prog = {insn::elem_word(0, 1, 0, 0, 0, 1023, 0, 0, ops), insn::end_word()};
     load();
     expect_result("pair on the conjugate row accepted", CHK_OK, 0);
 
@@ -1366,6 +1388,109 @@ module tb_prog_check;
     prog.push_back(insn::end_word());
     load();
     expect_result("extension slot at pc 511", CHK_NO_END, PROG_DEPTH - 1);
+  endfunction
+
+  function automatic void conjugate_rows();
+    logic [11:0] read;
+    logic [11:0] write;
+    logic [3:0][11:0] ops;
+    group("Conjugate targets");
+
+    // Regions of 64 rows
+    read = insn::op_word(0, 0, 2, 0, 0, 0);
+    write = insn::op_word(1, 1, 2, 0, 0, 0);
+    ops = {12'h0, 12'h0, read, insn::wr()};
+    cfg = default_cfg();
+    cfg.row_bits = 5'd6;
+    prog = {insn::elem_word(0, 1, 0, 0, 0, 63, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads over rows 0 to M - 1", CHK_OK, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 1, 62, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads over rows 1 to M - 2", CHK_OK, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 0, 62, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads over rows 0 to M - 2", CHK_OK, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 1, 63, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads over rows 1 to M - 1", CHK_OK, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 2, 63, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads over rows 2 to M - 1", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 0, 61, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads over rows 0 to M - 3", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 6, 7, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads over rows 6 and 7", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 2, 61, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads over rows 2 to M - 3", CHK_REGION, 0);
+
+    // Either operation alone
+    prog = {insn::elem_word(0, 0, 0, 0, 2, 63, 0, 15, {36'd0, read}), insn::end_word()};
+    load();
+    expect_result("conjugate read alone from row 2", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 0, 61, 0, 15, {36'd0, write}), insn::end_word()};
+    load();
+    expect_result("conjugate write alone up to row M - 3", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 0, 0, 0, 1, 62, 0, 15, {36'd0, write}), insn::end_word()};
+    load();
+    expect_result("conjugate write alone over rows 1 to M - 2", CHK_OK, 0);
+
+    // Extension words and entries past the last operation
+    prog = {insn::elem_word(1, 4, 0, 0, 0, 61, 0, 15, {insn::rd(), insn::wr(), insn::rd(),
+            insn::wr()}), insn::ext_word({36'd0, write}), insn::end_word()};
+    load();
+    expect_result("conjugate write in an extension word", CHK_REGION, 1);
+    prog = {insn::elem_word(1, 4, 0, 0, 0, 61, 0, 15, {insn::rd(), insn::wr(), insn::rd(),
+            insn::wr()}), insn::ext_word({24'd0, read, insn::rd()}), insn::end_word()};
+    load();
+    expect_result("conjugate entry past the last operation", CHK_OK, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 2, 5, 0, 15, {12'h0, read, insn::wr(), insn::rd()}),
+            insn::end_word()};
+    load();
+    expect_result("conjugate header entry past the last operation", CHK_OK, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 2, 63, 0, 15, ops), insn::pat_word(1),
+            insn::elem_word(0, 1, 0, 0, 0, 63, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads in the first of two elements", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 0, 63, 0, 15, ops), insn::pat_word(1),
+            insn::elem_word(0, 1, 0, 0, 0, 61, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads in the second of two elements", CHK_REGION, 2);
+
+    // Arrays of 4 and 2 rows, where the conjugate row is the adjoining row
+    cfg.row_bits = 5'd2;
+    prog = {insn::elem_word(0, 1, 0, 0, 0, 3, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads over 4 of 4 rows", CHK_OK, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 2, 3, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads over rows 2 and 3 of 4", CHK_OK, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 1, 2, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads over rows 1 and 2 of 4", CHK_REGION, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 0, 2, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads over rows 0 to 2 of 4", CHK_REGION, 0);
+    cfg.row_bits = 5'd1;
+    prog = {insn::elem_word(0, 1, 0, 0, 0, 1, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads over 2 of 2 rows", CHK_OK, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 1, 1, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads over row 1 of 2", CHK_REGION, 0);
+
+    // Arrays of 8 rows
+    cfg.row_bits = 5'd3;
+    prog = {insn::elem_word(0, 1, 0, 0, 1, 6, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads over rows 1 to 6 of 8", CHK_OK, 0);
+    prog = {insn::elem_word(0, 1, 0, 0, 0, 5, 0, 15, ops), insn::end_word()};
+    load();
+    expect_result("conjugate reads over rows 0 to 5 of 8", CHK_REGION, 0);
+    cfg = default_cfg();
   endfunction
 
   function automatic void branch_rules();
@@ -1711,6 +1836,7 @@ module tb_prog_check;
     int col_lo = pick(0, cols - 1);
     int col_hi = pick(col_lo, cols - 1);
     bit dummy = 0;
+    bit conjugate = 0;
     bit adjoining = 0;
     int bank_lo = pick(0, int'(c.banks_m1));
     int bank_hi = pick(bank_lo, int'(c.banks_m1));
@@ -1727,6 +1853,16 @@ module tb_prog_check;
     if (dummy) begin
       row_lo = 0;
       row_hi = rows - 1;
+    end
+
+    // Give conjugate targets their conjugate rows
+    for (int k = 0; k < ops; k++) if (list[k][8:7] == 2'd2) conjugate = 1;
+    if (conjugate && rows >= 8) begin
+      row_lo = row_lo % 2;
+      row_hi = rows - 2 + row_hi % 2;
+    end else if (conjugate) begin
+      row_lo = row_lo & ~1;
+      row_hi = row_hi | 1;
     end
 
     // Give adjoining targets whole word-line pairs
@@ -1763,7 +1899,7 @@ module tb_prog_check;
     if (reference::res_zigzag(header) && random_zigzag_down >= 0) begin
       header[115] = 1'(random_zigzag_down);
     end
-    if (reference::region_bad(c, header, dummy, adjoining, random_zigzag_down)) begin
+    if (reference::region_bad(c, header, dummy, conjugate, adjoining, random_zigzag_down)) begin
       header[117:116] = 2'd0;
     end
     if (reference::res_zigzag(header)) random_zigzag_down = int'(header[115]);
@@ -2223,6 +2359,7 @@ module tb_prog_check;
     multiplier_checks(1'b1);
     layout_check();
     error_codes();
+    conjugate_rows();
     branch_rules();
     bound_checks();
     run_cases();
