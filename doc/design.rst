@@ -304,14 +304,48 @@ assertions on its state.
        each conjugate type
    * - ``aq_prog_ops``
      - The format and pair checks of the operations of one element word, its
-       dummy and adjoining targets and its operation sums. One instance checks
-       the header and one the extension words
+       dummy, conjugate and adjoining targets and its operation sums. One
+       instance checks the header and one the extension words
    * - ``aq_prog_branch``
      - The eight pending branches, their landing checks and the check for a
        branch left open at ``OPC_LOOP_END`` or ``OPC_END``
    * - ``aq_prog_bound``
      - The loop levels, the partial sums and the sequence of products of the
        bound, with the multiply-accumulate unit ``aq_prog_mul``
+
+The region rules of ``CHK_REGION`` are decided in ``aq_prog_check`` from the
+registers below. The row flags are computed from ``row_lo``, ``row_hi`` and
+the registered over-range row mask in the cycle the element header is taken,
+beside the address-range compares. The target flags are set from the header
+and collect the extension words, and only operations up to ``ops_m1`` count.
+The element is refused at its last word when a target flag is set and its
+row flag is clear, or when a zigzag flag is set. The refusal in the bound
+step reads registered flags only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target flag
+     - Row flag
+     - Row flag set when
+   * - ``dummy_r``
+     - ``rows_whole_r``
+     - ``row_lo`` is 0 and ``row_hi`` is M - 1
+   * - ``adjoining_r``
+     - ``rows_paired_r``
+     - ``row_lo`` is even and ``row_hi`` is odd
+   * - ``conjugate_r``
+     - ``rows_conjugate_r``
+     - ``row_lo`` is 0 or 1 and ``row_hi`` is M - 2 or M - 1. With 4 rows or
+       fewer (bit 2 of the over-range mask set) it is set as
+       ``rows_paired_r``
+   * - (none)
+     - ``zigzag_odd_r``, ``zigzag_turn_r``
+     - A resistive-open zigzag over an odd row count, or against the
+       direction of the first one
+
+The assertion ``a_whole_rows_hold_conjugates`` requires ``rows_conjugate_r``
+whenever ``rows_whole_r`` is set.
 
 Channel engine
 ~~~~~~~~~~~~~~

@@ -1624,6 +1624,11 @@ the scheduler patches were moved to the split files, and the
 of ``aq_sched_maint`` with the head of the window. The three older region
 patches were moved onto the new region expression of ``aq_prog_check``.
 
+When the conjugate-row rule was added, the five region patches of
+``aq_prog_check`` were moved onto the region expression with its conjugate
+term. Each still removes or changes only its own term. They apply to that
+state but have not been run on it.
+
 Not yet covered
 ---------------
 
