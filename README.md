@@ -146,7 +146,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The channel protocol model leaves out abort, stop, isolation and a second test, and row commands exist in it only at their handshake, because the full state space already takes about 200 s of its 300 s limit.
 - The word-line sensitive fault rule for the coupled cell holds for the folded layout only, and the detection and fault-class tests use only that layout.
 - March MD2 is written as 66N against the thesis's 70N, because the thesis prints 66 operations per word and no other form of the test.
-- The checker accepts writes to conjugate targets, which can lie outside the region. Its word-line pair and zigzag direction rules are stricter than the algorithms need: they also reject an element whose selection keeps every adjoining row inside the region, and two resistive-open tests of one program that run in opposite directions.
+- The checker's region rules are stricter than the algorithms need. The word-line pair rule also rejects an element whose selection keeps every adjoining row inside the region, the conjugate rule rejects every region that does not reach within one row of both array edges even when the selection visits no row near its own edges, and the zigzag direction rule rejects two resistive-open tests of one program that run in opposite directions. Each rule is decided from the element's rows alone, so the checker stays one pass over the program.
 - The full 2^32-cycle pause has run through the pause counter alone. Through the whole scheduler the longest pause run is 2^24 cycles.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
