@@ -700,6 +700,22 @@ Tests
        word, and after two nested loops of 2\ :sup:`24` fail with
        ``CHK_BOUND_OVERFLOW`` at pc 5
      - BOUND after a passing and a failing check
+   * - ``region_conjugate_rows``
+     - Three programs with conjugate targets whose conjugate rows leave the
+       element's rows must be refused with ``CHK_REGION``, as the reference
+       model predicts: a conjugate write in the extension word of an element
+       over rows 2 to M - 1 (at pc 2), conjugate reads over rows 0 to M - 3
+       (at pc 1), and conjugate reads over rows 0 to 2 of a four-row array
+       (at pc 0), where the rule of larger arrays would accept them. No
+       command may reach the array
+     - Region rules of the checker
+   * - ``region_conjugate_whole``
+     - Conjugate writes, linked write-read pairs and reads over rows 0 to
+       M - 1 of bank 0 and rows 1 to M - 2 of bank 1 in one program on a
+       fault-free array. The test must end with exact records and counters,
+       no failing word, and no word of rows 0 and M - 1 of bank 1 read or
+       written in the array model
+     - Region rules of the checker, conjugate rows at the array edge
    * - ``abort_at_check_fail``
      - The 499-word program of ``abort_in_check`` with a LOOP_END in place
        of its END fails its check at the last word. The end of the check is
@@ -1554,6 +1570,11 @@ failed.
      - ``rtl/repair/aq_repair.sv``
      - Caught: ``ch0 retired records after the second soft repair: saw 3,
        expected 0``
+   * - ``region_conjugate_rows``
+     - The checker no longer refuses conjugate targets whose conjugate rows
+       leave the element's rows
+     - ``rtl/prog/aq_prog_check.sv``
+     - not yet run
 
 The configuration-change tests (``cfg_*``) have no patch. Each was made to
 fail once with a wrong expected value in a copy that was not kept.

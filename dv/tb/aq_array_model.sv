@@ -440,12 +440,30 @@ module aq_array_model
   endfunction
 
   // Unwritten words read as a fixed function of the address
-  function automatic logic [DATA_W-1:0] read_word(longint key);
-    logic [DATA_W-1:0] value;
-    if (memory.exists(key)) return memory[key];
-    value = '0;
+  function automatic logic [DATA_W-1:0] unwritten_word(longint key);
+    logic [DATA_W-1:0] value = '0;
     for (int i = 0; i < DATA_W; i += 32) value[i+:32] = 32'(key * 2654435761 + i * 97 + 12345);
     return value;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] read_word(longint key);
+    if (memory.exists(key)) return memory[key];
+    return unwritten_word(key);
+  endfunction
+
+  // Words of a bank outside the physical rows lo to hi, accessed and written since clear_memory
+  // A read stores the word it returns, so a word counts as written only when it differs from its
+  // unwritten value.
+  function automatic void words_outside(int bank, int prow_lo, int prow_hi, output int accessed,
+                                        output int written);
+    accessed = 0;
+    written = 0;
+    foreach (memory[key]) begin
+      int prow = phys_row(int'((key >> 8) & 32'hFF_FFFF));
+      if (int'(key >> 32) != bank || (prow >= prow_lo && prow <= prow_hi)) continue;
+      accessed++;
+      if (memory[key] !== unwritten_word(key)) written++;
+    end
   endfunction
 
   function automatic bit cell_get(int bank, int prow, int pcol, int bit_index);

@@ -356,6 +356,20 @@ package aq_ref_pkg;
       endcase
     endfunction
 
+    // Conjugate row of one of the rows lo to hi outside those rows
+    // Only the three rows at either end are tried, because a row further in has its conjugate
+    // within three rows of itself.
+    function bit conjugate_leaves(int lo, int hi);
+      int ends[6] = '{lo, lo + 1, lo + 2, hi - 2, hi - 1, hi};
+      foreach (ends[i]) begin
+        int conj;
+        if (ends[i] < lo || ends[i] > hi) continue;
+        conj = target_prow(TGT_CONJUGATE, ends[i], 0);
+        if (conj < lo || conj > hi) return 1;
+      end
+      return 0;
+    endfunction
+
     function uop_t element_op(int pc, int k);
       insn_elem_t header = insn_elem_t'(store[pc]);
       insn_ext_t  ext;
@@ -453,6 +467,7 @@ package aq_ref_pkg;
             longint per_word = 0;
             bit dummy = 0;
             bit adjoining = 0;
+            bit conjugate_out = 0;
             bit res_zigzag = header.order == ORDER_ZIGZAG && header.class_fn == CFN_RES_OPEN;
             if (!(4 * ext_words < op_count && op_count <= 4 * (ext_words + 1)) ||
                 header.order == 3 || header.sel > 11 || header.class_fn > 8 ||
@@ -513,6 +528,8 @@ package aq_ref_pkg;
                 end
                 if (op.target == TGT_DUMMY) dummy = 1;
                 if (op.target == TGT_ADJOINING) adjoining = 1;
+                if (op.target == TGT_CONJUGATE)
+                  conjugate_out = conjugate_leaves(header.row_lo, header.row_hi);
                 per_word += op.write ? (op.repeat_m1 + 1) : (op.repeat_m1 + 1) * (1 + cfg.reread);
               end
             end
@@ -521,6 +538,7 @@ package aq_ref_pkg;
                 longint'(header.col_hi - header.col_lo + 1);
             if ((dummy && (header.row_lo != 0 || header.row_hi != (1 << cfg.row_bits) - 1)) ||
                 (adjoining && (header.row_lo[0] != 0 || header.row_hi[0] != 1)) ||
+                conjugate_out ||
                 (res_zigzag && header.row_lo[0] == header.row_hi[0]) ||
                 (res_zigzag && zigzag_down >= 0 && int'(header.down) != zigzag_down)) begin
               fail(CHK_REGION, pc + ext_words);

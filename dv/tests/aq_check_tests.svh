@@ -434,6 +434,122 @@ task automatic test_bound_after_check_fail();
   expect_bound(0, "BOUND after CHK_BOUND_OVERFLOW");
 endtask
 
+// Conjugate targets whose rows leave the element's rows
+
+function automatic uop_t conjugate_op(bit write, dsrc_e src);
+  return op(write, src, TGT_CONJUGATE);
+endfunction
+
+// Start a program that the checker must refuse at the given pc, naming the case on acceptance
+task automatic expect_conjugate_refused(int pc, string what);
+  logic [31:0] value;
+  note($sformatf("%s, refused at pc %0d", what, pc));
+  expect_region_refused(pc);
+  reg_read(REG_ERROR, value);
+  if (value[16] == 0) fail($sformatf("the checker accepted %s", what));
+  wait_idle(100_000);
+endtask
+
+// Three elements whose conjugate rows leave their rows, each refused at its last word
+task automatic test_region_conjugate_rows();
+  tb_cfg_t c = default_cfg();
+  region_t r;
+  int rows = 1 << c.row_bits;
+  configure(c);
+  clear_arrays();
+
+  // Write the conjugate from an extension word over rows 2 to M - 1
+  r = full_region();
+  r.row_lo = 2;
+  code.delete();
+  element(code, r, '{w0()});
+  element(code, r, '{r0(), w1(), r1(), w0(), conjugate_op(1, SRC_ONE)});
+  element(code, r, '{r0()});
+  finish(code);
+  expect_conjugate_refused(2, $sformatf("conjugate writes over rows 2 to %0d", rows - 1));
+
+  // Read the conjugate over rows 0 to M - 3
+  r = full_region();
+  r.row_hi = rows - 3;
+  code.delete();
+  element(code, r, '{w0()});
+  element(code, r, '{r0(), conjugate_op(0, SRC_ZERO)}, 1);
+  finish(code);
+  expect_conjugate_refused(1, $sformatf("conjugate reads over rows 0 to %0d", rows - 3));
+
+  // Cut a word-line pair of a four-row array
+  // Rows 0 to M - 2 would pass the rule of larger arrays, but with row_bits 2 the conjugate of
+  // row 2 is row 3.
+  c.row_bits = 2;
+  configure(c);
+  r = full_region();
+  r.row_hi = 2;
+  code.delete();
+  element(code, r, '{w0(), conjugate_op(0, SRC_ZERO)});
+  finish(code);
+  expect_conjugate_refused(0, "conjugate reads over rows 0 to 2 of a four-row array");
+endtask
+
+// Conjugate writes and reads over rows 0 to M - 1 of bank 0 and rows 1 to M - 2 of bank 1
+// Each step writes its conjugate word to 1, reads it back linked to the write and writes 0 again,
+// so every read expects the background on a fault-free array.
+function automatic void conjugate_program(ref insn_word_t words[$], input region_t r);
+  element(words, r, '{w0()});
+  element(words, r,
+          '{r0(), conjugate_op(1, SRC_ONE), linked(conjugate_op(0, SRC_ONE)),
+            conjugate_op(1, SRC_ZERO)});
+  element(words, r, '{conjugate_op(0, SRC_ZERO), r0()}, 1);
+  element(words, r, '{r0()});
+endfunction
+
+task automatic test_region_conjugate_whole();
+  region_t whole;
+  region_t inner;
+  int rows;
+  configure(default_cfg());
+  clear_arrays();
+  rows = 1 << cfg.row_bits;
+  whole = full_region();
+  whole.bank_lo = 0;
+  whole.bank_hi = 0;
+  inner = full_region();
+  inner.bank_lo = 1;
+  inner.bank_hi = 1;
+  inner.row_lo = 1;
+  inner.row_hi = rows - 2;
+  code.delete();
+  conjugate_program(code, whole);
+  conjugate_program(code, inner);
+  finish(code);
+  load_program(code);
+  note($sformatf("conjugate steps over rows 0 to %0d of bank 0 and 1 to %0d of bank 1, %0d words",
+                 rows - 1, rows - 2, code.size()));
+  start_test();
+  run_and_check(2_000_000, 1);
+
+  // Check for false fails and for words outside the inner rows
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    sb_counts_t counts;
+    int records;
+    int accessed;
+    int written;
+    `AQ_GET(ch, counts, board.counts())
+    `AQ_GET(ch, records, board.record_count())
+    `AQ_ON_CHANNEL(ch, array.words_outside(1, inner.row_lo, inner.row_hi, accessed, written))
+    note($sformatf("ch%0d: %0d failing words, %0d records, bank 1 rows 0 and %0d: %0d words accessed, %0d written",
+                   ch, counts.fail_words, records, rows - 1, accessed, written));
+    if (counts.fail_words != 0 || records != 0)
+      fail($sformatf("ch%0d: %0d failing words and %0d records on a fault-free array", ch,
+                     counts.fail_words, records));
+    if (written != 0)
+      fail($sformatf("ch%0d: %0d words written outside rows %0d to %0d of bank 1", ch, written,
+                     inner.row_lo, inner.row_hi));
+    else if (accessed != 0)
+      fail($sformatf("ch%0d: %0d words read outside rows %0d to %0d of bank 1", ch, accessed,
+                     inner.row_lo, inner.row_hi));
+  end
+endtask
+
 task automatic run_check_test(string name, output bit found);
   found = 1;
   case (name)
@@ -441,6 +557,8 @@ task automatic run_check_test(string name, output bit found);
     "chan_abort_in_check": test_chan_abort_in_check();
     "error_clear_at_check": test_error_clear_at_check();
     "bound_after_check_fail": test_bound_after_check_fail();
+    "region_conjugate_rows": test_region_conjugate_rows();
+    "region_conjugate_whole": test_region_conjugate_whole();
     default: found = 0;
   endcase
 endtask
