@@ -329,7 +329,7 @@ tests are the longest path of a run. They take the cores first, and the
 small build compiles and runs at a lower priority (``nice 5``). Within a
 build, the tests that ran longest in the last release run start first. Each
 test group (core, algorithm, fault-class, repair, array port, check,
-release and configuration-change tests) runs from a separate process, and
+release, configuration-change and probe tests) runs from a separate process, and
 its tests compile into
 separate files. The script fails at once when a file list or ``aq_top`` is
 missing.
@@ -848,6 +848,97 @@ Tests
 The large build runs a shorter list (the ``large`` lines of
 ``dv/top/lists``), the tests that depend on the channel count, because it
 simulates about ten times slower than the small build.
+
+Probe tests
+~~~~~~~~~~~
+
+The probe tests in ``dv/tests/aq_probe_tests.svh`` and
+``dv/top/lists/probe.lst`` aim at corners where fails are most likely to be
+lost, counted twice or left hanging. They run in the small build. The
+analyzer probes compare the verdicts, EARLY, ANALYZED, DROPPED and the new
+spares of every bank, in their order, with a model of the must-repair front
+end and the allocator that follows the rules for predicting the order in the
+Redundancy analyzer section. The model runs over the scoreboard's records in
+the order in which the logger receives them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 53 25
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``probe_pop_storm``
+     - All bits of all channels fail on every read. Channel 0 takes records
+       out by APB and channel 1 by the TAP while the storm runs, so most APB
+       pops meet a record that reaches a full FIFO. The records taken out
+       must be the predicted records in order, with the first 64 complete,
+       and CH_DROPPED must equal the records that were not taken out. The
+       other counters, the overflow flag, the histograms and GFAIL are exact
+     - Pop of a full FIFO, fail storm
+   * - ``probe_storm_reread``
+     - March C- at re-read count 2 with a storm on channel 0, intermittent
+       cells on channel 1, a storm from the middle of the test on channel 2
+       and single faults with backpressure on channel 3. Records, classes,
+       counters, histograms and GFAIL are exact
+     - Classing under a storm, channels of different fail rates
+   * - ``probe_lockstep_storm``
+     - As ``probe_storm_reread`` in lockstep mode at re-read count 1
+     - Lockstep with one channel in a storm
+   * - ``probe_storm_then_start``
+     - A storm test, then a March C- started as soon as the engine is idle
+       with channel 1 left out of CHAN_ENABLE. The other channels start with
+       clear counters, FIFO and overflow flag. Channel 1 must keep its
+       counters, its 64 FIFO records, its flags, its histograms and its
+       analysis, which the model checks
+     - Start after an end, results of a channel left out
+   * - ``probe_chan_abort_storm``
+     - CHAN_ABORT of the storm channel at re-read count 2 while the others
+       run. The aborted channel's records are exact, and its analysis reads
+       incomplete apart from the banks found unrepairable during the test.
+       SOFT_REPAIR and FUSE_PROGRAM end with ``REP_NOT_COMPLETE`` without a
+       fuse write, and a test started at once runs clean
+     - CHAN_ABORT, verdicts of an incomplete test
+   * - ``probe_abort_classing``
+     - ABORT in five runs, 600 to 2,400 cycles after START, at re-read count
+       15 and the least refresh interval, with storms and intermittent
+       cells. Every channel must end aborted with its banks closed and exact
+       records, and a clean test follows
+     - Abort with words in classing
+   * - ``probe_pause_storm``
+     - Pauses of 500, 1 and 300 cycles at tREFI 200 and re-read count 15,
+       with a storm on channel 0, a storm from the middle of the test on
+       channel 1 and intermittent cells on channel 2. The re-reads must drain
+       before each pause and the results are exact
+     - Pause drain, refresh owed after a pause
+   * - ``probe_alloc_order``
+     - Six rounds of seeded fail maps of 32 rows by 16 words in two banks on
+       every channel, made of partial word lines (in a quarter of the banks
+       more than the spare rows), partial bit lines and single cells. The
+       analyzer of every channel is compared with the model
+     - Must-repair cascade, sparse bound, allocation order
+   * - ``probe_alloc_cascade``
+     - Directed maps compared with the model. A column promotion takes rows at
+       their limit past it, one fail takes its row and its column past their
+       limits at once, the full bound of 64 sparse faults is met and passed
+       by one, eight word lines and four bit lines need every spare, and
+       four column promotions leave no spare column for a later row
+     - Must-repair cascade, store full, allocation order
+   * - ``probe_one_bank``
+     - GEOMETRY is written with bank bits past the build, so that one bank
+       is left. A seeded map in bank 0 is analyzed as the model predicts, the
+       banks above it read repairable and complete, and every histogram bin
+       of the other banks reads 0. CHAN_ENABLE and ALLOC_BANK keep only the
+       bits of the build
+     - Lowered bank count, indices outside the build
+   * - ``probe_window_edges``
+     - Partial writes to CH_FIFO_POP and CH_HIST_ADDR are refused and not
+       forwarded, writes to read-only offsets and reads of unlisted offsets
+       end with an error, a histogram bin is selected by the low index bits,
+       the index wraps at 1,024, two pops by APB and two by the TAP at once
+       remove four records, pops past the last record do nothing, and
+       repair-window selections outside the build read 0
+     - Window rules, requests of both ports on one window
 
 Algorithm tests
 ~~~~~~~~~~~~~~~

@@ -413,6 +413,9 @@ class aq_probe_bank;
   int cover_rows[$];
   int cover_cols[$];
   bit covered = 0;
+  string reason = "";
+  int last_index = -1;
+  int index = -1;
 
   function new(int rows, int cols);
     free_rows = rows;
@@ -455,6 +458,7 @@ class aq_probe_bank;
   function void promote(bit column, int line);
     if (!column && rows_left() == 0 || column && cols_left() == 0) begin
       unrepairable = 1;
+      reason = $sformatf("%s %0d promoted with no spare left", column ? "column" : "row", line);
       return;
     end
     if (column) must_cols.push_back(line);
@@ -482,11 +486,13 @@ class aq_probe_bank;
 
   function void take(int row, int col);
     int slot = -1;
+    index++;
     if (unrepairable) begin
       dropped++;
       return;
     end
     analyzed++;
+    last_index = index;
     if (listed(must_rows, row) || listed(must_cols, col)) return;
     foreach (valid[i]) if (valid[i] && entry_row[i] == row && entry_col[i] == col) return;
 
@@ -501,13 +507,18 @@ class aq_probe_bank;
       foreach (valid[i]) if (!valid[i] && slot < 0) slot = i;
       if (slot < 0) begin
         unrepairable = 1;
+        reason = "store full";
         return;
       end
       valid[slot] = 1;
       entry_row[slot] = row;
       entry_col[slot] = col;
     end
-    if (!unrepairable && sparse() > 2 * rows_left() * cols_left()) unrepairable = 1;
+    if (!unrepairable && sparse() > 2 * rows_left() * cols_left()) begin
+      unrepairable = 1;
+      reason = $sformatf("%0d sparse faults past the bound of %0d rows and %0d columns", sparse(),
+                         rows_left(), cols_left());
+    end
   endfunction
 
   function int first_uncovered(int rows[$], int cols[$]);
@@ -580,6 +591,21 @@ task automatic check_alloc_order(int ch);
   check_alloc_records(ch, records);
 endtask
 
+// Fails of every unrepairable bank around the one that made it so
+task automatic show_fails_near(int ch, fail_record_t records[$], aq_probe_bank model[BANKS]);
+  for (int bank = 0; bank < BANKS; bank++) begin
+    int seen = -1;
+    if (!model[bank].unrepairable) continue;
+    foreach (records[i]) begin
+      if (records[i].bank != bank) continue;
+      seen++;
+      if (seen >= model[bank].last_index - 3 && seen <= model[bank].last_index + 3)
+        note($sformatf("ch%0d bank %0d fail %0d (record %0d): row %0d column %0d", ch, bank, seen,
+                       i, records[i].row, records[i].col));
+    end
+  end
+endtask
+
 task automatic check_alloc_records(int ch, fail_record_t records[$]);
   aq_probe_bank model[BANKS];
   logic [31:0] value;
@@ -594,6 +620,9 @@ task automatic check_alloc_records(int ch, fail_record_t records[$]);
     model[bank] = new(SPARE_ROWS - used_rows(ch, bank), SPARE_COLS - used_cols(ch, bank));
   foreach (records[i]) model[records[i].bank].take(records[i].row, records[i].col);
   for (int bank = 0; bank < BANKS; bank++) begin
+    if (model[bank].unrepairable)
+      note($sformatf("ch%0d bank %0d unrepairable at its fail %0d of %0d: %s", ch, bank,
+                     model[bank].last_index, model[bank].index + 1, model[bank].reason));
     early_expected[bank] = model[bank].unrepairable;
     analyzed += model[bank].analyzed;
     dropped += model[bank].dropped;
@@ -608,6 +637,7 @@ task automatic check_alloc_records(int ch, fail_record_t records[$]);
   reg_read(ana_reg(ch, 8'h5C), value);
   counter |= longint'(value) << 32;
   expect_equal(counter, analyzed, $sformatf("ch%0d ANALYZED", ch));
+  if (counter != analyzed) show_fails_near(ch, records, model);
   reg_read(ana_reg(ch, 8'h54), value);
   counter = value;
   reg_read(ana_reg(ch, 8'h60), value);
