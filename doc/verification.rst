@@ -924,6 +924,14 @@ the order in which the logger receives them.
        by one, eight word lines and four bit lines need every spare, and
        four column promotions leave no spare column for a later row
      - Must-repair cascade, store full, allocation order
+   * - ``probe_bound_passed``
+     - Seven word lines and three short bit lines leave one spare row and
+       one spare column in both banks of every channel, and the third sparse
+       cell after them passes the bound of two. On channel 0 it is the last
+       new fault of the bank. On channels 1 to 3 one to three new faults of
+       the same row follow it at once and must be dropped. EARLY, ANALYZED,
+       DROPPED and the verdicts must match the model
+     - Sparse bound, dropped fails
    * - ``probe_one_bank``
      - GEOMETRY is written with bank bits past the build, so that one bank
        is left. A seeded map in bank 0 is analyzed as the model predicts, the
@@ -939,6 +947,14 @@ the order in which the logger receives them.
        remove four records, pops past the last record do nothing, and
        repair-window selections outside the build read 0
      - Window rules, requests of both ports on one window
+
+``probe_alloc_order`` and ``probe_bound_passed`` fail on the release RTL and
+are listed in ``dv/top/known_failures.txt``. When a new fault of a bank
+follows at once the fault that takes the bank past the sparse bound, the
+analyzer counts it in ANALYZED instead of DROPPED. EARLY, the verdicts and
+the sum of the two counters are as predicted. A bank that passes the bound
+with its last new fault is counted exactly (channel 0 of
+``probe_bound_passed``).
 
 Algorithm tests
 ~~~~~~~~~~~~~~~

@@ -134,7 +134,7 @@ task automatic check_taken(int ch);
       fail($sformatf("ch%0d: record %0d taken out is predicted record %0d", ch, i, next - 1));
   end
 
-  // Every record is either taken out or counted as dropped
+  // Count the records not taken out as dropped
   dropped = longint'(records) - longint'(probe_heads[ch].size());
   note($sformatf("ch%0d: %0d records predicted, %0d taken out, %0d dropped", ch, records,
                  probe_heads[ch].size(), dropped));
@@ -376,11 +376,11 @@ task automatic test_chan_abort_storm();
   reg_read(REG_ERROR, value);
   expect_equal(value, 0, "ERROR after CHAN_ABORT");
 
-  // Analysis of the aborted channel is incomplete apart from its early verdicts
+  // Check the incomplete analysis of the aborted channel
   check_incomplete_analysis(0);
   for (int ch = 1; ch < CHANNELS; ch++) check_alloc_order(ch);
 
-  // Repair commands are refused for the incomplete channel
+  // Expect both repair commands refused
   writes_before = fuse.writes;
   reg_write(REG_CTRL, 32'h8);
   expect_repair_result(REP_NOT_COMPLETE, 0, "soft repair after CHAN_ABORT");
@@ -658,7 +658,7 @@ task automatic check_alloc_records(int ch, fail_record_t records[$]);
                  "ch%0d bank %0d verdict and complete bit", ch, bank));
     if (model[bank].unrepairable) continue;
 
-    // Must-repair lines first, then the cover
+    // List the must-repair lines first, then the cover
     rows = model[bank].must_rows;
     foreach (model[bank].cover_rows[i]) rows.push_back(model[bank].cover_rows[i]);
     cols = model[bank].must_cols;
@@ -696,7 +696,7 @@ task automatic random_bank_map(aq_rand rng, int ch, int bank);
   bit used[int];
   int lines;
 
-  // Partial word lines, sometimes more than the spare rows
+  // Add partial word lines, in a quarter of the banks more than the spare rows
   lines = rng.chance(25) ? 6 + rng.below(5) : rng.below(4);
   for (int i = 0; i < lines; i++) begin
     int row = rng.below(rows);
@@ -705,7 +705,7 @@ task automatic random_bank_map(aq_rand rng, int ch, int bank);
     for (int k = 0; k < length; k++) used[row*cols+(first+k)%cols] = 1;
   end
 
-  // Partial bit lines
+  // Add partial bit lines
   lines = rng.below(3);
   for (int i = 0; i < lines; i++) begin
     int col = rng.below(cols);
@@ -714,7 +714,7 @@ task automatic random_bank_map(aq_rand rng, int ch, int bank);
     for (int k = 0; k < length; k++) used[((first+k)%rows)*cols+col] = 1;
   end
 
-  // Scattered cells
+  // Add scattered cells
   lines = rng.below(24);
   for (int i = 0; i < lines; i++) used[rng.below(rows)*cols+rng.below(cols)] = 1;
 
@@ -744,39 +744,70 @@ task automatic test_alloc_order();
   end
 endtask
 
-// Directed cascades: lines at their limits, then a line that takes a spare of the other kind
+// Directed cascades, with lines at their limits and lines that take spares of the other kind
 task automatic test_alloc_cascade();
   tb_cfg_t c = probe_cfg();
   prepare(c);
   clear_arrays();
 
-  // ch0 bank 0: rows 2 to 5 hold four cells each, column 9 holds nine, so its promotion leaves
-  // three spare columns and every row cascades
+  // Promote column 9 of ch0 bank 0, which takes rows 2 to 5 past three spare columns
   for (int row = 2; row <= 5; row++)
     for (int k = 0; k < 4; k++) stuck_cell(0, 0, row, 10 + k, 1, 1);
   for (int row = 16; row <= 24; row++) stuck_cell(0, 0, row, 9, 2, 0);
 
-  // ch0 bank 1: a fail that takes its row and its column past their limits at once
+  // Take row 7 and column 4 of ch0 bank 1 past their limits with one fail
   for (int k = 0; k < 4; k++) stuck_cell(0, 1, 7, k, 3, 1);
   for (int row = 8; row < 16; row++) stuck_cell(0, 1, row, 4, 3, 1);
   stuck_cell(0, 1, 7, 4, 5, 1);
 
-  // ch1: the full bound of 64 sparse cells in bank 0, one past it in bank 1
+  // Fill the bound of 64 sparse cells in ch1 bank 0 and pass it by one in bank 1
   for (int row = 0; row < 16; row++)
     for (int k = 0; k < 4; k++) stuck_cell(1, 0, row, (row + 4 * k) % 16, 6, 0);
   for (int row = 0; row < 16; row++)
     for (int k = 0; k < 4; k++) stuck_cell(1, 1, row, (row + 4 * k) % 16, 6, 0);
   stuck_cell(1, 1, 20, 3, 6, 1);
 
-  // ch2: eight word lines and four bit lines crossing, all spares needed
+  // Cross eight word lines with four bit lines on ch2, and put nine word lines in bank 1
   for (int i = 0; i < 8; i++) word_line(2, 0, 3 * i + 1);
   for (int i = 0; i < 4; i++) column_line_fail(2, 0, 2 * i + 3, 0, 31);
   for (int i = 0; i < 9; i++) word_line(2, 1, 3 * i);
 
-  // ch3: columns promoted one after another by a growing row count
+  // Promote four columns of ch3, then a row with no spare column left
   for (int col = 0; col < 4; col++) column_line_fail(3, 0, col, col, col + 9);
   for (int k = 0; k < 5; k++) stuck_cell(3, 0, 30, 5 + k, 7, 1);
 
+  code.delete();
+  march_c_minus(code, full_region());
+  load_program(code);
+  start_test();
+  run_and_check(600_000);
+  for (int ch = 0; ch < CHANNELS; ch++) check_alloc_order(ch);
+endtask
+
+// Seven word lines and three short bit lines leave one spare row and one spare column, so the
+// third sparse cell after them passes the bound of two
+task automatic bound_map(int ch, int bank, int last_row);
+  for (int row = 0; row < 7; row++) word_line(ch, bank, row);
+  for (int col = 0; col < 3; col++) begin
+    stuck_cell(ch, bank, 8 + 2 * col, col, 4, 1);
+    stuck_cell(ch, bank, 9 + 2 * col, col, 4, 1);
+  end
+  stuck_cell(ch, bank, 20, 5, 6, 1);
+  stuck_cell(ch, bank, 22, 7, 6, 1);
+  stuck_cell(ch, bank, last_row, 9, 6, 1);
+endtask
+
+// A bank passes the sparse bound with its last new fault, or with a fault followed at once by
+// another new fault of the same row
+task automatic test_bound_passed();
+  tb_cfg_t c = probe_cfg();
+  prepare(c);
+  clear_arrays();
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    bound_map(ch, 0, 24 + ch);
+    bound_map(ch, 1, 24 + ch);
+    for (int k = 1; k <= ch; k++) stuck_cell(ch, 1, 24 + ch, 9 + k, 6, 1);
+  end
   code.delete();
   march_c_minus(code, full_region());
   load_program(code);
@@ -801,7 +832,7 @@ task automatic test_one_bank();
   cfg = c;
   set_models(c);
 
-  // Other index fields outside the build
+  // Write other index fields past the build
   reg_write(REG_CHAN_ENABLE, 32'hFFFF_FFFF);
   reg_read(REG_CHAN_ENABLE, value);
   expect_equal(value, (64'h1 << CHANNELS) - 1, "CHAN_ENABLE with every bit written");
@@ -859,7 +890,7 @@ task automatic test_window_edges();
   foreach (column_bins[i]) if (bin < 0) bin = i;
   foreach (row_bins[i]) if (row_bin < 0) row_bin = i;
 
-  // A partial write to a window is not forwarded
+  // Write part of a window register
   reg_read(chan_reg(0, CH_FIFO_STATUS), level);
   expect_equal(level[6:0], records, "ch0 FIFO level before the pops");
   apb.write_strb(chan_reg(0, CH_FIFO_POP), 32'hFFFF_FFFF, 4'h1, error);
@@ -872,7 +903,7 @@ task automatic test_window_edges();
   reg_read(chan_reg(0, CH_HIST_ADDR), value);
   expect_equal(value, 32'h5, "CH_HIST_ADDR after a partial write");
 
-  // Read-only and unlisted offsets
+  // Write read-only offsets and read unlisted ones
   reg_write(chan_reg(0, CH_STATUS), 32'hFFFF_FFFF, 1);
   reg_write(chan_reg(0, CH_FAIL_WORDS_LO), 32'h0, 1);
   reg_read(chan_reg(0, CH_FAIL_WORDS_LO), value);
@@ -887,7 +918,7 @@ task automatic test_window_edges();
   reg_read(ana_reg(CHANNELS, 8'h00), value, 1);
   expect_equal(value, 0, "analyzer window past the build");
 
-  // Bin selection by the low index bits and the wrap at 1,024
+  // Select bins by the low index bits and wrap the index at 1,024
   reg_write(chan_reg(0, CH_HIST_ADDR), 32'(bin + BANKS * 64));
   reg_read(chan_reg(0, CH_HIST_DATA), value);
   expect_equal(value, column_bins[bin], $sformatf("column bin %0d through index %0d", bin,
@@ -907,7 +938,7 @@ task automatic test_window_edges();
   reg_read(chan_reg(0, CH_HIST_ADDR), value);
   expect_equal(value, 32'h1, "CH_HIST_ADDR after the wrap");
 
-  // Two pops by APB and two by the TAP at once
+  // Pop twice by APB and twice by the TAP at once
   reg_read(chan_reg(0, CH_FIFO_STATUS), level);
   fork
     begin
@@ -928,7 +959,7 @@ task automatic test_window_edges();
     if (!head_matches(head, r)) fail("head after four pops is not predicted record 4");
   end
 
-  // Pops past the last record
+  // Pop past the last record
   for (int i = 0; i < int'(level[6:0]) - 4 + 3; i++) pop_head(0, i % 2);
   reg_read(chan_reg(0, CH_FIFO_STATUS), value);
   expect_equal(value[8:0], 0, "FIFO level and full bit after pops past empty");
@@ -937,7 +968,7 @@ task automatic test_window_edges();
   expect_equal(head[31:0], 0, "CH_HEAD0 of an empty FIFO");
   expect_equal(head[63:32], 0, "CH_HEAD1 of an empty FIFO");
 
-  // Repair window selections outside the build
+  // Select repair records past the build
   reg_write(REG_REPAIR_BASE + 16'h04, 32'(CHANNELS) << 16);
   reg_read(REG_REPAIR_BASE + 16'h04, value);
   expect_equal(value, 32'(CHANNELS) << 16, "REP_REC_SEL of a channel past the build");
@@ -1060,6 +1091,7 @@ task automatic run_probe_test(string name, output bit found);
     "probe_alloc_order": test_alloc_order();
     "probe_alloc_cascade": test_alloc_cascade();
     "probe_one_bank": test_one_bank();
+    "probe_bound_passed": test_bound_passed();
     "probe_window_edges": test_window_edges();
     "probe_pause_storm": test_pause_storm();
     "probe_abort_classing": test_abort_classing();
