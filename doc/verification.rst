@@ -1681,7 +1681,8 @@ failed.
      - The checker no longer refuses conjugate targets whose conjugate rows
        leave the element's rows
      - ``rtl/prog/aq_prog_check.sv``
-     - not yet run
+     - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``, then
+       ``ERROR.CHK_ERR: saw 0, expected 16``
 
 The configuration-change tests (``cfg_*``) have no patch. Each was made to
 fail once with a wrong expected value in a copy that was not kept.
@@ -1754,8 +1755,9 @@ patches were moved onto the new region expression of ``aq_prog_check``.
 
 When the conjugate-row rule was added, the five region patches of
 ``aq_prog_check`` were moved onto the region expression with its conjugate
-term. Each still removes or changes only its own term. They apply to that
-state but have not been run on it.
+term. Each still removes or changes only its own term. All six region
+patches were run on commit 07e540e with ``bash dv/testbugs/run.sh`` and each
+was caught by its test, with the same messages as in the table.
 
 Not yet covered
 ---------------
