@@ -1757,7 +1757,7 @@ When the conjugate-row rule was added, the five region patches of
 ``aq_prog_check`` were moved onto the region expression with its conjugate
 term. Each still removes or changes only its own term. All six region
 patches were run on commit 07e540e with ``bash dv/testbugs/run.sh`` and each
-was caught by its test, with the same messages as in the table.
+was caught by its test, whose first message is the one in the table.
 
 Not yet covered
 ---------------
