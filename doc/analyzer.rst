@@ -485,7 +485,7 @@ and runs 1,000 ``deepsearch`` maps. There a bank may come out unrepairable
 where the solver covers it, but only when the budget ran out, and each
 repairable verdict must still have a cover that the solver accepts.
 
-``make ra-figure`` gave these figures on commit ``929bae5`` in 369 s, the
+``make ra-figure`` gave these figures on commit ``eb9f4f5`` in 318 s, the
 reduced-budget run included. All repairable banks of the product run got a
 minimum cover (149,474 banks).
 

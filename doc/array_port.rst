@@ -578,9 +578,9 @@ any cycle. The column lane is a register. A column decision pops the window,
 takes the tag and counts the write hold, and the command is accepted in a
 later cycle. The model starts with any bank open, so the first command must
 be the start PREA, and it ends the test through the closing PREA. On commit
-``929bae5`` the full check explored 5,786,134 states
-in 191 s on two threads, and the whole ``make model`` run, with the four
-flipped decisions below, took 265 s.
+``eb9f4f5`` the full check explored 5,786,134 states in 189 s on two
+threads, and the whole ``make model`` run, with the four flipped decisions
+below, took 265 s.
 
 The model checks the following:
 
