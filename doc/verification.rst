@@ -990,14 +990,12 @@ narrow a run with ``CLAIMS`` (for example ``CLAIMS="delta:dsnpsf"``).
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below were first measured on the RTL of commit ``929bae5``, with
-the testbench that ``dv/top/run.sh`` builds at its default C++ optimization
-(``-O1``, test sequences at ``-O0``). They were measured again on the release
-RTL, which has not changed since ``c41bd6f``, with the testbench of
-``cacec4b``, and every cycle count and instance count came out the same. The
-release runs took 960 s for the large build's rate tests, 401 s for its
-detection, 154 s for the small build's rate tests and 177 s for its
-detection, beside a CI run on the same machine.
+The figures below were measured on commit ``eb9f4f5``, with the testbench
+that ``dv/top/run.sh`` builds at its default C++ optimization (``-O1``, test
+sequences at ``-O0``). At most two simulations ran at a time (``JOBS=2``),
+while layouts and other builds shared the 8-core machine at a load average
+of 4 to 9, and the wall times include that load. Every cycle count and
+instance count is the same as in the earlier runs on commit ``929bae5``.
 
 .. list-table::
    :header-rows: 1
@@ -1013,7 +1011,7 @@ detection, beside a CI run on the same machine.
      - 794,624 column commands (194N) in 796,616 to 796,631 cycles per
        channel, 99.75 % of column slots and 100.25 % of 194N on every
        channel
-     - ``BUILD=large JOBS=3 make rate``
+     - ``BUILD=large JOBS=2 make rate``
    * - Command rate, large build, as above at latency 63
      - 97 % of column slots and within 3 % of 194N on every channel
      - 794,624 column commands in 796,671 to 796,686 cycles per channel,
@@ -1029,12 +1027,18 @@ detection, beside a CI run on the same machine.
        NPSF
      - 99 % of at least 2,000 instances per class
      - 2,048 of 2,048 in each class, no miss
-     - ``BUILD=large JOBS=3 make detect``
+     - ``BUILD=large JOBS=2 make detect``
 
-The small build's figures below were measured on commit ``929bae5``, with the
-testbench that ``BUILDS=small TOP_TESTS=id_reset BUILD_JOBS=2 dv/top/run.sh``
-built at ``-O1`` in 282 s. Other builds and layouts shared the 8-core machine
-at a load average of 7 to 12, and the wall times include that load.
+The large build's testbench compiled in 659 s at two C++ jobs (132 s in
+Verilator, 513 s in the C++ compiler) with ``BUILDS=large
+TOP_TESTS=id_reset BUILD_JOBS=2 dv/top/run.sh``. It simulates about 1,200
+cycles a second. ``make rate`` took 1,232 s, in which ``rate_8`` and
+``rate_63`` ran side by side for 659 and 662 s, and ``rate_refresh``, started
+when ``rate_8`` ended, took 573 s. ``make detect`` took 143 s, and each of its three runs took 70 to
+73 s.
+
+The small build's testbench compiled in 277 s with ``BUILDS=small
+TOP_TESTS=id_reset BUILD_JOBS=2 dv/top/run.sh``.
 
 .. list-table::
    :header-rows: 1
@@ -1048,7 +1052,7 @@ at a load average of 7 to 12, and the wall times include that load.
        inversion and idempotent coupling
      - 99 % of at least 2,000 instances per class
      - 2,047 of 2,047 for each of the 12 pairs, no miss
-     - ``JOBS=3 make detect`` (the default ``CLAIMS``)
+     - ``JOBS=2 make detect`` (the default ``CLAIMS``)
    * - Detection, small build, March RAW1 and RAW (read destructive,
        deceptive read destructive, incorrect read) and MD2 (the same three,
        dynamic transition, write destructive)
@@ -1088,18 +1092,12 @@ at a load average of 7 to 12, and the wall times include that load.
        99.66 % of column slots and 100.34 % of 194N
      - As above
 
-The large build simulates about 1,100 cycles a second at ``-O1``. With the
-three tests side by side, each rate test ran for 702 to 718 s and the whole
-``make rate`` for 719 s, and each large-build detection run took 89 to 94 s
-and the whole ``make detect`` 94 s. The testbench itself compiled in 707 s
-at two C++ jobs (``BUILDS=large TOP_TESTS=id_reset BUILD_JOBS=2
-dv/top/run.sh``).
-
-The small build's detection run took 164 s for the 40 pairs at two seeds each, 80
-simulations three at a time. A simulation of a march test took 2 to 6 s,
-one of the tiled or two-group Type-1 test 12 to 16 s, and one of the
-bit-line influence test, the longest, 21 to 25 s. The three rate tests ran
-two at a time in 220 s, 108 to 115 s each.
+The small build's ``make detect`` took 208 s for the 40 pairs at two seeds
+each, 80 simulations two at a time. A simulation of a march test took 1 to
+5 s, one of the tiled or two-group Type-1 test 8 to 16 s, and one of the
+bit-line influence test, the longest, 16 to 26 s. ``make rate`` took 241 s.
+``rate_8`` took 133 s and ``rate_63`` 128 s side by side, and
+``rate_refresh``, started when ``rate_63`` ended, took 113 s.
 
 Channel engine bench
 --------------------
