@@ -1033,9 +1033,9 @@ The large build's testbench compiled in 659 s at two C++ jobs (132 s in
 Verilator, 513 s in the C++ compiler) with ``BUILDS=large
 TOP_TESTS=id_reset BUILD_JOBS=2 dv/top/run.sh``. It simulates about 1,200
 cycles a second. ``make rate`` took 1,232 s, in which ``rate_8`` and
-``rate_63`` ran side by side for 659 and 662 s, and ``rate_refresh``, started
-when ``rate_8`` ended, took 573 s. ``make detect`` took 143 s, and each of its three runs took 70 to
-73 s.
+``rate_63`` ran side by side for 659 and 662 s, and ``rate_refresh``,
+started when ``rate_8`` ended, took 573 s. ``make detect`` took 143 s, and
+each of its three runs took 70 to 73 s.
 
 The small build's testbench compiled in 277 s with ``BUILDS=small
 TOP_TESTS=id_reset BUILD_JOBS=2 dv/top/run.sh``.
