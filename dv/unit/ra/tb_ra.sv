@@ -239,6 +239,123 @@ module tb_ra;
     check(data[1] && !data[0], $sformatf("early mask %08x after the no-spare bank", data));
   endtask
 
+  // Send one fail after a number of idle cycles
+  task automatic send_fail(input int bank, input int row, input int col, input int gap);
+    repeat (gap) begin
+      @(negedge clk);
+      fail_valid <= 1'b0;
+    end
+    @(negedge clk);
+    fail_valid <= 1'b0;
+    while (level >= ANA_LEVEL_W'(ANA_FIFO_DEPTH)) @(negedge clk);
+    fail_valid <= 1'b1;
+    fail.bank <= BANK_W'(bank);
+    fail.row <= ROW_W'(row);
+    fail.col <= COL_W'(col);
+    fail.mask <= DATA_W'($urandom);
+    fail.pattern <= '0;
+    progress_cycle = cycle;
+  endtask
+
+  // Follow the fail that passes the sparse bound at a fixed spacing
+  // Bank 2 is left with one spare row and one spare column, so its bound is 2. In the cascade
+  // setup the passing fail promotes row 40 and the bound is passed when the cascade ends.
+  task automatic check_bound_followers();
+    localparam int BANK = 2;
+    localparam int OTHER = 3;
+    int setup_row[$];
+    int setup_col[$];
+    int pass_row;
+    int pass_col;
+    int follow_bank[5];
+    int follow_row[5];
+    int follow_col[5];
+    int expect_analyzed;
+    int expect_dropped;
+    int index;
+    logic [63:0] analyzed;
+    logic [63:0] dropped;
+    logic [31:0] early;
+    logic err;
+    string label;
+
+    $display("tb_ra: following the fail that passes the sparse bound");
+    for (int cascade = 0; cascade < 2; cascade++) begin
+      // Choose the setup, the passing fail and the followers
+      if (cascade == 0) begin
+        setup_row  = '{5, 5, 10, 20};
+        setup_col  = '{0, 1, 1, 2};
+        pass_row   = 30;
+        pass_col   = 3;
+        follow_row = '{30, 50, 30, 5, 60};
+        follow_col = '{4, 6, 3, 9, 7};
+      end else begin
+        setup_row  = '{10, 20, 30, 40};
+        setup_col  = '{1, 2, 3, 4};
+        pass_row   = 40;
+        pass_col   = 5;
+        follow_row = '{30, 50, 20, 40, 60};
+        follow_col = '{4, 6, 2, 9, 7};
+      end
+      follow_bank = '{BANK, BANK, BANK, BANK, OTHER};
+
+      for (int gap = 0; gap < 3; gap++) begin
+        for (int first = 0; first < 5; first++) begin
+          // Start with the seeds
+          @(negedge clk);
+          for (int b = 0; b < BANKS; b++) begin
+            seed[b].rows <= (b == BANK) ? SPARE_ROW_CNT_W'(SPARE_ROWS - 2) : '0;
+            seed[b].cols <= (b == BANK) ? SPARE_COL_CNT_W'(SPARE_COLS - 1) : '0;
+          end
+          start <= 1'b1;
+          @(negedge clk);
+          start <= 1'b0;
+
+          // Bring the bank to its bound
+          foreach (setup_row[k]) send_fail(BANK, setup_row[k], setup_col[k], 2);
+          @(negedge clk);
+          fail_valid <= 1'b0;
+          wait_idle();
+
+          // Pass the bound, then send the followers from the chosen one on
+          send_fail(BANK, pass_row, pass_col, 0);
+          expect_analyzed = setup_row.size() + 1;
+          expect_dropped  = 0;
+          for (int k = 0; k < 5; k++) begin
+            index = (first + k) % 5;
+            send_fail(follow_bank[index], follow_row[index], follow_col[index], gap);
+            if (follow_bank[index] == BANK) expect_dropped++;
+            else expect_analyzed++;
+          end
+          @(negedge clk);
+          fail_valid <= 1'b0;
+          wait_idle();
+
+          // Check the counters and the early mask
+          read_counter(8'h50, 8'h5C, analyzed);
+          read_counter(8'h54, 8'h60, dropped);
+          rbus_read(8'h0C, early, err);
+          label = $sformatf(
+              "bound %0s, gap %0d, first follower %0d",
+              cascade ? "after a cascade" : "plain",
+              gap,
+              first
+          );
+          check(analyzed == 64'(expect_analyzed) && dropped == 64'(expect_dropped), $sformatf(
+                "%0s: ANALYZED %0d DROPPED %0d, expected %0d and %0d",
+                label,
+                analyzed,
+                dropped,
+                expect_analyzed,
+                expect_dropped
+                ));
+          check(!err && early[BANK] && !early[OTHER], $sformatf("%0s: early mask %08x", label, early
+                ));
+        end
+      end
+    end
+  endtask
+
   initial begin
     string maps_path;
     string out_path;
@@ -313,6 +430,7 @@ module tb_ra;
     // Check the idle state after reset
     check(verdict[0].verdict == VERDICT_NOT_ANALYZED && !final_done, "reset verdict");
     check_counter_carry();
+    check_bound_followers();
 
     maps_done = 0;
     while (!$feof(
