@@ -202,7 +202,9 @@ module aq_ra_front
   assign key_col = p1_valid_r ? p1_col_r : a_addr_r.col;
 
   assign a_hit = |(row_eq & col_eq);
-  assign a_dead = unrepairable_r[a_addr_r.bank];
+  // Take a bank that the bound condemns in this cycle as dead already. Its flag is
+  // set at the next edge, too late for a fail that leaves A in this cycle.
+  assign a_dead = unrepairable_r[a_addr_r.bank] || (a_bank_match && bound_fail);
   assign a_bank_match = loaded && (current_bank == a_addr_r.bank);
 
   // A state-changing fail in B, a cascade, a list write or a swap makes the
@@ -518,6 +520,9 @@ module aq_ra_front
   a_over_bound_current :
   assert property (@(posedge clk) disable iff (!rst_n)
                    over_bound_r == (!current_dead && (current_sparse > bound)));
+  a_drop_past_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (a_advance && a_bank_match && over_bound_r) |-> o_dropped);
   a_swap_without_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
                    swap_done |-> !(promote || insert || make_dead || add_line));
