@@ -192,6 +192,13 @@ The free entry for the next new fault, the free spares of the loaded bank and
 the comparison of its sparse count with the bound are kept in registers,
 updated a cycle ahead.
 
+A bank whose commit takes it past the bound is marked unrepairable one cycle
+later, in the cycle in which the registered comparison is acted on. A fail of
+that bank that leaves stage A in this cycle is dropped on the registered
+comparison instead of the flag. The bound therefore adds no stall cycle, and
+all fails after the one that passes the bound are dropped, whatever their
+spacing.
+
 Final allocation
 ~~~~~~~~~~~~~~~~
 
@@ -470,6 +477,15 @@ The testbench also carries the ANALYZED and DROPPED counters across their
 low halves before the first map. It sets both low halves a few counts below
 the wrap, feeds fails at one a cycle while it reads the counters, and checks
 each value read and the final 64-bit counts.
+
+A directed case then takes a bank past its sparse bound in two ways. Either a
+third sparse cell passes a bound of 2, or a promotion lowers the bound from 4
+to 2 under three remaining faults and the bank is condemned when the cascade
+ends. The fail that passes the bound is followed by a new fault
+of its row, a new fault elsewhere in the bank, a repeat, a fail on a
+must-repair row and a fail of another bank, back to back and with one and two
+idle cycles between them. Each of the five comes first in one run. ANALYZED
+and DROPPED must match exactly, with every later fail of the bank dropped.
 
 ``dv/unit/ra/run.sh`` runs the first 1,000 of the 10,000 seeded maps in the
 large build and 200 maps with 8 banks in the small build, because all 10,000
