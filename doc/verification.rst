@@ -964,14 +964,6 @@ the order in which the logger receives them.
        repair-window selections outside the build read 0
      - Window rules, requests of both ports on one window
 
-``probe_alloc_order`` and ``probe_bound_passed`` fail on the release RTL and
-are listed in ``dv/top/known_failures.txt``. When a new fault of a bank
-follows at once the fault that takes the bank past the sparse bound, the
-analyzer counts it in ANALYZED instead of DROPPED. EARLY, the verdicts and
-the sum of the two counters are as predicted. A bank that passes the bound
-with its last new fault is counted exactly (channel 0 of
-``probe_bound_passed``).
-
 Algorithm tests
 ~~~~~~~~~~~~~~~
 
@@ -1681,6 +1673,12 @@ failed.
      - ``rtl/prog/aq_prog_check.sv``
      - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``, then
        ``ERROR.CHK_ERR: saw 0, expected 16``
+   * - ``ra_bound_follow``
+     - A fail that leaves stage A in the cycle in which its bank passes the
+       sparse bound is analyzed, because the bank is taken as dead only once
+       its flag is set. The assertion ``a_drop_past_bound`` is deleted
+     - ``rtl/ra/aq_ra_front.sv``
+     - not yet run
 
 The configuration-change tests (``cfg_*``) have no patch. Each was made to
 fail once with a wrong expected value in a copy that was not kept.
