@@ -1673,7 +1673,7 @@ failed.
      - ``rtl/prog/aq_prog_check.sv``
      - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``, then
        ``ERROR.CHK_ERR: saw 0, expected 16``
-   * - ``ra_bound_follow``
+   * - ``probe_bound_passed``
      - A fail that leaves stage A in the cycle in which its bank passes the
        sparse bound is analyzed, because the bank is taken as dead only once
        its flag is set. The assertion ``a_drop_past_bound`` is deleted
