@@ -1678,7 +1678,8 @@ failed.
        sparse bound is analyzed, because the bank is taken as dead only once
        its flag is set. The assertion ``a_drop_past_bound`` is deleted
      - ``rtl/ra/aq_ra_front.sv``
-     - not yet run
+     - Caught: ``ch1 ANALYZED: saw 131, expected 130``, then ``ch1 DROPPED:
+       saw 486, expected 487``
 
 The configuration-change tests (``cfg_*``) have no patch. Each was made to
 fail once with a wrong expected value in a copy that was not kept.
