@@ -1754,7 +1754,8 @@ When the conjugate-row rule was added, the five region patches of
 ``aq_prog_check`` were moved onto the region expression with its conjugate
 term. Each still removes or changes only its own term. All six region
 patches were run on commit 07e540e with ``bash dv/testbugs/run.sh`` and each
-was caught by its test, whose first message is the one in the table.
+was caught by its test, whose first message is the one in the table. The
+``probe_bound_passed`` patch ran on commit b97ef11 in the same way and was caught.
 
 Not yet covered
 ---------------
