@@ -1048,6 +1048,42 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_agen``
+     - small
+     - 4c207a5
+     - 16,262
+     - 1,927
+     - 0.40
+     - 112.1, 0.0
+     - 50.3, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_access``
+     - large
+     - eb9f4f5
+     - 11,703
+     - 1,322
+     - 0.13
+     - 568.8, 0.0
+     - 31.5, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_access``
+     - small
+     - eb9f4f5
+     - 7,523
+     - 992
+     - 0.43
+     - 613.6, 0.0
+     - 30.4, 0.0
+     - -
+     - 0
+     - 0
+     - pass
 
 The runs of 68761e8 and 44a4e56 shared the machine two or three at a time,
 with two threads each, beside simulation and synthesis builds. Their

@@ -93,14 +93,14 @@ The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100
 
 | figure | target | measured | command |
 |---|---|---|---|
-| mutants, 30 rows, commit 85c0f5b | every row killed or waived, at most two waivers, within ten minutes on eight cores | 29 killed, M21 waived, none failing, in 690 s with 6 rows at a time on 6 cores while the release figures ran beside | `make mutants` (in `.ci/run`) |
-| coverage, unit benches and small-build top-level suite merged, commit 85c0f5b | at least 90 % of lines and of branches, every cover point reached or listed | 98.73 % of lines (4,668 of 4,728), 97.48 % of branches (2,085 of 2,139); 118 of 119 cover-point bins reached and the other 1 listed with its reason in `dv/cov/unreached.tsv` | `make coverage` (from the data of `make test`) |
+| mutants, 30 rows, commit b97ef11 | every row killed or waived, at most two waivers, within ten minutes on eight cores | 29 killed, M21 waived, none failing, in 1,714 s with 2 rows at a time on 2 cores. Eight cores were not measured on this commit; on 85c0f5b the run took 690 s with 6 rows at a time on 6 cores | `make mutants` (in `.ci/run`) |
+| coverage, unit testbenches and small-build top-level suite merged, commit b97ef11 | at least 90 % of lines and of branches, every cover point reached or listed | 98.82 % of lines (4,684 of 4,740), 97.62 % of branches (2,090 of 2,141); 118 of 119 cover-point bins reached and the other 1 listed with its reason in `dv/cov/unreached.tsv` | `make coverage` (from the data of `make test`) |
 | lint, both builds | clean | clean (Verilator `-Wall`, slang) | `make lint` |
 | elaboration, both builds | no latch, loop, undriven or multiply driven net | none found | `make elab` |
-| unit benches | all pass | 12 of 12 benches pass | `make test` |
-| top-level tests, small build | all pass | 99 of 99 | `make test` (`dv/top/run.sh`) |
-| CI time, `bash .ci/run`, commit 85c0f5b | 30 minutes on 8 cores for lint, test, elab, coverage, formal and mutants; 120 minutes on 2 cores | 2,214 s (37 minutes) pinned to 6 of the 8 cores with `taskset`, all steps passed: lint 108 s, test 1,409 s, coverage 7 s, mutants 690 s, with formal (694 s) and elab (622 s) beside, in a clean clone with an empty HOME, while the release rate and detection runs shared the machine. Pinned to 2 cores: 5,713 s (95 minutes) on b5bd0c5, with lint 200 s, test 3,762 s, mutants 1,750 s, formal 1,220 s and elab 909 s. In that run the repair bench failed on a defect of its own merge-once case (fixed in 85c0f5b, bench only), so coverage refused the data | `bash .ci/run` |
-| top-level tests, large build | all pass | 13 of 13 | `make test` (`dv/top/run.sh`) |
+| unit testbenches, commit b97ef11 | all pass | 12 of 12 testbenches pass | `make test` |
+| top-level tests, small build, commit b97ef11 | all pass | 113 of 113 | `make test` (`dv/top/run.sh`) |
+| CI time, `bash .ci/run` | 30 minutes on 8 cores for lint, test, elab, coverage, formal and mutants; 120 minutes on 2 cores | Pinned to 2 cores with `taskset -c 0,1`, commit b97ef11, in a clean clone with an empty HOME: 5,290 s (88 minutes), all steps passed, with lint 170 s, test 3,400 s, coverage 6 s and mutants 1,714 s, and formal (1,057 s) and elab (740 s) beside them. Layouts, synthesis and the release figures shared the other six cores. On 8 cores not measured; on 85c0f5b, pinned to 6 cores beside the release runs, 2,214 s (37 minutes) | `bash .ci/run` |
+| top-level tests, large build, commit b97ef11 | all pass | 13 of 13 | `make test` (`dv/top/run.sh`) |
 | top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port, commit eb9f4f5 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies. With refresh at tREFI 3,900, 99.66 % of column slots (`rate_refresh`, printed only). The three tests took 241 s, two at a time | `BUILD=small RATE_TESTS="rate_8 rate_63 rate_refresh" JOBS=2 make rate` |
 | top-level command rate, as above on all 16 channels of the large build, commit eb9f4f5 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N at latency 8, 99.74 % and 100.26 % at latency 63, on every channel. With refresh at tREFI 3,900 (`rate_refresh`, printed only) 99.65 to 99.66 % of slots. The three tests took 1,232 s, two at a time, on the `-O1` testbench | `BUILD=large JOBS=2 make rate` (`rate_8`, `rate_63`, `rate_refresh`) |
 | column-slot use in the scheduler bench, both builds, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
@@ -150,8 +150,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The full 2^32-cycle pause has run through the pause counter alone. Through the whole scheduler the longest pause run is 2^24 cycles.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
-- `bash .ci/run` has not been timed on all 8 cores of an idle machine. Its last runs took 37 minutes on 6 cores beside the release runs, against the 30-minute target on 8 cores, and 95 minutes on 2 cores.
+- `bash .ci/run` has not been timed on all 8 cores of an idle machine. It took 37 minutes on 6 cores beside the release runs (85c0f5b), against the 30-minute target on 8 cores, and 88 minutes on 2 cores (b97ef11).
 - The large build's synthesis (929bae5) and the netlist simulation (small netlist of bd2237c) predate the release changes in `aq_regs` and `aq_repair`. The small build was synthesized again on the release RTL, the large one was not, because its run did not fit beside the final CI run.
-- The two-core CI run is a measured time of a run in which the repair bench failed on a defect of its own merge-once case, fixed afterwards in the bench alone. No two-core run has passed end to end.
 - Coverage is measured on the small build only.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
