@@ -501,8 +501,8 @@ and runs 1,000 ``deepsearch`` maps. There a bank may come out unrepairable
 where the solver covers it, but only when the budget ran out, and each
 repairable verdict must still have a cover that the solver accepts.
 
-``make ra-figure`` gave these figures on commit ``eb9f4f5`` in 318 s, the
-reduced-budget run included. All repairable banks of the product run got a
+``make ra-figure`` gave these figures on commit ``b97ef11`` in 337 s on
+two cores, the reduced-budget run included. All repairable banks of the product run got a
 minimum cover (149,474 banks).
 
 .. list-table::

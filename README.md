@@ -108,7 +108,7 @@ The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100
 | detection, march tests (March C-, A, B: stuck-at, transition, inversion and idempotent coupling; RAW1, RAW and MD2: write-opened dynamic read destructive, deceptive read destructive, incorrect read, and for MD2 dynamic transition and write destructive), small build, commit eb9f4f5 | at least 99 % of at least 2,000 instances per class | 2,045 to 2,048 of as many for each of the 23 pairs, no miss. One run of every claimed pair of the small build, for this row and the next, took 208 s, two simulations at a time | `JOBS=2 make detect` (the default `CLAIMS`) |
 | detection, the topological algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build, commit eb9f4f5 | at least 99 % of at least 2,000 instances per class | 100 % for all 17 pairs, no miss. Tiled and two-group Type-1 NPSF, Delta-type NPSF and NLTF (static, passive and active each), bit-line influence and word-line sensitive faults in both variants had 2,016 to 2,046 instances per pair. Resistive opens under the resistive-open test with one and with three reads per word had 2,042 of 2,042 each | `JOBS=2 make detect` (the default `CLAIMS`) |
 | detection, tiled Type-1, large build (16 channels, 128 faults each), commit eb9f4f5 | at least 99 % of at least 2,000 instances per class | static, passive and active NPSF: 2,048 of 2,048 each, no miss. The three runs took 143 s, two at a time, on the `-O1` testbench | `BUILD=large JOBS=2 make detect` |
-| analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search), commit eb9f4f5 | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver, and every repairable bank (149,474) with a minimum cover. With a node budget of 256, 0 repairable against the solver on 1,000 deep-search maps. The whole run took 318 s | `make ra-figure` |
+| analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search), commit b97ef11 | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver, and every repairable bank (149,474) with a minimum cover. With a node budget of 256, 0 repairable against the solver on 1,000 deep-search maps. The whole run took 337 s on two cores | `make ra-figure` |
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model, commit eb9f4f5 | no error | no error in 5,786,134 states (189 s of the 300 s limit), and each of the four flipped decisions gives its counterexample. The whole run took 265 s | `make model` |
 | formal proofs | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
