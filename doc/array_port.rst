@@ -580,7 +580,8 @@ later cycle. The model starts with any bank open, so the first command must
 be the start PREA, and it ends the test through the closing PREA. On commit
 ``eb9f4f5`` the full check explored 5,786,134 states in 189 s on two
 threads, and the whole ``make model`` run, with the four flipped decisions
-below, took 265 s.
+below, took 265 s. The model does not use the RTL and has not changed since,
+so it was not run again on the release RTL.
 
 The model checks the following:
 

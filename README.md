@@ -110,7 +110,7 @@ The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100
 | detection, tiled Type-1, large build (16 channels, 128 faults each), commit eb9f4f5 | at least 99 % of at least 2,000 instances per class | static, passive and active NPSF: 2,048 of 2,048 each, no miss. The three runs took 143 s, two at a time, on the `-O1` testbench | `BUILD=large JOBS=2 make detect` |
 | analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search), commit b97ef11 | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver, and every repairable bank (149,474) with a minimum cover. With a node budget of 256, 0 repairable against the solver on 1,000 deep-search maps. The whole run took 337 s on two cores | `make ra-figure` |
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
-| channel protocol model, commit eb9f4f5 | no error | no error in 5,786,134 states (189 s of the 300 s limit), and each of the four flipped decisions gives its counterexample. The whole run took 265 s | `make model` |
+| channel protocol model, commit eb9f4f5 | no error | no error in 5,786,134 states (189 s of the 300 s limit), and each of the four flipped decisions gives its counterexample. The whole run took 265 s. The model does not use the RTL and has not changed since, so it was not run again on the release RTL | `make model` |
 | formal proofs | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
 | whole engine, small build, before placement, release RTL (commit 99de80e) | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,828 cells; setup WNS at WC +485 ps on all paths with TNS 0, +485 ps on data paths, +496 ps register to register; the reset paths +712 ps or more, with one last reset stage per channel engine (69 loads each); hold WNS -2 ps at BC before hold buffering, all 2,846 violations at macro pins | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit 929bae5 | 480 MHz, about 300 ps of register to register slack aimed at | 2,212,061 cells; setup WNS at WC +326 ps on all paths with TNS 0, the same on data paths and on register to register paths; the reset paths +712 ps or more, with one last reset stage per channel engine (98 loads each); hold WNS -2 ps at BC before hold buffering | `make synth` |
