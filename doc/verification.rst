@@ -1152,8 +1152,9 @@ cycles a second. ``make rate`` took 1,232 s, in which ``rate_8`` and
 started when ``rate_8`` ended, took 573 s. ``make detect`` took 143 s, and
 each of its three runs took 70 to 73 s.
 
-The small build's testbench compiled in 277 s with ``BUILDS=small
-TOP_TESTS=id_reset BUILD_JOBS=2 dv/top/run.sh``.
+The small build's testbench compiled in 316 s (46 s in Verilator, 265 s in
+the C++ compiler) with ``BUILDS=small TOP_TESTS=id_reset BUILD_JOBS=2
+dv/top/run.sh``.
 
 .. list-table::
    :header-rows: 1
@@ -1207,12 +1208,12 @@ TOP_TESTS=id_reset BUILD_JOBS=2 dv/top/run.sh``.
        99.66 % of column slots and 100.34 % of 194N
      - As above
 
-The small build's ``make detect`` took 208 s for the 40 pairs at two seeds
+The small build's ``make detect`` took 305 s for the 40 pairs at two seeds
 each, 80 simulations two at a time. A simulation of a march test took 1 to
-5 s, one of the tiled or two-group Type-1 test 8 to 16 s, and one of the
-bit-line influence test, the longest, 16 to 26 s. ``make rate`` took 241 s.
-``rate_8`` took 133 s and ``rate_63`` 128 s side by side, and
-``rate_refresh``, started when ``rate_63`` ended, took 113 s.
+11 s, and one of the Type-1, bit-line influence or word-line sensitive tests
+10 to 37 s. ``make rate`` took 230 s. ``rate_8`` took 105 s and ``rate_63``
+112 s side by side, and ``rate_refresh``, started when ``rate_8`` ended,
+took 125 s.
 
 Channel engine bench
 --------------------
