@@ -1105,12 +1105,13 @@ narrow a run with ``CLAIMS`` (for example ``CLAIMS="delta:dsnpsf"``).
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured on commit ``eb9f4f5``, with the testbench
+The figures below were measured on commit ``b97ef11``, with the testbench
 that ``dv/top/run.sh`` builds at its default C++ optimization (``-O1``, test
 sequences at ``-O0``). At most two simulations ran at a time (``JOBS=2``),
-while layouts and other builds shared the 8-core machine at a load average
-of 4 to 9, and the wall times include that load. Every cycle count and
-instance count is the same as in the earlier runs on commit ``929bae5``.
+pinned to two cores that a timing run of another job shared at times, while
+layouts and other builds loaded the 8-core machine at a load average of 8 to
+19. The wall times include that load. Every cycle count and instance count
+is the same as in the earlier runs on commits ``eb9f4f5`` and ``929bae5``.
 
 .. list-table::
    :header-rows: 1
@@ -1144,13 +1145,14 @@ instance count is the same as in the earlier runs on commit ``929bae5``.
      - 2,048 of 2,048 in each class, no miss
      - ``BUILD=large JOBS=2 make detect``
 
-The large build's testbench compiled in 659 s at two C++ jobs (132 s in
-Verilator, 513 s in the C++ compiler) with ``BUILDS=large
+The large build's testbench compiled in 700 s at two C++ jobs (145 s in
+Verilator, 537 s in the C++ compiler, 2.8 GB at most) with ``BUILDS=large
 TOP_TESTS=id_reset BUILD_JOBS=2 dv/top/run.sh``. It simulates about 1,200
-cycles a second. ``make rate`` took 1,232 s, in which ``rate_8`` and
-``rate_63`` ran side by side for 659 and 662 s, and ``rate_refresh``,
-started when ``rate_8`` ended, took 573 s. ``make detect`` took 143 s, and
-each of its three runs took 70 to 73 s.
+cycles a second on a core of its own. ``make rate`` took 2,159 s, in which
+``rate_8`` and ``rate_63`` ran side by side for 1,510 and 1,527 s on the
+two cores that the timing run shared, and ``rate_refresh``, started when ``rate_8`` ended, took
+649 s. ``make detect`` took 285 s. The static and passive NPSF runs took
+200 and 199 s side by side, and the active NPSF run 86 s.
 
 The small build's testbench compiled in 316 s (46 s in Verilator, 265 s in
 the C++ compiler) with ``BUILDS=small TOP_TESTS=id_reset BUILD_JOBS=2
