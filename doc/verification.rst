@@ -1149,10 +1149,11 @@ The large build's testbench compiled in 700 s at two C++ jobs (145 s in
 Verilator, 537 s in the C++ compiler, 2.8 GB at most) with ``BUILDS=large
 TOP_TESTS=id_reset BUILD_JOBS=2 dv/top/run.sh``. It simulates about 1,200
 cycles a second on a core of its own. ``make rate`` took 2,159 s, in which
-``rate_8`` and ``rate_63`` ran side by side for 1,510 and 1,527 s on the
-two cores that the timing run shared, and ``rate_refresh``, started when ``rate_8`` ended, took
-649 s. ``make detect`` took 285 s. The static and passive NPSF runs took
-200 and 199 s side by side, and the active NPSF run 86 s.
+``rate_8`` and ``rate_63`` ran side by side for 1,510 and 1,527 s on the two
+cores that the timing run shared, and ``rate_refresh``, started when
+``rate_8`` ended, took 649 s. ``make detect`` took 285 s. The static and
+passive NPSF runs took 200 and 199 s side by side, and the active NPSF run
+86 s.
 
 The small build's testbench compiled in 316 s (46 s in Verilator, 265 s in
 the C++ compiler) with ``BUILDS=small TOP_TESTS=id_reset BUILD_JOBS=2
