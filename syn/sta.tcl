@@ -52,13 +52,15 @@ if {$::env(AQ_CORNER) eq "WC"} {
     # crashed OpenSTA
     set paths [find_timing_paths -path_delay max -from $stage]
     set slack none
+    set endpoint none
     if {[llength $paths] > 0} {
       set slack [format %.0f [get_property [lindex $paths 0] slack]]
+      set endpoint [get_full_name [get_property [lindex $paths 0] endpoint]]
     }
     set arrival [expr {max([get_property $output arrival_max_rise], \
       [get_property $output arrival_max_fall])}]
-    puts [format "reset stage %s net %s loads %d arrival %.0f worst slack %s" \
-      [get_full_name $stage] [get_full_name $net] $loads $arrival $slack]
+    puts [format "reset stage %s net %s loads %d arrival %.0f worst slack %s at %s" \
+      [get_full_name $stage] [get_full_name $net] $loads $arrival $slack $endpoint]
   }
 }
 
