@@ -70,11 +70,11 @@ The results are found under ``reports/asap7/aquileia/base`` of the run folder:
    * - ``aq_sta_WC.txt``
      - Setup at WC: worst slack and TNS of all paths, the 10 worst paths of
        each clock with the reset tree, one line per last stage of the reset
-       synchronizer (``reset stage``, with its net, load count, arrival and
-       worst slack), worst slack and TNS of the data-only view and of its
-       internal paths, the worst register to register slack, the 300 worst
-       endpoints, the 300 worst register to register endpoints and the 100
-       worst internal endpoints
+       synchronizer (``reset stage``, with its net, load count, arrival,
+       worst slack and the endpoint of that path), worst slack and TNS of
+       the data-only view and of its internal paths, the worst register to
+       register slack, the 300 worst endpoints, the 300 worst register to
+       register endpoints and the 100 worst internal endpoints
    * - ``aq_sta_BC.txt``
      - Hold at BC: worst slack, TNS, the number of endpoints with negative
        slack and how many of them are macro pins, and the 50 worst endpoints
@@ -421,12 +421,8 @@ Measured results
 The figures below were measured on the whole ``aq_top`` with every channel
 engine, after synthesis and before placement, with an ideal clock and
 without wire parasitics. The commit of a row is the one whose RTL and flow
-settings the run copied. Commits 929bae5 and bd2237c have the same RTL and
-the same synthesis settings. The large build's netlist of 929bae5 was timed
-again with the timing script of bd2237c, which adds the lines of the reset
-stages, and gave the same slack and TNS at both corners. Setup slack is
-given for all paths, for the data-only view and for its register to
-register paths.
+settings the run copied. Setup slack is given for all paths, for the
+data-only view and for its register to register paths.
 
 .. list-table::
    :header-rows: 1
@@ -442,14 +438,24 @@ register paths.
      - WC register to register WNS (ps)
      - BC hold WNS (ps)
    * - small
-     - bd2237c
+     - b97ef11
      - ``AQ_BUILD=small make synth``
-     - 458,177
+     - 457,519
      - 104
-     - 104,288
-     - 422, 0
-     - 422
-     - 422
+     - 104,200
+     - 405, 0
+     - 405
+     - 405
+     - -2
+   * - large
+     - ec991dc
+     - ``make synth``
+     - 2,206,981
+     - 548
+     - 485,061
+     - 377, 0
+     - 377
+     - 468
      - -2
    * - small
      - 99de80e
@@ -472,39 +478,53 @@ register paths.
      - 326
      - -2
 
-Commit 99de80e holds the release RTL, which changed ``aq_regs`` and
-``aq_repair`` after bd2237c. Its small build was synthesized and timed in 32
-minutes beside the release runs. Its reset stages have 47 loads (top, 142 ps
-clock to output, +712 ps) and 69 loads per channel engine (165 ps, +1,003
-ps), and its 2,846 hold violations are all at macro pins. The large build
-has not been synthesized on the release RTL.
+Commits b97ef11 and ec991dc hold the RTL of release 1.0, which has not
+changed since ae9b5b3. That commit makes the analyzer front end drop a fail
+that leaves stage A in the cycle its bank passes the sparse bound. Against
+99de80e the release RTL also changes the program checker (the rule for
+conjugate targets), and against 929bae5 it also changes ``aq_regs`` and
+``aq_repair``. Commit ec991dc differs from b97ef11 only in the timing
+script, which now names the worst endpoint of every reset stage. The small
+netlist of b97ef11 was timed again with that script and gave the same slack
+and TNS at both corners. The two older rows are kept for comparison.
 
 Both builds meet setup on all paths, and the setup TNS is zero in every
-view. The worst path of either build is a register to register path of the
-analyzer front end, so all three setup figures agree. Both builds clear the
-15 % of the period (312 ps) aimed at before placement, the large one by
-14 ps. The internal view gives the same figure in both builds. The log of
-each run lists one ABC run per kept module and none for a second channel
-engine, so the channel engine was mapped once in each build. The check pass
-of both runs reports no problem, and neither netlist contains a latch.
+view. In the small build the worst path of every view is a register to
+register path of the analyzer front end, with 405 ps. In the large build
+the worst path (377 ps) runs from an input port into the repair unit, and
+the worst register to register path (468 ps) lies in the program checker.
+Both builds clear the 15 % of the period (312 ps) aimed at register to
+register before placement, the small one by 93 ps. The internal view gives
+the register to register figure in both builds. The log of each run lists
+one ABC run per kept module and none for a second channel engine, so the
+channel engine was mapped once in each build. The check pass of both runs
+reports no problem, and neither netlist contains a latch.
 
-The machine was shared with other jobs during both runs. Synthesis took 13
-minutes for the small build and 14 minutes for the large one, and Yosys
-stayed under 1 GB. The last step of the flow's ``synth`` target loads the
-netlist into OpenROAD, which took 1.3 GB for the small build and 5.2 GB for
-the large one. The timing took another 4 minutes and at most 1.7 GB for the
-small build, and 16 minutes and 7.7 GB for the large one.
+The analyzer front end changed by one term of the dead-bank condition of
+stage A alone (the drop of ae9b5b3), but its slack moved in both builds.
+The small build's worst register to register slack fell from 496 ps on
+99de80e to 405 ps, now in the front end. In the large build the front end
+held the worst path of 929bae5 with 326 ps and now reaches 473 ps. The
+cause was not investigated.
+
+Both runs were pinned to two cores (``NUM_CORES=2``) and shared the machine
+with two layouts and simulation builds. The small build took 11 minutes to
+synthesize and 3 minutes to time, and the large one 18 minutes and 15
+minutes. Yosys stayed under 1 GB in both. The last step of the flow's
+``synth`` target loads the netlist into OpenROAD, which took 1.3 GB for the
+small build and 5.2 GB for the large one. The timing took at most 1.7 GB
+for the small build and 7.7 GB for the large one.
 
 Cells per unit
 ~~~~~~~~~~~~~~
 
-The table sums the ``synth_stat.txt`` of the two runs above with
-``syn/units.py`` at depths 1 to 3. Each row of a channel unit covers all
-channel engines (16 in the large build, 4 in the small one). A macro counts
-as one cell. The flow merges every module under 1,000 gate equivalents into
-its parent, so the data generator is counted with the channel's own logic,
-and in the small build the program store's logic is counted with the top's
-own logic.
+The table sums the ``synth_stat.txt`` of the runs of b97ef11 (small) and
+ec991dc (large) with ``syn/units.py`` at depths 1 to 3. Each row of a
+channel unit covers all channel engines (16 in the large build, 4 in the
+small one). A macro counts as one cell. The flow merges every module under
+1,000 gate equivalents into its parent, so the data generator is counted
+with the channel's own logic, and in the small build the program store's
+logic is counted with the top's own logic.
 
 .. list-table::
    :header-rows: 1
@@ -517,20 +537,20 @@ own logic.
      - Small area (um2)
    * - Sequencer
      - ``g_chan[*].u_chan.u_seq``
-     - 165,808
-     - 22,668
-     - 41,432
-     - 5,663
+     - 165,072
+     - 22,642
+     - 41,004
+     - 5,610
    * - Address generator
      - ``g_chan[*].u_chan.u_agen``
-     - 272,944
-     - 31,287
-     - 67,696
-     - 7,777
+     - 270,448
+     - 31,057
+     - 67,892
+     - 7,769
    * - Data generator and channel control
      - ``g_chan[*].u_chan.u_dgen``, ``g_chan[*].u_chan``
-     - 15,632
-     - 3,605
+     - 17,104
+     - 3,698
      - 3,652
      - 809
    * - Operation FIFO
@@ -541,10 +561,10 @@ own logic.
      - 2,483
    * - Scheduler
      - ``g_chan[*].u_chan.u_sched``
-     - 358,416
-     - 43,914
-     - 63,388
-     - 7,923
+     - 354,112
+     - 43,478
+     - 62,440
+     - 7,835
    * - Comparator
      - ``g_chan[*].u_chan.u_cmp``
      - 133,904
@@ -555,14 +575,14 @@ own logic.
      - ``g_chan[*].u_chan.u_log``
      - 315,376
      - 137,287
-     - 59,672
-     - 23,112
+     - 59,516
+     - 23,101
    * - Analyzer front end
      - ``g_chan[*].u_chan.u_ra.u_front``
-     - 543,488
-     - 137,080
-     - 101,960
-     - 29,680
+     - 542,832
+     - 137,265
+     - 102,460
+     - 29,748
    * - Analyzer input FIFO
      - ``g_chan[*].u_chan.u_ra.u_fifo``
      - 9,776
@@ -571,28 +591,28 @@ own logic.
      - 1,421
    * - Allocator
      - ``g_chan[*].u_chan.u_ra.u_alloc``
-     - 108,352
-     - 15,036
-     - 27,212
-     - 3,812
+     - 108,976
+     - 15,173
+     - 27,180
+     - 3,800
    * - Analyzer, other logic
      - ``g_chan[*].u_chan.u_ra``
-     - 201,984
-     - 20,250
-     - 28,264
-     - 3,073
+     - 204,144
+     - 20,370
+     - 28,440
+     - 3,074
    * - Channel engines
      - ``g_chan[*].u_chan``
-     - 2,152,512
-     - 472,579
-     - 425,384
-     - 94,666
+     - 2,148,576
+     - 472,422
+     - 424,692
+     - 94,562
    * - Register access (APB, registers, TAP)
      - ``u_access``
-     - 9,745
-     - 1,155
-     - 6,752
-     - 909
+     - 9,644
+     - 1,146
+     - 6,722
+     - 913
    * - Program store
      - ``u_prog_store``
      - 1,105
@@ -601,22 +621,22 @@ own logic.
      - 2,752
    * - Program checker
      - ``u_prog_check``
-     - 12,942
-     - 1,588
-     - 13,194
-     - 1,602
+     - 12,980
+     - 1,594
+     - 13,171
+     - 1,609
    * - Dispatcher
      - ``u_disp``
      - 5,576
      - 753
-     - 1,649
-     - 230
+     - 1,642
+     - 228
    * - Repair
      - ``u_repair``
-     - 30,162
-     - 6,448
-     - 10,762
-     - 4,085
+     - 29,081
+     - 6,275
+     - 10,856
+     - 4,092
    * - Top's own logic
      - ``aq_top``
      - 19
@@ -625,46 +645,52 @@ own logic.
      - 44
    * - Whole engine
      - ``aq_top``
-     - 2,212,061
-     - 485,392
-     - 458,177
-     - 104,288
+     - 2,206,981
+     - 485,061
+     - 457,519
+     - 104,200
 
-A channel engine holds 134,532 cells and 34 macros in the large build and
-106,346 cells and 25 macros in the small one. The rest of the top holds 4
+A channel engine holds 134,286 cells and 34 macros in the large build and
+106,173 cells and 25 macros in the small one. The rest of the top holds 4
 macros in either build. The top's own logic holds the reset synchronizer,
-whose last stage now has one flop per channel engine and one for the top.
+with one last stage per channel engine and one for the top.
 
-Against the runs of f41cd8f, the sequencer, the analyzer's own logic, the
-program checker and the channel's own logic differ by 6 to 207 cells per
-instance, although their RTL is the same. The cause was not investigated.
+Against the earlier runs of bd2237c (small) and 929bae5 (large), several
+units whose RTL is the same differ by up to 269 cells per instance, for
+example the sequencer and the scheduler. The cause was not investigated.
 
 Worst paths
 ~~~~~~~~~~~
 
-In the large build the 300 worst endpoints of the data-only view all lie in
-the analyzer front end of a channel, between 326 and 355 ps, and the same
-holds for the register to register view. The worst path (326 ps) starts at
-the column match of the must-repair probe (``u_ra/u_front/o_probe_col_eq``),
-forms the sparse count of the next cycle, compares it with the bound and
-ends at the registered bound check (``u_ra/u_front/over_bound_r``). The
-other endpoints are the sparse counts (``u_ra/u_front/o_sparse``), which
-take the same adder. The path clears the 312 ps aimed at by 14 ps. No path
-of another unit is among the 300 reported.
+In the small build the analyzer front end holds 292 of the 300 worst
+endpoints of the data-only view and of the register to register view, 73 in
+each channel, between 405 and 498 ps. The worst path (405 ps) starts at the
+registered row match of the sparse store (``row_eq_r``, which leaves the
+module as ``u_ra/u_front/o_probe_row_eq``). It counts the matching entries,
+decides a promotion against the free spare columns and ends at the valid
+bits of the sparse store (``u_ra/u_front/u_store/o_valid``), which a
+promotion clears. About 400 ps of the path is a chain of buffers that
+carries the decision to every entry. The registered bound check
+(``u_ra/u_front/over_bound_r``, 437 ps) and the sparse counts
+(``u_ra/u_front/o_sparse``, 498 ps) follow. The other 8 endpoints of the
+data-only view are input paths from ``i_fuse_rdata`` to the error flops of
+the repair unit (``u_repair/err_bank_r``, ``err_ch_r`` and
+``err_spare_r``, 474 to 504 ps). The register to register view ends
+instead with the program checker (507 ps), from a column register of the
+sweep check (``u_prog_check/u_sweep/col5_r``) through the sweep check and
+the bound unit to the program bound (``u_prog_check/o_bound``).
 
-In the small build the same front end path is the worst register to
-register path and the worst data path, with 422 ps, and the front end holds
-216 of the 300 worst register to register endpoints. The program checker
-follows with 505 ps. Its path starts at a column register of the sweep
-check (``u_prog_check/u_sweep/col5_r``), runs through the sweep check and
-the bound unit and ends at the program bound (``u_prog_check/o_bound``).
-Then come the sequencer with 511 ps, from the read pointer of its fetch
-queue (``u_seq/u_fetch.u_queue/rd_ptr_r``) to its changed-class flops
-(``u_seq/changed_r``), and the scheduler's hold table
-(``u_sched/u_hold/count_r``, 547 ps from the partner output of the window).
-The 300 worst register to register endpoints end at 567 ps. The worst input
-paths run from ``i_fuse_ack`` into the repair interface (484 ps) and from
-``i_col_ready`` to the comparator (545 ps).
+In the large build the worst path runs from ``i_fuse_ack`` to the count of
+programmed fuse words (``u_repair/fuse_words_r``). It starts at half the
+period, the input budget of the port, and goes through the fuse handshake
+and the carry chain of the 16-bit counter. Four endpoints of this counter
+lie between 377 and 449 ps, and ``i_fuse_rdata`` reaches
+``u_repair/err_bank_r`` with 458 ps. The worst register to register path
+(468 ps) is the same program checker path as in the small build, and 20
+endpoints of ``u_prog_check/o_bound`` end by 470 ps. Every other endpoint
+of the 300 worst is a must-repair row list of the analyzer front end
+(``u_ra/u_front/o_must_row``, 473 ps from the pending mask of the cascade
+check, ``u_ra/u_front/pending_r``) in one of the channels.
 
 Paths from the reset synchronizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -681,8 +707,8 @@ across the hierarchy is left to placement.
 
 The table gives the ``reset stage`` lines of ``aq_sta_WC.txt``. The loads
 are the cell input pins that the stage reaches through the hierarchy, and
-the worst endpoint comes from ``report_checks -from`` on the stage. Every
-channel stage of a build has the same figures.
+the worst endpoint is that of the worst path from the stage. Every channel
+stage of a build has the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -696,68 +722,66 @@ channel stage of a build has the same figures.
      - WC setup WNS (ps)
      - Worst endpoint
    * - small
-     - bd2237c
+     - b97ef11
      - ``o_rst_n[0]``
      - rest of the top
-     - 46
-     - 141
-     - 707
+     - 44
+     - 137
+     - 718
      - ``o_fuse_req``
    * - small
-     - bd2237c
+     - b97ef11
      - ``o_rst_n[1]`` to ``[4]``
      - one channel engine each
-     - 75
-     - 170
-     - 1,114
-     - ``u_agen/u_walk/mask_lower_r``
+     - 72
+     - 167
+     - 1,078
+     - ``u_agen/u_walk/inner_left_r``
    * - large
-     - 929bae5
+     - ec991dc
      - ``o_rst_n[0]``
      - rest of the top
-     - 41
-     - 140
-     - 712
+     - 43
+     - 142
+     - 711
      - ``o_fuse_req``
    * - large
-     - 929bae5
+     - ec991dc
      - ``o_rst_n[1]`` to ``[16]``
      - one channel engine each
-     - 98
+     - 97
      - 187
-     - 1,141
-     - ``u_agen/u_walk/held_r``
+     - 1,090
+     - ``u_agen/u_walk/inner_r``
 
 Every reset path passes in both builds, so the worst path of the whole
-engine is a data path. The worst paths of the top's stage end at
-``o_fuse_req``, ``o_rep_update`` and ``o_rep_shift`` (712, 759 and 806 ps in
-the large build), which the repair interface gates with the reset. In a
+engine is a data path. The worst path of the top's stage ends at
+``o_fuse_req``, which the repair interface gates with the reset. In a
 channel engine the longest use of the reset as data starts in the
-sequencer, which gates its token ready (``o_tok_ready``) with ``rst_n``. The
-handshake goes on into the address generator's walker, about 800 ps of
+sequencer, which gates its token ready (``o_tok_ready``) with ``rst_n``.
+The handshake goes on into the address generator's walker, about 800 ps of
 logic behind the stage. The scheduler gates ``o_op_ready`` in the same way.
 
 Before the stages were split, one flop drove the reset of the whole engine
 (1,643 pins in the large build) with a clock-to-output delay of 1,525 ps,
 and the large build missed setup by 1,081 ps at ``o_fuse_req``. A
-report-only timing run through a modelled reset tree
-(``syn/run.sh reset-tree``) showed then that the failure was the missing
-buffering. That step and its scripts have been removed, because the reset
-paths now pass in the synthesized netlist itself. The nets still carry no
-wire delay here, so these paths must be timed again after placement.
+report-only timing run through a modelled reset tree showed then that the
+failure was the missing buffering. The reset paths now pass in the
+synthesized netlist itself, but the nets still carry no wire delay here, so
+these paths must be timed again after placement.
 
 Hold before buffering
 ~~~~~~~~~~~~~~~~~~~~~
 
 Every endpoint with negative hold slack at BC is an address or data pin of
 a macro driven straight from a flop (clock-to-output 48 ps against a macro
-hold time of 50 ps). There are 13,196 such endpoints in the large build and
-2,843 in the small one, with a hold TNS of -11,491 ps and -2,478 ps. No flop
+hold time of 50 ps). There are 13,172 such endpoints in the large build and
+2,853 in the small one, with a hold TNS of -11,435 ps and -2,536 ps. No flop
 endpoint has negative hold slack. These paths have well over a nanosecond of
 setup slack, so the hold repair of ``repair_timing`` after clock tree
 synthesis is expected to fix each of them with one delay cell. The whole
-engine was not laid out, but the unit layouts below confirm it: every macro
-input of a finished unit layout has positive hold slack at BC.
+engine was not laid out, but in every finished unit layout below the macro
+inputs have positive hold slack at BC.
 
 Netlist simulation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

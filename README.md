@@ -89,7 +89,7 @@ reported apart without failing the suite.
 
 ## Measured results
 
-The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). The figures below were measured in this repository, with the command that measured each. Rows marked release RTL were measured on the RTL of the release, which has not changed since c41bd6f, with the testbench of the commit they name. Other rows name the commit they were measured on. The command-rate, detection, analyzer and protocol-model rows were measured on eb9f4f5, which includes the checker's rule for conjugate targets (bfad980). The large build's synthesis (929bae5) predates the release changes in `aq_regs` and `aq_repair`. The layouts are unit by unit, and the whole engine has not been placed.
+The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). The figures below were measured in this repository, with the command that measured each. Rows marked release RTL were measured on the RTL of the release, which has not changed since c41bd6f, with the testbench of the commit they name. Other rows name the commit they were measured on. The command-rate, detection, analyzer and protocol-model rows were measured on eb9f4f5, which includes the checker's rule for conjugate targets (bfad980). Both builds were synthesized on the release RTL with the analyzer fix of ae9b5b3, the small one from b97ef11 and the large one from ec991dc, which changes only the timing script. The layouts are unit by unit, and the whole engine has not been placed.
 
 | figure | target | measured | command |
 |---|---|---|---|
@@ -112,8 +112,8 @@ The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100
 | fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model, commit eb9f4f5 | no error | no error in 5,786,134 states (189 s of the 300 s limit), and each of the four flipped decisions gives its counterexample. The whole run took 265 s | `make model` |
 | formal proofs | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
-| whole engine, small build, before placement, release RTL (commit 99de80e) | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,828 cells; setup WNS at WC +485 ps on all paths with TNS 0, +485 ps on data paths, +496 ps register to register; the reset paths +712 ps or more, with one last reset stage per channel engine (69 loads each); hold WNS -2 ps at BC before hold buffering, all 2,846 violations at macro pins | `AQ_BUILD=small make synth` |
-| whole engine, large build, before placement, commit 929bae5 | 480 MHz, about 300 ps of register to register slack aimed at | 2,212,061 cells; setup WNS at WC +326 ps on all paths with TNS 0, the same on data paths and on register to register paths; the reset paths +712 ps or more, with one last reset stage per channel engine (98 loads each); hold WNS -2 ps at BC before hold buffering | `make synth` |
+| whole engine, small build, before placement, commit b97ef11 | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,519 cells; setup WNS at WC +405 ps on all paths with TNS 0, the same on data paths and on register to register paths; the reset paths +718 ps or more, with one last reset stage per channel engine (72 loads each); hold WNS -2 ps at BC before hold buffering, all 2,853 violations at macro pins | `AQ_BUILD=small make synth` |
+| whole engine, large build, before placement, commit ec991dc | 480 MHz, about 300 ps of register to register slack aimed at | 2,206,981 cells; setup WNS at WC +377 ps on all paths with TNS 0 (an input path into the repair unit), +377 ps on data paths, +468 ps register to register; the reset paths +711 ps or more, with one last reset stage per channel engine (97 loads each); hold WNS -2 ps at BC before hold buffering, all 13,172 violations at macro pins | `make synth` |
 | layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | 19 unit layouts pass every check and 6 units have none (table in `doc/synthesis.rst`, Layout results). Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, register access, program checker, dispatcher, program store, allocator. Small build: sequencer, data generator with operation FIFO, scheduler, comparator, register access, program store, program checker, dispatcher, repair unit. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +4.2 ps (small repair unit, on a macro input) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
 | netlist simulation, small build, synthesized `aq_top` of bd2237c with the ASAP7 cell models | reset from X leaves every control output known, one march test passes | reset: 50,120 samples without X or Z in Icarus; `march_all` passed in Verilator against the RTL test's scoreboard (664 s of simulation, 2.6 GB) | `make gls` |
 
@@ -137,7 +137,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 
 - The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
 - Layout misses and gaps: the large analyzer front end did not finish in two attempts, because its detailed router needs more than 16.7 GB, more than the 24 GiB machine leaves beside any other job (its global route meets setup at +2.5 ps). The large repair unit reached routing once, on earlier RTL, and its second run was stopped in placement to free the machine for the release runs. The logger of the large build and the address generator, logger and analyzer of the small build have no finished layout, because each layout takes 25 to 98 minutes and 3 to 7 GB and they did not fit the time available. The small scheduler and program checker layouts predate the scheduler's start gap and the checker's region rules, and the register access and repair layouts of both builds predate the release changes in `aq_regs` and `aq_repair`.
-- Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,196 pins in the large build and 2,843 in the small one). No flop endpoint violates. In every finished unit layout the hold repair leaves these pins at +4.2 ps or more, but no run of the whole engine has reached hold repair.
+- Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,172 pins in the large build and 2,853 in the small one). No flop endpoint violates. In every finished unit layout the hold repair leaves these pins at +4.2 ps or more, but no run of the whole engine has reached hold repair.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
 - After a read-timeout or tag error, the reads still outstanding and the words still in classing are not logged. CH_DISCARDED counts them per channel, but their addresses are lost, because the comparator stops comparing at the error.
 - A read return that is a multiple of 16 tests late, or that was issued before an engine reset and arrives in the test with the same generation after it, is treated as a return of the current test, because only the 4-bit tag generation tells a stale return apart. Such a return breaks the array contract. A return seen at the port in the four cycles before a start or in the start cycle is counted nowhere.
