@@ -787,9 +787,11 @@ Netlist simulation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These results come from ``make gls`` on the netlist of the small build in
-the table above, synthesized from commit bd2237c. The two tests were run one
-after the other, with ``GLS_STEPS=reset`` and then ``GLS_STEPS=march``, and
-the default ``GLS_OPT`` of ``-O1``.
+the table above, synthesized from commit b97ef11 with the release RTL. The
+two tests were run one after the other, with ``GLS_STEPS=reset`` and then
+``GLS_STEPS=march``, and the default ``GLS_OPT`` of ``-O1``. Both were
+pinned to two cores and shared the machine with two layouts and other
+simulations.
 
 .. list-table::
    :header-rows: 1
@@ -800,15 +802,15 @@ the default ``GLS_OPT`` of ``-O1``.
      - Notes
    * - Reset
      - passed
-     - 970 s in Icarus, of which 127 s to build, 4.1 GB peak memory
+     - 920 s in Icarus, of which 103 s to build, 4.1 GB peak memory
      - 9 of the 10 control outputs unknown before the first clock, 50,120
        samples without X or Z, 384 fuse requests and 1,924 chain shifts
        after reset
    * - ``march_all``
      - passed
-     - 664 s of simulation, 31 minutes in all, 2.6 GB peak memory
-     - Verilator, channel engine library built in 778 s and the testbench
-       in 410 s, checked by the same scoreboard as the RTL test
+     - 565 s of simulation, 29 minutes in all, 2.6 GB peak memory
+     - Verilator, channel engine library built in 755 s and the testbench
+       in 400 s, checked by the same scoreboard as the RTL test
 
 The 384 fuse requests are one per fuse word of the small build (4
 channels, 8 banks and 12 spares). The march test runs March C- with
