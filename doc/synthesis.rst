@@ -932,12 +932,12 @@ worst hold slack at BC on the macro inputs.
      - pass
    * - ``aq_prog_check``
      - small
-     - 93d9fb0
-     - 12,571
-     - 1,584
-     - 0.41
-     - 88.1, 0.0
-     - 44.5, 0.0
+     - eb9f4f5
+     - 13,114
+     - 1,639
+     - 0.42
+     - 60.9, 0.0
+     - 44.9, 0.0
      - -
      - 0
      - 0
@@ -990,18 +990,6 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
-   * - ``aq_access``
-     - large
-     - 44a4e56
-     - 11,449
-     - 1,304
-     - 0.13
-     - 597.2, 0.0
-     - 30.7, 0.0
-     - -
-     - 0
-     - 0
-     - pass
    * - ``aq_disp``
      - large
      - 68761e8
@@ -1014,27 +1002,15 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
-   * - ``aq_access``
-     - small
-     - 68761e8
-     - 7,466
-     - 987
-     - 0.44
-     - 693.9, 0.0
-     - 30.7, 0.0
-     - -
-     - 0
-     - 0
-     - pass
    * - ``aq_repair``
      - small
-     - 68761e8
-     - 12,461
-     - 4,282
+     - eb9f4f5
+     - 12,601
+     - 4,302
      - 0.29
-     - 39.9, 0.0
-     - 4.2, 0.0
-     - 4.2
+     - 37.0, 0.0
+     - 5.1, 0.0
+     - 5.1
      - 0
      - 0
      - pass
@@ -1115,15 +1091,26 @@ The runs of 68761e8 and 44a4e56 shared the machine two or three at a time,
 with two threads each, beside simulation and synthesis builds. Their
 wall-clock times and peak memory were: large sequencer 57 minutes and
 4.1 GB, large data generator and FIFO 25 minutes and 2.7 GB, large
-comparator 73 minutes and 6.2 GB, large register access 65 minutes and
-7.3 GB, large dispatcher 33 minutes and 2.6 GB, large program checker 80
-minutes and 4.4 GB, small register access 51 minutes and 3.0 GB, and small
-repair unit 98 minutes and 7.1 GB. The register access unit of 68761e8
-predates the abort and ERROR_CLEAR changes in ``aq_regs`` of 44a4e56.
-The large address generator of e7e59ed ran beside the second run of the
-large analyzer front end and took 92 minutes and 5.3 GB. Its RTL is the same
-in the release. The large scheduler of c41bd6f, the release RTL, took 109
-minutes and 7.0 GB.
+comparator 73 minutes and 6.2 GB, large dispatcher 33 minutes and 2.6 GB,
+and large program checker 80 minutes and 4.4 GB. The large address
+generator of e7e59ed took 92 minutes and 5.3 GB, and the large scheduler of
+c41bd6f took 109 minutes and 7.0 GB.
+
+The runs of 4c207a5 and eb9f4f5 ran two or three at a time on four cores,
+beside the synthesis, figure and CI runs of the release. The small address
+generator took 94 minutes and 5.4 GB, the small register access unit 44
+minutes and 3.0 GB, the large register access unit 74 minutes and 6.8 GB,
+the small repair unit 124 minutes and 6.6 GB, and the small program checker
+81 minutes and 4.5 GB.
+
+A row is on the release RTL for its unit when no file of the unit, of the
+package or of the modules it instantiates differs from commit 0ebda45.
+Between the commit of a row and 0ebda45, ``aq_pkg`` gained only the version
+constants and ``aq_reset_sync`` only its copies, which none of these units
+use apart from the register access unit. On this reading every row is on
+the release RTL except two: the small scheduler (bdfeca2), which predates
+the scheduler split with its start gap, and the large program checker
+(44a4e56), which predates the checker's region rules.
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1193,6 +1180,20 @@ global-route stage, timed by the flow with estimated parasitics.
      - 16.2
      - 10.1
      - 25 % of the first routing pass, 13.3 GB
+   * - ``aq_log``
+     - large
+     - 4c207a5
+     - 19,738
+     - -
+     - -
+     - 20 % of the first routing pass, 10.5 GB, stopped
+   * - ``aq_log``
+     - small
+     - 4c207a5
+     - 15,061
+     - -
+     - -
+     - 70 % of the first routing pass, 9.0 GB
 
 The detailed router of either unit grew past 12 GB in its first pass while a
 second layout or a 7 GB simulation build shared the 24 GiB machine. The
@@ -1221,6 +1222,22 @@ lists, which lay on the paths to ``o_fail_ready``, ``o_analyzed`` and
 ``o_dropped``, is taken a cycle ahead into a flop in the same way. The
 second run above is on this RTL.
 
+The logger runs of 4c207a5 reached detailed routing after about an hour.
+The router of the large logger, on a core of 44,295 um2 around its register
+files, grew from 6.6 GB at 10 % of the first pass to 10.5 GB at 20 %, and it
+was stopped there so that it would not take the memory of the release runs.
+The kernel stopped the router of the small logger (core 29,256 um2) at 9.0
+GB, at 70 % of its first pass, while the large logger's router held 12 GB
+beside it. Their global-route timing was not extracted. The detailed route
+of the small logger was then run once more from its global route with
+jemalloc in place of the C library's allocator, to see whether the growth was
+heap fragmentation. The router returned memory between its batches (2.5 GB
+at 30 %), but its peaks were about the same (6.0 GB at 20 % and 7.4 GB at
+50 %, against 6.4 GB and 7.9 GB before), so the flow keeps the C library's
+allocator. That run was stopped at 50 % to free the machine for the CI run.
+The router's memory follows the core area more than the cell count: the
+small address generator (16,262 cells, core 4,823 um2) finished at 5.4 GB.
+
 The large repair unit has 5,751 pins. Its first run failed at pin placement
 (PPL-0024) with the 40 % core, which led to the pin rule of
 ``syn/floorplan.tcl``, and its second run had a core of 29,767 um2.
@@ -1232,19 +1249,13 @@ The following was not completed:
 
 - ``aq_chan`` and ``aq_top`` are not laid out as a whole, and neither are
   the parts of them named under Units above.
-- These units of ``syn/pnr_units.txt`` have no finished layout: the
-  logger of the large build, and the address generator,
-  logger and analyzer of the small build. A layout took 25 to 98 minutes
-  and up to 7.3 GB on the shared machine, so these did not fit the time
-  available. The large analyzer front end and repair unit did not finish
-  (see Layouts that did not finish).
-- The layouts of the register access unit and the repair unit predate the
-  release RTL, which changed ``aq_regs`` (CHAN_ERROR, an ABORT that meets a
-  failing check, the VERSION register), the reset synchronizer inside the
-  TAP and ``aq_repair`` (merge once, fuse-load quiet wait).
-- The layouts of the small scheduler (bdfeca2) and the small program checker
-  (93d9fb0) were run before the scheduler split with its start gap and before
-  the checker's region rules, and have not been run again.
+- These units of ``syn/pnr_units.txt`` have no finished layout: the large
+  analyzer front end, repair unit and logger, and the small logger and
+  analyzer. Their routers need 9 to 20 GB or more for hours (see Layouts that
+  did not finish), which the 24 GiB machine cannot give beside other work.
+  The small analyzer (39,579 cells) has not been started.
+- The small scheduler and the large program checker were not laid out again
+  on the release RTL.
 - The whole engine was not placed, so the buffering of its reset tree and the
   hold repair were not run on it.
 - Only the synthesized netlist of the small build was simulated. The netlist

@@ -95,26 +95,26 @@ The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100
 |---|---|---|---|
 | mutants, 30 rows, commit b97ef11 | every row killed or waived, at most two waivers, within ten minutes on eight cores | 29 killed, M21 waived, none failing, in 1,714 s with 2 rows at a time on 2 cores. Eight cores were not measured on this commit; on 85c0f5b the run took 690 s with 6 rows at a time on 6 cores | `make mutants` (in `.ci/run`) |
 | coverage, unit testbenches and small-build top-level suite merged, commit b97ef11 | at least 90 % of lines and of branches, every cover point reached or listed | 98.82 % of lines (4,684 of 4,740), 97.62 % of branches (2,090 of 2,141); 118 of 119 cover-point bins reached and the other 1 listed with its reason in `dv/cov/unreached.tsv` | `make coverage` (from the data of `make test`) |
-| lint, both builds | clean | clean (Verilator `-Wall`, slang) | `make lint` |
-| elaboration, both builds | no latch, loop, undriven or multiply driven net | none found | `make elab` |
+| lint, both builds, commit b97ef11 | clean | clean (Verilator `-Wall`, slang) | `make lint` |
+| elaboration, both builds, commit b97ef11 | no latch, loop, undriven or multiply driven net | none found | `make elab` |
 | unit testbenches, commit b97ef11 | all pass | 12 of 12 testbenches pass | `make test` |
 | top-level tests, small build, commit b97ef11 | all pass | 113 of 113 | `make test` (`dv/top/run.sh`) |
 | CI time, `bash .ci/run` | 30 minutes on 8 cores for lint, test, elab, coverage, formal and mutants; 120 minutes on 2 cores | Pinned to 2 cores with `taskset -c 0,1`, commit b97ef11, in a clean clone with an empty HOME: 5,290 s (88 minutes), all steps passed, with lint 170 s, test 3,400 s, coverage 6 s and mutants 1,714 s, and formal (1,057 s) and elab (740 s) beside them. Layouts, synthesis and the release figures shared the other six cores. On 8 cores not measured; on 85c0f5b, pinned to 6 cores beside the release runs, 2,214 s (37 minutes) | `bash .ci/run` |
 | top-level tests, large build, commit b97ef11 | all pass | 13 of 13 | `make test` (`dv/top/run.sh`) |
 | top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port, commit b97ef11 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies. With refresh at tREFI 3,900, 99.66 % of column slots (`rate_refresh`, printed only). The three tests took 230 s, two at a time | `BUILD=small RATE_TESTS="rate_8 rate_63 rate_refresh" JOBS=2 make rate` |
 | top-level command rate, as above on all 16 channels of the large build, commit b97ef11 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N at latency 8, 99.74 % and 100.26 % at latency 63, on every channel. With refresh at tREFI 3,900 (`rate_refresh`, printed only) 99.65 to 99.66 % of slots. The three tests took 2,159 s, two at a time on two shared cores, on the `-O1` testbench | `BUILD=large JOBS=2 make rate` (`rate_8`, `rate_63`, `rate_refresh`) |
-| column-slot use in the scheduler bench, both builds, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
-| operation counts, every algorithm, 256 words per channel with non-identity scrambles, a true/complement map and row twists, data checked | the thesis formula | exactly the formula on every channel (table below) | `make test` (`algo_*`) |
+| column-slot use in the scheduler testbench, both builds, commit b97ef11, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
+| operation counts, every algorithm, commit b97ef11, 256 words per channel with non-identity scrambles, a true/complement map and row twists, data checked | the thesis formula | exactly the formula on every channel (table below) | `make test` (`algo_*`) |
 | detection, march tests (March C-, A, B: stuck-at, transition, inversion and idempotent coupling; RAW1, RAW and MD2: write-opened dynamic read destructive, deceptive read destructive, incorrect read, and for MD2 dynamic transition and write destructive), small build, commit b97ef11 | at least 99 % of at least 2,000 instances per class | 2,045 to 2,048 of as many for each of the 23 pairs, no miss. One run of every claimed pair of the small build, for this row and the next, took 305 s, two simulations at a time | `JOBS=2 make detect` (the default `CLAIMS`) |
 | detection, the topological algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build, commit b97ef11 | at least 99 % of at least 2,000 instances per class | 100 % for all 17 pairs, no miss. Tiled and two-group Type-1 NPSF, Delta-type NPSF and NLTF (static, passive and active each), bit-line influence and word-line sensitive faults in both variants had 2,016 to 2,046 instances per pair. Resistive opens under the resistive-open test with one and with three reads per word had 2,042 of 2,042 each | `JOBS=2 make detect` (the default `CLAIMS`) |
 | detection, tiled Type-1, large build (16 channels, 128 faults each), commit b97ef11 | at least 99 % of at least 2,000 instances per class | static, passive and active NPSF: 2,048 of 2,048 each, no miss. The three runs took 285 s, two at a time on two shared cores, on the `-O1` testbench | `BUILD=large JOBS=2 make detect` |
 | analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search), commit b97ef11 | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver, and every repairable bank (149,474) with a minimum cover. With a node budget of 256, 0 repairable against the solver on 1,000 deep-search maps. The whole run took 337 s on two cores | `make ra-figure` |
-| fail storm, every bit of every channel every cycle | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
+| fail storm, every bit of every channel every cycle, both builds, commit b97ef11 | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model, commit eb9f4f5 | no error | no error in 5,786,134 states (189 s of the 300 s limit), and each of the four flipped decisions gives its counterexample. The whole run took 265 s. The model does not use the RTL and has not changed since, so it was not run again on the release RTL | `make model` |
-| formal proofs | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
+| formal proofs, commit b97ef11 | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
 | whole engine, small build, before placement, commit b97ef11 | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,519 cells; setup WNS at WC +405 ps on all paths with TNS 0, the same on data paths and on register to register paths; the reset paths +718 ps or more, with one last reset stage per channel engine (72 loads each); hold WNS -2 ps at BC before hold buffering, all 2,853 violations at macro pins | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit ec991dc | 480 MHz, about 300 ps of register to register slack aimed at | 2,206,981 cells; setup WNS at WC +377 ps on all paths with TNS 0 (an input path into the repair unit), +377 ps on data paths, +468 ps register to register; the reset paths +711 ps or more, with one last reset stage per channel engine (97 loads each); hold WNS -2 ps at BC before hold buffering, all 13,172 violations at macro pins | `make synth` |
-| layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | 19 unit layouts pass every check and 6 units have none (table in `doc/synthesis.rst`, Layout results). Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, register access, program checker, dispatcher, program store, allocator. Small build: sequencer, data generator with operation FIFO, scheduler, comparator, register access, program store, program checker, dispatcher, repair unit. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +4.2 ps (small repair unit, on a macro input) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
+| layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | 20 of the 25 unit entries have a layout that passes every check (table in `doc/synthesis.rst`, Layout results), 18 of them on the release RTL of their unit. Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, register access, program checker (before its region rules), dispatcher, program store, allocator. Small build: sequencer, address generator, data generator with operation FIFO, scheduler (before its start gap), comparator, register access, program store, program checker, dispatcher, repair unit. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +5.1 ps (small repair unit, on a macro input). No layout of the large analyzer front end, repair unit and logger, or of the small logger and analyzer | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
 | netlist simulation, small build, synthesized `aq_top` of b97ef11 with the ASAP7 cell models | reset from X leaves every control output known, one march test passes | reset: 50,120 samples without X or Z in Icarus (920 s, 4.1 GB); `march_all` passed in Verilator against the RTL test's scoreboard (565 s of simulation, 29 minutes with the build, 2.6 GB) | `make gls` |
 
 Operation counts of the top-level `algo_*` tests (column commands counted by the array model):
@@ -136,10 +136,10 @@ Operation counts of the top-level `algo_*` tests (column commands counted by the
 Each line is a missed target, a test that is not written or fails, or a feature not yet built, with its reason.
 
 - The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
-- Layout misses and gaps: the large analyzer front end did not finish in two attempts, because its detailed router needs more than 16.7 GB, more than the 24 GiB machine leaves beside any other job (its global route meets setup at +2.5 ps). The large repair unit reached routing once, on earlier RTL, and its second run was stopped in placement to free the machine for the release runs. The logger of the large build and the address generator, logger and analyzer of the small build have no finished layout, because each layout takes 25 to 98 minutes and 3 to 7 GB and they did not fit the time available. The small scheduler and program checker layouts predate the scheduler's start gap and the checker's region rules, and the register access and repair layouts of both builds predate the release changes in `aq_regs` and `aq_repair`.
-- Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,172 pins in the large build and 2,853 in the small one). No flop endpoint violates. In every finished unit layout the hold repair leaves these pins at +4.2 ps or more, but no run of the whole engine has reached hold repair.
+- Layout misses and gaps: five units have no finished layout, because their detailed routers need 9 to 20 GB or more for hours, more than the 24 GiB machine leaves beside other work. The large analyzer front end did not finish in two attempts (stopped by the kernel at 13.0 and 16.7 GB; its global route meets setup at +2.5 ps). The large repair unit reached routing once (stopped at 13.3 GB, global route +16.2 ps) and its second run was stopped in placement. The large logger's router grew to 10.5 GB at 20 % of its first pass and was stopped, and the small logger's router was stopped by the kernel at 9.0 GB at 70 %. The small analyzer has not been started. The small scheduler and the large program checker have passing layouts only on RTL from before the scheduler's start gap and the checker's region rules.
+- Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,172 pins in the large build and 2,853 in the small one). No flop endpoint violates. In every finished unit layout the hold repair leaves these pins at +5.1 ps or more, but no run of the whole engine has reached hold repair.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
-- After a read-timeout or tag error, the reads still outstanding and the words still in classing are not logged. CH_DISCARDED counts them per channel, but their addresses are lost, because the comparator stops comparing at the error.
+- A read-timeout or tag error means the array broke its contract, and it ends the channel's test with an error. The reads still outstanding and the words still in classing at that point are counted in CH_DISCARDED but not logged with their addresses, because the comparator stops comparing at the error.
 - A read return that is a multiple of 16 tests late, or that was issued before an engine reset and arrives in the test with the same generation after it, is treated as a return of the current test, because only the 4-bit tag generation tells a stale return apart. Such a return breaks the array contract. A return seen at the port in the four cycles before a start or in the start cycle is counted nowhere.
 - The `sched_timing` proof is bounded to 16 cycles. Its reference clocks run on across starts and resets, but it checks only tRCD, tRP, tRAS, tWR and the start gap. tRFC, PREA to REF and the bank-state rules are checked by the `aq_sched` assertions in simulation.
 - The TAP crossing proofs check a model of the TAP side, not `aq_tap` itself, and hold only for TCK periods of 4 to 8 `clk` cycles and register answers within 48 cycles. The result and response-time properties are proved unbounded, but the at-most-once delivery property only to 96 cycles, because PDR did not finish it.
