@@ -1016,12 +1016,12 @@ worst hold slack at BC on the macro inputs.
      - pass
    * - ``aq_prog_check``
      - large
-     - 44a4e56
-     - 13,087
-     - 1,632
+     - eb9f4f5
+     - 12,789
+     - 1,609
      - 0.41
-     - 49.9, 0.0
-     - 42.5, 0.0
+     - 105.5, 0.0
+     - 47.6, 0.0
      - -
      - 0
      - 0
@@ -1092,7 +1092,7 @@ with two threads each, beside simulation and synthesis builds. Their
 wall-clock times and peak memory were: large sequencer 57 minutes and
 4.1 GB, large data generator and FIFO 25 minutes and 2.7 GB, large
 comparator 73 minutes and 6.2 GB, large dispatcher 33 minutes and 2.6 GB,
-and large program checker 80 minutes and 4.4 GB. The large address
+and large program checker 80 minutes and 4.4 GB (44a4e56). The large address
 generator of e7e59ed took 92 minutes and 5.3 GB, and the large scheduler of
 c41bd6f took 109 minutes and 7.0 GB.
 
@@ -1101,16 +1101,15 @@ beside the synthesis, figure and CI runs of the release. The small address
 generator took 94 minutes and 5.4 GB, the small register access unit 44
 minutes and 3.0 GB, the large register access unit 74 minutes and 6.8 GB,
 the small repair unit 124 minutes and 6.6 GB, and the small program checker
-81 minutes and 4.5 GB.
+81 minutes and 4.5 GB, and the large program checker 79 minutes and 4.5 GB.
 
 A row is on the release RTL for its unit when no file of the unit, of the
 package or of the modules it instantiates differs from commit 0ebda45.
 Between the commit of a row and 0ebda45, ``aq_pkg`` gained only the version
 constants and ``aq_reset_sync`` only its copies, which none of these units
 use apart from the register access unit. On this reading every row is on
-the release RTL except two: the small scheduler (bdfeca2), which predates
-the scheduler split with its start gap, and the large program checker
-(44a4e56), which predates the checker's region rules.
+the release RTL except one: the small scheduler (bdfeca2), which predates
+the scheduler split with its start gap.
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1254,8 +1253,7 @@ The following was not completed:
   analyzer. Their routers need 9 to 20 GB or more for hours (see Layouts that
   did not finish), which the 24 GiB machine cannot give beside other work.
   The small analyzer (39,579 cells) has not been started.
-- The small scheduler and the large program checker were not laid out again
-  on the release RTL.
+- The small scheduler was not laid out again on the release RTL.
 - The whole engine was not placed, so the buffering of its reset tree and the
   hold repair were not run on it.
 - Only the synthesized netlist of the small build was simulated. The netlist

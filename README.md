@@ -114,7 +114,7 @@ The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100
 | formal proofs, commit b97ef11 | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
 | whole engine, small build, before placement, commit b97ef11 | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,519 cells; setup WNS at WC +405 ps on all paths with TNS 0, the same on data paths and on register to register paths; the reset paths +718 ps or more, with one last reset stage per channel engine (72 loads each); hold WNS -2 ps at BC before hold buffering, all 2,853 violations at macro pins | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit ec991dc | 480 MHz, about 300 ps of register to register slack aimed at | 2,206,981 cells; setup WNS at WC +377 ps on all paths with TNS 0 (an input path into the repair unit), +377 ps on data paths, +468 ps register to register; the reset paths +711 ps or more, with one last reset stage per channel engine (97 loads each); hold WNS -2 ps at BC before hold buffering, all 13,172 violations at macro pins | `make synth` |
-| layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | 20 of the 25 unit entries have a layout that passes every check (table in `doc/synthesis.rst`, Layout results), 18 of them on the release RTL of their unit. Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, register access, program checker (before its region rules), dispatcher, program store, allocator. Small build: sequencer, address generator, data generator with operation FIFO, scheduler (before its start gap), comparator, register access, program store, program checker, dispatcher, repair unit. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +5.1 ps (small repair unit, on a macro input). No layout of the large analyzer front end, repair unit and logger, or of the small logger and analyzer | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
+| layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | 20 of the 25 unit entries have a layout that passes every check (table in `doc/synthesis.rst`, Layout results), 19 of them on the release RTL of their unit. Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, register access, program checker, dispatcher, program store, allocator. Small build: sequencer, address generator, data generator with operation FIFO, scheduler (before its start gap), comparator, register access, program store, program checker, dispatcher, repair unit. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +5.1 ps (small repair unit, on a macro input). No layout of the large analyzer front end, repair unit and logger, or of the small logger and analyzer | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
 | netlist simulation, small build, synthesized `aq_top` of b97ef11 with the ASAP7 cell models | reset from X leaves every control output known, one march test passes | reset: 50,120 samples without X or Z in Icarus (920 s, 4.1 GB); `march_all` passed in Verilator against the RTL test's scoreboard (565 s of simulation, 29 minutes with the build, 2.6 GB) | `make gls` |
 
 Operation counts of the top-level `algo_*` tests (column commands counted by the array model):
@@ -136,7 +136,7 @@ Operation counts of the top-level `algo_*` tests (column commands counted by the
 Each line is a missed target, a test that is not written or fails, or a feature not yet built, with its reason.
 
 - The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
-- Layout misses and gaps: five units have no finished layout, because their detailed routers need 9 to 20 GB or more for hours, more than the 24 GiB machine leaves beside other work. The large analyzer front end did not finish in two attempts (stopped by the kernel at 13.0 and 16.7 GB; its global route meets setup at +2.5 ps). The large repair unit reached routing once (stopped at 13.3 GB, global route +16.2 ps) and its second run was stopped in placement. The large logger's router grew to 10.5 GB at 20 % of its first pass and was stopped, and the small logger's router was stopped by the kernel at 9.0 GB at 70 %. The small analyzer has not been started. The small scheduler and the large program checker have passing layouts only on RTL from before the scheduler's start gap and the checker's region rules.
+- Layout misses and gaps: five units have no finished layout, because their detailed routers need 9 to 20 GB or more for hours, more than the 24 GiB machine leaves beside other work. The large analyzer front end did not finish in two attempts (stopped by the kernel at 13.0 and 16.7 GB; its global route meets setup at +2.5 ps). The large repair unit reached routing once (stopped at 13.3 GB, global route +16.2 ps) and its second run was stopped in placement. The large logger's router grew to 10.5 GB at 20 % of its first pass and was stopped, and the small logger's router was stopped by the kernel at 9.0 GB at 70 %. The small analyzer has not been started. The small scheduler has a passing layout only on RTL from before its start gap.
 - Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,172 pins in the large build and 2,853 in the small one). No flop endpoint violates. In every finished unit layout the hold repair leaves these pins at +5.1 ps or more, but no run of the whole engine has reached hold repair.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
 - A read-timeout or tag error means the array broke its contract, and it ends the channel's test with an error. The reads still outstanding and the words still in classing at that point are counted in CH_DISCARDED but not logged with their addresses, because the comparator stops comparing at the error.
