@@ -5,8 +5,8 @@ Before the units were built, reviewers who had no part in the design worked
 concrete cases through it and reported the faults below, each with its
 failing case. A second review added the cases marked R2. Each fault was
 fixed in the design before the units were built. The last column names the
-test or run that covers the case, and says so where that test has not run
-yet.
+tests and runs that check the case, and says where a check has not been run
+or has no test.
 
 .. list-table::
    :header-rows: 1
@@ -42,10 +42,10 @@ yet.
        with a write to the same word is not re-read and is logged
        unclassed.
      - Top-level test ``classing`` (stuck-at stable, intermittent cell
-       intermittent, atomic pair unclassed) in the small build in CI. It also
-       passed once in the large build outside CI. Scheduler bench write-hold
-       cases. The channel protocol model checks the hold and the re-read
-       order.
+       intermittent, atomic pair unclassed) in the small build in CI. The
+       large build does not run it. Scheduler bench write-hold cases. The
+       channel protocol model (``make model``, outside CI) checks the hold and
+       the re-read order.
    * - DR-03
      - While the checker runs, a TAP scan overwrites a checked word with a
        backward branch, or APB changes the read latency, tRP or the row
@@ -74,16 +74,17 @@ yet.
        logged at the wrong address.
      - high
      - Each RD carries an 11-bit tag that returns with its data. Bits 6 to 0
-       hold the issue number of the RD in its test, and bits 10 to 7 the
-       4-bit test generation (DR-32). A mismatch of the issue number or a
-       missing return at the timeout raises the read-timeout error at once
-       (``CERR_TAG`` for the mismatch), the return is not compared and the
-       channel is isolated. A return of another generation is stale and is
-       counted as spurious.
+       hold the issue number of the RD in its test modulo 128, and bits 10 to
+       7 the 4-bit test generation modulo 16 (DR-32). A return whose issue
+       number is not that of the oldest outstanding read, or no return by the
+       timeout, raises the read-timeout error at once (``CERR_TAG`` for the
+       tag). The return is not compared, and the channel stops and ends in
+       ``CH_ERROR``. A return of another generation is stale and is counted
+       as spurious.
      - Top-level tests ``return_dropped``, ``return_late``,
        ``return_never`` and ``return_spurious`` in the small build in CI.
-       They also passed once in the large build outside CI. Comparator bench
-       tag and timeout cases.
+       The large build does not run them. Comparator bench tag and timeout
+       cases.
    * - DR-06
      - MD2 elements have 16 operations. An element of four operations
        splits them into separate sweeps, and the back-to-back pairs across
@@ -102,7 +103,8 @@ yet.
      - Each bank has a 64-entry sparse-fault store of its own, held in RAM
        one line per bank, with a match stage for the bank being updated.
      - Analyzer bench: a bank at the full 64-entry bound beside other faulty
-       banks, and multi-bank maps among the 10,000 seeded maps.
+       banks, and multi-bank maps among the seeded maps (1,000 in CI, 10,000
+       in ``make ra-figure``).
    * - DR-08
      - After soft repair a retest finds a fail on a spare row. The analyzer
        restarts with all spares free, and the repair interface loads only
@@ -124,8 +126,8 @@ yet.
      - A pause drains the channel, issues PREA once tRAS and tWR allow, and
        counts from the PREA handshake with refresh suppressed.
      - Top-level test ``retention`` (leaky cell in the last row swept before
-       the pause) in the small build in CI, and once in the large build
-       outside CI. The array model flags any command during a pause.
+       the pause) in the small build in CI. The large build does not run it.
+       The array model flags any command during a pause.
    * - DR-10
      - At read latency 63, 64 outstanding slots give 95.5 % read issue, and
        3.9 % of 194N is lost before any other cost. The analyzer input had
@@ -134,8 +136,8 @@ yet.
      - The outstanding-read queue and the analyzer input FIFO have 128
        entries each, under one credit loop.
      - Comparator bench credit cases. Scheduler bench command rate of
-       100.00 % at latency 8 and 63. Top-level ``rate_8`` (``make rate``):
-       99.76 % of column slots in the small build.
+       100.00 % at latency 8 and 63. Top-level ``rate_8`` (``make rate``,
+       outside CI): 99.75 % of column slots in both builds.
    * - DR-11
      - Rows 0 to 7 hold four fails each. Column X then becomes must-repair
        and leaves three free columns, but rows 0 to 7 are not re-checked,
@@ -144,19 +146,21 @@ yet.
      - After each promotion the entries of the bank are re-checked against
        the new free-spare counts until no promotion follows. The bound is
        applied only then.
-     - Analyzer bench: the directed DR-11 orders and 10,000 seeded maps in
-       random fail order.
+     - Analyzer bench: the DR-11 map in three fail orders, and the seeded
+       maps in random fail order (10,000 in ``make ra-figure``).
    * - DR-12
      - A pause of up to 2^32 cycles takes hours of simulation at the top
        level, and the wrap of the pause counter cannot run in CI.
      - medium
      - Pause counter and refresh timer are split into 16-bit halves with a
-       registered carry. CI covers the wrap of each half, a formal property
-       covers the carry, and the full-length pause runs outside CI.
-     - Scheduler bench: a pause across the wrap of each counter half (CI).
-       Formal proof ``sched_pause`` (induction, depth 4). A full
-       2^32-cycle pause of the pause counter ran once outside CI
-       (``dv/unit/sched/run_long.sh``).
+       registered carry. CI covers the wrap of the low half, a formal proof
+       covers the carry, and the full-length pause is run outside CI.
+     - Scheduler bench in CI: pauses of 65,536, 65,537 and 131,074 cycles
+       and a refresh timer across the wrap of the low half. Top-level test
+       ``pause_wrap`` (70,000 cycles). Formal proof ``sched_pause``
+       (induction, depth 4). Outside CI, ``dv/unit/sched/run_long.sh`` runs a
+       pause of 2^24 cycles through the whole scheduler and a pause of 2^32
+       cycles on the pause counter alone. Both passed on the release RTL.
    * - DR-13
      - Histogram read-modify-write needs one read and one write a cycle in
        a storm, which the single-port RAM models cannot do.
@@ -176,9 +180,10 @@ yet.
      - Busy lasts through the final allocation of the analyzers and through
        each repair or fuse command. START, further repair commands and
        configuration writes are refused during that time.
-     - Access bench: START, repair commands and configuration writes refused
-       while the allocation or a repair command keeps the engine busy.
-       Top-level ``busy_lock`` covers the check and test phases.
+     - Dispatcher bench: one done pulse, a cycle after all channels and
+       their analyses have finished. Access bench: START, repair commands and
+       configuration writes refused while a test or a repair command keeps the
+       engine busy. Top-level ``busy_lock`` covers the check and test phases.
    * - R2-2
      - TCK is held low by an APB-only integrator. TRST_N is low at power-up
        but no TCK edge arrives. The request flop of the crossing can then
@@ -197,7 +202,7 @@ yet.
      - A branch target must be a first instruction word inside the same
        innermost loop body as the branch, or the end of that loop.
      - Checker bench: this program and nine variants are rejected with
-       CHK_BRANCH_TARGET.
+       ``CHK_BRANCH_TARGET``.
    * - R2-4
      - Spare row 0 repairs row 100 and turns out defective. Spare row 1 is
        allocated to row 100 and the union loads both, and the defective
@@ -257,12 +262,13 @@ in the README.
      - high
      - While a re-read request is pending, the scheduler decides only that
        re-read or nothing, including in the cycle of a re-read handshake.
-       Array port and command scheduler gives the rule.
+       Array port and command scheduler (Read credits) gives the rule.
      - Scheduler bench assertion ``a_reread_credit_kept`` in both builds,
        and the bench tests "re-read credit kept with the analyzer at 127
-       entries" and "at 128 entries" (R = 15, both builds). With the rule
-       removed from ``aq_sched_col`` and the assertion taken out, the bench
-       reports original reads on the kept credit.
+       entries" and "at 128 entries" (R = 15, both builds), whose checker
+       flags an original read on the kept credit. No deliberate test bug
+       removes the rule, so the bench has not been shown to fail without
+       it.
    * - DR-15
      - A test ends with rows open (open-page policy). End, abort, isolation
        and a bound error issue no PREA. The next test, such as the re-test
@@ -270,36 +276,46 @@ in the README.
      - high
      - Each way to end a test closes it with one PREA when a bank is open,
        after tRAS and tWR and before the end is reported, and the end waits
-       for tRP. An isolated channel withdraws its commands and presents no
-       PREA. Bank state and timers are kept across tests, and a test that
-       starts with a bank open, or the first after a reset, begins with a
-       PREA. Array port and command scheduler gives the rule.
+       for tRP and for tRFC after the last REF. An isolated channel withdraws
+       its commands and presents no PREA. Bank state and timers are kept
+       across tests, and a test that starts with a bank open, or the first
+       after a reset, begins with a PREA. Array port and command scheduler
+       (End of a test, and Start, reset and the next test) gives the rule.
      - Scheduler bench in both builds: closing PREA after the end marker,
        an abort and a stop, an isolation that withdraws a held row command,
        and the start after it, which must begin with a PREA. The checker
        keeps the bank state across tests and checks each end for closed
-       banks and each first test after a reset for its PREA. Against the
-       scheduler before the fix all 36 bench tests fail (small build).
-       Assertions ``a_end_precharged`` and ``a_no_act_unknown``. The six
-       top-level tests named under DR-18 passed once with the bank checks of
-       the array model.
+       banks and each first test after a reset for its PREA. Assertions
+       ``a_end_precharged`` and ``a_no_act_unknown``. Top-level tests
+       ``end_then_start`` and ``abort_then_start``, which catch their
+       deliberate test bugs, and ``isolate_in_flight``, whose next test opens
+       with a PREA on the isolated channel. The array model checks the bank
+       state in each top-level test.
    * - DR-16
      - The engine reset is asserted while the fuse macro is busy with an
        access. The reset load starts, and the late acknowledge of the old
        access is taken as fuse word 0.
      - high
      - After reset the load waits until the acknowledge has been low for
-       1,024 cycles. The macro must abandon an access whose request falls.
-     - Repair bench: reset in the middle of a slow fuse access (fails
-       without the wait).
+       1,024 cycles in a row. A macro whose request falls may finish the
+       access, but must raise the acknowledge within 1,024 cycles of the
+       request and lower it once it sees the request low.
+     - Repair bench: an engine reset in the middle of a slow fuse read, whose
+       late acknowledge is not taken as a fuse word, and an acknowledge that
+       keeps toggling after reset, which ends the load with
+       ``REP_FUSE_TIMEOUT``. No deliberate test bug removes the wait.
    * - DR-17
      - The fuse load times out part way. The chains keep what an earlier
        soft repair, not yet fused, put there, while the analyzers are seeded
        blank. The next soft repair then drops that repair with no error.
      - medium
-     - After a load timeout the records read so far are loaded into the
-       chains, the rest blank, and LOAD_FAIL is set.
-     - Top-level ``fuse_load_timeout``, repair bench.
+     - After a load timeout the records of the banks read completely are
+       loaded into the chains, the other banks are blank, and LOAD_FAIL is
+       set.
+     - Repair bench: a macro that stops answering part way through the load
+       (the banks read before the timeout are kept, FUSE_PROGRAM makes no
+       fuse access, and soft repair still runs). Top-level
+       ``fuse_load_timeout`` (a macro that never answers).
    * - DR-18
      - A channel is isolated with reads still in flight (hang limit below
        the read latency), or stops on a bound error with operations queued,
@@ -309,15 +325,17 @@ in the README.
        RDs are then compared and the words left in classing by an isolation
        logged unclassed, or, after a comparator error, the return lane has
        been quiet for rd_timeout + 1 cycles. A bound error drains like an
-       abort. Array port and command scheduler gives the rule.
+       abort. Array port and command scheduler (Finalization) gives the rule.
      - Comparator bench in both builds: isolation with reads in flight and
        words in classing (each word logged unclassed, ``o_settled`` low
-       while anything is outstanding). It fails with the unclassed logging
-       removed. The channel engine bench checks the finalization wait and
-       the bound-error drain. The top-level test ``isolate_in_flight_late``
-       lets the analyzer drain, then isolates the channel with failing reads
-       in flight and checks that all of them are analyzed. It fails when the
-       analyzer is finalized without waiting for the comparator.
+       while anything is outstanding). No deliberate test bug removes the
+       unclassed logging. The channel engine bench checks the finalization
+       wait and the bound-error drain. The top-level test
+       ``isolate_in_flight_late`` lets the analyzer drain, then isolates the
+       channel with failing reads in flight and checks that all of them are
+       analyzed. The channel engine bench and this test catch the deliberate
+       test bug that finalizes the analyzer without waiting for the
+       comparator.
    * - DR-19
      - A read times out, the test ends in error, and a new test is started
        at once. The late return of the old test meets the issue numbers of
@@ -331,14 +349,18 @@ in the README.
        and is counted as spurious (DR-32).
      - Comparator bench in both builds: ``o_settled`` checked in each cycle
        after a read timeout, a tag error and a dropped return, with late
-       returns restarting the quiet count. Four scenarios fail with the
-       quiet count removed.
+       returns restarting the quiet count. The top-level test
+       ``timeout_then_start`` catches its deliberate test bug, a comparator
+       that reports settled at once after the error.
    * - DR-20
      - FUSE_TIMEOUT is written during the fuse load, to a value that makes
        the load time out or not end.
      - medium
-     - The load uses a fixed timeout of 1,024 cycles of its own.
-     - Repair bench.
+     - The load uses a fixed timeout of 1,024 cycles, whatever FUSE_TIMEOUT
+       holds.
+     - Repair bench: with FUSE_TIMEOUT at 64, the load after an engine reset
+       goes on through fuse reads of 300 cycles. No case writes FUSE_TIMEOUT
+       during a load.
    * - DR-21
      - A spare row has a bad cell, and the allocator covers the fail with a
        spare column. Which spare serves the crossing cell is not specified.
@@ -348,12 +370,13 @@ in the README.
        model does (Repair and fuse interface, Chain protocol). The analyzer
        treats the fail as an ordinary fault, and both covers are then
        correct (Redundancy analyzer, Seeds and free spares). No RTL change.
-     - ``spare_crossing`` (small build) covers four cases: a bad cell of a
-       spare row that only a new spare column can cover, a bad crossing cell
-       that forces a new spare column and retires the old one, one that
-       forces a new spare row, and a lone crossing cell. Each is checked
-       through the verdict, the merged records, the retest and fuse
-       programming.
+     - Top-level test ``spare_crossing`` (small build) with four cases: a
+       bad cell of a spare row that only a new spare column can cover, a bad
+       crossing cell that forces a new spare column and retires the old one,
+       one that forces a new spare row, and a lone crossing cell. Each is
+       checked through the verdict, the merged records, the retest and fuse
+       programming. The test catches its deliberate test bug, an array model
+       that never serves the crossing cell.
    * - DR-22
      - A fuse word with its valid bit clear and other bits blown is read as
        blank and reused. Each later programming then ends in a mismatch, and
@@ -363,9 +386,9 @@ in the README.
        merged into, programmed or read back, goes into the chains as 0 and
        shows bit 19 in REP_REC_DATA (Repair and fuse interface, Fuse records
        at reset).
-     - Repair bench, damaged fuse words: three damaged words loaded, a row
-       and a column merged and programmed around them, chains, counts,
-       window and fuse contents checked, and a second load.
+     - Repair bench, damaged fuse words: damaged words loaded, a row and a
+       column merged and programmed around them, chains, counts, window and
+       fuse contents checked, and a second load.
    * - DR-23
      - The checker accepts column order with one word per word line, and
        column order with the tiled class and a word-line selection, whose
@@ -387,8 +410,8 @@ in the README.
      - Scheduler bench refresh checks, which stop at the closing, a stop and
        an isolation.
    * - DR-25
-     - The dispatcher and array-port sections disagree on what releases the
-       held command of an isolated channel.
+     - Channel dispatcher and Array port and command scheduler disagree on
+       what releases the held command of an isolated channel.
      - low
      - The isolation withdraws the presented commands one cycle after it
        rises. An abort does nothing to an isolated channel. Both sections
@@ -396,12 +419,14 @@ in the README.
      - Scheduler bench: the commands are gone in the cycle after
        ``i_isolate`` and nothing new follows.
    * - DR-26
-     - The interface and register sections disagree on an ABORT in the cycle
-       the last channel ends.
+     - The interface specification and Registers and test access disagree on
+       an ABORT in the cycle the last channel ends.
      - low
-     - The register section was right. The channel ends done or aborted,
-       depending on whether it still runs when the abort reaches it, and the
-       test ends normally. The interface and dispatcher sections say so.
+     - Registers and test access (Resets and meeting requests) was right.
+       The channel ends done or aborted, depending on whether it still runs
+       when the abort reaches it, and the test ends normally. The interface
+       specification (Requests that meet) and Channel dispatcher (Start and
+       completion) say so.
      - Top-level ``abort_at_end``: ABORT written in each cycle around the
        ends of a March C- on all channels. All runs end normally, each
        channel ends aborted up to one cycle and done from the next, and the
@@ -410,10 +435,10 @@ in the README.
      - The isolation cycle is not given from the port, and the ``CH_HUNG``
        timing cannot be checked to the cycle.
      - low
-     - Channel dispatcher gives the isolation cycle, the withdrawal of the
-       commands and the state change, counted from the first blocked cycle
-       at the port.
-     - Dispatcher bench (isolation exactly at the limit, unchanged) and
+     - Channel dispatcher (Hang isolation) gives the isolation cycle, the
+       withdrawal of the commands and the state change, counted from the
+       first blocked cycle at the port.
+     - Dispatcher bench (isolation exactly at the limit) and
        scheduler bench (``o_blocked`` one cycle after the port, commands gone
        one cycle after ``i_isolate``). Top-level ``isolate_count``: L - 1
        blocked cycles do not isolate, a command accepted in p + L + 1 is the
@@ -453,8 +478,8 @@ in the README.
        incomplete repair settings.
      - medium
      - A load that ends with an error places it in STATUS.REP_ERR and sets
-       ERROR.REPAIR_ERROR when LOADING falls. IRQ_STATUS.ERROR then follows
-       the usual rule.
+       ERROR.REPAIR_ERROR one cycle after LOADING falls. IRQ_STATUS.ERROR
+       then follows the usual rule.
      - Access bench in both builds: a timed-out and a miscomparing load,
        with the interrupt enabled and disabled, ERROR_CLEAR during the load,
        the W1C clear and a later command replacing REP_ERR.
@@ -466,7 +491,7 @@ in the README.
      - Each channel counts them in CH_DISCARDED, 32 bits wide and
        saturating, cleared at the start of a test.
      - Comparator bench in both builds: ``o_discard`` checked in each cycle,
-       and each original read of the six error scenarios ends released,
+       and each original read of the seven error scenarios ends released,
        recorded or discarded. Logger bench: the counter, its saturation and
        its clear.
 
@@ -477,9 +502,9 @@ The start gap across a change of the timing registers and the test
 generation in the read tag were reviewed in the same way before their RTL
 was written, from the specification alone. Each case was worked cycle by
 cycle through Array port and command scheduler, Response comparator and fail
-logger, the interface specification, Channel dispatcher, Registers and test
-access, Repair and fuse interface, Program format and Verification. The rows
-below are the cases that failed.
+logger, the Aquileia-MBIST interface specification, Channel dispatcher,
+Registers and test access, Repair and fuse interface, Program format and
+Verification. The rows below are the cases that failed.
 
 .. list-table::
    :header-rows: 1
@@ -494,13 +519,14 @@ below are the cases that failed.
      - Test k stops on a read timeout of its RD 3:5 (generation 3, issue
        number 5), and the return lane settles. Test k+1 has RD 4:5 at the
        head of the queue when the array, against its contract, returns tag
-       3:5. The array-port section counts that return as spurious without an
-       error. The comparator section was not changed. It still takes the tag
-       of the head as the issue number modulo 128 and raises ``CERR_TAG`` for
-       any other tag. The return is then either compared as the data of
-       RD 4:5 (7-bit compare) or ends the channel in ``CH_ERROR`` (11-bit
-       compare). The comparator keeps no generation, and the ``aq_sched`` and
-       ``aq_cmp`` ports in the design section are still ``TAG_W`` wide.
+       3:5. Array port and command scheduler counts that return as spurious
+       without an error. Response comparator and fail logger was not changed.
+       It still takes the tag of the head as the issue number modulo 128 and
+       raises ``CERR_TAG`` for any other tag. The return is then either
+       compared as the data of RD 4:5 (7-bit compare) or ends the channel in
+       ``CH_ERROR`` (11-bit compare). The comparator keeps no generation, and
+       the ``aq_sched`` and ``aq_cmp`` ports in Design of the engine are still
+       ``TAG_W`` wide.
      - high
      - The comparator keeps a generation of its own, cleared by reset and
        advanced by each ``i_start`` modulo 16, as the scheduler does. A
@@ -510,13 +536,14 @@ below are the cases that failed.
        look at tag bits 6 to 0 of the other returns only. ``i_start`` clears
        the issue number and advances the generation. ``o_col_tag`` and
        ``i_rd_tag`` are ``PORT_TAG_W`` wide, and ``rd_issue_t.tag`` keeps
-       ``TAG_W`` bits (bits 6 to 0). The comparator and design sections say
-       so.
+       ``TAG_W`` bits (bits 6 to 0). Response comparator and fail logger
+       (Compare) and Design of the engine (Channel units) say so.
      - Comparator bench: a stale return with the issue number of the head,
        one between two re-read returns of a word in classing, and one after
        a read-timeout error. Top-level test ``stale_return``: a return
        delayed past the settle into a test started at once, with matching
-       issue numbers.
+       issue numbers. It catches its deliberate test bug, a comparator that
+       ignores the generation.
    * - DR-33
      - Test k ends with a REF at cycle r under tRFC = 8. tRFC is then set to
        1,000 and test k+1 starts at r + 300. A scheduler without the start
@@ -531,18 +558,18 @@ below are the cases that failed.
      - The bench checker keeps, across tests and resets, the bank state and
        the handshake cycle of the last ACT, PRE or PREA and WR of each bank
        and of the last REF. It checks each distance with the values of the
-       test in which the later command is accepted. The Scheduler bench text
-       says so. No change to the rule.
+       test in which the later command is accepted. Array port and command
+       scheduler (Scheduler testbench) says so. No change to the rule.
      - Scheduler bench: each of the five values raised to its maximum and
        lowered to 0 between back-to-back tests, at a start, after an
        isolation, across a reset and after a REF, with the next start as
        early as the bench allows. Top-level tests ``timing_raised`` and
-       ``timing_lowered``.
+       ``timing_lowered``, which catch their deliberate test bugs.
    * - DR-34
-     - A stale return arrives two cycles before ``i_start``. The array-port
-       section counts it in the counters of the test that ran last, but its
-       spurious event reaches the logger after the start has cleared the
-       compare pipeline and the counters. Depending on the RTL, it is lost
+     - A stale return arrives two cycles before ``i_start``. Array port and
+       command scheduler counts it in the counters of the test that ran last,
+       but its spurious event reaches the logger after the start has cleared
+       the compare pipeline and the counters. Depending on the RTL, it is lost
        or lands in the new test. The generation that judges a return in the
        cycle of ``i_start`` is not given either.
      - low
@@ -550,8 +577,9 @@ below are the cases that failed.
        is counted in the counters of the ending test when p + 4 < s, is
        counted nowhere when s - 4 <= p <= s, and is judged with the new
        generation from p = s + 1 on. ``i_start`` drops the events still in
-       the compare pipeline and in the input register of the logger. The
-       Tags and read return section and the comparator section say so.
+       the compare pipeline and in the input register of the logger. Array
+       port and command scheduler (Tags and read return) and Response
+       comparator and fail logger (Start and reset) say so.
      - Comparator bench: stale returns in each cycle from s - 6 to s + 1.
        The logger bench has no case of its own for this window.
    * - DR-35
@@ -559,28 +587,29 @@ below are the cases that failed.
        ``CERR_TAG``. Under the new rule that return is stale and is counted
        as spurious, and ``CERR_TAG`` follows only at the next return, or
        ``CERR_READ_TIMEOUT`` if the corrupted return was the last of the
-       test. The verification section says only that the array model can
-       corrupt a tag. Its check of the RD tag sequence does not say how the
-       generation runs at the port, where it skips a test without RDs and
-       restarts after a reset.
+       test. Verification says only that the array model can corrupt a tag.
+       Its check of the RD tag sequence does not say how the generation runs
+       at the port, where it skips a test without RDs and restarts after a
+       reset.
      - low
-     - The tag corruption of the array model names the bits it flips. A flip
-       in bits 6 to 0 raises ``CERR_TAG`` at that return. A flip in bits 10
-       to 7 is counted as spurious and raises ``CERR_TAG`` at the next
-       return, or ``CERR_READ_TIMEOUT`` when none follows. The RD tag
-       sequence check expects issue numbers from 0 modulo 128 in each test
-       and the generation of the previous test plus one modulo 16, or 1 in
-       the first test after a reset. The verification section says so.
-     - Top-level test ``tag_flip``.
+     - The tag corruption of the array model names the field it changes.
+       Adding one to the issue number (bits 6 to 0) raises ``CERR_TAG`` at
+       that return. Flipping bit 7 makes the return stale. It is counted as
+       spurious, and the next return raises ``CERR_TAG``, or the head times
+       out when none follows. The RD tag sequence check expects issue numbers
+       from 0 modulo 128 in each test and the generation of the previous test
+       plus one modulo 16, or 1 in the first test after a reset. Verification
+       (Array model) says so.
+     - Top-level test ``tag_flip``, which catches its deliberate test bug.
    * - DR-36
      - Two known issues in the README contradict the new rules once their
        RTL is merged. One says that a return later than its timeout can meet
        the tags of the next test undetected, and the other that distances
        from the commands of the previous test keep the old timing values.
      - low
-     - When the RTL is merged, the first known issue says that a return a
-       multiple of 16 tests late, or issued before an engine reset and
-       arriving in the test with the same generation, is treated as a
-       return of the current test. The second is removed, or names what
-       still has not run once the tests of DR-33 exist. No RTL change.
+     - The first known issue now says that a return a multiple of 16 tests
+       late, or issued before an engine reset and arriving in the test with
+       the same generation, is treated as a return of the current test. The
+       second is removed. Verification (Not yet covered) says which part of
+       the timing rule no top-level test can reach. No RTL change.
      - A document change, no test.
