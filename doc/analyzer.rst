@@ -171,7 +171,9 @@ causes no swaps once its row is promoted.
 The lines take three ``fakeram_256x128`` macros per channel in both builds
 (64 of the 256 words are used in the large build, 32 in the small one). The
 input FIFO takes one ``fakeregfile_128x64`` macro (27 of its 64 bits are used
-in the large build, 26 in the small one).
+in the large build, 26 in the small one). The cells and timing of the
+analyzer after synthesis are given in the Cells per unit and Worst paths
+sections of Synthesis and layout.
 
 Pipeline hazards
 ~~~~~~~~~~~~~~~~
@@ -355,197 +357,3 @@ read them LO then HI, in the same way as the counters of the logger (see
 read without a LO read since the start returns 0. At one fail a cycle, a
 64-bit counter does not wrap within the life of a part. NODES is at most
 4,096 per bank and cannot wrap either. All three are cleared at the start.
-
-Size and timing
-~~~~~~~~~~~~~~~
-
-The table gives the cells of one analyzer, synthesized alone before
-placement with ``AQ_BUILD=small AQ_TOP=aq_ra bash syn/run.sh synth`` and
-the same with ``AQ_BUILD=large``. Each count includes the macros of the unit.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Small
-     - Large
-   * - Front end (``aq_ra_front``, with 3 ``fakeram_256x128``)
-     - 24,484
-     - 33,004
-   * - Input FIFO (with 1 ``fakeregfile_128x64``)
-     - 597
-     - 608
-   * - Allocator (``aq_ra_alloc``)
-     - 6,800
-     - 6,664
-   * - ``aq_ra`` itself (window, counters, verdicts)
-     - 7,088
-     - 6,777
-   * - Whole analyzer
-     - 38,969
-     - 53,053
-   * - Worst setup slack at WC, data paths, 480 MHz
-     - +558 ps
-     - +650 ps
-   * - Worst hold slack at BC, data paths, before hold buffering
-     - -2 ps
-     - -2 ps
-
-The worst setup path of the small build runs from the compare registers
-through the count to the sparse count of the bank. The hold figure is the
-path from the read pointer of the input FIFO straight into the address pins
-of its macro, which is left to hold buffering after placement. The largest
-parts of the front end are the 64 entries of the match stage with their
-compare (about 1,500 flops and 1,500 comparator bits) and the must-repair
-lists of all banks in flops (1,280 bits in the small build, 2,560 in the
-large one) with the match of stage A against them.
-
-Analyzer testbench
-~~~~~~~~~~~~~~~~~~
-
-The analyzer testbench (``dv/unit/ra``) feeds seeded fail maps into
-``aq_ra``, finalizes each map and records the verdict and allocation of each
-bank. A map is a channel with its seeds and its fails in the order in which
-they are fed. An exhaustive solver (``dv/ra/solver.py``) decides each bank
-separately, by trying each column both as a spare column and as a set of
-spare rows, and gives a minimum cover. Each run first checks the solver
-against a brute-force search over all sets of rows and columns on 2,000
-small random banks. The maps come from ``dv/ra/gen_maps.py`` with seed 1.
-Each seeded map is of one of the kinds below, drawn with the given weight.
-Each kind repeats some fails of the same word, and one map in ten is fed as
-a storm with a fail every cycle, the rest with random gaps.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Kind
-     - Weight
-     - Faulty banks
-   * - ``mixed``
-     - 55 %
-     - Single cells, sparse banks of up to 70 faults on a few rows and
-       columns, banks filled to 2 x (free rows) x (free columns) faults with
-       one fault more in half of them, must-repair cascades in random order,
-       word-line and bit-line shorts up to one line past the free spares, and
-       random seeds
-   * - ``repaired``
-     - 15 %
-     - Up to three banks with spares already in use. Some of the spares are
-       faulty, which shows as a few cells or a whole line failing at the
-       address the spare repairs. New faults avoid the other repaired lines,
-       because a good spare hides them.
-   * - ``allspares``
-     - 10 %
-     - One or two banks whose minimum cover is exactly 8 spare rows and 4
-       spare columns (checked with the solver when the map is drawn), some
-       lines shorted past the limit. A fifth of them have one fault more off
-       all lines.
-   * - ``storefull``
-     - 10 %
-     - One or two banks that fill all 64 entries: at the bound, at the bound
-       with one entry more, at the bound with a fifth fault on a spare row
-       that starts a cascade, or 64 scattered faults that no line takes alone
-   * - ``deepsearch``
-     - 10 %
-     - One to three banks of 24 to 56 sparse faults on a small grid, or part
-       of a bound pattern, where the allocator searches most of its tree
-
-Directed maps come first. The cascade case has four fails in each of rows 0
-to 7 and six in each of columns 41 to 43, with column 40 promoted last, first
-or in between. Without the re-check, its 50 sparse faults would exceed the
-bound of 2 x 8 x 3 once column 40 is promoted. The other directed maps are a
-word-line short that floods the analyzer while another bank runs its
-cascade, two storms, the word-line fault through four repaired columns, a
-bank at the full 64-entry bound beside other faulty banks, an incomplete
-test, and a channel with no spare left. One map is reset halfway through its
-fails, and another is restarted while the allocator searches. Both are then
-run again from the start.
-
-The ``mixed``, ``repaired``, ``storefull`` and ``deepsearch`` kinds also add
-ordinary faults to up to two more banks, and the store then swaps lines while
-it is full. The testbench records the fullest store and the allocator nodes of
-each bank, and the comparison prints them for each kind.
-
-A map matches when the verdicts of all its banks agree with the solver. A
-bank reported repairable must also have an allocation that covers all faults
-within its free spares, and a repairable verdict where the solver finds no
-cover fails the run on its own. Directed maps must also get a minimum
-cover. The testbench also checks the verdict rules above, the window against
-the ports, and that analyzed plus dropped fails equal the fails fed.
-
-The testbench also carries the ANALYZED and DROPPED counters across their
-low halves before the first map. It sets both low halves a few counts below
-the wrap, feeds fails at one a cycle while it reads the counters, and checks
-each value read and the final 64-bit counts.
-
-A directed case then takes a bank past its sparse bound in two ways. Either a
-third sparse cell passes a bound of 2, or a promotion lowers the bound from 4
-to 2 under three remaining faults and the bank is condemned when the cascade
-ends. The fail that passes the bound is followed by a new fault
-of its row, a new fault elsewhere in the bank, a repeat, a fail on a
-must-repair row and a fail of another bank, back to back and with one and two
-idle cycles between them. Each of the five comes first in one run. ANALYZED
-and DROPPED must match exactly, with every later fail of the bank dropped.
-
-``dv/unit/ra/run.sh`` runs the first 1,000 of the 10,000 seeded maps in the
-large build and 200 maps with 8 banks in the small build, because all 10,000
-take longer than three minutes. ``dv/unit/ra/run_figure.sh`` (or
-``make ra-figure``) runs all 10,000 in the large build and prints the figure
-of each kind. The requirement is a match on at least 99.5 % of the maps and
-no repairable verdict that the solver rejects.
-
-Because the full search tree has 2,001 nodes, the budget of 4,096 is not
-reached in the product. To exercise the budget, ``run_figure.sh`` then
-builds the testbench with ``NODE_BUDGET`` = 256 (a parameter of ``aq_ra``)
-and runs 1,000 ``deepsearch`` maps. There a bank may come out unrepairable
-where the solver covers it, but only when the budget ran out, and each
-repairable verdict must still have a cover that the solver accepts.
-
-``make ra-figure`` gave these figures on commit ``b97ef11`` in 337 s on
-two cores, the reduced-budget run included. All repairable banks of the product run got a
-minimum cover (149,474 banks).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Kind
-     - Maps matching the solver
-     - Repairable against the solver
-     - Faulty banks
-     - Of them
-   * - ``mixed``
-     - 5,526 of 5,526
-     - 0
-     - 26,467
-     - 10,283 with spares in use, 3,205 filling the store
-   * - ``repaired``
-     - 1,497 of 1,497
-     - 0
-     - 4,555
-     - 3,017 with spares in use
-   * - ``allspares``
-     - 939 of 939
-     - 0
-     - 2,367
-     - 1,102 needing exactly all 8 rows and 4 columns
-   * - ``storefull``
-     - 1,052 of 1,052
-     - 0
-     - 2,626
-     - 1,391 filling the store
-   * - ``deepsearch``
-     - 986 of 986
-     - 0
-     - 1,962
-     - 948 needing all spares, searches of up to 2,001 nodes
-   * - All seeded maps
-     - 10,000 of 10,000 (100.00 %)
-     - 0
-     - 37,977
-     -
-   * - ``deepsearch`` with a budget of 256
-     - 281 of 1,000
-     - 0
-     - 2,011
-     - 1,962 reaching the budget, 496 of them repairable with a valid cover,
-       989 unrepairable where the solver covers

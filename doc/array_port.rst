@@ -21,7 +21,7 @@ earlier entry uses the same bank, and it looks no further than a pause or the
 end marker. A pending re-read is served before the window on both lanes. With
 the look-ahead, a precharge and activation of the next bank is hidden behind
 the column stream, and the tiled Type-1 sweep keeps the column lane busy (see
-Results).
+`Command rate`_).
 
 All signals are in the ``clk`` domain, and the rules below count cycles
 between handshakes. The handshake cycle of command X, written t(X), is the
@@ -561,187 +561,8 @@ outstanding and the words still waiting for re-reads at the error are then
 not logged and not analyzed. The test is incomplete, and the analyzer reports
 its banks as not analyzed.
 
-Protocol model
-~~~~~~~~~~~~~~
-
-The command and return protocol of one channel is checked with a Murphi model
-(``model/chan_protocol.m``). You run it with ``make model`` or
-``model/run.sh``, which installs the ``rumur`` package when it is missing,
-compiles the generated checker with ``-O2 -mcx16`` and fails on any error or
-after five minutes. The model has two banks of two rows, a two-entry window,
-three result entries (two reads and a pair partner), tags modulo 4, five
-operations including the end marker, and one word classed by one re-read. Its
-timing values are tRCD 2, tRP 1, tRAS 2, tWR 2, tRFC 2, tREFI 7, a read latency
-of 2 and a pause of 2 cycles. The operation stream may stall in any cycle,
-which also covers the lockstep stall, and the array may refuse any command in
-any cycle. The column lane is a register. A column decision pops the window,
-takes the tag and counts the write hold, and the command is accepted in a
-later cycle. The model starts with any bank open, so the first command must
-be the start PREA, and it ends the test through the closing PREA. On commit
-``eb9f4f5`` the full check explored 5,786,134 states in 189 s on two
-threads, and the whole ``make model`` run, with the four flipped decisions
-below, took 265 s. The model does not use the RTL and has not changed since,
-so it was not run again on the release RTL.
-
-The model checks the following:
-
-* each handshake against the timing and bank state rules above, including
-  the lane rules, and no command during a pause or inside a pair,
-* returns arrive in issue order with the expected tag, and no return
-  arrives with no read outstanding,
-* each issued read is compared exactly once by the time the end is reached,
-* the test ends with all banks precharged, tRP after the closing PREA and
-  tRFC after the last REF, nothing presented and no read outstanding, and no
-  command follows the closing PREA or comes before the start PREA,
-* no PRE goes to a bank whose column command is still presented,
-* the result entries are not exceeded,
-* a re-read sees the same data in the word as its failing read,
-* the scheduler does not delay the partner of a pair by itself,
-* no row stays open through a pause,
-* the end can be reached from all states, which rules out deadlock and
-  livelock.
-
-The model leaves out the cycle-level presentation of row commands (a row
-command exists only at its handshake), the hash collisions of the hold table
-(it keeps exact counts per word), abort, stop and isolation, a second test
-(tags restarting at a start are covered only by the empty return lane at the
-end), read timeouts and late,
-spurious or parity-failing returns, more than one word in classing at a time,
-the compare pipeline (a result is known in its return cycle) and the
-``i_drained`` delay. The split counters are covered by the formal proof
-instead.
-
-These decisions were made while writing the model:
-
-* ``i_rd_room`` reserves room for two reads, so the partner RD of a pair
-  always has an entry.
-* The write hold of the partner of a pair is checked before the first
-  command issues. Afterwards the partner is not held, even by the first read
-  of its pair.
-* A read that opens a pair with a write to the same word is not re-read. The
-  sequencer clears its ``reread_ok`` and the comparator logs it unclassed.
-* Each original read is counted in the hold table and released exactly once,
-  whether or not classing is enabled.
-* A re-read is served ahead of the window on both lanes but waits for an open
-  pair and for a refresh in progress.
-* When a refresh and a pause are due together, the refresh goes first, and a
-  refresh owed at the end of a pause goes first after it.
-* A pause needs, besides the drain, that no re-read is pending.
-
-``model/run.sh`` also flips each protective decision in turn and requires the
-model to fail. Each counterexample is a directed test in the scheduler
-testbench.
-
-.. list-table:: Counterexamples found by the model
-   :header-rows: 1
-   :widths: 28 44 28
-
-   * - Decision flipped
-     - Counterexample
-     - Directed test
-   * - No write hold
-     - A read fails, and a write to the same word is issued before the
-       re-read, which then sees the new data.
-     - write hold with re-reads first
-   * - Pair write held by its read
-     - The partner write waits for the release of the read of the pair, and
-       the scheduler splits the pair.
-     - pair write not held by its read
-   * - Pair read allowed a re-read
-     - The read of the pair fails, its write follows at once, and the
-       re-read sees the written data.
-     - pair read not re-read
-   * - ``i_rd_room`` for one read
-     - RDs back to back with three entries. The RD taken in the cycle of the
-       next decision is not yet counted, and the next RD finds no entry.
-     - pair of reads with little room
-
-Formal proof
+Command rate
 ~~~~~~~~~~~~
-
-The pause counter is proved with SymbiYosys (``formal/sched_pause.sby``, run
-from ``formal/`` with ``sby -f --prefix ../build/formal_sched/sched_pause
-sched_pause.sby``). A small harness compares the pause against a flat 32-bit
-counter. The proof is by k-induction at depth 4, and a bounded check from
-reset runs to depth 24. It shows that ``o_pausing`` lasts exactly N + 1
-cycles for every N, and that the split value of each counter, high half minus
-a pending borrow followed by the low half, always equals the flat count. The
-same carry properties are written as concurrent assertions in
-``aq_sched_split_cnt`` and run in all simulations.
-
-Scheduler testbench
-~~~~~~~~~~~~~~~~~~~
-
-The unit testbench (``dv/unit/sched/run.sh``) builds both builds with
-Verilator and runs each test on a fixed seed. It has an array responder
-(random ready on both lanes, returns after the latency with their tags) and a
-comparator stand-in (result entries, the entries of the analyzer with the
-bypass for a waiting re-read, releases, re-reads with a fail injected on the
-returned data, ``i_drained``), both written from this section. An independent
-checker keeps the bank state and timers across tests and through a reset. It
-tests each handshake against the rules above with the values in force at that
-handshake, and also with the values programmed at the earlier handshake where
-the timers of the scheduler still run. It checks the first command of each
-test against the start gap, the column commands against the program order,
-pairs, tags, refresh cadence, pause length and drain, the write hold, the
-closing of each test and the PREA that begins a test after an isolation or a
-reset. It checks that ``o_blocked`` follows the port one cycle later and that
-each newly presented RD had ``i_rd_room`` high in the cycle before.
-
-The full-length pause is run by ``dv/unit/sched/run_long.sh``, which is not
-part of ``make test``. It runs a pause of 2^24 cycles through the whole
-scheduler and then a pause of 2^32 cycles on the pause counter alone, because
-the whole scheduler simulates at only a few hundred thousand cycles a second.
-
-.. list-table:: Testbench tests
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Stimulus
-   * - Counterexamples
-     - The four directed tests of the model
-   * - Re-read credit
-     - Words in classing with R = 15 while the analyzer holds 127, then 128,
-       of its 128 entries, so that only a waiting re-read raises
-       ``i_rd_room``. No original RD may be decided on that credit
-   * - Broken pairs
-     - Pairs with 50 % column ready, broken pairs must be reported
-   * - Latency
-     - An operation to an open row, fed into an idle scheduler, must be
-       presented exactly two cycles after it is accepted
-   * - Random seeds 1 to 10
-     - 1,500 operations with pairs and pauses, random timing, latency,
-       re-read count, backpressure, stalls and result entries
-   * - Refresh cadence
-     - 4,000 operations with tREFI 120 and tRFC 20
-   * - Pauses
-     - 1, 2, 65,536, 65,537 and 131,074 cycles, with and without a refresh
-       owed
-   * - Refresh timer wrap
-     - tREFI of 65,539 cycles, across the low-half wrap
-   * - Abort, isolation, reset
-     - Abort with re-reads in flight, isolation with a held row command and
-       rows open (the commands must be gone in the next cycle), reset in
-       mid-traffic followed by a new program
-   * - Closing PREA
-     - End, abort and stop with rows open, each followed by a start, checked
-       against the closing rules and the timing of the next ACT
-   * - Start after isolation and reset
-     - An isolation with rows open and a held ACT, then a start, and the first
-       start after a reset, each of which must begin with a PREA
-   * - Timing change
-     - Each of tRCD, tRP, tRAS, tWR and tRFC raised from 0 to its largest
-       value (63, or 1,023 for tRFC) and lowered back, between two tests
-       that follow at once, after a test whose last command is a REF, after
-       an isolation with a held row command and the bank of the last WR
-       open, and across a reset. The first command of each test is checked
-       against the start gap
-   * - Command rate
-     - Tiled Type-1 sweep (see Results)
-
-Results
-~~~~~~~
 
 The command rate is measured on the tiled Type-1 sweep of 4,096 words (32 rows
 in each of two banks, 64 column words, bank loop inside the row loop). The
@@ -751,38 +572,3 @@ tRCD = tRP = tWR = 2 and tRAS = 4, the array is always ready and the
 operation FIFO does not run dry. The figure is the share of cycles with a
 column handshake, from the first column command to the last. The target is
 97 % with refresh disabled.
-
-.. list-table:: Column slot use, both builds (``dv/unit/sched/run.sh``)
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Case
-     - Column commands / cycles
-     - Use
-   * - Latency 8, refresh off
-     - 794,624 / 794,626
-     - 100.00 %
-   * - Latency 63, refresh off
-     - 794,624 / 794,626
-     - 100.00 %
-   * - Latency 63, tREFI 1,872, tRFC 168
-     - 794,624 / 875,307
-     - 90.78 %
-
-The 2^24-cycle run was made on the current scheduler, with its driver built
-as ``run_long.sh`` builds it. The 2^32-cycle run on the pause counter predates
-the lane registers and has not been repeated since.
-
-.. list-table:: Long pause runs (``run_long.sh``, outside CI)
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Run
-     - Result
-     - Wall time
-   * - Pause of 2^24 cycles through the whole scheduler
-     - Passed
-     - 43 s
-   * - Pause of 2^32 cycles on the pause counter
-     - Passed
-     - 25 min

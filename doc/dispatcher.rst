@@ -232,25 +232,3 @@ A reset clears the dispatcher completely. ``o_busy``, the isolation levels
 and the hang counters go to 0, the enable returns to all ones, and
 ``o_gfail`` reads 0 from the first cycle after the reset. The register file
 must not wait for an ``o_done`` of a test that a reset has ended.
-
-Dispatcher testbench
-~~~~~~~~~~~~~~~~~~~~
-
-The dispatcher testbench (``dv/unit/disp``) drives the channel status lines
-from small behavioral channel models in both builds. It checks the start
-pulses and the single ``o_done`` against random enable masks, end times and
-analysis delays, the abort pulses, the lockstep enable against the rule
-above in each cycle for 300 cycles of random room, and hang isolation
-against a reference counter in each cycle. The hang cases are a channel
-blocked for good beside channels blocked in bursts of 49 cycles (limit 50)
-and a pausing channel with its port stalled, in independent mode, and in
-lockstep mode a channel whose port never accepts while the others wait for
-the enable, one of them holding a command, and one pauses. Only the blocked
-channel is isolated, in the cycle that its limit gives, and the enable of the
-group comes back within two cycles. The global counter is compared with the
-testbench sum in each cycle, for 20,000 cycles of random popcounts and then a
-storm in which all bits of all channels fail in each cycle. The storm runs for
-4,300,000 cycles in the large build, which carries the low half over its
-32-bit wrap once, and 200,000 cycles in the small build, which does not
-reach the wrap. A reset in the middle of a lockstep test with isolated
-channels and a running count is followed by a normal start.

@@ -98,8 +98,7 @@ stated number of cycles from reset.
    * - ``sched_pause``
      - ``aq_sched_pause``
      - The pause lasts exactly N + 1 cycles across each carry. The proof is
-       described in the Formal proof section of Array port and command
-       scheduler.
+       described below the table.
      - complete, BMC to 24
      - smtbmc
    * - ``ra_input``
@@ -158,6 +157,15 @@ read-ahead and head entries for the induction.
 The ``disp_gfail`` proof starts from any accumulator value with an empty
 adder tree. Its bounded part therefore also crosses the carry between the two
 32-bit halves, which random simulation cannot reach in a short run.
+
+The pause counter is proved with SymbiYosys (``formal/sched_pause.sby``).
+You can also run the proof alone from ``formal/`` with ``sby -f --prefix
+../build/formal_sched/sched_pause sched_pause.sby``. A small harness compares
+the pause against a flat 32-bit counter. The proof is by k-induction at
+depth 4, and a bounded check from reset runs to depth 24. It shows that
+``o_pausing`` lasts exactly N + 1 cycles for every N, and that the split
+value of each counter, high half minus a pending borrow followed by the low
+half, always equals the flat count.
 
 Four harnesses read internal state, only to make the induction hold. They
 assert that the state of the unit matches the reference in the harness. The
@@ -424,3 +432,98 @@ rules) are checked by assertions in the scheduler during simulation, not
 here. The pause counter harness has no random simulation in this script,
 because the same carry properties run inside ``aq_sched_split_cnt`` in each
 scheduler simulation.
+
+Protocol model
+--------------
+
+The command and return protocol of one channel is checked with a Murphi model
+(``model/chan_protocol.m``). You run it with ``make model`` or
+``model/run.sh``, which installs the ``rumur`` package when it is missing,
+compiles the generated checker with ``-O2 -mcx16`` and fails on any error or
+after five minutes. The model has two banks of two rows, a two-entry window,
+three result entries (two reads and a pair partner), tags modulo 4, five
+operations including the end marker, and one word classed by one re-read. Its
+timing values are tRCD 2, tRP 1, tRAS 2, tWR 2, tRFC 2, tREFI 7, a read latency
+of 2 and a pause of 2 cycles. The operation stream may stall in any cycle,
+which also covers the lockstep stall, and the array may refuse any command in
+any cycle. The column lane is a register. A column decision pops the window,
+takes the tag and counts the write hold, and the command is accepted in a
+later cycle. The model starts with any bank open, so the first command must
+be the start PREA, and it ends the test through the closing PREA. On commit
+``eb9f4f5`` the full check explored 5,786,134 states in 189 s on two
+threads, and the whole ``make model`` run, with the four flipped decisions
+below, took 265 s. The model does not use the RTL and has not changed since,
+so it was not run again on the release RTL.
+
+The model checks the following:
+
+* each handshake against the timing and bank state rules of the Array port
+  and command scheduler section of the interface specification, including
+  the lane rules, and no command during a pause or inside a pair,
+* returns arrive in issue order with the expected tag, and no return
+  arrives with no read outstanding,
+* each issued read is compared exactly once by the time the end is reached,
+* the test ends with all banks precharged, tRP after the closing PREA and
+  tRFC after the last REF, nothing presented and no read outstanding, and no
+  command follows the closing PREA or comes before the start PREA,
+* no PRE goes to a bank whose column command is still presented,
+* the result entries are not exceeded,
+* a re-read sees the same data in the word as its failing read,
+* the scheduler does not delay the partner of a pair by itself,
+* no row stays open through a pause,
+* the end can be reached from all states, which rules out deadlock and
+  livelock.
+
+The model leaves out the cycle-level presentation of row commands (a row
+command exists only at its handshake), the hash collisions of the hold table
+(it keeps exact counts per word), abort, stop and isolation, a second test
+(tags restarting at a start are covered only by the empty return lane at the
+end), read timeouts and late, spurious or parity-failing returns, more than
+one word in classing at a time, the compare pipeline (a result is known in its return cycle) and the
+``i_drained`` delay. The split counters are covered by the ``sched_pause``
+proof instead.
+
+These decisions were made while writing the model:
+
+* ``i_rd_room`` reserves room for two reads, so the partner RD of a pair
+  always has an entry.
+* The write hold of the partner of a pair is checked before the first
+  command issues. Afterwards the partner is not held, even by the first read
+  of its pair.
+* A read that opens a pair with a write to the same word is not re-read. The
+  sequencer clears its ``reread_ok`` and the comparator logs it unclassed.
+* Each original read is counted in the hold table and released exactly once,
+  whether or not classing is enabled.
+* A re-read is served ahead of the window on both lanes but waits for an open
+  pair and for a refresh in progress.
+* When a refresh and a pause are due together, the refresh goes first, and a
+  refresh owed at the end of a pause goes first after it.
+* A pause needs, besides the drain, that no re-read is pending.
+
+``model/run.sh`` also flips each protective decision in turn and requires the
+model to fail. Each counterexample is a directed test in the scheduler
+testbench (Scheduler testbench section of Verification).
+
+.. list-table:: Counterexamples found by the model
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Decision flipped
+     - Counterexample
+     - Directed test
+   * - No write hold
+     - A read fails, and a write to the same word is issued before the
+       re-read, which then sees the new data.
+     - write hold with re-reads first
+   * - Pair write held by its read
+     - The partner write waits for the release of the read of the pair, and
+       the scheduler splits the pair.
+     - pair write not held by its read
+   * - Pair read allowed a re-read
+     - The read of the pair fails, its write follows at once, and the
+       re-read sees the written data.
+     - pair read not re-read
+   * - ``i_rd_room`` for one read
+     - RDs back to back with three entries. The RD taken in the cycle of the
+       next decision is not yet counted, and the next RD finds no entry.
+     - pair of reads with little room

@@ -529,41 +529,3 @@ Memories
    * - Row histogram and its copy
      - 4 x fakeregfile_128x64
      - 4 x fakeregfile_128x64
-
-Unit tests
-~~~~~~~~~~
-
-Each unit has a self-checking Verilator testbench that runs in both builds
-(``dv/unit/cmp/run.sh`` and ``dv/unit/log/run.sh``, run from the repository
-root). The comparator testbench drives a scheduler stand-in and an array
-stand-in with fixed seeds and checks all outputs in each cycle against a model
-written from this section. The logger testbench checks each register read
-against a separate model.
-
-.. list-table:: Unit testbenches
-   :header-rows: 1
-   :widths: 20 60 20
-
-   * - Testbench
-     - Stimulus
-     - Result
-   * - Comparator
-     - R = 0, 1, 3 and 15, latencies 1 to 63, late, extra and mis-tagged
-       returns, stale returns on the tag bits of the head and on a re-read of
-       a word in classing, after a read timeout, between tests and in each
-       cycle from six cycles before a start to one after it, dropped
-       returns, a read that never returns, parity flips,
-       stable and intermittent faults, unclassed pairs, a slow analyzer and a
-       slow array that exhaust both credit terms, reset in mid-traffic,
-       settling after a read timeout with late returns, isolation with reads
-       in flight and words in classing, discarded reads after tag errors and
-       timeouts (with pairs, words in classing and reads handed over after
-       the stop)
-     - 23 of 23 scenarios pass in each build
-   * - Logger
-     - Full-mask storms to one bin and to many bins, counter and histogram
-       reads during storms, pops during traffic, carries across both counter
-       halves and both bin halves, the register map and its errors, reset in
-       mid-storm with a read in the first cycle after it, histogram bins read
-       in a row, the discarded-read counter at its top and after a start
-     - 10 of 10 tests pass in each build

@@ -641,38 +641,3 @@ operation sum with the re-reads, rows by columns, by banks, by the operation
 sum, and the fold of the single steps before it), and an ``OPC_LOOP_END``
 takes three. While a product runs, the checker stops reading, and it reads
 the next word again afterwards.
-
-Checker testbench
-~~~~~~~~~~~~~~~~~
-
-The program checker testbench (``dv/unit/prog_check``) runs the store and the
-checker together in both builds. Its expected results come from a reference
-checker in the testbench, written from this section on 128-bit integer
-arithmetic. The reference scans up to 40 rows and all columns of a sweep for
-the empty-sweep test, instead of the 20 by 5 window. Each directed case also
-has a hand-written expected code, pc and, where given, bound.
-
-The directed cases cover these inputs:
-
-- all error codes,
-- the branch example above and its variants (a branch into a loop body, to
-  an inner ``OPC_LOOP_END``, to an extension word, past ``OPC_END``, and nine
-  pending branches),
-- bounds up to exactly 2\ :sup:`48` - 1 and the three overflow points,
-- empty sweeps of each kind of selection, including tiled word-line
-  selections over one column whose first selected word lies beyond the fifth
-  row, and an error at an extension word,
-- dummy targets over all rows and over one row fewer at either end,
-- adjoining targets over whole word-line pairs and over pairs cut at either
-  end,
-- resistive-open zigzags over even and odd row counts and in both directions
-  after a first one up or down, including a turned zigzag skipped by a
-  branch, on another region and after ``OPC_END``,
-- two-group elements over regions that are and are not multiples of 4,
-- refresh intervals one below and at the least accepted value.
-
-Then 300 random legal programs and 1,500 corrupted ones are compared with the
-reference on fixed seeds. The store is checked for register reads,
-round-robin and lockstep fetch with their read data, the priority of the
-checker, and a reset in the middle of a check with fetch and register
-requests pending.

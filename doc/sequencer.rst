@@ -484,77 +484,6 @@ tiled Type-1 neighborhood test are a fifth of the words tested long. The
 sequencer adds no cycles between them, and only the start latency of the
 address generator remains at each element boundary.
 
-Unit testbench
-~~~~~~~~~~~~~~
-
-The unit testbench (``dv/unit/seq/run.sh``) runs the sequencer in both
-builds against a program-store model with random grant delays and return
-latencies of 1 to 12 cycles, a simple row-major token source with random
-start latency and gaps, random ``i_op_ready``, ``i_adv_en`` and
-``i_reread_issued``, and a reference expansion of the program written from
-this section. All operations and sweeps and the final step count are
-compared. It uses the Eulerian ROM of ``rtl/dgen`` when present. A second,
-short testbench runs the sequencer with the address generator RTL. Both gave
-the results below in both builds, the first with seeds 1, 2 and 3.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Stimulus
-     - Result
-   * - March C-
-     - Six elements over 32 words, three backpressure settings
-     - Stream, sweeps and steps match
-   * - MD2-like elements
-     - 16 operations over three extension words, linked pairs, repeats,
-       all targets and data sources, bank fields wider than ``BANK_W``
-     - Stream, sweeps and steps match
-   * - Guards
-     - All guards, tokens on which no guard holds
-     - Stream, sweeps and steps match
-   * - Loops
-     - Four nested levels, loop conditions at each level, a count of 300
-     - Stream, sweeps and steps match
-   * - Branches
-     - All conditions, negated and not, all event bit indices
-     - Stream, sweeps and steps match
-   * - Pattern
-     - All ``OPC_PAT`` operations, both ROM tables, indices past the
-       tables and past 255
-     - Stream, sweeps and steps match
-   * - Two-group table
-     - 129 entries stepped with ``rom2g`` and both halves, a
-       ``SEL_CHANGED_BASES`` element, indices 0 and 130 (vector unchanged)
-     - Stream, sweeps and steps match
-   * - Empty sweeps
-     - Elements whose token is marked ``empty``, alone and between full
-       elements, with the slow backpressure setting
-     - Stream, sweeps and steps match
-   * - Pause and end
-     - Pause lengths 1, 2, 12,345 and 2\ :sup:`32`
-     - Stream, sweeps and steps match
-   * - Random programs
-     - 40 legal programs of up to 3,000 operations, five of them aborted
-     - Stream, sweeps and steps match
-   * - Abort
-     - Thirteen aborts at random points, some with a pair in progress
-     - Prefix of the stream, no pair split, no ``OPK_END``, flush seen
-   * - Bound
-     - Bound equal to the step count, one short, and 300 short
-     - Ends normally only with the exact bound, overshoot within the rule
-   * - Restart and reset
-     - Abort with fetches in flight, reset in mid-run, then a new program
-     - Stale returns discarded, the new program matches
-   * - Throughput
-     - Five one-operation elements of 256 words, no backpressure
-     - 1,280 operations in 1,296 cycles, no gap inside an element, and 16
-       gaps between elements, all from the token source (4 per boundary)
-   * - With ``aq_agen``
-     - March C- over 32 words through the address generator RTL, with
-       ``i_op_ready`` high in all cycles and in 60% of them
-     - All 320 operations match their tokens, and the program ends
-
 Checks in the RTL
 ~~~~~~~~~~~~~~~~~
 

@@ -7,7 +7,7 @@ it visits, it returns the logical address that goes to the array port, the
 physical position, the cell class of the position, the target rows of the
 operations and the address events. The data generator (``aq_dgen``) turns
 the pattern value of each operation into the write or expected data of each
-bit. The array model of the testbench places its cells by the same rules.
+bit.
 
 The algorithms follow "Fault Models, Algorithms and Built-in Techniques for
 Testing DRAM Memory Circuits". Its figures are drawings, and the mappings

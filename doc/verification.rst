@@ -1218,8 +1218,446 @@ each, 80 simulations two at a time. A simulation of a march test took 1 to
 112 s side by side, and ``rate_refresh``, started when ``rate_8`` ended,
 took 125 s.
 
+``make ra-figure`` (see Analyzer testbench) gave these figures on commit
+``b97ef11`` in 337 s on two cores, the reduced-budget run included. All
+repairable banks of the product run got a minimum cover (149,474 banks).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Maps matching the solver
+     - Repairable against the solver
+     - Faulty banks
+     - Of them
+   * - ``mixed``
+     - 5,526 of 5,526
+     - 0
+     - 26,467
+     - 10,283 with spares in use, 3,205 filling the store
+   * - ``repaired``
+     - 1,497 of 1,497
+     - 0
+     - 4,555
+     - 3,017 with spares in use
+   * - ``allspares``
+     - 939 of 939
+     - 0
+     - 2,367
+     - 1,102 needing exactly all 8 rows and 4 columns
+   * - ``storefull``
+     - 1,052 of 1,052
+     - 0
+     - 2,626
+     - 1,391 filling the store
+   * - ``deepsearch``
+     - 986 of 986
+     - 0
+     - 1,962
+     - 948 needing all spares, searches of up to 2,001 nodes
+   * - All seeded maps
+     - 10,000 of 10,000 (100.00 %)
+     - 0
+     - 37,977
+     -
+   * - ``deepsearch`` with a budget of 256
+     - 281 of 1,000
+     - 0
+     - 2,011
+     - 1,962 reaching the budget, 496 of them repairable with a valid cover,
+       989 unrepairable where the solver covers
+
+Unit testbenches
+----------------
+
+The unit testbenches are kept under ``dv/unit``, one folder each, and
+``make test`` runs the ``run.sh`` of each folder.
+
+Program checker testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The program checker testbench (``dv/unit/prog_check``) runs the store and the
+checker together in both builds. Its expected results come from a reference
+checker in the testbench, written from the Program format section on
+128-bit integer arithmetic. The reference scans up to 40 rows and all
+columns of a sweep for the empty-sweep test, instead of the 20 by 5 window
+of the checker. Each directed case also has a hand-written expected code, pc
+and, where given, bound.
+
+The directed cases cover these inputs:
+
+- all error codes,
+- the branch example of the Checking section of Program format and its
+  variants (a branch into a loop body, to an inner ``OPC_LOOP_END``, to an
+  extension word, past ``OPC_END``, and nine pending branches),
+- bounds up to exactly 2\ :sup:`48` - 1 and the three overflow points of
+  the Bound section,
+- empty sweeps of each kind of selection, including tiled word-line
+  selections over one column whose first selected word lies beyond the fifth
+  row, and an error at an extension word,
+- dummy targets over all rows and over one row fewer at either end,
+- adjoining targets over whole word-line pairs and over pairs cut at either
+  end,
+- resistive-open zigzags over even and odd row counts and in both directions
+  after a first one up or down, including a turned zigzag skipped by a
+  branch, on another region and after ``OPC_END``,
+- two-group elements over regions that are and are not multiples of 4,
+- refresh intervals one below and at the least accepted value.
+
+Then 300 random legal programs and 1,500 corrupted ones are compared with the
+reference on fixed seeds. The store is checked for register reads,
+round-robin and lockstep fetch with their read data, the priority of the
+checker, and a reset in the middle of a check with fetch and register
+requests pending.
+
+Sequencer testbench
+~~~~~~~~~~~~~~~~~~~
+
+The unit testbench (``dv/unit/seq/run.sh``) runs the sequencer in both
+builds against a program-store model with random grant delays and return
+latencies of 1 to 12 cycles, a simple row-major token source with random
+start latency and gaps, random ``i_op_ready``, ``i_adv_en`` and
+``i_reread_issued``, and a reference expansion of the program written from
+the Microcode sequencer section. All operations and sweeps and the final step
+count are compared. It uses the Eulerian ROM of ``rtl/dgen`` when present. A
+second, short testbench runs the sequencer with the address generator RTL.
+Both gave the results below in both builds, the first with seeds 1, 2 and 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Result
+   * - March C-
+     - Six elements over 32 words, three backpressure settings
+     - Stream, sweeps and steps match
+   * - MD2-like elements
+     - 16 operations over three extension words, linked pairs, repeats,
+       all targets and data sources, bank fields wider than ``BANK_W``
+     - Stream, sweeps and steps match
+   * - Guards
+     - All guards, tokens on which no guard holds
+     - Stream, sweeps and steps match
+   * - Loops
+     - Four nested levels, loop conditions at each level, a count of 300
+     - Stream, sweeps and steps match
+   * - Branches
+     - All conditions, negated and not, all event bit indices
+     - Stream, sweeps and steps match
+   * - Pattern
+     - All ``OPC_PAT`` operations, both ROM tables, indices past the
+       tables and past 255
+     - Stream, sweeps and steps match
+   * - Two-group table
+     - 129 entries stepped with ``rom2g`` and both halves, a
+       ``SEL_CHANGED_BASES`` element, indices 0 and 130 (vector unchanged)
+     - Stream, sweeps and steps match
+   * - Empty sweeps
+     - Elements whose token is marked ``empty``, alone and between full
+       elements, with the slow backpressure setting
+     - Stream, sweeps and steps match
+   * - Pause and end
+     - Pause lengths 1, 2, 12,345 and 2\ :sup:`32`
+     - Stream, sweeps and steps match
+   * - Random programs
+     - 40 legal programs of up to 3,000 operations, five of them aborted
+     - Stream, sweeps and steps match
+   * - Abort
+     - Thirteen aborts at random points, some with a pair in progress
+     - Prefix of the stream, no pair split, no ``OPK_END``, flush seen
+   * - Bound
+     - Bound equal to the step count, one short, and 300 short
+     - Ends normally only with the exact bound, overshoot within the rule
+   * - Restart and reset
+     - Abort with fetches in flight, reset in mid-run, then a new program
+     - Stale returns discarded, the new program matches
+   * - Throughput
+     - Five one-operation elements of 256 words, no backpressure
+     - 1,280 operations in 1,296 cycles, no gap inside an element, and 16
+       gaps between elements, all from the token source (4 per boundary)
+   * - With ``aq_agen``
+     - March C- over 32 words through the address generator RTL, with
+       ``i_op_ready`` high in all cycles and in 60% of them
+     - All 320 operations match their tokens, and the program ends
+
+Scheduler testbench
+~~~~~~~~~~~~~~~~~~~
+
+The unit testbench (``dv/unit/sched/run.sh``) builds both builds with
+Verilator and runs each test on a fixed seed. It has an array responder
+(random ready on both lanes, returns after the latency with their tags) and a
+comparator stand-in (result entries, the entries of the analyzer with the
+bypass for a waiting re-read, releases, re-reads with a fail injected on the
+returned data, ``i_drained``), both written from the Array port and command
+scheduler section. An independent checker keeps the bank state and timers
+across tests and through a reset. It tests each handshake against the rules
+of that section with the values in force at that handshake, and also with
+the values programmed at the earlier handshake where the timers of the
+scheduler still run. It checks the first command of each
+test against the start gap, the column commands against the program order,
+pairs, tags, refresh cadence, pause length and drain, the write hold, the
+closing of each test and the PREA that begins a test after an isolation or a
+reset. It checks that ``o_blocked`` follows the port one cycle later and that
+each newly presented RD had ``i_rd_room`` high in the cycle before.
+
+The full-length pause is run by ``dv/unit/sched/run_long.sh``, which is not
+part of ``make test``. It runs a pause of 2^24 cycles through the whole
+scheduler and then a pause of 2^32 cycles on the pause counter alone, because
+the whole scheduler simulates at only a few hundred thousand cycles a second.
+
+.. list-table:: Testbench tests
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Stimulus
+   * - Counterexamples
+     - The four directed tests of the protocol model (Protocol model section
+       of Formal proofs)
+   * - Re-read credit
+     - Words in classing with R = 15 while the analyzer holds 127, then 128,
+       of its 128 entries, so that only a waiting re-read raises
+       ``i_rd_room``. No original RD may be decided on that credit
+   * - Broken pairs
+     - Pairs with 50 % column ready, broken pairs must be reported
+   * - Latency
+     - An operation to an open row, fed into an idle scheduler, must be
+       presented exactly two cycles after it is accepted
+   * - Random seeds 1 to 10
+     - 1,500 operations with pairs and pauses, random timing, latency,
+       re-read count, backpressure, stalls and result entries
+   * - Refresh cadence
+     - 4,000 operations with tREFI 120 and tRFC 20
+   * - Pauses
+     - 1, 2, 65,536, 65,537 and 131,074 cycles, with and without a refresh
+       owed
+   * - Refresh timer wrap
+     - tREFI of 65,539 cycles, across the low-half wrap
+   * - Abort, isolation, reset
+     - Abort with re-reads in flight, isolation with a held row command and
+       rows open (the commands must be gone in the next cycle), reset in
+       mid-traffic followed by a new program
+   * - Closing PREA
+     - End, abort and stop with rows open, each followed by a start, checked
+       against the closing rules and the timing of the next ACT
+   * - Start after isolation and reset
+     - An isolation with rows open and a held ACT, then a start, and the first
+       start after a reset, each of which must begin with a PREA
+   * - Timing change
+     - Each of tRCD, tRP, tRAS, tWR and tRFC raised from 0 to its largest
+       value (63, or 1,023 for tRFC) and lowered back, between two tests
+       that follow at once, after a test whose last command is a REF, after
+       an isolation with a held row command and the bank of the last WR
+       open, and across a reset. The first command of each test is checked
+       against the start gap
+   * - Command rate
+     - Tiled Type-1 sweep (results below)
+
+The testbench gave these figures on the sweep of the Command rate section of
+Array port and command scheduler.
+
+.. list-table:: Column slot use, both builds (``dv/unit/sched/run.sh``)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Column commands / cycles
+     - Use
+   * - Latency 8, refresh off
+     - 794,624 / 794,626
+     - 100.00 %
+   * - Latency 63, refresh off
+     - 794,624 / 794,626
+     - 100.00 %
+   * - Latency 63, tREFI 1,872, tRFC 168
+     - 794,624 / 875,307
+     - 90.78 %
+
+The 2^24-cycle run was made on the current scheduler, with its driver built
+as ``run_long.sh`` builds it. The 2^32-cycle run on the pause counter predates
+the lane registers and has not been repeated since.
+
+.. list-table:: Long pause runs (``run_long.sh``, outside CI)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Run
+     - Result
+     - Wall time
+   * - Pause of 2^24 cycles through the whole scheduler
+     - Passed
+     - 43 s
+   * - Pause of 2^32 cycles on the pause counter
+     - Passed
+     - 25 min
+
+Comparator and logger testbenches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The comparator and the logger each have a self-checking Verilator testbench
+that runs in both builds (``dv/unit/cmp/run.sh`` and ``dv/unit/log/run.sh``,
+run from the repository root). The comparator testbench drives a scheduler
+stand-in and an array stand-in with fixed seeds and checks all outputs in
+each cycle against a model written from the Response comparator and fail
+logger section. The logger testbench checks each register read against a
+separate model.
+
+.. list-table:: Unit testbenches
+   :header-rows: 1
+   :widths: 20 60 20
+
+   * - Testbench
+     - Stimulus
+     - Result
+   * - Comparator
+     - R = 0, 1, 3 and 15, latencies 1 to 63, late, extra and mis-tagged
+       returns, stale returns on the tag bits of the head and on a re-read of
+       a word in classing, after a read timeout, between tests and in each
+       cycle from six cycles before a start to one after it, dropped
+       returns, a read that never returns, parity flips,
+       stable and intermittent faults, unclassed pairs, a slow analyzer and a
+       slow array that exhaust both credit terms, reset in mid-traffic,
+       settling after a read timeout with late returns, isolation with reads
+       in flight and words in classing, discarded reads after tag errors and
+       timeouts (with pairs, words in classing and reads handed over after
+       the stop)
+     - 23 of 23 scenarios pass in each build
+   * - Logger
+     - Full-mask storms to one bin and to many bins, counter and histogram
+       reads during storms, pops during traffic, carries across both counter
+       halves and both bin halves, the register map and its errors, reset in
+       mid-storm with a read in the first cycle after it, histogram bins read
+       in a row, the discarded-read counter at its top and after a start
+     - 10 of 10 tests pass in each build
+
+Analyzer testbench
+~~~~~~~~~~~~~~~~~~
+
+The analyzer testbench (``dv/unit/ra``) feeds seeded fail maps into
+``aq_ra``, finalizes each map and records the verdict and allocation of each
+bank. A map is a channel with its seeds and its fails in the order in which
+they are fed. An exhaustive solver (``dv/ra/solver.py``) decides each bank
+separately, by trying each column both as a spare column and as a set of
+spare rows, and gives a minimum cover. Each run first checks the solver
+against a brute-force search over all sets of rows and columns on 2,000
+small random banks. The maps come from ``dv/ra/gen_maps.py`` with seed 1.
+Each seeded map is of one of the kinds below, drawn with the given weight.
+Each kind repeats some fails of the same word, and one map in ten is fed as
+a storm with a fail every cycle, the rest with random gaps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Weight
+     - Faulty banks
+   * - ``mixed``
+     - 55 %
+     - Single cells, sparse banks of up to 70 faults on a few rows and
+       columns, banks filled to 2 x (free rows) x (free columns) faults with
+       one fault more in half of them, must-repair cascades in random order,
+       word-line and bit-line shorts up to one line past the free spares, and
+       random seeds
+   * - ``repaired``
+     - 15 %
+     - Up to three banks with spares already in use. Some of the spares are
+       faulty, which shows as a few cells or a whole line failing at the
+       address the spare repairs. New faults avoid the other repaired lines,
+       because a good spare hides them.
+   * - ``allspares``
+     - 10 %
+     - One or two banks whose minimum cover is exactly 8 spare rows and 4
+       spare columns (checked with the solver when the map is drawn), some
+       lines shorted past the limit. A fifth of them have one fault more off
+       all lines.
+   * - ``storefull``
+     - 10 %
+     - One or two banks that fill all 64 entries: at the bound, at the bound
+       with one entry more, at the bound with a fifth fault on a spare row
+       that starts a cascade, or 64 scattered faults that no line takes alone
+   * - ``deepsearch``
+     - 10 %
+     - One to three banks of 24 to 56 sparse faults on a small grid, or part
+       of a bound pattern, where the allocator searches most of its tree
+
+Directed maps come first. The cascade case has four fails in each of rows 0
+to 7 and six in each of columns 41 to 43, with column 40 promoted last, first
+or in between. Without the re-check, its 50 sparse faults would exceed the
+bound of 2 x 8 x 3 once column 40 is promoted. The other directed maps are a
+word-line short that floods the analyzer while another bank runs its
+cascade, two storms, the word-line fault through four repaired columns, a
+bank at the full 64-entry bound beside other faulty banks, an incomplete
+test, and a channel with no spare left. One map is reset halfway through its
+fails, and another is restarted while the allocator searches. Both are then
+run again from the start.
+
+The ``mixed``, ``repaired``, ``storefull`` and ``deepsearch`` kinds also add
+ordinary faults to up to two more banks, and the store then swaps lines while
+it is full. The testbench records the fullest store and the allocator nodes of
+each bank, and the comparison prints them for each kind.
+
+A map matches when the verdicts of all its banks agree with the solver. A
+bank reported repairable must also have an allocation that covers all faults
+within its free spares, and a repairable verdict where the solver finds no
+cover fails the run on its own. Directed maps must also get a minimum
+cover. The testbench also checks the rules of the Verdicts section of
+Redundancy analyzer, the window against the ports, and that analyzed plus
+dropped fails equal the fails fed.
+
+The testbench also carries the ANALYZED and DROPPED counters across their
+low halves before the first map. It sets both low halves a few counts below
+the wrap, feeds fails at one a cycle while it reads the counters, and checks
+each value read and the final 64-bit counts.
+
+A directed case then takes a bank past its sparse bound in two ways. Either a
+third sparse cell passes a bound of 2, or a promotion lowers the bound from 4
+to 2 under three remaining faults and the bank is condemned when the cascade
+ends. The fail that passes the bound is followed by a new fault
+of its row, a new fault elsewhere in the bank, a repeat, a fail on a
+must-repair row and a fail of another bank, back to back and with one and two
+idle cycles between them. Each of the five comes first in one run. ANALYZED
+and DROPPED must match exactly, with every later fail of the bank dropped.
+
+``dv/unit/ra/run.sh`` runs the first 1,000 of the 10,000 seeded maps in the
+large build and 200 maps with 8 banks in the small build, because all 10,000
+take longer than three minutes. ``dv/unit/ra/run_figure.sh`` (or
+``make ra-figure``) runs all 10,000 in the large build and prints the figure
+of each kind. The requirement is a match on at least 99.5 % of the maps and
+no repairable verdict that the solver rejects.
+
+Because the full search tree has 2,001 nodes, the budget of 4,096 is not
+reached in the product. To exercise the budget, ``run_figure.sh`` then
+builds the testbench with ``NODE_BUDGET`` = 256 (a parameter of ``aq_ra``)
+and runs 1,000 ``deepsearch`` maps. There a bank may come out unrepairable
+where the solver covers it, but only when the budget ran out, and each
+repairable verdict must still have a cover that the solver accepts.
+
+Dispatcher testbench
+~~~~~~~~~~~~~~~~~~~~
+
+The dispatcher testbench (``dv/unit/disp``) drives the channel status lines
+from small behavioral channel models in both builds. It checks the start
+pulses and the single ``o_done`` against random enable masks, end times and
+analysis delays, the abort pulses, the lockstep enable against the rule of
+the Lockstep and independent operation section of Channel dispatcher in each
+cycle for 300 cycles of random room, and hang isolation
+against a reference counter in each cycle. The hang cases are a channel
+blocked for good beside channels blocked in bursts of 49 cycles (limit 50)
+and a pausing channel with its port stalled, in independent mode, and in
+lockstep mode a channel whose port never accepts while the others wait for
+the enable, one of them holding a command, and one pauses. Only the blocked
+channel is isolated, in the cycle that its limit gives, and the enable of the
+group comes back within two cycles. The global counter is compared with the
+testbench sum in each cycle, for 20,000 cycles of random popcounts and then a
+storm in which all bits of all channels fail in each cycle. The storm runs for
+4,300,000 cycles in the large build, which carries the low half over its
+32-bit wrap once, and 200,000 cycles in the small build, which does not
+reach the wrap. A reset in the middle of a lockstep test with isolated
+channels and a running count is followed by a normal start.
+
 Channel engine bench
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 You run the channel engine bench with ``dv/unit/chan/run.sh``. It builds
 ``aq_chan`` with all its units in both builds and runs a March C- program
