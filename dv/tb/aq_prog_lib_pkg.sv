@@ -5,8 +5,6 @@ package aq_prog_lib_pkg;
   import aq_pkg::*;
   import aq_ref_pkg::*;
 
-  typedef logic [INSN_W-1:0] insn_word_t;
-
   typedef struct {
     int bank_lo;
     int bank_hi;
