@@ -240,7 +240,8 @@ module tb_ra;
   endtask
 
   // Send one fail after a number of idle cycles
-  task automatic send_fail(input int bank, input int row, input int col, input int gap);
+  task automatic send_fail(input int bank, input int row, input int col, input int gap,
+                           input int pattern = 0);
     repeat (gap) begin
       @(negedge clk);
       fail_valid <= 1'b0;
@@ -253,7 +254,7 @@ module tb_ra;
     fail.row <= ROW_W'(row);
     fail.col <= COL_W'(col);
     fail.mask <= DATA_W'($urandom);
-    fail.pattern <= '0;
+    fail.pattern <= PAT_IDX_W'(pattern);
     progress_cycle = cycle;
   endtask
 
@@ -480,20 +481,7 @@ module tb_ra;
 
         // Feed the fails whenever the input FIFO has room
         for (int k = 0; k < feed_count; k++) begin
-          repeat (fail_gap[k]) begin
-            @(negedge clk);
-            fail_valid <= 1'b0;
-          end
-          @(negedge clk);
-          fail_valid <= 1'b0;
-          while (level >= ANA_LEVEL_W'(ANA_FIFO_DEPTH)) @(negedge clk);
-          fail_valid <= 1'b1;
-          fail.bank <= BANK_W'(fail_bank[k]);
-          fail.row <= ROW_W'(fail_row[k]);
-          fail.col <= COL_W'(fail_col[k]);
-          fail.mask <= DATA_W'($urandom);
-          fail.pattern <= PAT_IDX_W'(k);
-          progress_cycle = cycle;
+          send_fail(fail_bank[k], fail_row[k], fail_col[k], fail_gap[k], k);
         end
         @(negedge clk);
         fail_valid <= 1'b0;
