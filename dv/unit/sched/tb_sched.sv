@@ -248,6 +248,14 @@ module tb_sched;
       add_end();
     endfunction
 
+    // Two rows of 16 accesses each side of one pause
+    function void build_paused(input longint unsigned length_m1);
+      for (int i = 0; i < 16; i++) add_access(i % 2, i % 2, 1, i);
+      add_pause(length_m1);
+      for (int i = 0; i < 16; i++) add_access(i % 2, i % 2, 2, i);
+      add_end();
+    endfunction
+
   endclass
 
   bench_program pb = new;
@@ -962,15 +970,31 @@ module tb_sched;
     rst_n = 1'b1;
   endtask
 
-  // Start the loaded program and run it to its end
-  task automatic run_program(input string name);
+  // Clear the bench state and pulse the start of a new test
+  task automatic start_test(input string name, input int ops_allowed = 1 << 30);
     test_name = name;
     errors = 0;
     bench_reset_state();
+    feed_limit = ops_allowed;
     @(negedge clk);
     start = 1'b1;
     @(negedge clk);
     start = 1'b0;
+  endtask
+
+  // Run until the scheduler reports aborted or the limit passes
+  task automatic wait_aborted(input int limit);
+    int waited;
+    waited = 0;
+    while (!aborted && waited < limit) begin
+      tick();
+      waited++;
+    end
+  endtask
+
+  // Start the loaded program and run it to its end
+  task automatic run_program(input string name);
+    start_test(name);
     last_ref = cycle - 1;
     begin
       longint begin_cycle;
@@ -1189,14 +1213,7 @@ module tb_sched;
     pb.add_access(1'b1, 0, 1, 0);
     pb.add_access(1'b0, 0, 1, 1);
     pb.add_end();
-    test_name = "operation to port latency";
-    errors = 0;
-    bench_reset_state();
-    feed_limit = 1;
-    @(negedge clk);
-    start = 1'b1;
-    @(negedge clk);
-    start = 1'b0;
+    start_test("operation to port latency", 1);
     repeat (30) tick();
     if (col_cmds != 1) error("the first write did not go out");
     feed_limit = 2;
@@ -1227,30 +1244,18 @@ module tb_sched;
     col_ready_pct = 70;
     pb.program_clear();
     pb.build_random(600, 2, 4, 8, 10, 0);
-    test_name = "abort";
-    errors = 0;
-    bench_reset_state();
-    @(negedge clk);
-    start = 1'b1;
-    @(negedge clk);
-    start = 1'b0;
+    start_test("abort");
     last_ref = cycle - 1;
     repeat (300) tick();
     abort = 1'b1;
     tick();
     abort = 1'b0;
-    begin
-      int waited;
-      waited = 0;
-      while (!aborted && waited < 5000) begin
-        // Operations after the abort are dropped, so stop matching them
-        tick();
-        waited++;
-      end
-      if (!aborted) error("no aborted after the drain");
-      if (!drained) error("aborted before the drain");
-      if (row_valid || col_valid) error("command presented after aborted");
-    end
+
+    // Operations after the abort are dropped, so stop matching them
+    wait_aborted(5000);
+    if (!aborted) error("no aborted after the drain");
+    if (!drained) error("aborted before the drain");
+    if (row_valid || col_valid) error("command presented after aborted");
     report("abort");
   endtask
 
@@ -1261,13 +1266,7 @@ module tb_sched;
     default_cfg();
     pb.program_clear();
     pb.build_random(200, 2, 4, 8, 0, 0);
-    test_name = "isolation withdraws a held command";
-    errors = 0;
-    bench_reset_state();
-    @(negedge clk);
-    start = 1'b1;
-    @(negedge clk);
-    start = 1'b0;
+    start_test("isolation withdraws a held command");
     checking_refresh = 1'b0;
     repeat (40) tick();
     row_ready_pct = 0;
@@ -1321,13 +1320,7 @@ module tb_sched;
     if (how == 0) begin
       run_program(name);
     end else begin
-      test_name = name;
-      errors = 0;
-      bench_reset_state();
-      @(negedge clk);
-      start = 1'b1;
-      @(negedge clk);
-      start = 1'b0;
+      start_test(name);
       last_ref = cycle - 1;
       repeat (200) tick();
       if (how == 1) begin
@@ -1344,14 +1337,9 @@ module tb_sched;
         col_ready_pct = 100;
       end
       begin
-        int waited;
         int cols_after_stop;
-        waited = 0;
         cols_after_stop = col_cmds;
-        while (!aborted && waited < 5000) begin
-          tick();
-          waited++;
-        end
+        wait_aborted(5000);
         if (!aborted) error("no aborted after the drain");
         if (ended) error("o_ended after an abort or stop");
         if (how == 2 && col_cmds > cols_after_stop + 1) error("column commands after the stop");
@@ -1368,13 +1356,7 @@ module tb_sched;
     col_ready_pct = 80;
     pb.program_clear();
     pb.build_random(300, 2, 4, 8, 5, 0);
-    test_name = "reset in mid-traffic";
-    errors = 0;
-    bench_reset_state();
-    @(negedge clk);
-    start = 1'b1;
-    @(negedge clk);
-    start = 1'b0;
+    start_test("reset in mid-traffic");
     repeat (150) tick();
     do_reset(4);
     tick();
@@ -1390,33 +1372,25 @@ module tb_sched;
     report("program after reset");
   endtask
 
+  // Start the paused program and run 100 cycles into its pause
+  task automatic run_into_pause(input string name, input longint unsigned length_m1);
+    int waited;
+    pb.program_clear();
+    pb.build_paused(length_m1);
+    start_test(name);
+    waited = 0;
+    while (!pausing && waited < 20000) begin
+      tick();
+      waited++;
+    end
+    if (!pausing) error("pause never began");
+    repeat (100) tick();
+  endtask
+
   task automatic test_reset_mid_pause();
     pb.rng_state = 32'h0DD0_000A;
     default_cfg();
-    pb.program_clear();
-    for (int i = 0; i < 16; i++) pb.add_access(i % 2, i % 2, 1, i);
-    pb.add_pause(5000);
-    for (int i = 0; i < 16; i++) pb.add_access(i % 2, i % 2, 2, i);
-    pb.add_end();
-    test_name = "reset in mid-pause";
-    errors = 0;
-    bench_reset_state();
-    @(negedge clk);
-    start = 1'b1;
-    @(negedge clk);
-    start = 1'b0;
-
-    // Wait for the pause, then reset inside it
-    begin
-      int waited;
-      waited = 0;
-      while (!pausing && waited < 20000) begin
-        tick();
-        waited++;
-      end
-      if (!pausing) error("pause never began");
-    end
-    repeat (100) tick();
+    run_into_pause("reset in mid-pause", 5000);
     $display("run: reset at cycle %0d, %0d cycles into the pause", cycle, pause_len);
 
     // Clear the pause tracking during reset because this pause is cut short on purpose
@@ -1434,30 +1408,7 @@ module tb_sched;
   task automatic test_abort_mid_pause();
     pb.rng_state = 32'h0DD0_000B;
     default_cfg();
-    pb.program_clear();
-    for (int i = 0; i < 16; i++) pb.add_access(i % 2, i % 2, 1, i);
-    pb.add_pause(50000);
-    for (int i = 0; i < 16; i++) pb.add_access(i % 2, i % 2, 2, i);
-    pb.add_end();
-    test_name = "abort in mid-pause";
-    errors = 0;
-    bench_reset_state();
-    @(negedge clk);
-    start = 1'b1;
-    @(negedge clk);
-    start = 1'b0;
-
-    // Wait for the pause, then abort inside it
-    begin
-      int waited;
-      waited = 0;
-      while (!pausing && waited < 20000) begin
-        tick();
-        waited++;
-      end
-      if (!pausing) error("pause never began");
-    end
-    repeat (100) tick();
+    run_into_pause("abort in mid-pause", 50000);
     $display("run: abort at cycle %0d, %0d cycles into a pause of 50001", cycle, pause_len);
     pause_cut = 1'b1;
     abort = 1'b1;
@@ -1467,16 +1418,9 @@ module tb_sched;
     // Expect the pause to end at once and the abort to finish soon after
     repeat (2) tick();
     if (pausing) error("o_pausing still high two cycles after the abort");
-    begin
-      int waited;
-      waited = 0;
-      while (!aborted && waited < 1000) begin
-        tick();
-        waited++;
-      end
-      if (!aborted) error("no aborted within 1000 cycles of an abort in a pause");
-      if (pausing) error("o_pausing high with o_aborted");
-    end
+    wait_aborted(1000);
+    if (!aborted) error("no aborted within 1000 cycles of an abort in a pause");
+    if (pausing) error("o_pausing high with o_aborted");
     report("abort in mid-pause");
   endtask
 
@@ -1496,13 +1440,7 @@ module tb_sched;
     pb.program_clear();
     for (int i = 0; i < 240; i++) pb.add_access(1'b0, i % 2, 1, i % 64);
     pb.add_end();
-    test_name = name;
-    errors = 0;
-    bench_reset_state();
-    @(negedge clk);
-    start = 1'b1;
-    @(negedge clk);
-    start = 1'b0;
+    start_test(name);
     last_ref = cycle - 1;
 
     // Wait for a word in classing, then hold the analyzer
@@ -1549,13 +1487,7 @@ module tb_sched;
 
   // Start a test and run it for a while without waiting for its end
   task automatic start_only(input string name, input int cycles);
-    test_name = name;
-    errors = 0;
-    bench_reset_state();
-    @(negedge clk);
-    start = 1'b1;
-    @(negedge clk);
-    start = 1'b0;
+    start_test(name);
     last_ref = cycle - 1;
     repeat (cycles) tick();
   endtask
@@ -1566,6 +1498,7 @@ module tb_sched;
   task automatic test_timing_change(input int which, input bit raise, input int how);
     string value_name;
     string change;
+    string old_name;
     string name;
     string direction;
     int low;
@@ -1575,6 +1508,7 @@ module tb_sched;
         (which == 3) ? "tWR" : "tRFC";
     change = (how == 0) ? "at a start" : (how == 1) ? "after an isolation" :
         (how == 2) ? "across a reset" : "after a REF";
+    old_name = $sformatf("%s %s: old value", value_name, change);
     direction = "lowered";
     if (raise) direction = "raised";
     low = 0;
@@ -1587,17 +1521,17 @@ module tb_sched;
     pb.program_clear();
     pb.build_random(120, 2, 3, 8, 0, 0);
     if (how == 0) begin
-      run_program($sformatf("%s %s: old value", value_name, change));
-      report($sformatf("%s %s: old value", value_name, change));
+      run_program(old_name);
+      report(old_name);
     end else if (how == 3) begin
       // Keep the reads unclassed past tREFI, so a refresh falls into the drain and
       // the REF is the last command before the end
       cmp_pipe = int'(cfg.timing.t_refi) + 100;
-      run_program($sformatf("%s %s: old value", value_name, change));
+      run_program(old_name);
       if (last_hs_kind != "ROW_REF") error($sformatf("test ended on %s, not a REF", last_hs_kind));
-      report($sformatf("%s %s: old value", value_name, change));
+      report(old_name);
     end else if (how == 1) begin
-      start_only($sformatf("%s %s: old value", value_name, change), 60 + int'(start_need()));
+      start_only(old_name, 60 + int'(start_need()));
       checking_refresh = 1'b0;
 
       // Hold the row lane just after a WR, so the isolation leaves its bank open
@@ -1612,10 +1546,10 @@ module tb_sched;
       repeat (5) tick();
       isolate = 1'b0;
       row_ready_pct = 100;
-      report($sformatf("%s %s: old value", value_name, change));
+      report(old_name);
     end else begin
-      start_only($sformatf("%s %s: old value", value_name, change), 80 + int'(start_need()));
-      report($sformatf("%s %s: old value", value_name, change));
+      start_only(old_name, 80 + int'(start_need()));
+      report(old_name);
       do_reset(2);
     end
 
