@@ -267,6 +267,51 @@ module tb_cmp;
     return r;
   endfunction
 
+  // Expect a fail record at a cycle
+  function automatic void expect_record(
+      input longint at, input word_addr_t addr, input logic [DATA_W-1:0] mask,
+      input logic [POP_W-1:0] popcount, input logic [PAT_IDX_W-1:0] pattern,
+      input logic [PC_W-1:0] pc, input fail_class_e fclass, input logic parity_err);
+    exp_rec_valid[at] = 1'b1;
+    exp_rec[at] = '{
+        bank: addr.bank,
+        row: addr.row,
+        col: addr.col,
+        mask: mask,
+        popcount: popcount,
+        pattern: pattern,
+        pc: pc,
+        fclass: fclass,
+        parity_err: parity_err
+    };
+  endfunction
+
+  // Add to a per-cycle count that may not be set yet
+  function automatic void add_at(ref int counts[longint], input longint at, input int amount);
+    counts[at] = (counts.exists(at) ? counts[at] : 0) + amount;
+  endfunction
+
+  // Count a scenario and tell whether to skip it, as +only= picks one
+  function automatic bit skip_scenario();
+    scenarios++;
+    if (only >= 0 && scenarios != only) begin
+      skipped++;
+      return 1'b1;
+    end
+    errors_in_scenario = 0;
+    return 1'b0;
+  endfunction
+
+  // Tally the scenario
+  function automatic void end_scenario();
+    if (errors_in_scenario == 0) begin
+      passed++;
+      $display("  pass");
+    end else begin
+      $display("  FAILED with %0d mismatches", errors_in_scenario);
+    end
+  endfunction
+
   // Drive the stand-ins in the middle of each cycle
   always @(negedge clk) begin
     rd_issue_valid <= 1'b0;
@@ -442,20 +487,10 @@ module tb_cmp;
       // Reports of this cycle
       // After isolation, the words left in classing are logged unclassed once all is compared
       if (isolated && fail_valid && !exp_rec_valid.exists(cycle)) begin
-        fail_rec_t f;
         check(mq.size() == 0 && words.size() > 0, "record with no word left to log");
         if (words.size() > 0) begin
-          f.bank = words[0].addr.bank;
-          f.row = words[0].addr.row;
-          f.col = words[0].addr.col;
-          f.mask = words[0].mask;
-          f.popcount = words[0].popcount;
-          f.pattern = words[0].pattern;
-          f.pc = words[0].pc;
-          f.fclass = CLS_UNCLASSED;
-          f.parity_err = words[0].parity_err;
-          exp_rec_valid[cycle] = 1'b1;
-          exp_rec[cycle] = f;
+          expect_record(cycle, words[0].addr, words[0].mask, words[0].popcount, words[0].pattern,
+                        words[0].pc, CLS_UNCLASSED, words[0].parity_err);
           check(words[0].requests < sc.reread, "logged a word whose re-reads were all issued");
           void'(words.pop_front());
           flushed++;
@@ -496,12 +531,12 @@ module tb_cmp;
         int left;
         left = words.size();
         foreach (mq[i]) if (!mq[i].reread) left++;
-        exp_discard[cycle+1] = (exp_discard.exists(cycle + 1) ? exp_discard[cycle+1] : 0) + left;
+        add_at(exp_discard, cycle + 1, left);
       end
       if (rd_issue_valid && !rd_issue.reread) begin
         originals_handshaked++;
         if (stopped && cycle >= error_port + 2) begin
-          exp_discard[cycle+1] = (exp_discard.exists(cycle + 1) ? exp_discard[cycle+1] : 0) + 1;
+          add_at(exp_discard, cycle + 1, 1);
           late_originals++;
         end
       end
@@ -602,24 +637,13 @@ module tb_cmp;
               words[0].returns++;
               if (mask != words[0].mask) words[0].stable = 1'b0;
               if (words[0].returns == sc.reread) begin
-                fail_rec_t f;
                 word_t w;
                 w = words.pop_front();
-                f.bank = w.addr.bank;
-                f.row = w.addr.row;
-                f.col = w.addr.col;
-                f.mask = w.mask;
-                f.popcount = w.popcount;
-                f.pattern = w.pattern;
-                f.pc = w.pc;
-                f.fclass = w.stable ? CLS_STABLE : CLS_INTERMITTENT;
-                f.parity_err = w.parity_err;
                 e.intermittent = !w.stable;
-                exp_rec_valid[cycle+3] = 1'b1;
-                exp_rec[cycle+3] = f;
+                expect_record(cycle + 3, w.addr, w.mask, w.popcount, w.pattern, w.pc,
+                              w.stable ? CLS_STABLE : CLS_INTERMITTENT, w.parity_err);
                 exp_end[cycle+3] = 1;
-                exp_class_delta[cycle+3] = exp_class_delta.exists(cycle + 3) ?
-                    exp_class_delta[cycle+3] - 1 : -1;
+                add_at(exp_class_delta, cycle + 3, -1);
               end
             end
           end else if (!r.compare || mask == '0) begin
@@ -627,18 +651,8 @@ module tb_cmp;
             exp_rel_addr[cycle+3] = r.addr;
             exp_end[cycle+3] = 1;
           end else if (sc.reread == 0 || !r.reread_ok) begin
-            fail_rec_t f;
-            f.bank = r.addr.bank;
-            f.row = r.addr.row;
-            f.col = r.addr.col;
-            f.mask = mask;
-            f.popcount = ones(mask);
-            f.pattern = r.pattern;
-            f.pc = r.pc;
-            f.fclass = (sc.reread == 0) ? CLS_NONE : CLS_UNCLASSED;
-            f.parity_err = par_err;
-            exp_rec_valid[cycle+3] = 1'b1;
-            exp_rec[cycle+3] = f;
+            expect_record(cycle + 3, r.addr, mask, ones(mask), r.pattern, r.pc,
+                          (sc.reread == 0) ? CLS_NONE : CLS_UNCLASSED, par_err);
             exp_rel_valid[cycle+3] = 1'b1;
             exp_rel_addr[cycle+3] = r.addr;
             exp_end[cycle+3] = 1;
@@ -655,8 +669,7 @@ module tb_cmp;
             w.returns = 0;
             w.stable = 1'b1;
             words.push_back(w);
-            exp_class_delta[cycle+3] = exp_class_delta.exists(cycle + 3) ?
-                exp_class_delta[cycle+3] + 1 : 1;
+            add_at(exp_class_delta, cycle + 3, 1);
           end
         end
       end
@@ -676,15 +689,8 @@ module tb_cmp;
   task automatic run(input scenario_t s);
     int unsigned quiet;
     longint begin_cycle;
-    int unsigned failed_before;
     sc = s;
-    scenarios++;
-    if (only >= 0 && scenarios != only) begin
-      skipped++;
-      return;
-    end
-    failed_before = failed;
-    errors_in_scenario = 0;
+    if (skip_scenario()) return;
     $display("scenario %s: R = %0d, latency %0d, timeout %0d, %0d reads", s.name, s.reread,
              s.latency, s.timeout, s.reads);
 
@@ -859,12 +865,7 @@ module tb_cmp;
           "  stale: %0d returns, %0d with the head's tag bits (%0d on a re-read), %0d after the error",
           stale_sent, stale_on_head, stale_on_reread, stale_after_error);
     end
-    if (failed == failed_before) begin
-      passed++;
-      $display("  pass");
-    end else begin
-      $display("  FAILED with %0d mismatches", failed - failed_before);
-    end
+    end_scenario();
   endtask
 
   // Send one stale return between tests and expect only a spurious event three cycles later
@@ -874,12 +875,7 @@ module tb_cmp;
     bit stop_before;
     ch_err_e err_before;
     chan_evt_t others;
-    scenarios++;
-    if (only >= 0 && scenarios != only) begin
-      skipped++;
-      return;
-    end
-    errors_in_scenario = 0;
+    if (skip_scenario()) return;
     $display("scenario stale return between tests, after %s", after);
     repeat (10) @(negedge clk);
     stop_before = stop;
@@ -906,26 +902,14 @@ module tb_cmp;
     end
     check(pulses == 1 && spurious_at == 3, $sformatf(
           "%0d spurious pulses, the last %0d cycles after the return", pulses, spurious_at));
-    if (errors_in_scenario == 0) begin
-      passed++;
-      $display("  pass");
-    end else begin
-      $display("  FAILED with %0d mismatches", errors_in_scenario);
-    end
+    end_scenario();
   endtask
 
   // Send a stale return k cycles from a start, k = -6 to +1. The comparator must show it as
   // spurious three cycles later unless the start drops it from the pipeline (k = -2 to 0).
   task automatic stale_around_start();
     logic [GEN_W-1:0] old_gen;
-    int unsigned failed_before;
-    scenarios++;
-    if (only >= 0 && scenarios != only) begin
-      skipped++;
-      return;
-    end
-    failed_before = failed;
-    errors_in_scenario = 0;
+    if (skip_scenario()) return;
     $display("scenario stale returns from 6 cycles before a start to 1 cycle after it");
     for (int k = -6; k <= 1; k++) begin
       int unsigned pulses;
@@ -958,12 +942,7 @@ module tb_cmp;
             "stale return at start %0d: %0d spurious pulses, the last at %0d", k, pulses,
             pulse_at - 7));
     end
-    if (failed == failed_before) begin
-      passed++;
-      $display("  pass");
-    end else begin
-      $display("  FAILED with %0d mismatches", failed - failed_before);
-    end
+    end_scenario();
   endtask
 
   function automatic scenario_t base(string name);
