@@ -624,6 +624,14 @@ module tb_prog_check;
     endfunction
   endclass
 
+  typedef struct {
+    string    name;
+    chk_err_e err;
+    int       row_bits;
+    int       row_lo;
+    int       row_hi;
+  } rows_case_t;
+
   typedef enum {
     CASE_DIRECTED,
     CASE_COMPARE,
@@ -754,6 +762,30 @@ module tb_prog_check;
     load_fill_to = 0;
   endfunction
 
+  // Queue one program over an empty rest of store
+  function automatic void expect_program(input string name, input chk_err_e exp_err,
+                                         input int exp_pc, input logic [INSN_W-1:0] words[$],
+                                         input longint exp_bound = -1);
+    prog = words;
+    load();
+    expect_result(name, exp_err, exp_pc, exp_bound);
+  endfunction
+
+  // Queue a program of one element and OPC_END
+  function automatic void expect_element(input string name, input chk_err_e exp_err,
+                                         input logic [INSN_W-1:0] element);
+    expect_program(name, exp_err, 0, {element, insn::end_word()});
+  endfunction
+
+  // Queue one two-operation element per table row, on an array of the row's height
+  function automatic void expect_rows(input rows_case_t table_rows[], input logic [3:0][11:0] ops);
+    foreach (table_rows[i]) begin
+      cfg.row_bits = 5'(table_rows[i].row_bits);
+      expect_element(table_rows[i].name, table_rows[i].err, insn::elem_word(
+                     0, 1, 0, 0, table_rows[i].row_lo, table_rows[i].row_hi, 0, 15, ops));
+    end
+  endfunction
+
   // Queue one program to be compared with the reference only
   function automatic void compare_with_reference(input string name,
                                                  input case_kind_e kind = CASE_COMPARE);
@@ -864,25 +896,20 @@ module tb_prog_check;
     load(PROG_DEPTH, '0);
     expect_result("erased word", CHK_ILLEGAL_OPCODE, 0);
 
-    prog = {insn::pat_word(1), insn::pat_word(1), insn::ext_word('0), insn::end_word()};
-    load();
-    expect_result("extension word outside an element", CHK_ILLEGAL_OPCODE, 2);
+    expect_program("extension word outside an element", CHK_ILLEGAL_OPCODE, 2, {
+                   insn::pat_word(1), insn::pat_word(1), insn::ext_word('0), insn::end_word()});
 
-    prog = {insn::pat_word(1), {4'd12, 124'd0}, insn::end_word()};
-    load();
-    expect_result("opcode 12", CHK_ILLEGAL_OPCODE, 1);
+    expect_program("opcode 12", CHK_ILLEGAL_OPCODE, 1, {
+                   insn::pat_word(1), {4'd12, 124'd0}, insn::end_word()});
 
-    prog = {insn::branch_word(2, 9), insn::pat_word(1), insn::end_word()};
-    load();
-    expect_result("branch condition 9", CHK_ILLEGAL_OPCODE, 0);
+    expect_program("branch condition 9", CHK_ILLEGAL_OPCODE, 0, {
+                   insn::branch_word(2, 9), insn::pat_word(1), insn::end_word()});
 
-    prog = {insn::loop_word(2), insn::small_elem(), insn::end_word()};
-    load();
-    expect_result("loop open at end", CHK_LOOP_UNBALANCED, 2);
+    expect_program("loop open at end", CHK_LOOP_UNBALANCED, 2, {
+                   insn::loop_word(2), insn::small_elem(), insn::end_word()});
 
-    prog = {insn::small_elem(), insn::loop_end_word(), insn::end_word()};
-    load();
-    expect_result("loop end without loop", CHK_LOOP_UNBALANCED, 1);
+    expect_program("loop end without loop", CHK_LOOP_UNBALANCED, 1, {
+                   insn::small_elem(), insn::loop_end_word(), insn::end_word()});
 
     prog = {
       insn::loop_word(2),
@@ -897,60 +924,48 @@ module tb_prog_check;
     load();
     expect_result("fifth loop level", CHK_LOOP_DEPTH, 4);
 
-    prog = {insn::loop_word(0), insn::small_elem(), insn::loop_end_word(), insn::end_word()};
-    load();
-    expect_result("loop count 0", CHK_COUNT_RANGE, 0);
+    expect_program("loop count 0", CHK_COUNT_RANGE, 0, {
+                   insn::loop_word(0), insn::small_elem(), insn::loop_end_word(), insn::end_word()
+                   });
 
-    prog = {
-      insn::loop_word((64'd1 << 24) + 1),
-      insn::small_elem(),
-      insn::loop_end_word(),
-      insn::end_word()
-    };
-    load();
-    expect_result("loop count 2^24 + 1", CHK_COUNT_RANGE, 0);
+    expect_program("loop count 2^24 + 1", CHK_COUNT_RANGE, 0, {
+                   insn::loop_word((64'd1 << 24) + 1),
+                   insn::small_elem(),
+                   insn::loop_end_word(),
+                   insn::end_word()
+                   });
 
-    prog = {insn::pat_word(1), insn::pause_word(0), insn::end_word()};
-    load();
-    expect_result("pause of 0 cycles", CHK_COUNT_RANGE, 1);
+    expect_program("pause of 0 cycles", CHK_COUNT_RANGE, 1, {
+                   insn::pat_word(1), insn::pause_word(0), insn::end_word()});
 
-    prog = {insn::pat_word(1), insn::pause_word((64'd1 << 32) + 1), insn::end_word()};
-    load();
-    expect_result("pause of 2^32 + 1 cycles", CHK_COUNT_RANGE, 1);
+    expect_program("pause of 2^32 + 1 cycles", CHK_COUNT_RANGE, 1, {
+                   insn::pat_word(1), insn::pause_word((64'd1 << 32) + 1), insn::end_word()});
 
-    prog = {
-      insn::pause_word(64'd1 << 32),
-      insn::loop_word(64'd1 << 24),
-      insn::small_elem(),
-      insn::loop_end_word(),
-      insn::end_word()
-    };
-    load();
-    expect_result("pause 2^32 and loop 2^24 accepted", CHK_OK, 0);
+    expect_program("pause 2^32 and loop 2^24 accepted", CHK_OK, 0, {
+                   insn::pause_word(64'd1 << 32),
+                   insn::loop_word(64'd1 << 24),
+                   insn::small_elem(),
+                   insn::loop_end_word(),
+                   insn::end_word()
+                   });
 
-    prog = {
-      insn::small_elem(),
-      insn::elem_word(0, 0, 0, 0, 0, 1 << 10, 0, 0, {36'd0, insn::wr()}),
-      insn::end_word()
-    };
-    load();
-    expect_result("row past row_bits", CHK_ADDR_RANGE, 1);
+    expect_program("row past row_bits", CHK_ADDR_RANGE, 1, {
+                   insn::small_elem(),
+                   insn::elem_word(0, 0, 0, 0, 0, 1 << 10, 0, 0, {36'd0, insn::wr()}),
+                   insn::end_word()
+                   });
 
-    prog = {insn::elem_word(0, 0, 0, 0, 5, 4, 0, 0, {36'd0, insn::wr()}), insn::end_word()};
-    load();
-    expect_result("row_lo above row_hi", CHK_ADDR_RANGE, 0);
+    expect_element("row_lo above row_hi", CHK_ADDR_RANGE, insn::elem_word(
+                   0, 0, 0, 0, 5, 4, 0, 0, {36'd0, insn::wr()}));
 
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 0, 0, 16, {36'd0, insn::wr()}), insn::end_word()};
-    load();
-    expect_result("column past col_bits", CHK_ADDR_RANGE, 0);
+    expect_element("column past col_bits", CHK_ADDR_RANGE, insn::elem_word(
+                   0, 0, 0, 0, 0, 0, 0, 16, {36'd0, insn::wr()}));
 
     cfg.banks_m1 = BANK_W'(1);
-    prog = {insn::elem_word(0, 0, 1, 2, 0, 0, 0, 0, {36'd0, insn::wr()}), insn::end_word()};
-    load();
-    expect_result("bank past banks_m1", CHK_ADDR_RANGE, 0);
-    prog = {insn::elem_word(0, 0, 1, 0, 0, 0, 0, 0, {36'd0, insn::wr()}), insn::end_word()};
-    load();
-    expect_result("bank_lo above bank_hi", CHK_ADDR_RANGE, 0);
+    expect_element("bank past banks_m1", CHK_ADDR_RANGE, insn::elem_word(
+                   0, 0, 1, 2, 0, 0, 0, 0, {36'd0, insn::wr()}));
+    expect_element("bank_lo above bank_hi", CHK_ADDR_RANGE, insn::elem_word(
+                   0, 0, 1, 0, 0, 0, 0, 0, {36'd0, insn::wr()}));
     cfg  = default_cfg();
 
     // Configuration cases run on a legal program
@@ -986,69 +1001,54 @@ module tb_prog_check;
     expect_result("row XOR bit at row_bits", CHK_SCRAMBLE, 0);
     cfg  = default_cfg();
 
-    prog = {insn::pat_word(0, 160), insn::pat_word(0, 161), insn::end_word()};
-    load();
-    expect_result("pattern index 161", CHK_PATTERN, 1);
+    expect_program("pattern index 161", CHK_PATTERN, 1, {
+                   insn::pat_word(0, 160), insn::pat_word(0, 161), insn::end_word()});
 
-    prog = {insn::pat_word(3, 200), insn::end_word()};
-    load();
-    expect_result("index ignored for PAT_STEP_LOAD", CHK_OK, 0);
+    expect_program("index ignored for PAT_STEP_LOAD", CHK_OK, 0, {
+                   insn::pat_word(3, 200), insn::end_word()});
 
     // Empty sweeps (rows 0 to 1023, 16 columns in the default geometry)
     ops  = {12'h0, 12'h0, 12'h0, insn::rd()};
-    prog = {insn::pat_word(1), insn::elem_word(0, 0, 0, 0, 0, 7, 0, 3, ops, 0, 1, 3, 0, 5),
-            insn::end_word()};
-    load();
-    expect_result("class 5 of the Delta-type function", CHK_EMPTY_SWEEP, 1);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 7, 0, 3, ops, 0, 1, 3, 0, 3), insn::end_word()};
-    load();
-    expect_result("class 3 of the Delta-type function", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 511, 0, 15, ops, 0, 6), insn::end_word()};
-    load();
-    expect_result("upper half over the lower rows", CHK_EMPTY_SWEEP, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 512, 0, 15, ops, 0, 6), insn::end_word()};
-    load();
-    expect_result("upper half reaching row M / 2", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 1022, 1023, 0, 15, ops, 0, 10), insn::end_word()};
-    load();
-    expect_result("last T-C word line of one type only", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 1016, 1019, 0, 15, ops, 0, 10), insn::end_word()};
-    load();
-    expect_result("last T-C word line outside the rows", CHK_EMPTY_SWEEP, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 4, 4, 0, 0, ops, 0, 3, 4, 0, 1), insn::end_word()};
-    load();
-    expect_result("group B over one group A word", CHK_EMPTY_SWEEP, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 4, 4, 1, 1, ops, 0, 11, 2), insn::end_word()};
-    load();
-    expect_result("changed bases accepted", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 0, 0, 0, ops, 0, 12), insn::end_word()};
-    load();
-    expect_result("selection 12", CHK_ELEM_FORMAT, 0);
-    prog = {insn::elem_word(1, 4, 0, 0, 0, 7, 0, 3, ops, 0, 1, 3, 0, 9), insn::ext_word(ops),
-            insn::end_word()};
-    load();
-    expect_result("empty sweep reported at the extension word", CHK_EMPTY_SWEEP, 1);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 7, 0, 0, ops, 0, 4, 1, 0, 5), insn::end_word()};
-    load();
-    expect_result("T cells of a tiled class, one column, rows 0 to 7", CHK_EMPTY_SWEEP, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 8, 0, 0, ops, 0, 4, 1, 0, 5), insn::end_word()};
-    load();
-    expect_result("T cells of a tiled class, one column, rows 0 to 8", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 10, 4, 4, ops, 0, 5, 1, 0, 10), insn::end_word()};
-    load();
-    expect_result("C cells of a tiled class, column 4, rows 0 to 10", CHK_EMPTY_SWEEP, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 11, 4, 4, ops, 0, 5, 1, 0, 10), insn::end_word()};
-    load();
-    expect_result("C cells of a tiled class, column 4, rows 0 to 11", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 7, 0, 3, ops, 0, 5, 1, 0, 13), insn::end_word()};
-    load();
-    expect_result("T cells of a tiled class in four columns", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 7, 0, 4, ops, 0, 5, 1, 0, 13), insn::end_word()};
-    load();
-    expect_result("T cells of a tiled class in five columns", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 2, 3, 0, 4, ops, 0, 4, 6, 0, 2), insn::end_word()};
-    load();
-    expect_result("C cells on T-C rows of a stripe", CHK_EMPTY_SWEEP, 0);
+    expect_program("class 5 of the Delta-type function", CHK_EMPTY_SWEEP, 1, {
+                   insn::pat_word(1),
+                   insn::elem_word(0, 0, 0, 0, 0, 7, 0, 3, ops, 0, 1, 3, 0, 5),
+                   insn::end_word()
+                   });
+    expect_element("class 3 of the Delta-type function", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 7, 0, 3, ops, 0, 1, 3, 0, 3));
+    expect_element("upper half over the lower rows", CHK_EMPTY_SWEEP, insn::elem_word(
+                   0, 0, 0, 0, 0, 511, 0, 15, ops, 0, 6));
+    expect_element("upper half reaching row M / 2", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 512, 0, 15, ops, 0, 6));
+    expect_element("last T-C word line of one type only", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 1022, 1023, 0, 15, ops, 0, 10));
+    expect_element("last T-C word line outside the rows", CHK_EMPTY_SWEEP, insn::elem_word(
+                   0, 0, 0, 0, 1016, 1019, 0, 15, ops, 0, 10));
+    expect_element("group B over one group A word", CHK_EMPTY_SWEEP, insn::elem_word(
+                   0, 0, 0, 0, 4, 4, 0, 0, ops, 0, 3, 4, 0, 1));
+    expect_element("changed bases accepted", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 4, 4, 1, 1, ops, 0, 11, 2));
+    expect_element("selection 12", CHK_ELEM_FORMAT, insn::elem_word(
+                   0, 0, 0, 0, 0, 0, 0, 0, ops, 0, 12));
+    expect_program("empty sweep reported at the extension word", CHK_EMPTY_SWEEP, 1, {
+                   insn::elem_word(1, 4, 0, 0, 0, 7, 0, 3, ops, 0, 1, 3, 0, 9),
+                   insn::ext_word(ops),
+                   insn::end_word()
+                   });
+    expect_element("T cells of a tiled class, one column, rows 0 to 7", CHK_EMPTY_SWEEP,
+                   insn::elem_word(0, 0, 0, 0, 0, 7, 0, 0, ops, 0, 4, 1, 0, 5));
+    expect_element("T cells of a tiled class, one column, rows 0 to 8", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 8, 0, 0, ops, 0, 4, 1, 0, 5));
+    expect_element("C cells of a tiled class, column 4, rows 0 to 10", CHK_EMPTY_SWEEP,
+                   insn::elem_word(0, 0, 0, 0, 0, 10, 4, 4, ops, 0, 5, 1, 0, 10));
+    expect_element("C cells of a tiled class, column 4, rows 0 to 11", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 11, 4, 4, ops, 0, 5, 1, 0, 10));
+    expect_element("T cells of a tiled class in four columns", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 7, 0, 3, ops, 0, 5, 1, 0, 13));
+    expect_element("T cells of a tiled class in five columns", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 7, 0, 4, ops, 0, 5, 1, 0, 13));
+    expect_element("C cells on T-C rows of a stripe", CHK_EMPTY_SWEEP, insn::elem_word(
+                   0, 0, 0, 0, 2, 3, 0, 4, ops, 0, 4, 6, 0, 2));
     prog = {insn::elem_word(0, 0, 0, 0, 2, 2, 0, 0, ops, 0, 1, 8, 0, 1), insn::end_word()};
     load();
     cfg.folded = 1'b1;
@@ -1059,147 +1059,135 @@ module tb_prog_check;
 
     // Region shapes of the algorithms
     dummy = {12'h0, 12'h0, insn::rd(), insn::op_word(0, 0, 1, 0, 0, 1)};
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 1023, 0, 15, dummy, 0, 7), insn::end_word()};
-    load();
-    expect_result("dummy reads over every row", CHK_OK, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 1, 1023, 0, 15, dummy, 0, 7), insn::end_word()};
-    load();
-    expect_result("dummy reads from row 1", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 1022, 0, 15, dummy, 0, 7), insn::end_word()};
-    load();
-    expect_result("dummy reads up to row M - 2", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 511, 0, 15, dummy, 0, 7), insn::end_word()};
-    load();
-    expect_result("dummy reads over the lower half only", CHK_REGION, 0);
-    prog = {insn::elem_word(1, 4, 0, 0, 0, 1022, 0, 15, ops, 0, 7),
-            insn::ext_word({12'h0, 12'h0, 12'h0, insn::op_word(0, 1, 1, 0, 0, 0)}),
-            insn::end_word()};
-    load();
-    expect_result("dummy read in an extension word", CHK_REGION, 1);
-    prog = {insn::elem_word(1, 4, 0, 0, 0, 1022, 0, 15, ops, 0, 7),
-            insn::ext_word({12'h0, 12'h0, insn::op_word(0, 1, 1, 0, 0, 0), insn::rd()}),
-            insn::end_word()};
-    load();
-    expect_result("dummy entry past the last operation", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 7, 0, 15, ops, 2, 0, 8), insn::end_word()};
-    load();
-    expect_result("resistive-open zigzag over rows 0 to 7", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 2, 5, 0, 15, ops, 2, 0, 8, 1), insn::end_word()};
-    load();
-    expect_result("resistive-open zigzag down over rows 2 to 5", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 1, 4, 0, 15, ops, 2, 0, 8), insn::end_word()};
-    load();
-    expect_result("resistive-open zigzag over rows 1 to 4", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 6, 0, 15, ops, 2, 0, 8), insn::end_word()};
-    load();
-    expect_result("resistive-open zigzag over rows 0 to 6", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 1, 7, 0, 15, ops, 2, 0, 8), insn::end_word()};
-    load();
-    expect_result("resistive-open zigzag over rows 1 to 7", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 5, 5, 0, 15, ops, 2, 0, 8), insn::end_word()};
-    load();
-    expect_result("resistive-open zigzag over one row", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 6, 0, 15, ops, 0, 0, 8), insn::end_word()};
-    load();
-    expect_result("resistive-open class in row order over rows 0 to 6", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 6, 0, 15, ops, 2, 0, 5), insn::end_word()};
-    load();
-    expect_result("checkerboard zigzag over rows 0 to 6", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 5, 5, 0, 15, ops, 2, 1, 8, 0, 7), insn::end_word()};
-    load();
-    expect_result("cut zigzag pair before an empty sweep", CHK_REGION, 0);
+    expect_element("dummy reads over every row", CHK_OK, insn::elem_word(
+                   0, 1, 0, 0, 0, 1023, 0, 15, dummy, 0, 7));
+    expect_element("dummy reads from row 1", CHK_REGION, insn::elem_word(
+                   0, 1, 0, 0, 1, 1023, 0, 15, dummy, 0, 7));
+    expect_element("dummy reads up to row M - 2", CHK_REGION, insn::elem_word(
+                   0, 1, 0, 0, 0, 1022, 0, 15, dummy, 0, 7));
+    expect_element("dummy reads over the lower half only", CHK_REGION, insn::elem_word(
+                   0, 1, 0, 0, 0, 511, 0, 15, dummy, 0, 7));
+    expect_program("dummy read in an extension word", CHK_REGION, 1, {
+                   insn::elem_word(1, 4, 0, 0, 0, 1022, 0, 15, ops, 0, 7),
+                   insn::ext_word({12'h0, 12'h0, 12'h0, insn::op_word(0, 1, 1, 0, 0, 0)}),
+                   insn::end_word()
+                   });
+    expect_program("dummy entry past the last operation", CHK_OK, 0, {
+                   insn::elem_word(1, 4, 0, 0, 0, 1022, 0, 15, ops, 0, 7),
+                   insn::ext_word({12'h0, 12'h0, insn::op_word(0, 1, 1, 0, 0, 0), insn::rd()}),
+                   insn::end_word()
+                   });
+    expect_element("resistive-open zigzag over rows 0 to 7", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 7, 0, 15, ops, 2, 0, 8));
+    expect_element("resistive-open zigzag down over rows 2 to 5", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 2, 5, 0, 15, ops, 2, 0, 8, 1));
+    expect_element("resistive-open zigzag over rows 1 to 4", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 1, 4, 0, 15, ops, 2, 0, 8));
+    expect_element("resistive-open zigzag over rows 0 to 6", CHK_REGION, insn::elem_word(
+                   0, 0, 0, 0, 0, 6, 0, 15, ops, 2, 0, 8));
+    expect_element("resistive-open zigzag over rows 1 to 7", CHK_REGION, insn::elem_word(
+                   0, 0, 0, 0, 1, 7, 0, 15, ops, 2, 0, 8));
+    expect_element("resistive-open zigzag over one row", CHK_REGION, insn::elem_word(
+                   0, 0, 0, 0, 5, 5, 0, 15, ops, 2, 0, 8));
+    expect_element("resistive-open class in row order over rows 0 to 6", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 6, 0, 15, ops, 0, 0, 8));
+    expect_element("checkerboard zigzag over rows 0 to 6", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 6, 0, 15, ops, 2, 0, 5));
+    expect_element("cut zigzag pair before an empty sweep", CHK_REGION, insn::elem_word(
+                   0, 0, 0, 0, 5, 5, 0, 15, ops, 2, 1, 8, 0, 7));
 
     // Adjoining targets over whole and cut word-line pairs
     adjoining = {12'h0, 12'h0, insn::op_word(0, 1, 3, 0, 0, 0), insn::wr()};
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 7, 0, 15, adjoining, 0, 4, 3, 0, 5), insn::end_word()};
-    load();
-    expect_result("adjoining reads over rows 0 to 7", CHK_OK, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 2, 1023, 0, 15, adjoining), insn::end_word()};
-    load();
-    expect_result("adjoining reads over rows 2 to M - 1", CHK_OK, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 1, 7, 0, 15, adjoining), insn::end_word()};
-    load();
-    expect_result("adjoining reads from row 1", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 6, 0, 15, adjoining), insn::end_word()};
-    load();
-    expect_result("adjoining reads up to row 6", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 1022, 0, 15, adjoining, 0, 4, 3, 0, 5),
-            insn::end_word()};
-    load();
-    expect_result("adjoining reads up to row M - 2", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 5, 5, 0, 15, adjoining), insn::end_word()};
-    load();
-    expect_result("adjoining reads over one row", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 1, 4, 0, 15, {36'd0, insn::op_word(1, 0, 3, 0, 0, 0)}),
-            insn::end_word()};
-    load();
-    expect_result("adjoining write over rows 1 to 4", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 1, 1022, 0, 15, {36'd0, insn::op_word(0, 0, 2, 0, 0, 0)}),
-            insn::end_word()};
-    load();
-    expect_result("conjugate reads over rows 1 to M - 2", CHK_OK, 0);
-    prog = {insn::elem_word(1, 4, 0, 0, 1, 8, 0, 15, ops, 0, 7),
-            insn::ext_word({12'h0, 12'h0, 12'h0, insn::op_word(0, 0, 3, 0, 0, 0)}),
-            insn::end_word()};
-    load();
-    expect_result("adjoining read in an extension word", CHK_REGION, 1);
-    prog = {insn::elem_word(1, 4, 0, 0, 1, 8, 0, 15, ops, 0, 7),
-            insn::ext_word({12'h0, 12'h0, insn::op_word(0, 0, 3, 0, 0, 0), insn::rd()}),
-            insn::end_word()};
-    load();
-    expect_result("adjoining entry past the last operation", CHK_OK, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 1022, 0, 15, {12'h0, 12'h0, insn::op_word(
-            0, 0, 3, 0, 0, 0), insn::op_word(0, 0, 1, 0, 0, 0)}), insn::end_word()};
-    load();
-    expect_result("dummy and adjoining reads up to row M - 2", CHK_REGION, 0);
+    expect_element("adjoining reads over rows 0 to 7", CHK_OK, insn::elem_word(
+                   0, 1, 0, 0, 0, 7, 0, 15, adjoining, 0, 4, 3, 0, 5));
+    expect_element("adjoining reads over rows 2 to M - 1", CHK_OK, insn::elem_word(
+                   0, 1, 0, 0, 2, 1023, 0, 15, adjoining));
+    expect_element("adjoining reads from row 1", CHK_REGION, insn::elem_word(
+                   0, 1, 0, 0, 1, 7, 0, 15, adjoining));
+    expect_element("adjoining reads up to row 6", CHK_REGION, insn::elem_word(
+                   0, 1, 0, 0, 0, 6, 0, 15, adjoining));
+    expect_element("adjoining reads up to row M - 2", CHK_REGION, insn::elem_word(
+                   0, 1, 0, 0, 0, 1022, 0, 15, adjoining, 0, 4, 3, 0, 5));
+    expect_element("adjoining reads over one row", CHK_REGION, insn::elem_word(
+                   0, 1, 0, 0, 5, 5, 0, 15, adjoining));
+    expect_element("adjoining write over rows 1 to 4", CHK_REGION, insn::elem_word(
+                   0, 0, 0, 0, 1, 4, 0, 15, {36'd0, insn::op_word(1, 0, 3, 0, 0, 0)}));
+    expect_element("conjugate reads over rows 1 to M - 2", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 1, 1022, 0, 15, {36'd0, insn::op_word(0, 0, 2, 0, 0, 0)}));
+    expect_program("adjoining read in an extension word", CHK_REGION, 1, {
+                   insn::elem_word(1, 4, 0, 0, 1, 8, 0, 15, ops, 0, 7),
+                   insn::ext_word({12'h0, 12'h0, 12'h0, insn::op_word(0, 0, 3, 0, 0, 0)}),
+                   insn::end_word()
+                   });
+    expect_program("adjoining entry past the last operation", CHK_OK, 0, {
+                   insn::elem_word(1, 4, 0, 0, 1, 8, 0, 15, ops, 0, 7),
+                   insn::ext_word({12'h0, 12'h0, insn::op_word(0, 0, 3, 0, 0, 0), insn::rd()}),
+                   insn::end_word()
+                   });
+    expect_element("dummy and adjoining reads up to row M - 2", CHK_REGION, insn::elem_word(
+                   0,
+                   1,
+                   0,
+                   0,
+                   0,
+                   1022,
+                   0,
+                   15,
+                   {
+                     12'h0, 12'h0, insn::op_word(0, 0, 3, 0, 0, 0), insn::op_word(0, 0, 1, 0, 0, 0)
+                   }
+                   ));
 
     // Directions of the resistive-open zigzags of one program
     up = insn::elem_word(0, 0, 0, 0, 0, 7, 0, 15, ops, 2, 0, 8);
     down = insn::elem_word(0, 0, 0, 0, 0, 7, 0, 15, ops, 2, 0, 8, 1);
-    prog = {up, up, up, insn::end_word()};
-    load();
-    expect_result("resistive-open zigzags all up", CHK_OK, 0);
-    prog = {down, down, insn::end_word()};
-    load();
-    expect_result("zigzags all down after a check of zigzags up", CHK_OK, 0);
-    prog = {up, down, insn::end_word()};
-    load();
-    expect_result("resistive-open zigzag down after up", CHK_REGION, 1);
-    prog = {down, up, insn::end_word()};
-    load();
-    expect_result("resistive-open zigzag up after down", CHK_REGION, 1);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 7, 0, 15, ops, 0, 0, 8, 1), up,
-            insn::elem_word(0, 0, 0, 0, 0, 7, 0, 15, ops, 2, 0, 5, 1),
-            insn::elem_word(0, 0, 0, 0, 0, 7, 0, 15, ops, 2, 0, 8, 0, 0), insn::end_word()};
-    load();
-    expect_result("other elements down between zigzags up", CHK_OK, 0);
-    prog = {up, insn::elem_word(0, 0, 0, 0, 2, 5, 4, 9, ops, 2, 0, 8), insn::pat_word(1), down,
-            insn::end_word()};
-    load();
-    expect_result("zigzag down on another region after two up", CHK_REGION, 3);
-    prog = {up, insn::loop_word(3), up, insn::branch_word(5), down, insn::loop_end_word(),
-            insn::end_word()};
-    load();
-    expect_result("zigzag down skipped by a branch in a loop", CHK_REGION, 4);
-    prog = {up, insn::end_word(), down, insn::end_word()};
-    load();
-    expect_result("zigzag down after the end", CHK_OK, 0);
-    prog = {up, insn::elem_word(1, 4, 0, 0, 0, 7, 0, 15, ops, 2, 0, 8, 1),
-            insn::ext_word({12'h0, 12'h0, 12'h0, insn::rd()}), insn::end_word()};
-    load();
-    expect_result("zigzag down with an extension word after up", CHK_REGION, 2);
-    prog = {up, insn::elem_word(0, 0, 0, 0, 4, 5, 0, 15, ops, 2, 1, 8, 1, 7), insn::end_word()};
-    load();
-    expect_result("turned zigzag before an empty sweep", CHK_REGION, 1);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 3, 0, 3, ops, 0, 2, 2), insn::end_word()};
-    load();
-    expect_result("two-group class over 4 rows and 4 columns", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 1, 5, 3, 5, ops, 0, 2, 2), insn::end_word()};
-    load();
-    expect_result("two-group class over 5 rows and 3 columns", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 7, 7, 9, 9, ops, 0, 11, 2), insn::end_word()};
-    load();
-    expect_result("two-group bases over one word", CHK_OK, 0);
+    expect_program("resistive-open zigzags all up", CHK_OK, 0, {up, up, up, insn::end_word()});
+    expect_program("zigzags all down after a check of zigzags up", CHK_OK, 0, {
+                   down, down, insn::end_word()});
+    expect_program("resistive-open zigzag down after up", CHK_REGION, 1, {up, down, insn::end_word()
+                   });
+    expect_program("resistive-open zigzag up after down", CHK_REGION, 1, {down, up, insn::end_word()
+                   });
+    expect_program("other elements down between zigzags up", CHK_OK, 0, {
+                   insn::elem_word(0, 0, 0, 0, 0, 7, 0, 15, ops, 0, 0, 8, 1),
+                   up,
+                   insn::elem_word(0, 0, 0, 0, 0, 7, 0, 15, ops, 2, 0, 5, 1),
+                   insn::elem_word(0, 0, 0, 0, 0, 7, 0, 15, ops, 2, 0, 8, 0, 0),
+                   insn::end_word()
+                   });
+    expect_program("zigzag down on another region after two up", CHK_REGION, 3, {
+                   up,
+                   insn::elem_word(0, 0, 0, 0, 2, 5, 4, 9, ops, 2, 0, 8),
+                   insn::pat_word(1),
+                   down,
+                   insn::end_word()
+                   });
+    expect_program("zigzag down skipped by a branch in a loop", CHK_REGION, 4, {
+                   up,
+                   insn::loop_word(3),
+                   up,
+                   insn::branch_word(5),
+                   down,
+                   insn::loop_end_word(),
+                   insn::end_word()
+                   });
+    expect_program("zigzag down after the end", CHK_OK, 0, {
+                   up, insn::end_word(), down, insn::end_word()});
+    expect_program("zigzag down with an extension word after up", CHK_REGION, 2, {
+                   up,
+                   insn::elem_word(1, 4, 0, 0, 0, 7, 0, 15, ops, 2, 0, 8, 1),
+                   insn::ext_word({12'h0, 12'h0, 12'h0, insn::rd()}),
+                   insn::end_word()
+                   });
+    expect_program(
+        "turned zigzag before an empty sweep", CHK_REGION, 1, {
+        up, insn::elem_word(0, 0, 0, 0, 4, 5, 0, 15, ops, 2, 1, 8, 1, 7), insn::end_word()});
+    expect_element("two-group class over 4 rows and 4 columns", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 3, 0, 3, ops, 0, 2, 2));
+    expect_element("two-group class over 5 rows and 3 columns", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 1, 5, 3, 5, ops, 0, 2, 2));
+    expect_element("two-group bases over one word", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 7, 7, 9, 9, ops, 0, 11, 2));
 
     // Refresh interval against tRFC 8, tRP 2, tRAS 4, tWR 2, tRCD 2: 32 is the least
     prog = {insn::small_elem(), insn::end_word()};
@@ -1232,145 +1220,103 @@ module tb_prog_check;
     // Pair links
     ops = {12'h0, 12'h0, insn::op_word(1, 0, 0, 0, 1, 0), 12'h0};
     ops[0] = insn::op_word(0, 0, 0, 0, 1, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 0, 0, 0, ops), insn::end_word()};
-    load();
-    expect_result("link on operation 0", CHK_PAIR_LINK, 0);
+    expect_element("link on operation 0", CHK_PAIR_LINK, insn::elem_word(0, 1, 0, 0, 0, 0, 0, 0, ops
+                   ));
 
     ops  = {12'h0, insn::op_word(1, 0, 0, 0, 1, 0), insn::op_word(1, 1, 0, 0, 1, 0), insn::rd()};
-    prog = {insn::elem_word(0, 2, 0, 0, 0, 0, 0, 0, ops), insn::end_word()};
-    load();
-    expect_result("chain of three", CHK_PAIR_LINK, 0);
+    expect_element("chain of three", CHK_PAIR_LINK, insn::elem_word(0, 2, 0, 0, 0, 0, 0, 0, ops));
 
     ops  = {12'h0, 12'h0, insn::op_word(1, 0, 0, 0, 1, 0), insn::rd(0, 1)};
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 0, 0, 0, ops), insn::end_word()};
-    load();
-    expect_result("link after a repeated read", CHK_PAIR_LINK, 0);
+    expect_element("link after a repeated read", CHK_PAIR_LINK, insn::elem_word(
+                   0, 1, 0, 0, 0, 0, 0, 0, ops));
 
     ops  = {12'h0, 12'h0, insn::op_word(1, 0, 0, 0, 1, 1), insn::rd()};
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 0, 0, 0, ops), insn::end_word()};
-    load();
-    expect_result("link with another guard", CHK_PAIR_LINK, 0);
+    expect_element("link with another guard", CHK_PAIR_LINK, insn::elem_word(
+                   0, 1, 0, 0, 0, 0, 0, 0, ops));
 
     ops  = {12'h0, 12'h0, insn::op_word(1, 0, 2, 0, 1, 0), insn::rd()};
-    prog = {insn::pat_word(1), insn::elem_word(0, 1, 0, 0, 0, 0, 0, 0, ops), insn::end_word()};
-    load();
-    expect_result("link to another row of the bank", CHK_PAIR_LINK, 1);
+    expect_program("link to another row of the bank", CHK_PAIR_LINK, 1, {
+                   insn::pat_word(1), insn::elem_word(0, 1, 0, 0, 0, 0, 0, 0, ops), insn::end_word()
+                   });
 
     ops  = {12'h0, 12'h0, insn::op_word(1, 0, 2, 0, 1, 0), insn::op_word(0, 1, 2, 0, 0, 0)};
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 1023, 0, 0, ops), insn::end_word()};
-    load();
-    expect_result("pair on the conjugate row accepted", CHK_OK, 0);
+    expect_element("pair on the conjugate row accepted", CHK_OK, insn::elem_word(
+                   0, 1, 0, 0, 0, 1023, 0, 0, ops));
 
     // Link across an extension word, then one with repeats
-    prog = {
-      insn::elem_word(1, 4, 0, 0, 0, 0, 0, 0, {insn::rd(), insn::wr(), insn::rd(), insn::wr()}),
-      insn::ext_word({36'd0, insn::op_word(1, 0, 0, 0, 1, 0)}),
-      insn::end_word()
-    };
-    load();
-    expect_result("link across an extension word", CHK_OK, 0);
+    expect_program("link across an extension word", CHK_OK, 0, {
+                   insn::elem_word(
+                       1, 4, 0, 0, 0, 0, 0, 0, {insn::rd(), insn::wr(), insn::rd(), insn::wr()}
+                   ),
+                   insn::ext_word({36'd0, insn::op_word(1, 0, 0, 0, 1, 0)}),
+                   insn::end_word()
+                   });
     prog[1] = insn::ext_word({36'd0, insn::op_word(1, 0, 0, 1, 1, 0)});
     load();
     expect_result("repeated write in a pair", CHK_PAIR_LINK, 1);
 
     // Element format
-    prog = {
-      insn::elem_word(1, 3, 0, 0, 0, 0, 0, 0, {insn::rd(), insn::wr(), insn::rd(), insn::wr()}),
-      insn::ext_word('0),
-      insn::end_word()
-    };
-    load();
-    expect_result("four operations with one extension", CHK_ELEM_FORMAT, 0);
-    prog = {
-      insn::elem_word(0, 4, 0, 0, 0, 0, 0, 0, {insn::rd(), insn::wr(), insn::rd(), insn::wr()}),
-      insn::end_word()
-    };
-    load();
-    expect_result("five operations without extension", CHK_ELEM_FORMAT, 0);
-    prog = {
-      insn::elem_word(1, 5, 0, 0, 0, 0, 0, 0, {insn::rd(), insn::wr(), insn::rd(), insn::wr()}),
-      insn::pat_word(1),
-      insn::end_word()
-    };
-    load();
-    expect_result("extension word missing", CHK_ELEM_FORMAT, 1);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 0, 0, 0, {36'd0, insn::wr()}, 3), insn::end_word()};
-    load();
-    expect_result("order 3", CHK_ELEM_FORMAT, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 0, 0, 0, {36'd0, insn::wr()}, 0, 13), insn::end_word()};
-    load();
-    expect_result("sel 13", CHK_ELEM_FORMAT, 0);
-    prog = {
-      insn::elem_word(0, 0, 0, 0, 0, 0, 0, 0, {36'd0, insn::wr()}, 0, 0, 9), insn::end_word()
-    };
-    load();
-    expect_result("class_fn 9", CHK_ELEM_FORMAT, 0);
+    expect_program("four operations with one extension", CHK_ELEM_FORMAT, 0, {
+                   insn::elem_word(
+                       1, 3, 0, 0, 0, 0, 0, 0, {insn::rd(), insn::wr(), insn::rd(), insn::wr()}
+                   ),
+                   insn::ext_word('0),
+                   insn::end_word()
+                   });
+    expect_element("five operations without extension", CHK_ELEM_FORMAT, insn::elem_word(
+                   0, 4, 0, 0, 0, 0, 0, 0, {insn::rd(), insn::wr(), insn::rd(), insn::wr()}));
+    expect_program("extension word missing", CHK_ELEM_FORMAT, 1, {
+                   insn::elem_word(
+                       1, 5, 0, 0, 0, 0, 0, 0, {insn::rd(), insn::wr(), insn::rd(), insn::wr()}
+                   ),
+                   insn::pat_word(1),
+                   insn::end_word()
+                   });
+    expect_element("order 3", CHK_ELEM_FORMAT, insn::elem_word(
+                   0, 0, 0, 0, 0, 0, 0, 0, {36'd0, insn::wr()}, 3));
+    expect_element("sel 13", CHK_ELEM_FORMAT, insn::elem_word(
+                   0, 0, 0, 0, 0, 0, 0, 0, {36'd0, insn::wr()}, 0, 13));
+    expect_element("class_fn 9", CHK_ELEM_FORMAT, insn::elem_word(
+                   0, 0, 0, 0, 0, 0, 0, 0, {36'd0, insn::wr()}, 0, 0, 9));
 
     // Column-order sweeps that the address generator leaves open
     ops = {36'd0, insn::wr()};
-    prog = {insn::pat_word(1), insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 8),
-            insn::end_word()};
-    load();
-    expect_result("column order with one word per row", CHK_ELEM_FORMAT, 1);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 8, 3, 1, 12), insn::end_word()};
-    load();
-    expect_result("column order down with one word per row", CHK_ELEM_FORMAT, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 4, 1), insn::end_word()};
-    load();
-    expect_result("column order, tiled class, T-C word lines", CHK_ELEM_FORMAT, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 10, 1), insn::end_word()};
-    load();
-    expect_result("column order, tiled class, last T-C line", CHK_ELEM_FORMAT, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 6, 1), insn::end_word()};
-    load();
-    expect_result("column order, tiled class, upper half", CHK_ELEM_FORMAT, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 5000, 0, 15, ops, 1, 8), insn::end_word()};
-    load();
-    expect_result("undefined sweep before addresses", CHK_ELEM_FORMAT, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 1, 1, 0, 2), insn::end_word()};
-    load();
-    expect_result("column order, tiled class, one class", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 11, 1), insn::end_word()};
-    load();
-    expect_result("column order, tiled class, changed bases", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 4, 3, 0, 5), insn::end_word()};
-    load();
-    expect_result("column order, Delta class, T-C word lines", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 9, 0), insn::end_word()};
-    load();
-    expect_result("column order, first T-C word line", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 0, 8, 1), insn::end_word()};
-    load();
-    expect_result("row order, tiled class, one word per row", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 2, 8, 0, 1, 4), insn::end_word()};
-    load();
-    expect_result("zigzag down with one word per row", CHK_OK, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 2, 5, 1, 0, 6), insn::end_word()};
-    load();
-    expect_result("zigzag, tiled class, non-T-C word lines", CHK_OK, 0);
-    prog = {
-      insn::elem_word(0, 0, 0, 0, 0, 0, 0, 0, {36'd0, insn::op_word(1, 2, 1, 0, 0, 0)}),
-      insn::end_word()
-    };
-    load();
-    expect_result("class source on the dummy row", CHK_ELEM_FORMAT, 0);
-    prog = {
-      insn::elem_word(0, 0, 0, 0, 0, 5000, 0, 0, {36'd0, insn::wr()}, 0, 0, 9), insn::end_word()
-    };
-    load();
-    expect_result("header format before addresses", CHK_ELEM_FORMAT, 0);
-    prog = {
-      insn::elem_word(0, 0, 0, 0, 0, 5000, 0, 0, {36'd0, insn::op_word(1, 2, 1, 0, 0, 0)}),
-      insn::end_word()
-    };
-    load();
-    expect_result("addresses before operations", CHK_ADDR_RANGE, 0);
-    prog = {
-      insn::elem_word(0, 0, 0, 0, 0, 0, 0, 0, {insn::op_word(1, 2, 1, 0, 0, 0), 24'd0, insn::wr()}),
-      insn::end_word()
-    };
-    load();
-    expect_result("unused operation entries ignored", CHK_OK, 0);
+    expect_program(
+        "column order with one word per row", CHK_ELEM_FORMAT, 1, {
+        insn::pat_word(1), insn::elem_word(0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 8), insn::end_word()
+        });
+    expect_element("column order down with one word per row", CHK_ELEM_FORMAT, insn::elem_word(
+                   0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 8, 3, 1, 12));
+    expect_element("column order, tiled class, T-C word lines", CHK_ELEM_FORMAT, insn::elem_word(
+                   0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 4, 1));
+    expect_element("column order, tiled class, last T-C line", CHK_ELEM_FORMAT, insn::elem_word(
+                   0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 10, 1));
+    expect_element("column order, tiled class, upper half", CHK_ELEM_FORMAT, insn::elem_word(
+                   0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 6, 1));
+    expect_element("undefined sweep before addresses", CHK_ELEM_FORMAT, insn::elem_word(
+                   0, 0, 0, 0, 0, 5000, 0, 15, ops, 1, 8));
+    expect_element("column order, tiled class, one class", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 1, 1, 0, 2));
+    expect_element("column order, tiled class, changed bases", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 11, 1));
+    expect_element("column order, Delta class, T-C word lines", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 4, 3, 0, 5));
+    expect_element("column order, first T-C word line", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 1023, 0, 15, ops, 1, 9, 0));
+    expect_element("row order, tiled class, one word per row", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 1023, 0, 15, ops, 0, 8, 1));
+    expect_element("zigzag down with one word per row", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 1023, 0, 15, ops, 2, 8, 0, 1, 4));
+    expect_element("zigzag, tiled class, non-T-C word lines", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 1023, 0, 15, ops, 2, 5, 1, 0, 6));
+    expect_element("class source on the dummy row", CHK_ELEM_FORMAT, insn::elem_word(
+                   0, 0, 0, 0, 0, 0, 0, 0, {36'd0, insn::op_word(1, 2, 1, 0, 0, 0)}));
+    expect_element("header format before addresses", CHK_ELEM_FORMAT, insn::elem_word(
+                   0, 0, 0, 0, 0, 5000, 0, 0, {36'd0, insn::wr()}, 0, 0, 9));
+    expect_element("addresses before operations", CHK_ADDR_RANGE, insn::elem_word(
+                   0, 0, 0, 0, 0, 5000, 0, 0, {36'd0, insn::op_word(1, 2, 1, 0, 0, 0)}));
+    expect_element("unused operation entries ignored", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 0, 0, 0, 0, {insn::op_word(1, 2, 1, 0, 0, 0), 24'd0, insn::wr()}));
 
     // Missing end
     prog = {};
@@ -1401,103 +1347,80 @@ module tb_prog_check;
     write = insn::op_word(1, 1, 2, 0, 0, 0);
     ops = {12'h0, 12'h0, read, insn::wr()};
     cfg = default_cfg();
-    cfg.row_bits = 5'd6;
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 63, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads over rows 0 to M - 1", CHK_OK, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 1, 62, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads over rows 1 to M - 2", CHK_OK, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 62, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads over rows 0 to M - 2", CHK_OK, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 1, 63, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads over rows 1 to M - 1", CHK_OK, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 2, 63, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads over rows 2 to M - 1", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 61, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads over rows 0 to M - 3", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 6, 7, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads over rows 6 and 7", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 2, 61, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads over rows 2 to M - 3", CHK_REGION, 0);
+    expect_rows(
+        '{
+            '{"conjugate reads over rows 0 to M - 1", CHK_OK, 6, 0, 63},
+            '{"conjugate reads over rows 1 to M - 2", CHK_OK, 6, 1, 62},
+            '{"conjugate reads over rows 0 to M - 2", CHK_OK, 6, 0, 62},
+            '{"conjugate reads over rows 1 to M - 1", CHK_OK, 6, 1, 63},
+            '{"conjugate reads over rows 2 to M - 1", CHK_REGION, 6, 2, 63},
+            '{"conjugate reads over rows 0 to M - 3", CHK_REGION, 6, 0, 61},
+            '{"conjugate reads over rows 6 and 7", CHK_REGION, 6, 6, 7},
+            '{"conjugate reads over rows 2 to M - 3", CHK_REGION, 6, 2, 61}
+        },
+        ops);
 
     // Either operation alone
-    prog = {insn::elem_word(0, 0, 0, 0, 2, 63, 0, 15, {36'd0, read}), insn::end_word()};
-    load();
-    expect_result("conjugate read alone from row 2", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 0, 61, 0, 15, {36'd0, write}), insn::end_word()};
-    load();
-    expect_result("conjugate write alone up to row M - 3", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 0, 0, 0, 1, 62, 0, 15, {36'd0, write}), insn::end_word()};
-    load();
-    expect_result("conjugate write alone over rows 1 to M - 2", CHK_OK, 0);
+    expect_element("conjugate read alone from row 2", CHK_REGION, insn::elem_word(
+                   0, 0, 0, 0, 2, 63, 0, 15, {36'd0, read}));
+    expect_element("conjugate write alone up to row M - 3", CHK_REGION, insn::elem_word(
+                   0, 0, 0, 0, 0, 61, 0, 15, {36'd0, write}));
+    expect_element("conjugate write alone over rows 1 to M - 2", CHK_OK, insn::elem_word(
+                   0, 0, 0, 0, 1, 62, 0, 15, {36'd0, write}));
 
     // Extension words and entries past the last operation
-    prog = {insn::elem_word(1, 4, 0, 0, 0, 61, 0, 15, {insn::rd(), insn::wr(), insn::rd(),
-            insn::wr()}), insn::ext_word({36'd0, write}), insn::end_word()};
-    load();
-    expect_result("conjugate write in an extension word", CHK_REGION, 1);
-    prog = {insn::elem_word(1, 4, 0, 0, 0, 61, 0, 15, {insn::rd(), insn::wr(), insn::rd(),
-            insn::wr()}), insn::ext_word({24'd0, read, insn::rd()}), insn::end_word()};
-    load();
-    expect_result("conjugate entry past the last operation", CHK_OK, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 2, 5, 0, 15, {12'h0, read, insn::wr(), insn::rd()}),
-            insn::end_word()};
-    load();
-    expect_result("conjugate header entry past the last operation", CHK_OK, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 2, 63, 0, 15, ops), insn::pat_word(1),
-            insn::elem_word(0, 1, 0, 0, 0, 63, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads in the first of two elements", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 63, 0, 15, ops), insn::pat_word(1),
-            insn::elem_word(0, 1, 0, 0, 0, 61, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads in the second of two elements", CHK_REGION, 2);
+    expect_program("conjugate write in an extension word", CHK_REGION, 1, {
+                   insn::elem_word(
+                       1, 4, 0, 0, 0, 61, 0, 15, {insn::rd(), insn::wr(), insn::rd(), insn::wr()}
+                   ),
+                   insn::ext_word({36'd0, write}),
+                   insn::end_word()
+                   });
+    expect_program("conjugate entry past the last operation", CHK_OK, 0, {
+                   insn::elem_word(
+                       1, 4, 0, 0, 0, 61, 0, 15, {insn::rd(), insn::wr(), insn::rd(), insn::wr()}
+                   ),
+                   insn::ext_word({24'd0, read, insn::rd()}),
+                   insn::end_word()
+                   });
+    expect_element("conjugate header entry past the last operation", CHK_OK, insn::elem_word(
+                   0, 1, 0, 0, 2, 5, 0, 15, {12'h0, read, insn::wr(), insn::rd()}));
+    expect_program("conjugate reads in the first of two elements", CHK_REGION, 0, {
+                   insn::elem_word(0, 1, 0, 0, 2, 63, 0, 15, ops),
+                   insn::pat_word(1),
+                   insn::elem_word(0, 1, 0, 0, 0, 63, 0, 15, ops),
+                   insn::end_word()
+                   });
+    expect_program("conjugate reads in the second of two elements", CHK_REGION, 2, {
+                   insn::elem_word(0, 1, 0, 0, 0, 63, 0, 15, ops),
+                   insn::pat_word(1),
+                   insn::elem_word(0, 1, 0, 0, 0, 61, 0, 15, ops),
+                   insn::end_word()
+                   });
 
-    // Arrays of 4 and 2 rows, where the conjugate row is the adjoining row
-    cfg.row_bits = 5'd2;
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 3, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads over 4 of 4 rows", CHK_OK, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 2, 3, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads over rows 2 and 3 of 4", CHK_OK, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 1, 2, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads over rows 1 and 2 of 4", CHK_REGION, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 2, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads over rows 0 to 2 of 4", CHK_REGION, 0);
-    cfg.row_bits = 5'd1;
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 1, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads over 2 of 2 rows", CHK_OK, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 1, 1, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads over row 1 of 2", CHK_REGION, 0);
-
-    // Arrays of 8 rows
-    cfg.row_bits = 5'd3;
-    prog = {insn::elem_word(0, 1, 0, 0, 1, 6, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads over rows 1 to 6 of 8", CHK_OK, 0);
-    prog = {insn::elem_word(0, 1, 0, 0, 0, 5, 0, 15, ops), insn::end_word()};
-    load();
-    expect_result("conjugate reads over rows 0 to 5 of 8", CHK_REGION, 0);
+    // Arrays of 4 and 2 rows, where the conjugate row is the adjoining row, then of 8 rows
+    expect_rows(
+        '{
+            '{"conjugate reads over 4 of 4 rows", CHK_OK, 2, 0, 3},
+            '{"conjugate reads over rows 2 and 3 of 4", CHK_OK, 2, 2, 3},
+            '{"conjugate reads over rows 1 and 2 of 4", CHK_REGION, 2, 1, 2},
+            '{"conjugate reads over rows 0 to 2 of 4", CHK_REGION, 2, 0, 2},
+            '{"conjugate reads over 2 of 2 rows", CHK_OK, 1, 0, 1},
+            '{"conjugate reads over row 1 of 2", CHK_REGION, 1, 1, 1},
+            '{"conjugate reads over rows 1 to 6 of 8", CHK_OK, 3, 1, 6},
+            '{"conjugate reads over rows 0 to 5 of 8", CHK_REGION, 3, 0, 5}
+        },
+        ops);
     cfg = default_cfg();
   endfunction
 
   function automatic void branch_rules();
+    logic [INSN_W-1:0] nested[$];
     group("Branch rules");
     cfg = default_cfg();
 
-    prog = {
+    // Branch at pc 2 of a body nested in another
+    nested = {
       insn::loop_word(2),
       insn::loop_word(3),
       insn::branch_word(5),
@@ -1507,105 +1430,68 @@ module tb_prog_check;
       insn::loop_end_word(),
       insn::end_word()
     };
-    load();
-    expect_result("branch leaving an inner loop body", CHK_BRANCH_TARGET, 4);
+    expect_program("branch leaving an inner loop body", CHK_BRANCH_TARGET, 4, nested);
 
-    prog = {
-      insn::branch_word(3),
-      insn::loop_word(2),
-      insn::small_elem(),
-      insn::small_elem(),
-      insn::loop_end_word(),
-      insn::end_word()
-    };
-    load();
-    expect_result("branch into a loop body", CHK_BRANCH_TARGET, 3);
-
-    prog = {
-      insn::branch_word(4),
-      insn::loop_word(2),
-      insn::small_elem(),
-      insn::small_elem(),
-      insn::loop_end_word(),
-      insn::end_word()
-    };
+    expect_program("branch into a loop body", CHK_BRANCH_TARGET, 3, {
+                   insn::branch_word(3),
+                   insn::loop_word(2),
+                   insn::small_elem(),
+                   insn::small_elem(),
+                   insn::loop_end_word(),
+                   insn::end_word()
+                   });
+    prog[0] = insn::branch_word(4);
     load();
     expect_result("branch to an inner OPC_LOOP_END", CHK_BRANCH_TARGET, 4);
 
-    prog = {
-      insn::branch_word(2),
-      insn::elem_word(1, 4, 0, 0, 0, 0, 0, 0, {insn::rd(), insn::wr(), insn::rd(), insn::wr()}),
-      insn::ext_word({36'd0, insn::rd()}),
-      insn::end_word()
-    };
-    load();
-    expect_result("branch to an extension word", CHK_BRANCH_TARGET, 2);
+    expect_program("branch to an extension word", CHK_BRANCH_TARGET, 2, {
+                   insn::branch_word(2),
+                   insn::elem_word(
+                       1, 4, 0, 0, 0, 0, 0, 0, {insn::rd(), insn::wr(), insn::rd(), insn::wr()}
+                   ),
+                   insn::ext_word({36'd0, insn::rd()}),
+                   insn::end_word()
+                   });
 
-    prog = {
-      insn::loop_word(2),
-      insn::loop_word(3),
-      insn::branch_word(4),
-      insn::small_elem(),
-      insn::loop_end_word(),
-      insn::small_elem(),
-      insn::loop_end_word(),
-      insn::end_word()
-    };
-    load();
-    expect_result("branch to its own OPC_LOOP_END", CHK_OK, 0);
+    nested[2] = insn::branch_word(4);
+    expect_program("branch to its own OPC_LOOP_END", CHK_OK, 0, nested);
 
-    prog = {
-      insn::branch_word(4),
-      insn::loop_word(2),
-      insn::small_elem(),
-      insn::loop_end_word(),
-      insn::end_word()
-    };
-    load();
-    expect_result("branch over a loop", CHK_OK, 0);
-
-    prog = {
-      insn::branch_word(1),
-      insn::loop_word(2),
-      insn::small_elem(),
-      insn::loop_end_word(),
-      insn::end_word()
-    };
+    expect_program("branch over a loop", CHK_OK, 0, {
+                   insn::branch_word(4),
+                   insn::loop_word(2),
+                   insn::small_elem(),
+                   insn::loop_end_word(),
+                   insn::end_word()
+                   });
+    prog[0] = insn::branch_word(1);
     load();
     expect_result("branch to an OPC_LOOP", CHK_OK, 0);
 
-    prog = {insn::pat_word(1), insn::branch_word(3), insn::small_elem(), insn::end_word()};
-    load();
-    expect_result("branch to OPC_END", CHK_OK, 0);
-
-    prog = {insn::pat_word(1), insn::branch_word(1), insn::small_elem(), insn::end_word()};
+    expect_program("branch to OPC_END", CHK_OK, 0, {
+                   insn::pat_word(1), insn::branch_word(3), insn::small_elem(), insn::end_word()});
+    prog[1] = insn::branch_word(1);
     load();
     expect_result("branch to itself", CHK_BRANCH_TARGET, 1);
 
-    prog = {
-      insn::pat_word(1),
-      insn::pat_word(1),
-      insn::branch_word(1),
-      insn::small_elem(),
-      insn::end_word()
-    };
-    load();
-    expect_result("backward branch", CHK_BRANCH_TARGET, 2);
+    expect_program("backward branch", CHK_BRANCH_TARGET, 2, {
+                   insn::pat_word(1),
+                   insn::pat_word(1),
+                   insn::branch_word(1),
+                   insn::small_elem(),
+                   insn::end_word()
+                   });
 
-    prog = {insn::pat_word(1), insn::branch_word(9), insn::small_elem(), insn::end_word()};
-    load();
-    expect_result("branch past OPC_END", CHK_BRANCH_TARGET, 3);
+    expect_program("branch past OPC_END", CHK_BRANCH_TARGET, 3, {
+                   insn::pat_word(1), insn::branch_word(9), insn::small_elem(), insn::end_word()});
 
-    prog = {
-      insn::loop_word(2),
-      insn::branch_word(4),
-      insn::small_elem(),
-      insn::loop_end_word(),
-      insn::small_elem(),
-      insn::end_word()
-    };
-    load();
-    expect_result("branch from a body to the top level", CHK_BRANCH_TARGET, 3);
+    expect_program("branch from a body to the top level", CHK_BRANCH_TARGET, 3, {
+                   insn::loop_word(2),
+                   insn::branch_word(4),
+                   insn::small_elem(),
+                   insn::loop_end_word(),
+                   insn::small_elem(),
+                   insn::end_word()
+                   });
 
     prog = {};
     for (int i = 0; i < 8; i++) prog.push_back(insn::branch_word(12));
@@ -1627,18 +1513,16 @@ module tb_prog_check;
     load();
     expect_result("branch on a landing frees its slot", CHK_OK, 0);
 
-    prog = {
-      insn::loop_word(2),
-      insn::branch_word(6),
-      insn::loop_word(2),
-      insn::small_elem(),
-      insn::loop_end_word(),
-      insn::small_elem(),
-      insn::loop_end_word(),
-      insn::end_word()
-    };
-    load();
-    expect_result("branch over an inner loop in a body", CHK_OK, 0);
+    expect_program("branch over an inner loop in a body", CHK_OK, 0, {
+                   insn::loop_word(2),
+                   insn::branch_word(6),
+                   insn::loop_word(2),
+                   insn::small_elem(),
+                   insn::loop_end_word(),
+                   insn::small_elem(),
+                   insn::loop_end_word(),
+                   insn::end_word()
+                   });
     prog[1] = insn::branch_word(3);
     load();
     expect_result("branch into a nested body", CHK_BRANCH_TARGET, 3);
@@ -1650,37 +1534,31 @@ module tb_prog_check;
     cfg = default_cfg();
 
     // W = 8 words. w0 gives 1 + 8 x 1, r0 with R = 2 gives 1 + 8 x 3, end 1
-    prog = {
-      insn::elem_word(0, 0, 0, 0, 0, 3, 0, 1, {36'd0, insn::wr()}),
-      insn::elem_word(0, 0, 0, 0, 0, 3, 0, 1, {36'd0, insn::rd()}),
-      insn::end_word()
-    };
-    load();
-    expect_result("two elements", CHK_OK, 0, 35);
+    expect_program("two elements", CHK_OK, 0, {
+                   insn::elem_word(0, 0, 0, 0, 0, 3, 0, 1, {36'd0, insn::wr()}),
+                   insn::elem_word(0, 0, 0, 0, 0, 3, 0, 1, {36'd0, insn::rd()}),
+                   insn::end_word()
+                   }, 35);
 
     // Loop of 3 around an element of 1 + 2 x (2 x 3 + 1) = 15: 1 + 3 x 16, plus the end
     ops = {12'h0, 12'h0, insn::wr(), insn::rd(0, 1)};
-    prog = {
-      insn::loop_word(3),
-      insn::elem_word(0, 1, 2, 3, 5, 5, 7, 7, ops),
-      insn::loop_end_word(),
-      insn::end_word()
-    };
-    load();
-    expect_result("loop around an element", CHK_OK, 0, 50);
+    expect_program("loop around an element", CHK_OK, 0, {
+                   insn::loop_word(3),
+                   insn::elem_word(0, 1, 2, 3, 5, 5, 7, 7, ops),
+                   insn::loop_end_word(),
+                   insn::end_word()
+                   }, 50);
 
     // Element of 16 operations with three extension words
     cfg.reread = 4'd15;
     for (int i = 0; i < 4; i++) ops[i] = insn::rd(0, 15);
-    prog = {
-      insn::elem_word(3, 15, 0, 0, 0, 0, 0, 0, ops),
-      insn::ext_word(ops),
-      insn::ext_word(ops),
-      insn::ext_word(ops),
-      insn::end_word()
-    };
-    load();
-    expect_result("16 reads of 16 repeats, R = 15", CHK_OK, 0, 1 + 4096 + 1);
+    expect_program("16 reads of 16 repeats, R = 15", CHK_OK, 0, {
+                   insn::elem_word(3, 15, 0, 0, 0, 0, 0, 0, ops),
+                   insn::ext_word(ops),
+                   insn::ext_word(ops),
+                   insn::ext_word(ops),
+                   insn::end_word()
+                   }, 1 + 4096 + 1);
 
     // Full array of the large build, four nested loops
     cfg = default_cfg();
@@ -1727,30 +1605,26 @@ module tb_prog_check;
     cfg.col_bits = 3'd6;
 
     // Inner sum of 3 x 2^24 + 1, times 2^24, reaches 2^48 at the outer loop end
-    prog = {
-      insn::loop_word(64'd1 << 24),
-      insn::loop_word(64'd1 << 24),
-      insn::elem_word(0, 0, 0, 0, 0, 0, 0, 0, {36'd0, insn::wr()}),
-      insn::loop_end_word(),
-      insn::loop_end_word(),
-      insn::end_word()
-    };
-    load();
-    expect_result("overflow at a loop end", CHK_BOUND_OVERFLOW, 4);
+    expect_program("overflow at a loop end", CHK_BOUND_OVERFLOW, 4, {
+                   insn::loop_word(64'd1 << 24),
+                   insn::loop_word(64'd1 << 24),
+                   insn::elem_word(0, 0, 0, 0, 0, 0, 0, 0, {36'd0, insn::wr()}),
+                   insn::loop_end_word(),
+                   insn::loop_end_word(),
+                   insn::end_word()
+                   });
 
     // A body of 2^24 - 2 steps run 2^24 times, then 2^24 - 2 more, ends at 2^48 - 1
     cfg.row_bits = 5'd17;
     cfg.col_bits = 3'd6;
-    prog = {
-      insn::loop_word(64'd1 << 24),
-      insn::elem_word(0, 0, 0, 0, 0, (1 << 17) - 1, 0, 63, {36'd0, insn::wr()}),
-      insn::elem_word(0, 0, 0, 3, 0, 42798, 0, 48, {36'd0, insn::wr()}),
-      insn::loop_end_word(),
-      insn::elem_word(0, 0, 0, 1, 0, 60786, 0, 45, {36'd0, insn::rd()}),
-      insn::end_word()
-    };
-    load();
-    expect_result("bound of 2^48 - 1", CHK_OK, 0, (64'd1 << 48) - 1);
+    expect_program("bound of 2^48 - 1", CHK_OK, 0, {
+                   insn::loop_word(64'd1 << 24),
+                   insn::elem_word(0, 0, 0, 0, 0, (1 << 17) - 1, 0, 63, {36'd0, insn::wr()}),
+                   insn::elem_word(0, 0, 0, 3, 0, 42798, 0, 48, {36'd0, insn::wr()}),
+                   insn::loop_end_word(),
+                   insn::elem_word(0, 0, 0, 1, 0, 60786, 0, 45, {36'd0, insn::rd()}),
+                   insn::end_word()
+                   }, (64'd1 << 48) - 1);
     prog.insert(5, insn::pat_word(1));
     load();
     expect_result("bound reaching 2^48 at OPC_END", CHK_BOUND_OVERFLOW, 6);
@@ -1771,6 +1645,17 @@ module tb_prog_check;
     return lo + int'($urandom_range(hi - lo));
   endfunction
 
+  // Number the entries in order, then shuffle the first used of them
+  function automatic void shuffle(ref int order[ROW_W], input int used);
+    for (int i = 0; i < ROW_W; i++) order[i] = i;
+    for (int i = used - 1; i > 0; i--) begin
+      int j = pick(0, i);
+      int t = order[i];
+      order[i] = order[j];
+      order[j] = t;
+    end
+  endfunction
+
   function automatic cfg_t random_cfg();
     cfg_t c = '0;
     int   order  [ROW_W];
@@ -1779,25 +1664,13 @@ module tb_prog_check;
     c.banks_m1 = BANK_W'(pick(0, BANKS - 1));
     c.reread   = 4'(pick(0, 15));
     c.folded   = 1'(pick(0, 1));
-    for (int i = 0; i < ROW_W; i++) order[i] = i;
-    for (int i = int'(c.row_bits) - 1; i > 0; i--) begin
-      int j = pick(0, i);
-      int t = order[i];
-      order[i] = order[j];
-      order[j] = t;
-    end
+    shuffle(order, int'(c.row_bits));
     for (int i = 0; i < ROW_W; i++) begin
       c.scramble.row_perm[i] = (i < int'(c.row_bits)) ? ROW_PERM_W'(order[i]) :
           ROW_PERM_W'($urandom);
       c.scramble.row_xor[i] = (i < int'(c.row_bits)) ? 1'($urandom) : 1'b0;
     end
-    for (int i = 0; i < COL_W; i++) order[i] = i;
-    for (int i = int'(c.col_bits) - 1; i > 0; i--) begin
-      int j = pick(0, i);
-      int t = order[i];
-      order[i] = order[j];
-      order[j] = t;
-    end
+    shuffle(order, int'(c.col_bits));
     for (int i = 0; i < COL_W; i++) begin
       c.scramble.col_perm[i] = (i < int'(c.col_bits)) ? COL_PERM_W'(order[i]) :
           COL_PERM_W'($urandom);
