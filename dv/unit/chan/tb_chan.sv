@@ -2,6 +2,7 @@
 
 module tb_chan;
   import aq_pkg::*;
+  import aq_unit_pkg::*;
 
   localparam int unsigned ROWS = 8;
   localparam int unsigned COLS = 4;
@@ -176,23 +177,9 @@ module tb_chan;
   int unsigned records_after_isolate;
   ch_state_e prev_state;
 
-  function automatic int unsigned pct();
-    return $urandom_range(99, 0);
-  endfunction
-
-  function automatic logic [DATA_W-1:0] random_word();
-    return DATA_W'({$urandom, $urandom});
-  endfunction
-
   function automatic int unsigned word_index(logic [BANK_W-1:0] b, logic [ROW_W-1:0] r,
                                              logic [COL_W-1:0] c);
     return (int'(b) * ROWS + int'(r)) * COLS + int'(c);
-  endfunction
-
-  function automatic logic [PAR_W-1:0] parity_of(logic [DATA_W-1:0] v);
-    logic [PAR_W-1:0] p;
-    for (int k = 0; k < PAR_W; k++) p[k] = ^v[k*8+:8];
-    return p;
   endfunction
 
   task automatic check(input bit ok, input string what);

@@ -15,7 +15,8 @@ for build in ${BUILDS:-large small}; do
   echo "cmp: building the $build build"
   if ! $VERILATOR --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $define \
       --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-      --top-module tb_cmp -Mdir "$out" -o tb_cmp $RTL dv/unit/cmp/tb_cmp.sv \
+      --top-module tb_cmp -Mdir "$out" -o tb_cmp $RTL dv/unit/aq_unit_pkg.sv \
+      dv/unit/cmp/tb_cmp.sv \
       > "$out/build.log" 2>&1; then
     echo "cmp: $build build failed, see $out/build.log"
     tail -20 "$out/build.log"

@@ -2,6 +2,7 @@
 
 module tb_cmp;
   import aq_pkg::*;
+  import aq_unit_pkg::*;
 
   localparam int unsigned WORDS = 128;
   localparam int unsigned CYCLE_LIMIT = 200000;
@@ -219,14 +220,6 @@ module tb_cmp;
   int unsigned discard_seen;
   int unsigned late_originals;
 
-  function automatic int unsigned pct();
-    return $urandom_range(99, 0);
-  endfunction
-
-  function automatic logic [DATA_W-1:0] random_word();
-    return DATA_W'({$urandom, $urandom});
-  endfunction
-
   function automatic int unsigned word_index(word_addr_t a);
     return {a.bank[1:0], a.row[2:0], a.col[1:0]};
   endfunction
@@ -235,12 +228,6 @@ module tb_cmp;
     logic [POP_W-1:0] n = '0;
     for (int i = 0; i < DATA_W; i++) n += POP_W'(v[i]);
     return n;
-  endfunction
-
-  function automatic logic [PAR_W-1:0] parity_of(logic [DATA_W-1:0] v);
-    logic [PAR_W-1:0] p;
-    for (int k = 0; k < PAR_W; k++) p[k] = ^v[k*8+:8];
-    return p;
   endfunction
 
   task automatic check(input bit ok, input string what);
