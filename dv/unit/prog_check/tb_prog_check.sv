@@ -144,13 +144,18 @@ module tb_prog_check;
       return op_word(1, src, 0, 0, 0, 0);
     endfunction
 
+    static function logic [INSN_W-1:0] opcode_word(input int opcode);
+      logic [INSN_W-1:0] w = '0;
+      w[127:124] = 4'(opcode);
+      return w;
+    endfunction
+
     static function logic [INSN_W-1:0] elem_word(
         input int ext_words, input int ops_m1, input int bank_lo, input int bank_hi,
         input int row_lo, input int row_hi, input int col_lo, input int col_hi,
         input logic [3:0][11:0] ops, input int order = 0, input int sel = 0, input int class_fn = 0,
         input bit down = 0, input int sel_arg = 0);
-      logic [INSN_W-1:0] w = '0;
-      w[127:124] = 4'd1;
+      logic [INSN_W-1:0] w = opcode_word(1);
       w[123:122] = 2'(ext_words);
       w[121:118] = 4'(ops_m1);
       w[117:116] = 2'(order);
@@ -169,30 +174,25 @@ module tb_prog_check;
     endfunction
 
     static function logic [INSN_W-1:0] ext_word(input logic [3:0][11:0] ops);
-      logic [INSN_W-1:0] w = '0;
-      w[127:124] = 4'd2;
+      logic [INSN_W-1:0] w = opcode_word(2);
       for (int i = 0; i < 4; i++) w[12*i+:12] = ops[i];
       return w;
     endfunction
 
     static function logic [INSN_W-1:0] loop_word(input longint unsigned count);
-      logic [INSN_W-1:0] w = '0;
-      w[127:124] = 4'd3;
+      logic [INSN_W-1:0] w = opcode_word(3);
       w[24:0] = 25'(count);
       return w;
     endfunction
 
     static function logic [INSN_W-1:0] loop_end_word();
-      logic [INSN_W-1:0] w = '0;
-      w[127:124] = 4'd4;
-      return w;
+      return opcode_word(4);
     endfunction
 
     static function logic [INSN_W-1:0] pat_word(input int op, input int index = 0,
                                                 input bit rom5 = 0, input int class_idx = 0,
                                                 input int vector = 0);
-      logic [INSN_W-1:0] w = '0;
-      w[127:124] = 4'd5;
+      logic [INSN_W-1:0] w = opcode_word(5);
       w[123:121] = 3'(op);
       w[120] = rom5;
       w[119:116] = 4'(class_idx);
@@ -204,8 +204,7 @@ module tb_prog_check;
     static function logic [INSN_W-1:0] branch_word(input int target, input int cond = 0,
                                                    input bit negate = 0, input int level = 0,
                                                    input int arg = 0);
-      logic [INSN_W-1:0] w = '0;
-      w[127:124] = 4'd6;
+      logic [INSN_W-1:0] w = opcode_word(6);
       w[123:120] = 4'(cond);
       w[119] = negate;
       w[118:117] = 2'(level);
@@ -215,16 +214,13 @@ module tb_prog_check;
     endfunction
 
     static function logic [INSN_W-1:0] pause_word(input longint unsigned cycles);
-      logic [INSN_W-1:0] w = '0;
-      w[127:124] = 4'd7;
+      logic [INSN_W-1:0] w = opcode_word(7);
       w[32:0] = 33'(cycles);
       return w;
     endfunction
 
     static function logic [INSN_W-1:0] end_word();
-      logic [INSN_W-1:0] w = '0;
-      w[127:124] = 4'd8;
-      return w;
+      return opcode_word(8);
     endfunction
 
     // Simple one-word element over a small range
