@@ -450,6 +450,18 @@ module tb_sched;
     return need;
   endfunction
 
+  // Check the distances of one bank to a precharge, then close it
+  function automatic void precharge(input int b, input string command);
+    if (since_act[b] < need_ras[b]) error({"ACT to ", command, " below tRAS"});
+    if (since_wr[b] < need_wr[b]) error({"WR to ", command, " below tWR"});
+    if (since_act[b] < longint'(cfg.timing.t_ras))
+      error({"ACT to ", command, " below the new tRAS"});
+    if (since_wr[b] < longint'(cfg.timing.t_wr)) error({"WR to ", command, " below the new tWR"});
+    bank_open[b] = 1'b0;
+    since_pre[b] = 0;
+    need_rp[b]   = longint'(cfg.timing.t_rp);
+  endfunction
+
   // Handshake rules, counted from handshakes
   // Each distance is checked against the value in force at its second
   // handshake and, within the scheduler's own timers, against the value
@@ -477,25 +489,9 @@ module tb_sched;
         need_rcd[b]  = longint'(cfg.timing.t_rcd);
         need_ras[b]  = longint'(cfg.timing.t_ras);
       end
-      ROW_PRE: begin
-        if (since_act[b] < need_ras[b]) error("ACT to PRE below tRAS");
-        if (since_wr[b] < need_wr[b]) error("WR to PRE below tWR");
-        if (since_act[b] < longint'(cfg.timing.t_ras)) error("ACT to PRE below the new tRAS");
-        if (since_wr[b] < longint'(cfg.timing.t_wr)) error("WR to PRE below the new tWR");
-        bank_open[b] = 1'b0;
-        since_pre[b] = 0;
-        need_rp[b]   = longint'(cfg.timing.t_rp);
-      end
+      ROW_PRE: precharge(b, "PRE");
       ROW_PREA: begin
-        for (int i = 0; i < BANKS; i++) begin
-          if (since_act[i] < need_ras[i]) error("ACT to PREA below tRAS");
-          if (since_wr[i] < need_wr[i]) error("WR to PREA below tWR");
-          if (since_act[i] < longint'(cfg.timing.t_ras)) error("ACT to PREA below the new tRAS");
-          if (since_wr[i] < longint'(cfg.timing.t_wr)) error("WR to PREA below the new tWR");
-          bank_open[i] = 1'b0;
-          since_pre[i] = 0;
-          need_rp[i]   = longint'(cfg.timing.t_rp);
-        end
+        for (int i = 0; i < BANKS; i++) precharge(i, "PREA");
         since_prea = 0;
         need_prea_rp = longint'(cfg.timing.t_rp);
         port_unknown = 1'b0;
