@@ -1368,9 +1368,12 @@ module tb_sched;
     report("program after reset");
   endtask
 
-  // Start the paused program and run 100 cycles into its pause
-  task automatic run_into_pause(input string name, input longint unsigned length_m1);
+  // Start the paused program at the default timing and run 100 cycles into its pause
+  task automatic run_into_pause(input string name, input int unsigned seed,
+                                input longint unsigned length_m1);
     int waited;
+    pb.rng_state = seed;
+    default_cfg();
     pb.program_clear();
     pb.build_paused(length_m1);
     start_test(name);
@@ -1384,9 +1387,7 @@ module tb_sched;
   endtask
 
   task automatic test_reset_mid_pause();
-    pb.rng_state = 32'h0DD0_000A;
-    default_cfg();
-    run_into_pause("reset in mid-pause", 5000);
+    run_into_pause("reset in mid-pause", 32'h0DD0_000A, 5000);
     $display("run: reset at cycle %0d, %0d cycles into the pause", cycle, pause_len);
 
     // Clear the pause tracking during reset because this pause is cut short on purpose
@@ -1402,9 +1403,7 @@ module tb_sched;
   endtask
 
   task automatic test_abort_mid_pause();
-    pb.rng_state = 32'h0DD0_000B;
-    default_cfg();
-    run_into_pause("abort in mid-pause", 50000);
+    run_into_pause("abort in mid-pause", 32'h0DD0_000B, 50000);
     $display("run: abort at cycle %0d, %0d cycles into a pause of 50001", cycle, pause_len);
     pause_cut = 1'b1;
     abort = 1'b1;
