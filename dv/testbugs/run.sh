@@ -44,11 +44,16 @@ for name in "${names[@]}"; do
     continue
   fi
 
-  # Run a unit bench (unit_<bench>) in its small build, or one top-level test
+  # Run a unit bench (unit_<bench> or unit_<bench>_<bug>) in its small build, or one
+  # top-level test
   if [[ $name == unit_* ]]; then
     bench=${name#unit_}
+    while [ ! -d "dv/unit/$bench" ] && [[ $bench == *_* ]]; do
+      bench=${bench%_*}
+    done
     echo "testbugs: $name: building and running the $bench bench, log $copy/run.log"
-    (cd "$copy" && BUILDS=small "dv/unit/$bench/run.sh") >"$copy/run.log" 2>&1
+    (cd "$copy" && BUILDS=small SCHED_BUILDS=small REPAIR_BUILDS=small \
+      "dv/unit/$bench/run.sh") >"$copy/run.log" 2>&1
     log=$copy/run.log
     failed_line="^[0-9]+ passed, [1-9][0-9]* failed"
     passed_line="^[0-9]+ passed, 0 failed"
