@@ -266,9 +266,10 @@ in the README.
      - Scheduler bench assertion ``a_reread_credit_kept`` in both builds,
        and the bench tests "re-read credit kept with the analyzer at 127
        entries" and "at 128 entries" (R = 15, both builds), whose checker
-       flags an original read on the kept credit. No deliberate test bug
-       removes the rule, so the bench has not been shown to fail without
-       it.
+       flags an original read on the kept credit. In its small build the
+       bench catches the deliberate test bug ``unit_sched_reread_credit``,
+       which lets an original RD be decided in the cycle of a re-read
+       handshake.
    * - DR-15
      - A test ends with rows open (open-page policy). End, abort, isolation
        and a bound error issue no PREA. The next test, such as the re-test
@@ -303,7 +304,9 @@ in the README.
      - Repair bench: an engine reset in the middle of a slow fuse read, whose
        late acknowledge is not taken as a fuse word, and an acknowledge that
        keeps toggling after reset, which ends the load with
-       ``REP_FUSE_TIMEOUT``. No deliberate test bug removes the wait.
+       ``REP_FUSE_TIMEOUT``. In its small build the bench catches the
+       deliberate test bug ``unit_repair_cut_off_read``, which removes the
+       wait.
    * - DR-17
      - The fuse load times out part way. The chains keep what an earlier
        soft repair, not yet fused, put there, while the analyzers are seeded
@@ -328,7 +331,8 @@ in the README.
        abort. Array port and command scheduler (Finalization) gives the rule.
      - Comparator bench in both builds: isolation with reads in flight and
        words in classing (each word logged unclassed, ``o_settled`` low
-       while anything is outstanding). No deliberate test bug removes the
+       while anything is outstanding). In its small build the bench catches
+       the deliberate test bug ``unit_cmp_unclassed``, which removes the
        unclassed logging. The channel engine bench checks the finalization
        wait and the bound-error drain. The top-level test
        ``isolate_in_flight_late`` lets the analyzer drain, then isolates the
@@ -349,7 +353,9 @@ in the README.
        and is counted as spurious (DR-32).
      - Comparator bench in both builds: ``o_settled`` checked in each cycle
        after a read timeout, a tag error and a dropped return, with late
-       returns restarting the quiet count. The top-level test
+       returns restarting the quiet count. In its small build the bench
+       catches the deliberate test bug ``unit_cmp_quiet_count``, the patch of
+       ``timeout_then_start``. The top-level test
        ``timeout_then_start`` catches its deliberate test bug, a comparator
        that reports settled at once after the error.
    * - DR-20

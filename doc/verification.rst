@@ -1926,8 +1926,9 @@ after it. You run them with ``dv/testbugs/run.sh`` and give it test names,
 or none to run all patches. For each test the script copies the repository
 without ``build`` into ``build/testbugs/<test>``, applies the patch there,
 builds the small build at ``-O0`` with two C++ jobs and runs that test
-alone. A unit bench is named ``unit_<bench>`` and runs through its script in
-the small build. The product files are not patched, and the script is not
+alone. A unit bench is named ``unit_<bench>``, or ``unit_<bench>_<bug>`` when
+the bench has more than one patch, and runs through its script in the small
+build. The product files are not patched, and the script is not
 part of ``make test`` or CI.
 
 A bug is caught only when the test ends with its ``FAIL`` line, or the bench
@@ -2122,6 +2123,35 @@ failed.
      - ``rtl/ra/aq_ra_front.sv``
      - Caught: ``ch1 ANALYZED: saw 131, expected 130``, then ``ch1 DROPPED:
        saw 486, expected 487``
+   * - ``unit_sched_reread_credit`` (scheduler bench)
+     - While the RD of a pending re-read is presented, the column lane
+       decides from the head, so in the cycle of the re-read handshake an
+       original RD is loaded on the credit kept for re-reads. The assertion
+       ``a_reread_credit_kept`` is deleted
+     - ``rtl/sched/aq_sched_col.sv``, ``rtl/sched/aq_sched.sv``
+     - Caught: ``original read took the credit kept for re-reads`` in the
+       tests "re-read credit kept with the analyzer at 127 entries" and "at
+       128 entries"
+   * - ``unit_repair_cut_off_read`` (repair bench)
+     - After reset the fuse load waits only for the acknowledge to be low,
+       not for 1,024 cycles in a row with it low
+     - ``rtl/repair/aq_repair_fuse.sv``
+     - Caught: ``the cut-off read was answered late`` and ``load after a
+       cut-off read: active chain settings``, then ``load with a toggling
+       acknowledge: load result REP_FUSE_TIMEOUT (seen REP_OK)``
+   * - ``unit_cmp_unclassed`` (comparator bench)
+     - After an isolation the words left in classing leave it without a
+       record, so none is logged unclassed
+     - ``rtl/cmp/aq_cmp.sv``
+     - Caught: ``settled with reads outstanding or words in classing`` in
+       the scenario "isolation with reads in flight and words in classing
+       R=15", which logged no word after the isolation
+   * - ``unit_cmp_quiet_count`` (comparator bench)
+     - The patch of ``timeout_then_start``
+     - ``rtl/cmp/aq_cmp.sv``
+     - Caught: ``settled 1, 2 cycles after the last handshake or return`` in
+       the scenario "dropped return R=3", and the same check in the other six
+       scenarios with a read timeout or tag error
 
 The configuration-change tests (``cfg_*``) have no patch. Each was made to
 fail once with a wrong expected value in a copy that was not kept.
@@ -2182,6 +2212,10 @@ message.
    * - The release RTL (unchanged since c41bd6f)
      - ``chan_error_on_enable``, ``abort_at_check_fail`` and ``merge_once``,
        whose tests pass unpatched there
+   * - Commit 3687fad, whose RTL is the release RTL of 0ebda45
+     - ``unit_sched_reread_credit``, ``unit_repair_cut_off_read``,
+       ``unit_cmp_unclassed`` and ``unit_cmp_quiet_count``. All four bugs
+       were caught
 
 The other rows last ran on the earlier states. The tests of the rows run at
 commit 8a511af pass unpatched there, and ``isolate_in_flight_late`` and
@@ -2198,6 +2232,16 @@ term. Each still removes or changes only its own term. All six region
 patches were run on commit 07e540e with ``bash dv/testbugs/run.sh`` and each
 was caught by its test, whose first message is the one in the table. The
 ``probe_bound_passed`` patch ran on commit b97ef11 in the same way and was caught.
+
+The four unit patches were run on commit 3687fad with
+``bash dv/testbugs/run.sh`` under ``aq-capped``, each bench in its small
+build. On the same commit each bench passed unpatched: the scheduler
+bench with 118 tests passed, the repair bench with 94,989 checks passed and
+the comparator bench with 23 scenarios passed, none failed. Patched, the
+scheduler bench ended with 116 passed and 2 failed and the repair bench with
+82,759 passed and 4 failed. The comparator bench ended with 22 passed and 1
+failed under ``unit_cmp_unclassed`` and with 16 passed and 7 failed under
+``unit_cmp_quiet_count``.
 
 Not yet covered
 ---------------
