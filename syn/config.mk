@@ -45,10 +45,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(AQ_MACRO_LIBS) $(AQ_MODELS_WC)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(AQ_MACRO_LIBS) $(AQ_MODELS_BC)
 
-# Keep 5 um around every macro
-# With a 2 um halo the power grid of aq_chan stopped at PDN-0179, a short
-# VSS channel on M2 under a register file at the core edge.
-export MACRO_PLACE_HALO = 5 5
+# Keep 3 um around every macro
+# With a 2 um halo the detailed placer could not legalize the cells between
+# the small logger's register files (DPL-0036), and the power grid of aq_chan
+# stopped at PDN-0179. A 5 um halo tripled the footprint of a 64-word
+# register file, and the core grown around it set the router's memory.
+export MACRO_PLACE_HALO = 3 3
 
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=

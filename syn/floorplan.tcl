@@ -29,7 +29,7 @@ set ports [llength [$block getBTerms]]
 # macros gets a core narrower than a macro with its halo, or one that the
 # macro placer cannot fill. It failed with the cells at the placement
 # density and the macro footprints taking 94 % of the core (MPL-0040) and
-# 75 % (MPL-0003, five register files), so they are given half of it. The
+# 75 % (MPL-0003, five register files), so they are given 65 % of it. The
 # pin placer keeps two tracks (0.096 um) between pins, so the edge also
 # gets 0.12 um for each pin.
 set density $::env(PLACE_DENSITY)
@@ -37,7 +37,7 @@ set total [expr {$cell_area + $macro_area}]
 set core_area [expr {$total / $utilization}]
 set needed $core_area
 if {$macro_area > 0} {
-  set needed [expr {max($needed, ($cell_area / $density + $footprint) / 0.5)}]
+  set needed [expr {max($needed, ($cell_area / $density + $footprint) / 0.65)}]
 }
 set side [expr {max(1.25 * $macro_side, 0.03 * $ports)}]
 set needed [expr {max($needed, $side * $side)}]

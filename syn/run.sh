@@ -20,7 +20,8 @@ case "$step" in
       echo "syn: a layout needs AQ_TOP, one of the units in syn/pnr_units.txt"
       exit 1
     fi
-    target=finish
+    # Stop at an earlier flow stage for a short run (AQ_TARGET=place, grt, ...)
+    target="${AQ_TARGET:-finish}"
     if [ "$step" = pnr-check ]; then
       target=
     fi
@@ -159,6 +160,12 @@ results="$work/results/asap7/aquileia/base"
 reports="$work/reports/asap7/aquileia/base"
 netlist="$results/1_2_yosys.v"
 status=0
+
+# Stop after a short run, which has no layout to check
+if [ "$step" = pnr ] && [ "$target" != finish ]; then
+  echo "syn: stopped after the flow target $target, so the layout is not checked"
+  exit 0
+fi
 
 # Check the finished layout
 if [ "$step" = pnr ] || [ "$step" = pnr-check ]; then
