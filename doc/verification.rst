@@ -1474,9 +1474,8 @@ Array port and command scheduler.
      - 794,624 / 875,307
      - 90.78 %
 
-The 2^24-cycle run was made on the current scheduler, with its driver built
-as ``run_long.sh`` builds it. The 2^32-cycle run on the pause counter predates
-the lane registers and has not been repeated since.
+Both runs were made on commit 3822217, whose RTL is the release RTL, with
+the drivers built as ``run_long.sh`` builds them.
 
 .. list-table:: Long pause runs (``run_long.sh``, outside CI)
    :header-rows: 1
@@ -1487,10 +1486,10 @@ the lane registers and has not been repeated since.
      - Wall time
    * - Pause of 2^24 cycles through the whole scheduler
      - Passed
-     - 43 s
+     - 20 s
    * - Pause of 2^32 cycles on the pause counter
      - Passed
-     - 25 min
+     - 9 min
 
 Comparator and logger testbenches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2209,7 +2208,8 @@ message.
      - ``isolate_in_flight_late``
    * - The state that added the test
      - ``abort_in_check``
-   * - The release RTL (unchanged since c41bd6f)
+   * - Commit c41bd6f, whose RTL differs from the release RTL only in the
+       program checker and the analyzer front end
      - ``chan_error_on_enable``, ``abort_at_check_fail`` and ``merge_once``,
        whose tests pass unpatched there
    * - Commit 3687fad, whose RTL is the release RTL of 0ebda45
@@ -2234,7 +2234,7 @@ was caught by its test, whose first message is the one in the table. The
 ``probe_bound_passed`` patch ran on commit b97ef11 in the same way and was caught.
 
 The four unit patches were run on commit 3687fad with
-``bash dv/testbugs/run.sh`` under ``aq-capped``, each bench in its small
+``bash dv/testbugs/run.sh``, each bench in its small
 build. On the same commit each bench passed unpatched: the scheduler
 bench with 118 tests passed, the repair bench with 94,989 checks passed and
 the comparator bench with 23 scenarios passed, none failed. Patched, the
