@@ -63,6 +63,9 @@ export PLACE_DENSITY = 0.55
 # do not fit a core at 40 %, such as the program store.
 export PRE_FLOORPLAN_TCL = $(AQ_SYN_DIR)/floorplan.tcl
 
+# Set the global router's capacity per unit
+export PRE_GLOBAL_ROUTE_TCL = $(AQ_SYN_DIR)/global_route.tcl
+
 # Repair hold with 10 ps to spare
 # The last repair runs on global-route parasitics, and the extracted ones
 # of the final timing can take a few picoseconds off a hold path.
