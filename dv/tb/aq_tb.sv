@@ -827,11 +827,12 @@ module aq_tb;
   `include "aq_release_tests.svh"
   `include "aq_cfg_tests.svh"
   `include "aq_probe_tests.svh"
+  `include "aq_meet_tests.svh"
 
   // Test groups
   // Each group runs from a process of its own, so Verilator builds one coroutine per group
   // instead of one that inlines every test, and the C++ compiles in parallel.
-  localparam int TEST_GROUPS = 9;
+  localparam int TEST_GROUPS = 10;
   bit test_go;
   bit test_found;
   int groups_declined;
@@ -901,6 +902,13 @@ module aq_tb;
     bit found;
     wait (test_go);
     run_probe_test(test_name, found);
+    group_result(found);
+  end
+
+  initial begin : meet_group
+    bit found;
+    wait (test_go);
+    run_meet_test(test_name, found);
     group_result(found);
   end
 
