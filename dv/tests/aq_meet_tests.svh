@@ -176,6 +176,12 @@ task automatic meet_read_word(int pc, output insn_word_t word);
   end
 endtask
 
+// First cycle after a given one in which the trace shows o_busy at 0
+function automatic longint meet_first_idle(longint from);
+  for (longint t = from + 1; meet_busy_at.exists(t); t++) if (!meet_busy_at[t]) return t;
+  return -1;
+endfunction
+
 // Start the order bookkeeping of a sweep
 function automatic void meet_order_reset();
   meet_flip = 1000;
@@ -184,6 +190,7 @@ function automatic void meet_order_reset();
 endfunction
 
 // Check the order of an APB and a TAP access moved across each other, one cycle at a time
+// The TAP scans of one sweep start at the same phase of clk, so the order may change only once.
 // APB goes first when clk takes it no later than the first cycle in which the TAP request can
 // be seen, and TAP goes first when APB is taken after the four cycles within which clk must
 // take the request. Between the two the order may go either way, but only once.
@@ -379,7 +386,7 @@ task automatic test_meet_window_ports();
     for (int kind = 0; kind < 2; kind++) begin
       longint edge_cycle;
       int level = FAIL_FIFO_DEPTH - popped;
-      meet_phase(((k + 6) * 2 + kind) * 263 % CLK_PERIOD);
+      meet_phase(300);
       edge_cycle = meet_cycle_at(meet_scan_edge($time));
       fork
         if (kind == 0) meet_tap_access(2, chan_reg(0, CH_FIFO_POP), 32'h1);
@@ -429,7 +436,7 @@ task automatic test_meet_window_ports();
     bit apb_first;
     if (first_bin == second_bin) fail($sformatf("column bins %0d and %0d are equal", bin, bin + 1));
     reg_write(chan_reg(0, CH_HIST_ADDR), 32'(bin));
-    meet_phase(((k + 6) * 577) % CLK_PERIOD);
+    meet_phase(1342);
     edge_cycle = meet_cycle_at(meet_scan_edge($time));
     fork
       meet_tap_access(1, chan_reg(0, CH_HIST_DATA), 32'h0);
@@ -499,7 +506,7 @@ task automatic test_meet_start_write();
       reg_write(REG_PROG_ADDR, 32'(last));
       for (int w = 0; w < 3; w++) reg_write(REG_PROG_WDATA0 + 16'(4 * w), poison[32*w+:32]);
       meet_arm(1);
-      meet_phase(((k + 6) * 2 + kind) * 311 % CLK_PERIOD);
+      meet_phase(300 + 700 * kind);
       edge_cycle = meet_cycle_at(meet_scan_edge($time));
       fork
         if (kind == 0) meet_tap_access(2, REG_PROG_WDATA3, poison[127:96]);
@@ -659,7 +666,7 @@ task automatic test_meet_start_abort();
     int done = 0;
     clear_flags();
     meet_arm(1);
-    meet_phase(((k + 6) * 467) % CLK_PERIOD);
+    meet_phase(300);
     edge_cycle = meet_cycle_at(meet_scan_edge($time));
     fork
       meet_tap_access(2, REG_CTRL, 32'h2);
@@ -1025,7 +1032,7 @@ task automatic test_meet_repair_at_end();
     end
     refused = meet_busy_at[written];
     note($sformatf("SOFT_REPAIR performed %0d cycles before the first idle cycle, %s",
-                   idle_from - written, refused ? "refused" : "taken"));
+                   meet_first_idle(started) - written, refused ? "refused" : "taken"));
     expect_equal(meet_apb_err, refused, "PSLVERR of SOFT_REPAIR");
     if (refused) begin
       refused_count++;
@@ -1294,6 +1301,7 @@ task automatic test_meet_rst_tap();
 
   configure(c);
   meet_write_word(0, sentinel);
+  meet_write_word(1, meet_word(1));
   for (int pc = 300; pc < 340; pc++) meet_write_word(pc, meet_word(pc));
   meet_select_access();
 
@@ -1399,7 +1407,7 @@ task automatic test_meet_rst_tap();
   meet_read_word(0, word);
   if (word != sentinel) fail($sformatf("pc 0 holds %h after a TAP write in reset", word));
   meet_read_word(1, word);
-  if (word[127:96] == 32'h0BAD_0BAD) fail("pc 1 holds the TAP write made in reset");
+  if (word != meet_word(1)) fail($sformatf("pc 1 holds %h after a TAP write in reset", word));
   reg_read(REG_PROG_ADDR, value);
   expect_equal(value, 2, "PROG_ADDR after the two word reads");
   wait_fuse_load();
