@@ -714,6 +714,95 @@ task automatic test_meet_start_abort();
                  meet_apb_first_count, meet_tap_first_count, meet_flip));
 endtask
 
+// ABORT or CHAN_ABORT of channel 0 in each cycle around the closing PREA
+// The stated boundary is P <= h + max(0, tRP - 2), with P the PREADY cycle of the write and h
+// the handshake cycle of the closing PREA of that run. The array model keeps the cycle at whose
+// rising edge it saw the handshake, which is h + 1.
+task automatic meet_abort_sweep(int t_rp, bit whole);
+  tb_cfg_t c = default_cfg();
+  logic [31:0] status;
+  logic [31:0] value;
+  longint started;
+  longint first = 1 << 30;
+  longint final_prea = -(1 << 30);
+  int slack = (t_rp > 2) ? t_rp - 2 : 0;
+  int aborted_count[CHANNELS];
+  int done_count[CHANNELS];
+  string what = whole ? "ABORT" : "CHAN_ABORT of ch0";
+
+  c.t_rp = t_rp;
+  configure(c);
+  clear_arrays();
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    inject_march_faults(ch);
+    aborted_count[ch] = 0;
+    done_count[ch] = 0;
+  end
+  code.delete();
+  march_c_minus(code, short_region());
+  load_program(code);
+
+  // Find the closing PREA of each channel in a run to the end
+  start_test();
+  started = cycle - 1;
+  wait_not_busy(100_000, status);
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    longint prea;
+    if (!whole && ch != 0) continue;
+    `AQ_GET(ch, prea, array.last_prea)
+    if (prea - 1 - started < first) first = prea - 1 - started;
+    if (prea - 1 - started > final_prea) final_prea = prea - 1 - started;
+  end
+  meet_results();
+  note($sformatf("tRP %0d: closing PREA %0d to %0d cycles after the PREADY cycle of START", t_rp,
+                 first, final_prea));
+
+  for (longint offset = first - 8; offset <= final_prea + slack + 6; offset++) begin
+    longint ready;
+    clear_flags();
+    start_test();
+    started = cycle - 1;
+    meet_wait_cycle(started + offset - 4);
+    if (whole) meet_apb(1, REG_CTRL, 32'h2);
+    else meet_apb(1, REG_CHAN_ABORT, 32'h1);
+    ready = meet_ready;
+    wait_idle(100_000);
+    repeat (20) @(posedge clk);
+    expect_flags(0, 4'b0001, $sformatf("after %s at offset %0d", what, ready - started));
+    reg_read(REG_CHAN_ENDED, value);
+    expect_equal(value[CHANNELS-1:0], cfg.chan_enable, "CHAN_ENDED");
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      longint prea;
+      bit aborted;
+      `AQ_GET(ch, prea, array.last_prea)
+      aborted = (whole || ch == 0) && ready <= prea - 1 + slack;
+      if (aborted) begin
+        if (whole || ch == 0) aborted_count[ch]++;
+      end else if (whole || ch == 0) done_count[ch]++;
+      reg_read(chan_reg(ch, CH_STATUS), value);
+      if (int'(value[2:0]) != (aborted ? int'(CH_ABORTED) : int'(CH_DONE)))
+        fail($sformatf("%s, tRP %0d: ch%0d state %0d with P - h = %0d, expected %s", what, t_rp,
+                       ch, value[2:0], ready - (prea - 1), aborted ? "aborted" : "done"));
+      check_channel(ch, int'(value[2:0]));
+    end
+    check_gfail();
+    expect_closed();
+  end
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    if (!whole && ch != 0) continue;
+    note($sformatf("%s, tRP %0d: ch%0d aborted %0d times, done %0d times", what, t_rp, ch,
+                   aborted_count[ch], done_count[ch]));
+    if (aborted_count[ch] == 0 || done_count[ch] == 0)
+      fail($sformatf("ch%0d: the sweep did not cross the boundary", ch));
+  end
+endtask
+
+task automatic test_meet_abort_at_end();
+  meet_abort_sweep(6, 0);
+  meet_abort_sweep(6, 1);
+  meet_abort_sweep(2, 0);
+endtask
+
 // Locked writes by APB in each cycle around the end of a test
 task automatic test_meet_lock_at_end();
   tb_cfg_t c = default_cfg();
@@ -1422,6 +1511,7 @@ task automatic run_meet_test(string name, output bit found);
         "meet_window_ports": test_meet_window_ports();
         "meet_start_write": test_meet_start_write();
         "meet_start_abort": test_meet_start_abort();
+        "meet_abort_at_end": test_meet_abort_at_end();
         "meet_lock_at_end": test_meet_lock_at_end();
         "meet_irq_clear": test_meet_irq_clear();
         "meet_repair_at_end": test_meet_repair_at_end();
