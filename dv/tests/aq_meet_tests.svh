@@ -127,8 +127,8 @@ task automatic meet_arm(bit expect_pass);
     launched = passes && cfg.chan_enable[ch];
     `AQ_ON_CHANNEL(ch, array.start_test(launched))
     if (cfg.chan_enable[ch]) begin
-      `AQ_ON_CHANNEL(ch, board.start(reference, cfg.reread, cfg.rd_latency, cfg.rd_timeout,
-                                     launched))
+      `AQ_ON_CHANNEL(ch, board.start(
+                     reference, cfg.reread, cfg.rd_latency, cfg.rd_timeout, launched))
     end else begin
       `AQ_ON_CHANNEL(ch, board.start(null, cfg.reread, cfg.rd_latency, cfg.rd_timeout, 0))
     end
@@ -158,8 +158,12 @@ task automatic meet_results(int state = int'(CH_DONE));
 endtask
 
 function automatic insn_word_t meet_word(int pc);
-  return {32'hD000_0000 | 32'(pc), 32'hC000_0000 | 32'(pc), 32'hB000_0000 | 32'(pc),
-          32'hA000_0000 | 32'(pc)};
+  return {
+    32'hD000_0000 | 32'(pc),
+    32'hC000_0000 | 32'(pc),
+    32'hB000_0000 | 32'(pc),
+    32'hA000_0000 | 32'(pc)
+  };
 endfunction
 
 task automatic meet_write_word(int pc, insn_word_t word);
@@ -194,8 +198,7 @@ endfunction
 // APB goes first when clk takes it no later than the first cycle in which the TAP request can
 // be seen, and TAP goes first when APB is taken after the four cycles within which clk must
 // take the request. Between the two the order may go either way, but only once.
-task automatic meet_check_order(string what, longint apb_take, longint edge_cycle,
-                                bit apb_first);
+task automatic meet_check_order(string what, longint apb_take, longint edge_cycle, bit apb_first);
   int offset = int'(apb_take - edge_cycle);
   if (apb_first) meet_apb_first_count++;
   else meet_tap_first_count++;
@@ -205,8 +208,8 @@ task automatic meet_check_order(string what, longint apb_take, longint edge_cycl
     fail($sformatf("%s: APB taken %0d cycles after the TAP edge went first", what, offset));
   if (!apb_first && offset < meet_flip) meet_flip = offset;
   if (apb_first && offset > meet_flip)
-    fail($sformatf("%s: APB first at offset %0d after TAP first at offset %0d", what, offset,
-                   meet_flip));
+    fail($sformatf(
+         "%s: APB first at offset %0d after TAP first at offset %0d", what, offset, meet_flip));
 endtask
 
 function automatic logic [31:0] meet_head0(fail_record_t r);
@@ -252,14 +255,24 @@ task automatic test_meet_prog_ports();
       if (meet_apb_data == first_word && meet_tap_data == second_word) apb_first = 1;
       else if (meet_apb_data == second_word && meet_tap_data == first_word) apb_first = 0;
       else begin
-        fail($sformatf("PROG_RDATA3 at pc %0d and %0d: APB read %08h, TAP read %08h", pc, pc + 1,
-                       meet_apb_data, meet_tap_data));
+        fail($sformatf(
+             "PROG_RDATA3 at pc %0d and %0d: APB read %08h, TAP read %08h",
+             pc,
+             pc + 1,
+             meet_apb_data,
+             meet_tap_data
+             ));
         continue;
       end
       meet_check_order("PROG_RDATA3 reads", meet_apb_take, edge_cycle, apb_first);
     end
-    note($sformatf("reads, phase %0d: APB first %0d times, TAP first %0d times, TAP first from offset %0d",
-                   phase, meet_apb_first_count, meet_tap_first_count, meet_flip));
+    note($sformatf(
+         "reads, phase %0d: APB first %0d times, TAP first %0d times, TAP first from offset %0d",
+         phase,
+         meet_apb_first_count,
+         meet_tap_first_count,
+         meet_flip
+         ));
   end
 
   // Write PROG_WDATA3 from both ports
@@ -300,14 +313,26 @@ task automatic test_meet_prog_ports();
       if (first[127:96] == apb_value && second[127:96] == tap_value) apb_first = 1;
       else if (first[127:96] == tap_value && second[127:96] == apb_value) apb_first = 0;
       else begin
-        fail($sformatf("PROG_WDATA3 writes: pc %0d holds %08h, pc %0d holds %08h, APB wrote %08h, TAP wrote %08h",
-                       pc, first[127:96], pc + 1, second[127:96], apb_value, tap_value));
+        fail($sformatf(
+             "PROG_WDATA3 writes: pc %0d holds %08h, pc %0d holds %08h, APB wrote %08h, TAP wrote %08h",
+             pc,
+             first[127:96],
+             pc + 1,
+             second[127:96],
+             apb_value,
+             tap_value
+             ));
         continue;
       end
       meet_check_order("PROG_WDATA3 writes", meet_apb_take, edge_cycle, apb_first);
     end
-    note($sformatf("writes, phase %0d: APB first %0d times, TAP first %0d times, TAP first from offset %0d",
-                   phase, meet_apb_first_count, meet_tap_first_count, meet_flip));
+    note($sformatf(
+         "writes, phase %0d: APB first %0d times, TAP first %0d times, TAP first from offset %0d",
+         phase,
+         meet_apb_first_count,
+         meet_tap_first_count,
+         meet_flip
+         ));
   end
 
   // Stream APB reads past one TAP read, which may wait for at most one of them
@@ -327,29 +352,36 @@ task automatic test_meet_prog_ports();
         for (int j = 0; j < 9; j++) begin
           meet_apb(0, REG_PROG_RDATA0 + 16'd12, 32'h0);
           meet_values[j] = meet_apb_data;
-          meet_takes[j] = meet_apb_take;
+          meet_takes[j]  = meet_apb_take;
         end
       end
     join
     expect_equal(meet_tap_status, 0, "TAP status of the read among APB reads");
     reg_read(REG_PROG_ADDR, value);
-    expect_equal(value, pc + 10, $sformatf("PROG_ADDR after nine APB reads and one TAP read, trial %0d", trial));
+    expect_equal(value, pc + 10, $sformatf(
+                 "PROG_ADDR after nine APB reads and one TAP read, trial %0d", trial));
     tap_position = int'(meet_tap_data[15:0]) - pc;
     if (meet_tap_data[31:16] != 16'hD000 || tap_position < 0 || tap_position > 9) begin
-      fail($sformatf("trial %0d: TAP read %08h, outside pc %0d to %0d", trial, meet_tap_data, pc,
-                     pc + 9));
+      fail($sformatf(
+           "trial %0d: TAP read %08h, outside pc %0d to %0d", trial, meet_tap_data, pc, pc + 9));
       continue;
     end
     for (int j = 0; j < 9; j++) begin
       int expected = pc + j + ((j >= tap_position) ? 1 : 0);
       expect_equal(meet_values[j], 32'hD000_0000 | 32'(expected), $sformatf(
-                   "trial %0d: APB read %0d with the TAP read at place %0d", trial, j, tap_position));
+                   "trial %0d: APB read %0d with the TAP read at place %0d", trial, j, tap_position
+                   ));
       if (meet_takes[j] <= edge_cycle + 1) least++;
       if (meet_takes[j] <= edge_cycle + 5) most++;
     end
     if (tap_position < least || tap_position > most)
-      fail($sformatf("trial %0d: TAP read served after %0d APB reads, expected %0d to %0d", trial,
-                     tap_position, least, most));
+      fail($sformatf(
+           "trial %0d: TAP read served after %0d APB reads, expected %0d to %0d",
+           trial,
+           tap_position,
+           least,
+           most
+           ));
   end
 endtask
 
@@ -415,22 +447,32 @@ task automatic test_meet_window_ports();
         `AQ_GET(0, earlier, board.record_at(popped - 1))
         `AQ_GET(0, later, board.record_at(popped))
         if (meet_tap_data != meet_head0(earlier) && meet_tap_data != meet_head0(later))
-          fail($sformatf("TAP head read %08h at %0d is neither record %0d nor %0d", meet_tap_data,
-                         k, popped - 1, popped));
+          fail($sformatf(
+               "TAP head read %08h at %0d is neither record %0d nor %0d",
+               meet_tap_data,
+               k,
+               popped - 1,
+               popped
+               ));
         else if (meet_head0(earlier) != meet_head0(later))
           meet_check_order("head read against a pop", meet_apb_take, edge_cycle,
                            meet_tap_data == meet_head0(later));
       end
     end
   end
-  note($sformatf("FIFO: APB first %0d times, TAP first %0d times, TAP first from offset %0d, %0d records popped",
-                 meet_apb_first_count, meet_tap_first_count, meet_flip, popped));
+  note($sformatf(
+       "FIFO: APB first %0d times, TAP first %0d times, TAP first from offset %0d, %0d records popped",
+       meet_apb_first_count,
+       meet_tap_first_count,
+       meet_flip,
+       popped
+       ));
 
   // Read CH_HIST_DATA from both ports across bins of different counts
   meet_order_reset();
   for (int k = -6; k <= 10; k++) begin
     longint edge_cycle;
-    int bin = positions[(k + 6) % 3];
+    int bin = positions[(k+6)%3];
     longint unsigned first_bin = probe_column_bins.exists(bin) ? probe_column_bins[bin] : 0;
     longint unsigned second_bin = probe_column_bins.exists(bin + 1) ? probe_column_bins[bin+1] : 0;
     bit apb_first;
@@ -451,14 +493,25 @@ task automatic test_meet_window_ports();
     if (meet_apb_data == first_bin && meet_tap_data == second_bin) apb_first = 1;
     else if (meet_apb_data == second_bin && meet_tap_data == first_bin) apb_first = 0;
     else begin
-      fail($sformatf("bins %0d and %0d hold %0d and %0d, APB read %0d, TAP read %0d", bin, bin + 1,
-                     first_bin, second_bin, meet_apb_data, meet_tap_data));
+      fail($sformatf(
+           "bins %0d and %0d hold %0d and %0d, APB read %0d, TAP read %0d",
+           bin,
+           bin + 1,
+           first_bin,
+           second_bin,
+           meet_apb_data,
+           meet_tap_data
+           ));
       continue;
     end
     meet_check_order("CH_HIST_DATA reads", meet_apb_take, edge_cycle, apb_first);
   end
-  note($sformatf("histogram: APB first %0d times, TAP first %0d times, TAP first from offset %0d",
-                 meet_apb_first_count, meet_tap_first_count, meet_flip));
+  note($sformatf(
+       "histogram: APB first %0d times, TAP first %0d times, TAP first from offset %0d",
+       meet_apb_first_count,
+       meet_tap_first_count,
+       meet_flip
+       ));
   compare_kept_bins(0, cfg.banks_m1 + 1);
 endtask
 
@@ -557,7 +610,8 @@ task automatic test_meet_start_write();
           expect_equal(value, last, $sformatf("PROG_ADDR after a refused %s at %0d", what, k));
           meet_results();
           meet_read_word(last, word);
-          if (word != original) fail($sformatf("pc %0d changed by a refused write at %0d", last, k));
+          if (word != original)
+            fail($sformatf("pc %0d changed by a refused write at %0d", last, k));
         end else begin
           reg_read(REG_HANG, value);
           expect_equal(value, c.hang_limit, $sformatf("HANG after a refused write at %0d", k));
@@ -571,20 +625,34 @@ task automatic test_meet_start_write();
       if (!apb_first && int'(meet_apb_take - edge_cycle) < flip[kind])
         flip[kind] = int'(meet_apb_take - edge_cycle);
       if (apb_first && int'(meet_apb_take - edge_cycle) > flip[kind])
-        fail($sformatf("%s: START first at offset %0d after the write first at %0d", what,
-                       meet_apb_take - edge_cycle, flip[kind]));
+        fail($sformatf(
+             "%s: START first at offset %0d after the write first at %0d",
+             what,
+             meet_apb_take - edge_cycle,
+             flip[kind]
+             ));
       if (meet_apb_take - edge_cycle <= 1 && !apb_first)
-        fail($sformatf("%s: START taken %0d cycles after the TAP edge went second", what,
-                       meet_apb_take - edge_cycle));
+        fail($sformatf(
+             "%s: START taken %0d cycles after the TAP edge went second",
+             what,
+             meet_apb_take - edge_cycle
+             ));
       if (meet_apb_take - edge_cycle >= 6 && apb_first)
-        fail($sformatf("%s: START taken %0d cycles after the TAP edge went first", what,
-                       meet_apb_take - edge_cycle));
+        fail($sformatf(
+             "%s: START taken %0d cycles after the TAP edge went first",
+             what,
+             meet_apb_take - edge_cycle
+             ));
     end
   end
   for (int kind = 0; kind < 2; kind++)
-    note($sformatf("%s: START first %0d times, the write first %0d times, from offset %0d",
-                   (kind == 0) ? "PROG_WDATA3" : "HANG", firsts[kind][1], firsts[kind][0],
-                   flip[kind]));
+    note($sformatf(
+         "%s: START first %0d times, the write first %0d times, from offset %0d",
+         (kind == 0) ? "PROG_WDATA3" : "HANG",
+         firsts[kind][1],
+         firsts[kind][0],
+         flip[kind]
+         ));
 endtask
 
 // START with ABORT in one write, and a TAP ABORT against an APB START
@@ -699,8 +767,10 @@ task automatic test_meet_start_abort();
         `AQ_GET(ch, commands, array.commands())
         `AQ_GET(ch, preas, array.preas)
         if (check_after > 40 && (commands != preas || preas > 1))
-          fail($sformatf("ch%0d: %0d commands, %0d of them PREA, after ABORT in the check", ch,
-                         commands, preas));
+          fail(
+              $sformatf(
+              "ch%0d: %0d commands, %0d of them PREA, after ABORT in the check", ch, commands, preas
+              ));
       end
       meet_check_order("START against ABORT", meet_apb_take, edge_cycle, 1);
     end else if (done == CHANNELS) begin
@@ -710,8 +780,12 @@ task automatic test_meet_start_abort();
       fail($sformatf("ABORT at %0d: %0d channels aborted and %0d done", k, aborted, done));
     end
   end
-  note($sformatf("START first %0d times, ABORT first %0d times, ABORT first from offset %0d",
-                 meet_apb_first_count, meet_tap_first_count, meet_flip));
+  note($sformatf(
+       "START first %0d times, ABORT first %0d times, ABORT first from offset %0d",
+       meet_apb_first_count,
+       meet_tap_first_count,
+       meet_flip
+       ));
 endtask
 
 // ABORT or CHAN_ABORT of channel 0 in each cycle around the closing PREA
@@ -754,8 +828,12 @@ task automatic meet_abort_sweep(int t_rp, bit whole);
     if (prea - 1 - started > final_prea) final_prea = prea - 1 - started;
   end
   meet_results();
-  note($sformatf("tRP %0d: closing PREA %0d to %0d cycles after the PREADY cycle of START", t_rp,
-                 first, final_prea));
+  note($sformatf(
+       "tRP %0d: closing PREA %0d to %0d cycles after the PREADY cycle of START",
+       t_rp,
+       first,
+       final_prea
+       ));
 
   for (longint offset = first - 8; offset <= final_prea + slack + 6; offset++) begin
     longint ready;
@@ -781,8 +859,15 @@ task automatic meet_abort_sweep(int t_rp, bit whole);
       end else if (whole || ch == 0) done_count[ch]++;
       reg_read(chan_reg(ch, CH_STATUS), value);
       if (int'(value[2:0]) != (aborted ? int'(CH_ABORTED) : int'(CH_DONE)))
-        fail($sformatf("%s, tRP %0d: ch%0d state %0d with P - h = %0d, expected %s", what, t_rp,
-                       ch, value[2:0], ready - (prea - 1), aborted ? "aborted" : "done"));
+        fail($sformatf(
+             "%s, tRP %0d: ch%0d state %0d with P - h = %0d, expected %s",
+             what,
+             t_rp,
+             ch,
+             value[2:0],
+             ready - (prea - 1),
+             aborted ? "aborted" : "done"
+             ));
       check_channel(ch, int'(value[2:0]));
     end
     check_gfail();
@@ -790,8 +875,14 @@ task automatic meet_abort_sweep(int t_rp, bit whole);
   end
   for (int ch = 0; ch < CHANNELS; ch++) begin
     if (!whole && ch != 0) continue;
-    note($sformatf("%s, tRP %0d: ch%0d aborted %0d times, done %0d times", what, t_rp, ch,
-                   aborted_count[ch], done_count[ch]));
+    note($sformatf(
+         "%s, tRP %0d: ch%0d aborted %0d times, done %0d times",
+         what,
+         t_rp,
+         ch,
+         aborted_count[ch],
+         done_count[ch]
+         ));
     if (aborted_count[ch] == 0 || done_count[ch] == 0)
       fail($sformatf("ch%0d: the sweep did not cross the boundary", ch));
   end
@@ -866,25 +957,30 @@ task automatic test_meet_lock_at_end();
       refused = meet_busy_at[written];
       if (refused) refused_count++;
       else taken_count++;
-      expect_equal(meet_apb_err, refused, $sformatf("PSLVERR of %s performed %0d cycles before idle",
-                                                    names[kind], idle_from - written));
+      expect_equal(
+          meet_apb_err, refused, $sformatf(
+          "PSLVERR of %s performed %0d cycles before idle", names[kind], idle_from - written));
       reg_read(REG_ERROR, value);
-      expect_equal(value, refused ? ((kind == 0) ? 32'h1 << 18 : 32'h1 << 19) : 32'h0, $sformatf(
-                   "ERROR after %s performed %0d cycles before idle", names[kind],
-                   idle_from - written));
+      expect_equal(
+          value, refused ? ((kind == 0) ? 32'h1 << 18 : 32'h1 << 19) : 32'h0, $sformatf(
+          "ERROR after %s performed %0d cycles before idle", names[kind], idle_from - written));
       if (kind < 2) begin
         reg_read(addr, value);
         expect_equal(value, refused ? old_value : new_value, $sformatf(
                      "%s performed %0d cycles before idle", names[kind], idle_from - written));
       end else begin
         reg_read(REG_PROG_ADDR, value);
-        expect_equal(value, refused ? spare_pc : spare_pc + 1, $sformatf(
-                     "PROG_ADDR after PROG_WDATA3 performed %0d cycles before idle",
-                     idle_from - written));
+        expect_equal(
+            value, refused ? spare_pc : spare_pc + 1, $sformatf(
+            "PROG_ADDR after PROG_WDATA3 performed %0d cycles before idle", idle_from - written));
         meet_read_word(spare_pc, word);
         if (refused ? (word != spare_word) : (word != {new_value, held}))
-          fail($sformatf("pc %0d holds %h after PROG_WDATA3 performed %0d cycles before idle",
-                         spare_pc, word, idle_from - written));
+          fail($sformatf(
+               "pc %0d holds %h after PROG_WDATA3 performed %0d cycles before idle",
+               spare_pc,
+               word,
+               idle_from - written
+               ));
       end
       meet_results();
       if (kind == 0) reg_write(REG_HANG, 32'(c.hang_limit));
@@ -901,11 +997,17 @@ endtask
 task automatic meet_irq_rule(string what, bit seen, longint written, longint idle,
                              inout int same_cycle_set, inout int same_cycle_clear);
   if (written <= idle - 1 && !seen)
-    fail($sformatf("%s: cleared by a write performed %0d cycles before the first idle cycle",
-                   what, idle - written));
+    fail($sformatf(
+         "%s: cleared by a write performed %0d cycles before the first idle cycle",
+         what,
+         idle - written
+         ));
   if (written >= idle + 1 && seen)
-    fail($sformatf("%s: still set after a write performed %0d cycles after the first idle cycle",
-                   what, written - idle));
+    fail($sformatf(
+         "%s: still set after a write performed %0d cycles after the first idle cycle",
+         what,
+         written - idle
+         ));
   if (written == idle) begin
     if (seen) same_cycle_set++;
     else same_cycle_clear++;
@@ -915,11 +1017,17 @@ endtask
 // The ERROR bit of IRQ_STATUS has no stated cycle, so only its distant outcomes are checked
 task automatic meet_irq_error_rule(string what, bit seen, longint written, longint idle);
   if (written <= idle - 4 && !seen)
-    fail($sformatf("%s: IRQ_STATUS.ERROR cleared by a write %0d cycles before the first idle cycle",
-                   what, idle - written));
+    fail($sformatf(
+         "%s: IRQ_STATUS.ERROR cleared by a write %0d cycles before the first idle cycle",
+         what,
+         idle - written
+         ));
   if (written >= idle + 4 && seen)
-    fail($sformatf("%s: IRQ_STATUS.ERROR set after a write %0d cycles after the first idle cycle",
-                   what, written - idle));
+    fail($sformatf(
+         "%s: IRQ_STATUS.ERROR set after a write %0d cycles after the first idle cycle",
+         what,
+         written - idle
+         ));
 endtask
 
 // Interrupt status clears in the cycles of the events that set them
@@ -1032,8 +1140,12 @@ task automatic test_meet_irq_clear();
     expect_equal(irq, value[2], "o_irq against IRQ_STATUS.REPAIR_DONE");
   end
   for (int i = 0; i < 3; i++)
-    note($sformatf("%s with the clear in the first idle cycle: set %0d times, clear %0d times",
-                   names[i], same_set[i], same_clear[i]));
+    note($sformatf(
+         "%s with the clear in the first idle cycle: set %0d times, clear %0d times",
+         names[i],
+         same_set[i],
+         same_clear[i]
+         ));
 
   // Clear ERROR in the CTRL write that a refusal sets again
   note("ERROR_CLEAR in a refused write");
@@ -1120,8 +1232,13 @@ task automatic test_meet_repair_at_end();
       continue;
     end
     refused = meet_busy_at[written];
-    note($sformatf("SOFT_REPAIR performed %0d cycles before the first idle cycle, %s",
-                   meet_first_idle(started) - written, refused ? "refused" : "taken"));
+    note($sformatf(
+         "SOFT_REPAIR performed %0d cycles before the first idle cycle, %s",
+         meet_first_idle(
+             started
+         ) - written,
+         refused ? "refused" : "taken"
+         ));
     expect_equal(meet_apb_err, refused, "PSLVERR of SOFT_REPAIR");
     if (refused) begin
       refused_count++;
@@ -1215,14 +1332,15 @@ task automatic meet_trst_access(int kind, int pc, longint offset_ps, output bit 
   // Tell from PROG_ADDR and the store whether the access was performed, and performed whole
   reg_read(REG_PROG_ADDR, value);
   if (value != pc && value != pc + 1)
-    fail($sformatf("PROG_ADDR %0d after TRST at %0d ps, expected %0d or %0d", value, offset_ps, pc,
-                   pc + 1));
+    fail($sformatf(
+         "PROG_ADDR %0d after TRST at %0d ps, expected %0d or %0d", value, offset_ps, pc, pc + 1));
   performed = value == pc + 1;
   if (kind == 0) begin
     meet_read_word(pc, new_word);
     if (performed ? (new_word != {new_value, held}) : (new_word != old_word))
-      fail($sformatf("pc %0d holds %h after TRST at %0d ps with PROG_ADDR %0d", pc, new_word,
-                     offset_ps, value));
+      fail($sformatf(
+           "pc %0d holds %h after TRST at %0d ps with PROG_ADDR %0d", pc, new_word, offset_ps, value
+           ));
   end
   if (offset_ps < 0 && performed)
     fail($sformatf("access performed although TRST fell %0d ps before its edge", -offset_ps));
@@ -1257,13 +1375,21 @@ task automatic test_meet_trst_access();
           performed_count++;
           if (step < flip) flip = step;
         end else if (step > flip) begin
-          fail($sformatf("%s lost with TRST %0d clk cycles after the edge, performed at %0d",
-                         (kind == 0) ? "write" : "read", step, flip));
+          fail($sformatf(
+               "%s lost with TRST %0d clk cycles after the edge, performed at %0d",
+               (kind == 0) ? "write" : "read",
+               step,
+               flip
+               ));
         end
       end
-      note($sformatf("%s, sub-phase %0d ps: performed %0d times, from %0d clk cycles after the edge",
-                     (kind == 0) ? "PROG_WDATA3 write" : "PROG_RDATA3 read", sub * 1042,
-                     performed_count, flip));
+      note($sformatf(
+           "%s, sub-phase %0d ps: performed %0d times, from %0d clk cycles after the edge",
+           (kind == 0) ? "PROG_WDATA3 write" : "PROG_RDATA3 read",
+           sub * 1042,
+           performed_count,
+           flip
+           ));
     end
   end
 endtask
@@ -1332,7 +1458,8 @@ task automatic test_meet_trst_test();
       meet_select_access();
       meet_scan_to_update(0, 16'h0, 32'h0, captured);
       meet_leave_update();
-      expect_equal(captured, 0, $sformatf("REG_ACCESS capture after TRST at %0d ps in a test", offset));
+      expect_equal(captured, 0, $sformatf(
+                   "REG_ACCESS capture after TRST at %0d ps in a test", offset));
 
       // Read back what the access left
       // A PROG_RDATA read waits for cycles without fetches, so it is given time to finish.
@@ -1340,15 +1467,21 @@ task automatic test_meet_trst_test();
         repeat (300) @(posedge clk);
         reg_read(REG_PROG_ADDR, value);
         if (value != pc && value != pc + 1)
-          fail($sformatf("PROG_ADDR %0d after TRST at %0d ps, expected %0d or %0d", value, offset,
-                         pc, pc + 1));
+          fail($sformatf(
+               "PROG_ADDR %0d after TRST at %0d ps, expected %0d or %0d", value, offset, pc, pc + 1
+               ));
         performed = value == pc + 1;
       end else begin
         reg_read(REG_IRQ_ENABLE, value);
         if (value != new_enable && value != irq_enable)
-          fail($sformatf("IRQ_ENABLE %h after TRST at %0d ps, expected %h or %h", value, offset,
-                         irq_enable, new_enable));
-        performed = value == new_enable;
+          fail($sformatf(
+               "IRQ_ENABLE %h after TRST at %0d ps, expected %h or %h",
+               value,
+               offset,
+               irq_enable,
+               new_enable
+               ));
+        performed  = value == new_enable;
         irq_enable = value;
       end
       if (offset < 0 && performed)
@@ -1431,10 +1564,12 @@ task automatic test_meet_rst_tap();
       meet_tap_poll(meet_tap_status, meet_tap_data, meet_tap_addr);
       if (meet_tap_status == 2) not_ready++;
       else if (meet_tap_status == 0) done++;
-      else fail($sformatf("TAP status %0d of an access met by rst_n at %0d ps", meet_tap_status, offset));
+      else
+        fail($sformatf("TAP status %0d of an access met by rst_n at %0d ps", meet_tap_status, offset
+             ));
       if (offset <= -2 * longint'(CLK_PERIOD))
-        expect_equal(meet_tap_status, 2, $sformatf("TAP status with rst_n %0d ps before the edge",
-                                                   -offset));
+        expect_equal(meet_tap_status, 2, $sformatf(
+                     "TAP status with rst_n %0d ps before the edge", -offset));
 
       // Expect reset values, the sentinel kept and the access performed at most once
       reg_read(REG_PROG_ADDR, value);
@@ -1457,8 +1592,8 @@ task automatic test_meet_rst_tap();
         if (offset <= -2 * longint'(CLK_PERIOD) && performed)
           fail($sformatf("write performed with rst_n %0d ps before its edge", -offset));
       end else if (meet_tap_status == 0) begin
-        expect_equal(meet_tap_data, id_value, $sformatf("ID read answered DONE, rst_n at %0d ps",
-                                                        offset));
+        expect_equal(meet_tap_data, id_value, $sformatf(
+                     "ID read answered DONE, rst_n at %0d ps", offset));
       end
       if (performed) performed_count++;
 
@@ -1476,9 +1611,13 @@ task automatic test_meet_rst_tap();
       end
       meet_write_word(0, sentinel);
     end
-    note($sformatf("%s met by rst_n: %0d NOT_READY, %0d DONE, %0d performed",
-                   (kind == 0) ? "PROG_WDATA3 write" : "ID read", not_ready, done,
-                   performed_count));
+    note($sformatf(
+         "%s met by rst_n: %0d NOT_READY, %0d DONE, %0d performed",
+         (kind == 0) ? "PROG_WDATA3 write" : "ID read",
+         not_ready,
+         done,
+         performed_count
+         ));
   end
 
   // Write through the TAP while clk is held in reset
