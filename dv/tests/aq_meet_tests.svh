@@ -21,12 +21,17 @@ int meet_tap_status;
 logic [31:0] meet_tap_data;
 logic [15:0] meet_tap_addr;
 longint meet_tap_edge;
+longint meet_op_edge;
 logic [31:0] meet_apb_data;
 bit meet_apb_err;
 longint meet_apb_take;
 logic [31:0] meet_values[16];
 longint meet_takes[16];
 bit meet_found;
+
+// Outcomes of one clear sweep
+int meet_set_count = 0;
+int meet_clear_count = 0;
 
 // Order bookkeeping of one sweep
 int meet_flip;
@@ -99,6 +104,7 @@ task automatic meet_tap_access(int op, logic [15:0] addr, logic [31:0] wdata);
   logic [49:0] captured;
   meet_scan_to_update(op, addr, wdata, captured);
   meet_leave_update();
+  meet_op_edge = meet_tap_edge;
   meet_tap_poll(meet_tap_status, meet_tap_data, meet_tap_addr);
 endtask
 
@@ -200,6 +206,7 @@ endfunction
 // take the request. Between the two the order may go either way, but only once.
 task automatic meet_check_order(string what, longint apb_take, longint edge_cycle, bit apb_first);
   int offset = int'(apb_take - edge_cycle);
+  expect_equal(meet_cycle_at(meet_op_edge), edge_cycle, "predicted cycle of the TAP edge");
   if (apb_first) meet_apb_first_count++;
   else meet_tap_first_count++;
   if (offset <= 1 && !apb_first)
@@ -247,7 +254,6 @@ task automatic test_meet_prog_ports();
           meet_apb(0, REG_PROG_RDATA0 + 16'd12, 32'h0);
         end
       join
-      expect_equal(meet_cycle_at(meet_tap_edge), edge_cycle, "predicted cycle of the TAP edge");
       expect_equal(meet_tap_status, 0, $sformatf("TAP status of the PROG_RDATA3 read at %0d", k));
       expect_equal(meet_apb_err, 0, $sformatf("PSLVERR of the PROG_RDATA3 read at %0d", k));
       reg_read(REG_PROG_ADDR, value);
@@ -548,6 +554,7 @@ task automatic test_meet_start_write();
       32'(code_bits[3:0]);
   reference.store[last] = original;
   note($sformatf("a write first leaves ERROR %08h", check_error));
+  wait_fuse_load();
   meet_select_access();
 
   for (int k = -6; k <= 10; k++) begin
@@ -621,6 +628,7 @@ task automatic test_meet_start_write();
         fail($sformatf("TAP status %0d of the %s write at %0d", meet_tap_status, what, k));
         continue;
       end
+      expect_equal(meet_cycle_at(meet_op_edge), edge_cycle, "predicted cycle of the TAP edge");
       firsts[kind][apb_first]++;
       if (!apb_first && int'(meet_apb_take - edge_cycle) < flip[kind])
         flip[kind] = int'(meet_apb_take - edge_cycle);
@@ -653,6 +661,9 @@ task automatic test_meet_start_write();
          firsts[kind][0],
          flip[kind]
          ));
+  for (int kind = 0; kind < 2; kind++)
+    if (firsts[kind][0] == 0 || firsts[kind][1] == 0)
+      fail("the sweep did not cross from START first to the write first");
 endtask
 
 // START with ABORT in one write, and a TAP ABORT against an APB START
@@ -996,6 +1007,8 @@ endtask
 // the event cycle is stated as the cycle in which BUSY falls.
 task automatic meet_irq_rule(string what, bit seen, longint written, longint idle,
                              inout int same_cycle_set, inout int same_cycle_clear);
+  if (seen) meet_set_count++;
+  else meet_clear_count++;
   if (written <= idle - 1 && !seen)
     fail($sformatf(
          "%s: cleared by a write performed %0d cycles before the first idle cycle",
@@ -1012,6 +1025,16 @@ task automatic meet_irq_rule(string what, bit seen, longint written, longint idl
     if (seen) same_cycle_set++;
     else same_cycle_clear++;
   end
+endtask
+
+// Require clears that lost and clears that won in one sweep
+task automatic meet_irq_crossed(string what);
+  note($sformatf("%s: set after %0d clears, cleared by %0d", what, meet_set_count, meet_clear_count
+       ));
+  if (meet_set_count == 0 || meet_clear_count == 0)
+    fail($sformatf("%s: the sweep did not cross the event", what));
+  meet_set_count   = 0;
+  meet_clear_count = 0;
 endtask
 
 // The ERROR bit of IRQ_STATUS has no stated cycle, so only its distant outcomes are checked
@@ -1087,6 +1110,7 @@ task automatic test_meet_irq_clear();
     meet_irq_error_rule("CHECK_FAIL", value[3], written, idle_from);
     expect_equal(irq, value[3:0] != 0, "o_irq against IRQ_STATUS");
   end
+  meet_irq_crossed("CHECK_FAIL");
   put_word(last, original);
 
   // Sweep across the end of a passing test
@@ -1113,6 +1137,7 @@ task automatic test_meet_irq_clear();
     expect_equal(irq, value[0], "o_irq against IRQ_STATUS.TEST_DONE");
     meet_results();
   end
+  meet_irq_crossed("TEST_DONE");
 
   // Sweep across the end of a soft repair of the last test
   note("REPAIR_DONE against the end of a soft repair");
@@ -1139,6 +1164,7 @@ task automatic test_meet_irq_clear();
     meet_irq_rule("REPAIR_DONE", value[2], written, idle_from, same_set[2], same_clear[2]);
     expect_equal(irq, value[2], "o_irq against IRQ_STATUS.REPAIR_DONE");
   end
+  meet_irq_crossed("REPAIR_DONE");
   for (int i = 0; i < 3; i++)
     note($sformatf(
          "%s with the clear in the first idle cycle: set %0d times, clear %0d times",
@@ -1520,6 +1546,7 @@ task automatic test_meet_rst_tap();
   insn_word_t sentinel = meet_word(0);
   insn_word_t word;
   int index = 0;
+  int steps[$] = {-3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 8, 10, 14, 20, 28, 40, 56, 80, 120};
 
   configure(c);
   meet_write_word(0, sentinel);
@@ -1531,7 +1558,8 @@ task automatic test_meet_rst_tap();
     int not_ready = 0;
     int done = 0;
     int performed_count = 0;
-    for (int step = -3; step <= 10; step++) begin
+    foreach (steps[n]) begin
+      int step = steps[n];
       longint offset = longint'(step) * longint'(CLK_PERIOD) + longint'(index % 2) * 1042;
       int pc = 300 + index;
       logic [31:0] new_value = 32'h6E00_0000 | 32'(pc);
