@@ -1140,12 +1140,16 @@ task automatic test_meet_irq_clear();
   meet_irq_crossed("TEST_DONE");
 
   // Sweep across the end of a soft repair of the last test
+  // The first command merges the allocation and the later ones do not, so the second one is
+  // measured.
   note("REPAIR_DONE against the end of a soft repair");
-  clear_flags();
-  reg_write(REG_CTRL, 32'h8);
-  started = cycle - 1;
-  wait_repair(status);
-  expect_equal(status[11:8], REP_OK, "soft repair after the test");
+  for (int run = 0; run < 2; run++) begin
+    clear_flags();
+    reg_write(REG_CTRL, 32'h8);
+    started = cycle - 1;
+    wait_repair(status);
+    expect_equal(status[11:8], REP_OK, "soft repair after the test");
+  end
   length = idle_from - started;
   note($sformatf("the repair command ends %0d cycles after its PREADY cycle", length));
   for (int d = -6; d <= 5; d++) begin
@@ -1648,6 +1652,31 @@ task automatic test_meet_rst_tap();
          ));
   end
 
+  // Reset clk after an access has answered DONE, with the TAP idle
+  note("rst_n after a completed TAP access");
+  meet_tap_access(1, REG_ID, 32'h0);
+  expect_equal(meet_tap_status, 0, "TAP status of the ID read before rst_n");
+  expect_equal(meet_tap_data, id_value, "TAP read of ID before rst_n");
+  meet_tap_poll(meet_tap_status, meet_tap_data, meet_tap_addr);
+  expect_equal(meet_tap_status, 0, "captured status of the completed read, polled again");
+  #1;
+  rst_n = 0;
+  repeat (8) @(posedge clk);
+  #1;
+  rst_n = 1;
+  jtag.idle(40);
+  meet_tap_poll(meet_tap_status, meet_tap_data, meet_tap_addr);
+  note($sformatf(
+       "capture after rst_n: status %0d, data %08h, address %04h",
+       meet_tap_status,
+       meet_tap_data,
+       meet_tap_addr
+       ));
+  expect_equal(meet_tap_status, 0, "captured status of a read completed before rst_n");
+  expect_equal(meet_tap_data, id_value, "captured data of a read completed before rst_n");
+  expect_equal(meet_tap_addr, REG_ID, "captured address of a read completed before rst_n");
+  wait_fuse_load();
+
   // Write through the TAP while clk is held in reset
   note("TAP write during a long rst_n");
   #1;
@@ -1669,6 +1698,114 @@ task automatic test_meet_rst_tap();
   wait_fuse_load();
 endtask
 
+// rst_n against one APB write, falling just after the rising edge of cycle setup + step
+// The write is taken again after the reset when the engine enters reset before its PREADY
+// cycle, which is step 2 or earlier for a PREADY in cycle setup + 4, and not from step 3 on.
+task automatic meet_rst_write(int kind, int step, output bit again);
+  logic [31:0] value;
+  logic [95:0] held;
+  insn_word_t old_word;
+  insn_word_t word;
+  insn_word_t blank_head;
+  longint setup;
+  int pc = 50 + step;
+  logic [31:0] new_value = 32'h5E00_0000 | 32'(step);
+
+  wait_fuse_load();
+  if (kind == 0) begin
+    meet_write_word(0, meet_word(0));
+    meet_read_word(pc, old_word);
+    for (int w = 0; w < 3; w++) begin
+      held[32*w+:32] = 32'h0200_0000 * (w + 1) | 32'(step);
+      reg_write(REG_PROG_WDATA0 + 16'(4 * w), held[32*w+:32]);
+    end
+    reg_write(REG_PROG_ADDR, 32'(pc));
+  end else begin
+    clear_flags();
+    meet_arm(1);
+  end
+  @(posedge clk);
+  #1;
+  setup = cycle;
+  fork
+    if (kind == 0) meet_apb(1, REG_PROG_WDATA3, new_value);
+    else meet_apb(1, REG_CTRL, 32'h1);
+    begin
+      meet_wait_cycle(setup + step);
+      rst_n = 0;
+      repeat (8) @(posedge clk);
+      #1;
+      rst_n = 1;
+    end
+  join
+  expect_equal(meet_setup, setup, "APB setup cycle");
+  repeat (40) @(posedge clk);
+
+  if (kind == 0) begin
+    expect_equal(meet_apb_err, 0, $sformatf("PSLVERR of PROG_WDATA3 with rst_n at step %0d", step));
+    reg_read(REG_PROG_ADDR, value);
+    if (value != 0 && value != 1)
+      fail($sformatf("PROG_ADDR %0d after rst_n at step %0d, expected 0 or 1", value, step));
+    again = value == 1;
+    meet_read_word(0, word);
+    blank_head = {new_value, 96'h0};
+    if (again ? (word != blank_head) : (word != meet_word(0)))
+      fail($sformatf("pc 0 holds %h with rst_n at step %0d, PROG_ADDR %0d", word, step, value));
+    meet_read_word(pc, word);
+    if (word != {new_value, held} && (!again || word != old_word))
+      fail($sformatf("pc %0d holds %h with rst_n at step %0d", pc, word, step));
+  end else begin
+    reg_read(REG_ERROR, value);
+    again = value[17];
+    expect_equal(meet_apb_err, again, $sformatf("PSLVERR of START with rst_n at step %0d", step));
+    expect_equal(value, again ? 32'h1 << 17 : 32'h0, $sformatf(
+                 "ERROR after START with rst_n at step %0d", step));
+    reg_read(REG_STATUS, value);
+    expect_equal(value, 0, $sformatf("STATUS after START with rst_n at step %0d", step));
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      longint unsigned commands;
+      `AQ_GET(ch, commands, array.commands())
+      expect_equal(commands, 0, $sformatf("ch%0d commands of a START cut by rst_n", ch));
+    end
+  end
+  if (step <= 2 && !again)
+    fail($sformatf(
+         "%s not taken again with rst_n at step %0d", (kind == 0) ? "PROG_WDATA3" : "START", step));
+  if (step >= 3 && again)
+    fail($sformatf(
+         "%s taken again with rst_n at step %0d", (kind == 0) ? "PROG_WDATA3" : "START", step));
+endtask
+
+// rst_n during APB writes of the program window and of START
+task automatic test_meet_rst_apb();
+  tb_cfg_t c = default_cfg();
+  bit again;
+  configure(c);
+  for (int pc = 50; pc < 60; pc++) meet_write_word(pc, meet_word(pc));
+  for (int kind = 0; kind < 2; kind++) begin
+    int taken_again = 0;
+    for (int step = 0; step <= 7; step++) begin
+      meet_rst_write(kind, step, again);
+      if (again) taken_again++;
+      configure(c);
+    end
+    note($sformatf(
+         "%s taken again after rst_n in %0d of 8 runs",
+         (kind == 0) ? "PROG_WDATA3" : "START",
+         taken_again
+         ));
+  end
+
+  // Expect a normal test after the resets
+  clear_arrays();
+  for (int ch = 0; ch < CHANNELS; ch++) inject_march_faults(ch);
+  code.delete();
+  march_c_minus(code, short_region());
+  load_program(code);
+  start_test();
+  run_and_check(100_000);
+endtask
+
 task automatic run_meet_test(string name, output bit found);
   meet_found = 1;
   fork
@@ -1685,6 +1822,7 @@ task automatic run_meet_test(string name, output bit found);
         "meet_trst_access": test_meet_trst_access();
         "meet_trst_test": test_meet_trst_test();
         "meet_rst_tap": test_meet_rst_tap();
+        "meet_rst_apb": test_meet_rst_apb();
         default: meet_found = 0;
       endcase
     end
