@@ -1581,16 +1581,21 @@ task automatic test_meet_rst_tap();
       reg_write(REG_PROG_ADDR, 32'(pc));
       if (kind == 0) meet_scan_to_update(2, REG_PROG_WDATA3, new_value, captured);
       else meet_scan_to_update(1, REG_ID, 32'h0, captured);
+
+      // Keep TCK running, so that the TAP sees an acknowledge that comes before the reset
       fork
-        meet_leave_update();
+        begin
+          meet_leave_update();
+          jtag.idle(18);
+        end
         begin
           #(longint'(jtag.tck_half_ps) + offset);
           rst_n = 0;
+          repeat (8) @(posedge clk);
+          #1;
+          rst_n = 1;
         end
       join
-      repeat (8) @(posedge clk);
-      #1;
-      rst_n = 1;
 
       // Expect NOT_READY, or DONE for an access completed before the reset
       meet_tap_poll(meet_tap_status, meet_tap_data, meet_tap_addr);
@@ -1699,9 +1704,11 @@ task automatic test_meet_rst_tap();
 endtask
 
 // rst_n against one APB write, falling just after the rising edge of cycle setup + step
-// The write is taken again after the reset when the engine enters reset before its PREADY
-// cycle, which is step 2 or earlier for a PREADY in cycle setup + 4, and not from step 3 on.
-task automatic meet_rst_write(int kind, int step, output bit again);
+// With PREADY in cycle setup + n without a reset, the engine enters reset before the PREADY
+// cycle for a step of n - 2 or less, and the write must be taken again. From step n on it must
+// not. At step n - 1 the synchronizer output falls at the start of the PREADY cycle, which the
+// two ways of reading "enters reset" decide differently.
+task automatic meet_rst_write(int kind, int step, int ready_after, output bit again);
   logic [31:0] value;
   logic [95:0] held;
   insn_word_t old_word;
@@ -1768,10 +1775,10 @@ task automatic meet_rst_write(int kind, int step, output bit again);
       expect_equal(commands, 0, $sformatf("ch%0d commands of a START cut by rst_n", ch));
     end
   end
-  if (step <= 2 && !again)
+  if (step <= ready_after - 2 && !again)
     fail($sformatf(
          "%s not taken again with rst_n at step %0d", (kind == 0) ? "PROG_WDATA3" : "START", step));
-  if (step >= 3 && again)
+  if (step >= ready_after && again)
     fail($sformatf(
          "%s taken again with rst_n at step %0d", (kind == 0) ? "PROG_WDATA3" : "START", step));
 endtask
@@ -1780,14 +1787,31 @@ endtask
 task automatic test_meet_rst_apb();
   tb_cfg_t c = default_cfg();
   bit again;
+  int ready_after[2];
   configure(c);
-  for (int pc = 50; pc < 60; pc++) meet_write_word(pc, meet_word(pc));
+  for (int pc = 50; pc < 62; pc++) meet_write_word(pc, meet_word(pc));
+  code.delete();
+  march_c_minus(code, short_region());
+
+  // Measure the PREADY cycle of each write without a reset
+  reg_write(REG_PROG_ADDR, 32'd61);
+  meet_apb(1, REG_PROG_WDATA3, 32'h0);
+  ready_after[0] = int'(meet_ready - meet_setup);
+  meet_apb(1, REG_CTRL, 32'h0);
+  ready_after[1] = int'(meet_ready - meet_setup);
+  note($sformatf(
+       "PREADY %0d cycles after the setup of PROG_WDATA3, %0d after that of CTRL",
+       ready_after[0],
+       ready_after[1]
+       ));
+
   for (int kind = 0; kind < 2; kind++) begin
     int taken_again = 0;
     for (int step = 0; step <= 7; step++) begin
-      meet_rst_write(kind, step, again);
-      if (again) taken_again++;
       configure(c);
+      if (kind == 1) load_program(code);
+      meet_rst_write(kind, step, ready_after[kind], again);
+      if (again) taken_again++;
     end
     note($sformatf(
          "%s taken again after rst_n in %0d of 8 runs",
@@ -1797,10 +1821,9 @@ task automatic test_meet_rst_apb();
   end
 
   // Expect a normal test after the resets
+  configure(c);
   clear_arrays();
   for (int ch = 0; ch < CHANNELS; ch++) inject_march_faults(ch);
-  code.delete();
-  march_c_minus(code, short_region());
   load_program(code);
   start_test();
   run_and_check(100_000);
