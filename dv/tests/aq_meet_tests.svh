@@ -1703,6 +1703,69 @@ task automatic test_meet_rst_tap();
   wait_fuse_load();
 endtask
 
+// Channel errors in the same cycle, and in two cycles with a clear between them
+task automatic test_meet_chan_errors();
+  tb_cfg_t c = default_cfg();
+  logic [31:0] value;
+  longint last[CHANNELS];
+  longint waited;
+
+  c.rd_timeout = 64;
+  configure(c);
+  code.delete();
+  march_c_minus(code, full_region());
+  load_program(code);
+
+  // Drop the same read on every channel, so that all time out in one cycle
+  note("every channel loses read 100");
+  clear_arrays();
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    inject_march_faults(ch);
+    `AQ_ON_CHANNEL(ch, array.drop_reads = '{100})
+  end
+  clear_flags();
+  start_test();
+  wait_idle(300_000);
+  repeat (20) @(posedge clk);
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    check_channel(ch, int'(CH_ERROR));
+    `AQ_GET(ch, last[ch], array.last_command)
+    if (last[ch] != last[0])
+      note($sformatf("ch%0d last command in cycle %0d, ch0 in %0d", ch, last[ch], last[0]));
+  end
+  check_gfail();
+  expect_flags(32'h1 << 20, 4'b1001, "after all channels timed out together");
+  reg_read(REG_CHAN_ENDED, value);
+  expect_equal(value[CHANNELS-1:0], cfg.chan_enable, "CHAN_ENDED after the timeouts");
+
+  // Clear between the error of ch0 and that of the last channel
+  note($sformatf("ch0 loses read 100 and ch%0d read 1500, cleared between", CHANNELS - 1));
+  clear_arrays();
+  for (int ch = 0; ch < CHANNELS; ch++) inject_march_faults(ch);
+  `AQ_ON_CHANNEL(0, array.drop_reads = '{100})
+  `AQ_ON_CHANNEL(CHANNELS - 1, array.drop_reads = '{1500})
+  clear_flags();
+  start_test();
+  waited = cycle;
+  do
+    reg_read(chan_reg(0, CH_STATUS), value);
+  while (value[2:0] == CH_RUNNING && cycle - waited < 100_000);
+  expect_equal(value[2:0], CH_ERROR, "ch0 state after its timeout");
+  repeat (20) @(posedge clk);
+  expect_flags(32'h1 << 20, 4'b1000, "after the first channel error");
+  clear_flags();
+  expect_flags(0, 0, "after the clear between the two errors");
+  reg_read(chan_reg(CHANNELS - 1, CH_STATUS), value);
+  expect_equal(value[2:0], CH_RUNNING, "last channel still running at the clear");
+  wait_idle(300_000);
+  repeat (20) @(posedge clk);
+  for (int ch = 0; ch < CHANNELS; ch++)
+    check_channel(ch, (ch == 0 || ch == CHANNELS - 1) ? int'(CH_ERROR) : int'(CH_DONE));
+  check_gfail();
+  expect_flags(32'h1 << 20, 4'b1001, "after the second channel error");
+  clear_arrays();
+endtask
+
 // rst_n against one APB write, falling just after the rising edge of cycle setup + step
 // With PREADY in cycle setup + n without a reset, the engine enters reset before the PREADY
 // cycle for a step of n - 2 or less, and the write must be taken again. From step n on it must
@@ -1846,6 +1909,7 @@ task automatic run_meet_test(string name, output bit found);
         "meet_trst_test": test_meet_trst_test();
         "meet_rst_tap": test_meet_rst_tap();
         "meet_rst_apb": test_meet_rst_apb();
+        "meet_chan_errors": test_meet_chan_errors();
         default: meet_found = 0;
       endcase
     end
