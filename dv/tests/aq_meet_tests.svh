@@ -899,10 +899,90 @@ task automatic meet_abort_sweep(int t_rp, bit whole);
   end
 endtask
 
+// CHAN_ABORT of channel 0 around the end of a test that closes with a pause and no PREA
+// A channel must end aborted for P <= h, with h the handshake of its last PREA, and may end
+// either way for a later P.
+task automatic meet_abort_pause_end();
+  tb_cfg_t c = default_cfg();
+  logic [31:0] status;
+  logic [31:0] value;
+  longint started;
+  longint last;
+  longint final_command;
+  longint offsets[$];
+  int aborted_count = 0;
+  int done_count = 0;
+  int late_aborted = 0;
+
+  configure(c);
+  clear_arrays();
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    inject_march_faults(ch);
+    `AQ_ON_CHANNEL(ch, array.pauses_expected = 1)
+  end
+  code.delete();
+  march_c_minus(code, short_region());
+  void'(code.pop_back());
+  pause(code, 200);
+  finish(code);
+  load_program(code);
+
+  // Find the pause PREA, the last command of channel 0
+  start_test();
+  started = cycle - 1;
+  wait_not_busy(100_000, status);
+  `AQ_GET(0, last, array.last_prea)
+  `AQ_GET(0, final_command, array.last_command)
+  if (final_command != last) fail("the last command of ch0 is not the PREA of its pause");
+  last = last - 1 - started;
+  meet_results();
+  note($sformatf("pause PREA of ch0 %0d cycles after the PREADY cycle of START", last));
+  for (longint offset = last - 8; offset <= last + 8; offset++) offsets.push_back(offset);
+  for (longint offset = last + 24; offset <= last + 264; offset += 16) offsets.push_back(offset);
+
+  foreach (offsets[n]) begin
+    longint ready;
+    longint prea;
+    clear_flags();
+    start_test();
+    started = cycle - 1;
+    meet_wait_cycle(started + offsets[n] - 4);
+    meet_apb(1, REG_CHAN_ABORT, 32'h1);
+    ready = meet_ready;
+    wait_idle(100_000);
+    repeat (20) @(posedge clk);
+    expect_flags(0, 4'b0001, "after CHAN_ABORT around the pause");
+    `AQ_GET(0, prea, array.last_prea)
+    reg_read(chan_reg(0, CH_STATUS), value);
+    if (value[2:0] == CH_ABORTED) begin
+      aborted_count++;
+      if (ready > prea - 1) late_aborted++;
+    end else if (value[2:0] == CH_DONE) begin
+      done_count++;
+      if (ready <= prea - 1)
+        fail($sformatf(
+             "ch0 ended done with CHAN_ABORT %0d cycles before its last PREA", prea - 1 - ready));
+    end else fail($sformatf("ch0 state %0d after CHAN_ABORT around the pause", value[2:0]));
+    for (int ch = 0; ch < CHANNELS; ch++)
+    check_channel(ch, (ch == 0) ? int'(value[2:0]) : int'(CH_DONE));
+    check_gfail();
+    expect_closed();
+  end
+  for (int ch = 0; ch < CHANNELS; ch++) `AQ_ON_CHANNEL(ch, array.pauses_expected = 0)
+  note($sformatf(
+       "pause at the end: ch0 aborted %0d times (%0d after its last PREA), done %0d times",
+       aborted_count,
+       late_aborted,
+       done_count
+       ));
+  if (aborted_count == 0 || done_count == 0) fail("the sweep did not cross the end of the pause");
+endtask
+
 task automatic test_meet_abort_at_end();
   meet_abort_sweep(6, 0);
   meet_abort_sweep(6, 1);
   meet_abort_sweep(2, 0);
+  meet_abort_pause_end();
 endtask
 
 // Locked writes by APB in each cycle around the end of a test
