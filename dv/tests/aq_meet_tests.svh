@@ -1796,7 +1796,7 @@ task automatic test_meet_chan_errors();
   march_c_minus(code, full_region());
   load_program(code);
 
-  // Drop the same read on every channel, so that all time out in one cycle
+  // Drop the same read on every channel, so that all time out within a few cycles
   note("every channel loses read 100");
   clear_arrays();
   for (int ch = 0; ch < CHANNELS; ch++) begin
@@ -1810,8 +1810,7 @@ task automatic test_meet_chan_errors();
   for (int ch = 0; ch < CHANNELS; ch++) begin
     check_channel(ch, int'(CH_ERROR));
     `AQ_GET(ch, last[ch], array.last_command)
-    if (last[ch] != last[0])
-      note($sformatf("ch%0d last command in cycle %0d, ch0 in %0d", ch, last[ch], last[0]));
+    note($sformatf("ch%0d last command in cycle %0d", ch, last[ch]));
   end
   check_gfail();
   expect_flags(32'h1 << 20, 4'b1001, "after all channels timed out together");
@@ -1819,14 +1818,15 @@ task automatic test_meet_chan_errors();
   expect_equal(value[CHANNELS-1:0], cfg.chan_enable, "CHAN_ENDED after the timeouts");
 
   // Clear between the error of ch0 and that of the last channel
-  note($sformatf("ch0 loses read 100 and ch%0d read 1500, cleared between", CHANNELS - 1));
+  note($sformatf("ch0 loses read 100 and ch%0d read 1200, cleared between", CHANNELS - 1));
   clear_arrays();
   for (int ch = 0; ch < CHANNELS; ch++) inject_march_faults(ch);
   `AQ_ON_CHANNEL(0, array.drop_reads = '{100})
-  `AQ_ON_CHANNEL(CHANNELS - 1, array.drop_reads = '{1500})
+  `AQ_ON_CHANNEL(CHANNELS - 1, array.drop_reads = '{1200})
   clear_flags();
   start_test();
   waited = cycle;
+  do reg_read(REG_STATUS, value); while (value[1:0] != 2'd2 && cycle - waited < 100_000);
   do
     reg_read(chan_reg(0, CH_STATUS), value);
   while (value[2:0] == CH_RUNNING && cycle - waited < 100_000);
