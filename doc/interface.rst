@@ -357,7 +357,7 @@ Requests that meet
 Register requests that meet are resolved as `Resets and meeting requests`_
 gives. This covers accesses from both ports in one cycle, a START and a
 program write, an abort as a channel ends, a clear and a new event in one
-cycle, a pop of a full fail FIFO and errors of several channels in one cycle.
+cycle, a pop of a full fail FIFO and errors of several channels.
 Inside a channel, a re-read and a held write to the same word are ordered as
 `Re-reads and the write hold`_ gives.
 

@@ -37,6 +37,35 @@ The access types in the tables are:
 A bit that the tables do not name reads 0 and ignores writes. A register marked
 *locked* refuses writes while the engine is busy (see `Busy state and lock`_).
 
+Read side effects
+^^^^^^^^^^^^^^^^^
+
+No register is cleared by a read. The reads in the table below change state,
+and every other read, one that ends with an error included, changes
+nothing. Each snapshot is shared by both ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read
+     - Side effect
+   * - PROG_RDATA3
+     - PROG_ADDR increments (see `Program window`_)
+   * - BOUND_LO, GFAIL_LO
+     - The upper bits are copied into the snapshot that BOUND_HI or GFAIL_HI
+       returns (see `Wide counters`_)
+   * - ``CH_STEPS_LO`` and every other ``_LO`` counter of a channel window
+     - The upper half is copied into the snapshot of that counter, which its
+       ``_HI`` register returns (see `Counters`_)
+   * - ``CH_HIST_DATA``
+     - Bits 47:32 of the bin are copied for ``CH_HIST_DATA_HI``, and the bin
+       index in ``CH_HIST_ADDR`` advances by one
+   * - ANALYZED_LO, DROPPED_LO of an analyzer window
+     - The upper half is copied for ANALYZED_HI or DROPPED_HI
+
+A read that a TAP reset leaves without an answer is still performed whole,
+side effect included (see `Resets and meeting requests`_).
+
 Indices outside the build
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -244,10 +273,38 @@ Status, errors and interrupt
 
 STATUS.TEST_DONE is set when the dispatcher reports that all enabled channels
 have ended, in any state, and all analyzers have finished their final
-allocation. In that cycle STATE returns to idle, BUSY falls and
-IRQ_STATUS.TEST_DONE is set. In the same way, the end of a repair command
-returns STATE to idle and sets STATUS.REPAIR_DONE, STATUS.REP_ERR and
-IRQ_STATUS.REPAIR_DONE in one cycle.
+allocation. The report comes in the last cycle of the running state. From the
+next cycle on, the first with ``o_busy`` at 0, STATE reads idle and
+STATUS.TEST_DONE and IRQ_STATUS.TEST_DONE read 1. In the same way, the end of
+a repair command sets STATUS.REPAIR_DONE, STATUS.REP_ERR and
+IRQ_STATUS.REPAIR_DONE, and a failed check sets STATUS.CHECK_FAIL,
+ERROR.CHECK_FAIL and IRQ_STATUS.CHECK_FAIL, so that they read 1 from the first
+cycle with ``o_busy`` at 0.
+
+Every status, error and interrupt bit is set at the end of one cycle, the
+event cycle of the bit, and reads 1 from the next cycle on. A clear performed
+in the event cycle loses against the event, and one performed in a later
+cycle clears the bit (see `Resets and meeting requests`_).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Event cycle
+   * - TEST_DONE, CHECK_FAIL and REPAIR_DONE of STATUS and IRQ_STATUS,
+       STATUS.REP_ERR, ERROR.CHECK_FAIL, and ERROR.REPAIR_ERROR of a repair
+       command
+     - The last cycle with ``o_busy`` at 1
+   * - ERROR.START_REFUSED, WRITE_REFUSED and PROG_REFUSED
+     - The cycle in which the refused write is performed
+   * - ERROR.CHAN_ERROR
+     - The first cycle in which CH_STATUS.STATE of the channel reads error
+       or hung, the cycle in which its CHAN_ENDED bit rises
+   * - ERROR.REPAIR_ERROR of the fuse load after reset
+     - The first cycle in which the repair interface shows LOADING at 0
+   * - IRQ_STATUS.ERROR
+     - The event cycle of the ERROR bit that sets it, so that both bits read
+       1 from the same cycle
 
 ERROR holds sticky bits. A bit is set by its event and cleared only by
 CTRL.ERROR_CLEAR or reset. CHK_ERR and CHK_PC are overwritten by each failed
@@ -263,8 +320,8 @@ with a result other than ``REP_OK``.
 
 An IRQ_STATUS bit is set by its event whatever IRQ_ENABLE holds. TEST_DONE is
 set with STATUS.TEST_DONE, CHECK_FAIL when a check fails, REPAIR_DONE when a
-repair command ends, and ERROR when any of ERROR[21:16] goes from 0 to 1. A
-bit is cleared only by writing 1 to it or by reset, and
+repair command ends, and ERROR in the cycle in which any of ERROR[21:16] goes
+from 0 to 1. A bit is cleared only by writing 1 to it or by reset, and
 CTRL.ERROR_CLEAR leaves IRQ_STATUS as it is. ``o_irq`` is 1 while any bit of
 IRQ_STATUS AND IRQ_ENABLE is 1, one cycle after that condition.
 
@@ -282,11 +339,18 @@ program store and returns its bits [32k+31:32k]. Reading PROG_RDATA3 then
 increments PROG_ADDR. PROG_ADDR wraps from 511 to 0.
 
 Because PROG_ADDR is not locked, you can read the program back during a
-test. A PROG_RDATA read is served only in a cycle in which no channel
-fetches, and it can wait for as long as the channels keep fetching. The four
-PROG_WDATA
-registers are locked, and a refused write to any of them sets
-ERROR.PROG_REFUSED and leaves PROG_ADDR unchanged.
+test. A PROG_RDATA read taken by the register engine in cycle T asks the
+program store for the instruction from T + 2 on. The store serves it in the
+first such cycle in which neither the checker nor a channel of a running test
+reads the store, the read is performed in the cycle after that, and it is
+answered two cycles later (PREADY on APB). With the engine idle or repairing,
+the read is therefore answered in T + 5. The checker and the channels can
+keep the store busy for a whole check or test, so a read taken during one
+waits at most until it ends. It is answered no later than T + 5 or I + 3,
+whichever is later, where I is the first cycle with ``o_busy`` at 0 after T.
+
+The four PROG_WDATA registers are locked, and a refused write to any of them
+sets ERROR.PROG_REFUSED and leaves PROG_ADDR unchanged.
 
 Wide counters
 ^^^^^^^^^^^^^
@@ -627,6 +691,15 @@ at that Update-DR. If one is in flight, the new access is dropped and the
 overrun flag is set. While the overrun flag is set, new accesses are dropped.
 OP 3 clears the overrun flag. A TAP write always writes all four bytes.
 
+A full 50-bit scan takes at least 54 TCK cycles from one Update-DR to the
+next, which is 216 ``clk`` cycles at the shortest TCK period. An access to a
+global or configuration register is complete well within that time, so such
+scans overrun only when the access in flight waits longer. This happens for
+a PROG_RDATA read during a check or a test, for a window that answers late,
+and for a TAP access that waits behind an APB access of one of these kinds. A
+scan that shifts fewer bits reaches Update-DR sooner and acts on the bits it
+captured, so its OP can start an access as well.
+
 You poll by shifting OP 0 until the captured status is no longer BUSY. An
 access normally takes a few TCK cycles (two synchronizer stages each way and
 the wait in the register engine). After ``i_trst_n`` is released the
@@ -675,6 +748,15 @@ A request is taken only on its rising edge as seen by ``clk``, and no reset
 of either side raises the request. A reset therefore cannot start an access.
 The crossing assumes that the TCK period is at least four ``clk`` periods.
 
+Let c be the ``clk`` cycle in which the rising TCK edge that raises the
+request falls. The synchronizer first samples the request at the edge that
+ends cycle c, and the access is presented to the register engine from cycle
+c + 3 on. A TCK edge that falls within the setup time of the synchronizer
+before the end of cycle c is presented one cycle later. The register engine
+takes a presented access in the first cycle in which no other access is in
+progress, as it takes an APB access, which is presented in S + 1 (see `APB4
+port`_).
+
 .. list-table::
    :header-rows: 1
 
@@ -684,14 +766,18 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
      - The TAP resets. The test keeps running, and all results and
        registers are kept.
    * - ``i_trst_n`` during a TAP access
-     - An access that ``clk`` has taken is completed whole and its result is
-       discarded. An access not yet taken is not performed. ``clk`` takes
-       a request within four ``clk`` cycles of its rise. The request rises at
-       the rising TCK edge that leaves Update-DR if the acknowledge of the
-       previous access has already been seen low, and at a later rising
-       edge otherwise. REG_ACCESS then captures DONE with address and data 0
-       and keeps no record of the access. Read the target back to tell
-       whether a write was performed.
+     - The request rises at the rising TCK edge that leaves Update-DR if the
+       acknowledge of the previous access has already been seen low, and at a
+       later rising edge otherwise. If the request is still high at the edge
+       that ends cycle c, ``clk`` has taken the access, and it is completed
+       whole and its result discarded. If ``i_trst_n`` drops it before that
+       edge, the access is not performed, and within the setup time of that edge
+       either can happen. REG_ACCESS then captures DONE with address and data 0
+       and keeps no record of the access. To tell whether a write was performed,
+       read the target back through APB with a transfer whose setup cycle is
+       c + 4 or later. That transfer is performed after the TAP access, however
+       long the TAP access waits. A new TAP request that rises while such an access
+       is still being performed is presented after that access has completed.
    * - ``rst_n`` alone, TCK running
      - The engine and all registers reset. The array, repair and fuse
        outputs are idle (valids, requests, shift, update and serial data
@@ -700,20 +786,30 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
        returns NOT_READY without being performed until ``clk`` is out of
        reset and STATUS bit [4] is 1.
    * - ``rst_n`` during a TAP access
-     - The access returns NOT_READY, or DONE with its read data if it
-       completed before the reset. It is performed at most once, and not
-       after the reset. All registers then hold their reset values. Only a
+     - The access is performed at most once, and not after the reset. Let X
+       be the cycle in which ``clk`` performed it. Its acknowledge rises at
+       the edge that begins cycle X + 2, the cycle in which an APB access
+       would have its PREADY. Let T1 be the first rising TCK edge after that
+       ``clk`` edge. The access answers with its own result (DONE or ERROR,
+       with its read data) if T1 comes before L2 and the second rising TCK
+       edge after T1 comes before H6, the fourth edge after H2, at which the
+       crossing is ready again. Otherwise it answers NOT_READY, also when it
+       was performed. An access that was not performed, and one during
+       which TCK stops from the edge that begins X + 2 until L2, therefore
+       answer NOT_READY. All registers then hold their reset values. Only a
        write of PROG_WDATA3 can have left a trace, because a reset does not
        clear the program store, and you read the instruction back to tell.
        The next access waits two more TCK cycles (shown as BUSY) before its
        request is raised, to avoid taking an acknowledge sent before the
        reset as its answer.
    * - ``rst_n`` during an APB transfer
-     - A transfer that has not had its PREADY cycle when the engine enters
-       reset is started again after the reset, from the request it still
-       presents, and completes normally on the reset state. A write performed
-       before the reset is therefore performed a second time. A START or
-       repair command is then refused, because the fuse load has begun.
+     - A transfer whose PREADY cycle begins at L1 or earlier completes
+       normally, with its read data, and is not repeated. A transfer whose
+       PREADY cycle would begin at L2 or later is started again after the
+       reset, from the request it still presents, and completes normally on
+       the reset state. A write performed before the reset is therefore
+       performed a second time. A START or repair command is then refused,
+       because the fuse load has begun.
    * - First access after ``rst_n``
      - APB is served normally in the first cycle. A TAP access is served
        once STATUS bit [4] is 1, a few TCK cycles later, and NOT_READY
@@ -721,12 +817,15 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
    * - First access after ``i_trst_n``
      - The TAP is first moved from Test-Logic-Reset through a REG_ACCESS
        scan to Update-DR, and the access is then performed normally.
-   * - APB and TAP accesses in the same cycle
-     - The APB access is performed first, and the TAP access in the cycle
-       after the PREADY cycle of the APB access. A waiting TAP access is
-       served before the next APB access and therefore waits for at most one
-       APB access. An access in progress always completes before the next one
-       begins.
+   * - APB and TAP accesses that meet
+     - The register engine performs the accesses in the order in which they are
+       presented, and an APB access presented in the same cycle as a TAP access
+       goes first. The APB access therefore goes first if it is presented in
+       cycle c + 3 or earlier (setup cycle S <= c + 2), and second if it is
+       presented in c + 4 or later. A TAP access that waits is performed in the
+       cycle after the PREADY cycle of the APB access ahead of it, so it waits
+       for at most one APB access. An access in progress always completes before
+       the next one begins, however long it waits.
    * - START and a program write by the other port in the same cycle
      - Performed in the order above. If START goes first, the write is
        refused (ERROR.PROG_REFUSED). If the write goes first, the checker
@@ -741,21 +840,28 @@ The crossing assumes that the TCK period is at least four ``clk`` periods.
        channel ends aborted (CH_STATUS.STATE = 3) if P <= h + max(0, tRP - 2)
        and done (STATE = 2) if P is later. CHAN_ENDED reads 1 in both cases.
        A channel that has already left the running state keeps its state.
-   * - CTRL.ERROR_CLEAR, or a write of 1 to an IRQ_STATUS bit, in the cycle
-       of an event that sets the same bit (a write occupies the cycle in
-       which it is performed, see `APB4 port`_)
+   * - CTRL.ERROR_CLEAR, or a write of 1 to an IRQ_STATUS bit, in the event
+       cycle of the same bit (see `Status, errors and interrupt`_, and a
+       write occupies the cycle in which it is performed, see `APB4 port`_)
      - The event wins and the bit reads 1. This includes a refusal by the
-       same CTRL write. A bit that was already 1 is not a new error and does
-       not set IRQ_STATUS.ERROR again. A
+       same CTRL write. A clear performed in the next cycle, which for
+       TEST_DONE, CHECK_FAIL and REPAIR_DONE is the first cycle with
+       ``o_busy`` at 0, clears the bit. A bit that was already 1 is not a
+       new error and does not set IRQ_STATUS.ERROR again. A
        failed check in that cycle writes its CHK_ERR and CHK_PC.
    * - CH_FIFO_POP in the cycle a record reaches a full fail FIFO
      - The head record is removed and the new record is dropped. The dropped
        counter increments and the overflow flag is set.
-   * - Two or more channels end in error or hung in the same cycle
-     - ERROR.CHAN_ERROR and IRQ_STATUS.ERROR are set once. ERROR does not
-       name a channel. Read CH_STATUS in each channel window for the state
-       and error code. A channel that ends in error in a later cycle sets
-       CHAN_ERROR again, and a clear between the two does not hide it.
+   * - Several channels of a test end in error or hung
+     - Each channel sets ERROR.CHAN_ERROR in its own event cycle, and
+       IRQ_STATUS.ERROR with it if CHAN_ERROR was 0. A clear performed after the
+       event cycle of one channel and before that of another is followed by both
+       bits set again. A clear performed after the last of them leaves both at 0
+       until the next error. ERROR has one bit for all channels, so it shows
+       neither how many channels ended in error nor whether they ended in the
+       same cycle, and channels given the same stimulus need not end in the same
+       cycle. Read CH_STATUS in each channel window for the state and error
+       code.
    * - Fails of several channels in one cycle
      - All are added to GFAIL, as `Global failing-bit counter`_ gives.
 
