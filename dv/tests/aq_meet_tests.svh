@@ -2,6 +2,9 @@
 
 localparam longint MEET_WATCHDOG = 4_000_000;
 
+// Edges closer than this to a clk edge are not judged, as a real synchronizer could go either way
+localparam longint MEET_MARGIN_PS = 50;
+
 // Trace the APB phases and o_busy
 // Sampled just after the falling edge, where the bus model drives and samples, so each value
 // belongs to the cycle that the tb counter names.
@@ -33,6 +36,10 @@ bit meet_found;
 int meet_set_count = 0;
 int meet_clear_count = 0;
 
+// Cases that a timing rule judged, and those with an edge too close to a clk edge
+int meet_judged = 0;
+int meet_unjudged = 0;
+
 // Order bookkeeping of one sweep
 int meet_flip;
 int meet_apb_first_count;
@@ -43,9 +50,46 @@ function automatic longint meet_cycle_at(longint t);
   return (t - longint'(CLK_PERIOD) / 2) / longint'(CLK_PERIOD) + 1;
 endfunction
 
+// Time of the rising clk edge that begins a cycle of the tb counter
+function automatic longint meet_edge_at(longint n);
+  return (n - 1) * longint'(CLK_PERIOD) + longint'(CLK_PERIOD) / 2;
+endfunction
+
+// Distance from a time to the nearest rising clk edge
+function automatic longint meet_edge_distance(longint t);
+  longint since_edge = t - meet_edge_at(meet_cycle_at(t));
+  longint to_edge = meet_edge_at(meet_cycle_at(t) + 1) - t;
+  return (since_edge < to_edge) ? since_edge : to_edge;
+endfunction
+
 // Rising TCK edge that leaves Update-DR in a REG_ACCESS scan started now
 function automatic longint meet_scan_edge(longint t0);
   return t0 + 109 * longint'(jtag.tck_half_ps);
+endfunction
+
+// Answer of a TAP access met by rst_n, from the TCK edges around its acknowledge and the reset
+// The access is performed in cycle c + perform_after, c being the cycle of its TCK edge, and its
+// acknowledge rises at the edge that begins two cycles later. rst_n falls at rst_fall and rises
+// after eight clk edges, so L1 begins cycle l1 and H6 begins cycle l1 + 13. Returns 1 for the
+// access's own result, 0 for NOT_READY and -1 when an edge is too close to judge.
+function automatic int meet_rst_answer(longint tap_edge, int perform_after, longint rst_fall,
+                                       output bit performed);
+  longint period = 2 * longint'(jtag.tck_half_ps);
+  longint performed_cycle = meet_cycle_at(tap_edge) + longint'(perform_after);
+  longint l1 = meet_cycle_at(rst_fall) + 1;
+  longint ack = meet_edge_at(performed_cycle + 2);
+  longint l2 = meet_edge_at(l1 + 1);
+  longint h6 = meet_edge_at(l1 + 13);
+  longint t1 = tap_edge + ((ack - tap_edge) / period + 1) * period;
+  longint t3 = t1 + 2 * period;
+  performed = performed_cycle < l1;
+  if (meet_edge_distance(tap_edge) < MEET_MARGIN_PS) return -1;
+  if (meet_edge_distance(rst_fall) < MEET_MARGIN_PS) return -1;
+  if (performed_cycle + 2 > l1) return 0;
+  if (t1 - ack < MEET_MARGIN_PS) return -1;
+  if (t1 > l2 - MEET_MARGIN_PS && t1 < l2 + MEET_MARGIN_PS) return -1;
+  if (t3 > h6 - MEET_MARGIN_PS && t3 < h6 + MEET_MARGIN_PS) return -1;
+  return (t1 < l2 && t3 < h6) ? 1 : 0;
 endfunction
 
 // Return in the given cycle before its falling edge, so that an APB call sets up in it
@@ -200,23 +244,19 @@ function automatic void meet_order_reset();
 endfunction
 
 // Check the order of an APB and a TAP access moved across each other, one cycle at a time
-// The TAP scans of one sweep start at the same phase of clk, so the order may change only once.
-// APB goes first when clk takes it no later than the first cycle in which the TAP request can
-// be seen, and TAP goes first when APB is taken after the four cycles within which clk must
-// take the request. Between the two the order may go either way, but only once.
+// The TAP access is presented in cycle c + 3, c being the cycle of its TCK edge, and APB wins a
+// tie, so APB goes first exactly when it is taken in c + 3 or earlier. The RTL synchronizer has
+// no setup time, so a TCK edge just before a clk edge is still seen at that edge.
 task automatic meet_check_order(string what, longint apb_take, longint edge_cycle, bit apb_first);
   int offset = int'(apb_take - edge_cycle);
   expect_equal(meet_cycle_at(meet_op_edge), edge_cycle, "predicted cycle of the TAP edge");
   if (apb_first) meet_apb_first_count++;
   else meet_tap_first_count++;
-  if (offset <= 1 && !apb_first)
+  if (offset <= 3 && !apb_first)
     fail($sformatf("%s: APB taken %0d cycles after the TAP edge went second", what, offset));
-  if (offset >= 6 && apb_first)
+  if (offset >= 4 && apb_first)
     fail($sformatf("%s: APB taken %0d cycles after the TAP edge went first", what, offset));
   if (!apb_first && offset < meet_flip) meet_flip = offset;
-  if (apb_first && offset > meet_flip)
-    fail($sformatf(
-         "%s: APB first at offset %0d after TAP first at offset %0d", what, offset, meet_flip));
 endtask
 
 function automatic logic [31:0] meet_head0(fail_record_t r);
@@ -341,13 +381,12 @@ task automatic test_meet_prog_ports();
          ));
   end
 
-  // Stream APB reads past one TAP read, which may wait for at most one of them
+  // Stream APB reads past one TAP read, which goes after every APB read taken by c + 3
   for (int trial = 0; trial < 10; trial++) begin
     int pc = 100 + 10 * trial;
     longint edge_cycle;
     int tap_position;
-    int least = 0;
-    int most = 0;
+    int ahead = 0;
     reg_write(REG_PROG_ADDR, 32'(pc));
     meet_phase((trial * 389) % CLK_PERIOD);
     edge_cycle = meet_cycle_at(meet_scan_edge($time));
@@ -377,17 +416,13 @@ task automatic test_meet_prog_ports();
       expect_equal(meet_values[j], 32'hD000_0000 | 32'(expected), $sformatf(
                    "trial %0d: APB read %0d with the TAP read at place %0d", trial, j, tap_position
                    ));
-      if (meet_takes[j] <= edge_cycle + 1) least++;
-      if (meet_takes[j] <= edge_cycle + 5) most++;
+      if (meet_takes[j] <= edge_cycle + 3) ahead++;
     end
-    if (tap_position < least || tap_position > most)
-      fail($sformatf(
-           "trial %0d: TAP read served after %0d APB reads, expected %0d to %0d",
-           trial,
-           tap_position,
-           least,
-           most
-           ));
+    if (tap_position != ahead)
+      fail(
+          $sformatf(
+          "trial %0d: TAP read served after %0d APB reads, expected %0d", trial, tap_position, ahead
+          ));
   end
 endtask
 
@@ -1082,9 +1117,8 @@ task automatic test_meet_lock_at_end();
 endtask
 
 // Sort a write-one-to-clear by the cycle it was performed in, against the first idle cycle
-// The event that sets the bit is seen first in the idle cycle, so a clear before it loses and
-// a clear after it wins. A clear performed in the idle cycle itself can go either way, because
-// the event cycle is stated as the cycle in which BUSY falls.
+// The event cycle is the last busy cycle, so a clear performed up to it loses and a clear
+// performed in the first idle cycle or later wins.
 task automatic meet_irq_rule(string what, bit seen, longint written, longint idle,
                              inout int same_cycle_set, inout int same_cycle_clear);
   if (seen) meet_set_count++;
@@ -1095,7 +1129,7 @@ task automatic meet_irq_rule(string what, bit seen, longint written, longint idl
          what,
          idle - written
          ));
-  if (written >= idle + 1 && seen)
+  if (written >= idle && seen)
     fail($sformatf(
          "%s: still set after a write performed %0d cycles after the first idle cycle",
          what,
@@ -1117,15 +1151,15 @@ task automatic meet_irq_crossed(string what);
   meet_clear_count = 0;
 endtask
 
-// The ERROR bit of IRQ_STATUS has no stated cycle, so only its distant outcomes are checked
+// IRQ_STATUS.ERROR shares the event cycle of ERROR.CHECK_FAIL, the last busy cycle
 task automatic meet_irq_error_rule(string what, bit seen, longint written, longint idle);
-  if (written <= idle - 4 && !seen)
+  if (written <= idle - 1 && !seen)
     fail($sformatf(
          "%s: IRQ_STATUS.ERROR cleared by a write %0d cycles before the first idle cycle",
          what,
          idle - written
          ));
-  if (written >= idle + 4 && seen)
+  if (written >= idle && seen)
     fail($sformatf(
          "%s: IRQ_STATUS.ERROR set after a write %0d cycles after the first idle cycle",
          what,
@@ -1382,6 +1416,31 @@ task automatic test_meet_repair_at_end();
   if (refused_count == 0 || taken_count == 0) fail("the sweep did not cross the end of the test");
 endtask
 
+// The access is taken exactly when its request is still high at the first clk edge after its
+// TCK edge, so TRST must fall after that edge for the access to be performed
+task automatic meet_trst_rule(string what, longint tap_edge, longint offset_ps, bit performed);
+  longint first_edge = meet_edge_at(meet_cycle_at(tap_edge) + 1);
+  longint trst_time = tap_edge + offset_ps;
+  bit too_close = meet_edge_distance(trst_time) < MEET_MARGIN_PS;
+  if (too_close || tap_edge == first_edge - longint'(CLK_PERIOD)) begin
+    meet_unjudged++;
+    return;
+  end
+  meet_judged++;
+  if (trst_time > first_edge && !performed)
+    fail($sformatf(
+         "%s: access lost with TRST %0d ps after the first clk edge past its TCK edge",
+         what,
+         trst_time - first_edge
+         ));
+  if (trst_time < first_edge && performed)
+    fail($sformatf(
+         "%s: access performed with TRST %0d ps before the first clk edge past its TCK edge",
+         what,
+         first_edge - trst_time
+         ));
+endtask
+
 // TRST against one TAP access, then the access state that the TAP and the registers show
 // The access is a PROG_WDATA3 write or a PROG_RDATA3 read at pc, and PROG_ADDR tells whether it
 // was performed. TRST falls offset_ps from the rising TCK edge that leaves Update-DR.
@@ -1456,6 +1515,7 @@ task automatic meet_trst_access(int kind, int pc, longint offset_ps, output bit 
     fail($sformatf("access performed although TRST fell %0d ps before its edge", -offset_ps));
   if (offset_ps >= 5 * longint'(CLK_PERIOD) && !performed)
     fail($sformatf("access lost although TRST fell %0d ps after its edge", offset_ps));
+  meet_trst_rule("idle engine", edge_time, offset_ps, performed);
 
   // Expect the next access to answer with its own result
   reg_write(REG_PROG_ADDR, 32'(pc + 7));
@@ -1494,12 +1554,16 @@ task automatic test_meet_trst_access();
         end
       end
       note($sformatf(
-           "%s, sub-phase %0d ps: performed %0d times, from %0d clk cycles after the edge",
+           "%s, sub-phase %0d ps: performed %0d times, from %0d clk cycles after the edge, %0d judged, %0d too close",
            (kind == 0) ? "PROG_WDATA3 write" : "PROG_RDATA3 read",
            sub * 1042,
            performed_count,
-           flip
+           flip,
+           meet_judged,
+           meet_unjudged
            ));
+      meet_judged   = 0;
+      meet_unjudged = 0;
     end
   end
 endtask
@@ -1532,6 +1596,7 @@ task automatic test_meet_trst_test();
       logic [31:0] new_enable = 32'((index % 15) + 1);
       bit performed;
       int pc = 100 + index;
+      longint tap_edge;
       index++;
 
       // Keep a test running
@@ -1559,6 +1624,7 @@ task automatic test_meet_trst_test();
           jtag.drive();
         end
       join
+      tap_edge = meet_tap_edge;
       #(4 * longint'(jtag.tck_half_ps));
       jtag.task_trst_n = 1;
       jtag.drive();
@@ -1598,6 +1664,7 @@ task automatic test_meet_trst_test();
         fail($sformatf("access performed although TRST fell %0d ps before its edge", -offset));
       if (offset >= 5 * longint'(CLK_PERIOD) && !performed)
         fail($sformatf("access lost although TRST fell %0d ps after its edge", offset));
+      meet_trst_rule("running test", tap_edge, offset, performed);
 
       // Expect the next access to answer with its own result
       meet_tap_access(1, REG_IRQ_ENABLE, 32'h0);
@@ -1610,7 +1677,16 @@ task automatic test_meet_trst_test();
   wait_idle(400_000);
   meet_results();
   tests++;
-  note($sformatf("%0d tests ran through %0d TRST pulses", tests, index));
+  note($sformatf(
+       "%0d tests ran through %0d TRST pulses, %0d judged, %0d too close",
+       tests,
+       index,
+       meet_judged,
+       meet_unjudged
+       ));
+  if (meet_judged == 0) fail("no TRST pulse was judged against the first clk edge");
+  meet_judged   = 0;
+  meet_unjudged = 0;
   reg_read(REG_GEOMETRY, value);
   expect_equal(value, geometry_word(c), "GEOMETRY kept through TRST");
   reg_read(REG_TIMING0, value);
@@ -1650,6 +1726,9 @@ task automatic test_meet_rst_tap();
       insn_word_t old_word;
       logic [95:0] held;
       bit performed = 0;
+      bit predicted;
+      int answer;
+      longint tap_edge;
       index++;
       if (kind == 0) begin
         meet_read_word(pc, old_word);
@@ -1676,6 +1755,7 @@ task automatic test_meet_rst_tap();
           rst_n = 1;
         end
       join
+      tap_edge = meet_tap_edge;
 
       // Expect NOT_READY, or DONE for an access completed before the reset
       meet_tap_poll(meet_tap_status, meet_tap_data, meet_tap_addr);
@@ -1687,6 +1767,14 @@ task automatic test_meet_rst_tap();
       if (offset <= -2 * longint'(CLK_PERIOD))
         expect_equal(meet_tap_status, 2, $sformatf(
                      "TAP status with rst_n %0d ps before the edge", -offset));
+
+      // Expect the answer that the TCK edges around the acknowledge and the reset give
+      answer = meet_rst_answer(tap_edge, (kind == 0) ? 5 : 4, tap_edge + offset, predicted);
+      if (answer >= 0) meet_judged++;
+      else meet_unjudged++;
+      if (answer >= 0)
+        expect_equal(meet_tap_status, (answer == 1) ? 0 : 2, $sformatf(
+                     "TAP status with rst_n at %0d ps", offset));
 
       // Expect reset values, the sentinel kept and the access performed at most once
       reg_read(REG_PROG_ADDR, value);
@@ -1708,6 +1796,9 @@ task automatic test_meet_rst_tap();
           fail($sformatf("write answered DONE but not performed, rst_n at %0d ps", offset));
         if (offset <= -2 * longint'(CLK_PERIOD) && performed)
           fail($sformatf("write performed with rst_n %0d ps before its edge", -offset));
+        if (answer >= 0 && performed != predicted)
+          fail($sformatf("write %s with rst_n at %0d ps", performed ? "performed" : "lost", offset
+               ));
       end else if (meet_tap_status == 0) begin
         expect_equal(meet_tap_data, id_value, $sformatf(
                      "ID read answered DONE, rst_n at %0d ps", offset));
@@ -1729,12 +1820,16 @@ task automatic test_meet_rst_tap();
       meet_write_word(0, sentinel);
     end
     note($sformatf(
-         "%s met by rst_n: %0d NOT_READY, %0d DONE, %0d performed",
+         "%s met by rst_n: %0d NOT_READY, %0d DONE, %0d performed, %0d judged, %0d too close",
          (kind == 0) ? "PROG_WDATA3 write" : "ID read",
          not_ready,
          done,
-         performed_count
+         performed_count,
+         meet_judged,
+         meet_unjudged
          ));
+    meet_judged   = 0;
+    meet_unjudged = 0;
   end
 
   // Reset clk after an access has answered DONE, with the TAP idle
@@ -1847,10 +1942,9 @@ task automatic test_meet_chan_errors();
 endtask
 
 // rst_n against one APB write, falling just after the rising edge of cycle setup + step
-// With PREADY in cycle setup + n without a reset, the engine enters reset before the PREADY
-// cycle for a step of n - 2 or less, and the write must be taken again. From step n on it must
-// not. At step n - 1 the synchronizer output falls at the start of the PREADY cycle, which the
-// two ways of reading "enters reset" decide differently.
+// With PREADY in cycle setup + n without a reset, L1 begins cycle setup + step + 1. For a step
+// of n - 2 or less PREADY would begin at L2 or later, and the write must be taken again. From
+// step n - 1 on PREADY begins at L1 or earlier, and it must not.
 task automatic meet_rst_write(int kind, int step, int ready_after, output bit again);
   logic [31:0] value;
   logic [95:0] held;
@@ -1921,7 +2015,7 @@ task automatic meet_rst_write(int kind, int step, int ready_after, output bit ag
   if (step <= ready_after - 2 && !again)
     fail($sformatf(
          "%s not taken again with rst_n at step %0d", (kind == 0) ? "PROG_WDATA3" : "START", step));
-  if (step >= ready_after && again)
+  if (step >= ready_after - 1 && again)
     fail($sformatf(
          "%s taken again with rst_n at step %0d", (kind == 0) ? "PROG_WDATA3" : "START", step));
 endtask
