@@ -300,7 +300,7 @@ cycle clears the bit (see `Resets and meeting requests`_).
    * - ERROR.CHAN_ERROR
      - The first cycle in which CH_STATUS.STATE of the channel reads error
        or hung, the cycle in which its CHAN_ENDED bit rises
-   * - ERROR.REPAIR_ERROR of the fuse load after reset
+   * - ERROR.REPAIR_ERROR and STATUS.REP_ERR of the fuse load after reset
      - The first cycle in which the repair interface shows LOADING at 0
    * - IRQ_STATUS.ERROR
      - The event cycle of the ERROR bit that sets it, so that both bits read
