@@ -822,9 +822,9 @@ port`_).
        presented, and an APB access presented in the same cycle as a TAP access
        goes first. The APB access therefore goes first if it is presented in
        cycle c + 3 or earlier (setup cycle S <= c + 2), and second if it is
-       presented in c + 4 or later. A TAP access that waits is performed in the
-       cycle after the PREADY cycle of the APB access ahead of it, so it waits
-       for at most one APB access. An access in progress always completes before
+       presented in c + 4 or later. A TAP access that waits is taken in the
+       PREADY cycle of the APB access ahead of it, so it waits for at most one
+       APB access. An access in progress always completes before
        the next one begins, however long it waits.
    * - START and a program write by the other port in the same cycle
      - Performed in the order above. If START goes first, the write is
