@@ -177,9 +177,11 @@ behind ``aq_ram_1rw`` or ``aq_ram_1r1w`` with one of these macros:
 for the wrappers but are not used by the RTL.
 
 Timing is checked at ``CORNERS = WC BC``, setup at WC and hold at BC. The
-floorplan keeps a 5 um halo around every macro (``MACRO_PLACE_HALO = 5 5``)
-because a 2 um halo left a power channel under a register file that the grid
-generator could not repair (PDN-0179).
+floorplan keeps a 3 um halo around every macro (``MACRO_PLACE_HALO = 3 3``).
+A 2 um halo left a power channel under a register file of ``aq_chan`` that
+the grid generator could not repair (PDN-0179), and it left cells between
+the register files of the small logger that the detailed placer could not
+legalize (DPL-0036). Layouts before commit a119610 used a 5 um halo.
 
 Constraints
 -----------
@@ -366,12 +368,62 @@ Before the floorplan, ``syn/floorplan.tcl`` grows the core of a unit whose
 macros or pins would not fit, and prints the core it chose in the floorplan
 log. The core of a unit with macros is made large enough that the cells at
 the placement density and the macro footprints with their halos take at
-most half of it, because the macro placer failed at 94 % on the data
+most 65 % of it, because the macro placer failed at 94 % on the data
 generator and FIFO (MPL-0040) and at 75 % on the small comparator with its
-five register files (MPL-0003). The core side is at least 1.25 times the
+five register files (MPL-0003). Layouts before commit a119610 gave them at
+most half of the core. The core side is at least 1.25 times the
 largest macro with its halo, and at least 0.03 um per pin, because the pin
 placer keeps two M4 or M5 tracks (0.096 um) between pins. The large repair
 unit has 5,751 pins and failed pin placement (PPL-0024) at 40 %.
+
+Router memory
+~~~~~~~~~~~~~
+
+The detailed router keeps most of its memory from pass to pass. For units of
+about the same size, that part grows with the number of global-routing cells
+(gcells of 0.57 um by 0.57 um), so with the core area. The peak of a pass
+lies 0.6 to 0.8 GB above it with four threads and 1.3 GB above it with eight.
+The small scheduler and the small logger have about the same number of
+instances, and were measured in their ``make pnr`` runs and in a short run of
+the router (``AQ_TARGET=route`` with ``DETAILED_ROUTE_END_ITERATION=1``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Core (um2)
+     - Gcells
+     - Threads
+     - Held after the first pass (MB)
+     - Peak of the first pass (MB)
+   * - Small scheduler (15,775 cells)
+     - 4,909
+     - 126 x 126
+     - 4
+     - 4,379
+     - 5,163
+   * - Small logger, 5 um halo, half of the core for macros and cells
+     - 29,256
+     - 303 x 303
+     - 4
+     - 8,975
+     - 9,559
+   * - Small logger, 3 um halo, 65 % of the core for macros and cells
+     - 17,662
+     - 236 x 236
+     - 8
+     - 7,409
+     - 8,753
+
+The register files of the logger are small (8.4 um by 28 um), so a 5 um
+halo tripled their footprint, and the rule that gave the macros and cells
+only half of the core doubled it again. The halo is now 3 um and the share is
+65 %, which shrinks the cores of the units with macros by 20 to 40 %: the
+small logger from 29,256 um2 to 17,662 um2, the large logger from 44,295 um2
+to 26,305 um2, the large analyzer front end from 31,228 um2 to 21,899 um2 and
+the small analyzer from 35,253 um2 to 24,614 um2. The core of the large
+repair unit is set by its pins and stays at 29,776 um2. A 2 um halo gave a
+core of 15,439 um2 for the small logger, but its detailed placement failed.
 
 Hold is repaired with 10 ps to spare (``HOLD_SLACK_MARGIN``), because the
 last repair runs on global-route parasitics and the final timing uses the
@@ -908,12 +960,12 @@ worst hold slack at BC on the macro inputs.
      - pass
    * - ``aq_sched``
      - small
-     - bdfeca2
-     - 15,279
-     - 1,994
+     - 3822217
+     - 15,775
+     - 2,018
      - 0.41
-     - 146.8, 0.0
-     - 49.5, 0.0
+     - 112.8, 0.0
+     - 49.0, 0.0
      - -
      - 0
      - 0
@@ -1083,6 +1135,42 @@ worst hold slack at BC on the macro inputs.
      - 613.6, 0.0
      - 30.4, 0.0
      - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_ra_front``
+     - large
+     - a119610
+     - 38,013
+     - 9,130
+     - 0.42
+     - 22.2, 0.0
+     - 0.7, 0.0
+     - 0.7
+     - 0
+     - 0
+     - pass
+   * - ``aq_log``
+     - large
+     - a119610
+     - 24,486
+     - 9,120
+     - 0.35
+     - 241.2, 0.0
+     - 29.3, 0.0
+     - 29.3
+     - 0
+     - 0
+     - pass
+   * - ``aq_log``
+     - small
+     - a119610
+     - 17,244
+     - 6,056
+     - 0.34
+     - 345.2, 0.0
+     - 17.1, 0.0
+     - 17.1
      - 0
      - 0
      - pass

@@ -964,6 +964,98 @@ the order in which the logger receives them.
        repair-window selections outside the build read 0
      - Window rules, requests of both ports on one window
 
+Meeting and single-domain reset tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/aq_meet_tests.svh`` and ``dv/top/lists/meet.lst``
+check the outcomes that the Resets and meeting requests section of the
+register document gives for requests that meet, and for a reset of one clock
+domain while the other runs. They were written from the specification and
+the port list alone. Most of them sweep one request across the other a
+cycle at a time and check the outcome at every step, and each sweep fails if
+it never reaches both outcomes. Cases with a TCK edge within 50 ps of a
+``clk`` edge are not judged, and the tests print how many cases were
+judged. They run in the small build, because none depends on the channel
+count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 53 25
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``meet_prog_ports``
+     - APB and TAP reads of PROG_RDATA3 and writes of PROG_WDATA3, moved
+       across each other. PROG_ADDR rises by exactly 2, both words are
+       exact, APB goes first up to three cycles after the TCK edge and
+       second from four. A TAP read inside a stream of APB reads waits for
+       the stated number of them
+     - Order of APB and TAP accesses, program window
+   * - ``meet_window_ports``
+     - FIFO pops from both ports (the level drops by exactly 2 and the head
+       is the predicted record), a TAP head read against an APB pop, and
+       CH_HIST_DATA read from both ports (index +2, exact bins)
+     - Read side effects of the channel window
+   * - ``meet_start_write``
+     - APB START against a TAP write of PROG_WDATA3 or HANG. Either START
+       goes first and the write is refused, or the write goes first and the
+       check or the test uses it. PROG_ADDR, the store and the array
+       commands are checked in every case
+     - Busy lock at the start
+   * - ``meet_start_abort``
+     - START and ABORT in one write while idle and while running, and a TAP
+       ABORT against an APB START with exact results in both orders
+     - START against ABORT
+   * - ``meet_abort_at_end``
+     - CHAN_ABORT and ABORT in every cycle around the closing PREA at tRP 6
+       and 2, and around the end of a test that ends in a pause. Each
+       channel ends aborted or done as the cycle of the abort decides
+     - ABORT boundary at the end of a test
+   * - ``meet_lock_at_end``
+     - HANG, PROG_WDATA0 and PROG_WDATA3 writes in every cycle around the
+       end of a test. A write is refused exactly when ``o_busy`` was 1 in
+       its cycle, with PSLVERR, ERROR, the read-back and the store checked
+     - Busy lock at the end
+   * - ``meet_irq_clear``
+     - Write-one-to-clear of CHECK_FAIL, TEST_DONE, REPAIR_DONE and ERROR
+       swept across the cycle the event sets the bit, with ``o_irq``
+       checked. A clear in the event cycle loses and one in the next cycle
+       wins. ERROR_CLEAR in a refused CTRL write
+     - Clear against event
+   * - ``meet_repair_at_end``
+     - SOFT_REPAIR in every cycle around the end of a test. It is refused
+       while busy, and once taken it ends REP_OK with exact analysis,
+       merged records and chain contents
+     - Repair command at the end of a test
+   * - ``meet_chan_errors``
+     - Every channel times out within a few cycles, then two channels time
+       out apart with a clear of the flags between them. CHAN_ERROR and
+       IRQ_STATUS.ERROR are set again after the clear
+     - Channel errors close together
+   * - ``meet_trst_access``
+     - TRST at -3 to +9 ``clk`` cycles from the TCK edge that leaves
+       Update-DR. An access is performed whole exactly when TRST falls after
+       the first ``clk`` edge past that TCK edge. TDO stays low during TRST
+       and the next access returns its own result
+     - TCK-domain reset during an access
+   * - ``meet_trst_test``
+     - 26 TRST pulses on TAP accesses while three tests run. Test results
+       and registers are exact
+     - TCK-domain reset while a test runs
+   * - ``meet_rst_tap``
+     - ``rst_n`` from -3 to +120 ``clk`` cycles around a TAP write or read.
+       The status, the read data and whether a write was performed are the
+       ones stated for that cycle, registers read their reset values, and
+       the next access is served
+     - ``clk``-domain reset during a TAP access
+   * - ``meet_rst_apb``
+     - ``rst_n`` at each cycle of an APB PROG_WDATA3 write or START. The
+       write is taken again after the reset exactly when the stated rule
+       says so, a repeated START is refused, and a normal test runs after
+       it
+     - ``clk``-domain reset during an APB transfer
+
 Algorithm tests
 ~~~~~~~~~~~~~~~
 
