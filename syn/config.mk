@@ -68,5 +68,7 @@ export PRE_GLOBAL_ROUTE_TCL = $(AQ_SYN_DIR)/global_route.tcl
 
 # Repair hold with 10 ps to spare
 # The last repair runs on global-route parasitics, and the extracted ones
-# of the final timing can take a few picoseconds off a hold path.
-export HOLD_SLACK_MARGIN = 10
+# of the final timing can take a few picoseconds off a hold path. In the
+# large repair unit they took 23 ps off the inputs of its record RAMs, whose
+# routes cross the RAMs at the crowded core edge, so it gets 40 ps.
+export HOLD_SLACK_MARGIN = $(if $(filter aq_repair,$(DESIGN_NAME)),40,10)
