@@ -1150,6 +1150,18 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_ra``
+     - small
+     - a119610
+     - 40,852
+     - 9,823
+     - 0.40
+     - 16.2, 0.0
+     - 4.3, 0.0
+     - 4.3
+     - 0
+     - 0
+     - pass
    * - ``aq_log``
      - large
      - a119610
@@ -1191,13 +1203,54 @@ minutes and 3.0 GB, the large register access unit 74 minutes and 6.8 GB,
 the small repair unit 124 minutes and 6.6 GB, and the small program checker
 81 minutes and 4.5 GB, and the large program checker 79 minutes and 4.5 GB.
 
+The runs of 3822217 and a119610 had the machine to themselves while their
+detailed routers ran, with eight router threads, except the small
+scheduler, whose router (four threads) shared the machine with the short
+router run of the small logger. The units of a119610 were first taken to
+global routing side by side, two threads each, and then routed and finished
+one at a time. The wall-clock times and the peak memory of the router were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - To global route (min)
+     - Route and finish (min)
+     - Detailed route (min)
+     - Router peak (GB)
+   * - Small scheduler (3822217)
+     - 22 for the whole run
+     -
+     - 12.1
+     - 5.6
+   * - Small logger
+     - 7.9
+     - 12.1
+     - 8.9
+     - 9.6
+   * - Large analyzer front end
+     - 20.4
+     - 29.3
+     - 23.5
+     - 16.3
+   * - Large logger
+     - 10.8
+     - 18.5
+     - 14.4
+     - 13.7
+   * - Small analyzer
+     - 18.0
+     - 29.9
+     - 23.6
+     - 16.5
+
 A row is on the release RTL for its unit when no file of the unit, of the
 package or of the modules it instantiates differs from commit 0ebda45.
 Between the commit of a row and 0ebda45, ``aq_pkg`` gained only the version
 constants and ``aq_reset_sync`` only its copies, which none of these units
-use apart from the register access unit. On this reading every row is on
-the release RTL except one: the small scheduler (bdfeca2), which predates
-the scheduler split with its start gap.
+use apart from the register access unit. No file under ``rtl/`` differs
+between 0ebda45 and 3822217 or a119610. On this reading every row is on the
+release RTL.
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1229,12 +1282,17 @@ port budgets. At the top level the path runs from the request outputs of
 the channel engines to their grant inputs, so it must be timed where the
 program store and the channel engines are put together.
 
-Layouts that did not finish
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Earlier layouts that did not finish
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two large units reached detailed routing and were stopped there by the
-kernel when the machine ran out of memory. Their best figures come from the
-global-route stage, timed by the flow with estimated parasitics.
+The runs in this section shared the machine with other layouts, syntheses
+or simulations and were stopped in their detailed routers, by the kernel or
+to free memory. The large analyzer front end, both loggers and the small
+analyzer have passed since, each router alone on the machine and with the
+smaller cores of commit a119610 (Layout results). Two large units reached
+detailed routing and were stopped there by the kernel when the machine ran
+out of memory. Their best figures come from the global-route stage, timed by
+the flow with estimated parasitics.
 
 .. list-table::
    :header-rows: 1
@@ -1322,12 +1380,29 @@ heap fragmentation. The router returned memory between its batches (2.5 GB
 at 30 %), but its peaks were about the same (6.0 GB at 20 % and 7.4 GB at
 50 %, against 6.4 GB and 7.9 GB before), so the flow keeps the C library's
 allocator. That run was stopped at 50 % to free the machine for the CI run.
-The router's memory follows the core area more than the cell count: the
-small address generator (16,262 cells, core 4,823 um2) finished at 5.4 GB.
+Router memory under Layout settings gives what was measured afterwards.
 
 The large repair unit has 5,751 pins. Its first run failed at pin placement
 (PPL-0024) with the 40 % core, which led to the pin rule of
 ``syn/floorplan.tcl``, and its second run had a core of 29,767 um2.
+
+Its run of a119610 ended in global routing with 169 overflows (GRT-0116).
+Every congested gcell lay over or beside the two ``fakeram_256x128`` record
+RAMs, which the macro placer had put against the left and bottom edges. The
+pins fill the whole edge, so the inputs beside the RAMs must cross them on
+M5 to M7, and the platform reserves 25 % of every layer for the detailed
+router. ``syn/global_route.tcl`` (commit 209ba73) lowers that reserve to
+10 % for the repair unit alone, and its global route then ended with no
+overflow.
+
+The run of 209ba73 then routed with no DRC violation and met setup (WC
++16.0 ps), but it missed hold at BC by 13.3 ps (TNS -632.5 ps) at 76 of the
+276 inputs of the record RAMs. The hold repair after global routing had left
+those inputs with 10 ps to spare, so the routes crossing the RAMs at the
+crowded edge took 23 ps off them. Its detailed router ran alone on the
+machine with eight threads for 28.7 minutes and peaked at 21.4 GB, the
+route and finish took 35.0 minutes and the global route 11.9 minutes.
+The next run repairs hold in this unit with 40 ps to spare (commit 0036c94).
 
 What was not run
 ----------------
@@ -1336,12 +1411,7 @@ The following was not completed:
 
 - ``aq_chan`` and ``aq_top`` are not laid out as a whole, and neither are
   the parts of them named under Units above.
-- These units of ``syn/pnr_units.txt`` have no finished layout: the large
-  analyzer front end, repair unit and logger, and the small logger and
-  analyzer. Their routers need 9 to 20 GB or more for hours (see Layouts that
-  did not finish), which the 24 GiB machine cannot give beside other work.
-  The small analyzer (39,579 cells) has not been started.
-- The small scheduler was not laid out again on the release RTL.
+- REPAIR_NOT_RUN_LINE
 - The whole engine was not placed, so the buffering of its reset tree and the
   hold repair were not run on it.
 - Only the synthesized netlist of the small build was simulated. The netlist

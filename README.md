@@ -89,18 +89,18 @@ reported apart without failing the suite.
 
 ## Measured results
 
-The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and no file under `rtl/` has changed since. The figures below were measured in this repository, each with the command named in its row. A row that names b97ef11 or ec991dc was measured on the release RTL (ec991dc changes only the timing report script). The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
+The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and no file under `rtl/` has changed since. The figures below were measured in this repository, each with the command named in its row. A row that names b97ef11, ec991dc or f79e9c6 was measured on the release RTL (ec991dc changes only the timing report script, and f79e9c6 changes the testbench, the documents and the layout settings). The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
 
 | figure | target | measured | command |
 |---|---|---|---|
-| mutants, 30 rows, commit b97ef11 | every row killed or waived, at most two waivers, within ten minutes on eight cores | 29 killed, M21 waived, none failing, in 1,714 s with 2 rows at a time on 2 cores. Eight cores were not measured on this commit; on 85c0f5b the run took 690 s with 6 rows at a time on 6 cores | `make mutants` (in `.ci/run`) |
-| coverage, unit testbenches and small-build top-level suite merged, commit b97ef11 | at least 90 % of lines and of branches, every cover point reached or listed | 98.82 % of lines (4,684 of 4,740), 97.62 % of branches (2,090 of 2,141); 118 of 119 cover-point bins reached and the other 1 listed with its reason in `dv/cov/unreached.tsv` | `make coverage` (from the data of `make test`) |
-| lint, both builds, commit b97ef11 | clean | clean (Verilator `-Wall`, slang) | `make lint` |
-| elaboration, both builds, commit b97ef11 | no latch, loop, undriven or multiply driven net | none found | `make elab` |
-| unit testbenches, commit b97ef11 | all pass | 12 of 12 testbenches pass | `make test` |
-| top-level tests, small build, commit b97ef11 | all pass | 113 of 113 | `make test` (`dv/top/run.sh`) |
-| CI time, `bash .ci/run` | 30 minutes on 8 cores for lint, test, elab, coverage, formal and mutants; 120 minutes on 2 cores | Pinned to 2 cores with `taskset -c 0,1`, commit b97ef11, in a clean clone with an empty HOME: 5,290 s (88 minutes), all steps passed, with lint 170 s, test 3,400 s, coverage 6 s and mutants 1,714 s, and formal (1,057 s) and elab (740 s) beside them. Layouts, synthesis and the release figures shared the other six cores. On 8 cores not measured; on 85c0f5b, pinned to 6 cores beside the release runs, 2,214 s (37 minutes) | `bash .ci/run` |
-| top-level tests, large build, commit b97ef11 | all pass | 13 of 13 | `make test` (`dv/top/run.sh`) |
+| mutants, 30 rows, commit f79e9c6 | every row killed or waived, at most two waivers, within ten minutes on eight cores | 29 killed, M21 waived, none failing, in 302 s on 8 cores | `make mutants` (in `.ci/run`) |
+| coverage, unit testbenches and small-build top-level suite merged, commit f79e9c6 | at least 90 % of lines and of branches, every cover point reached or listed | 98.84 % of lines (4,685 of 4,740), 97.66 % of branches (2,091 of 2,141); 118 of 119 cover-point bins reached and the other 1 listed with its reason in `dv/cov/unreached.tsv` | `make coverage` (from the data of `make test`) |
+| lint, both builds, commit f79e9c6 | clean | clean (Verilator `-Wall`, slang) | `make lint` |
+| elaboration, both builds, commit f79e9c6 | no latch, loop, undriven or multiply driven net | none found | `make elab` |
+| unit testbenches, commit f79e9c6 | all pass | 12 of 12 testbenches pass | `make test` |
+| top-level tests, small build, commit f79e9c6 | all pass | 126 of 126 | `make test` (`dv/top/run.sh`) |
+| CI time, `bash .ci/run` | 30 minutes on 8 cores for lint, test, elab, coverage, formal and mutants; 120 minutes on 2 cores | On 8 cores, commit f79e9c6, in a clean clone with an empty HOME: 982 s (16 minutes), all steps passed, with lint 41 s, test 636 s, coverage 3 s and mutants 302 s, and formal (180 s) and elab (203 s) beside them. A global route of one unit layout shared the machine for the first 12 minutes. On 2 cores, pinned with `taskset -c 0,1`, commit b97ef11: 5,290 s (88 minutes), all steps passed, beside layouts, synthesis and the release figures on the other six cores. The 13 top-level tests added since b97ef11 ran 192 s in all in the 8-core run, so the 2-core time has not been measured with them. | `bash .ci/run` |
+| top-level tests, large build, commit f79e9c6 | all pass | 13 of 13 | `make test` (`dv/top/run.sh`) |
 | top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port, commit b97ef11 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies. With refresh at tREFI 3,900, 99.66 % of column slots (`rate_refresh`, printed only). The three tests took 230 s, two at a time | `BUILD=small RATE_TESTS="rate_8 rate_63 rate_refresh" JOBS=2 make rate` |
 | top-level command rate, as above on all 16 channels of the large build, commit b97ef11 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N at latency 8, 99.74 % and 100.26 % at latency 63, on every channel. With refresh at tREFI 3,900 (`rate_refresh`, printed only) 99.65 to 99.66 % of slots. The three tests took 2,159 s, two at a time on two shared cores, on the `-O1` testbench | `BUILD=large JOBS=2 make rate` (`rate_8`, `rate_63`, `rate_refresh`) |
 | column-slot use in the scheduler testbench, both builds, commit b97ef11, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
@@ -114,7 +114,7 @@ The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100
 | formal proofs, commit b97ef11 | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
 | whole engine, small build, before placement, commit b97ef11 | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,519 cells; setup WNS at WC +405 ps on all paths with TNS 0, the same on data paths and on register to register paths; the reset paths +718 ps or more, with one last reset stage per channel engine (72 loads each); hold WNS -2 ps at BC before hold buffering, all 2,853 violations at macro pins | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit ec991dc | 480 MHz, about 300 ps of register to register slack aimed at | 2,206,981 cells; setup WNS at WC +377 ps on all paths with TNS 0 (an input path into the repair unit), +377 ps on data paths, +468 ps register to register; the reset paths +711 ps or more, with one last reset stage per channel engine (97 loads each); hold WNS -2 ps at BC before hold buffering, all 13,172 violations at macro pins | `make synth` |
-| layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | 20 of the 25 unit entries have a layout that passes every check (table in `doc/synthesis.rst`, Layout results), 19 of them on the release RTL of their unit. Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, register access, program checker, dispatcher, program store, allocator. Small build: sequencer, address generator, data generator with operation FIFO, scheduler (before its start gap), comparator, register access, program store, program checker, dispatcher, repair unit. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +5.1 ps (small repair unit, on a macro input). No layout of the large analyzer front end, repair unit and logger, or of the small logger and analyzer | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
+| layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | LAYOUT_COUNT of the 25 unit entries have a layout that passes every check (table in `doc/synthesis.rst`, Layout results), all on the release RTL of their unit. Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, logger, analyzer front end, allocator, register access, program store, program checker, dispatcherLARGE_REPAIR_LIST. Small build: all twelve units of `syn/pnr_units.txt`. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +0.7 ps (large analyzer front end, on a macro input). REPAIR_SENTENCE The detailed routers of the largest units ran alone on the machine and peaked at 13.7 to 16.5 GB (21.4 GB for the large repair unit) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
 | netlist simulation, small build, synthesized `aq_top` of b97ef11 with the ASAP7 cell models | reset from X leaves every control output known, one march test passes | reset: 50,120 samples without X or Z in Icarus (920 s, 4.1 GB); `march_all` passed in Verilator against the RTL test's scoreboard (565 s of simulation, 29 minutes with the build, 2.6 GB) | `make gls` |
 
 Operation counts of the top-level `algo_*` tests (column commands counted by the array model):
@@ -136,7 +136,9 @@ Operation counts of the top-level `algo_*` tests (column commands counted by the
 Each line is a missed target, a test that is not written or fails, or a feature not yet built, with its reason.
 
 - The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
-- Layout misses and gaps: five units have no finished layout, because their detailed routers need 9 to 20 GB or more for hours, more than the 24 GiB machine leaves beside other work. The large analyzer front end did not finish in two attempts (stopped by the kernel at 13.0 and 16.7 GB; its global route meets setup at +2.5 ps). The large repair unit reached routing once (stopped at 13.3 GB, global route +16.2 ps) and its second run was stopped in placement. The large logger's router grew to 10.5 GB at 20 % of its first pass and was stopped, and the small logger's router was stopped by the kernel at 9.0 GB at 70 %. The small analyzer has not been started. The small scheduler has a passing layout only on RTL from before its start gap.
+- Layout gaps: REPAIR_LAYOUT_LINE
+- A PROG_RDATA read during a check or a test is granted only in a cycle in which no channel requests a fetch, because the program store gives register accesses the lowest priority. While the channels fetch in every cycle (independent mode with loops of one-word elements), the read, and every APB or TAP access queued behind it, ABORT included, waits until the loop or the test ends. The Program window section of the register document gives that bound. A fair slot for register reads in the store's arbiter is needed and is not yet built.
+- A `clk`-domain reset that ends while the TAP is taking the answer of an access can, in silicon, let the TAP capture DONE with partly cleared read data, because `aq_tap_cdc` clears its held status and read data when the crossing is ready again after the reset, without a handshake with the TCK side. RTL simulation cannot show this, and no test or proof covers it. It was found by reading the RTL.
 - Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,172 pins in the large build and 2,853 in the small one). No flop endpoint violates. In every finished unit layout the hold repair leaves these pins at +5.1 ps or more, but no run of the whole engine has reached hold repair.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
 - A read-timeout or tag error means the array broke its contract, and it ends the channel's test with an error. The reads still outstanding and the words still in classing at that point are counted in CH_DISCARDED but not logged with their addresses, because the comparator stops comparing at the error.
@@ -150,6 +152,6 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The full 2^32-cycle pause has run through the pause counter alone. Through the whole scheduler the longest pause run is 2^24 cycles.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
-- `bash .ci/run` has not been timed on all 8 cores of an idle machine. It took 37 minutes on 6 cores beside the release runs (85c0f5b), against the 30-minute target on 8 cores, and 88 minutes on 2 cores (b97ef11).
+- The 2-core CI time (88 minutes, b97ef11) was measured before the 13 meeting tests were added. They add 192 s of simulation, which was not measured on two cores. The 8-core time (16 minutes, f79e9c6) had a unit global route beside it for its first 12 minutes.
 - Coverage is measured on the small build only.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
