@@ -1411,7 +1411,9 @@ The following was not completed:
 
 - ``aq_chan`` and ``aq_top`` are not laid out as a whole, and neither are
   the parts of them named under Units above.
-- REPAIR_NOT_RUN_LINE
+- The large repair unit has no passing layout. Its run of 209ba73 missed
+  hold at BC at the inputs of its record RAMs (see Earlier layouts that did
+  not finish).
 - The whole engine was not placed, so the buffering of its reset tree and the
   hold repair were not run on it.
 - Only the synthesized netlist of the small build was simulated. The netlist
