@@ -1150,6 +1150,18 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_repair``
+     - large
+     - 0036c94
+     - 39,176
+     - 7,202
+     - 0.24
+     - 14.4, 0.0
+     - 12.1, 0.0
+     - 12.1
+     - 0
+     - 0
+     - pass
    * - ``aq_ra``
      - small
      - a119610
@@ -1243,6 +1255,11 @@ one at a time. The wall-clock times and the peak memory of the router were:
      - 29.9
      - 23.6
      - 16.5
+   * - Large repair unit (0036c94)
+     - 40.9 for global routing to the checks
+     -
+     - 27.2
+     - 21.1
 
 A row is on the release RTL for its unit when no file of the unit, of the
 package or of the modules it instantiates differs from commit 0ebda45.
@@ -1287,8 +1304,8 @@ Earlier layouts that did not finish
 
 The runs in this section shared the machine with other layouts, syntheses
 or simulations and were stopped in their detailed routers, by the kernel or
-to free memory. The large analyzer front end, both loggers and the small
-analyzer have passed since, each router alone on the machine and with the
+to free memory. The large analyzer front end and repair unit, both loggers
+and the small analyzer have passed since, each router alone on the machine and with the
 smaller cores of commit a119610 (Layout results). Two large units reached
 detailed routing and were stopped there by the kernel when the machine ran
 out of memory. Their best figures come from the global-route stage, timed by
@@ -1402,7 +1419,9 @@ those inputs with 10 ps to spare, so the routes crossing the RAMs at the
 crowded edge took 23 ps off them. Its detailed router ran alone on the
 machine with eight threads for 28.7 minutes and peaked at 21.4 GB, the
 route and finish took 35.0 minutes and the global route 11.9 minutes.
-The next run repairs hold in this unit with 40 ps to spare (commit 0036c94).
+The run of 0036c94 repaired hold in this unit with 40 ps to spare and
+passed (Layout results). Its router peaked at 21.1 GB, alone on the machine,
+and the run took 40.9 minutes from global routing to the checks.
 
 What was not run
 ----------------
@@ -1411,9 +1430,6 @@ The following was not completed:
 
 - ``aq_chan`` and ``aq_top`` are not laid out as a whole, and neither are
   the parts of them named under Units above.
-- The large repair unit has no passing layout. Its run of 209ba73 missed
-  hold at BC at the inputs of its record RAMs (see Earlier layouts that did
-  not finish).
 - The whole engine was not placed, so the buffering of its reset tree and the
   hold repair were not run on it.
 - Only the synthesized netlist of the small build was simulated. The netlist

@@ -114,7 +114,7 @@ The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100
 | formal proofs, commit b97ef11 | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
 | whole engine, small build, before placement, commit b97ef11 | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,519 cells; setup WNS at WC +405 ps on all paths with TNS 0, the same on data paths and on register to register paths; the reset paths +718 ps or more, with one last reset stage per channel engine (72 loads each); hold WNS -2 ps at BC before hold buffering, all 2,853 violations at macro pins | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit ec991dc | 480 MHz, about 300 ps of register to register slack aimed at | 2,206,981 cells; setup WNS at WC +377 ps on all paths with TNS 0 (an input path into the repair unit), +377 ps on data paths, +468 ps register to register; the reset paths +711 ps or more, with one last reset stage per channel engine (97 loads each); hold WNS -2 ps at BC before hold buffering, all 13,172 violations at macro pins | `make synth` |
-| layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | 24 of the 25 unit entries have a layout that passes every check (table in `doc/synthesis.rst`, Layout results), all on the release RTL of their unit. Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, logger, analyzer front end, allocator, register access, program store, program checker, dispatcher. Small build: all twelve units of `syn/pnr_units.txt`. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +0.7 ps (large analyzer front end, on a macro input). The large repair unit routed with no DRC violation and met setup (+16.0 ps) on 209ba73 but missed hold at BC by 13.3 ps on 76 inputs of its record RAMs (see the known issues).The detailed routers of the largest units ran alone on the machine and peaked at 13.7 to 16.5 GB (21.4 GB for the large repair unit) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
+| layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | All 25 unit entries have a layout that passes every check (table in `doc/synthesis.rst`, Layout results), all on the release RTL of their unit. Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, logger, analyzer front end, allocator, register access, program store, program checker, dispatcher, repair unit. Small build: all twelve units of `syn/pnr_units.txt`. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +0.7 ps (large analyzer front end, on a macro input). The large repair unit passed on its second run (0036c94), which repairs hold with 40 ps to spare in that unit, after its first run (209ba73) missed hold at BC by 13.3 ps on 76 inputs of its record RAMs. The detailed routers of the largest units ran alone on the machine and peaked at 13.7 to 16.5 GB (21.1 GB for the large repair unit) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
 | netlist simulation, small build, synthesized `aq_top` of b97ef11 with the ASAP7 cell models | reset from X leaves every control output known, one march test passes | reset: 50,120 samples without X or Z in Icarus (920 s, 4.1 GB); `march_all` passed in Verilator against the RTL test's scoreboard (565 s of simulation, 29 minutes with the build, 2.6 GB) | `make gls` |
 
 Operation counts of the top-level `algo_*` tests (column commands counted by the array model):
@@ -136,7 +136,6 @@ Operation counts of the top-level `algo_*` tests (column commands counted by the
 Each line is a missed target, a test that is not written or fails, or a feature not yet built, with its reason.
 
 - The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
-- Layout gap: the large repair unit has no passing layout. Its first run with the router alone on the machine (209ba73) routed with no DRC violation and met setup at WC (+16.0 ps), but missed hold at BC by 13.3 ps (TNS -632.5 ps) at 76 of the 276 inputs of its record RAMs, because the routes across the RAMs at the crowded core edge took 23 ps from the 10 ps margin of the hold repair. Its router peaked at 21.4 GB. A second run repairs hold with 40 ps to spare (0036c94).
 - A PROG_RDATA read during a check or a test is granted only in a cycle in which no channel requests a fetch, because the program store gives register accesses the lowest priority. While the channels fetch in every cycle (independent mode with loops of one-word elements), the read, and every APB or TAP access queued behind it, ABORT included, waits until the loop or the test ends. The Program window section of the register document gives that bound. A fair slot for register reads in the store's arbiter is needed and is not yet built.
 - A `clk`-domain reset that ends while the TAP is taking the answer of an access can, in silicon, let the TAP capture DONE with partly cleared read data, because `aq_tap_cdc` clears its held status and read data when the crossing is ready again after the reset, without a handshake with the TCK side. RTL simulation cannot show this, and no test or proof covers it. It was found by reading the RTL.
 - Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,172 pins in the large build and 2,853 in the small one). No flop endpoint violates. In every finished unit layout the hold repair leaves these pins at +5.1 ps or more, but no run of the whole engine has reached hold repair.
