@@ -613,12 +613,18 @@ by pc bit 8. It serves one read or write a cycle, with read data one cycle
 after the grant. The requesters are served in this priority:
 
 #. The checker, which runs only while nothing else uses the store.
+#. The register window (whole 128-bit instructions). The register file
+   refuses program writes while the engine is busy, so during a test it only
+   reads, and a read takes one cycle from the fetches.
 #. The fetches of the channel sequencers. In independent mode the requesting
    channels are served round robin, one a cycle. In lockstep mode all
    requesting channels are granted in the same cycle with one read and get
    the same word. Their pcs must be equal.
-#. The register window (whole 128-bit instructions). The register file
-   refuses program writes while the engine is busy.
+
+The register window goes ahead of the fetches because the channels can
+fetch in every cycle of a test, for example in independent mode with loops
+of one-word elements. Behind the fetches a program read, and every bus
+access queued behind it, would wait until the test ends.
 
 Each grant gives exactly one read-data cycle (``o_fetch_valid`` for the
 granted channels, ``o_reg_rvalid`` or ``o_chk_rvalid``) in the next cycle.

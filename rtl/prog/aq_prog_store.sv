@@ -59,11 +59,13 @@ module aq_prog_store
       (i_fetch_req & (~i_fetch_req + 1'b1));
   assign first_req = i_fetch_req & (~i_fetch_req + 1'b1);
 
-  // Grant by priority: checker, fetch, register window
+  // Grant by priority: checker, register window, fetch. The register window
+  // goes ahead of the channels, because they can fetch in every cycle of a
+  // test and would hold a program read, and the bus behind it, to the end.
   assign chk_gnt = rst_n && i_chk_req;
+  assign reg_gnt = rst_n && i_reg_req && !i_chk_req;
   assign fetch_sel = i_cfg.lockstep ? i_fetch_req : rr_pick;
-  assign fetch_gnt = (rst_n && !i_chk_req) ? fetch_sel : '0;
-  assign reg_gnt = rst_n && i_reg_req && !i_chk_req && (i_fetch_req == '0);
+  assign fetch_gnt = (rst_n && !i_chk_req && !i_reg_req) ? fetch_sel : '0;
 
   // Use the pc of the lowest granted channel
   assign addr_sel = i_cfg.lockstep ? first_req : rr_pick;
@@ -82,10 +84,10 @@ module aq_prog_store
     write  = reg_gnt && i_reg_write;
     if (i_chk_req) begin
       addr = i_chk_addr;
-    end else if (i_fetch_req != '0) begin
-      addr = fetch_pc;
-    end else begin
+    end else if (i_reg_req) begin
       addr = i_reg_addr;
+    end else begin
+      addr = fetch_pc;
     end
   end
 
@@ -162,6 +164,9 @@ module aq_prog_store
   ));
   a_fetch_waits_for_checker :
   assert property (@(posedge clk) disable iff (!rst_n) i_chk_req |-> (fetch_gnt == '0) && !reg_gnt);
+  a_window_before_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (i_reg_req && !i_chk_req) |-> reg_gnt && (fetch_gnt == '0));
   a_fetch_valid_follows_grant :
   assert property (@(posedge clk) disable iff (!rst_n) o_fetch_valid == $past(fetch_gnt));
 `endif
