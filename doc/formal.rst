@@ -122,7 +122,9 @@ stated number of cycles from reset.
      - Across any reset, an access that the TAP sees complete with DONE or
        ERROR was delivered once and returns that delivery's status and read
        data. An access that meets no reset from its Update-DR on completes
-       with DONE or ERROR.
+       with DONE or ERROR. The held status and read data do not change in a
+       cycle in which either TCK synchronizer stage of the acknowledge is
+       high, so the TAP never samples a result that is being changed.
      - complete
      - abc pdr
    * - ``access_tap_cdc_time``
@@ -267,6 +269,12 @@ had not found. A result register was cleared by the engine reset while the
 TCK side was still taking its acknowledge, and a new access was launched
 while an acknowledge from before the reset was still in the TCK
 synchronizer.
+
+The result-hold property was added after the crossing was found, by reading
+it, to rewrite its result with NOT_READY when it became ready again after an
+engine reset with the request still high. An acknowledge from before the
+reset could still be in the TCK synchronizer then. The property fails on
+that design in 35 cycles and is proved on the current one.
 
 The narrowing in ``cmp`` and ``sched_timing`` keeps the solver within a few
 minutes. The properties compare counts and bank timers, which do not depend

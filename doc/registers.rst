@@ -341,13 +341,13 @@ increments PROG_ADDR. PROG_ADDR wraps from 511 to 0.
 Because PROG_ADDR is not locked, you can read the program back during a
 test. A PROG_RDATA read taken by the register engine in cycle T asks the
 program store for the instruction from T + 2 on. The store serves it in the
-first such cycle in which neither the checker nor a channel of a running test
-reads the store, the read is performed in the cycle after that, and it is
-answered two cycles later (PREADY on APB). With the engine idle or repairing,
-the read is therefore answered in T + 5. The checker and the channels can
-keep the store busy for a whole check or test, so a read taken during one
-waits at most until it ends. It is answered no later than T + 5 or I + 3,
-whichever is later, where I is the first cycle with ``o_busy`` at 0 after T.
+first such cycle in which the checker does not read the store, ahead of the
+channels' fetches, and the read is answered three cycles after it is served
+(PREADY on APB). Outside a check, during a test too, the read is therefore
+answered in T + 5, and a channel fetch that meets it waits one cycle. The
+checker reads the store in every cycle of a check, so a read taken during a
+check waits for the check to end. A check takes under 27,000 cycles (see
+the program checker in the program document).
 
 The four PROG_WDATA registers are locked, and a refused write to any of them
 sets ERROR.PROG_REFUSED and leaves PROG_ADDR unchanged.
@@ -791,17 +791,18 @@ port`_).
        the edge that begins cycle X + 2, the cycle in which an APB access
        would have its PREADY. Let T1 be the first rising TCK edge after that
        ``clk`` edge. The access answers with its own result (DONE or ERROR,
-       with its read data) if T1 comes before L2 and the second rising TCK
-       edge after T1 comes before H6, the fourth edge after H2, at which the
-       crossing is ready again. Otherwise it answers NOT_READY, also when it
-       was performed. An access that was not performed, and one during
-       which TCK stops from the edge that begins X + 2 until L2, therefore
-       answer NOT_READY. All registers then hold their reset values. Only a
-       write of PROG_WDATA3 can have left a trace, because a reset does not
-       clear the program store, and you read the instruction back to tell.
-       The next access waits two more TCK cycles (shown as BUSY) before its
-       request is raised, to avoid taking an acknowledge sent before the
-       reset as its answer.
+       with its read data) if T1 comes before L2, and NOT_READY otherwise,
+       also when it was performed. Within the setup time of L2 either can
+       happen. An access that was not performed, and one during which TCK
+       stops from the edge that begins X + 2 until L2, therefore answer
+       NOT_READY. All registers then hold their reset values. Only a write of
+       PROG_WDATA3 can have left a trace, because a reset does not clear the
+       program store, and you read the instruction back to tell. The held
+       result and the acknowledge change only when ``clk`` answers a new
+       request, never at the reset, so the TAP never captures a result that
+       is being changed. After a NOT_READY answer the next access waits two
+       more TCK cycles (shown as BUSY) before its request is raised, to avoid
+       taking an acknowledge sent before the reset as its answer.
    * - ``rst_n`` during an APB transfer
      - A transfer whose PREADY cycle begins at L1 or earlier completes
        normally, with its read data, and is not repeated. A transfer whose
@@ -813,7 +814,13 @@ port`_).
    * - First access after ``rst_n``
      - APB is served normally in the first cycle. A TAP access is served
        once STATUS bit [4] is 1, a few TCK cycles later, and NOT_READY
-       before that.
+       before that. The crossing is ready again from H6, the fourth edge
+       after H2, if the synchronized TAP request is low then. A request
+       still high at H6 is not taken, because the reset may have met it.
+       The crossing then waits until the TAP has dropped that request,
+       which the TAP does once it sees the acknowledge or the crossing not
+       ready, and is ready from the edge after the one that samples the
+       request low.
    * - First access after ``i_trst_n``
      - The TAP is first moved from Test-Logic-Reset through a REG_ACCESS
        scan to Update-DR, and the access is then performed normally.

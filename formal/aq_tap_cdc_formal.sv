@@ -75,9 +75,13 @@ module aq_tap_cdc_formal
   logic [REG_DW-1:0] result_rdata_r = '0;
   logic clean_r = 1'b0;
   logic [COUNT_W-1:0] flight_r = '0;
+  logic ack_seen_before_r = 1'b0;
+  logic [1:0] status_before_r = ST_DONE;
+  logic [REG_DW-1:0] rdata_before_r = '0;
   logic valid_rise;
   logic fresh;
   logic result_ok;
+  logic result_quiet;
 
   aq_tap_cdc u_cdc (
       .clk         (clk),
@@ -221,6 +225,16 @@ module aq_tap_cdc_formal
     end
   end
 
+  // Watch the result while the TCK side can sample it
+  assign result_quiet = !ack_seen_before_r ||
+      ((o_rsp_status == status_before_r) && (o_rsp_rdata == rdata_before_r));
+
+  always_ff @(posedge clk) begin
+    ack_seen_before_r <= ack_stage_r != '0;
+    status_before_r   <= o_rsp_status;
+    rdata_before_r    <= o_rsp_rdata;
+  end
+
   // Time an access that meets no reset, from its request
   always_ff @(posedge clk) begin
     if (latch) begin
@@ -257,6 +271,9 @@ module aq_tap_cdc_formal
   // A completed access returns the result of its own single delivery
   a_result :
   assert property (@(posedge clk) first_r || !complete || result_ok);
+  // The result holds while either TCK synchronizer stage shows an acknowledge
+  a_result_quiet :
+  assert property (@(posedge clk) first_r || result_quiet);
   // An access that meets no reset completes performed
   a_clean_done :
   assert property (@(posedge clk) first_r || !complete || !clean_r ||
@@ -273,6 +290,8 @@ module aq_tap_cdc_formal
   assert property (@(posedge clk) valid_rise |-> fresh);
   a_result :
   assert property (@(posedge clk) complete |-> result_ok);
+  a_result_quiet :
+  assert property (@(posedge clk) !first_r |-> result_quiet);
   a_clean_done :
   assert property (@(posedge clk) (complete && clean_r) |-> (o_rsp_status != ST_NOT_READY));
   a_clean_time :

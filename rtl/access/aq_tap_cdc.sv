@@ -26,7 +26,6 @@ module aq_tap_cdc
 
   localparam logic [1:0] ST_DONE = 2'd0;
   localparam logic [1:0] ST_ERROR = 2'd1;
-  localparam logic [1:0] ST_NOT_READY = 2'd2;
   localparam int unsigned SETTLE_CYCLES = 3;
 
   typedef enum logic [1:0] {
@@ -61,8 +60,11 @@ module aq_tap_cdc
   );
 
   // Handshake, clk side. After reset the synchronizer is given time to
-  // settle, and a request that is already high then is answered NOT_READY
-  // without being performed, because it may have been taken before reset.
+  // settle, and the crossing stays not ready while a request is still high.
+  // That request may have been taken before the reset, and the TCK side can
+  // still be taking its acknowledge. The TCK side drops it once it sees the
+  // acknowledge or the crossing not ready, so the held result is never
+  // rewritten under a stale acknowledge.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_r   <= CDC_SETTLE;
@@ -74,15 +76,11 @@ module aq_tap_cdc
     end else begin
       unique case (state_r)
         CDC_SETTLE: begin
-          settle_r <= settle_r + 1'b1;
-          if (settle_r == 2'(SETTLE_CYCLES)) begin
+          if (settle_r != 2'(SETTLE_CYCLES)) begin
+            settle_r <= settle_r + 1'b1;
+          end else if (!req_sync) begin
             ready_r <= 1'b1;
-            if (req_sync) begin
-              ack_r   <= 1'b1;
-              state_r <= CDC_ACK;
-            end else begin
-              state_r <= CDC_IDLE;
-            end
+            state_r <= CDC_IDLE;
           end
         end
         CDC_IDLE: begin
@@ -120,10 +118,7 @@ module aq_tap_cdc
   // Hold the result across a reset. The TCK side can still be taking an
   // acknowledge that left before the reset, and it must read that result.
   always_ff @(posedge clk) begin
-    if (rst_n && (state_r == CDC_SETTLE) && (settle_r == 2'(SETTLE_CYCLES)) && req_sync) begin
-      status_r <= ST_NOT_READY;
-      rdata_r  <= '0;
-    end else if (rst_n && (state_r == CDC_BUSY) && i_done && !dropped_r && req_sync) begin
+    if (rst_n && (state_r == CDC_BUSY) && i_done && !dropped_r && req_sync) begin
       status_r <= i_err ? ST_ERROR : ST_DONE;
       rdata_r  <= (i_err || write_r) ? '0 : i_rdata;
     end
@@ -168,6 +163,14 @@ module aq_tap_cdc
   assert property (@(posedge clk) disable iff (!rst_n) (valid_r && !i_done) |=> valid_r);
   a_no_ack_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) valid_r |-> !ack_r);
+  a_result_with_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      {status_r, rdata_r}
+  ) |-> $rose(
+      ack_r
+  ));
+  a_not_ready_after_settle :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_r == CDC_SETTLE) |-> !ready_r && !ack_r);
 `endif
 
 endmodule
