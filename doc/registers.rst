@@ -695,7 +695,7 @@ A full 50-bit scan takes at least 54 TCK cycles from one Update-DR to the
 next, which is 216 ``clk`` cycles at the shortest TCK period. An access to a
 global or configuration register is complete well within that time, so such
 scans overrun only when the access in flight waits longer. This happens for
-a PROG_RDATA read during a check or a test, for a window that answers late,
+a PROG_RDATA read during a check, for a window that answers late,
 and for a TAP access that waits behind an APB access of one of these kinds. A
 scan that shifts fewer bits reaches Update-DR sooner and acts on the bits it
 captured, so its OP can start an access as well.
