@@ -90,16 +90,16 @@ the previous test from ending the new one. ``o_done`` pulses in the cycle
 after the last member has finished, and ``o_busy`` falls with it. With an
 empty mask, ``o_done`` follows two cycles after ``i_start``.
 
-``i_abort`` gives an ``o_ch_abort`` pulse to each channel in the mask in
-the next cycle, and ``i_chan_abort`` gives one to each requested channel in
-the mask. A channel that is in ``CH_RUNNING`` in the cycle of its
-``o_ch_abort`` pulse ends as ``CH_ABORTED`` after its closing PREA, unless its
-scheduler raises ``o_ended`` in the next cycle or it has already recorded a
-bound or comparator error, which ends it as ``CH_ERROR``. A channel that has left
-``CH_RUNNING`` keeps its state, and an abort does nothing to an isolated
-channel, whose commands are already withdrawn. The outcome of an abort that
-meets the end of a channel, in terms of the port, is given in `Resets and
-meeting requests`_.
+``i_abort`` gives an ``o_ch_abort`` pulse to each channel in the mask in the
+next cycle, and ``i_chan_abort`` gives one to each requested channel in the
+mask in the next cycle as well. A channel that is in ``CH_RUNNING`` in the
+cycle of its ``o_ch_abort`` pulse ends as ``CH_ABORTED`` after its closing
+PREA, unless its scheduler raises ``o_ended`` in the next cycle or it has
+already recorded a bound or comparator error, which ends it as ``CH_ERROR``. A
+channel that has left ``CH_RUNNING`` keeps its state, and an abort does
+nothing to an isolated channel, whose commands are already withdrawn. The
+outcome of an abort that meets the end of a channel, in terms of the port, is
+given in `Resets and meeting requests`_.
 
 Lockstep and independent operation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -220,10 +220,9 @@ the cycle of ``i_start`` are therefore not counted.
 
 The analyzer of a channel raises ``o_final_done`` at least four cycles after
 the last record of the channel, and ``o_busy`` of the engine falls three
-cycles after that. The count
-is therefore complete before ``o_busy`` falls in the small build and at the
-latest one cycle after it in the large build. No register read can see that
-cycle, as `Wide counters`_ gives.
+cycles after that. The count is therefore complete before ``o_busy`` falls in
+the small build and at the latest one cycle after it in the large build. No
+register read can see that cycle, as `Wide counters`_ gives.
 
 Reset
 ~~~~~

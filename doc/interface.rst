@@ -8,9 +8,6 @@ channels in parallel, each on a separate array port. Fails are counted,
 logged and analyzed per bank, and the resulting repair is loaded into the
 soft-repair chains or programmed into the fuse macro on command.
 
-The register header ``sw/aq_regs.h`` belongs to this specification. The
-README adds no rule to it.
-
 Builds
 ------
 
@@ -44,8 +41,9 @@ One top, ``aq_top``, serves both builds. The build is chosen by the
 
 In the tables below, ``CH`` is the channel count, ``W`` the data-word width,
 ``BW`` the bank-address width (4 or 3) and ``FAW`` the fuse-address width
-(12 or 9). The register header ``sw/aq_regs.h`` takes the same define, and
-you compile software for the small build with ``AQ_BUILD_SMALL`` defined.
+(12 or 9). The register header ``sw/aq_regs.h`` is part of this
+specification. It takes the same define, and you compile software for the
+small build with ``AQ_BUILD_SMALL`` defined.
 `Indices outside the build`_ gives what a build does with a channel or bank
 index that it does not have.
 
@@ -201,8 +199,8 @@ maximum delays.
      - out
      - CH x 11
      - clk
-     - Tag of a RD: issue number (bits 6 to 0) and test generation (bits 10
-       to 7)
+     - Tag of a RD, with the issue number in bits 6 to 0 and the test
+       generation in bits 10 to 7
    * - ``o_col_pair``
      - out
      - CH
@@ -332,34 +330,34 @@ TAP and the TCK half of one request/acknowledge crossing. Its target is
 ``rst_n`` is the engine reset, active low. A two-stage reset synchronizer
 samples it on the rising edge of ``clk``. It may therefore also change
 asynchronously to ``clk``, and the engine reset is synchronous behind the
-synchronizer. Hold
-``rst_n`` low for at least four ``clk`` cycles. This specification does not
-cover a shorter pulse. Count the rising edges of ``clk`` at which ``rst_n`` is
-sampled low as L1, L2 and so on, and those at which it is sampled high again as
-H1, H2 and so on. The synchronizer output falls at L1, and the engine is held
-in reset at L2 and at each later edge up to and including H2. All
-``clk``-domain outputs are therefore idle from L2 on, and ``o_fuse_req``,
-``o_rep_shift`` and ``o_rep_update``, which are gated with the synchronized
-reset, are 0 from L1 on. The cycle that begins at H2 is the first cycle after
-reset, and the engine acts on its inputs again at H3.
+synchronizer. Hold ``rst_n`` low for at least four ``clk`` cycles. This
+specification does not cover a shorter pulse. Count the rising edges of
+``clk`` at which ``rst_n`` is sampled low as L1, L2 and so on, and those at
+which it is sampled high again as H1, H2 and so on. The synchronizer output
+falls at L1, and the engine is held in reset at L2 and at each later edge up
+to and including H2. All ``clk``-domain outputs are therefore idle from L2 on,
+and ``o_fuse_req``, ``o_rep_shift`` and ``o_rep_update``, which are gated with
+the synchronized reset, are 0 from L1 on. The cycle that begins at H2 is the
+first cycle after reset, and the engine acts on its inputs again at H3.
 
 ``i_trst_n`` is the TAP reset. It is asserted asynchronously and released on
 TCK through a synchronizer (see `Test access port`_).
 
-A reset of one domain alone does not disturb the other. The outcome of each
-reset, alone or during a register access, is given in `Resets and meeting
-requests`_. After an engine reset the repair interface first reads the fuse
-records back (see `Fuse records at reset`_).
+A reset of one domain does not reset the other, but a TAP access that meets an
+engine reset can be answered NOT_READY. The outcome of each reset, alone or
+during a register access, is given in `Resets and meeting requests`_. After an
+engine reset the repair interface first reads the fuse records back (see `Fuse
+records at reset`_).
 
 Requests that meet
 ------------------
 
-Register requests that meet are resolved as `Resets and meeting requests`_
-gives. This covers accesses from both ports in one cycle, a START and a
-program write, an abort as a channel ends, a clear and a new event in one
-cycle, a pop of a full fail FIFO and errors of several channels.
-Inside a channel, a re-read and a held write to the same word are ordered as
-`Re-reads and the write hold`_ gives.
+Register requests that meet, whether from the two ports or from a register
+access and an event of the engine, are resolved as `Resets and meeting
+requests`_ gives. Inside a channel, a re-read and a held write to the same
+word are ordered as `Re-reads and the write hold`_ gives. A program read
+that meets the checker or the channels' fetches is served as `Program
+window`_ gives.
 
 .. include:: registers.rst
 

@@ -227,9 +227,9 @@ Read credit
 A read is issued only with credit (``o_rd_room``). The queue therefore does
 not overflow, and each record finds room in the input FIFO of the analyzer
 (128 entries). Each original read holds a reservation from its issue cycle
-until its report cycle,
-or for a word in classing until the report cycle of its record. A re-read
-holds no reservation, because its word already holds one.
+until its report cycle, or for a word in classing until the report cycle of
+its record. A re-read holds no reservation, because its word already holds
+one.
 
 ``o_rd_room`` is low from reset until the first ``i_start``. After that it is
 high in cycle c + 1 when, counting all events of cycle c, all of the following
@@ -497,9 +497,11 @@ some later ones. Four cycles after the last record of a test has been
 presented, the counters, the bins and the FIFO are final.
 
 ``i_start`` clears the counters, their snapshots, the FIFO, the overflow flag
-and all bins. It keeps ``CH_HIST_ADDR``. Reset clears all of that and
-``CH_HIST_ADDR`` too, and the window takes a request in the first cycle after
-reset.
+and all bins. It keeps ``CH_HIST_ADDR``. A ``CH_HIST_DATA`` read taken in the
+cycle of ``i_start`` returns the bin from before the clear, as a counter LO
+read does, and a ``CH_FIFO_POP`` write in that cycle has no effect beyond the
+clear. Reset clears all of that and ``CH_HIST_ADDR`` too, and the window takes
+a request in the first cycle after reset.
 
 Memories
 ~~~~~~~~

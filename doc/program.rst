@@ -612,19 +612,19 @@ The store (``aq_prog_store``) is two 256 x 128 single-port macros, selected
 by pc bit 8. It serves one read or write a cycle, with read data one cycle
 after the grant. The requesters are served in this priority:
 
-#. The checker, which runs only while nothing else uses the store.
+#. The checker. It asks for the store only while it scans the program, and
+   not while it computes the products of the bound (see `Bound
+   arithmetic`_). No channel fetches during a check.
 #. The register window (whole 128-bit instructions). The register file
    refuses program writes while the engine is busy, so during a test it only
-   reads, and a read takes one cycle from the fetches.
+   reads, and a read takes one cycle from the fetches. It goes ahead of
+   them because the channels can fetch in every cycle of a test, for example
+   in independent mode with loops of one-word elements.
 #. The fetches of the channel sequencers. In independent mode the requesting
-   channels are served round robin, one a cycle. In lockstep mode all
+   channels are served round robin, one a cycle, and a cycle given to the
+   register window does not move the round-robin order. In lockstep mode all
    requesting channels are granted in the same cycle with one read and get
    the same word. Their pcs must be equal.
-
-The register window goes ahead of the fetches because the channels can
-fetch in every cycle of a test, for example in independent mode with loops
-of one-word elements. Behind the fetches a program read, and every bus
-access queued behind it, would wait until the test ends.
 
 Each grant gives exactly one read-data cycle (``o_fetch_valid`` for the
 granted channels, ``o_reg_rvalid`` or ``o_chk_rvalid``) in the next cycle.
@@ -644,6 +644,6 @@ multiplier bit a cycle, with its 48-bit sum split into two 24-bit halves and
 the carry between them registered. The unit stops as soon as the remaining
 multiplier bits are zero. An element takes five products in turn (the
 operation sum with the re-reads, rows by columns, by banks, by the operation
-sum, and the fold of the single steps before it), and an ``OPC_LOOP_END``
-takes three. While a product runs, the checker stops reading, and it reads
-the next word again afterwards.
+sum, and the fold of the single steps before it), an ``OPC_LOOP_END``
+takes three and ``OPC_END`` one. While a product runs, the checker stops
+reading, and it reads the next word again afterwards.

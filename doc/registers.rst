@@ -208,7 +208,9 @@ command (START, SOFT_REPAIR or FUSE_PROGRAM) is taken last.
 - START while busy, or while the fuse records are read back after reset, is
   refused and sets ERROR.START_REFUSED. SOFT_REPAIR or FUSE_PROGRAM in
   either case is refused and sets ERROR.WRITE_REFUSED. A refused command
-  ends with an error, and ERROR_CLEAR in the same write still acts.
+  ends with an error, and ERROR_CLEAR in the same write still acts. A
+  command performed in a cycle in which REP_STATUS.LOADING is 1 is refused,
+  and one performed in the first cycle with LOADING at 0 is taken.
 - An accepted START clears STATUS.TEST_DONE and STATUS.CHECK_FAIL, leaves
   STATUS.REPAIR_DONE as it is and starts the program checker. STATE reads
   checking from the cycle after the write is performed (see `APB4 port`_). If
@@ -227,16 +229,17 @@ command (START, SOFT_REPAIR or FUSE_PROGRAM) is taken last.
   is not aborted by it.
 - An accepted SOFT_REPAIR or FUSE_PROGRAM clears STATUS.REPAIR_DONE and
   starts the repair command (see `Soft repair`_ and `Fuse programming`_).
-  When it ends,
-  STATUS.REPAIR_DONE is set and STATUS.REP_ERR holds its result. A result
-  other than ``REP_OK`` also sets ERROR.REPAIR_ERROR.
+  When it ends, STATUS.REPAIR_DONE is set and STATUS.REP_ERR holds its
+  result. A result other than ``REP_OK`` also sets ERROR.REPAIR_ERROR.
 - A fuse load after reset that fails is reported as `Fuse records at
   reset`_ gives.
 
 CHAN_ABORT aborts the channels whose bits are 1, and is always allowed. A
-channel that has already ended keeps its state. The outcome of an abort
-that meets the end of a channel is given under `Resets and meeting
-requests`_.
+channel that has already ended keeps its state. An ABORT or CHAN_ABORT
+performed in any cycle in which STATE reads running reaches the channels after
+their start, and each channel that is still running then ends as aborted. The
+outcome of an abort that meets the end of a channel is given under `Resets and
+meeting requests`_.
 
 The engine has no soft reset, and CTRL has no reset bit. Only ``rst_n``
 resets the engine. An abort stops a running test and leaves the engine as
@@ -331,23 +334,26 @@ Program window
 You load one 128-bit instruction by writing PROG_WDATA0 to PROG_WDATA2 and
 then PROG_WDATA3. Writing PROG_WDATA3 writes the instruction
 {PROG_WDATA3, PROG_WDATA2, PROG_WDATA1, PROG_WDATA0} into the program store
-at PROG_ADDR and then increments PROG_ADDR. The write completes when the
-program store has taken it.
+at PROG_ADDR and then increments PROG_ADDR.
 
 A read of PROG_RDATAk reads the instruction at PROG_ADDR from the
 program store and returns its bits [32k+31:32k]. Reading PROG_RDATA3 then
 increments PROG_ADDR. PROG_ADDR wraps from 511 to 0.
 
 Because PROG_ADDR is not locked, you can read the program back during a
-test. A PROG_RDATA read taken by the register engine in cycle T asks the
-program store for the instruction from T + 2 on. The store serves it in the
-first such cycle in which the checker does not read the store, ahead of the
-channels' fetches, and the read is answered three cycles after it is served
-(PREADY on APB). Outside a check, during a test too, the read is therefore
-answered in T + 5, and a channel fetch that meets it waits one cycle. The
-checker reads the store in every cycle of a check, so a read taken during a
-check waits for the check to end. A check takes under 27,000 cycles (see
-the program checker in the program document).
+test. A program access taken by the register engine in cycle T asks the
+program store from T + 2 on. The store serves it in the first such cycle in
+which the checker does not ask for it, ahead of the channels' fetches. A
+write is performed in the cycle in which it is served, and a read is
+answered three cycles after it is served (PREADY on APB). Outside a check,
+during a test too, a write is therefore performed in T + 2 and a read is
+answered in T + 5. The fetches of all channels wait for that one cycle, and
+the round-robin order of independent mode is kept. During a check the
+checker asks for the store in every cycle of its scan, except while it
+computes the bound products of an element, an ``OPC_LOOP_END`` or
+``OPC_END`` (see `Bound arithmetic`_), and it never asks in more than 512
+consecutive cycles. A read taken during a check is therefore answered by
+T + 517 at the latest.
 
 The four PROG_WDATA registers are locked, and a refused write to any of them
 sets ERROR.PROG_REFUSED and leaves PROG_ADDR unchanged.
@@ -355,14 +361,13 @@ sets ERROR.PROG_REFUSED and leaves PROG_ADDR unchanged.
 Wide counters
 ^^^^^^^^^^^^^
 
-BOUND and GFAIL are read as LO then HI. Reading LO returns bits [31:0] and,
-in the same cycle, copies the upper bits into a snapshot that HI returns
-until the next read of LO. Each wide counter has one snapshot, which both
-ports share. BOUND holds the bound that the checker found for the program
-checked last. It is
-cleared at START, counts up while the check runs, keeps the bound when the
-check passes and reads 0 after a failed check. A read during the check
-returns a partial sum, which you should not rely on.
+BOUND and GFAIL are read as LO then HI. Reading LO returns bits [31:0] and, in
+the same cycle, copies the upper bits into a snapshot that HI returns until
+the next read of LO. Each wide counter has one snapshot, which both ports
+share. BOUND holds the bound that the checker found for the program checked
+last. It is cleared at START, counts up while the check runs, keeps the bound
+when the check passes and reads 0 after a failed check. A read during the
+check returns a partial sum, which you should not rely on.
 
 GFAIL is the global failing-bit count of the dispatcher (see `Global failing-bit
 counter`_). It is cleared when the channels start, and at the end of the
@@ -695,7 +700,7 @@ A full 50-bit scan takes at least 54 TCK cycles from one Update-DR to the
 next, which is 216 ``clk`` cycles at the shortest TCK period. An access to a
 global or configuration register is complete well within that time, so such
 scans overrun only when the access in flight waits longer. This happens for
-a PROG_RDATA read during a check or a test, for a window that answers late,
+a PROG_RDATA read during a check, for a window that answers late,
 and for a TAP access that waits behind an APB access of one of these kinds. A
 scan that shifts fewer bits reaches Update-DR sooner and acts on the bits it
 captured, so its OP can start an access as well.
@@ -775,34 +780,41 @@ port`_).
        either can happen. REG_ACCESS then captures DONE with address and data 0
        and keeps no record of the access. To tell whether a write was performed,
        read the target back through APB with a transfer whose setup cycle is
-       c + 4 or later. That transfer is performed after the TAP access, however
-       long the TAP access waits. A new TAP request that rises while such an access
-       is still being performed is presented after that access has completed.
-   * - ``rst_n`` alone, TCK running
+       c + 4 or later. That transfer is performed after the TAP access,
+       however long the TAP access waits. A new TAP request that rises while
+       such an access is still being performed is presented after that
+       access has completed.
+   * - ``rst_n`` alone, with TCK running or stopped
      - The engine and all registers reset. The array, repair and fuse
        outputs are idle (valids, requests, shift, update and serial data
-       outputs low), and APB holds PREADY low
-       until the engine leaves reset. The TAP keeps working. A new access
+       outputs low), and APB holds PREADY low until the engine leaves
+       reset. The TAP keeps working. A new access
        returns NOT_READY without being performed until ``clk`` is out of
        reset and STATUS bit [4] is 1.
    * - ``rst_n`` during a TAP access
      - The access is performed at most once, and not after the reset. Let X
        be the cycle in which ``clk`` performed it. Its acknowledge rises at
        the edge that begins cycle X + 2, the cycle in which an APB access
-       would have its PREADY. Let T1 be the first rising TCK edge after that
-       ``clk`` edge. The access answers with its own result (DONE or ERROR,
-       with its read data) if T1 comes before L2, and NOT_READY otherwise,
-       also when it was performed. Within the setup time of L2 either can
-       happen. An access that was not performed, and one during which TCK
-       stops from the edge that begins X + 2 until L2, therefore answer
-       NOT_READY. All registers then hold their reset values. Only a write of
-       PROG_WDATA3 can have left a trace, because a reset does not clear the
-       program store, and you read the instruction back to tell. The held
-       result and the acknowledge change only when ``clk`` answers a new
-       request, never at the reset, so the TAP never captures a result that
-       is being changed. After a NOT_READY answer the next access waits two
-       more TCK cycles (shown as BUSY) before its request is raised, to avoid
-       taking an acknowledge sent before the reset as its answer.
+       would have its PREADY, and falls at L2 together with STATUS bit [4].
+       Let T1 be the first rising TCK edge after the edge that begins X + 2.
+       The
+       access answers with its own result (DONE or ERROR, with its read
+       data) if T1 comes before L2, and NOT_READY otherwise, also when it
+       was performed. Within the setup time of L2 either can happen. An
+       access that was not performed, and one during which TCK stops from
+       the edge that begins X + 2 until L2, therefore answer NOT_READY. The
+       held result changes only when ``clk`` answers a new request, never at
+       the reset, so the TAP never captures a result that is being changed.
+       After a raised request is answered NOT_READY, the next access waits
+       two more TCK cycles (shown as BUSY) before its request is raised, to
+       avoid taking an acknowledge sent before the reset as its answer. All
+       registers then hold their reset values, and a performed write leaves
+       a trace only outside them. A PROG_WDATA3 write stays in the program
+       store, which a reset does not clear, and you read the instruction
+       back to tell. A START has run on the array, a SOFT_REPAIR can have
+       changed the active repair settings until the fuse load replaces them,
+       and a FUSE_PROGRAM can have written fuse words, which the fuse load
+       reads back into the records.
    * - ``rst_n`` during an APB transfer
      - A transfer whose PREADY cycle begins at L1 or earlier completes
        normally, with its read data, and is not repeated. A transfer whose
@@ -820,7 +832,12 @@ port`_).
        The crossing then waits until the TAP has dropped that request,
        which the TAP does once it sees the acknowledge or the crossing not
        ready, and is ready from the edge after the one that samples the
-       request low.
+       request low. A request dropped for the crossing not ready is
+       answered NOT_READY and is not performed.
+   * - ``rst_n`` and ``i_trst_n`` together or overlapping
+     - Both sides reset, and no access is left in flight. A new access is
+       answered NOT_READY without being performed until STATUS bit [4] is
+       1.
    * - First access after ``i_trst_n``
      - The TAP is first moved from Test-Logic-Reset through a REG_ACCESS
        scan to Update-DR, and the access is then performed normally.
@@ -829,10 +846,12 @@ port`_).
        presented, and an APB access presented in the same cycle as a TAP access
        goes first. The APB access therefore goes first if it is presented in
        cycle c + 3 or earlier (setup cycle S <= c + 2), and second if it is
-       presented in c + 4 or later. A TAP access that waits is taken in the
-       PREADY cycle of the APB access ahead of it, so it waits for at most one
-       APB access. An access in progress always completes before
-       the next one begins, however long it waits.
+       presented in c + 4 or later. When the TCK edge falls within the
+       setup time of the synchronizer, the TAP access is presented in c + 4,
+       and both bounds move one cycle later. A TAP access that waits is
+       taken in the PREADY cycle of the APB access ahead of it, so it waits
+       for at most one APB access. An access in progress always completes
+       before the next one begins, however long it waits.
    * - START and a program write by the other port in the same cycle
      - Performed in the order above. If START goes first, the write is
        refused (ERROR.PROG_REFUSED). If the write goes first, the checker
@@ -874,10 +893,12 @@ port`_).
 
 The closing PREA marks the end of a channel at the port. A channel closes
 without one only when no bank is open at its end, which happens when a refresh
-or a pause comes after its last column command, and its end is then not visible
-at the ports. Let h be the handshake cycle of the last command of such a test
-(the REF, or the PREA of the pause). The channel ends aborted if P <= h, and
-for a later P either state is correct. With REFRESH = 0 and a program whose
-last operation is a RD or WR, each test closes with a PREA. Time an abort at
-this boundary through APB, because the ports do not show the ``clk`` cycle in
-which a TAP write is performed.
+or a pause comes after its last column command, and its end is then not
+visible at the ports. Let h be the handshake cycle of the last command of such
+a test (the REF, or the PREA of the pause). The channel ends aborted if
+P <= h, and done if it has already left the running state in cycle P, so that its
+CHAN_ENDED bit reads 1 in that cycle. For a P between the two, either state is
+correct. With REFRESH = 0 and a program whose last operation is a RD or WR,
+each test closes with a PREA. Time an abort at this boundary through APB,
+because the ports do not show the ``clk`` cycle in which a TAP write is
+performed.
