@@ -353,7 +353,7 @@ changes nothing. Unused bits read 0.
 
 The analyzed and dropped counters are 64 bits wide and do not saturate. You
 read them LO then HI, in the same way as the counters of the logger (see
-`Counters`_). A HI
-read without a LO read since the start returns 0. At one fail a cycle, a
-64-bit counter does not wrap within the life of a part. NODES is at most
-4,096 per bank and cannot wrap either. All three are cleared at the start.
+`Counters`_). A HI read without a LO read since the start returns 0. At one
+fail a cycle, a 64-bit counter does not wrap within the life of a part. NODES
+is at most 4,096 per bank and cannot wrap either. All three are cleared at the
+start.

@@ -151,9 +151,9 @@ commands of the previous test then meet the new values. Because the start gap
 is cleared by reset, the first test after a reset also waits that long after
 the end of reset. The old timers keep running as well, and a lowered value
 does not shorten a distance below the old value within the cycles it still
-runs. This
-only delays the first command, by at most 1,023 cycles. The start gap
-reads 0 in the first cycle after reset and 1 in the cycle after a handshake.
+runs. This only delays the first command, by at most 1,023 cycles. The start
+gap reads 0 in the first cycle after reset and 1 in the cycle after a
+handshake.
 
 .. list-table:: Minimum distances between handshakes
    :header-rows: 1
@@ -322,15 +322,14 @@ returns the whole 11-bit tag of the RD unchanged on ``i_rd_tag``.
 A return whose generation differs from that of the current test is a stale
 return of an earlier test. It is not compared, raises no error, does not count
 as the return of any outstanding read and does not stop the channel. It is
-counted as spurious in the counters of the current test (or, between tests,
-in the counters of
-the test that ran last, which hold until the next ``i_start``), except in the
-cycles around a start given in `Start and reset`_, and it counts as activity
-on the return lane for the settle rule below. Only the generation tells a
-stale return apart. A return that is a multiple of 16 tests late, or that was
-issued before an engine reset and arrives in the test with the same
-generation after it, is therefore treated like a return of the current test.
-The array contract below rules out all such returns.
+counted as spurious in the counters of the current test (or, between tests, in
+the counters of the test that ran last, which hold until the next
+``i_start``), except in the cycles around a start given in `Start and reset`_,
+and it counts as activity on the return lane for the settle rule below. Only
+the generation tells a stale return apart. A return that is a multiple of 16
+tests late, or that was issued before an engine reset and arrives in the test
+with the same generation after it, is therefore treated like a return of the
+current test. The array contract below rules out all such returns.
 
 The array returns the data of each RD in issue order with its tag, nominally
 ``rd_latency`` (1 to 63) cycles after the RD handshake, and no later than
@@ -354,12 +353,11 @@ settled:
 * after a read-timeout or tag error, neither a RD handshake nor a return has
   been seen for ``rd_timeout`` + 1 consecutive cycles.
 
-The analysis of the channel is finalized only then (see Finalization), and
-the engine accepts no START before the analysis of all channels is finished.
-A return
-that is still to come is then later than ``rd_timeout`` after its RD and later
-than ``rd_timeout`` + 1 cycles after the last activity of the lane, which the
-array contract above rules out.
+The analysis of the channel is finalized only then (see Finalization), and the
+engine accepts no START before the analysis of all channels is finished. A
+return that is still to come is then later than ``rd_timeout`` after its RD
+and later than ``rd_timeout`` + 1 cycles after the last activity of the lane,
+which the array contract above rules out.
 
 Read credits
 ~~~~~~~~~~~~
@@ -369,8 +367,7 @@ for its result. No fail is therefore lost except in the FIFO of the fail
 logger, whose overflow is counted. A reservation lasts from the RD handshake
 until the compare result of that read is known. The queue of the comparator
 and the input FIFO of the analyzer each hold 128 entries, which sustains one
-read a cycle
-at a latency of 63 plus the compare pipeline.
+read a cycle at a latency of 63 plus the compare pipeline.
 
 The comparator asserts ``i_rd_room`` while at least two more results can be
 reserved, counting all RD handshakes before the current cycle. The scheduler
@@ -533,8 +530,7 @@ retention of the array must cover that time.
 From the first clock edge with ``rst_n`` low, all valid and ready outputs of
 the scheduler are low (``o_row_valid``, ``o_col_valid``, ``o_rd_issue_valid``,
 ``o_op_ready``, ``o_reread_ready``), and so are all pulse and level outputs.
-After reset the
-scheduler is idle until ``i_start``, and it presents nothing.
+After reset the scheduler is idle until ``i_start``, and it presents nothing.
 
 Finalization
 ~~~~~~~~~~~~
@@ -542,9 +538,8 @@ Finalization
 The channel engine finalizes the analyzer of the channel once the channel has
 left ``CH_RUNNING`` and the comparator reports ``o_settled``. No fail record
 of the test can then reach the analyzer or the logger after the finalization.
-The
-comparator asserts ``o_settled`` in a cycle in which its return register, its
-compare stage and its fail-record register are empty, and
+The comparator asserts ``o_settled`` in a cycle in which its return register,
+its compare stage and its fail-record register are empty, and
 
 * all RDs accepted in the test have been compared, and no word is waiting
   for re-reads, or

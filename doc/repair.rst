@@ -74,17 +74,16 @@ in the first test.
    chains are updated and the records are shifted again and compared, as
    for soft repair. A blank part thus starts with all chains cleared.
 
-The load starts in the first cycle after reset and uses a handshake
-timeout of 1,024 cycles, the reset value of FUSE_TIMEOUT, whatever
-FUSE_TIMEOUT holds. The wait of step 1 takes 1,024 cycles with a quiet
-macro. A fuse word takes a + r + 2 cycles, where a is the number of cycles
-from the rising edge of
-``clk`` at which ``o_fuse_req`` is first 1 to the one at which
-``i_fuse_ack`` is first seen at 1, and r the number from the edge at which
-``o_fuse_req`` is first 0 again to the one at which ``i_fuse_ack`` is
-first seen at 0. The two chain passes then take
-2 x BANKS x 12 x (CH + 20) cycles. With a = 3 and r = 1 the whole load
-takes 7,936 cycles in the small build and 33,280 in the large build.
+The load starts in the first cycle after reset and uses a handshake timeout of
+1,024 cycles, the reset value of FUSE_TIMEOUT, whatever FUSE_TIMEOUT holds.
+The wait of step 1 takes 1,024 cycles with a quiet macro. A fuse word takes
+a + r + 2 cycles, where a is the number of cycles from the rising edge of
+``clk`` at which ``o_fuse_req`` is first 1 to the one at which ``i_fuse_ack``
+is first seen at 1, and r the number from the edge at which ``o_fuse_req`` is
+first 0 again to the one at which ``i_fuse_ack`` is first seen at 0. The two
+chain passes then take 2 x BANKS x 12 x (CH + 20) cycles. With a = 3 and r = 1
+the whole load takes 7,936 cycles in the small build and 33,280 in the large
+build.
 
 While the load runs, REP_STATUS.BUSY and REP_STATUS.LOADING are 1 and
 STATUS shows the engine idle. Commands are refused meanwhile (see `Busy state
@@ -96,18 +95,17 @@ REP_STATUS.ERR holds its result, ``REP_OK``, ``REP_FUSE_TIMEOUT`` or
 ``REP_CHAIN_MISMATCH``, until the first command. A load that ends with
 ``REP_OK`` changes nothing in STATUS, ERROR or IRQ_STATUS.
 
-A load that ends with ``REP_FUSE_TIMEOUT`` or ``REP_CHAIN_MISMATCH`` has
-left the active repair settings incomplete or unconfirmed and is therefore
-also reported as a repair error. One cycle after LOADING falls,
-STATUS.REP_ERR takes the result and ERROR.REPAIR_ERROR is set.
-IRQ_STATUS.ERROR is then set as for any new ERROR bit, and ``o_irq`` follows
-IRQ_ENABLE as usual. STATUS.REPAIR_DONE and IRQ_STATUS.REPAIR_DONE are not
-set, because no command has run. STATUS.REP_ERR keeps the result until a
-repair command ends,
-and ERROR.REPAIR_ERROR until CTRL.ERROR_CLEAR. A register access served
-before LOADING falls sees neither, and an ERROR_CLEAR written during the load
-does not clear an error that the load reports later. You therefore read
-STATUS and ERROR, or wait for the interrupt, after LOADING has fallen.
+A load that ends with ``REP_FUSE_TIMEOUT`` or ``REP_CHAIN_MISMATCH`` has left
+the active repair settings incomplete or unconfirmed and is therefore also
+reported as a repair error. One cycle after LOADING falls, STATUS.REP_ERR
+takes the result and ERROR.REPAIR_ERROR is set. IRQ_STATUS.ERROR is then set
+as for any new ERROR bit, and ``o_irq`` follows IRQ_ENABLE as usual.
+STATUS.REPAIR_DONE and IRQ_STATUS.REPAIR_DONE are not set, because no command
+has run. STATUS.REP_ERR keeps the result until a repair command ends, and
+ERROR.REPAIR_ERROR until CTRL.ERROR_CLEAR. A register access served before
+LOADING falls sees neither, and an ERROR_CLEAR written during the load does
+not clear an error that the load reports later. You therefore read STATUS and
+ERROR, or wait for the interrupt, after LOADING has fallen.
 
 A handshake timeout ends the reads at once, and so does ``i_fuse_ack``
 staying 1 for 1,024 cycles in step 1. The records of the banks read
@@ -167,10 +165,9 @@ channels at once. Row addresses are taken in the order
    and has this address gets retired set. Its spare was found bad, because
    the analyzer allocated a new spare for an address that was already
    repaired. This way only one spare responds to an address.
-#. The new record (valid, not retired, the address) goes into the lowest
-   spare of that kind whose record is not valid and that is not damaged.
-   If there is none, the
-   command ends with ``REP_NO_SPARE``. That bank keeps its records
+#. The new record (valid, not retired, the address) goes into the lowest spare
+   of that kind whose record is not valid and that is not damaged. If there is
+   none, the command ends with ``REP_NO_SPARE``. That bank keeps its records
    unchanged, banks merged before it stay merged, and the chains are not
    shifted.
 
@@ -346,8 +343,8 @@ first in the order given.
    * - ``REP_CHAIN_MISMATCH``
      - 5
      - The second chain pass reads back a bit that differs
-     - The record being sent at the first differing shift: lowest channel
-       that differs, its bank and spare
+     - The record being sent at the first differing shift, in the lowest
+       channel that differs, with its bank and spare
    * - ``REP_FUSE_MISMATCH``
      - 6
      - A fuse word read back by FUSE_PROGRAM differs from its record

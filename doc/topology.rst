@@ -365,9 +365,8 @@ one extra cycle for each 5 empty lines it passes.
 defined for all class functions except ``CFN_TILE5``. The column walk cannot
 apply a row filter with ``CFN_TILE5``, because it keeps only the period-5
 residue of a row, and it does not stop after the first word of a row. The
-program
-checker rejects both combinations with ``CHK_ELEM_FORMAT``, and you must
-not give them to ``aq_agen`` directly.
+program checker rejects both combinations with ``CHK_ELEM_FORMAT``, and you
+must not give them to ``aq_agen`` directly.
 
 Orders
 ^^^^^^
