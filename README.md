@@ -53,16 +53,17 @@ for 1.0, and ID gives the build.
 
 ## Usage
 
-The specification is `doc/interface.rst` (ports, registers, program format,
-topology, array port, logging, analysis, repair). `doc/design.rst` gives the
-unit boundaries, `doc/algorithms.rst` the program of each algorithm and
-`doc/design_review.rst` the design-review tables.
+The specification is the "Aquileia-MBIST interface specification" under
+`doc/`, which covers the ports, registers, program format, topology, array
+port, logging, analysis and repair. "Design of the engine" gives the unit
+boundaries, "Algorithm library" the program of each algorithm and "Design
+review" the design-review tables.
 
 | command | what it does | in CI |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds | yes |
 | `make test` | all unit testbenches and the top-level suite of both builds | yes |
-| `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net | yes |
+| `make elab` | Yosys elaboration of both builds, which must show no latch, loop, undriven or multiply driven net | yes |
 | `make formal` | SymbiYosys proofs, each property also run as SVA in Verilator | yes |
 | `make coverage` | line and branch coverage of the RTL, merged from the unit testbenches and the top-level suite of the small build, with the functional cover points | yes (reports the data that `make test` leaves) |
 | `make mutants` | the 30-row mutation run, each row against its test in the small build, rows in parallel | yes |
@@ -136,8 +137,6 @@ Operation counts of the top-level `algo_*` tests (column commands counted by the
 Each line is a missed target, a test that is not written or fails, or a feature not yet built, with its reason.
 
 - The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
-- A PROG_RDATA read during a check or a test is granted only in a cycle in which no channel requests a fetch, because the program store gives register accesses the lowest priority. While the channels fetch in every cycle (independent mode with loops of one-word elements), the read, and every APB or TAP access queued behind it, ABORT included, waits until the loop or the test ends. The Program window section of the register document gives that bound. A fair slot for register reads in the store's arbiter is needed and is not yet built.
-- A `clk`-domain reset that ends while the TAP is taking the answer of an access can, in silicon, let the TAP capture DONE with partly cleared read data, because `aq_tap_cdc` clears its held status and read data when the crossing is ready again after the reset, without a handshake with the TCK side. RTL simulation cannot show this, and no test or proof covers it. It was found by reading the RTL.
 - Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,172 pins in the large build and 2,853 in the small one). No flop endpoint violates. In every finished unit layout the hold repair leaves these pins at +5.1 ps or more, but no run of the whole engine has reached hold repair.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
 - A read-timeout or tag error means the array broke its contract, and it ends the channel's test with an error. The reads still outstanding and the words still in classing at that point are counted in CH_DISCARDED but not logged with their addresses, because the comparator stops comparing at the error.
