@@ -53,16 +53,17 @@ for 1.0, and ID gives the build.
 
 ## Usage
 
-The specification is `doc/interface.rst` (ports, registers, program format,
-topology, array port, logging, analysis, repair). `doc/design.rst` gives the
-unit boundaries, `doc/algorithms.rst` the program of each algorithm and
-`doc/design_review.rst` the design-review tables.
+The specification is the "Aquileia-MBIST interface specification" under
+`doc/`, which covers the ports, registers, program format, topology, array
+port, logging, analysis and repair. "Design of the engine" gives the unit
+boundaries, "Algorithm library" the program of each algorithm and "Design
+review" the design-review tables.
 
 | command | what it does | in CI |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds | yes |
 | `make test` | all unit testbenches and the top-level suite of both builds | yes |
-| `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net | yes |
+| `make elab` | Yosys elaboration of both builds, which must show no latch, loop, undriven or multiply driven net | yes |
 | `make formal` | SymbiYosys proofs, each property also run as SVA in Verilator | yes |
 | `make coverage` | line and branch coverage of the RTL, merged from the unit testbenches and the top-level suite of the small build, with the functional cover points | yes (reports the data that `make test` leaves) |
 | `make mutants` | the 30-row mutation run, each row against its test in the small build, rows in parallel | yes |
