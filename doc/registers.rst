@@ -64,7 +64,8 @@ nothing. Each snapshot is shared by both ports.
      - The upper half is copied for ANALYZED_HI or DROPPED_HI
 
 A read that a TAP reset leaves without an answer is still performed whole,
-side effect included (see `Resets and meeting requests`_).
+side effect included. An APB read that an engine reset cuts off is not
+performed again after the reset (see `Resets and meeting requests`_).
 
 Indices outside the build
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -611,8 +612,11 @@ disabled lanes count as 0. A partial write to PROG_WDATA3 merges first and
 then writes the merged instruction. Partial writes to windows are refused
 as described above.
 
-While ``clk`` is in reset, PREADY is 0. An access that starts in the first
-cycle after reset is served normally and reads reset values.
+While ``clk`` is in reset, PREADY is 0. An access whose setup phase is in
+the first cycle after reset or later is served normally and reads reset
+values. An access phase that the slave sees without its setup phase was
+left by a reset, and it ends with PSLVERR = 1 and is not performed (see
+`Resets and meeting requests`_).
 
 Test access port
 ~~~~~~~~~~~~~~~~
@@ -817,12 +821,15 @@ port`_).
        reads back into the records.
    * - ``rst_n`` during an APB transfer
      - A transfer whose PREADY cycle begins at L1 or earlier completes
-       normally, with its read data, and is not repeated. A transfer whose
-       PREADY cycle would begin at L2 or later is started again after the
-       reset, from the request it still presents, and completes normally on
-       the reset state. A write performed before the reset is therefore
-       performed a second time. A START or repair command is then refused,
-       because the fuse load has begun.
+       normally, with its read data. A transfer whose PREADY cycle would
+       begin at L2 or later is cut off. PREADY stays 0 during the reset, and
+       in the first cycle after it the slave sees an access phase with no
+       setup phase. It ends that transfer with PSLVERR = 1 and PRDATA 0 in
+       the next cycle and does not perform it. The access may have been
+       performed before the reset, so you read the target back to tell (the
+       program store keeps its words, and a reset does not undo a START or
+       a repair command that had begun). A transfer whose setup phase falls
+       while ``clk`` is in reset ends the same way.
    * - First access after ``rst_n``
      - APB is served normally in the first cycle. A TAP access is served
        once STATUS bit [4] is 1, a few TCK cycles later, and NOT_READY

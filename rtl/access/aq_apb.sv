@@ -41,8 +41,10 @@ module aq_apb
   logic       [REG_DW-1:0] wdata_r;
   logic       [       3:0] strb_r;
 
-  // Transfer control. The access is started in the setup phase, and a
-  // transfer left waiting by a reset is taken up in its access phase.
+  // Transfer control. The access is started in the setup phase. An access
+  // phase seen with no setup phase was left waiting by a reset, and it is
+  // ended with an error and not performed, because it may have been
+  // performed before the reset and a repeat would act on the reset state.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_r   <= APB_IDLE;
@@ -53,7 +55,11 @@ module aq_apb
     end else begin
       unique case (state_r)
         APB_IDLE: begin
-          if (i_psel) begin
+          if (i_psel && i_penable) begin
+            pready_r  <= 1'b1;
+            pslverr_r <= 1'b1;
+            state_r   <= APB_RESP;
+          end else if (i_psel) begin
             valid_r <= 1'b1;
             state_r <= APB_WAIT;
           end
@@ -80,7 +86,7 @@ module aq_apb
 
   // Capture the request
   always_ff @(posedge clk) begin
-    if ((state_r == APB_IDLE) && i_psel) begin
+    if ((state_r == APB_IDLE) && i_psel && !i_penable) begin
       write_r <= i_pwrite;
       addr_r  <= i_paddr;
       wdata_r <= i_pwdata;
@@ -108,6 +114,8 @@ module aq_apb
   assert property (@(posedge clk) disable iff (!rst_n) o_pready |=> !o_pready);
   a_ready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) o_pready |-> (i_psel && i_penable));
+  a_start_in_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(valid_r) |-> $past(!i_penable));
 `endif
 
 endmodule

@@ -484,6 +484,15 @@ module tb_access;
     exp_prog[addr] = insn;
   endtask
 
+  task automatic check_prog(input int addr);
+    logic [31:0] value;
+    apb_write(REG_PROG_ADDR, 32'(addr));
+    for (int k = 0; k < 4; k++) begin
+      apb_read(REG_PROG_RDATA0 + 16'(4 * k), value);
+      check32($sformatf("program word %0d.%0d", addr, k), value, exp_prog[addr][32*k+:32]);
+    end
+  endtask
+
   task automatic tap_prog_write(input int addr, input logic [INSN_W-1:0] insn);
     tap_write(REG_PROG_ADDR, 32'(addr));
     for (int k = 0; k < 4; k++) tap_write(REG_PROG_WDATA0 + 16'(4 * k), insn[32*k+:32]);
@@ -1086,13 +1095,17 @@ module tb_access;
         check("STATUS shows clk not ready", out[4] == 1'b0);
       end
     join
-    // Release: the waiting APB transfer is served in its access phase
+    // Release: the waiting APB transfer ends with an error in the second cycle
     @(negedge clk);
     rst_n = 1'b1;
     cfg_reset_values();
-    while (!pready) @(negedge clk);
-    check32("APB transfer left waiting by reset", prdata, {
-            8'(BANKS), 8'(DATA_W), 8'(CHANNELS), BUILD_CODE});
+    for (int wait_cycles = 0; !pready; wait_cycles++) begin
+      if (wait_cycles == 4) break;
+      @(negedge clk);
+    end
+    check("APB transfer left waiting by reset ends", pready);
+    check("APB transfer left waiting by reset ends with PSLVERR", pslverr);
+    check32("APB transfer left waiting by reset reads 0", prdata, 32'h0);
     @(posedge clk);
     #1;
     psel = 1'b0;
@@ -1126,6 +1139,62 @@ module tb_access;
       check("HANG is the reset value or the write", (value == 4096) || (value == 32'h77));
       exp_cfg[8'hB8] = value;
     end
+  endtask
+
+  // Cut a program window access off by rst_n after the store has taken it
+  task automatic cut_prog_access(input logic write, input logic [15:0] addr,
+                                 input logic [31:0] wdata);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = wdata;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    while (!u_store.o_reg_gnt) @(negedge clk);
+    @(negedge clk);
+    check("no PREADY before the reset", !pready);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    cfg_reset_values();
+    while (!pready) @(negedge clk);
+    check("cut-off access ends with PSLVERR", pslverr);
+    check32("cut-off access reads 0", prdata, 32'h0);
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic test_rst_cut_off();
+    logic [INSN_W-1:0] word;
+    logic [INSN_W-1:0] first;
+    logic [31:0] value;
+    $display("test: program window access cut off by rst_n");
+    first = random_insn();
+    apb_prog_write(0, first);
+    apb_prog_write(5, random_insn());
+
+    // The write reaches pc 5 once, and the reset state does not repeat it at pc 0
+    apb_write(REG_PROG_ADDR, 32'd5);
+    word = random_insn();
+    for (int k = 0; k < 3; k++) apb_write(REG_PROG_WDATA0 + 16'(4 * k), word[32*k+:32]);
+    cut_prog_access(1'b1, REG_PROG_WDATA3, word[127:96]);
+    exp_prog[5] = word;
+    apb_expect(REG_PROG_ADDR, 32'd0);
+    check_prog(0);
+    check_prog(5);
+
+    // A PROG_RDATA3 read is not repeated, so PROG_ADDR stays at its reset value
+    apb_write(REG_PROG_ADDR, 32'd7);
+    cut_prog_access(1'b0, REG_PROG_RDATA0 + 16'd12, 32'h0);
+    apb_read(REG_PROG_ADDR, value);
+    check32("PROG_ADDR after a cut-off PROG_RDATA3 read", value, 32'd0);
+    check_prog(0);
+    check("pc 0 holds the word written first", exp_prog[0] == first);
   endtask
 
   task automatic test_first_cycle();
@@ -1262,6 +1331,7 @@ module tb_access;
     test_same_cycle();
     test_trst_stopped();
     test_rst_alone();
+    test_rst_cut_off();
     test_first_cycle();
     test_wide_snapshot();
     test_chan_error_enable();
