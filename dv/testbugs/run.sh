@@ -52,18 +52,21 @@ for name in "${names[@]}"; do
       bench=${bench%_*}
     done
     echo "testbugs: $name: building and running the $bench bench, log $copy/run.log"
-    (cd "$copy" && BUILDS=small SCHED_BUILDS=small REPAIR_BUILDS=small \
+    (cd "$copy" && BUILDS=small SCHED_BUILDS=small REPAIR_BUILDS=small ACCESS_BUILDS=small \
       "dv/unit/$bench/run.sh") >"$copy/run.log" 2>&1
     log=$copy/run.log
     failed_line="^[0-9]+ passed, [1-9][0-9]* failed"
     passed_line="^[0-9]+ passed, 0 failed"
     error_line="^ *FAIL"
   else
-    echo "testbugs: $name: building the small build and running $name, log $copy/run.log"
-    (cd "$copy" && BUILDS=small TOP_TESTS=$name BUILD_JOBS=${BUILD_JOBS:-2} TOP_JOBS=1 \
+    # Run the test named by a "Test:" line above the diff, or the test of the patch's name
+    test=$(sed -n '/^--- /q; s/^Test: *//p' "$patch" | head -1)
+    test=${test:-$name}
+    echo "testbugs: $name: building the small build and running $test, log $copy/run.log"
+    (cd "$copy" && BUILDS=small TOP_TESTS=$test BUILD_JOBS=${BUILD_JOBS:-2} TOP_JOBS=1 \
       TOP_OPT=${TOP_OPT:--O0} dv/top/run.sh) >"$copy/run.log" 2>&1
-    log=$copy/build/top_small/$name.log
-    failed_line="^FAIL $name \("
+    log=$copy/build/top_small/$test.log
+    failed_line="^FAIL $test \("
     passed_line="^1 passed, 0 failed"
     error_line="^ERROR \["
   fi
@@ -88,6 +91,32 @@ for name in "${names[@]}"; do
       sed "s/^/testbugs: $name:   /"
     undecided+=("$name")
   fi
+
+  # Run each proof named by a "Proof:" line above the diff. Only a proof that
+  # ends FAIL catches the bug, and an error, an undecided task or a time-out
+  # gives no verdict.
+  for proof in $(sed -n '/^--- /q; s/^Proof: *//p' "$patch"); do
+    work=$copy/build/formal/$proof
+    mkdir -p "$work"
+    echo "testbugs: $name: proving $proof on the copy, log $work/sby.log"
+    start=$SECONDS
+    (cd "$copy/formal" && timeout "${PROOF_TIMEOUT:-900}" \
+      sby -f --prefix "../build/formal/$proof/$proof" "$proof.sby") >"$work/sby.log" 2>&1
+    rc=$?
+    elapsed=$((SECONDS - start))
+    verdicts=$(grep -E "DONE \(" "$work/sby.log" | sed -E 's/.*DONE \(([A-Z]*).*/\1/' | sort -u)
+    if [ "$rc" -ne 124 ] && [ "$verdicts" = FAIL ]; then
+      echo "testbugs: $name: caught by $proof, the proof failed as required ($elapsed s)"
+      grep -E "Assert failed|failed assertion" "$work/sby.log" | head -3 | sed "s/^/testbugs: $name:   /"
+      caught+=("$name:$proof")
+    elif [ "$rc" -eq 0 ] && [ "$verdicts" = PASS ]; then
+      echo "testbugs: $name: NOT CAUGHT, $proof passed with the bug ($elapsed s)"
+      missed+=("$name:$proof")
+    else
+      echo "testbugs: $name: no verdict of $proof (sby exit $rc, $elapsed s), see $work/sby.log"
+      undecided+=("$name:$proof")
+    fi
+  done
 done
 
 echo "testbugs: caught: ${caught[*]:-none}"

@@ -141,13 +141,27 @@ module tb_access;
       .i_ana_rbus   (ana_rbus_rsp)
   );
 
-  // Program store, with checker reads stealing cycles
+  // Program store, with checker reads stealing cycles and channel fetches
+  typedef enum {
+    STEAL_RANDOM,
+    STEAL_ALWAYS,
+    STEAL_NEVER
+  } steal_e;
+
+  localparam int unsigned FETCH_BASE = 100;
+  localparam int unsigned FETCH_WORDS = 8;
+
+  steal_e steal = STEAL_RANDOM;
   logic chk_gnt_unused;
   logic chk_rvalid_unused;
   logic [INSN_W-1:0] chk_rdata_unused;
-  logic [CHANNELS-1:0] fetch_gnt_unused;
-  logic [CHANNELS-1:0] fetch_valid_unused;
-  logic [INSN_W-1:0] fetch_insn_unused;
+  logic fetch_load = 1'b0;
+  int unsigned fetch_step = 0;
+  logic [CHANNELS-1:0] fetch_req = '0;
+  logic [CHANNELS-1:0][PC_W-1:0] fetch_pc = '0;
+  logic [CHANNELS-1:0] fetch_gnt;
+  logic [CHANNELS-1:0] fetch_valid;
+  logic [INSN_W-1:0] fetch_insn;
 
   aq_prog_store u_store (
       .clk          (clk),
@@ -165,17 +179,139 @@ module tb_access;
       .o_chk_gnt    (chk_gnt_unused),
       .o_chk_rvalid (chk_rvalid_unused),
       .o_chk_rdata  (chk_rdata_unused),
-      .i_fetch_req  ('0),
-      .i_fetch_pc   ('0),
-      .o_fetch_gnt  (fetch_gnt_unused),
-      .o_fetch_valid(fetch_valid_unused),
-      .o_fetch_insn (fetch_insn_unused)
+      .i_fetch_req  (fetch_req),
+      .i_fetch_pc   (fetch_pc),
+      .o_fetch_gnt  (fetch_gnt),
+      .o_fetch_valid(fetch_valid),
+      .o_fetch_insn (fetch_insn)
   );
 
   // Steal store cycles now and then
   always @(negedge clk) begin
-    chk_req <= ($urandom_range(0, 3) == 0);
+    logic draw;
+    draw = ($urandom_range(0, 3) == 0);
+    chk_req <= (steal == STEAL_RANDOM) ? draw : (steal == STEAL_ALWAYS);
   end
+
+  // Fetch in every cycle while the load is on, with equal pcs in lockstep mode
+  always @(negedge clk) begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      fetch_req[c] <= fetch_load;
+      fetch_pc[c]  <= PC_W'(FETCH_BASE + (fetch_step + (cfg.lockstep ? 0 : c)) % FETCH_WORDS);
+    end
+    fetch_step++;
+  end
+
+  // Count the fetch cycles lost, check the grants and the fetched words, and
+  // time each access of the register engine from the cycle it is taken
+  int unsigned cycle = 0;
+  int fetch_lost = 0;
+  int fetch_lost_to_window = 0;
+  int fetch_faults = 0;
+  int fetch_words = 0;
+  logic fetch_pending = 1'b0;
+  logic [PC_W-1:0] fetch_granted_pc;
+  int taken_cycle = 0;
+  int answer_cycle = -1;
+  logic answer_pending = 1'b0;
+  logic ack_before = 1'b0;
+
+  always @(posedge clk) begin
+    cycle++;
+
+    if (rst_n && (fetch_req != '0)) begin
+      if (fetch_gnt == '0) begin
+        fetch_lost++;
+        if (prog_gnt) fetch_lost_to_window++;
+      end else if (cfg.lockstep ? (fetch_gnt != fetch_req) : !$onehot(fetch_gnt)) begin
+        fetch_faults++;
+        $display("FAIL %0t: fetch grant %b for requests %b, lockstep %0d", $time, fetch_gnt,
+                 fetch_req, cfg.lockstep);
+      end
+    end
+    if (rst_n && fetch_pending && (fetch_valid != '0)) begin
+      fetch_words++;
+      if (fetch_insn !== exp_prog[fetch_granted_pc]) begin
+        fetch_faults++;
+        $display("FAIL %0t: fetched word at pc %0d differs", $time, fetch_granted_pc);
+      end
+    end
+    fetch_pending = rst_n && (fetch_gnt != '0);
+    for (int c = CHANNELS - 1; c >= 0; c--) begin
+      if (fetch_gnt[c]) fetch_granted_pc = fetch_pc[c];
+    end
+
+    if (dut.u_regs.u_access.grant_apb || dut.u_regs.u_access.grant_tap) begin
+      taken_cycle = cycle;
+      answer_cycle = -1;
+      answer_pending = 1'b1;
+    end else if (answer_pending &&
+                 ((psel && penable && pready) || (dut.u_tap_cdc.o_ack && !ack_before))) begin
+      answer_cycle   = cycle;
+      answer_pending = 1'b0;
+    end
+    ack_before = dut.u_tap_cdc.o_ack;
+  end
+
+  // Watch the crossing from each engine reset until it is ready again. It must
+  // become ready at H6, or from the edge after the one at which the
+  // synchronized request falls if that is later, and it must neither
+  // acknowledge nor change the held result before.
+  int settle_high = 0;
+  logic settle_watch = 1'b0;
+  logic settle_expect = 1'b0;
+  logic settle_fault = 1'b0;
+  logic settle_held_at_h6 = 1'b0;
+  int settle_held_resets = 0;
+  logic [REG_DW+1:0] settle_result;
+  time reset_time = 0;
+
+  task automatic settle_fail(input string what);
+    if (!settle_fault) begin
+      failed++;
+      $display("FAIL %0t: after the engine reset at %0t, %s (H%0d)", $time, reset_time, what,
+               settle_high + 2);
+    end
+    settle_fault = 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (!settle_watch) begin
+        reset_time = $time;
+        settle_result = {dut.u_tap_cdc.o_rsp_status, dut.u_tap_cdc.o_rsp_rdata};
+        settle_fault = 1'b0;
+      end
+      settle_watch  = 1'b1;
+      settle_high   = 0;
+      settle_expect = 1'b0;
+    end else if (settle_watch) begin
+      settle_high++;
+      if (dut.u_tap_cdc.o_clk_ready != settle_expect) begin
+        settle_fail($sformatf("crossing ready %0d", dut.u_tap_cdc.o_clk_ready));
+      end
+      if (dut.u_tap_cdc.o_ack) settle_fail("acknowledge raised before the crossing is ready");
+      if ({dut.u_tap_cdc.o_rsp_status, dut.u_tap_cdc.o_rsp_rdata} !== settle_result) begin
+        settle_fail("held result changed before the crossing is ready");
+      end
+      if (settle_high == 4) begin
+        settle_held_at_h6 = dut.u_tap_cdc.req_sync;
+        if (settle_held_at_h6) settle_held_resets++;
+      end
+      if (dut.u_tap_cdc.o_clk_ready) begin
+        settle_watch = 1'b0;
+        if (!settle_fault) passed++;
+      end else begin
+        settle_expect = (settle_high >= 4) && !dut.u_tap_cdc.req_sync;
+      end
+    end
+  end
+
+  // Record the times that decide the outcome of an access met by a reset
+  time ack_rise_time = 0;
+  time tck_rises[$];
+  always @(posedge dut.u_tap_cdc.o_ack) if (ack_rise_time == 0) ack_rise_time = $time;
+  always @(posedge tck) tck_rises.push_back($time);
 
   // Window models answer after a random delay
   int win_delay[3][CHANNELS];
@@ -1226,6 +1362,261 @@ module tb_access;
     apb_expect(REG_GFAIL_HI, 32'h44);
   endtask
 
+  // Read the program window under the fetch load, and check the answer cycle,
+  // the data and the one fetch cycle taken from the channels. A read that
+  // hangs fails, and the load is then dropped so that the read can end
+  // without breaking the bus protocol.
+  task automatic window_read_loaded(input logic by_tap, input logic [15:0] addr,
+                                    input logic [31:0] expected, output logic answered);
+    string port;
+    string what;
+    logic [31:0] value;
+    logic [1:0] status;
+    logic [63:0] out;
+    int lost;
+    int lost_to_window;
+    int waited;
+    port = by_tap ? "TAP" : "APB";
+    lost = fetch_lost;
+    lost_to_window = fetch_lost_to_window;
+    answered = 1'b1;
+    if (by_tap) begin
+      tap_access(1'b0, addr, '0, status, value);
+      if (status == TS_BUSY) begin
+        answered   = 1'b0;
+        fetch_load = 1'b0;
+        do jtag_dr(ACCESS_W, '0, out); while (out[1:0] == TS_BUSY);
+        status = out[1:0];
+        value  = out[33:2];
+      end
+      check($sformatf("TAP read 0x%04x status DONE (seen %0d)", addr, status), status == TS_DONE);
+    end else begin
+      @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = addr;
+      pstrb = 4'h0;
+      @(negedge clk);
+      penable = 1'b1;
+      waited  = 0;
+      while (!pready && (waited < 100)) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!pready) begin
+        answered   = 1'b0;
+        fetch_load = 1'b0;
+        while (!pready) @(negedge clk);
+      end
+      value = prdata;
+      check($sformatf("APB read 0x%04x without error", addr), !pslverr);
+      @(posedge clk);
+      #1;
+      psel = 1'b0;
+      penable = 1'b0;
+    end
+    repeat (2) @(negedge clk);
+    check($sformatf("%s read 0x%04x answered under the fetch load", port, addr), answered);
+    check32($sformatf("%s read 0x%04x under the fetch load", port, addr), value, expected);
+    what = $sformatf("%s read 0x%04x answered at T + %0d", port, addr, answer_cycle - taken_cycle);
+    check(what, answered && (answer_cycle == taken_cycle + 5));
+    lost = fetch_lost - lost;
+    lost_to_window = fetch_lost_to_window - lost_to_window;
+    what = $sformatf("%s read 0x%04x took %0d fetch cycles, %0d", port, addr, lost, lost_to_window);
+    check({what, " to the window, expected 1"}, (lost == 1) && (lost_to_window == 1));
+  endtask
+
+  task automatic test_window_under_fetch();
+    logic [31:0] value;
+    logic [31:0] mode;
+    logic answered;
+    int lost;
+    int words;
+    $display("test: program window read while the channels fetch in every cycle");
+    steal = STEAL_NEVER;
+    for (int a = FETCH_BASE; a < FETCH_BASE + FETCH_WORDS; a++) apb_prog_write(a, random_insn());
+    mode = exp_cfg[8'h80];
+    for (int lockstep = 0; lockstep < 2; lockstep++) begin
+      if (lockstep) $display("  lockstep mode");
+      else $display("  independent mode");
+      apb_write(REG_MODE, (mode & ~32'h1) | 32'(lockstep));
+      exp_cfg[8'h80] = (mode & ~32'h1) | 32'(lockstep);
+
+      // Start a test and let the channels fetch
+      apb_write(REG_CTRL, 32'h1);
+      pulse_chk(CHK_OK, 0);
+      for (int c = 0; c < CHANNELS; c++) ch_state[c] = CH_RUNNING;
+      apb_expect(REG_STATUS, 32'h6);
+      apb_write(REG_PROG_ADDR, FETCH_BASE);
+      words = fetch_words;
+      fetch_load = 1'b1;
+      repeat (20) @(negedge clk);
+
+      // Read two instructions by APB and one by the TAP, the TAP last in
+      // independent mode and first in lockstep mode. A read that gets no answer
+      // ends the reads of the mode.
+      answered = 1'b1;
+      for (int a = 0; a < 3 && answered; a++) begin
+        for (int k = 0; k < 4 && answered; k++) begin
+          window_read_loaded(a == (lockstep ? 0 : 2), REG_PROG_RDATA0 + 16'(4 * k),
+                             exp_prog[FETCH_BASE+a][32*k+:32], answered);
+        end
+      end
+      if (answered) begin
+        lost = fetch_lost;
+        apb_expect(REG_PROG_ADDR, FETCH_BASE + 3);
+        check($sformatf("register read takes no fetch cycle (lost %0d)", fetch_lost - lost),
+              fetch_lost == lost);
+      end
+      repeat (4) @(negedge clk);
+      fetch_load = 1'b0;
+      repeat (4) @(negedge clk);
+      check($sformatf("fetched words checked (%0d)", fetch_words - words),
+            fetch_words - words > 100);
+
+      // End the test
+      for (int c = 0; c < CHANNELS; c++) ch_state[c] = CH_DONE;
+      pulse_disp();
+      apb_write(REG_IRQ_STATUS, 32'hF);
+      apb_write(REG_CTRL, 32'h4);
+      for (int c = 0; c < CHANNELS; c++) ch_state[c] = CH_IDLE;
+    end
+    check32("no fetch grant or word faults", 32'(fetch_faults), 0);
+    apb_write(REG_MODE, mode);
+    exp_cfg[8'h80] = mode;
+    apb_read(REG_STATUS, value);
+    steal = STEAL_RANDOM;
+  endtask
+
+  task automatic test_rst_held_request();
+    logic [31:0] value;
+    logic [63:0] out;
+    logic [1:0] status;
+    string what;
+    int held;
+    int classes[3];
+    $display("test: rst_n with the TAP request still high at H6");
+
+    // Set a known held result, then hold a read of PROG_RDATA3 in flight with
+    // the checker on the store and TCK stopped
+    apb_write(REG_HANG, 32'h0BBB);
+    tap_read(REG_HANG, value);
+    check32("held result before the reset", value, 32'h0BBB);
+    steal = STEAL_ALWAYS;
+    jtag_ir(4'h8);
+    jtag_dr(ACCESS_W, {14'h0, REG_PROG_RDATA3, 32'h0, 2'd1}, out);
+    jtag_ir(4'h9);
+    repeat (10) @(negedge clk);
+    check("read held at the store", dut.u_tap_cdc.o_valid && !dut.u_tap_cdc.o_ack);
+    held = settle_held_resets;
+    engine_reset();
+    steal = STEAL_RANDOM;
+    repeat (40) @(negedge clk);
+    check("request held past H6", settle_held_resets == held + 1);
+    check("crossing not ready and no acknowledge with the request high",
+          dut.u_tap.req_r && !dut.u_tap_cdc.o_clk_ready && !dut.u_tap_cdc.o_ack);
+    check32("held result kept", dut.u_tap_cdc.o_rsp_rdata, 32'h0BBB);
+    check32("held status kept", 32'(dut.u_tap_cdc.o_rsp_status), 32'(TS_DONE));
+
+    // The capture at the third TCK edge sees the crossing, and the TAP drops
+    // the request at the same edge
+    jtag_dr(32, 64'h0, out);
+    check32("STATUS with the request held: not ready, in flight", out[4:2] & 3'b101, 3'b001);
+    check("TAP dropped the request", !dut.u_tap.req_r);
+    check("crossing ready after the request dropped", dut.u_tap_cdc.o_clk_ready);
+    jtag_dr(32, 64'h0, out);
+    check32("STATUS after the request dropped: ready, idle", out[4:2] & 3'b101, 3'b100);
+    jtag_ir(4'h8);
+    jtag_dr(ACCESS_W, '0, out);
+    check32("held request answered NOT_READY", 32'(out[1:0]), 32'(TS_NOT_READY));
+    check32("held request address echoed", 32'(out[49:34]), 32'(REG_PROG_RDATA3));
+    apb_expect(REG_PROG_ADDR, 0);
+    tap_read(REG_HANG, value);
+    check32("next TAP access served", value, 4096);
+
+    // Sweep the reset across the acknowledge of a read with TCK running, at
+    // two TCK phases
+    classes = '{0, 0, 0};
+    held = settle_held_resets;
+    for (int round = 0; round < 32; round++) begin
+      int offset;
+      logic [31:0] written;
+      logic acknowledged;
+      logic own_result;
+      logic either;
+      time l2_time;
+      time t1_time;
+      offset  = round % 16;
+      written = 32'h0A00 + 32'(round);
+      apb_write(REG_HANG, written);
+      jtag_ir(4'h8);
+      #((round / 16) * 1542);
+      ack_rise_time = 0;
+      tck_rises.delete();
+      fork
+        begin
+          jtag_dr(ACCESS_W, {14'h0, REG_HANG, 32'h0, 2'd1}, out);
+          repeat (16) jtag_tms(1'b0);
+        end
+        begin
+          @(posedge dut.u_tap_cdc.o_valid);
+          repeat (offset) @(posedge clk);
+          @(negedge clk);
+          rst_n = 1'b0;
+          @(posedge clk);
+          l2_time = $time;
+          repeat (4) @(negedge clk);
+          rst_n = 1'b1;
+        end
+      join
+      cfg_reset_values();
+
+      // Own result if the acknowledge rose and T1 came before L2
+      t1_time = 0;
+      foreach (tck_rises[i]) begin
+        if ((t1_time == 0) && (tck_rises[i] >= ack_rise_time)) t1_time = tck_rises[i];
+      end
+      acknowledged = (ack_rise_time != 0) && (ack_rise_time < l2_time);
+      own_result = acknowledged && (t1_time < l2_time);
+      either = acknowledged && ((t1_time == l2_time) || (t1_time == ack_rise_time));
+      jtag_dr(ACCESS_W, '0, out);
+      status = out[1:0];
+      value  = out[33:2];
+      if (!acknowledged) begin
+        $display("  reset %0d cycles after the request is presented: no acknowledge, status %0d",
+                 offset + 1, status);
+      end else begin
+        $display("  reset %0d cycles after the request is presented: T1 - L2 = %0d ps, status %0d",
+                 offset + 1, $signed(t1_time - l2_time), status);
+      end
+      what = $sformatf("round %0d, reset %0d cycles in", round, offset + 1);
+      if (either) begin
+        $display("  %s: T1 at L2 or at the acknowledge, not judged", what);
+      end else if (own_result) begin
+        classes[2]++;
+        check32({what, ": own result"}, value, written);
+        check32({what, ": status DONE"}, 32'(status), 32'(TS_DONE));
+      end else begin
+        classes[acknowledged?1 : 0]++;
+        check32({what, ": status NOT_READY"}, 32'(status), 32'(TS_NOT_READY));
+      end
+      check32("address echoed", 32'(out[49:34]), 32'(REG_HANG));
+      apb_expect(REG_HANG, 4096);
+    end
+    what = $sformatf(
+        "resets before the acknowledge (%0d), before T1 (%0d) and after T1 (%0d)",
+        classes[0],
+        classes[1],
+        classes[2]
+    );
+    check(what, (classes[0] > 0) && (classes[1] > 0) && (classes[2] > 0));
+    held = settle_held_resets - held;
+    check($sformatf("requests held past H6 (%0d)", held), held > 8);
+    tap_read(REG_HANG, value);
+    check32("TAP access after the sweep", value, 4096);
+  endtask
+
   // Watchdog
   initial begin
     #(400_000_000);
@@ -1265,6 +1656,8 @@ module tb_access;
     test_first_cycle();
     test_wide_snapshot();
     test_chan_error_enable();
+    test_window_under_fetch();
+    test_rst_held_request();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
