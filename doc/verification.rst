@@ -1801,6 +1801,34 @@ logger from the cycle of the finalization on.
 
 All 8 tests pass in each build.
 
+Test access testbench
+~~~~~~~~~~~~~~~~~~~~~
+
+You run the test access testbench with ``dv/unit/access/run.sh``. It builds
+``aq_access`` with ``aq_prog_store`` in both builds and drives APB, the TAP,
+the engine events and the windows, while checker reads take store cycles at
+random.
+
+Two cases check the program window and the TAP crossing under load. In the
+first, every channel requests a fetch in every cycle of a running test, in
+independent and in lockstep mode, and the checker stays off the store. Each
+PROG_RDATA read, eight by APB and four by the TAP in each mode, must return
+its word, be answered in T + 5 (PREADY, or the rise of the acknowledge for
+the TAP) and take exactly one grant cycle from the fetches. Every fetched
+word is compared with the program. In the second, a TAP read of PROG_RDATA3
+is held at the store by the checker with TCK stopped, and an engine reset is
+applied. The crossing must stay not ready, without an acknowledge and with
+its held result, until the TAP has dropped the request. STATUS bit [4] must
+read 0 at the first capture after TCK restarts, and the read must answer
+NOT_READY without having been performed. A TAP read of HANG is then met by a
+reset placed 1 to 16 cycles after the request is presented, at two TCK
+phases. It must answer with its own result when the acknowledge rose and T1
+came before L2, and NOT_READY otherwise. At every engine reset of the
+testbench a monitor requires the crossing to become ready at H6, or from the
+edge after the synchronized request falls if that is later, with no
+acknowledge and an unchanged held result before then. Both cases fail on the
+previous RTL of their unit (see `Deliberate test bugs`_).
+
 Coverage
 --------
 
@@ -2019,19 +2047,24 @@ without ``build`` into ``build/testbugs/<test>``, applies the patch there,
 builds the small build at ``-O0`` with two C++ jobs and runs that test
 alone. A unit bench is named ``unit_<bench>``, or ``unit_<bench>_<bug>`` when
 the bench has more than one patch, and runs through its script in the small
-build. The product files are not patched, and the script is not
-part of ``make test`` or CI.
+build. A patch for a top-level test of another name gives that name on a
+line ``Test: <test>`` above the diff. A patch can also name a formal proof
+on a line ``Proof: <proof>``, and the script then runs that proof on the
+patched copy as well. The product files are not patched, and the script is
+not part of ``make test`` or CI.
 
 A bug is caught only when the test ends with its ``FAIL`` line, or the bench
 with a result line that counts failed tests. An RTL assertion, a build error
 or the time-out of ``dv/top/run.sh`` ends the run without such a line, and
-the run then has no verdict. Where an RTL assertion guards the removed
-behavior, the patch deletes that assertion too, so that the check of the
-test is what fails. Each test in the table passed on the unpatched tree
+the run then has no verdict. A proof catches the bug only when it ends
+FAIL. A proof that ends in an error or UNKNOWN, or that reaches the time-out
+of 900 s (``PROOF_TIMEOUT``), has no verdict. Where an RTL assertion guards
+the removed behavior, the patch deletes that assertion too, so that the
+check of the test is what fails. Each test in the table passed on the unpatched tree
 before its bug was run, and the outcome column gives the first check that
 failed.
 
-.. list-table:: Deliberate test bugs and their outcomes
+.. list-table:: Deliberate test bugs, each applied to a copy of the repository, and their outcomes
    :header-rows: 1
    :widths: 16 40 18 26
 
@@ -2243,6 +2276,30 @@ failed.
      - Caught: ``settled 1, 2 cycles after the last handshake or return`` in
        the scenario "dropped return R=3", and the same check in the other six
        scenarios with a read timeout or tag error
+   * - ``unit_access_fetch_first`` (test access bench)
+     - The program store grants the channel fetches ahead of the register
+       window, as at commit cb45a7d, so a PROG_RDATA read waits until no
+       channel fetches. The assertion ``a_window_before_fetch`` is deleted
+     - ``rtl/prog/aq_prog_store.sv``
+     - Caught: ``APB read 0x0034 answered under the fetch load`` in
+       independent mode and ``TAP read 0x0034 answered under the fetch
+       load`` in lockstep mode
+   * - ``unit_access_result_rewrite`` (test access bench and proof
+       ``access_tap_cdc_result``)
+     - After an engine reset the crossing answers a request still high at H6
+       with an acknowledge and NOT_READY, and rewrites the held result to
+       NOT_READY with read data 0, as at commit cb45a7d. The assertions
+       ``a_result_with_ack`` and ``a_not_ready_after_settle`` are deleted
+     - ``rtl/access/aq_tap_cdc.sv``
+     - Caught by the bench: ``crossing ready 1 (H7)`` after a reset in the
+       test "rst_n alone with TCK running", then ``crossing not ready and no
+       acknowledge with the request high`` and, for resets after T1,
+       ``own result: expected 0x00000a05, seen 0x00000000``. Caught by the
+       proof: ``a_result_quiet`` fails
+   * - ``window_read_in_test``
+     - The patch of ``unit_access_fetch_first``, kept as ``fetch_first``
+     - ``rtl/prog/aq_prog_store.sv``
+     - Not run, because the test is not yet in the repository
 
 The configuration-change tests (``cfg_*``) have no patch. Each was made to
 fail once with a wrong expected value in a copy that was not kept.
@@ -2308,9 +2365,14 @@ message.
      - ``unit_sched_reread_credit``, ``unit_repair_cut_off_read``,
        ``unit_cmp_unclassed`` and ``unit_cmp_quiet_count``. All four bugs
        were caught
+   * - Commit b347c46, which adds the two access bench cases on top of
+       the RTL of 315098d
+     - ``unit_access_fetch_first`` and ``unit_access_result_rewrite``, the
+       second with its proof too. Both bugs were caught by the bench and the
+       second also by the proof
 
-The other rows last ran on the earlier states. The tests of the rows run at
-commit 8a511af pass unpatched there, and ``isolate_in_flight_late`` and
+The other rows last ran on the earlier states, and ``window_read_in_test``
+has not run. The tests of the rows run at commit 8a511af pass unpatched there, and ``isolate_in_flight_late`` and
 ``abort_in_check`` pass unpatched on the states where their patches ran. For
 commit 8a511af
 the scheduler patches were moved to the split files, and the
@@ -2334,6 +2396,15 @@ scheduler bench ended with 116 passed and 2 failed and the repair bench with
 82,759 passed and 4 failed. The comparator bench ended with 22 passed and 1
 failed under ``unit_cmp_unclassed`` and with 16 passed and 7 failed under
 ``unit_cmp_quiet_count``.
+
+The two access patches were run on commit b347c46 with
+``bash dv/testbugs/run.sh`` in the same way. On that commit the access bench
+passed unpatched with 1,608 checks in each build, none failed, and
+``access_tap_cdc_result`` passed. Patched, the bench ended with 1,479 passed
+and 6 failed under ``unit_access_fetch_first`` and with 1,534 passed and 74
+failed under ``unit_access_result_rewrite``. The proof failed on the second
+patch in 2 s, and its counterexample was 35 or 37 steps long in different
+runs.
 
 Not yet covered
 ---------------
