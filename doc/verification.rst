@@ -1051,9 +1051,9 @@ count.
      - ``clk``-domain reset during a TAP access
    * - ``meet_rst_apb``
      - ``rst_n`` at each cycle of an APB PROG_WDATA3 write or START. The
-       write is taken again after the reset exactly when the stated rule
-       says so, a repeated START is refused, and a normal test runs after
-       it
+       transfer is cut off (PSLVERR = 1) exactly when the stated rule says
+       so and is not performed again, pc 0 and PROG_ADDR keep their reset
+       state, no START error is raised, and a normal test runs after it
      - ``clk``-domain reset during an APB transfer
 
 Algorithm tests

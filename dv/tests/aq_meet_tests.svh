@@ -1945,7 +1945,7 @@ endtask
 // With PREADY in cycle setup + n without a reset, L1 begins cycle setup + step + 1. For a step
 // of n - 2 or less PREADY would begin at L2 or later, and the write must be taken again. From
 // step n - 1 on PREADY begins at L1 or earlier, and it must not.
-task automatic meet_rst_write(int kind, int step, int ready_after, output bit again);
+task automatic meet_rst_write(int kind, int step, int ready_after, output bit cut);
   logic [31:0] value;
   logic [95:0] held;
   insn_word_t old_word;
@@ -1985,25 +1985,27 @@ task automatic meet_rst_write(int kind, int step, int ready_after, output bit ag
   expect_equal(meet_setup, setup, "APB setup cycle");
   repeat (40) @(posedge clk);
 
+  // A transfer whose PREADY would fall at L2 or later is cut off
+  cut = meet_apb_err;
+  if (step <= ready_after - 2 && !cut)
+    fail($sformatf(
+         "%s not cut off with rst_n at step %0d", (kind == 0) ? "PROG_WDATA3" : "START", step));
+  if (step >= ready_after - 1 && cut)
+    fail($sformatf(
+         "%s cut off with rst_n at step %0d", (kind == 0) ? "PROG_WDATA3" : "START", step));
+
   if (kind == 0) begin
-    expect_equal(meet_apb_err, 0, $sformatf("PSLVERR of PROG_WDATA3 with rst_n at step %0d", step));
     reg_read(REG_PROG_ADDR, value);
-    if (value != 0 && value != 1)
-      fail($sformatf("PROG_ADDR %0d after rst_n at step %0d, expected 0 or 1", value, step));
-    again = value == 1;
+    expect_equal(value, 0, $sformatf("PROG_ADDR after rst_n at step %0d", step));
     meet_read_word(0, word);
-    blank_head = {new_value, 96'h0};
-    if (again ? (word != blank_head) : (word != meet_word(0)))
-      fail($sformatf("pc 0 holds %h with rst_n at step %0d, PROG_ADDR %0d", word, step, value));
+    if (word != meet_word(0))
+      fail($sformatf("pc 0 holds %h with rst_n at step %0d", word, step));
     meet_read_word(pc, word);
-    if (word != {new_value, held} && (!again || word != old_word))
+    if (word != {new_value, held} && (!cut || word != old_word))
       fail($sformatf("pc %0d holds %h with rst_n at step %0d", pc, word, step));
   end else begin
     reg_read(REG_ERROR, value);
-    again = value[17];
-    expect_equal(meet_apb_err, again, $sformatf("PSLVERR of START with rst_n at step %0d", step));
-    expect_equal(value, again ? 32'h1 << 17 : 32'h0, $sformatf(
-                 "ERROR after START with rst_n at step %0d", step));
+    expect_equal(value, 0, $sformatf("ERROR after START with rst_n at step %0d", step));
     reg_read(REG_STATUS, value);
     expect_equal(value, 0, $sformatf("STATUS after START with rst_n at step %0d", step));
     for (int ch = 0; ch < CHANNELS; ch++) begin
@@ -2012,18 +2014,12 @@ task automatic meet_rst_write(int kind, int step, int ready_after, output bit ag
       expect_equal(commands, 0, $sformatf("ch%0d commands of a START cut by rst_n", ch));
     end
   end
-  if (step <= ready_after - 2 && !again)
-    fail($sformatf(
-         "%s not taken again with rst_n at step %0d", (kind == 0) ? "PROG_WDATA3" : "START", step));
-  if (step >= ready_after - 1 && again)
-    fail($sformatf(
-         "%s taken again with rst_n at step %0d", (kind == 0) ? "PROG_WDATA3" : "START", step));
 endtask
 
 // rst_n during APB writes of the program window and of START
 task automatic test_meet_rst_apb();
   tb_cfg_t c = default_cfg();
-  bit again;
+  bit cut;
   int ready_after[2];
   configure(c);
   for (int pc = 50; pc < 62; pc++) meet_write_word(pc, meet_word(pc));
@@ -2043,18 +2039,15 @@ task automatic test_meet_rst_apb();
        ));
 
   for (int kind = 0; kind < 2; kind++) begin
-    int taken_again = 0;
+    int cut_off = 0;
     for (int step = 0; step <= 7; step++) begin
       configure(c);
       if (kind == 1) load_program(code);
-      meet_rst_write(kind, step, ready_after[kind], again);
-      if (again) taken_again++;
+      meet_rst_write(kind, step, ready_after[kind], cut);
+      if (cut) cut_off++;
     end
     note($sformatf(
-         "%s taken again after rst_n in %0d of 8 runs",
-         (kind == 0) ? "PROG_WDATA3" : "START",
-         taken_again
-         ));
+         "%s cut off by rst_n in %0d of 8 runs", (kind == 0) ? "PROG_WDATA3" : "START", cut_off));
   end
 
   // Expect a normal test after the resets

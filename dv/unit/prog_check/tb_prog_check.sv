@@ -1904,6 +1904,8 @@ module tb_prog_check;
     int served_pc[CHANNELS];
     bit waiting[CHANNELS];
     logic [CHANNELS-1:0] last_gnt;
+    logic last_reg;
+    int reg_pc = 0;
     int bad = 0;
     int order_bad = 0;
     int last = -1;
@@ -1964,10 +1966,13 @@ module tb_prog_check;
     // Random requests, each held until granted, beside register reads
     bad = 0;
     last_gnt = '0;
+    last_reg = 1'b0;
     foreach (waiting[c]) waiting[c] = 0;
     for (int t = 0; t < 400; t++) begin
       @(negedge clk);
       if (fetch_valid != last_gnt) bad++;
+      if (reg_rvalid != last_reg) bad++;
+      if (reg_rvalid && reg_rdata !== reference::image[reg_pc]) bad++;
       for (int c = 0; c < CHANNELS; c++) begin
         if (fetch_valid[c] && fetch_insn !== reference::image[served_pc[c]]) bad++;
         if (!waiting[c] && $urandom_range(2) == 0) begin
@@ -1982,9 +1987,14 @@ module tb_prog_check;
       reg_addr  = PC_W'(pick(0, PROG_DEPTH - 1));
       #1;
       last_gnt = fetch_gnt;
+      last_reg = reg_gnt;
+      reg_pc   = int'(reg_addr);
       if (!$onehot0(last_gnt)) bad++;
-      if (reg_gnt && fetch_req != '0) bad++;
-      if (fetch_req != '0 && last_gnt == '0) bad++;
+
+      // Check the order: register window ahead of the fetches
+      if (reg_req && !reg_gnt) bad++;
+      if (reg_gnt && last_gnt != '0) bad++;
+      if (fetch_req != '0 && !reg_req && last_gnt == '0) bad++;
       for (int c = 0; c < CHANNELS; c++) begin
         if (last_gnt[c]) begin
           waiting[c]   = 0;
