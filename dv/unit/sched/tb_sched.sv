@@ -1080,6 +1080,66 @@ module tb_sched;
     report(name);
   endtask
 
+  // End a random program early by an abort, a stop or an isolation at a random cycle, in a
+  // random configuration, then run a new random program and configuration to its end
+  task automatic test_end_soak(input int seed);
+    string name;
+    string kind;
+    int how;
+    int run_for;
+    pb.rng_state = 32'h5A5A_0001 ^ (seed * 32'h9E37_79B9);
+    random_cfg();
+    how = pb.below(3);
+    kind = (how == 0) ? "abort" : (how == 1) ? "stop" : "isolation";
+    pb.program_clear();
+    pb.build_random(600, (seed % 2 == 0) ? 2 : BANKS, 4, 6, 12, 3);
+    name = $sformatf("%s soak seed %0d", kind, seed);
+    $display("run: %s: tRCD %0d tRP %0d tRAS %0d tWR %0d tRFC %0d tREFI %0d re-reads %0d",
+             name, cfg.timing.t_rcd, cfg.timing.t_rp, cfg.timing.t_ras, cfg.timing.t_wr,
+             cfg.timing.t_rfc, cfg.timing.t_refi, cfg.reread);
+    start_test(name);
+    last_ref = cycle - 1;
+    run_for = 10 + pb.below(1500);
+    for (int i = 0; i < run_for && !ended; i++) tick();
+    if (!ended) begin
+      // An abort ends a pause at once
+      pause_cut = 1'b1;
+      if (how == 0) begin
+        abort = 1'b1;
+        tick();
+        abort = 1'b0;
+        wait_aborted(300000);
+        if (!aborted && !ended) error("no end after the abort");
+        if (aborted && !drained) error("aborted before the drain");
+      end else if (how == 1) begin
+        stop = 1'b1;
+        tick();
+        for (int i = 0; i < 2000 && !aborted; i++) tick();
+        if (!aborted && !ended) error("no end after the stop");
+        stop = 1'b0;
+      end else begin
+        isolate = 1'b1;
+        tick();
+        #2;
+        if (row_valid || col_valid) error("command still presented a cycle after the isolation");
+        repeat (10) tick();
+        if (ended || aborted) error("isolated scheduler reported an end");
+        isolate = 1'b0;
+      end
+      repeat (2) tick();
+      if (row_valid || col_valid) error("command presented after the end");
+    end
+    report(name);
+
+    pb.rng_state = 32'hA5A5_0001 ^ (seed * 32'h9E37_79B9);
+    random_cfg();
+    pb.program_clear();
+    pb.build_random(400, (seed % 2 == 0) ? BANKS : 2, 4, 6, 12, 3);
+    name = $sformatf("run after the %s soak seed %0d", kind, seed);
+    run_program(name);
+    report(name);
+  endtask
+
   task automatic test_refresh_cadence();
     pb.rng_state = 32'hC0FF_EE01;
     default_cfg();
@@ -1621,6 +1681,10 @@ module tb_sched;
           test_timing_change(which, 1'b0, how);
         end
       end
+    end else if (only == "soak") begin
+      int seeds;
+      if (!$value$plusargs("seeds=%d", seeds)) seeds = 40;
+      for (int seed = 1; seed <= seeds; seed++) test_end_soak(seed);
     end else if (only == "quick") begin
       test_cx_write_hold();
       test_cx_pair_write_held();
