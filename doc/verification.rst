@@ -1493,6 +1493,14 @@ closing of each test and the PREA that begins a test after an isolation or a
 reset. It checks that ``o_blocked`` follows the port one cycle later and that
 each newly presented RD had ``i_rd_room`` high in the cycle before.
 
+A soak mode, not part of ``make test``, ends random programs early. You run
+the bench binary with ``+only=soak +seeds=N``. Each seed draws a configuration
+and a program with pairs, pauses, re-reads, refresh and backpressure, ends the
+test at a random cycle by an abort, a stop or an isolation, and then runs a
+new random program with new timing to its end under the same checker. It
+passed 80 seeds in the small build and 40 in the large build on the release
+RTL, with every kind of end drawn at least 25 times.
+
 The full-length pause is run by ``dv/unit/sched/run_long.sh``, which is not
 part of ``make test``. It runs a pause of 2^24 cycles through the whole
 scheduler and then a pause of 2^32 cycles on the pause counter alone, because
