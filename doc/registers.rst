@@ -612,11 +612,10 @@ disabled lanes count as 0. A partial write to PROG_WDATA3 merges first and
 then writes the merged instruction. Partial writes to windows are refused
 as described above.
 
-While ``clk`` is in reset, PREADY is 0. An access whose setup phase is in
-the first cycle after reset or later is served normally and reads reset
-values. An access phase that the slave sees without its setup phase was
-left by a reset, and it ends with PSLVERR = 1 and is not performed (see
-`Resets and meeting requests`_).
+While ``clk`` is in reset, PREADY is 0. A transfer set up in reset or after
+it is served normally and reads reset values. A transfer that the slave took
+before a reset and that the reset cut off ends with PSLVERR = 1 and is not
+performed again (see `Resets and meeting requests`_).
 
 Test access port
 ~~~~~~~~~~~~~~~~
@@ -821,17 +820,20 @@ port`_).
        reads back into the records.
    * - ``rst_n`` during an APB transfer
      - A transfer whose PREADY cycle begins at L1 or earlier completes
-       normally, with its read data. A transfer whose PREADY cycle would
-       begin at L2 or later is cut off. PREADY stays 0 during the reset, and
-       in the first cycle after it the slave sees an access phase with no
-       setup phase. It ends that transfer with PSLVERR = 1 and PRDATA 0 in
-       the next cycle and does not perform it. The access may have been
-       performed before the reset, so you read the target back to tell (the
-       program store keeps its words, and a reset does not undo a START or
-       a repair command that had begun). A transfer whose setup phase falls
-       while ``clk`` is in reset ends the same way.
+       normally, with its read data. The slave takes a transfer at the edge
+       that ends its setup cycle, if that edge is L1 or earlier. A transfer
+       taken so and whose PREADY cycle would begin at L2 or later is cut
+       off. PREADY stays 0 during the reset, and the slave ends the transfer
+       with PSLVERR = 1 and PRDATA 0 in the second cycle after the reset,
+       without performing it. The access may have been performed before the
+       reset, so you read the target back to tell (the program store keeps
+       its words, and a reset does not undo a START or a repair command that
+       had begun). A transfer whose setup cycle ends at L2 or later was not
+       taken, and it is served normally after the reset (next row).
    * - First access after ``rst_n``
-     - APB is served normally in the first cycle. A TAP access is served
+     - APB is served normally in the first cycle. A transfer set up while
+       ``clk`` is in reset waits with PREADY 0 and is then served normally
+       from its access phase. A TAP access is served
        once STATUS bit [4] is 1, a few TCK cycles later, and NOT_READY
        before that. The crossing is ready again from H6, the fourth edge
        after H2, if the synchronized TAP request is low then. A request

@@ -40,11 +40,23 @@ module aq_apb
   logic       [REG_AW-1:0] addr_r;
   logic       [REG_DW-1:0] wdata_r;
   logic       [       3:0] strb_r;
+  logic                    taken_r;
 
-  // Transfer control. The access is started in the setup phase. An access
-  // phase seen with no setup phase was left waiting by a reset, and it is
-  // ended with an error and not performed, because it may have been
-  // performed before the reset and a repeat would act on the reset state.
+  // Remember a taken transfer across a reset. The flag has no reset, and it
+  // follows the bus in reset too, so a transfer first set up in reset is
+  // not mistaken for one that was taken before it.
+  always_ff @(posedge clk) begin
+    if (!i_psel || !i_penable) begin
+      taken_r <= rst_n && (state_r == APB_IDLE) && i_psel;
+    end else if (pready_r) begin
+      taken_r <= 1'b0;
+    end
+  end
+
+  // Transfer control. The access is started in the setup phase, and a
+  // transfer first set up in reset is taken up in its access phase. A
+  // transfer taken before a reset is ended with an error and not performed
+  // again, because a repeat would act on the reset state.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_r   <= APB_IDLE;
@@ -55,7 +67,7 @@ module aq_apb
     end else begin
       unique case (state_r)
         APB_IDLE: begin
-          if (i_psel && i_penable) begin
+          if (i_psel && i_penable && taken_r) begin
             pready_r  <= 1'b1;
             pslverr_r <= 1'b1;
             state_r   <= APB_RESP;
@@ -86,7 +98,7 @@ module aq_apb
 
   // Capture the request
   always_ff @(posedge clk) begin
-    if ((state_r == APB_IDLE) && i_psel && !i_penable) begin
+    if ((state_r == APB_IDLE) && i_psel && !(i_penable && taken_r)) begin
       write_r <= i_pwrite;
       addr_r  <= i_paddr;
       wdata_r <= i_pwdata;
@@ -114,8 +126,10 @@ module aq_apb
   assert property (@(posedge clk) disable iff (!rst_n) o_pready |=> !o_pready);
   a_ready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) o_pready |-> (i_psel && i_penable));
-  a_start_in_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(valid_r) |-> $past(!i_penable));
+  a_no_repeat :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(valid_r) |-> $past(
+      !i_penable || !taken_r
+  ));
 `endif
 
 endmodule

@@ -1231,17 +1231,14 @@ module tb_access;
         check("STATUS shows clk not ready", out[4] == 1'b0);
       end
     join
-    // Release: the waiting APB transfer ends with an error in the second cycle
+    // Release: the transfer set up in reset is served in its access phase
     @(negedge clk);
     rst_n = 1'b1;
     cfg_reset_values();
-    for (int wait_cycles = 0; !pready; wait_cycles++) begin
-      if (wait_cycles == 4) break;
-      @(negedge clk);
-    end
-    check("APB transfer left waiting by reset ends", pready);
-    check("APB transfer left waiting by reset ends with PSLVERR", pslverr);
-    check32("APB transfer left waiting by reset reads 0", prdata, 32'h0);
+    while (!pready) @(negedge clk);
+    check("APB transfer left waiting by reset served", !pslverr);
+    check32("APB transfer left waiting by reset", prdata, {
+            8'(BANKS), 8'(DATA_W), 8'(CHANNELS), BUILD_CODE});
     @(posedge clk);
     #1;
     psel = 1'b0;
@@ -1289,7 +1286,13 @@ module tb_access;
     pstrb = 4'hF;
     @(negedge clk);
     penable = 1'b1;
-    while (!u_store.o_reg_gnt) @(negedge clk);
+
+    // Reset from the edge that would begin the PREADY cycle
+    for (int wait_cycles = 0; !u_store.i_reg_req; wait_cycles++) begin
+      if (wait_cycles == 8) break;
+      @(negedge clk);
+    end
+    check("store asked for the cut-off access", u_store.i_reg_req);
     @(negedge clk);
     check("no PREADY before the reset", !pready);
     rst_n = 1'b0;
