@@ -1197,13 +1197,14 @@ narrow a run with ``CLAIMS`` (for example ``CLAIMS="delta:dsnpsf"``).
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured on commit ``b97ef11``, with the testbench
+The figures below were measured on commit ``315098d``, with the testbench
 that ``dv/top/run.sh`` builds at its default C++ optimization (``-O1``, test
-sequences at ``-O0``). At most two simulations ran at a time (``JOBS=2``),
-pinned to two cores that a timing run of another job shared at times, while
-layouts and other builds loaded the 8-core machine at a load average of 8 to
-19. The wall times include that load. Every cycle count and instance count
-is the same as in the earlier runs on commits ``eb9f4f5`` and ``929bae5``.
+sequences at ``-O0``). Each script ran its simulations two at a time
+(``JOBS=2``), and at most two of the scripts ran at once, without pinning to
+cores. Unit layouts, a synthesis timing run and other builds shared the
+8-core machine at a load average of 7 to 19, and the wall times include that
+load. Every cycle count and instance count is the same as in the earlier
+runs on commits ``b97ef11``, ``eb9f4f5`` and ``929bae5``.
 
 .. list-table::
    :header-rows: 1
@@ -1237,19 +1238,22 @@ is the same as in the earlier runs on commits ``eb9f4f5`` and ``929bae5``.
      - 2,048 of 2,048 in each class, no miss
      - ``BUILD=large JOBS=2 make detect``
 
-The large build's testbench compiled in 700 s at two C++ jobs (145 s in
-Verilator, 537 s in the C++ compiler, 2.8 GB at most) with ``BUILDS=large
-TOP_TESTS=id_reset BUILD_JOBS=2 dv/top/run.sh``. It simulates about 1,200
-cycles a second on a core of its own. ``make rate`` took 2,159 s, in which
-``rate_8`` and ``rate_63`` ran side by side for 1,510 and 1,527 s on the two
-cores that the timing run shared, and ``rate_refresh``, started when
-``rate_8`` ended, took 649 s. ``make detect`` took 285 s. The static and
-passive NPSF runs took 200 and 199 s side by side, and the active NPSF run
-86 s.
+On commit ``b97ef11`` the large build's testbench compiled in 700 s at two
+C++ jobs (145 s in Verilator, 537 s in the C++ compiler, 2.8 GB at most)
+with ``BUILDS=large TOP_TESTS=id_reset BUILD_JOBS=2 dv/top/run.sh``, and it
+simulated about 1,200 cycles a second on a core of its own. On commit
+``315098d`` the same Verilator command at two C++ jobs, run without the test,
+took 477 s (102 s in Verilator, 363 s in the C++ compiler, 2.8 GB at most).
+``make rate`` took 951 s, in which ``rate_8`` and ``rate_63`` ran side by
+side for 551 and 554 s, and ``rate_refresh``, started when ``rate_8`` ended,
+took 399 s. ``make detect`` took 122 s. The static and passive NPSF runs took
+73 and 70 s side by side, and the active NPSF run 51 s.
 
-The small build's testbench compiled in 316 s (46 s in Verilator, 265 s in
-the C++ compiler) with ``BUILDS=small TOP_TESTS=id_reset BUILD_JOBS=2
-dv/top/run.sh``.
+On commit ``b97ef11`` the small build's testbench compiled in 316 s (46 s
+in Verilator, 265 s in the C++ compiler) with ``BUILDS=small
+TOP_TESTS=id_reset BUILD_JOBS=2 dv/top/run.sh``. Its compile on commit
+``315098d`` was not timed, because the kernel stopped the first attempt at a
+memory limit and the second reused its object files.
 
 .. list-table::
    :header-rows: 1
@@ -1303,15 +1307,15 @@ dv/top/run.sh``.
        99.66 % of column slots and 100.34 % of 194N
      - As above
 
-The small build's ``make detect`` took 305 s for the 40 pairs at two seeds
+The small build's ``make detect`` took 171 s for the 40 pairs at two seeds
 each, 80 simulations two at a time. A simulation of a march test took 1 to
-11 s, and one of the Type-1, bit-line influence or word-line sensitive tests
-10 to 37 s. ``make rate`` took 230 s. ``rate_8`` took 105 s and ``rate_63``
-112 s side by side, and ``rate_refresh``, started when ``rate_8`` ended,
-took 125 s.
+4 s, and one of the Type-1, bit-line influence or word-line sensitive tests
+6 to 20 s. ``make rate`` took 304 s. ``rate_8`` took 184 s and ``rate_63``
+191 s side by side, and ``rate_refresh``, started when ``rate_8`` ended,
+took 120 s.
 
 ``make ra-figure`` (see Analyzer testbench) gave these figures on commit
-``b97ef11`` in 337 s on two cores, the reduced-budget run included. All
+``315098d`` in 250 s, the reduced-budget run included. All
 repairable banks of the product run got a minimum cover (149,474 banks).
 
 .. list-table::

@@ -101,14 +101,14 @@ The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100
 | top-level tests, small build, commit f79e9c6 | all pass | 126 of 126 | `make test` (`dv/top/run.sh`) |
 | CI time, `bash .ci/run` | 30 minutes on 8 cores for lint, test, elab, coverage, formal and mutants; 120 minutes on 2 cores | On 8 cores, commit f79e9c6, in a clean clone with an empty HOME: 982 s (16 minutes), all steps passed, with lint 41 s, test 636 s, coverage 3 s and mutants 302 s, and formal (180 s) and elab (203 s) beside them. A global route of one unit layout shared the machine for the first 12 minutes. On 2 cores, pinned with `taskset -c 0,1`, commit b97ef11: 5,290 s (88 minutes), all steps passed, beside layouts, synthesis and the release figures on the other six cores. The 13 top-level tests added since b97ef11 ran 192 s in all in the 8-core run, so the 2-core time has not been measured with them. | `bash .ci/run` |
 | top-level tests, large build, commit f79e9c6 | all pass | 13 of 13 | `make test` (`dv/top/run.sh`) |
-| top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port, commit b97ef11 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies. With refresh at tREFI 3,900, 99.66 % of column slots (`rate_refresh`, printed only). The three tests took 230 s, two at a time | `BUILD=small RATE_TESTS="rate_8 rate_63 rate_refresh" JOBS=2 make rate` |
-| top-level command rate, as above on all 16 channels of the large build, commit b97ef11 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N at latency 8, 99.74 % and 100.26 % at latency 63, on every channel. With refresh at tREFI 3,900 (`rate_refresh`, printed only) 99.65 to 99.66 % of slots. The three tests took 2,159 s, two at a time on two shared cores, on the `-O1` testbench | `BUILD=large JOBS=2 make rate` (`rate_8`, `rate_63`, `rate_refresh`) |
+| top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port, commit 315098d | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies. With refresh at tREFI 3,900, 99.66 % of column slots (`rate_refresh`, printed only). The three tests took 304 s, two at a time, beside the large build's `make rate` on the 8-core machine, which unit layouts and a synthesis shared (load average 7 to 19) | `BUILD=small RATE_TESTS="rate_8 rate_63 rate_refresh" JOBS=2 make rate` |
+| top-level command rate, as above on all 16 channels of the large build, commit 315098d | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N at latency 8, 99.74 % and 100.26 % at latency 63, on every channel. With refresh at tREFI 3,900 (`rate_refresh`, printed only) 99.65 to 99.66 % of slots. The three tests took 951 s, two at a time, on the `-O1` testbench, beside the small build's rate and detection runs on the 8-core machine, which unit layouts and a synthesis shared (load average 7 to 19) | `BUILD=large JOBS=2 make rate` (`rate_8`, `rate_63`, `rate_refresh`) |
 | column-slot use in the scheduler testbench, both builds, commit b97ef11, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
 | operation counts, every algorithm, commit b97ef11, 256 words per channel with non-identity scrambles, a true/complement map and row twists, data checked | the thesis formula | exactly the formula on every channel (table below) | `make test` (`algo_*`) |
-| detection, march tests (March C-, A, B: stuck-at, transition, inversion and idempotent coupling; RAW1, RAW and MD2: write-opened dynamic read destructive, deceptive read destructive, incorrect read, and for MD2 dynamic transition and write destructive), small build, commit b97ef11 | at least 99 % of at least 2,000 instances per class | 2,045 to 2,048 of as many for each of the 23 pairs, no miss. One run of every claimed pair of the small build, for this row and the next, took 305 s, two simulations at a time | `JOBS=2 make detect` (the default `CLAIMS`) |
-| detection, the topological algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build, commit b97ef11 | at least 99 % of at least 2,000 instances per class | 100 % for all 17 pairs, no miss. Tiled and two-group Type-1 NPSF, Delta-type NPSF and NLTF (static, passive and active each), bit-line influence and word-line sensitive faults in both variants had 2,016 to 2,046 instances per pair. Resistive opens under the resistive-open test with one and with three reads per word had 2,042 of 2,042 each | `JOBS=2 make detect` (the default `CLAIMS`) |
-| detection, tiled Type-1, large build (16 channels, 128 faults each), commit b97ef11 | at least 99 % of at least 2,000 instances per class | static, passive and active NPSF: 2,048 of 2,048 each, no miss. The three runs took 285 s, two at a time on two shared cores, on the `-O1` testbench | `BUILD=large JOBS=2 make detect` |
-| analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search), commit b97ef11 | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver, and every repairable bank (149,474) with a minimum cover. With a node budget of 256, 0 repairable against the solver on 1,000 deep-search maps. The whole run took 337 s on two cores | `make ra-figure` |
+| detection, march tests (March C-, A, B: stuck-at, transition, inversion and idempotent coupling; RAW1, RAW and MD2: write-opened dynamic read destructive, deceptive read destructive, incorrect read, and for MD2 dynamic transition and write destructive), small build, commit 315098d | at least 99 % of at least 2,000 instances per class | 2,045 to 2,048 of as many for each of the 23 pairs, no miss. One run of every claimed pair of the small build, for this row and the next, took 171 s, two simulations at a time, beside the large testbench's compile on the 8-core machine, which unit layouts and a synthesis shared (load average about 14) | `JOBS=2 make detect` (the default `CLAIMS`) |
+| detection, the topological algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build, commit 315098d | at least 99 % of at least 2,000 instances per class | 100 % for all 17 pairs, no miss. Tiled and two-group Type-1 NPSF, Delta-type NPSF and NLTF (static, passive and active each), bit-line influence and word-line sensitive faults in both variants had 2,016 to 2,046 instances per pair. Resistive opens under the resistive-open test with one and with three reads per word had 2,042 of 2,042 each | `JOBS=2 make detect` (the default `CLAIMS`) |
+| detection, tiled Type-1, large build (16 channels, 128 faults each), commit 315098d | at least 99 % of at least 2,000 instances per class | static, passive and active NPSF: 2,048 of 2,048 each, no miss. The three runs took 122 s, two at a time, on the `-O1` testbench, beside the large build's `make rate` on the 8-core machine, which unit layouts and a synthesis shared (load average about 11) | `BUILD=large JOBS=2 make detect` |
+| analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search), commit 315098d | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver, and every repairable bank (149,474) with a minimum cover. With a node budget of 256, 0 repairable against the solver on 1,000 deep-search maps. The whole run took 250 s, beside the compiles of both top-level testbenches on the 8-core machine, which unit layouts and a synthesis shared (load average 7 to 13) | `make ra-figure` |
 | fail storm, every bit of every channel every cycle, both builds, commit b97ef11 | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model, commit eb9f4f5 | no error | no error in 5,786,134 states (189 s of the 300 s limit), and each of the four flipped decisions gives its counterexample. The whole run took 265 s. The model does not use the RTL and has not changed since, so it was not run again on the release RTL | `make model` |
 | formal proofs, commit b97ef11 | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
