@@ -2308,6 +2308,13 @@ failed.
        acknowledge with the request high`` and, for resets after T1,
        ``own result: expected 0x00000a05, seen 0x00000000``. Caught by the
        proof: ``a_result_quiet`` fails
+   * - ``unit_access_apb_repeat`` (test access bench)
+     - The APB slave takes up every access phase it sees in its idle state,
+       as before commit a3be745, so a transfer taken before an engine reset
+       is performed again on the reset state after it
+     - ``rtl/access/aq_apb.sv``
+     - Caught: ``cut-off access ends with PSLVERR``, then PROG_ADDR reads 1
+       and pc 0 holds the repeated PROG_WDATA3 word
    * - ``window_read_in_test``
      - The patch of ``unit_access_fetch_first``, kept as ``fetch_first``
      - ``rtl/prog/aq_prog_store.sv``
@@ -2382,6 +2389,10 @@ message.
      - ``unit_access_fetch_first`` and ``unit_access_result_rewrite``, the
        second with its proof too. Both bugs were caught by the bench and the
        second also by the proof
+
+   * - Commit afbb7a3, whose APB slave cuts off a transfer taken before an
+       engine reset
+     - ``unit_access_apb_repeat``, caught by the bench
 
 The other rows last ran on the earlier states, and ``window_read_in_test``
 has not run. The tests of the rows run at commit 8a511af pass unpatched there, and ``isolate_in_flight_late`` and
