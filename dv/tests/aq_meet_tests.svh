@@ -67,11 +67,11 @@ function automatic longint meet_scan_edge(longint t0);
   return t0 + 109 * longint'(jtag.tck_half_ps);
 endfunction
 
-// Answer of a TAP access met by rst_n, from the TCK edges around its acknowledge and the reset
+// Answer of a TAP access met by rst_n, from the TCK edge after its acknowledge and the reset
 // The access is performed in cycle c + perform_after, c being the cycle of its TCK edge, and its
-// acknowledge rises at the edge that begins two cycles later. rst_n falls at rst_fall and rises
-// after eight clk edges, so L1 begins cycle l1 and H6 begins cycle l1 + 13. Returns 1 for the
-// access's own result, 0 for NOT_READY and -1 when an edge is too close to judge.
+// acknowledge rises at the edge that begins two cycles later. L1 is the first clk edge after
+// rst_fall. Returns 1 for the access's own result, 0 for NOT_READY and -1 when an edge is too
+// close to judge.
 function automatic int meet_rst_answer(longint tap_edge, int perform_after, longint rst_fall,
                                        output bit performed);
   longint period = 2 * longint'(jtag.tck_half_ps);
@@ -79,18 +79,73 @@ function automatic int meet_rst_answer(longint tap_edge, int perform_after, long
   longint l1 = meet_cycle_at(rst_fall) + 1;
   longint ack = meet_edge_at(performed_cycle + 2);
   longint l2 = meet_edge_at(l1 + 1);
-  longint h6 = meet_edge_at(l1 + 13);
   longint t1 = tap_edge + ((ack - tap_edge) / period + 1) * period;
-  longint t3 = t1 + 2 * period;
   performed = performed_cycle < l1;
   if (meet_edge_distance(tap_edge) < MEET_MARGIN_PS) return -1;
   if (meet_edge_distance(rst_fall) < MEET_MARGIN_PS) return -1;
   if (performed_cycle + 2 > l1) return 0;
   if (t1 - ack < MEET_MARGIN_PS) return -1;
   if (t1 > l2 - MEET_MARGIN_PS && t1 < l2 + MEET_MARGIN_PS) return -1;
-  if (t3 > h6 - MEET_MARGIN_PS && t3 < h6 + MEET_MARGIN_PS) return -1;
-  return (t1 < l2 && t3 < h6) ? 1 : 0;
+  return (t1 < l2) ? 1 : 0;
 endfunction
+
+// STATUS bit [4] that a capture at time t must show around a reset of hold clk cycles
+// The crossing is not ready from L2 to H6. It is ready again at H6, or later if the TAP still
+// holds its request, which the TAP drops by the third TCK edge after L2 once it sees the crossing
+// not ready. The request then takes two clk edges to be sampled low and the crossing is ready
+// from the next edge. The bit lags the crossing by up to three TCK cycles. Returns -1 when a
+// capture falls where either value is allowed.
+function automatic int meet_ready_bit(longint t, longint tap_edge, longint rst_fall, int hold);
+  longint period = 2 * longint'(jtag.tck_half_ps);
+  longint lag = 3 * period + MEET_MARGIN_PS;
+  longint l1 = meet_cycle_at(rst_fall) + 1;
+  longint l2 = meet_edge_at(l1 + 1);
+  longint h6 = meet_edge_at(l1 + longint'(hold) + 5);
+  longint since = l2 - tap_edge;
+  longint u1;
+  longint ready_by;
+
+  // First TCK edge after L2 on the grid of the running TCK
+  u1 = tap_edge + (since >= 0 ? since / period + 1 : -((-since) / period)) * period;
+  if (u1 - l2 < MEET_MARGIN_PS) u1 += period;
+  ready_by = meet_edge_at(meet_cycle_at(u1 + 2 * period) + 3);
+  if (ready_by < h6) ready_by = h6;
+  if (t - lag >= ready_by) return 1;
+  if (t - lag >= l2 && t <= h6 - MEET_MARGIN_PS) return 0;
+  return -1;
+endfunction
+
+// Capture STATUS through the STATUS instruction, then select REG_ACCESS again
+task automatic meet_status_capture(output logic [31:0] value);
+  logic [ 31:0] captured;
+  logic [159:0] shifted;
+  jtag.ir_scan(TAP_STATUS, captured);
+  jtag.dr_scan(160'h0, 32, shifted);
+  value = shifted[31:0];
+  meet_select_access();
+endtask
+
+// Capture the low five STATUS bits again and again from Run-Test/Idle, keeping each capture edge
+task automatic meet_status_samples(int count, ref longint times[$], ref logic [4:0] values[$]);
+  logic [159:0] shifted;
+  logic unused;
+  jtag.clock(1, 0, unused);
+  repeat (count) begin
+    jtag.clock(0, 0, unused);
+    times.push_back($time + longint'(jtag.tck_half_ps));
+    jtag.clock(0, 0, unused);
+    jtag.shift(160'h0, 5, shifted);
+    values.push_back(shifted[4:0]);
+    jtag.clock(1, 0, unused);
+    jtag.clock(1, 0, unused);
+  end
+
+  // Select-DR back to Run-Test/Idle through Capture, Exit1 and Update
+  jtag.clock(0, 0, unused);
+  jtag.clock(1, 0, unused);
+  jtag.clock(1, 0, unused);
+  jtag.clock(0, 0, unused);
+endtask
 
 // Return in the given cycle before its falling edge, so that an APB call sets up in it
 task automatic meet_wait_cycle(longint target);
@@ -1707,6 +1762,8 @@ task automatic test_meet_rst_tap();
   insn_word_t word;
   int index = 0;
   int steps[$] = {-3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 8, 10, 14, 20, 28, 40, 56, 80, 120};
+  int sample_steps[$] = {-3, 0, 1, 2, 3, 4, 6, 10, 16, 40, 80};
+  int holds[2] = '{8, 200};
 
   configure(c);
   meet_write_word(0, sentinel);
@@ -1757,7 +1814,7 @@ task automatic test_meet_rst_tap();
       join
       tap_edge = meet_tap_edge;
 
-      // Expect NOT_READY, or DONE for an access completed before the reset
+      // Expect NOT_READY, or DONE for an access answered before the reset
       meet_tap_poll(meet_tap_status, meet_tap_data, meet_tap_addr);
       if (meet_tap_status == 2) not_ready++;
       else if (meet_tap_status == 0) done++;
@@ -1775,6 +1832,12 @@ task automatic test_meet_rst_tap();
       if (answer >= 0)
         expect_equal(meet_tap_status, (answer == 1) ? 0 : 2, $sformatf(
                      "TAP status with rst_n at %0d ps", offset));
+
+      // Expect the read data with DONE, 0 with NOT_READY and after a write, and the address
+      expect_equal(meet_tap_data, (kind == 1 && meet_tap_status == 0) ? id_value : 0, $sformatf(
+                   "TAP data with status %0d, rst_n at %0d ps", meet_tap_status, offset));
+      expect_equal(meet_tap_addr, (kind == 0) ? REG_PROG_WDATA3 : REG_ID, $sformatf(
+                   "TAP address with status %0d, rst_n at %0d ps", meet_tap_status, offset));
 
       // Expect reset values, the sentinel kept and the access performed at most once
       reg_read(REG_PROG_ADDR, value);
@@ -1799,26 +1862,19 @@ task automatic test_meet_rst_tap();
         if (answer >= 0 && performed != predicted)
           fail($sformatf("write %s with rst_n at %0d ps", performed ? "performed" : "lost", offset
                ));
-      end else if (meet_tap_status == 0) begin
-        expect_equal(meet_tap_data, id_value, $sformatf(
-                     "ID read answered DONE, rst_n at %0d ps", offset));
       end
       if (performed) performed_count++;
 
-      // Expect the next access to be served once clk is ready
-      begin
-        int tries = 0;
-        do begin
-          meet_tap_access(1, REG_ID, 32'h0);
-          tries++;
-          if (meet_tap_status != 0 && meet_tap_status != 2)
-            fail($sformatf("TAP status %0d after rst_n", meet_tap_status));
-        end while (meet_tap_status != 0 && tries < 20);
-        expect_equal(meet_tap_status, 0, "TAP status of the access after rst_n");
-        expect_equal(meet_tap_data, id_value, "TAP read of ID after rst_n");
-      end
+      // Expect STATUS bit [4] set long after the reset, and the next access served at once
+      meet_status_capture(value);
+      if (!value[4]) fail($sformatf("STATUS bit [4] still 0 long after rst_n at %0d ps", offset));
+      meet_tap_access(1, REG_ID, 32'h0);
+      expect_equal(meet_tap_status, 0, $sformatf(
+                   "TAP status of the first access after rst_n at %0d ps", offset));
+      expect_equal(meet_tap_data, id_value, "TAP read of ID after rst_n");
       meet_write_word(0, sentinel);
     end
+    if (not_ready == 0 || done == 0) fail("the sweep did not reach both answers");
     note($sformatf(
          "%s met by rst_n: %0d NOT_READY, %0d DONE, %0d performed, %0d judged, %0d too close",
          (kind == 0) ? "PROG_WDATA3 write" : "ID read",
@@ -1830,6 +1886,90 @@ task automatic test_meet_rst_tap();
          ));
     meet_judged   = 0;
     meet_unjudged = 0;
+  end
+
+  // Sample STATUS bit [4] while resets of 8 and 200 cycles meet an ID read
+  foreach (holds[m]) begin
+    int not_ready = 0;
+    int done = 0;
+    int ready_judged  [2] = '{0, 0};
+    foreach (sample_steps[n]) begin
+      longint offset = longint'(sample_steps[n]) * longint'(CLK_PERIOD) +
+          longint'(index % 2) * 1042;
+      longint times[$];
+      logic [4:0] samples[$];
+      logic [31:0] ir_captured;
+      longint tap_edge;
+      bit predicted;
+      int answer;
+      int access_status;
+      int hold = holds[m];
+      index++;
+      meet_scan_to_update(1, REG_ID, 32'h0, captured);
+      fork
+        begin
+          meet_leave_update();
+          jtag.ir_scan(TAP_STATUS, ir_captured);
+          meet_status_samples(24, times, samples);
+        end
+        begin
+          #(longint'(jtag.tck_half_ps) + offset);
+          rst_n = 0;
+          repeat (hold) @(posedge clk);
+          #1;
+          rst_n = 1;
+        end
+      join
+      tap_edge = meet_tap_edge;
+
+      // Expect 0 in reset and up to H6, and 1 once the crossing must be ready again
+      foreach (samples[i]) begin
+        int want = meet_ready_bit(times[i], tap_edge, tap_edge + offset, hold);
+        if (want < 0) continue;
+        ready_judged[want]++;
+        if (samples[i][4] != want)
+          fail($sformatf(
+               "STATUS bit [4] %0d at %0d ps, expected %0d, rst_n at %0d ps for %0d cycles",
+               samples[i][4],
+               times[i] - tap_edge,
+               want,
+               offset,
+               hold
+               ));
+      end
+
+      // Expect the answer of the read in STATUS [1:0] and its data in REG_ACCESS
+      meet_tap_status = int'(samples[samples.size()-1][1:0]);
+      if (meet_tap_status == 2) not_ready++;
+      else if (meet_tap_status == 0) done++;
+      else
+        fail($sformatf(
+             "STATUS [1:0] %0d at the last sample, rst_n at %0d ps", meet_tap_status, offset));
+      answer = meet_rst_answer(tap_edge, 4, tap_edge + offset, predicted);
+      if (answer >= 0)
+        expect_equal(meet_tap_status, (answer == 1) ? 0 : 2, $sformatf(
+                     "STATUS [1:0] with rst_n at %0d ps for %0d cycles", offset, hold));
+      meet_select_access();
+      meet_tap_poll(access_status, meet_tap_data, meet_tap_addr);
+      expect_equal(access_status, meet_tap_status, "REG_ACCESS status against STATUS [1:0]");
+      expect_equal(meet_tap_data, (meet_tap_status == 0) ? id_value : 0, $sformatf(
+                   "TAP data with status %0d, rst_n at %0d ps", meet_tap_status, offset));
+      expect_equal(meet_tap_addr, REG_ID, "TAP address of the ID read");
+      meet_tap_access(1, REG_ID, 32'h0);
+      expect_equal(meet_tap_status, 0, $sformatf(
+                   "TAP status of the first access after rst_n at %0d ps", offset));
+      expect_equal(meet_tap_data, id_value, "TAP read of ID after rst_n");
+    end
+    note($sformatf(
+         "ID read met by rst_n for %0d cycles: %0d NOT_READY, %0d DONE, STATUS bit [4] judged 0 in %0d and 1 in %0d captures",
+         holds[m],
+         not_ready,
+         done,
+         ready_judged[0],
+         ready_judged[1]
+         ));
+    if (ready_judged[1] == 0) fail("no STATUS capture judged after the crossing was ready");
+    if (holds[m] > 100 && ready_judged[0] == 0) fail("no STATUS capture judged in the reset");
   end
 
   // Reset clk after an access has answered DONE, with the TAP idle

@@ -360,8 +360,8 @@ task automatic test_engine_reset();
       int tap_status;
       logic [31:0] data;
       tap_access(1, REG_ID, 0, tap_status, data);
-      if (tap_status != 2 && tap_status != 0)
-        fail($sformatf("TAP in engine reset: %0d", tap_status));
+      expect_equal(tap_status, 2, "TAP status of an access made while clk is in reset");
+      expect_equal(data, 0, "TAP data of an access made while clk is in reset");
     end
   join
   #1;
