@@ -329,10 +329,9 @@ tests are the longest path of a run. They take the cores first, and the
 small build compiles and runs at a lower priority (``nice 5``). Within a
 build, the tests that ran longest in the last release run start first. Each
 test group (core, algorithm, fault-class, repair, array port, check,
-release, configuration-change and probe tests) runs from a separate process, and
-its tests compile into
-separate files. The script fails at once when a file list or ``aq_top`` is
-missing.
+release, configuration-change, probe, meeting and program window tests) runs
+from a separate process, and its tests compile into separate files. The
+script fails at once when a file list or ``aq_top`` is missing.
 
 .. list-table::
    :header-rows: 1
@@ -749,8 +748,9 @@ Tests
      - TRST in mid-test, the test goes on and its results are intact
      - TAP reset in mid-test
    * - ``engine_reset``
-     - ``rst_n`` in mid-traffic. The outputs go idle, the TAP is not ready
-       and the registers hold reset values, and a clean test follows
+     - ``rst_n`` in mid-traffic. The outputs go idle, a TAP read made while
+       ``clk`` is in reset answers NOT_READY with data 0, the registers hold
+       reset values, and a clean test follows
      - Reset rules
    * - ``abort``
      - ABORT in mid-element. All channels end aborted with matching
@@ -1045,9 +1045,15 @@ count.
      - TCK-domain reset while a test runs
    * - ``meet_rst_tap``
      - ``rst_n`` from -3 to +120 ``clk`` cycles around a TAP write or read.
-       The status, the read data and whether a write was performed are the
-       ones stated for that cycle, registers read their reset values, and
-       the next access is served
+       The access answers with its own result exactly when T1 comes before
+       L2, and NOT_READY otherwise. Read data are the register's with DONE
+       and 0 with NOT_READY, and the captured address is the access's. A
+       write is performed exactly when stated, registers read their reset
+       values, and the first access after the reset answers DONE. Resets of
+       8 and 200 cycles are then swept across a read while STATUS is
+       captured every nine TCK cycles. Bit [4] must read 0 from three TCK
+       cycles after L2 until H6, and 1 from three TCK cycles after the
+       crossing must be ready again
      - ``clk``-domain reset during a TAP access
    * - ``meet_rst_apb``
      - ``rst_n`` at each cycle of an APB PROG_WDATA3 write or START. The
@@ -1055,6 +1061,75 @@ count.
        says so, a repeated START is refused, and a normal test runs after
        it
      - ``clk``-domain reset during an APB transfer
+
+The crossing must be ready again by H6, or by the third ``clk`` edge after
+the TAP has dropped a request that was still high at H6. The register
+document says that the TAP drops it once it sees the acknowledge or the
+crossing not ready, but not on which TCK edge. ``meet_rst_tap`` takes the
+third rising TCK edge after L2 as the latest, two synchronizer stages and
+one edge to act. A TAP answer of NOT_READY is expected with read data 0,
+which the REG_ACCESS table states only for a write or an error.
+
+Program window tests
+~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/aq_window_tests.svh`` and ``dv/top/lists/window.lst``
+check that a PROG_RDATA read during a test is answered as the Program window
+section of the register document gives, while the channels run a loop of
+one-word elements. They were written from the specification and the port
+list alone. Each test runs a program of one loop of 2\ :sup:`24` iterations around two
+one-word elements (a write and a read of one word), which would run for more
+than 30 million cycles. The reference model expands the same program with
+200,000 iterations, a prefix of the stream that no run gets past before its
+ABORT. The test reads the five program words and eight other words, among
+them pc 510, 511 and 0 across the wrap of PROG_ADDR, and then writes ABORT.
+Every channel must end aborted with exact counters and records, its banks
+closed, and the engine idle within 2,000 cycles of the ABORT's PREADY. That
+bound is the one of ``abort_in_pause``, because the specification gives
+none. A watchdog fails a test that has not ended within a million cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 53 25
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``window_read_in_test``
+     - 56 APB reads of PROG_RDATA0 to PROG_RDATA3 in independent mode, each
+       answered in T + 5 (PREADY in S + 6) with the written word, while
+       STATUS shows running and every channel keeps issuing commands. An
+       APB ABORT right behind a read has its PREADY in S + 4
+     - Program reads ahead of the fetches, ABORT behind a read
+   * - ``window_read_lockstep``
+     - As ``window_read_in_test``, in lockstep mode
+     - As above, lockstep fetches
+   * - ``window_tap_read``
+     - 56 TAP reads of the same words in independent mode. Each must answer
+       DONE with the written word at the first capture, seven TCK cycles
+       after its Update-DR. An APB read of PROG_ADDR set up in c + 3 behind
+       each must have its PREADY in c + 11 and see PROG_ADDR as the TAP read
+       left it. A last TAP read is followed in the same way by an APB ABORT
+     - TAP program reads during a test, APB accesses and ABORT queued
+       behind them
+   * - ``window_tap_lockstep``
+     - As ``window_tap_read``, in lockstep mode
+     - As above, lockstep fetches
+
+The TAP read is taken in c + 3 and answered in c + 8, where c is the
+``clk`` cycle of its TCK edge. The APB access behind it is expected to be
+taken in c + 8, performed in c + 9 and ready in c + 11. The register
+document states the take cycle only for a TAP access that waits behind an
+APB access (the PREADY cycle of the one ahead), and the tests assume the
+same for the reverse order.
+
+On the design of commit ``cb45a7d``, which served the fetches first, the
+independent-mode reads were not answered within the 2,000 cycles that the
+APB bus model waits, and TAP reads stayed BUSY. In lockstep mode the
+channels leave the store free in some cycles, and the reads were late by
+one to four cycles, which only the exact cycles above catch. The small build
+runs all four tests. The large build runs ``window_read_in_test``, because
+its round robin serves 16 channels.
 
 Algorithm tests
 ~~~~~~~~~~~~~~~

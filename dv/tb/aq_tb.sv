@@ -828,11 +828,12 @@ module aq_tb;
   `include "aq_cfg_tests.svh"
   `include "aq_probe_tests.svh"
   `include "aq_meet_tests.svh"
+  `include "aq_window_tests.svh"
 
   // Test groups
   // Each group runs from a process of its own, so Verilator builds one coroutine per group
   // instead of one that inlines every test, and the C++ compiles in parallel.
-  localparam int TEST_GROUPS = 10;
+  localparam int TEST_GROUPS = 11;
   bit test_go;
   bit test_found;
   int groups_declined;
@@ -909,6 +910,13 @@ module aq_tb;
     bit found;
     wait (test_go);
     run_meet_test(test_name, found);
+    group_result(found);
+  end
+
+  initial begin : window_group
+    bit found;
+    wait (test_go);
+    run_window_test(test_name, found);
     group_result(found);
   end
 
