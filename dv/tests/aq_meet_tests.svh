@@ -1762,7 +1762,7 @@ task automatic test_meet_rst_tap();
   insn_word_t word;
   int index = 0;
   int steps[$] = {-3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 8, 10, 14, 20, 28, 40, 56, 80, 120};
-  int sample_steps[$] = {-3, 0, 1, 2, 3, 4, 6, 10, 16, 40, 80};
+  int sample_steps[$] = {-3, 0, 1, 2, 3, 4, 6, 8, 9, 10, 11, 16, 40, 80};
   int holds[2] = '{8, 200};
 
   configure(c);
