@@ -665,7 +665,8 @@ REG_ACCESS
      - STATUS of the last access
    * - [33:2]
      - Write data
-     - Read data of the last access (0 after a write or an error)
+     - Read data of the last access (0 after a write, an error or a
+       NOT_READY answer)
    * - [49:34]
      - Address
      - Address of the last access
@@ -840,8 +841,9 @@ port`_).
        still high at H6 is not taken, because the reset may have met it.
        The crossing then waits until the TAP has dropped that request,
        which the TAP does once it sees the acknowledge or the crossing not
-       ready, and is ready from the edge after the one that samples the
-       request low. A request dropped for the crossing not ready is
+       ready, at the third rising TCK edge after L2 at the latest. The
+       crossing is ready from the edge after the one at which the
+       synchronized request is low. A request dropped for the crossing not ready is
        answered NOT_READY and is not performed.
    * - ``rst_n`` and ``i_trst_n`` together or overlapping
      - Both sides reset, and no access is left in flight. A new access is
