@@ -490,6 +490,26 @@ data-only view and for its register to register paths.
      - WC register to register WNS (ps)
      - BC hold WNS (ps)
    * - small
+     - 315098d
+     - ``AQ_BUILD=small make synth``
+     - 457,483
+     - 104
+     - 104,201
+     - 351, 0
+     - 351
+     - 351
+     - -2
+   * - large
+     - 315098d
+     - ``make synth``
+     - 2,206,449
+     - 548
+     - 485,329
+     - 377, 0
+     - 377
+     - 473
+     - -2
+   * - small
      - b97ef11
      - ``AQ_BUILD=small make synth``
      - 457,519
@@ -509,74 +529,57 @@ data-only view and for its register to register paths.
      - 377
      - 468
      - -2
-   * - small
-     - 99de80e
-     - ``AQ_BUILD=small make synth``
-     - 457,828
-     - 104
-     - 104,242
-     - 485, 0
-     - 485
-     - 496
-     - -2
-   * - large
-     - 929bae5
-     - ``make synth``
-     - 2,212,061
-     - 548
-     - 485,392
-     - 326, 0
-     - 326
-     - 326
-     - -2
 
-Commits b97ef11 and ec991dc hold the RTL of release 1.0, which has not
-changed since ae9b5b3. That commit makes the analyzer front end drop a fail
-that leaves stage A in the cycle its bank passes the sparse bound. Against
-99de80e the release RTL also changes the program checker (the rule for
-conjugate targets), and against 929bae5 it also changes ``aq_regs`` and
-``aq_repair``. Commit ec991dc differs from b97ef11 only in the timing
-script, which now names the worst endpoint of every reset stage. The small
-netlist of b97ef11 was timed again with that script and gave the same slack
-and TNS at both corners. The two older rows are kept for comparison.
+Commits b97ef11 and ec991dc hold the RTL of release 1.0. Commit 315098d
+adds two changes to it: the program store serves program reads of the
+register window ahead of channel fetches (``aq_prog_store``), and the TAP
+crossing stays not ready after a reset until the request drops
+(``aq_tap_cdc``). No other file under ``rtl/`` differs. Between ec991dc and
+315098d the flow settings changed only for the layout steps (macro halo,
+hold margin and global routing capacity), which synthesis and the timing
+script do not read. The two older rows are kept for comparison.
 
 Both builds meet setup on all paths, and the setup TNS is zero in every
 view. In the small build the worst path of every view is a register to
-register path of the analyzer front end, with 405 ps. In the large build
+register path of the analyzer front end, with 351 ps. In the large build
 the worst path (377 ps) runs from an input port into the repair unit, and
-the worst register to register path (468 ps) lies in the program checker.
-Both builds clear the 15 % of the period (312 ps) aimed at register to
-register before placement, the small one by 93 ps. The internal view gives
+the worst register to register path (473 ps) lies in the analyzer front
+end. Both builds clear the 15 % of the period (312 ps) aimed at register to
+register before placement, the small one by 39 ps. The internal view gives
 the register to register figure in both builds. The log of each run lists
-one ABC run per kept module and none for a second channel engine, so the
-channel engine was mapped once in each build. The check pass of both runs
-reports no problem, and neither netlist contains a latch.
+no ABC run for a module of ``g_chan[1]`` or above, so the channel engine
+was mapped once in each build. The check pass of both runs reports no
+problem, and neither netlist contains a latch.
 
-The analyzer front end changed by one term of the dead-bank condition of
-stage A alone (the drop of ae9b5b3), but its slack moved in both builds.
-The small build's worst register to register slack fell from 496 ps on
-99de80e to 405 ps, now in the front end. In the large build the front end
-held the worst path of 929bae5 with 326 ps and now reaches 473 ps. The
-cause was not investigated.
+The channel engines have the same RTL as in b97ef11, but the small build's
+worst register to register slack fell from 405 ps to 351 ps. The new worst
+endpoint, the registered bound check of the analyzer front end, had 437 ps
+on b97ef11. The large build's worst register to register slack rose from
+468 ps to 473 ps. The cause of either change was not investigated.
 
-Both runs were pinned to two cores (``NUM_CORES=2``) and shared the machine
-with two layouts and simulation builds. The small build took 11 minutes to
-synthesize and 3 minutes to time, and the large one 18 minutes and 15
-minutes. Yosys stayed under 1 GB in both. The last step of the flow's
-``synth`` target loads the netlist into OpenROAD, which took 1.3 GB for the
-small build and 5.2 GB for the large one. The timing took at most 1.7 GB
-for the small build and 7.7 GB for the large one.
+Both runs were pinned to two cores (``NUM_CORES=2``) and ran one after the
+other in a memory group of 11 GiB, the large one starting when the small
+one had finished. They shared the machine with four unit layouts from
+another checkout (``aq_access`` and ``aq_prog_store`` of both builds, two
+threads each, in routing), with top-level rate simulations and Verilator
+builds of other checkouts, and the large run also with the reset test of
+the netlist simulation below. The small build took 5.4 minutes to
+synthesize and 1.9 minutes to time, and the large one 9.8 minutes and 8.4
+minutes. Yosys stayed under 1 GB in both (0.7 GB and 0.8 GB). The last step
+of the flow's ``synth`` target loads the netlist into OpenROAD, which took
+1.3 GB for the small build and 5.2 GB for the large one. The timing took at
+most 1.7 GB for the small build and 7.7 GB for the large one.
 
 Cells per unit
 ~~~~~~~~~~~~~~
 
-The table sums the ``synth_stat.txt`` of the runs of b97ef11 (small) and
-ec991dc (large) with ``syn/units.py`` at depths 1 to 3. Each row of a
-channel unit covers all channel engines (16 in the large build, 4 in the
-small one). A macro counts as one cell. The flow merges every module under
-1,000 gate equivalents into its parent, so the data generator is counted
-with the channel's own logic, and in the small build the program store's
-logic is counted with the top's own logic.
+The table sums the ``synth_stat.txt`` of both runs of 315098d with
+``syn/units.py`` at depths 1 to 3. Each row of a channel unit covers all
+channel engines (16 in the large build, 4 in the small one). A macro counts
+as one cell. The flow merges every module under 1,000 gate equivalents into
+its parent, so the data generator is counted with the channel's own logic,
+and in the small build the program store's logic is counted with the top's
+own logic.
 
 .. list-table::
    :header-rows: 1
@@ -589,22 +592,22 @@ logic is counted with the top's own logic.
      - Small area (um2)
    * - Sequencer
      - ``g_chan[*].u_chan.u_seq``
-     - 165,072
-     - 22,642
-     - 41,004
-     - 5,610
+     - 165,744
+     - 22,664
+     - 42,480
+     - 5,743
    * - Address generator
      - ``g_chan[*].u_chan.u_agen``
-     - 270,448
-     - 31,057
-     - 67,892
-     - 7,769
+     - 270,896
+     - 31,109
+     - 67,200
+     - 7,722
    * - Data generator and channel control
      - ``g_chan[*].u_chan.u_dgen``, ``g_chan[*].u_chan``
-     - 17,104
+     - 16,768
      - 3,698
-     - 3,652
-     - 809
+     - 3,372
+     - 784
    * - Operation FIFO
      - ``g_chan[*].u_chan.u_op_fifo``
      - 26,832
@@ -613,16 +616,16 @@ logic is counted with the top's own logic.
      - 2,483
    * - Scheduler
      - ``g_chan[*].u_chan.u_sched``
-     - 354,112
-     - 43,478
+     - 353,936
+     - 43,553
      - 62,440
      - 7,835
    * - Comparator
      - ``g_chan[*].u_chan.u_cmp``
      - 133,904
-     - 44,867
-     - 24,684
-     - 8,914
+     - 44,947
+     - 24,808
+     - 8,920
    * - Logger
      - ``g_chan[*].u_chan.u_log``
      - 315,376
@@ -633,8 +636,8 @@ logic is counted with the top's own logic.
      - ``g_chan[*].u_chan.u_ra.u_front``
      - 542,832
      - 137,265
-     - 102,460
-     - 29,748
+     - 102,288
+     - 29,718
    * - Analyzer input FIFO
      - ``g_chan[*].u_chan.u_ra.u_fifo``
      - 9,776
@@ -649,34 +652,34 @@ logic is counted with the top's own logic.
      - 3,800
    * - Analyzer, other logic
      - ``g_chan[*].u_chan.u_ra``
-     - 204,144
-     - 20,370
-     - 28,440
-     - 3,074
+     - 202,880
+     - 20,391
+     - 28,288
+     - 3,071
    * - Channel engines
      - ``g_chan[*].u_chan``
-     - 2,148,576
-     - 472,422
-     - 424,692
-     - 94,562
+     - 2,147,920
+     - 472,674
+     - 424,996
+     - 94,599
    * - Register access (APB, registers, TAP)
      - ``u_access``
-     - 9,644
-     - 1,146
-     - 6,722
-     - 913
+     - 9,660
+     - 1,152
+     - 6,605
+     - 889
    * - Program store
      - ``u_prog_store``
-     - 1,105
-     - 2,863
+     - 1,042
+     - 2,856
      - 2
      - 2,752
    * - Program checker
      - ``u_prog_check``
-     - 12,980
-     - 1,594
-     - 13,171
-     - 1,609
+     - 13,151
+     - 1,612
+     - 12,985
+     - 1,597
    * - Dispatcher
      - ``u_disp``
      - 5,576
@@ -687,62 +690,62 @@ logic is counted with the top's own logic.
      - ``u_repair``
      - 29,081
      - 6,275
-     - 10,856
-     - 4,092
+     - 10,810
+     - 4,091
    * - Top's own logic
      - ``aq_top``
      - 19
      - 7
-     - 434
-     - 44
+     - 443
+     - 45
    * - Whole engine
      - ``aq_top``
-     - 2,206,981
-     - 485,061
-     - 457,519
-     - 104,200
+     - 2,206,449
+     - 485,329
+     - 457,483
+     - 104,201
 
-A channel engine holds 134,286 cells and 34 macros in the large build and
-106,173 cells and 25 macros in the small one. The rest of the top holds 4
+A channel engine holds 134,245 cells and 34 macros in the large build and
+106,249 cells and 25 macros in the small one. The rest of the top holds 4
 macros in either build. The top's own logic holds the reset synchronizer,
 with one last stage per channel engine and one for the top.
 
-Against the earlier runs of bd2237c (small) and 929bae5 (large), several
-units whose RTL is the same differ by up to 269 cells per instance, for
-example the sequencer and the scheduler. The cause was not investigated.
+Against the runs of b97ef11 (small) and ec991dc (large), several channel
+units whose RTL is the same differ by up to 369 cells per instance, for
+example the small sequencer (369 more) and the small address generator (173
+fewer). The cause was not investigated.
 
 Worst paths
 ~~~~~~~~~~~
 
-In the small build the analyzer front end holds 292 of the 300 worst
-endpoints of the data-only view and of the register to register view, 73 in
-each channel, between 405 and 498 ps. The worst path (405 ps) starts at the
-registered row match of the sparse store (``row_eq_r``, which leaves the
-module as ``u_ra/u_front/o_probe_row_eq``). It counts the matching entries,
-decides a promotion against the free spare columns and ends at the valid
-bits of the sparse store (``u_ra/u_front/u_store/o_valid``), which a
-promotion clears. About 400 ps of the path is a chain of buffers that
-carries the decision to every entry. The registered bound check
-(``u_ra/u_front/over_bound_r``, 437 ps) and the sparse counts
-(``u_ra/u_front/o_sparse``, 498 ps) follow. The other 8 endpoints of the
-data-only view are input paths from ``i_fuse_rdata`` to the error flops of
-the repair unit (``u_repair/err_bank_r``, ``err_ch_r`` and
-``err_spare_r``, 474 to 504 ps). The register to register view ends
-instead with the program checker (507 ps), from a column register of the
-sweep check (``u_prog_check/u_sweep/col5_r``) through the sweep check and
-the bound unit to the program bound (``u_prog_check/o_bound``).
+In the small build the worst path of every view (351 ps) ends at the
+registered bound check of the analyzer front end
+(``u_ra/u_front/over_bound_r``) in each channel. The flop takes the
+comparison of the next sparse count with the bank's bound, and the path
+runs through about 35 gates from the registered row match of the sparse
+store (``row_eq_r``, which leaves the module as
+``u_ra/u_front/o_probe_row_eq``). The sparse counts
+(``u_ra/u_front/o_sparse``, 468 to 478 ps) follow from the same start. The
+300 worst endpoints of the data-only view also hold the program bound
+(``u_prog_check/o_bound``, 496 ps from the column register
+``u_prog_check/u_sweep/col5_r``), five input paths from ``i_fuse_rdata`` to
+the error flops of the repair unit (``u_repair/err_bank_r`` and
+``err_ch_r``, 474 ps), and the must-repair lists of the front end
+(``u_ra/u_front/o_must_row`` and ``o_must_col``, 501 to 503 ps from the
+pending mask of the cascade check, ``u_ra/u_front/pending_r``). The register
+to register view holds the same endpoints without the input paths.
 
 In the large build the worst path runs from ``i_fuse_ack`` to the count of
 programmed fuse words (``u_repair/fuse_words_r``). It starts at half the
 period, the input budget of the port, and goes through the fuse handshake
 and the carry chain of the 16-bit counter. Four endpoints of this counter
 lie between 377 and 449 ps, and ``i_fuse_rdata`` reaches
-``u_repair/err_bank_r`` with 458 ps. The worst register to register path
-(468 ps) is the same program checker path as in the small build, and 20
-endpoints of ``u_prog_check/o_bound`` end by 470 ps. Every other endpoint
-of the 300 worst is a must-repair row list of the analyzer front end
-(``u_ra/u_front/o_must_row``, 473 ps from the pending mask of the cascade
-check, ``u_ra/u_front/pending_r``) in one of the channels.
+``u_repair/err_bank_r`` with 458 ps. Every other endpoint of the 300 worst,
+and every one of the 300 worst register to register endpoints, is a
+must-repair row list of the analyzer front end (``u_ra/u_front/o_must_row``,
+473 ps from ``u_ra/u_front/pending_r``) in one of the channels. The
+program checker path, which was the worst register to register path of
+ec991dc with 468 ps, is not among them, so its slack is 473 ps or more.
 
 Paths from the reset synchronizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -757,10 +760,10 @@ netlists hold every stage as a ``DFFHQx4`` of its own, named
 buffers the reset inside every kept module, but the net that a stage drives
 across the hierarchy is left to placement.
 
-The table gives the ``reset stage`` lines of ``aq_sta_WC.txt``. The loads
-are the cell input pins that the stage reaches through the hierarchy, and
-the worst endpoint is that of the worst path from the stage. Every channel
-stage of a build has the same figures.
+The table gives the ``reset stage`` lines of ``aq_sta_WC.txt`` of the runs
+of 315098d. The loads are the cell input pins that the stage reaches
+through the hierarchy, and the worst endpoint is that of the worst path
+from the stage. Every channel stage of a build has the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -774,45 +777,48 @@ stage of a build has the same figures.
      - WC setup WNS (ps)
      - Worst endpoint
    * - small
-     - b97ef11
+     - 315098d
      - ``o_rst_n[0]``
      - rest of the top
-     - 44
-     - 137
-     - 718
+     - 51
+     - 144
+     - 709
      - ``o_fuse_req``
    * - small
-     - b97ef11
+     - 315098d
      - ``o_rst_n[1]`` to ``[4]``
      - one channel engine each
-     - 72
-     - 167
-     - 1,078
-     - ``u_agen/u_walk/inner_left_r``
+     - 71
+     - 166
+     - 1,209
+     - ``u_agen/u_walk/inner_r``
    * - large
-     - ec991dc
+     - 315098d
      - ``o_rst_n[0]``
      - rest of the top
-     - 43
-     - 142
-     - 711
+     - 55
+     - 152
+     - 698
      - ``o_fuse_req``
    * - large
-     - ec991dc
+     - 315098d
      - ``o_rst_n[1]`` to ``[16]``
      - one channel engine each
-     - 97
-     - 187
-     - 1,090
+     - 100
+     - 191
+     - 1,207
      - ``u_agen/u_walk/inner_r``
 
 Every reset path passes in both builds, so the worst path of the whole
 engine is a data path. The worst path of the top's stage ends at
 ``o_fuse_req``, which the repair interface gates with the reset. In a
-channel engine the longest use of the reset as data starts in the
-sequencer, which gates its token ready (``o_tok_ready``) with ``rst_n``.
-The handshake goes on into the address generator's walker, about 800 ps of
-logic behind the stage. The scheduler gates ``o_op_ready`` in the same way.
+channel engine the worst path from the stage ends in the address
+generator's walker. On b97ef11 and ec991dc the same stage reached the walker
+with 1,078 and 1,090 ps, through the sequencer, which gates its token ready
+(``o_tok_ready``) with ``rst_n``, and about 800 ps of logic. The paths of
+315098d have 131 and 117 ps more slack. The report gives only their endpoint,
+so their gates were not read. On b97ef11 and ec991dc the top's stage had 44
+and 43 loads and the channel stages 72 and 97.
 
 Before the stages were split, one flop drove the reset of the whole engine
 (1,643 pins in the large build) with a clock-to-output delay of 1,525 ps,
@@ -828,22 +834,24 @@ Hold before buffering
 Every endpoint with negative hold slack at BC is an address or data pin of
 a macro driven straight from a flop (clock-to-output 48 ps against a macro
 hold time of 50 ps). There are 13,172 such endpoints in the large build and
-2,853 in the small one, with a hold TNS of -11,435 ps and -2,536 ps. No flop
-endpoint has negative hold slack. These paths have well over a nanosecond of
-setup slack, so the hold repair of ``repair_timing`` after clock tree
-synthesis is expected to fix each of them with one delay cell. The whole
-engine was not laid out, but in every finished unit layout below the macro
-inputs have positive hold slack at BC.
+2,853 in the small one, with a hold TNS of -11,458 ps and -2,532 ps
+(315098d). No flop endpoint has negative hold slack. These paths have well
+over a nanosecond of setup slack, so the hold repair of ``repair_timing``
+after clock tree synthesis is expected to fix each of them with one delay
+cell. The whole engine was not laid out, but in every finished unit layout
+below the macro inputs have positive hold slack at BC.
 
 Netlist simulation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These results come from ``make gls`` on the netlist of the small build in
-the table above, synthesized from commit b97ef11 with the release RTL. The
-two tests were run one after the other, with ``GLS_STEPS=reset`` and then
-``GLS_STEPS=march``, and the default ``GLS_OPT`` of ``-O1``. Both were
-pinned to two cores and shared the machine with two layouts and other
-simulations.
+These results come from ``make gls`` on the netlist of the small build of
+commit 315098d in the table above. The two tests were run one after the
+other, with ``GLS_STEPS=reset`` and then ``GLS_STEPS=march``, and the
+defaults ``GLS_OPT=-O1`` and ``GLS_JOBS=2``. Both ran in the same memory
+group of 11 GiB as the syntheses. The reset test shared the machine with
+the large synthesis, four unit layouts and top-level rate simulations, and
+the march test with two unit layouts, another synthesis and Verilator
+builds of other checkouts.
 
 .. list-table::
    :header-rows: 1
@@ -854,21 +862,27 @@ simulations.
      - Notes
    * - Reset
      - passed
-     - 920 s in Icarus, of which 103 s to build, 4.1 GB peak memory
+     - 683 s in Icarus, of which 92 s to build, 4.1 GB peak memory (in
+       the build, 1.6 GB in the simulation)
      - 9 of the 10 control outputs unknown before the first clock, 50,120
        samples without X or Z, 384 fuse requests and 1,924 chain shifts
        after reset
    * - ``march_all``
      - passed
-     - 565 s of simulation, 29 minutes in all, 2.6 GB peak memory
-     - Verilator, channel engine library built in 755 s and the testbench
-       in 400 s, checked by the same scoreboard as the RTL test
+     - 240 s of simulation, 15 minutes in all, 2.5 GB peak memory
+     - Verilator, channel engine library built in 413 s and the testbench
+       in 245 s, checked by the same scoreboard as the RTL test
 
 The 384 fuse requests are one per fuse word of the small build (4
 channels, 8 banks and 12 spares). The march test runs March C- with
 injected faults and array backpressure on every channel. It ended after
 3,312 cycles with 6 or 7 fail records per channel, which the scoreboard
 checked.
+
+The netlist of b97ef11 passed both tests in the same way, with the same
+counts. Its reset test took 920 s and its march test 565 s of simulation
+and 29 minutes in all, on a machine shared with two layouts and other
+simulations.
 
 Layout results
 --------------

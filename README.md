@@ -89,7 +89,7 @@ reported apart without failing the suite.
 
 ## Measured results
 
-The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and no file under `rtl/` has changed since. The figures below were measured in this repository, each with the command named in its row. A row that names b97ef11, ec991dc or f79e9c6 was measured on the release RTL (ec991dc changes only the timing report script, and f79e9c6 changes the testbench, the documents and the layout settings). The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
+The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85) and `aq_tap_cdc` (315098d) have changed under `rtl/`. The figures below were measured in this repository, each with the command named in its row. A row that names b97ef11, ec991dc or f79e9c6 was measured on the release RTL (ec991dc changes only the timing report script, and f79e9c6 changes the testbench, the documents and the layout settings). A row that names 315098d was measured on the release RTL with both of these changes. The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
 
 | figure | target | measured | command |
 |---|---|---|---|
@@ -112,8 +112,8 @@ The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100
 | fail storm, every bit of every channel every cycle, both builds, commit b97ef11 | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model, commit eb9f4f5 | no error | no error in 5,786,134 states (189 s of the 300 s limit), and each of the four flipped decisions gives its counterexample. The whole run took 265 s. The model does not use the RTL and has not changed since, so it was not run again on the release RTL | `make model` |
 | formal proofs, commit b97ef11 | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
-| whole engine, small build, before placement, commit b97ef11 | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,519 cells; setup WNS at WC +405 ps on all paths with TNS 0, the same on data paths and on register to register paths; the reset paths +718 ps or more, with one last reset stage per channel engine (72 loads each); hold WNS -2 ps at BC before hold buffering, all 2,853 violations at macro pins | `AQ_BUILD=small make synth` |
-| whole engine, large build, before placement, commit ec991dc | 480 MHz, about 300 ps of register to register slack aimed at | 2,206,981 cells; setup WNS at WC +377 ps on all paths with TNS 0 (an input path into the repair unit), +377 ps on data paths, +468 ps register to register; the reset paths +711 ps or more, with one last reset stage per channel engine (97 loads each); hold WNS -2 ps at BC before hold buffering, all 13,172 violations at macro pins | `make synth` |
+| whole engine, small build, before placement, commit 315098d | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 457,483 cells; setup WNS at WC +351 ps on all paths with TNS 0, the same on data paths and on register to register paths (the registered bound check of the analyzer front end); the reset paths +709 ps or more, with one last reset stage per channel engine (71 loads each); hold WNS -2 ps at BC before hold buffering, all 2,853 violations at macro pins | `AQ_BUILD=small make synth` |
+| whole engine, large build, before placement, commit 315098d | 480 MHz, about 300 ps of register to register slack aimed at | 2,206,449 cells; setup WNS at WC +377 ps on all paths with TNS 0 (an input path into the repair unit), +377 ps on data paths, +473 ps register to register; the reset paths +698 ps or more, with one last reset stage per channel engine (100 loads each); hold WNS -2 ps at BC before hold buffering, all 13,172 violations at macro pins | `make synth` |
 | layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | All 25 unit entries have a layout that passes every check (table in `doc/synthesis.rst`, Layout results), all on the release RTL of their unit. Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, logger, analyzer front end, allocator, register access, program store, program checker, dispatcher, repair unit. Small build: all twelve units of `syn/pnr_units.txt`. Worst setup slack at WC +13.4 ps (large program store), worst hold slack at BC +0.7 ps (large analyzer front end, on a macro input). The large repair unit passed on its second run (0036c94), which repairs hold with 40 ps to spare in that unit, after its first run (209ba73) missed hold at BC by 13.3 ps on 76 inputs of its record RAMs. The detailed routers of the largest units ran alone on the machine and peaked at 13.7 to 16.5 GB (21.1 GB for the large repair unit) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
 | netlist simulation, small build, synthesized `aq_top` of b97ef11 with the ASAP7 cell models | reset from X leaves every control output known, one march test passes | reset: 50,120 samples without X or Z in Icarus (920 s, 4.1 GB); `march_all` passed in Verilator against the RTL test's scoreboard (565 s of simulation, 29 minutes with the build, 2.6 GB) | `make gls` |
 
