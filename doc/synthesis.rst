@@ -950,13 +950,13 @@ worst hold slack at BC on the macro inputs.
      - pass
    * - ``aq_prog_store``
      - small
-     - 55f1887
-     - 1,045
+     - 315098d
+     - 1,043
      - 2,899
-     - 0.21
-     - 138.1, 0.0
-     - 25.4, 0.0
-     - 25.4
+     - 0.23
+     - 134.7, 0.0
+     - 39.4, 0.0
+     - 39.4
      - 0
      - 0
      - pass
@@ -1010,13 +1010,13 @@ worst hold slack at BC on the macro inputs.
      - pass
    * - ``aq_prog_store``
      - large
-     - be60b9a
-     - 1,663
-     - 2,964
-     - 0.21
-     - 13.4, 0.0
-     - 27.5, 0.0
-     - 27.5
+     - 315098d
+     - 1,543
+     - 2,954
+     - 0.23
+     - 26.8, 0.0
+     - 28.2, 0.0
+     - 28.2
      - 0
      - 0
      - pass
@@ -1130,24 +1130,24 @@ worst hold slack at BC on the macro inputs.
      - pass
    * - ``aq_access``
      - large
-     - eb9f4f5
-     - 11,703
+     - afbb7a3
+     - 11,689
      - 1,322
      - 0.13
-     - 568.8, 0.0
-     - 31.5, 0.0
+     - 507.4, 0.0
+     - 30.9, 0.0
      - -
      - 0
      - 0
      - pass
    * - ``aq_access``
      - small
-     - eb9f4f5
-     - 7,523
-     - 992
-     - 0.43
-     - 613.6, 0.0
-     - 30.4, 0.0
+     - afbb7a3
+     - 7,491
+     - 982
+     - 0.44
+     - 658.8, 0.0
+     - 31.2, 0.0
      - -
      - 0
      - 0
@@ -1275,13 +1275,24 @@ one at a time. The wall-clock times and the peak memory of the router were:
      - 27.2
      - 21.1
 
+The program store and register access unit were laid out again after the
+program store's arbiter (fa50a85), the TAP crossing (315098d) and the APB
+slave (afbb7a3) changed. The four runs started from copies of main, two
+threads each, two or four at a time beside top-level simulations, the
+whole-engine syntheses and a two-core CI run. The small program store took
+22 minutes and 3.4 GB, the large one 27 minutes and 3.6 GB, the small
+register access unit 21 minutes and 3.4 GB and the large one 28 minutes and
+6.9 GB (wall clock and peak memory of the whole run).
+
 A row is on the release RTL for its unit when no file of the unit, of the
-package or of the modules it instantiates differs from commit 0ebda45.
+package or of the modules it instantiates differs from commit afbb7a3.
 Between the commit of a row and 0ebda45, ``aq_pkg`` gained only the version
 constants and ``aq_reset_sync`` only its copies, which none of these units
-use apart from the register access unit. No file under ``rtl/`` differs
-between 0ebda45 and 3822217 or a119610. On this reading every row is on the
-release RTL.
+use apart from the register access unit. From 0ebda45 to afbb7a3 only
+``aq_prog_store``, ``aq_tap_cdc`` and ``aq_apb`` changed under ``rtl/``. The
+program store rows name 315098d, whose program store is that of afbb7a3,
+and the register access rows name afbb7a3. On this reading every row is on
+the release RTL.
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1306,8 +1317,8 @@ from ``rst_n`` to ``o_tok_ready`` through logic alone, which leaves it
 the 20 % of the period between the two block port budgets. Its worst
 register to register slack is 248 ps.
 
-The large program store has only 13 ps of setup slack. Its worst path runs
-from ``i_fetch_req[5]`` through the fetch arbiter to ``o_fetch_gnt[14]``
+The large program store has only 27 ps of setup slack. Its worst path runs
+from ``i_fetch_req[0]`` through the fetch arbiter to ``o_fetch_gnt[8]``
 without a flop, so it gets the 20 % of the period left between the two block
 port budgets. At the top level the path runs from the request outputs of
 the channel engines to their grant inputs, so it must be timed where the
