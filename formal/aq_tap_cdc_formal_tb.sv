@@ -23,6 +23,7 @@ module aq_tap_cdc_formal_tb;
   int unsigned trst_left;
   int unsigned performed;
   int unsigned not_ready;
+  bit          refused;
   int unsigned clean;
   int unsigned resets;
   int unsigned slow;
@@ -117,13 +118,16 @@ module aq_tap_cdc_formal_tb;
       i_err   = ($urandom_range(9) == 0);
       i_rdata = $urandom;
 
+      // Count requests that the model TAP answers NOT_READY in this edge
+      refused = i_tck && i_trst_n && u_dut.tck_rst_n && !u_dut.ready_sync &&
+          ((u_dut.acc_state_r == 2'd1) || ((u_dut.acc_state_r == 2'd2) && !u_dut.ack_sync) ||
+           ((u_dut.acc_state_r == 2'd0) && i_update));
       @(posedge clk);
+      if (refused) begin
+        not_ready++;
+      end
       if (u_dut.complete) begin
-        if (u_dut.o_rsp_status == 2'd2) begin
-          not_ready++;
-        end else begin
-          performed++;
-        end
+        performed++;
         if (u_dut.clean_r) begin
           clean++;
         end
