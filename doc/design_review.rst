@@ -453,8 +453,9 @@ in the README.
        around p + L + 3, which a register read cannot narrow to one cycle.
    * - DR-28
      - The crossing proof assumes TCK at 4 to 6 ``clk`` cycles and register
-       answers within 8 cycles, while the product runs TCK at 8 and a window
-       read can wait about 40 cycles during the fuse load.
+       answers within 8 cycles, while the product runs TCK at 8 and a
+       REP_REC_DATA read can wait up to CH cycles (16 in the large build) for
+       the record RAM during the fuse load.
      - low
      - The harness allows TCK periods of 4 to 8 ``clk`` cycles and register
        answers within 48 cycles. The result properties and the response

@@ -538,9 +538,13 @@ Repair window
      - RO
      - [15:0] fuse words written by the last FUSE_PROGRAM (0)
 
-Other offsets end with an error. REP_REC_DATA waits for a
-free cycle of the record RAM, which is at most about 40 cycles during a
-repair command or the fuse load.
+Other offsets end with an error. REP_REC_DATA waits for a free cycle of the
+record RAM. A REP_REC_DATA read taken by the register engine in cycle T is
+answered by the window in T + 5 while the RAM is free (PREADY in S + 8 on
+APB). During a repair command or the fuse load after reset it waits at most
+CH cycles more, because the soft-repair chains read one record of every
+channel in CH consecutive cycles. It is therefore answered by T + 5 + CH at
+the latest, and PREADY is 1 by S + 8 + CH (S + 24 in the large build).
 
 After reset, LOADING and BUSY stay 1 until the fuse records have been read
 back, and then DONE is set (see `Fuse records at reset`_). From then on the

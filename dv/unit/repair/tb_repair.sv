@@ -39,6 +39,23 @@ module tb_repair;
   int passed = 0;
   int failed = 0;
 
+  // Record reads during commands and the load
+  typedef enum int {
+    PHASE_SOFT = 0,
+    PHASE_FUSE = 1,
+    PHASE_LOAD = 2
+  } read_phase_e;
+  localparam int unsigned REC_WAIT_BOUND = CHANNELS;
+  logic poll_records = 1'b0;
+  logic command_is_fuse = 1'b0;
+  int poll_count = 0;
+  logic rec_read_open = 1'b0;
+  int rec_read_cycles = 0;
+  read_phase_e rec_read_phase;
+  logic rec_read_tracked = 1'b0;
+  int rec_reads[3] = '{0, 0, 0};
+  int rec_wait_max[3] = '{0, 0, 0};
+
   // Models
   logic [L-1:0] chain[CHANNELS];
   logic [L-1:0] active[CHANNELS];
@@ -187,6 +204,51 @@ module tb_repair;
     rbus_req.valid = 1'b0;
   endtask
 
+  // Measure the record RAM wait of every REP_REC_DATA read. A read with the RAM free sees
+  // ready on its fourth cycle, so the wait is the count of cycles before ready less three.
+  always @(posedge clk) begin
+    if (rst_n && rbus_req.valid && !rbus_req.write && (rbus_req.addr == 8'h08)) begin
+      if (!rec_read_open) begin
+        rec_read_open = 1'b1;
+        rec_read_cycles = 0;
+        rec_read_tracked = loading || busy;
+        rec_read_phase = loading ? PHASE_LOAD : (command_is_fuse ? PHASE_FUSE : PHASE_SOFT);
+      end
+      if (!rbus_rsp.ready) begin
+        rec_read_cycles++;
+      end else begin
+        rec_read_open = 1'b0;
+        if (rec_read_tracked) begin
+          rec_reads[rec_read_phase]++;
+          if (rec_read_cycles - 3 > rec_wait_max[rec_read_phase])
+            rec_wait_max[rec_read_phase] = rec_read_cycles - 3;
+          if (rec_read_cycles - 3 > int'(REC_WAIT_BOUND)) begin
+            failed++;
+            $display("FAIL %0t: REP_REC_DATA waited %0d cycles for the record RAM, bound %0d",
+                     $time, rec_read_cycles - 3, REC_WAIT_BOUND);
+          end
+        end
+      end
+    end else begin
+      rec_read_open = 1'b0;
+    end
+  end
+
+  // Read REP_REC_DATA back to back with a varying gap until stopped
+  task automatic poll_record_data();
+    logic [31:0] value;
+    logic rsp_err;
+    while (poll_records) begin
+      win(1'b0, 8'h08, 0, value, rsp_err);
+      if (rsp_err) begin
+        failed++;
+        $display("FAIL %0t: REP_REC_DATA read ended with an error", $time);
+      end
+      poll_count++;
+      repeat (poll_count % 5) @(negedge clk);
+    end
+  endtask
+
   function automatic logic [31:0] rec_bits(input rep_rec_t rec);
     return 32'(rec);
   endfunction
@@ -249,7 +311,9 @@ module tb_repair;
 
   task automatic run_command(input logic is_fuse, input rep_err_e expected, input string what);
     int cycles;
+    logic ended;
     @(negedge clk);
+    command_is_fuse = is_fuse;
     if (is_fuse) fuse = 1'b1;
     else soft_cmd = 1'b1;
     @(negedge clk);
@@ -257,11 +321,20 @@ module tb_repair;
     soft_cmd = 1'b0;
     check({what, ": busy after the command"}, busy);
     cycles = 0;
-    while (!done && cycles < 200000) begin
-      @(negedge clk);
-      cycles++;
-    end
-    check({what, ": command ends"}, done);
+    ended = 1'b0;
+    poll_records = 1'b1;
+    fork
+      begin
+        while (!done && cycles < 200000) begin
+          @(negedge clk);
+          cycles++;
+        end
+        ended = done;
+        poll_records = 1'b0;
+      end
+      poll_record_data();
+    join
+    check({what, ": command ends"}, ended);
     check($sformatf("%s: result %s (seen %s)", what, expected.name(), err.name()), err == expected);
     @(negedge clk);
     check({what, ": idle after done"}, !busy);
@@ -443,11 +516,18 @@ module tb_repair;
     @(negedge clk);
     soft_cmd = 1'b0;
     cycles   = 0;
-    while (loading && cycles < 400000) begin
-      @(negedge clk);
-      check({what, ": no command while loading"}, !busy && !done);
-      cycles++;
-    end
+    poll_records = 1'b1;
+    fork
+      begin
+        while (loading && cycles < 400000) begin
+          @(negedge clk);
+          check({what, ": no command while loading"}, !busy && !done);
+          cycles++;
+        end
+        poll_records = 1'b0;
+      end
+      poll_record_data();
+    join
     check({what, ": load ends"}, !loading);
     check($sformatf("%s: load result %s (seen %s)", what, expected.name(), err.name()),
           err == expected);
@@ -967,6 +1047,21 @@ module tb_repair;
     records_from_fuses();
     reset_and_load(REP_OK, "load after the toggling acknowledge");
     check_records("load after the toggling acknowledge");
+
+    $display("test: record reads wait at most %0d cycles for the record RAM", REC_WAIT_BOUND);
+    foreach (rec_reads[phase]) begin
+      string name;
+      name = (phase == PHASE_SOFT) ? "soft repair" : ((phase == PHASE_FUSE) ? "fuse program" :
+          "fuse load");
+      check($sformatf("record reads during %s (seen %0d)", name, rec_reads[phase]),
+            rec_reads[phase] > 0);
+      if (rec_wait_max[phase] == int'(REC_WAIT_BOUND))
+        $display("  %s: %0d reads, longest wait %0d cycles, the bound is reached", name,
+                 rec_reads[phase], rec_wait_max[phase]);
+      else
+        $display("  %s: %0d reads, longest wait %0d cycles, below the bound (not a worst case)",
+                 name, rec_reads[phase], rec_wait_max[phase]);
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
