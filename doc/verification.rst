@@ -1,11 +1,11 @@
 Verification
 ============
 
-The engine is verified at the top level by a module-based SystemVerilog
-testbench (``aq_tb``) that instantiates ``aq_top`` and drives it only through
-its ports. The expected values come from models in the testbench, which are
-written from the specification and not from the RTL. Where a model and the RTL
-disagree, the specification decides which one is fixed.
+The engine is tested at the top level by a module-based SystemVerilog
+testbench (``aq_tb``), which instantiates ``aq_top`` and drives it only
+through its ports. The expected values come from models in the testbench that
+are written from the specification, not from the RTL. When a model and the
+RTL disagree, the specification decides which one is fixed.
 
 Testbench
 ---------
@@ -84,16 +84,17 @@ checked like any other, and an ACT to a bank that the last test left open is
 caught. The first command after a reset, and the first of a test that starts
 with a bank open, must be a PREA.
 
-The first command of a test must also keep the start gap. It may be accepted
-no earlier than the largest of the five distances of the new test after the
-last handshake on either lane, or after the last cycle of an engine reset
-when that is later. Note that after a reset the fuse load refuses START for
-7,936 cycles in the small build, which is longer than any start gap. The gap
-is checked there but does not decide the first command.
-The model also keeps the value in force at each ACT, PRE, PREA, WR and REF,
-and a later command must keep that value too, because the scheduler's bank
-and tRFC timers keep running across a start. An engine reset expires those
-timers, so it clears the kept values.
+The first command of a test must also keep the start gap. It may be accepted no
+earlier than the largest of the five distances of the new test after the last
+handshake on either lane, or after the last cycle of an engine reset when that
+is later. Note that after a reset the fuse load refuses START for 7,936 cycles
+in the small build, which is longer than any start gap. The gap is checked
+there but does not decide the first command.
+
+The bank and tRFC timers of the scheduler keep running across a start. The
+model therefore also keeps the value in force at each ACT, PRE, PREA, WR and
+REF, and a later command must keep that value too. An engine reset expires
+those timers and clears the kept values.
 
 The RD tag sequence expects issue numbers from 0 modulo 128 in each test,
 with the test generation in bits 10 to 7. The testbench advances the
@@ -129,15 +130,15 @@ is earlier than the start, and the lower bound is otherwise checked between
 two REFs.
 
 The scoreboard checks pauses against the reference stream. At the PREA of a
-pause all reads must have returned, and all failing words must have had
-their re-reads answered. The first command after the pause must come no
-earlier than the pause allows. If a refresh was due before the pause ended,
-that command must be a PREA and the next row command its REF, with no ACT or
-column command between them. In a run of pauses, each pause needs a PREA and
-a length of its own. A test that writes ABORT tells the scoreboard. From then
-on a pause may end at once, and only the drain at its PREA is checked. The
-refresh timing comes from the configuration of the reference model, and a
-REF in a test with a pause while that timing is missing is reported.
+pause all reads must have returned, and all failing words must have had their
+re-reads answered. The first command after the pause must come no earlier than
+the pause allows. If a refresh was due before the pause ended, that command
+must be a PREA and the next row command its REF, with no ACT or column command
+between them. In a run of pauses, each pause needs a separate PREA and length.
+A test that writes ABORT tells the scoreboard. From then on a pause may end at
+once, and only the drain at its PREA is checked. The refresh timing comes from
+the configuration of the reference model, and a REF in a test with a pause
+while that timing is missing is reported.
 
 You can randomize ready on either lane with a percentage. The partner of a
 pair is accepted in the cycle after the first unless a broken pair is
@@ -230,9 +231,9 @@ a column drives the bit line of the victim with its stored state.
        (active)
    * - Bit-line influence
      - An ACT of another word line or a write on another word line that
-       drives the victim's bit line to the fault's value, while the victim
-       holds the complement and the Delta-type pattern holds, sets the
-       victim to that value
+       drives the bit line of the victim to the value of the fault, while
+       the victim holds the complement and the Delta-type pattern holds,
+       sets the victim to that value
    * - Word-line sensitive
      - The same rule, but only for an ACT of, or a write in the column of
        the victim to, the adjoining word line ``pr ^ 1`` or the word-line
@@ -261,8 +262,8 @@ a column drives the bit line of the victim with its stored state.
 The fault generator places only faults that their definition lets fire. An
 active Delta-type fault is placed only where the tile has a cell inside the
 array to act as aggressor. A word-line sensitive fault on the folded layout
-holds its coupled cell at the victim's state, because the coupled cell
-drives the complement bit line (section 5.6.1 of "Fault Models, Algorithms
+holds its coupled cell at the state of the victim, because the coupled
+cell drives the complement bit line (section 5.6.1 of "Fault Models, Algorithms
 and Built-in Techniques for Testing DRAM Memory Circuits"). The detection
 and fault-class tests use the folded layout only.
 
@@ -283,8 +284,8 @@ in three steps:
 #. The cell is restored to that state, and its level moves 3 toward it.
 
 A column read of the cell also moves the level 3 toward the state it
-returns. A weak cell that is sensed after an access with
-the other state on its bit line therefore reads wrong, and a weak cell that
+returns. A weak cell that is sensed after an access with the other state on
+its bit line therefore reads wrong, and a weak cell that
 is first sensed with the right bias becomes robust, as in charge
 accumulation.
 
@@ -441,7 +442,7 @@ Tests
 
    * - Test
      - What it checks
-     - Covers
+     - Rule or case
    * - ``prog_load``
      - A program loaded by APB reads back by APB and by the TAP, and one
        loaded by the TAP reads back by APB and runs
@@ -475,7 +476,7 @@ Tests
      - DR-05
    * - ``return_never``
      - Returns stop for good and the read timeout fires
-     - DR-05, read that never returns
+     - DR-05, read without a return
    * - ``return_spurious``
      - A return with no read outstanding is counted as spurious
      - DR-05
@@ -525,7 +526,7 @@ Tests
    * - ``pause_twice``
      - Two pauses in a row (300 and 250 cycles, then 1 and 1) at tREFI 200
        with re-read count 2 and backpressure on half the channels. Each of
-       the four pauses needs a PREA and a length of its own, the refresh owed
+       the four pauses is checked for its PREA and length, the refresh owed
        after each goes first, and the failing words and re-reads are exact
      - Pause drain, owed refresh, pauses in a row
    * - ``abort_in_pause``
@@ -558,8 +559,8 @@ Tests
      - The last channel runs alone at read latency 63 with a hang limit of
        8. Five stuck-at-1 cells in each of rows 8 to 15 of bank 1 take all
        of its spare rows, and a read of rows 0 to 7 then passes until the
-       analyzer is idle. All reads from the next row of bank 1 on fail, and
-       the column lane is refused 24 cycles later, so that these reads return
+       analyzer is idle. All reads from the next row of bank 1 on fail. The
+       column lane is refused 24 cycles later, which makes these reads return
        after the isolation. When the engine is idle no return may be owed,
        and there must be at least one such failing return. The records and
        counters must be exact. ANALYZED, DROPPED, EARLY and the verdicts must
@@ -577,9 +578,8 @@ Tests
        raised to 63 or tRFC raised to 900. The first command of the new test
        must keep the start gap of the new values. It must come no more than
        3 cycles after the later of the end of the gap and the START latency
-       that was measured with no gap in force. The engine takes about 180
-       cycles from the last handshake of a test to the first command of the
-       next. Only tRFC can therefore hold that command, and the test requires
+       that was measured with no gap in force. Only tRFC is long enough to
+       hold that command (see `Not yet covered`_), and the test requires
        that it does
      - Start gap, DR-33
    * - ``timing_lowered``
@@ -588,15 +588,15 @@ Tests
        START latency, long before the old start gap would end
      - Start gap
    * - ``cfg_timing_lowered``
-     - March C- over two banks of 16 rows on every channel with tRCD 40, tRP
+     - March C- over two banks of 16 rows on each channel with tRCD 40, tRP
        50, tRAS 63, tWR 60, tRFC 900 and tREFI 3,000, then TIMING0, TIMING1
        and REFRESH rewritten with 2, 2, 4, 2, 8 and 80 and the same test
-       started as soon as the engine is idle. Every distance of the second
+       started as soon as the engine is idle. All distances of the second
        test must keep the new value and the value in force at its first
        command. Its first command must come within 3 cycles of the START
        latency, long before the old start gap would end, and its first REF
        at least tREFI after START and within the cadence bound after its
-       first command, with at least two REFs. Every record and counter is
+       first command, with at least two REFs. All records and counters are
        exact
      - Timing rules across a start, refresh timer restart
    * - ``cfg_timing_raised``
@@ -607,31 +607,32 @@ Tests
    * - ``cfg_after_isolation``
      - March C- over two banks of 16 rows at the long values with tREFI
        1,500 and a hang limit of 200. At the refresh due after the last REF
-       but one, channel 2's row lane is refused from 10 cycles before it is
-       due and channel 3's column lane from 150 cycles before, so both are
-       isolated with the refresh owed, and channel 3 with banks open.
-       Channel 1's reads stop returning at the same point, so it ends in a
-       read timeout. The short values are written and a test starts at
-       once. The isolated channels must open it with a PREA, every distance
-       and the start gap must hold, and the first REF of every channel must
-       come at least tREFI after START, so no refresh owed by the isolated
-       test is carried over. Every record and counter is exact
+       but one, the row lane of channel 2 is refused from 10 cycles before
+       it is due and the column lane of channel 3 from 150 cycles before.
+       Both channels are isolated with the refresh owed, and channel 3 with
+       banks open. The reads of channel 1 stop returning at the same point,
+       and it ends in a read timeout. The short values are written and a
+       test starts at once. The isolated channels must open it with a PREA,
+       all distances and the start gap must hold, and the first REF of each
+       channel must come at least tREFI after START, which shows that no
+       refresh owed by the isolated test is carried over. All records and
+       counters are exact
      - Refresh and timers across an isolation and a read timeout
    * - ``cfg_read_scramble``
-     - Three runs of March C- over two banks of 16 rows, each with its own
+     - Three runs of March C- over two banks of 16 rows, each with a different
        seeded row and column scramble and the faults at the same physical
        cells. READ goes from latency 40 and timeout 255 to 8 and 60 and back.
-       In the second run a return of channel 1 is 20 cycles late, which is
-       late only at latency 8, and one of channel 2 is 70 cycles late, which
-       times out only at timeout 60. Every record, counter and the error
-       code must follow the new values, and the first failing words of
-       channel 0 must move with the scramble
+       In the second run a return of channel 1 is 20 cycles late, which is late
+       only at latency 8, and one of channel 2 is 70 cycles late, which times
+       out only at timeout 60. The records, the counters and the error code
+       must follow the new values, and the first failing words of channel 0
+       must move with the scramble
      - Read latency, read timeout and scrambles between tests
    * - ``cfg_after_abort``
      - W0, R0 W1, R1 over four rows at the long values without refresh and
        latency 40, started at once after a test at the short values, with
        ABORT written in 27 runs, its PREADY every 6 cycles from 6 cycles
-       before channel 0's closing PREA to 42 cycles after it, then every
+       before the closing PREA of channel 0 to 42 cycles after it, then every
        cycle up to 61 cycles after it. With P the PREADY cycle of the ABORT
        write and h the closing PREA, each channel must end aborted when
        P <= h + tRP - 2 and done otherwise, and both must occur with P after
@@ -647,10 +648,10 @@ Tests
        and the records and counters are exact
      - Tag generation, DR-32
    * - ``tag_flip``
-     - One corrupted return tag per channel. A wrong issue number on
-       channel 0 raises ``CERR_TAG`` at that return. A wrong generation is
-       counted as spurious, and the next return raises ``CERR_TAG``, or the
-       read times out when it was the last of the test (channel 2)
+     - One corrupted return tag per channel, a wrong issue number on
+       channel 0 and a wrong generation on the others. Each channel must end
+       as the Array model section gives for the field, channel 2 with a read
+       timeout because its corrupted return is the last of the test
      - DR-35
    * - ``abort_at_end``
      - March C- on all channels at full ready, with ABORT written in each
@@ -691,21 +692,21 @@ Tests
        occur. After the passing check ERROR must read 0 in all runs
      - ERROR_CLEAR at the end of a check
    * - ``bound_after_check_fail``
-     - A branch skips a loop of 2\ :sup:`24` elements over the array, so the
-       bound passes 2\ :sup:`32` while the test runs March C- over four rows
-       alone. BOUND_LO and BOUND_HI must hold the reference model's bound
-       after the check passes at re-read counts 0 and 2. They must read 0
+     - A branch skips a loop of 2\ :sup:`24` elements over the array. The
+       bound then passes 2\ :sup:`32`, while the test runs only March C- over
+       four rows. BOUND_LO and BOUND_HI must hold the bound of the reference
+       model after the check passes at re-read counts 0 and 2. They must read 0
        after the same program fails with ``CHK_LOOP_UNBALANCED`` at its last
        word, and after two nested loops of 2\ :sup:`24` fail with
        ``CHK_BOUND_OVERFLOW`` at pc 5
      - BOUND after a passing and a failing check
    * - ``region_conjugate_rows``
      - Three programs with conjugate targets whose conjugate rows leave the
-       element's rows must be refused with ``CHK_REGION``, as the reference
-       model predicts: a conjugate write in the extension word of an element
-       over rows 2 to M - 1 (at pc 2), conjugate reads over rows 0 to M - 3
-       (at pc 1), and conjugate reads over rows 0 to 2 of a four-row array
-       (at pc 0), where the rule of larger arrays would accept them. No
+       rows of the element must be refused with ``CHK_REGION``, as the
+       reference model predicts: a conjugate write in the extension word of an
+       element over rows 2 to M - 1 (at pc 2), conjugate reads over rows 0 to
+       M - 3 (at pc 1), and conjugate reads over rows 0 to 2 of a four-row
+       array (at pc 0), where the rule of larger arrays would accept them. No
        command may reach the array
      - Region rules of the checker
    * - ``region_conjugate_whole``
@@ -727,8 +728,8 @@ Tests
        checking, and at least one must come after the bracket
      - ABORT at the end of a failing check
    * - ``isolate_count``
-     - Hang limit 40. The last channel's column lane is refused from its
-       first blocked cycle p for 39 cycles, for 41 cycles and for good. 39
+     - Hang limit 40. The column lane of the last channel is refused from
+       its first blocked cycle p for 39 cycles, for 41 cycles and for good. 39
        cycles do not isolate. After 41 the command is accepted in p + 41 and
        nothing is presented later. Refused for good, it is last presented in
        p + 41. CH_STATUS, read back to back, must show ``CH_RUNNING`` in each
@@ -757,8 +758,8 @@ Tests
        records
      - Abort
    * - ``hung_independent``, ``hung_lockstep``
-     - The last channel's column lane hangs, it is isolated while the others
-       finish, then soft repair and fuse programming are refused with
+     - The column lane of the last channel hangs, it is isolated while the
+       others finish, then soft repair and fuse programming are refused with
        ``REP_NOT_COMPLETE`` and no fuse is written
      - DR-01
    * - ``chan_error_on_enable``
@@ -793,7 +794,7 @@ Tests
        ``REP_NOT_COMPLETE`` without a chain shift or a fuse access
      - DR-01, verdicts of an incomplete test
    * - ``repairable``
-     - Four stuck-at cells and a word-line short (a stuck-at cell in every
+     - Four stuck-at cells and a word-line short (a stuck-at cell in each
        column word of one row) in bank 1 of channel 0. All banks read
        complete and repairable. The allocation covers exactly the predicted
        failing words with the minimum number of spares, which the testbench
@@ -834,16 +835,16 @@ Tests
        same records
      - Fuse records at reset, damaged words
    * - ``fuse_load_timeout``, ``fuse_load_mismatch``
-     - A fuse macro that never answers, or a chain that returns every bit
-       inverted, during the load after reset. While the load runs, STATUS and
-       ERROR show no error. Once LOADING has fallen, REP_STATUS.ERR,
-       STATUS.REP_ERR and ERROR.REPAIR_ERROR hold the result,
-       IRQ_STATUS.ERROR and ``o_irq`` are set and REPAIR_DONE is not
+     - A fuse macro that does not answer at all, or a chain that returns all
+       bits inverted, during the load after reset. While the load runs, STATUS
+       and ERROR show no error. Once LOADING has fallen, REP_STATUS.ERR,
+       STATUS.REP_ERR and ERROR.REPAIR_ERROR hold the result, IRQ_STATUS.ERROR
+       and ``o_irq`` are set and REPAIR_DONE is not
      - Failed fuse load
    * - ``discarded_reads``
-     - Re-read count 2 and read-only sweeps, so no write hold stops the
-       reads after a lost return. Channels 0 and 1 fail all reads, channel 0
-       stops returning at read 120 and channel 1 loses return 150. At each
+     - Re-read count 2 and read-only sweeps, which leave no write hold to stop
+       the reads after a lost return. Channels 0 and 1 fail all reads, channel
+       0 stops returning at read 120 and channel 1 loses return 150. At each
        error at least two reads must be outstanding and a word in classing.
        CH_DISCARDED of each channel equals the original reads that neither
        passed nor produced a record, as the scoreboard counts them, and a
@@ -872,10 +873,10 @@ The probe tests in ``dv/tests/aq_probe_tests.svh`` and
 ``dv/top/lists/probe.lst`` aim at corners where fails are most likely to be
 lost, counted twice or left hanging. They run in the small build. The
 analyzer probes compare the verdicts, EARLY, ANALYZED, DROPPED and the new
-spares of every bank, in their order, with a model of the must-repair front
+spares of each bank, in their order, with a model of the must-repair front
 end and the allocator that follows the rules for predicting the order in the
-Redundancy analyzer section. The model runs over the scoreboard's records in
-the order in which the logger receives them.
+Redundancy analyzer section. The model runs over the records of the
+scoreboard in the order in which the logger receives them.
 
 .. list-table::
    :header-rows: 1
@@ -883,14 +884,14 @@ the order in which the logger receives them.
 
    * - Test
      - What it checks
-     - Covers
+     - Rule or case
    * - ``probe_pop_storm``
-     - All bits of all channels fail on every read. Channel 0 takes records
-       out by APB and channel 1 by the TAP while the storm runs, so most APB
-       pops meet a record that reaches a full FIFO. The records taken out
-       must be the predicted records in order, with the first 64 complete,
-       and CH_DROPPED must equal the records that were not taken out. The
-       other counters, the overflow flag, the histograms and GFAIL are exact
+     - All bits of all channels fail on each read. Channel 0 takes records out
+       by APB and channel 1 by the TAP while the storm runs. Most APB pops
+       therefore meet a record that reaches a full FIFO. The records taken out
+       must be the predicted records in order, with the first 64 complete, and
+       CH_DROPPED must equal the records that were not taken out. The other
+       counters, the overflow flag, the histograms and GFAIL are exact
      - Pop of a full FIFO, fail storm
    * - ``probe_storm_reread``
      - March C- at re-read count 2 with a storm on channel 0, intermittent
@@ -909,8 +910,8 @@ the order in which the logger receives them.
        analysis, which the model checks
      - Start after an end, results of a channel left out
    * - ``probe_chan_abort_storm``
-     - CHAN_ABORT of the storm channel at re-read count 2 while the others
-       run. The aborted channel's records are exact, and its analysis reads
+     - CHAN_ABORT of the storm channel at re-read count 2 while the others run.
+       The records of the aborted channel are exact, and its analysis reads
        incomplete apart from the banks found unrepairable during the test.
        SOFT_REPAIR and FUSE_PROGRAM end with ``REP_NOT_COMPLETE`` without a
        fuse write, and a test started at once runs clean
@@ -918,7 +919,7 @@ the order in which the logger receives them.
    * - ``probe_abort_classing``
      - ABORT in five runs, 600 to 2,400 cycles after START, at re-read count
        15 and the least refresh interval, with storms and intermittent
-       cells. Every channel must end aborted with its banks closed and exact
+       cells. All channels must end aborted with their banks closed and exact
        records, and a clean test follows
      - Abort with words in classing
    * - ``probe_pause_storm``
@@ -929,30 +930,30 @@ the order in which the logger receives them.
      - Pause drain, refresh owed after a pause
    * - ``probe_alloc_order``
      - Six rounds of seeded fail maps of 32 rows by 16 words in two banks on
-       every channel, made of partial word lines (in a quarter of the banks
+       each channel, made of partial word lines (in a quarter of the banks
        more than the spare rows), partial bit lines and single cells. The
-       analyzer of every channel is compared with the model
+       analyzer of each channel is compared with the model
      - Must-repair cascade, sparse bound, allocation order
    * - ``probe_alloc_cascade``
      - Directed maps compared with the model. A column promotion takes rows at
        their limit past it, one fail takes its row and its column past their
        limits at once, the full bound of 64 sparse faults is met and passed
-       by one, eight word lines and four bit lines need every spare, and
+       by one, eight word lines and four bit lines need all spares, and
        four column promotions leave no spare column for a later row
      - Must-repair cascade, store full, allocation order
    * - ``probe_bound_passed``
      - Seven word lines and three short bit lines leave one spare row and
-       one spare column in both banks of every channel, and the third sparse
+       one spare column in both banks of each channel, and the third sparse
        cell after them passes the bound of two. On channel 0 it is the last
        new fault of the bank. On channels 1 to 3 one to three new faults of
        the same row follow it at once and must be dropped. EARLY, ANALYZED,
        DROPPED and the verdicts must match the model
      - Sparse bound, dropped fails
    * - ``probe_one_bank``
-     - GEOMETRY is written with bank bits past the build, so that one bank
-       is left. A seeded map in bank 0 is analyzed as the model predicts, the
-       banks above it read repairable and complete, and every histogram bin
-       of the other banks reads 0. CHAN_ENABLE and ALLOC_BANK keep only the
+     - GEOMETRY is written with bank bits past the build, which leaves one
+       bank. A seeded map in bank 0 is analyzed as the model predicts, the
+       banks above it read repairable and complete, and all histogram bins
+       of the other banks read 0. CHAN_ENABLE and ALLOC_BANK keep only the
        bits of the build
      - Lowered bank count, indices outside the build
    * - ``probe_window_edges``
@@ -972,11 +973,11 @@ check the outcomes that the Resets and meeting requests section of the
 register document gives for requests that meet, and for a reset of one clock
 domain while the other runs. They were written from the specification and
 the port list alone. Most of them sweep one request across the other a
-cycle at a time and check the outcome at every step, and each sweep fails if
-it never reaches both outcomes. Cases with a TCK edge within 50 ps of a
+cycle at a time and check the outcome at each step. A sweep fails unless it
+reaches both outcomes. Cases with a TCK edge within 50 ps of a
 ``clk`` edge are not judged, and the tests print how many cases were
-judged. They run in the small build, because none depends on the channel
-count.
+judged. They run in the small build, because none of them depends on the
+channel count.
 
 .. list-table::
    :header-rows: 1
@@ -984,16 +985,16 @@ count.
 
    * - Test
      - What it checks
-     - Covers
+     - Rule or case
    * - ``meet_prog_ports``
      - APB and TAP reads of PROG_RDATA3 and writes of PROG_WDATA3, moved
-       across each other. PROG_ADDR rises by exactly 2, both words are
+       across each other. PROG_ADDR rises by 2, both words are
        exact, APB goes first up to three cycles after the TCK edge and
        second from four. A TAP read inside a stream of APB reads waits for
        the stated number of them
      - Order of APB and TAP accesses, program window
    * - ``meet_window_ports``
-     - FIFO pops from both ports (the level drops by exactly 2 and the head
+     - FIFO pops from both ports (the level drops by 2 and the head
        is the predicted record), a TAP head read against an APB pop, and
        CH_HIST_DATA read from both ports (index +2, exact bins)
      - Read side effects of the channel window
@@ -1001,21 +1002,22 @@ count.
      - APB START against a TAP write of PROG_WDATA3 or HANG. Either START
        goes first and the write is refused, or the write goes first and the
        check or the test uses it. PROG_ADDR, the store and the array
-       commands are checked in every case
+       commands are checked in each case
      - Busy lock at the start
    * - ``meet_start_abort``
      - START and ABORT in one write while idle and while running, and a TAP
        ABORT against an APB START with exact results in both orders
      - START against ABORT
    * - ``meet_abort_at_end``
-     - CHAN_ABORT and ABORT in every cycle around the closing PREA at tRP 6
+     - CHAN_ABORT and ABORT in each cycle around the closing PREA at tRP 6
        and 2, and around the end of a test that ends in a pause. Each
        channel ends aborted or done as the cycle of the abort decides
      - ABORT boundary at the end of a test
    * - ``meet_lock_at_end``
-     - HANG, PROG_WDATA0 and PROG_WDATA3 writes in every cycle around the
-       end of a test. A write is refused exactly when ``o_busy`` was 1 in
-       its cycle, with PSLVERR, ERROR, the read-back and the store checked
+     - HANG, PROG_WDATA0 and PROG_WDATA3 writes in each cycle around the
+       end of a test. A write must be refused when ``o_busy`` was 1 in its
+       cycle and performed otherwise, with PSLVERR, ERROR, the read-back and
+       the store checked
      - Busy lock at the end
    * - ``meet_irq_clear``
      - Write-one-to-clear of CHECK_FAIL, TEST_DONE, REPAIR_DONE and ERROR
@@ -1024,51 +1026,51 @@ count.
        wins. ERROR_CLEAR in a refused CTRL write
      - Clear against event
    * - ``meet_repair_at_end``
-     - SOFT_REPAIR in every cycle around the end of a test. It is refused
+     - SOFT_REPAIR in each cycle around the end of a test. It is refused
        while busy, and once taken it ends REP_OK with exact analysis,
        merged records and chain contents
      - Repair command at the end of a test
    * - ``meet_chan_errors``
-     - Every channel times out within a few cycles, then two channels time
+     - All channels time out within a few cycles, then two channels time
        out apart with a clear of the flags between them. CHAN_ERROR and
        IRQ_STATUS.ERROR are set again after the clear
      - Channel errors close together
    * - ``meet_trst_access``
      - TRST at -3 to +9 ``clk`` cycles from the TCK edge that leaves
-       Update-DR. An access is performed whole exactly when TRST falls after
-       the first ``clk`` edge past that TCK edge. TDO stays low during TRST
-       and the next access returns its own result
+       Update-DR. An access must be performed whole if TRST falls after the
+       first ``clk`` edge past that TCK edge, and only then. TDO stays low
+       during TRST, and the next access answers with its result
      - TCK-domain reset during an access
    * - ``meet_trst_test``
      - 26 TRST pulses on TAP accesses while three tests run. Test results
        and registers are exact
      - TCK-domain reset while a test runs
    * - ``meet_rst_tap``
-     - ``rst_n`` from -3 to +120 ``clk`` cycles around a TAP write or read.
-       The access answers with its own result exactly when T1 comes before
-       L2, and NOT_READY otherwise. Read data are the register's with DONE
-       and 0 with NOT_READY, and the captured address is the access's. A
-       write is performed exactly when stated, registers read their reset
-       values, and the first access after the reset answers DONE. Resets of
-       8 and 200 cycles are then swept across a read while STATUS is
+     - ``rst_n`` from -3 to +120 ``clk`` cycles around a TAP write or read. The
+       access answers with its result if T1 comes before L2, and with NOT_READY
+       otherwise. The read data are those of the register with DONE and 0 with
+       NOT_READY, and the captured address is that of the access. A write is
+       performed in the stated cases and in no other, registers read their
+       reset values, and the first access after the reset answers DONE. Resets
+       of 8 and 200 cycles are then swept across a read while STATUS is
        captured every nine TCK cycles. Bit [4] must read 0 from three TCK
-       cycles after L2 until H6, and 1 from three TCK cycles after the
-       crossing must be ready again
+       cycles after L2 until H6, and 1 from three TCK cycles after the crossing
+       must be ready again
      - ``clk``-domain reset during a TAP access
    * - ``meet_rst_apb``
      - ``rst_n`` at each cycle of an APB PROG_WDATA3 write or START. The
-       transfer is cut off (PSLVERR = 1) exactly when the stated rule says
-       so and is not performed again, pc 0 and PROG_ADDR keep their reset
+       transfer is cut off (PSLVERR = 1) when the stated rule says so and only
+       then, and it is not performed again, pc 0 and PROG_ADDR keep their reset
        state, no START error is raised, and a normal test runs after it
      - ``clk``-domain reset during an APB transfer
 
-The crossing must be ready again by H6, or by the third ``clk`` edge after
-the TAP has dropped a request that was still high at H6. The register
-document says that the TAP drops it once it sees the acknowledge or the
-crossing not ready, but not on which TCK edge. ``meet_rst_tap`` takes the
-third rising TCK edge after L2 as the latest, two synchronizer stages and
-one edge to act. A TAP answer of NOT_READY is expected with read data 0,
-which the REG_ACCESS table states only for a write or an error.
+The crossing must be ready again by H6, or by the third ``clk`` edge after the
+TAP has dropped a request that was still high at H6. The register document says
+that the TAP drops it once it sees the acknowledge or the crossing not ready,
+but not on which TCK edge. ``meet_rst_tap`` takes the third rising TCK edge
+after L2 as the latest, which allows two synchronizer stages and one edge to
+act. A TAP answer of NOT_READY is expected with read data 0, which the
+REG_ACCESS table states only for a write or an error.
 
 Program window tests
 ~~~~~~~~~~~~~~~~~~~~
@@ -1076,17 +1078,18 @@ Program window tests
 The tests in ``dv/tests/aq_window_tests.svh`` and ``dv/top/lists/window.lst``
 check that a PROG_RDATA read during a test is answered as the Program window
 section of the register document gives, while the channels run a loop of
-one-word elements. They were written from the specification and the port
-list alone. Each test runs a program of one loop of 2\ :sup:`24` iterations around two
-one-word elements (a write and a read of one word), which would run for more
-than 30 million cycles. The reference model expands the same program with
+one-word elements. They were written from the specification and the port list
+alone. Each test runs a program of one loop of 2\ :sup:`24` iterations around
+two one-word elements (a write and a read of one word), which would run for
+more than 30 million cycles. The reference model expands the same program with
 200,000 iterations, a prefix of the stream that no run gets past before its
-ABORT. The test reads the five program words and eight other words, among
-them pc 510, 511 and 0 across the wrap of PROG_ADDR, and then writes ABORT.
-Every channel must end aborted with exact counters and records, its banks
-closed, and the engine idle within 2,000 cycles of the ABORT's PREADY. That
-bound is the one of ``abort_in_pause``, because the specification gives
-none. A watchdog fails a test that has not ended within a million cycles.
+ABORT. The test reads the five program words and eight other words, among them
+pc 510, 511 and 0 across the wrap of PROG_ADDR, and then writes ABORT. All
+channels must end aborted, with exact counters and records and their banks
+closed, and the engine must be idle within 2,000 cycles of the PREADY of the
+ABORT. The specification gives no bound, and the tests take the one of
+``abort_in_pause``. A watchdog fails a test that has not ended within a million
+cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1094,11 +1097,11 @@ none. A watchdog fails a test that has not ended within a million cycles.
 
    * - Test
      - What it checks
-     - Covers
+     - Rule or case
    * - ``window_read_in_test``
      - 56 APB reads of PROG_RDATA0 to PROG_RDATA3 in independent mode, each
        answered in T + 5 (PREADY in S + 6) with the written word, while
-       STATUS shows running and every channel keeps issuing commands. An
+       STATUS shows running and all channels keep issuing commands. An
        APB ABORT right behind a read has its PREADY in S + 4
      - Program reads ahead of the fetches, ABORT behind a read
    * - ``window_read_lockstep``
@@ -1224,14 +1227,14 @@ algorithm and each fault class that the algorithm claims, it runs the
 (``JOBS``). Each run injects ``COUNT`` faults (256 by default) into each
 channel of an array of two banks of 16 rows by 8 column words. A small-build
 run thus holds 1,024 faults, and two seeds hold 2,048. The faults are spread
-over the banks and mats. Two faults of one mat are at least 8 rows or 3
-columns apart, and two bit-line faults of one mat do not share a column, so
-that no fault masks another. A fault counts as detected when a fail record of
-its channel covers its cell at the logical address that the scrambles give.
-The script prints each miss with its fault, logical address and seed, then a
-table of the detected share per algorithm and class. It fails below 2,000
-instances or 99 % for any pair, or when a run fails its checks (the counters
-of each channel are compared with the scoreboard).
+over the banks and mats. Two faults of one mat are at least 8 rows or 3 columns
+apart, and two bit-line faults of one mat do not share a column. This spacing
+keeps any fault from masking another. A fault counts as detected when a fail
+record of its channel covers its cell at the logical address that the scrambles
+give. The script prints each miss with its fault, logical address and seed,
+then a table of the detected share per algorithm and class. It fails below
+2,000 instances or 99 % for any pair, or when a run fails its checks (the
+counters of each channel are compared with the scoreboard).
 
 The algorithms other than the march tests run with a seeded layout that the
 test draws. It has a row and a column permutation that are not the identity,
@@ -1266,8 +1269,8 @@ run with the identity layout.
 
 With ``BUILD=large`` the script runs the three tiled Type-1 classes only, on
 the large build, with one seed of 128 faults per channel, which holds 2,048
-faults (16 channels). You can
-narrow a run with ``CLAIMS`` (for example ``CLAIMS="delta:dsnpsf"``).
+faults (16 channels). You can narrow a run with ``CLAIMS`` (for example
+``CLAIMS="delta:dsnpsf"``).
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -1278,7 +1281,7 @@ sequences at ``-O0``). Each script ran its simulations two at a time
 (``JOBS=2``), and at most two of the scripts ran at once, without pinning to
 cores. Unit layouts, a synthesis timing run and other builds shared the
 8-core machine at a load average of 7 to 19, and the wall times include that
-load. Every cycle count and instance count is the same as in the earlier
+load. All cycle counts and instance counts are the same as in the earlier
 runs on commits ``b97ef11``, ``eb9f4f5`` and ``929bae5``.
 
 .. list-table::
@@ -1291,15 +1294,14 @@ runs on commits ``b97ef11``, ``eb9f4f5`` and ``929bae5``.
      - Command
    * - Command rate, large build, tiled Type-1 on 4,096 words per channel,
        latency 8
-     - 97 % of column slots and within 3 % of 194N on every channel
+     - 97 % of column slots and within 3 % of 194N on each channel
      - 794,624 column commands (194N) in 796,616 to 796,631 cycles per
-       channel, 99.75 % of column slots and 100.25 % of 194N on every
-       channel
+       channel, 99.75 % of column slots and 100.25 % of 194N on each channel
      - ``BUILD=large JOBS=2 make rate``
    * - Command rate, large build, as above at latency 63
-     - 97 % of column slots and within 3 % of 194N on every channel
+     - 97 % of column slots and within 3 % of 194N on each channel
      - 794,624 column commands in 796,671 to 796,686 cycles per channel,
-       99.74 % of column slots and 100.26 % of 194N on every channel
+       99.74 % of column slots and 100.26 % of 194N on each channel
      - As above
    * - Command rate, large build, as above at latency 8 with a refresh
        interval of 3,900 cycles
@@ -1313,10 +1315,10 @@ runs on commits ``b97ef11``, ``eb9f4f5`` and ``929bae5``.
      - 2,048 of 2,048 in each class, no miss
      - ``BUILD=large JOBS=2 make detect``
 
-On commit ``b97ef11`` the large build's testbench compiled in 700 s at two
+On commit ``b97ef11`` the testbench of the large build compiled in 700 s at two
 C++ jobs (145 s in Verilator, 537 s in the C++ compiler, 2.8 GB at most)
 with ``BUILDS=large TOP_TESTS=id_reset BUILD_JOBS=2 dv/top/run.sh``, and it
-simulated about 1,200 cycles a second on a core of its own. On commit
+simulated about 1,200 cycles a second on a dedicated core. On commit
 ``315098d`` the same Verilator command at two C++ jobs, run without the test,
 took 477 s (102 s in Verilator, 363 s in the C++ compiler, 2.8 GB at most).
 ``make rate`` took 951 s, in which ``rate_8`` and ``rate_63`` ran side by
@@ -1324,7 +1326,7 @@ side for 551 and 554 s, and ``rate_refresh``, started when ``rate_8`` ended,
 took 399 s. ``make detect`` took 122 s. The static and passive NPSF runs took
 73 and 70 s side by side, and the active NPSF run 51 s.
 
-On commit ``b97ef11`` the small build's testbench compiled in 316 s (46 s
+On commit ``b97ef11`` the testbench of the small build compiled in 316 s (46 s
 in Verilator, 265 s in the C++ compiler) with ``BUILDS=small
 TOP_TESTS=id_reset BUILD_JOBS=2 dv/top/run.sh``. Its compile on commit
 ``315098d`` was not timed, because the kernel stopped the first attempt at a
@@ -1364,16 +1366,15 @@ memory limit and the second reused its object files.
      - As above
    * - Command rate, small build, tiled Type-1 on 4,096 words per channel,
        latency 8
-     - 97 % of column slots and within 3 % of 194N on every channel
+     - 97 % of column slots and within 3 % of 194N on each channel
      - 794,624 column commands (194N) in 796,592 to 796,595 cycles per
-       channel, 99.75 % of column slots and 100.25 % of 194N on every
-       channel
+       channel, 99.75 % of column slots and 100.25 % of 194N on each channel
      - ``BUILD=small RATE_TESTS="rate_8 rate_63 rate_refresh" JOBS=2
        make rate``
    * - Command rate, small build, as above at latency 63
-     - 97 % of column slots and within 3 % of 194N on every channel
+     - 97 % of column slots and within 3 % of 194N on each channel
      - 794,624 column commands in 796,647 to 796,650 cycles per channel,
-       99.75 % of column slots and 100.25 % of 194N on every channel
+       99.75 % of column slots and 100.25 % of 194N on each channel
      - As above
    * - Command rate, small build, as above at latency 8 with refresh at a
        tREFI of 3,900 cycles
@@ -1382,7 +1383,7 @@ memory limit and the second reused its object files.
        99.66 % of column slots and 100.34 % of 194N
      - As above
 
-The small build's ``make detect`` took 171 s for the 40 pairs at two seeds
+In the small build ``make detect`` took 171 s for the 40 pairs at two seeds
 each, 80 simulations two at a time. A simulation of a march test took 1 to
 4 s, and one of the Type-1, bit-line influence or word-line sensitive tests
 6 to 20 s. ``make rate`` took 304 s. ``rate_8`` took 184 s and ``rate_63``
@@ -1415,7 +1416,7 @@ repairable banks of the product run got a minimum cover (149,474 banks).
      - 939 of 939
      - 0
      - 2,367
-     - 1,102 needing exactly all 8 rows and 4 columns
+     - 1,102 needing all 8 rows and 4 columns
    * - ``storefull``
      - 1,052 of 1,052
      - 0
@@ -1455,13 +1456,13 @@ columns of a sweep for the empty-sweep test, instead of the 20 by 5 window
 of the checker. Each directed case also has a hand-written expected code, pc
 and, where given, bound.
 
-The directed cases cover these inputs:
+The directed cases use these inputs:
 
 - all error codes,
 - the branch example of the Checking section of Program format and its
   variants (a branch into a loop body, to an inner ``OPC_LOOP_END``, to an
   extension word, past ``OPC_END``, and nine pending branches),
-- bounds up to exactly 2\ :sup:`48` - 1 and the three overflow points of
+- bounds up to and including 2\ :sup:`48` - 1 and the three overflow points of
   the Bound section,
 - empty sweeps of each kind of selection, including tiled word-line
   selections over one column whose first selected word lies beyond the fifth
@@ -1578,12 +1579,12 @@ and a program with pairs, pauses, re-reads, refresh and backpressure, ends the
 test at a random cycle by an abort, a stop or an isolation, and then runs a
 new random program with new timing to its end under the same checker. It
 passed 80 seeds in the small build and 40 in the large build on the release
-RTL, with every kind of end drawn at least 25 times.
+RTL, with each kind of end drawn at least 25 times.
 
-The full-length pause is run by ``dv/unit/sched/run_long.sh``, which is not
-part of ``make test``. It runs a pause of 2^24 cycles through the whole
-scheduler and then a pause of 2^32 cycles on the pause counter alone, because
-the whole scheduler simulates at only a few hundred thousand cycles a second.
+The full-length pause is run by ``dv/unit/sched/run_long.sh``, outside
+``make test``. The longer of its two pauses runs on the pause counter alone,
+because the whole scheduler simulates at only a few hundred thousand cycles a
+second. The runs and their results are listed after the command rate below.
 
 .. list-table:: Testbench tests
    :header-rows: 1
@@ -1596,7 +1597,7 @@ the whole scheduler simulates at only a few hundred thousand cycles a second.
        of Formal proofs)
    * - Re-read credit
      - Words in classing with R = 15 while the analyzer holds 127, then 128,
-       of its 128 entries, so that only a waiting re-read raises
+       of its 128 entries. Only a waiting re-read then raises
        ``i_rd_room``. No original RD may be decided on that credit
    * - Broken pairs
      - Pairs with 50 % column ready, broken pairs must be reported
@@ -1693,7 +1694,7 @@ separate model.
        returns, stale returns on the tag bits of the head and on a re-read of
        a word in classing, after a read timeout, between tests and in each
        cycle from six cycles before a start to one after it, dropped
-       returns, a read that never returns, parity flips,
+       returns, a read without a return, parity flips,
        stable and intermittent faults, unclassed pairs, a slow analyzer and a
        slow array that exhaust both credit terms, reset in mid-traffic,
        settling after a read timeout with late returns, isolation with reads
@@ -1745,7 +1746,7 @@ a storm with a fail every cycle, the rest with random gaps.
        because a good spare hides them.
    * - ``allspares``
      - 10 %
-     - One or two banks whose minimum cover is exactly 8 spare rows and 4
+     - One or two banks whose minimum cover is 8 spare rows and 4
        spare columns (checked with the solver when the map is drawn), some
        lines shorted past the limit. A fifth of them have one fault more off
        all lines.
@@ -1778,7 +1779,7 @@ each bank, and the comparison prints them for each kind.
 A map matches when the verdicts of all its banks agree with the solver. A
 bank reported repairable must also have an allocation that covers all faults
 within its free spares, and a repairable verdict where the solver finds no
-cover fails the run on its own. Directed maps must also get a minimum
+cover fails the run by itself. Directed maps must also get a minimum
 cover. The testbench also checks the rules of the Verdicts section of
 Redundancy analyzer, the window against the ports, and that analyzed plus
 dropped fails equal the fails fed.
@@ -1791,11 +1792,11 @@ each value read and the final 64-bit counts.
 A directed case then takes a bank past its sparse bound in two ways. Either a
 third sparse cell passes a bound of 2, or a promotion lowers the bound from 4
 to 2 under three remaining faults and the bank is condemned when the cascade
-ends. The fail that passes the bound is followed by a new fault
-of its row, a new fault elsewhere in the bank, a repeat, a fail on a
+ends. The fail that passes the bound is followed by a new fault of its
+row, a new fault elsewhere in the bank, a repeat, a fail on a
 must-repair row and a fail of another bank, back to back and with one and two
 idle cycles between them. Each of the five comes first in one run. ANALYZED
-and DROPPED must match exactly, with every later fail of the bank dropped.
+and DROPPED must match, with all later fails of the bank dropped.
 
 ``dv/unit/ra/run.sh`` runs the first 1,000 of the 10,000 seeded maps in the
 large build and 200 maps with 8 banks in the small build, because all 10,000
@@ -1819,11 +1820,11 @@ from small behavioral channel models in both builds. It checks the start
 pulses and the single ``o_done`` against random enable masks, end times and
 analysis delays, the abort pulses, the lockstep enable against the rule of
 the Lockstep and independent operation section of Channel dispatcher in each
-cycle for 300 cycles of random room, and hang isolation
-against a reference counter in each cycle. The hang cases are a channel
+cycle for 300 cycles of random room, and hang isolation against a reference
+counter in each cycle. The hang cases are a channel
 blocked for good beside channels blocked in bursts of 49 cycles (limit 50)
 and a pausing channel with its port stalled, in independent mode, and in
-lockstep mode a channel whose port never accepts while the others wait for
+lockstep mode a channel whose port accepts nothing while the others wait for
 the enable, one of them holding a command, and one pauses. Only the blocked
 channel is isolated, in the cycle that its limit gives, and the enable of the
 group comes back within two cycles. The global counter is compared with the
@@ -1897,20 +1898,20 @@ the engine events and the windows, while checker reads take store cycles at
 random.
 
 Two cases check the program window and the TAP crossing under load. In the
-first, every channel requests a fetch in every cycle of a running test, in
+first, each channel requests a fetch in each cycle of a running test, in
 independent and in lockstep mode, and the checker stays off the store. Each
 PROG_RDATA read, eight by APB and four by the TAP in each mode, must return
 its word, be answered in T + 5 (PREADY, or the rise of the acknowledge for
-the TAP) and take exactly one grant cycle from the fetches. Every fetched
-word is compared with the program. In the second, a TAP read of PROG_RDATA3
+the TAP) and take exactly one grant cycle from the fetches. All fetched
+words are compared with the program. In the second, a TAP read of PROG_RDATA3
 is held at the store by the checker with TCK stopped, and an engine reset is
 applied. The crossing must stay not ready, without an acknowledge and with
 its held result, until the TAP has dropped the request. STATUS bit [4] must
 read 0 at the first capture after TCK restarts, and the read must answer
 NOT_READY without having been performed. A TAP read of HANG is then met by a
 reset placed 1 to 16 cycles after the request is presented, at two TCK
-phases. It must answer with its own result when the acknowledge rose and T1
-came before L2, and NOT_READY otherwise. At every engine reset of the
+phases. It must answer with its result when the acknowledge rose and T1
+came before L2, and NOT_READY otherwise. At each engine reset of the
 testbench a monitor requires the crossing to become ready at H6, or from the
 edge after the synchronized request falls if that is later, with no
 acknowledge and an unchanged held result before then. Both cases fail on the
@@ -1944,7 +1945,7 @@ missing or stale part. You can therefore also run ``make coverage`` alone.
      - Reuses a part whose stamp matches the tree and runs the others
    * - ``COVERAGE_REUSE=require``
      - Fails unless ``make test`` left usable data for both parts.
-       ``.ci/run`` sets it, so that the CI does not run the suite twice
+       ``.ci/run`` sets it to keep the CI from running the suite twice
    * - ``COVERAGE_REUSE=never``
      - Runs both parts again
    * - ``COVERAGE_PARTS="unit"``, ``"top"``
@@ -1984,16 +1985,16 @@ also fails in these cases:
      - All bins
      - Bins of the cover modules below, summed over instances
 
-The wrapper adds the cover module of each RTL unit in the build, so that the
+The wrapper adds the cover module of each RTL unit in the build, and the
 benches need no change. It turns line coverage off for the files under
 ``dv/``, because counters in the test code of the top-level testbench make
 its C++ files and their compile much larger. The data and the report are
 written to ``build/coverage``.
 
-The data is collected in the test step because a second run of the small
-suite costs far more than the instrumentation. The figures below were
+The data is collected in the test step, because the instrumentation costs far
+less than a second run of the small suite. The figures below were
 measured with ``scripts/coverage.sh`` and ``dv/top/run.sh`` on the shared
-8-core machine while other builds ran, so they carry its noise.
+8-core machine while other builds ran, and they carry its noise.
 
 .. list-table::
    :header-rows: 1
@@ -2023,8 +2024,8 @@ and without the wrapper.
 
 Exclusions are listed in ``dv/cov/exclusions.tsv`` with their reason, as a
 file pattern and the text of the excluded lines. The simulation models of
-the memory macros are excluded. Three files are listed with ``no points``
-because Verilator places no line or branch point in them: ``aq_top`` and
+the memory macros are excluded. Three files are listed with ``no points``,
+because Verilator places no line or branch point in them. ``aq_top`` and
 ``aq_access`` hold only instances, concurrent assertions and one continuous
 assignment, and ``aq_ram_1rw`` only the instance of the tiling it selects.
 The report fails if such a file gets a point. Remove the row when you add
@@ -2094,16 +2095,16 @@ A kill is only counted when the same test passes without the mutant.
    * - killed
      - The test failed after a clean build. A test is stopped as soon as
        its output holds a ``FAIL`` line, a result line with failures or a
-       ``%Fatal``, so that a mutant that slows the bench down does not run
-       into the time limit
+       ``%Fatal``. A mutant that slows the bench down then does not run into
+       the time limit
    * - survived
      - The test passed. The run fails unless the row is waived
    * - build-error, time-out, line-gone
      - The run fails. A test has 480 s (``MUTANT_TIMEOUT``)
 
 A row is found by its old text, at the recorded line or the nearest line
-within 80 lines of it, so that RTL edits above the line do not break the
-row. The runner prints where each row was found and says when it moved.
+within 80 lines of it, which keeps RTL edits above the line from breaking
+the row. The runner prints where each row was found and says when it moved.
 ``python3 scripts/mutants_run.py --check`` only locates the rows, and
 ``make mutants ROWS="M23 M27"`` runs the rows you name, which is how you
 revalidate rows after an RTL change.
@@ -2146,10 +2147,10 @@ or the time-out of ``dv/top/run.sh`` ends the run without such a line, and
 the run then has no verdict. A proof catches the bug only when it ends
 FAIL. A proof that ends in an error or UNKNOWN, or that reaches the time-out
 of 900 s (``PROOF_TIMEOUT``), has no verdict. Where an RTL assertion guards
-the removed behavior, the patch deletes that assertion too, so that the
-check of the test is what fails. Each test in the table passed on the unpatched tree
-before its bug was run, and the outcome column gives the first check that
-failed.
+the removed behavior, the patch deletes that assertion too, and the check of
+the test is then what fails. Each test in the table passed on the unpatched
+tree before its bug was run, and the outcome column gives the first check
+that failed.
 
 .. list-table:: Deliberate test bugs, each applied to a copy of the repository, and their outcomes
    :header-rows: 1
@@ -2164,12 +2165,12 @@ failed.
        abort or a stop still closes with one. The bank term of
        ``a_end_precharged`` is dropped
      - ``rtl/sched/aq_sched_run.sv``, ``rtl/sched/aq_sched.sv``
-     - Caught: ``ch0 banks open at the end of the test: saw 2, expected 0``
+     - Caught with ``ch0 banks open at the end of the test: saw 2, expected 0``
    * - ``abort_then_start``
      - A test ended by ABORT closes without the PREA. The bank term of
        ``a_end_precharged`` is dropped
      - ``rtl/sched/aq_sched_run.sv``, ``rtl/sched/aq_sched.sv``
-     - Caught: ``ch0 banks open at the end of the test: saw 1, expected 0``
+     - Caught with ``ch0 banks open at the end of the test: saw 1, expected 0``
    * - ``isolate_in_flight``
      - The analyzer is finalized as soon as the channel leaves
        ``CH_RUNNING``, without waiting for ``o_settled``. The assertions
@@ -2180,195 +2181,197 @@ failed.
    * - ``isolate_in_flight_late``
      - The patch of ``isolate_in_flight``
      - ``rtl/chan/aq_chan.sv``, ``rtl/ra/aq_ra.sv``
-     - Caught: ``ch3 returns still owed when the engine is idle: saw 39,
+     - Caught with ``ch3 returns still owed when the engine is idle: saw 39,
        expected 0``
    * - ``timeout_then_start``
      - After a read-timeout or tag error the comparator reports settled at
        once, without the ``rd_timeout`` + 1 quiet cycles
      - ``rtl/cmp/aq_cmp.sv``
-     - Caught: ``returns of the first test still owed at the new start: saw
+     - Caught with ``returns of the first test still owed at the new start: saw
        34, expected 0``
    * - ``spare_crossing``
      - The array model serves a word of a repaired row from the spare row
-       even when its column is repaired too, so the crossing cell is never
+       even when its column is repaired too, and the crossing cell is not
        used
      - ``dv/tb/aq_array_model.sv``
-     - Caught: ``ch1 bank 1: word at row 5 column 3 does not fail``
+     - Caught with ``ch1 bank 1: word at row 5 column 3 does not fail``
    * - ``lockstep_refresh``
      - Refresh is requested only while the scheduler window holds an
-       operation, so a channel that waits for the lockstep enable with an
-       empty window misses its refresh
+       operation. A channel that waits for the lockstep enable with an
+       empty window then misses its refresh
      - ``rtl/sched/aq_sched.sv``
-     - Caught: ``ch1: 1 array port rule violations`` (refresh late)
+     - Caught with ``ch1: 1 array port rule violations`` (refresh late)
    * - ``pause_twice``
      - A pause at the head of the window goes ahead of a refresh that is
-       due, so the refresh owed after a pause waits until after the next
+       due. The refresh owed after a pause then waits until after the next
        pause
      - ``rtl/sched/aq_sched_maint.sv``
-     - Caught: ``ch0: 1 operation stream mismatches`` (PREA before the owed
+     - Caught with ``ch0: 1 operation stream mismatches`` (PREA before the owed
        REF)
    * - ``abort_in_pause``
      - An ABORT no longer ends a pause, which runs its full length
      - ``rtl/sched/aq_sched_maint.sv``
-     - Caught: ``no idle end within 20000 cycles, STATUS 00000006``
+     - Caught with ``no idle end within 20000 cycles, STATUS 00000006``
    * - ``fuse_damaged_upper``
      - A fuse word with the valid bit set loads as a record whatever is
-       blown above the record, so bits 19 and 31 no longer mark it damaged.
+       blown above the record. Bits 19 and 31 then no longer mark it
+       damaged.
        The assertion ``a_loaded_word_blank_above`` is deleted
      - ``rtl/repair/aq_repair_fuse.sv``
-     - Caught: ``ch0 bank 1 spare 0 REP_REC_DATA: saw 262150, expected
+     - Caught with ``ch0 bank 1 spare 0 REP_REC_DATA: saw 262150, expected
        524288``
    * - ``fuse_load_mismatch``
      - The chain read-back is not compared during the fuse load after
        reset. Soft repair still compares it
      - ``rtl/repair/aq_repair.sv``
-     - Caught: ``REP_STATUS.ERR of the fuse load: saw 0, expected 5``
+     - Caught with ``REP_STATUS.ERR of the fuse load: saw 0, expected 5``
    * - ``discarded_reads``
      - CH_DISCARDED leaves out the words in classing at the error
      - ``rtl/cmp/aq_cmp_credit.sv``
-     - Caught: ``ch0 CH_DISCARDED: saw 16, expected 28``
+     - Caught with ``ch0 CH_DISCARDED: saw 16, expected 28``
    * - ``unit_chan`` (channel engine bench)
      - The patch of ``isolate_in_flight``
      - ``rtl/chan/aq_chan.sv``, ``rtl/ra/aq_ra.sv``
-     - Caught: ``finalized 58 cycles after the last RD or return, timeout
+     - Caught with ``finalized 58 cycles after the last RD or return, timeout
        60`` (read timeout) and ``finalized with reads at the array``
        (isolation)
    * - ``stale_return``
-     - The comparator ignores the generation of a return, so a return of
-       the previous test is taken for the current read with the same issue
+     - The comparator ignores the generation of a return. A return of the
+       previous test is then taken for the current read with the same issue
        bits
      - ``rtl/cmp/aq_cmp_head.sv``
-     - Caught: ``ch0: state 4, expected 2``, then ``ch0: error code 3,
+     - Caught with ``ch0: state 4, expected 2``, then ``ch0: error code 3,
        expected 0``
    * - ``tag_flip``
      - The comparator no longer checks the issue number of a return and
-       takes any return of the current generation for the head's
+       takes any return of the current generation for that of the head
      - ``rtl/cmp/aq_cmp_head.sv``
-     - Caught: ``ch0: state 2, expected 4``, then ``ch0: error code 0,
+     - Caught with ``ch0: state 2, expected 4``, then ``ch0: error code 0,
        expected 3``
    * - ``abort_at_end``
      - A channel that has ended done turns aborted when an ABORT reaches it
        afterwards
      - ``rtl/chan/aq_chan.sv``
-     - Caught: ``ch0: aborted at offset -6 after ending done at offset -8``
+     - Caught with ``ch0: aborted at offset -6 after ending done at offset -8``
    * - ``isolate_count``
      - The dispatcher isolates a channel one blocked cycle after the hang
        limit
      - ``rtl/disp/aq_disp.sv``
-     - Caught: ``ch3 last presented cycle: saw 13244, expected 13243``
+     - Caught with ``ch3 last presented cycle: saw 13244, expected 13243``
    * - ``timing_lowered``
      - The channel engine keeps a tRFC that was lowered between two tests
        at its old value until the next reset
      - ``rtl/chan/aq_chan.sv``
-     - Caught: ``still busy after 200000 cycles``, then 220 array port
+     - Caught with ``still busy after 200000 cycles``, then 220 array port
        rule violations
    * - ``timing_raised``
      - The scheduler no longer holds the first command of a test for the
        start gap. The assertion ``a_start_gap`` is deleted
      - ``rtl/sched/aq_sched.sv``
-     - Caught: ``ch0 array port rule violations tRFC  raised to 900 at
+     - Caught with ``ch0 array port rule violations tRFC  raised to 900 at
        once: saw 304, expected 0``
    * - ``region_dummy_rows``
      - The checker no longer refuses dummy reads over rows other than 0 to
        M - 1
      - ``rtl/prog/aq_prog_check.sv``
-     - Caught: ``no end within 20000 cycles``
+     - Caught with ``no end within 20000 cycles``
    * - ``region_zigzag_pairs``
      - The checker no longer refuses a resistive-open zigzag over an odd
        number of rows
      - ``rtl/prog/aq_prog_check.sv``
-     - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``
+     - Caught with ``STATUS 00000008, expected CHECK_FAIL alone``
    * - ``region_zigzag_odd_start``
      - The checker refuses a resistive-open zigzag whose first row is odd,
        because it takes the parity of ``row_lo`` instead of the row count
      - ``rtl/prog/aq_prog_check.sv``
-     - Caught: ``TEST_DONE not set, STATUS 00000010``
+     - Caught with ``TEST_DONE not set, STATUS 00000010``
    * - ``abort_in_check``
      - An ABORT held over the check is passed to the channels in the cycle of
-       the test start instead of the cycle after it, so the start clears it.
+       the test start, where the start clears it, instead of the cycle after
+       it.
        The assertion ``a_held_abort_after_start`` is deleted
      - ``rtl/access/aq_regs.sv``
-     - Caught: ``ch0: state 2, expected 3``
+     - Caught with ``ch0: state 2, expected 3``
    * - ``region_tiled_filter_empty``
      - The checker skips the empty-sweep check for a tiled class under a T
        or C word-line filter over fewer than 5 columns
      - ``rtl/prog/aq_prog_sweep.sv``
-     - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``
+     - Caught with ``STATUS 00000008, expected CHECK_FAIL alone``
    * - ``region_adjoining_pairs``
      - The checker no longer refuses adjoining targets over rows that cut a
        word-line pair
      - ``rtl/prog/aq_prog_check.sv``
-     - Caught: ``no end within 20000 cycles``
+     - Caught with ``no end within 20000 cycles``
    * - ``region_zigzag_turn``
      - The checker no longer refuses a resistive-open zigzag that runs the
        other way from the first one of the program
      - ``rtl/prog/aq_prog_check.sv``
-     - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``
+     - Caught with ``STATUS 00000008, expected CHECK_FAIL alone``
    * - ``chan_error_on_enable``
      - CHAN_ERROR is set when an enabled channel shows error or hung and did
-       not in the cycle before, so a change of CHAN_ENABLE alone sets it
+       not in the cycle before. A change of CHAN_ENABLE alone then sets it
      - ``rtl/access/aq_regs.sv``
-     - Caught: ``ERROR 00100000 after CHAN_ENABLE f, expected 00000000``
+     - Caught with ``ERROR 00100000 after CHAN_ENABLE f, expected 00000000``
    * - ``abort_at_check_fail``
      - An ABORT in the cycle a failing check ends is held for the next test.
        The assertion ``a_no_abort_held_when_idle`` is deleted
      - ``rtl/access/aq_regs.sv``
-     - Caught: ``ch0: state 3, expected 2``
+     - Caught with ``ch0: state 3, expected 2``
    * - ``merge_once``
-     - Every enabled channel with a repairable verdict is merged while
+     - Each enabled channel with a repairable verdict is merged while
        MERGED is clear, including a channel merged before that has not run
        a test since
      - ``rtl/repair/aq_repair.sv``
-     - Caught: ``ch0 retired records after the second soft repair: saw 3,
+     - Caught with ``ch0 retired records after the second soft repair: saw 3,
        expected 0``
    * - ``region_conjugate_rows``
      - The checker no longer refuses conjugate targets whose conjugate rows
-       leave the element's rows
+       leave the rows of the element
      - ``rtl/prog/aq_prog_check.sv``
-     - Caught: ``STATUS 00000008, expected CHECK_FAIL alone``, then
+     - Caught with ``STATUS 00000008, expected CHECK_FAIL alone``, then
        ``ERROR.CHK_ERR: saw 0, expected 16``
    * - ``probe_bound_passed``
      - A fail that leaves stage A in the cycle in which its bank passes the
        sparse bound is analyzed, because the bank is taken as dead only once
        its flag is set. The assertion ``a_drop_past_bound`` is deleted
      - ``rtl/ra/aq_ra_front.sv``
-     - Caught: ``ch1 ANALYZED: saw 131, expected 130``, then ``ch1 DROPPED:
+     - Caught with ``ch1 ANALYZED: saw 131, expected 130``, then ``ch1 DROPPED:
        saw 486, expected 487``
    * - ``unit_sched_reread_credit`` (scheduler bench)
-     - While the RD of a pending re-read is presented, the column lane
-       decides from the head, so in the cycle of the re-read handshake an
-       original RD is loaded on the credit kept for re-reads. The assertion
+     - While the RD of a pending re-read is presented, the column lane decides
+       from the head. In the cycle of the re-read handshake an original RD is
+       then loaded on the credit kept for re-reads. The assertion
        ``a_reread_credit_kept`` is deleted
      - ``rtl/sched/aq_sched_col.sv``, ``rtl/sched/aq_sched.sv``
-     - Caught: ``original read took the credit kept for re-reads`` in the
+     - Caught with ``original read took the credit kept for re-reads`` in the
        tests "re-read credit kept with the analyzer at 127 entries" and "at
        128 entries"
    * - ``unit_repair_cut_off_read`` (repair bench)
      - After reset the fuse load waits only for the acknowledge to be low,
        not for 1,024 cycles in a row with it low
      - ``rtl/repair/aq_repair_fuse.sv``
-     - Caught: ``the cut-off read was answered late`` and ``load after a
+     - Caught with ``the cut-off read was answered late`` and ``load after a
        cut-off read: active chain settings``, then ``load with a toggling
        acknowledge: load result REP_FUSE_TIMEOUT (seen REP_OK)``
    * - ``unit_cmp_unclassed`` (comparator bench)
      - After an isolation the words left in classing leave it without a
-       record, so none is logged unclassed
+       record, and none is logged unclassed
      - ``rtl/cmp/aq_cmp.sv``
-     - Caught: ``settled with reads outstanding or words in classing`` in
+     - Caught with ``settled with reads outstanding or words in classing`` in
        the scenario "isolation with reads in flight and words in classing
        R=15", which logged no word after the isolation
    * - ``unit_cmp_quiet_count`` (comparator bench)
      - The patch of ``timeout_then_start``
      - ``rtl/cmp/aq_cmp.sv``
-     - Caught: ``settled 1, 2 cycles after the last handshake or return`` in
-       the scenario "dropped return R=3", and the same check in the other six
-       scenarios with a read timeout or tag error
+     - Caught with ``settled 1, 2 cycles after the last handshake or return``
+       in the scenario "dropped return R=3", and the same check in the other
+       six scenarios with a read timeout or tag error
    * - ``unit_access_fetch_first`` (test access bench)
      - The program store grants the channel fetches ahead of the register
-       window, as at commit cb45a7d, so a PROG_RDATA read waits until no
+       window, as at commit cb45a7d. A PROG_RDATA read then waits until no
        channel fetches. The assertion ``a_window_before_fetch`` is deleted
      - ``rtl/prog/aq_prog_store.sv``
-     - Caught: ``APB read 0x0034 answered under the fetch load`` in
+     - Caught with ``APB read 0x0034 answered under the fetch load`` in
        independent mode and ``TAP read 0x0034 answered under the fetch
        load`` in lockstep mode
    * - ``unit_access_result_rewrite`` (test access bench and proof
@@ -2378,22 +2381,23 @@ failed.
        NOT_READY with read data 0, as at commit cb45a7d. The assertions
        ``a_result_with_ack`` and ``a_not_ready_after_settle`` are deleted
      - ``rtl/access/aq_tap_cdc.sv``
-     - Caught by the bench: ``crossing ready 1 (H7)`` after a reset in the
-       test "rst_n alone with TCK running", then ``crossing not ready and no
-       acknowledge with the request high`` and, for resets after T1,
+     - Caught by the bench with ``crossing ready 1 (H7)`` after a reset in
+       the test "rst_n alone with TCK running", then ``crossing not ready and
+       no acknowledge with the request high`` and, for resets after T1,
        ``own result: expected 0x00000a05, seen 0x00000000``. Caught by the
-       proof: ``a_result_quiet`` fails
+       proof, where ``a_result_quiet`` fails
    * - ``unit_access_apb_repeat`` (test access bench)
-     - The APB slave takes up every access phase it sees in its idle state,
-       as before commit a3be745, so a transfer taken before an engine reset
-       is performed again on the reset state after it
+     - The APB slave takes up each access phase it sees in its idle state,
+       as before commit a3be745. A transfer taken before an engine reset is
+       then performed again on the reset state after it
      - ``rtl/access/aq_apb.sv``
-     - Caught: ``cut-off access ends with PSLVERR``, then PROG_ADDR reads 1
+     - Caught with ``cut-off access ends with PSLVERR``, then PROG_ADDR reads 1
        and pc 0 holds the repeated PROG_WDATA3 word
    * - ``window_read_in_test``
      - The patch of ``unit_access_fetch_first``, kept as ``fetch_first``
      - ``rtl/prog/aq_prog_store.sv``
-     - Not run, because the test is not yet in the repository
+     - Caught with ``PROG_RDATA0 at pc 0 during the test: no PREADY within
+       2000 cycles``
 
 The configuration-change tests (``cfg_*``) have no patch. Each was made to
 fail once with a wrong expected value in a copy that was not kept.
@@ -2464,32 +2468,34 @@ message.
      - ``unit_access_fetch_first`` and ``unit_access_result_rewrite``, the
        second with its proof too. Both bugs were caught by the bench and the
        second also by the proof
-
    * - Commit afbb7a3, whose APB slave cuts off a transfer taken before an
        engine reset
      - ``unit_access_apb_repeat``, caught by the bench
+   * - Commit c469489
+     - ``window_read_in_test`` with the patch ``fetch_first``, caught by the
+       test
 
-The other rows last ran on the earlier states, and ``window_read_in_test``
-has not run. The tests of the rows run at commit 8a511af pass unpatched there, and ``isolate_in_flight_late`` and
+The other rows last ran on the earlier states. The tests of the rows run at
+commit 8a511af pass unpatched there, and ``isolate_in_flight_late`` and
 ``abort_in_check`` pass unpatched on the states where their patches ran. For
-commit 8a511af
-the scheduler patches were moved to the split files, and the
+commit 8a511af the scheduler patches were moved to the split files, and the
 ``lockstep_refresh`` patch was written anew there. It gates the active input
 of ``aq_sched_maint`` with the head of the window. The three older region
 patches were moved onto the new region expression of ``aq_prog_check``.
 
 When the conjugate-row rule was added, the five region patches of
 ``aq_prog_check`` were moved onto the region expression with its conjugate
-term. Each still removes or changes only its own term. All six region
+term. Each still removes or changes one term only. All six region
 patches were run on commit 07e540e with ``bash dv/testbugs/run.sh`` and each
 was caught by its test, whose first message is the one in the table. The
-``probe_bound_passed`` patch ran on commit b97ef11 in the same way and was caught.
+``probe_bound_passed`` patch ran on commit b97ef11 in the same way and was
+caught.
 
 The four unit patches were run on commit 3687fad with
-``bash dv/testbugs/run.sh``, each bench in its small
-build. On the same commit each bench passed unpatched: the scheduler
-bench with 118 tests passed, the repair bench with 94,989 checks passed and
-the comparator bench with 23 scenarios passed, none failed. Patched, the
+``bash dv/testbugs/run.sh``, each bench in its small build. On the same
+commit the benches passed unpatched with none failed. The scheduler bench
+passed 118 tests, the repair bench 94,989 checks and the comparator bench 23
+scenarios. Patched, the
 scheduler bench ended with 116 passed and 2 failed and the repair bench with
 82,759 passed and 4 failed. The comparator bench ended with 22 passed and 1
 failed under ``unit_cmp_unclassed`` and with 16 passed and 7 failed under
@@ -2513,9 +2519,9 @@ at a refresh.
 The rule that a distance from a command of an earlier test keeps the value in
 force at that command is checked by the array model, but no top-level test can
 make it decide a command. A test ends only after tRP has passed since its
-closing PREA and tRFC since its last REF, and the next test's first command
-comes about 180 cycles or more after the last handshake of a test that ended
-normally or by ABORT, above the largest tRCD, tRP, tRAS and tWR of 63. An
+closing PREA and tRFC since its last REF, and the first command of the next
+test comes about 180 cycles or more after the last handshake of a test that
+ended normally or by ABORT, above the largest tRCD, tRP, tRAS and tWR of 63. An
 isolated channel has no closing PREA, but the START latency alone (107 cycles
-for a program of four words) keeps its next command further away. The
-scheduler bench checks the rule where its own timers still run.
+for a program of four words) keeps its next command further away. The scheduler
+bench checks the rule where the timers of the scheduler still run.
