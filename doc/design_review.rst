@@ -1,12 +1,9 @@
 Design review
 =============
 
-Before the units were built, reviewers who had no part in the design worked
-concrete cases through it and reported the faults below, each with its
-failing case. A second review added the cases marked R2. Each fault was
-fixed in the design before the units were built. The last column names the
-tests and runs that check the case, and says where a check has not been run
-or has no test.
+Before the units were built, concrete cases were worked through the design
+independently of its authors. Each case below failed and was fixed in the
+design. The cases marked R2 were found in a second pass.
 
 .. list-table::
    :header-rows: 1
@@ -26,11 +23,12 @@ or has no test.
      - Each bank verdict carries a complete bit, set only when its channel
        reached done with all reads compared. Otherwise the verdict reads
        not analyzed, and soft repair and fuse programming refuse it.
-     - Analyzer bench: an incomplete test leaves the complete bit clear.
-       Repair bench: soft repair and fuse programming refuse a bank that is
-       not complete. Top-level test ``repair_refused``: a channel is
-       isolated, its verdicts read not analyzed, and soft repair and fuse
-       programming are refused with nothing changed.
+     - The analyzer bench checks that an incomplete test leaves the complete
+       bit clear, and the repair bench that soft repair and fuse programming
+       refuse a bank that is not complete. In the top-level test
+       ``repair_refused`` a channel is isolated, its verdicts read not
+       analyzed, and soft repair and fuse programming are refused with
+       nothing changed.
    * - DR-02
      - March C- up(r0,w1) with re-read classing R = 3. The write issues once
        the read returns, before the re-reads, and a stuck-at cell is then
@@ -42,10 +40,10 @@ or has no test.
        with a write to the same word is not re-read and is logged
        unclassed.
      - Top-level test ``classing`` (stuck-at stable, intermittent cell
-       intermittent, atomic pair unclassed) in the small build in CI. The
-       large build does not run it. Scheduler bench write-hold cases. The
-       channel protocol model (``make model``, outside CI) checks the hold and
-       the re-read order.
+       intermittent, atomic pair unclassed), run in the small build in CI
+       and not in the large build. The write-hold cases of the scheduler
+       bench. The channel protocol model (``make model``, outside CI) checks
+       the hold and the re-read order.
    * - DR-03
      - While the checker runs, a TAP scan overwrites a checked word with a
        backward branch, or APB changes the read latency, tRP or the row
@@ -65,9 +63,9 @@ or has no test.
      - The first command of a pair carries the pair flag, and the array must
        accept the partner in the next cycle. A broken pair is counted and
        flagged. The checker rejects a link between two rows of one bank.
-     - Scheduler bench pair and broken-pair cases. Checker bench rejects a
-       link between two rows. The array model checks the pair contract on
-       each command of each top-level test.
+     - The pair and broken-pair cases of the scheduler bench. The checker
+       bench rejects a link between two rows. The array model checks the
+       pair contract on each command of each top-level test.
    * - DR-05
      - One return is dropped. The next return is taken as the late return of
        the missing one, each later compare shifts by one word, and fails are
@@ -82,9 +80,9 @@ or has no test.
        ``CH_ERROR``. A return of another generation is stale and is counted
        as spurious.
      - Top-level tests ``return_dropped``, ``return_late``,
-       ``return_never`` and ``return_spurious`` in the small build in CI.
-       The large build does not run them. Comparator bench tag and timeout
-       cases.
+       ``return_never`` and ``return_spurious``, run in the small build in
+       CI and not in the large build. The tag and timeout cases of the
+       comparator bench.
    * - DR-06
      - MD2 elements have 16 operations. An element of four operations
        splits them into separate sweeps, and the back-to-back pairs across
@@ -93,18 +91,18 @@ or has no test.
      - An element holds up to 16 operations in a header and three extension
        words, loaded into a 16-entry buffer before the sweep. Links may
        cross words.
-     - Sequencer bench: elements of 16 operations across three extension
-       words with links. Top-level test ``md2_classing`` runs MD2 with
-       classing on and checks each pair and record.
+     - The sequencer bench runs elements of 16 operations across three
+       extension words with links. Top-level test ``md2_classing`` runs MD2
+       with classing on and checks each pair and record.
    * - DR-07
      - Each bank of a channel has five scattered single-cell fails. A shared
        64-entry sparse store overflows, and a repairable bank is scrapped.
      - high
-     - Each bank has a 64-entry sparse-fault store of its own, held in RAM
-       one line per bank, with a match stage for the bank being updated.
-     - Analyzer bench: a bank at the full 64-entry bound beside other faulty
-       banks, and multi-bank maps among the seeded maps (1,000 in CI, 10,000
-       in ``make ra-figure``).
+     - Each bank has a separate 64-entry sparse-fault store, held in RAM one
+       line per bank, with a match stage for the bank being updated.
+     - The analyzer bench runs a bank at the full 64-entry bound beside other
+       faulty banks, and multi-bank maps among the seeded maps (1,000 in CI,
+       10,000 in ``make ra-figure``).
    * - DR-08
      - After soft repair a retest finds a fail on a spare row. The analyzer
        restarts with all spares free, and the repair interface loads only
@@ -114,11 +112,12 @@ or has no test.
      - The analyzer is seeded with the spares already used, the repair
        interface writes the union of old and new records, and fuses are
        programmed only with complete, repairable verdicts.
-     - Repair bench: merge of old and new records and readback. Analyzer
-       bench: seeded spare counts. Top-level test ``repairable`` checks the
-       allocation against a minimum cover and the soft-repair chain
-       contents. Top-level tests ``repair_retest`` and ``faulty_spare``
-       re-test after soft repair, the second with a faulty spare row.
+     - The repair bench checks the merge of old and new records and the
+       readback, and the analyzer bench the seeded spare counts. Top-level test
+       ``repairable`` checks the allocation against a minimum cover and the
+       soft-repair chain contents. Top-level tests ``repair_retest`` and
+       ``faulty_spare`` re-test after soft repair, the second with a faulty
+       spare row.
    * - DR-09
      - up(w1), pause, up(r1). The open-page policy leaves one row per bank
        open through the pause, and retention faults of that row escape.
@@ -126,7 +125,7 @@ or has no test.
      - A pause drains the channel, issues PREA once tRAS and tWR allow, and
        counts from the PREA handshake with refresh suppressed.
      - Top-level test ``retention`` (leaky cell in the last row swept before
-       the pause) in the small build in CI. The large build does not run it.
+       the pause), run in the small build in CI and not in the large build.
        The array model flags any command during a pause.
    * - DR-10
      - At read latency 63, 64 outstanding slots give 95.5 % read issue, and
@@ -135,9 +134,10 @@ or has no test.
      - high
      - The outstanding-read queue and the analyzer input FIFO have 128
        entries each, under one credit loop.
-     - Comparator bench credit cases. Scheduler bench command rate of
-       100.00 % at latency 8 and 63. Top-level ``rate_8`` (``make rate``,
-       outside CI): 99.75 % of column slots in both builds.
+     - The credit cases of the comparator bench. The scheduler bench reaches
+       a command rate of 100.00 % at latency 8 and 63, and top-level
+       ``rate_8`` (``make rate``, outside CI) 99.75 % of column slots in both
+       builds.
    * - DR-11
      - Rows 0 to 7 hold four fails each. Column X then becomes must-repair
        and leaves three free columns, but rows 0 to 7 are not re-checked,
@@ -146,18 +146,18 @@ or has no test.
      - After each promotion the entries of the bank are re-checked against
        the new free-spare counts until no promotion follows. The bound is
        applied only then.
-     - Analyzer bench: the DR-11 map in three fail orders, and the seeded
-       maps in random fail order (10,000 in ``make ra-figure``).
+     - The analyzer bench runs the DR-11 map in three fail orders, and the
+       seeded maps in random fail order (10,000 in ``make ra-figure``).
    * - DR-12
      - A pause of up to 2^32 cycles takes hours of simulation at the top
        level, and the wrap of the pause counter cannot run in CI.
      - medium
      - Pause counter and refresh timer are split into 16-bit halves with a
-       registered carry. CI covers the wrap of the low half, a formal proof
-       covers the carry, and the full-length pause is run outside CI.
-     - Scheduler bench in CI: pauses of 65,536, 65,537 and 131,074 cycles
-       and a refresh timer across the wrap of the low half. Top-level test
-       ``pause_wrap`` (70,000 cycles). Formal proof ``sched_pause``
+       registered carry. CI then reaches the wrap of the low half, and the
+       carry is proved formally.
+     - In CI the scheduler bench runs pauses of 65,536, 65,537 and 131,074
+       cycles and a refresh timer across the wrap of the low half. Top-level
+       test ``pause_wrap`` (70,000 cycles). Formal proof ``sched_pause``
        (induction, depth 4). Outside CI, ``dv/unit/sched/run_long.sh`` runs a
        pause of 2^24 cycles through the whole scheduler and a pause of 2^32
        cycles on the pause counter alone. Both passed on the release RTL.
@@ -168,9 +168,9 @@ or has no test.
      - Histograms are held in one-read one-write register files behind
        ``aq_ram_1r1w``, with models written against the Liberty pins of the
        macros.
-     - Logger bench storms with exact counters and histograms. Top-level
-       test ``storm`` (all bits of all channels fail in each cycle) in both
-       builds.
+     - Storms in the logger bench with exact counters and histograms.
+       Top-level test ``storm`` (all bits of all channels fail in each
+       cycle) in both builds.
    * - R2-1
      - A test completes and fuse programming starts. A TAP START arrives
        while record 5 of 40 is being programmed. It is accepted because no
@@ -180,10 +180,11 @@ or has no test.
      - Busy lasts through the final allocation of the analyzers and through
        each repair or fuse command. START, further repair commands and
        configuration writes are refused during that time.
-     - Dispatcher bench: one done pulse, a cycle after all channels and
-       their analyses have finished. Access bench: START, repair commands and
-       configuration writes refused while a test or a repair command keeps the
-       engine busy. Top-level ``busy_lock`` covers the check and test phases.
+     - The dispatcher bench checks for one done pulse, a cycle after all
+       channels and their analyses have finished. The access bench checks
+       that START, repair commands and configuration writes are refused while
+       a test or a repair command keeps the engine busy. Top-level
+       ``busy_lock`` runs the check and test phases.
    * - R2-2
      - TCK is held low by an APB-only integrator. TRST_N is low at power-up
        but no TCK edge arrives. The request flop of the crossing can then
@@ -192,8 +193,8 @@ or has no test.
      - TRST_N resets the TAP and the control flops of the crossing
        asynchronously and is released on TCK. Payload registers are not
        reset.
-     - Access bench: TRST_N asserted with TCK stopped resets the TAP and the
-       crossing, and no register access follows.
+     - In the access bench, TRST_N asserted with TCK stopped resets the TAP
+       and the crossing, and no register access follows.
    * - R2-3
      - 0 loop A x2, 1 loop B x3, 2 branch to 5, 3 element, 4 loop end,
        5 element, 6 loop end, 7 end. The branch leaves loop B on the stack.
@@ -201,7 +202,7 @@ or has no test.
      - high
      - A branch target must be a first instruction word inside the same
        innermost loop body as the branch, or the end of that loop.
-     - Checker bench: this program and nine variants are rejected with
+     - The checker bench rejects this program and nine variants with
        ``CHK_BRANCH_TARGET``.
    * - R2-4
      - Spare row 0 repairs row 100 and turns out defective. Spare row 1 is
@@ -211,8 +212,8 @@ or has no test.
      - A new record for an address replaces the old one, and the record of
        the old spare is marked retired. The retired bit can be programmed
        into fuses later.
-     - Repair bench: a new record for a repaired address retires the record
-       of the old spare.
+     - In the repair bench a new record for a repaired address retires the
+       record of the old spare.
    * - R2-5
      - In lockstep, channel 3 holds ready low while the other channels wait
        for the shared enable. Their hang counters expire first, and the
@@ -221,8 +222,8 @@ or has no test.
      - The hang counter counts only while the port of its channel holds a
        command without ready, and it holds during lockstep waits and
        pauses.
-     - Dispatcher bench: only the blocked channel is isolated while the
-       others wait in lockstep or pause. Formal proof ``disp_hang``
+     - In the dispatcher bench only the blocked channel is isolated while
+       the others wait in lockstep or pause. Formal proof ``disp_hang``
        (induction). Top-level ``hung_lockstep``.
    * - R2-6
      - A bank with four working spare columns gets a new word-line fault
@@ -232,18 +233,18 @@ or has no test.
      - high
      - Fails at repaired addresses are ordinary faults in analysis. A spare
        is replaced only when the chosen cover names its line again.
-     - Analyzer bench: the directed case comes out repairable with one spare
-       row and no column.
+     - In the analyzer bench the directed case comes out repairable with one
+       spare row and no column.
 
-Review of the registered port, fuse load and two-group changes
---------------------------------------------------------------
+Registered port, fuse load and two-group changes
+------------------------------------------------
 
 The registered array port, the operation FIFO in a register file, the fuse
 read-back at reset, the RAM-backed input FIFO of the analyzer, the two-group
-class-write table with its selection, and the new checker errors were
-reviewed in the same way, from the requirements and the specification alone.
-A case that remains a limitation after its fix is listed under Known issues
-in the README.
+class-write table with its selection, and the new checker errors were worked
+through in the same way, from the requirements and the specification alone.
+The cases below failed. A case that remains a limitation after its fix is
+listed under Known issues in the README.
 
 .. list-table::
    :header-rows: 1
@@ -263,13 +264,12 @@ in the README.
      - While a re-read request is pending, the scheduler decides only that
        re-read or nothing, including in the cycle of a re-read handshake.
        Array port and command scheduler (Read credits) gives the rule.
-     - Scheduler bench assertion ``a_reread_credit_kept`` in both builds,
-       and the bench tests "re-read credit kept with the analyzer at 127
-       entries" and "at 128 entries" (R = 15, both builds), whose checker
-       flags an original read on the kept credit. In its small build the
-       bench catches the deliberate test bug ``unit_sched_reread_credit``,
-       which lets an original RD be decided in the cycle of a re-read
-       handshake.
+     - Assertion ``a_reread_credit_kept`` of the scheduler bench in both
+       builds, and the bench tests "re-read credit kept with the analyzer at
+       127 entries" and "at 128 entries" (R = 15, both builds), whose checker
+       flags an original read on the kept credit. In its small build the bench
+       catches the deliberate test bug ``unit_sched_reread_credit``, which lets
+       an original RD be decided in the cycle of a re-read handshake.
    * - DR-15
      - A test ends with rows open (open-page policy). End, abort, isolation
        and a bound error issue no PREA. The next test, such as the re-test
@@ -282,10 +282,10 @@ in the README.
        across tests, and a test that starts with a bank open, or the first
        after a reset, begins with a PREA. Array port and command scheduler
        (End of a test, and Start, reset and the next test) gives the rule.
-     - Scheduler bench in both builds: closing PREA after the end marker,
-       an abort and a stop, an isolation that withdraws a held row command,
-       and the start after it, which must begin with a PREA. The checker
-       keeps the bank state across tests and checks each end for closed
+     - The scheduler bench runs, in both builds, the closing PREA after the end
+       marker, an abort and a stop, an isolation that withdraws a held row
+       command, and the start after it, which must begin with a PREA. The
+       checker keeps the bank state across tests and checks each end for closed
        banks and each first test after a reset for its PREA. Assertions
        ``a_end_precharged`` and ``a_no_act_unknown``. Top-level tests
        ``end_then_start`` and ``abort_then_start``, which catch their
@@ -301,10 +301,10 @@ in the README.
        1,024 cycles in a row. A macro whose request falls may finish the
        access, but must raise the acknowledge within 1,024 cycles of the
        request and lower it once it sees the request low.
-     - Repair bench: an engine reset in the middle of a slow fuse read, whose
-       late acknowledge is not taken as a fuse word, and an acknowledge that
-       keeps toggling after reset, which ends the load with
-       ``REP_FUSE_TIMEOUT``. In its small build the bench catches the
+     - The repair bench applies an engine reset in the middle of a slow fuse
+       read, whose late acknowledge must not be taken as a fuse word, and
+       keeps the acknowledge toggling after reset, which must end the load
+       with ``REP_FUSE_TIMEOUT``. In its small build the bench catches the
        deliberate test bug ``unit_repair_cut_off_read``, which removes the
        wait.
    * - DR-17
@@ -315,10 +315,10 @@ in the README.
      - After a load timeout the records of the banks read completely are
        loaded into the chains, the other banks are blank, and LOAD_FAIL is
        set.
-     - Repair bench: a macro that stops answering part way through the load
-       (the banks read before the timeout are kept, FUSE_PROGRAM makes no
-       fuse access, and soft repair still runs). Top-level
-       ``fuse_load_timeout`` (a macro that never answers).
+     - In the repair bench a macro stops answering part way through the
+       load. The banks read before the timeout are kept, FUSE_PROGRAM makes
+       no fuse access, and soft repair still runs. Top-level
+       ``fuse_load_timeout`` uses a macro that does not answer at all.
    * - DR-18
      - A channel is isolated with reads still in flight (hang limit below
        the read latency), or stops on a bound error with operations queued,
@@ -329,17 +329,17 @@ in the README.
        logged unclassed, or, after a comparator error, the return lane has
        been quiet for rd_timeout + 1 cycles. A bound error drains like an
        abort. Array port and command scheduler (Finalization) gives the rule.
-     - Comparator bench in both builds: isolation with reads in flight and
-       words in classing (each word logged unclassed, ``o_settled`` low
-       while anything is outstanding). In its small build the bench catches
-       the deliberate test bug ``unit_cmp_unclassed``, which removes the
-       unclassed logging. The channel engine bench checks the finalization
-       wait and the bound-error drain. The top-level test
-       ``isolate_in_flight_late`` lets the analyzer drain, then isolates the
-       channel with failing reads in flight and checks that all of them are
-       analyzed. The channel engine bench and this test catch the deliberate
-       test bug that finalizes the analyzer without waiting for the
-       comparator.
+     - In both builds the comparator bench isolates a channel with reads in
+       flight and words in classing, and checks that each word is logged
+       unclassed and that ``o_settled`` stays low while anything is
+       outstanding. In its small build the bench catches the deliberate test
+       bug ``unit_cmp_unclassed``, which removes the unclassed logging. The
+       channel engine bench checks the finalization wait and the bound-error
+       drain. The top-level test ``isolate_in_flight_late`` lets the analyzer
+       drain, then isolates the channel with failing reads in flight and checks
+       that all of them are analyzed. The channel engine bench and this test
+       catch the deliberate test bug that finalizes the analyzer without
+       waiting for the comparator.
    * - DR-19
      - A read times out, the test ends in error, and a new test is started
        at once. The late return of the old test meets the issue numbers of
@@ -351,9 +351,9 @@ in the README.
        commands, and no RD of an old test can be accepted after its end. A
        return that comes later still carries the generation of the old test
        and is counted as spurious (DR-32).
-     - Comparator bench in both builds: ``o_settled`` checked in each cycle
-       after a read timeout, a tag error and a dropped return, with late
-       returns restarting the quiet count. In its small build the bench
+     - In both builds the comparator bench checks ``o_settled`` in each
+       cycle after a read timeout, a tag error and a dropped return, with
+       late returns restarting the quiet count. In its small build the bench
        catches the deliberate test bug ``unit_cmp_quiet_count``, the patch of
        ``timeout_then_start``. The top-level test
        ``timeout_then_start`` catches its deliberate test bug, a comparator
@@ -364,9 +364,9 @@ in the README.
      - medium
      - The load uses a fixed timeout of 1,024 cycles, whatever FUSE_TIMEOUT
        holds.
-     - Repair bench: with FUSE_TIMEOUT at 64, the load after an engine reset
-       goes on through fuse reads of 300 cycles. No case writes FUSE_TIMEOUT
-       during a load.
+     - In the repair bench, with FUSE_TIMEOUT at 64, the load after an engine
+       reset goes on through fuse reads of 300 cycles. No case writes
+       FUSE_TIMEOUT during a load.
    * - DR-21
      - A spare row has a bad cell, and the allocator covers the fail with a
        spare column. Which spare serves the crossing cell is not specified.
@@ -382,7 +382,7 @@ in the README.
        one that forces a new spare row, and a lone crossing cell. Each is
        checked through the verdict, the merged records, the retest and fuse
        programming. The test catches its deliberate test bug, an array model
-       that never serves the crossing cell.
+       that does not serve the crossing cell.
    * - DR-22
      - A fuse word with its valid bit clear and other bits blown is read as
        blank and reused. Each later programming then ends in a mismatch, and
@@ -392,9 +392,9 @@ in the README.
        merged into, programmed or read back, goes into the chains as 0 and
        shows bit 19 in REP_REC_DATA (Repair and fuse interface, Fuse records
        at reset).
-     - Repair bench, damaged fuse words: damaged words loaded, a row and a
-       column merged and programmed around them, chains, counts, window and
-       fuse contents checked, and a second load.
+     - The repair bench loads damaged fuse words, merges and programs a row
+       and a column around them, checks the chains, counts, window and fuse
+       contents, and loads a second time.
    * - DR-23
      - The checker accepts column order with one word per word line, and
        column order with the tiled class and a word-line selection, whose
@@ -422,8 +422,8 @@ in the README.
      - The isolation withdraws the presented commands one cycle after it
        rises. An abort does nothing to an isolated channel. Both sections
        say so.
-     - Scheduler bench: the commands are gone in the cycle after
-       ``i_isolate`` and nothing new follows.
+     - The scheduler bench checks that the commands are gone in the cycle
+       after ``i_isolate`` and that nothing new follows.
    * - DR-26
      - The interface specification and Registers and test access disagree on
        an ABORT in the cycle the last channel ends.
@@ -433,10 +433,10 @@ in the README.
        when the abort reaches it, and the test ends normally. The interface
        specification (Requests that meet) and Channel dispatcher (Start and
        completion) say so.
-     - Top-level ``abort_at_end``: ABORT written in each cycle around the
-       ends of a March C- on all channels. All runs end normally, each
-       channel ends aborted up to one cycle and done from the next, and the
-       records and counters are exact.
+     - Top-level ``abort_at_end`` writes ABORT in each cycle around the ends of
+       a March C- on all channels. All runs end normally, each channel ends
+       aborted up to one cycle and done from the next, and the records and
+       counters are exact.
    * - DR-27
      - The isolation cycle is not given from the port, and the ``CH_HUNG``
        timing cannot be checked to the cycle.
@@ -444,13 +444,14 @@ in the README.
      - Channel dispatcher (Hang isolation) gives the isolation cycle, the
        withdrawal of the commands and the state change, counted from the
        first blocked cycle at the port.
-     - Dispatcher bench (isolation exactly at the limit) and
+     - Dispatcher bench (isolation in the cycle the limit gives) and
        scheduler bench (``o_blocked`` one cycle after the port, commands gone
-       one cycle after ``i_isolate``). Top-level ``isolate_count``: L - 1
-       blocked cycles do not isolate, a command accepted in p + L + 1 is the
-       last one presented, a command refused for good is withdrawn in
-       p + L + 2, and CH_STATUS turns ``CH_HUNG`` within the read window
-       around p + L + 3, which a register read cannot narrow to one cycle.
+       one cycle after ``i_isolate``). In the top-level test
+       ``isolate_count`` L - 1 blocked cycles do not isolate, a command
+       accepted in p + L + 1 is the last one presented, a command refused for
+       good is withdrawn in p + L + 2, and CH_STATUS turns ``CH_HUNG`` within
+       the read window around p + L + 3, which a register read cannot narrow
+       to one cycle.
    * - DR-28
      - The crossing proof assumes TCK at 4 to 6 ``clk`` cycles and register
        answers within 8 cycles, while the product runs TCK at 8 and a
@@ -463,10 +464,10 @@ in the README.
        states. The delivery property is bounded to 96 cycles, which does not
        reach an access queued behind a dropped one. TCK periods above 8
        cycles are still outside the proof.
-     - ``make formal``: ``access_tap_cdc_result`` and
-       ``access_tap_cdc_time`` proved with ``abc pdr``, ``access_tap_cdc``
-       by BMC to 96 cycles, and the ``tap_cdc`` simulation with TCK periods
-       of 4 to 8 and answers after up to 47 cycles.
+     - ``make formal`` proves ``access_tap_cdc_result`` and
+       ``access_tap_cdc_time`` with ``abc pdr`` and ``access_tap_cdc`` by
+       BMC to 96 cycles, and it runs the ``tap_cdc`` simulation with TCK
+       periods of 4 to 8 and answers after up to 47 cycles.
    * - DR-29
      - A fuse word has its valid bit and one of bits 31 to 19 blown. The load
        takes bits 18 to 0 as a record, and each later FUSE_PROGRAM reads the
@@ -475,10 +476,10 @@ in the README.
      - Such a word is damaged, like a word with the valid bit clear and
        another bit blown. Its spare counts as used, and the word is not
        written or read back.
-     - Repair bench in both builds: valid words with bit 31 and with bit 19
-       blown read back as damaged in REP_REC_DATA, a merge of the same
-       addresses takes other spares, and two fuse commands end ``REP_OK``
-       without reading them.
+     - In both builds the repair bench loads valid words with bit 31 and with
+       bit 19 blown. They read back as damaged in REP_REC_DATA, a merge of
+       the same addresses takes other spares, and two fuse commands end
+       ``REP_OK`` without reading them.
    * - DR-30
      - The fuse load times out or miscompares, and only REP_STATUS shows it.
        A host that polls STATUS or waits for the interrupt continues with
@@ -487,9 +488,9 @@ in the README.
      - A load that ends with an error places it in STATUS.REP_ERR and sets
        ERROR.REPAIR_ERROR one cycle after LOADING falls. IRQ_STATUS.ERROR
        then follows the usual rule.
-     - Access bench in both builds: a timed-out and a miscomparing load,
-       with the interrupt enabled and disabled, ERROR_CLEAR during the load,
-       the W1C clear and a later command replacing REP_ERR.
+     - In both builds the access bench runs a timed-out and a miscomparing
+       load with the interrupt enabled and disabled, ERROR_CLEAR during the
+       load, the W1C clear and a later command replacing REP_ERR.
    * - DR-31
      - After a read-timeout or tag error, the reads still outstanding and
        the words in classing are neither logged nor counted, and the fail
@@ -497,21 +498,21 @@ in the README.
      - low
      - Each channel counts them in CH_DISCARDED, 32 bits wide and
        saturating, cleared at the start of a test.
-     - Comparator bench in both builds: ``o_discard`` checked in each cycle,
-       and each original read of the seven error scenarios ends released,
-       recorded or discarded. Logger bench: the counter, its saturation and
-       its clear.
+     - In both builds the comparator bench checks ``o_discard`` in each
+       cycle, and each original read of the seven error scenarios must end
+       released, recorded or discarded. The logger bench checks the counter,
+       its saturation and its clear.
 
-Review of the start-gap and tag-generation rules
-------------------------------------------------
+Start-gap and tag-generation rules
+----------------------------------
 
 The start gap across a change of the timing registers and the test
-generation in the read tag were reviewed in the same way before their RTL
-was written, from the specification alone. Each case was worked cycle by
-cycle through Array port and command scheduler, Response comparator and fail
-logger, the Aquileia-MBIST interface specification, Channel dispatcher,
+generation in the read tag were worked through in the same way before their
+RTL was written, from the specification alone. Each case was followed cycle
+by cycle through Array port and command scheduler, Response comparator and
+fail logger, the Aquileia-MBIST interface specification, Channel dispatcher,
 Registers and test access, Repair and fuse interface, Program format and
-Verification. The rows below are the cases that failed.
+Verification, and the cases below failed.
 
 .. list-table::
    :header-rows: 1
@@ -535,21 +536,21 @@ Verification. The rows below are the cases that failed.
        the ``aq_sched`` and ``aq_cmp`` ports in Design of the engine are still
        ``TAG_W`` wide.
      - high
-     - The comparator keeps a generation of its own, cleared by reset and
-       advanced by each ``i_start`` modulo 16, as the scheduler does. A
-       return whose tag bits 10 to 7 differ from it is stale. It is not
-       compared, raises no error, is not the return of any read (re-reads
-       included) and is counted as spurious. Acceptance and ``CERR_TAG``
-       look at tag bits 6 to 0 of the other returns only. ``i_start`` clears
-       the issue number and advances the generation. ``o_col_tag`` and
-       ``i_rd_tag`` are ``PORT_TAG_W`` wide, and ``rd_issue_t.tag`` keeps
-       ``TAG_W`` bits (bits 6 to 0). Response comparator and fail logger
-       (Compare) and Design of the engine (Channel units) say so.
-     - Comparator bench: a stale return with the issue number of the head,
-       one between two re-read returns of a word in classing, and one after
-       a read-timeout error. Top-level test ``stale_return``: a return
-       delayed past the settle into a test started at once, with matching
-       issue numbers. It catches its deliberate test bug, a comparator that
+     - The comparator keeps a separate generation, as the scheduler does. Reset
+       clears it, and each ``i_start`` advances it modulo 16 and clears the
+       issue number. A return whose tag bits 10 to 7 differ from it is stale.
+       It is not compared, raises no error, is not the return of any read
+       (re-reads included) and is counted as spurious. Acceptance and
+       ``CERR_TAG`` look at tag bits 6 to 0 of the other returns only.
+       ``o_col_tag`` and ``i_rd_tag`` are ``PORT_TAG_W`` wide, and
+       ``rd_issue_t.tag`` keeps ``TAG_W`` bits (bits 6 to 0). Response
+       comparator and fail logger (Compare) and Design of the engine (Channel
+       units) say so.
+     - The comparator bench sends a stale return with the issue number of
+       the head, one between two re-read returns of a word in classing, and
+       one after a read-timeout error. Top-level test ``stale_return`` delays
+       a return past the settle into a test started at once, with matching
+       issue numbers, and catches its deliberate test bug, a comparator that
        ignores the generation.
    * - DR-33
      - Test k ends with a REF at cycle r under tRFC = 8. tRFC is then set to
@@ -567,9 +568,9 @@ Verification. The rows below are the cases that failed.
        and of the last REF. It checks each distance with the values of the
        test in which the later command is accepted. Array port and command
        scheduler (Scheduler testbench) says so. No change to the rule.
-     - Scheduler bench: each of the five values raised to its maximum and
-       lowered to 0 between back-to-back tests, at a start, after an
-       isolation, across a reset and after a REF, with the next start as
+     - In the scheduler bench each of the five values is raised to its
+       maximum and lowered to 0 between back-to-back tests, at a start, after
+       an isolation, across a reset and after a REF, with the next start as
        early as the bench allows. Top-level tests ``timing_raised`` and
        ``timing_lowered``, which catch their deliberate test bugs.
    * - DR-34
@@ -587,8 +588,8 @@ Verification. The rows below are the cases that failed.
        the compare pipeline and in the input register of the logger. Array
        port and command scheduler (Tags and read return) and Response
        comparator and fail logger (Start and reset) say so.
-     - Comparator bench: stale returns in each cycle from s - 6 to s + 1.
-       The logger bench has no case of its own for this window.
+     - The comparator bench sends stale returns in each cycle from s - 6 to
+       s + 1. The logger bench has no case for this window.
    * - DR-35
      - A top-level test corrupts bit 8 of a return tag to provoke
        ``CERR_TAG``. Under the new rule that return is stale and is counted
@@ -599,14 +600,10 @@ Verification. The rows below are the cases that failed.
        at the port, where it skips a test without RDs and restarts after a
        reset.
      - low
-     - The tag corruption of the array model names the field it changes.
-       Adding one to the issue number (bits 6 to 0) raises ``CERR_TAG`` at
-       that return. Flipping bit 7 makes the return stale. It is counted as
-       spurious, and the next return raises ``CERR_TAG``, or the head times
-       out when none follows. The RD tag sequence check expects issue numbers
-       from 0 modulo 128 in each test and the generation of the previous test
-       plus one modulo 16, or 1 in the first test after a reset. Verification
-       (Array model) says so.
+     - The tag corruption of the array model names the field it changes, and
+       the RD tag sequence check gives how the generation runs at the port.
+       Verification (Array model) gives the outcome of each field and the
+       expected issue numbers and generations.
      - Top-level test ``tag_flip``, which catches its deliberate test bug.
    * - DR-36
      - Two known issues in the README contradict the new rules once their
