@@ -963,6 +963,59 @@ the order in which the logger receives them.
        remove four records, pops past the last record do nothing, and
        repair-window selections outside the build read 0
      - Window rules, requests of both ports on one window
+   * - ``probe_prog_read_b2b``
+     - A loop of one-word elements followed by March C- on all channels,
+       run three times: without reads, with every word of the program store
+       read by back-to-back APB transfers from the running state on, and
+       with the same reads from START on. Every read must return its word,
+       with PREADY in S + 6 outside the check and by S + 518 during it, and
+       PROG_ADDR must wrap. The counters, records and GFAIL of each run must
+       match the scoreboard and the run without reads
+     - Program reads ahead of the fetches, program reads during a check
+   * - ``probe_prog_read_lockstep``
+     - As ``probe_prog_read_b2b`` in lockstep mode
+     - Program reads ahead of lockstep fetches
+   * - ``probe_tap_rst_busy``
+     - ``rst_n`` during a TAP read with TCK running, 1 and 40 cycles after
+       the request, must give the answer that the TCK edges around the
+       acknowledge and L2 call for. ``rst_n`` during a TAP program write
+       with TCK stopped from the request until long after the reset must
+       answer NOT_READY once TCK runs, or leave a clean capture when TRST
+       ends the wait instead. The write is performed only when ``clk`` took
+       it before the reset, never after it, and the next access is served
+     - Crossing not ready until the request drops, by TCK or by TRST
+   * - ``probe_tap_rst_idle``
+     - ``rst_n`` for 120 to 194 cycles with the TAP idle. Allowing for the
+       lag of its synchronizers, STATUS bit [4] must read 0 from L2 to H6
+       and 1 after it. The capture must keep the last write, and IRQ_ENABLE
+       must read its reset value through both ports
+     - Crossing readiness after a reset with no access in flight
+   * - ``probe_tap_rst_first``
+     - A TAP write of IRQ_ENABLE or read of PROG_RDATA3, scanned during
+       ``rst_n``, whose request edge is the first TCK edge after ``rst_n``
+       rises, 0.7 to 15.3 ns later. Each must answer NOT_READY without being
+       performed, and the next access must be served
+     - First TAP access after an engine reset
+   * - ``probe_tap_trst``
+     - TRST alone across a TAP write of IRQ_ENABLE, from one cycle before
+       its request edge to 30 cycles after it. The capture after TRST is 0,
+       the write is performed exactly when the request was raised, and the
+       next access is served
+     - TRST during an access
+   * - ``probe_apb_rst_write``
+     - APB writes of IRQ_ENABLE, PROG_ADDR and CH_HIST_ADDR with ``rst_n``
+       falling in every cycle of their access phase, and set up in reset, in
+       its last cycle and in the first two cycles after it. A cut-off write
+       ends with PSLVERR in the cycle that begins at H3 and leaves the reset
+       value, a write set up in reset is performed after it, and PREADY is 0
+       from L2 to H2
+     - APB transfers cut off by a reset, transfers set up in reset
+   * - ``probe_apb_rst_read``
+     - As ``probe_apb_rst_write`` for reads of GEOMETRY, PROG_RDATA3 and
+       CH_HIST_ADDR. A cut-off read returns PRDATA 0 and a read served after
+       the reset returns the reset value. A PROG_RDATA3 read that was cut off
+       must not advance PROG_ADDR after the reset
+     - APB reads cut off by a reset
 
 Meeting and single-domain reset tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

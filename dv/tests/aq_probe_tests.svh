@@ -1080,6 +1080,795 @@ task automatic test_abort_classing();
   for (int ch = 0; ch < CHANNELS; ch++) check_alloc_order(ch);
 endtask
 
+// Trace the APB phases and PREADY, sampled where the bus model samples PREADY
+longint probe_setup = -1;
+longint probe_ready = -1;
+longint probe_busy_rise = -1;
+longint probe_busy_fall = -1;
+bit probe_pready_at[longint];
+bit probe_keep_pready = 0;
+bit probe_busy_before = 0;
+always @(negedge clk) begin
+  #1;
+  if (apb_bus.psel && !apb_bus.penable) probe_setup = cycle;
+  if (apb_bus.psel && apb_bus.penable && apb_bus.pready) probe_ready = cycle;
+  if (probe_keep_pready && apb_bus.pready) probe_pready_at[cycle] = 1;
+  if (busy && !probe_busy_before) probe_busy_rise = cycle;
+  if (!busy && probe_busy_before) probe_busy_fall = cycle;
+  probe_busy_before = busy;
+end
+
+// One APB read set up in the cycle after the PREADY of the one before, left in its access phase
+task automatic probe_read_b2b(logic [15:0] addr, output logic [31:0] data, output bit error,
+                              output longint setup, output longint ready);
+  int waited = 0;
+  @(negedge clk);
+  apb_bus.psel = 1;
+  apb_bus.penable = 0;
+  apb_bus.pwrite = 0;
+  apb_bus.paddr = addr;
+  apb_bus.pwdata = '0;
+  apb_bus.pstrb = '0;
+  setup = cycle;
+  @(negedge clk);
+  apb_bus.penable = 1;
+  while (!apb_bus.pready && waited < 2000) begin
+    @(negedge clk);
+    waited++;
+  end
+  ready = apb_bus.pready ? cycle : -1;
+  data  = apb_bus.prdata;
+  error = apb_bus.pslverr;
+endtask
+
+// Close the last back-to-back transfer
+task automatic probe_read_b2b_end();
+  @(negedge clk);
+  apb_bus.psel = 0;
+  apb_bus.penable = 0;
+endtask
+
+// Counters of one channel that a test leaves, read after the FIFO check
+task automatic probe_counters(int ch, output longint unsigned counters[5]);
+  reg_read64(chan_reg(ch, CH_FAIL_WORDS_LO), counters[0]);
+  reg_read64(chan_reg(ch, CH_FAIL_BITS_LO), counters[1]);
+  reg_read64(chan_reg(ch, CH_REREADS_LO), counters[2]);
+  reg_read64(chan_reg(ch, CH_STEPS_LO), counters[3]);
+  reg_read64(chan_reg(ch, CH_DROPPED_LO), counters[4]);
+endtask
+
+// Read the whole store back to back, pass after pass, until the engine is idle
+// A read taken outside a check is answered in S + 6, and one taken during a check by S + 518.
+task automatic probe_read_passes(insn_word_t store[PROG_DEPTH], bit in_check, output int reads,
+                                 output int reads_in_test, output int checked_waits);
+  logic [31:0] value;
+  int passes = 0;
+  int whole_passes = 0;
+  int limit = in_check ? 518 : 6;
+  reads = 0;
+  reads_in_test = 0;
+  checked_waits = 0;
+  do begin
+    bit busy_at_start = busy;
+    for (int pc = 0; pc < PROG_DEPTH; pc++) begin
+      for (int k = 0; k < 4; k++) begin
+        bit error;
+        longint setup;
+        longint ready;
+        probe_read_b2b(REG_PROG_RDATA0 + 16'(4 * k), value, error, setup, ready);
+        reads++;
+        if (busy) reads_in_test++;
+        if (error) fail($sformatf("PROG_RDATA%0d at pc %0d: PSLVERR", k, pc));
+        if (ready < 0) begin
+          fail($sformatf("PROG_RDATA%0d at pc %0d: no PREADY within 2,000 cycles", k, pc));
+          break;
+        end
+        if (ready - setup < 6 || ready - setup > limit)
+          fail($sformatf(
+               "PROG_RDATA%0d at pc %0d: PREADY in S + %0d, expected S + 6%0s",
+               k,
+               pc,
+               ready - setup,
+               in_check ? " to S + 518" : ""
+               ));
+        if (ready - setup > 6) checked_waits++;
+        expect_equal(value, store[pc][32*k+:32], $sformatf("PROG_RDATA%0d at pc %0d", k, pc));
+      end
+    end
+    passes++;
+    if (busy_at_start && busy) whole_passes++;
+  end while (busy && passes < 40);
+  probe_read_b2b_end();
+  reg_read(REG_PROG_ADDR, value);
+  expect_equal(value, 0, "PROG_ADDR after whole passes, wrapped from 511");
+  note($sformatf(
+       "%0d reads in %0d passes, %0d of them while busy, %0d passes wholly in the test",
+       reads,
+       passes,
+       reads_in_test,
+       whole_passes
+       ));
+  if (whole_passes == 0) fail("no pass over the store lay wholly inside the test");
+endtask
+
+// Every program word read back to back by APB while all channels run, against a run without reads
+// The second run reads from the running state on, the third from START on, through the check.
+task automatic test_prog_read_b2b(bit lockstep);
+  tb_cfg_t c = default_cfg();
+  region_t one_word = '{bank_lo: 0, bank_hi: 0, row_lo: 0, row_hi: 0, col_lo: 0, col_hi: 0};
+  insn_word_t store[PROG_DEPTH];
+  longint unsigned quiet[CHANNELS][5];
+  longint unsigned counters[5];
+  longint unsigned first[5];
+  string names[5] = '{"failing words", "failing bits", "re-reads", "steps", "dropped records"};
+  string runs[3] = '{
+      "run without reads",
+      "run with reads while running",
+      "run with reads from START"
+  };
+  longint lengths[3];
+  logic [31:0] value;
+  longint waited;
+  int reads[3] = '{0, 0, 0};
+  int reads_in_test[3] = '{0, 0, 0};
+  int long_waits = 0;
+
+  c.lockstep = lockstep;
+  c.row_bits = 5;
+  c.col_bits = 4;
+  configure(c);
+
+  // Loop on one word, so that the channels fetch in most cycles, then a march over the array
+  code.delete();
+  loop_begin(code, 3000);
+  element(code, one_word, '{w0()});
+  element(code, one_word, '{r0(), w1()});
+  element(code, one_word, '{r1()});
+  loop_end(code);
+  march_c_minus(code, full_region());
+  load_program(code);
+
+  // Fill the rest of the store with distinct words
+  foreach (code[i]) store[i] = code[i];
+  for (int pc = code.size(); pc < PROG_DEPTH; pc++) begin
+    store[pc] = meet_word(pc);
+    meet_write_word(pc, store[pc]);
+    reference.store[pc] = store[pc];
+  end
+  note($sformatf(
+       "%0s mode, %0d program words and %0d filler words loaded",
+       lockstep ? "lockstep" : "independent",
+       code.size(),
+       PROG_DEPTH - code.size()
+       ));
+
+  for (int run = 0; run < 3; run++) begin
+    clear_arrays();
+    for (int ch = 0; ch < CHANNELS; ch++) inject_march_faults(ch);
+    probe_busy_rise = -1;
+    probe_busy_fall = -1;
+    if (run == 2) reg_write(REG_PROG_ADDR, 32'h0);
+    start_test();
+
+    // Read PROG_RDATA0 to PROG_RDATA3 of all 512 words
+    if (run == 1) begin
+      waited = cycle;
+      do reg_read(REG_STATUS, value); while (value[1:0] != 2'd2 && cycle - waited < 50_000);
+      if (value[1:0] != 2'd2) fail($sformatf("STATUS %08h, the test never reached running", value));
+      note("reading the store back to back from the running state on");
+      reg_write(REG_PROG_ADDR, 32'h0);
+      probe_read_passes(store, 0, reads[run], reads_in_test[run], long_waits);
+    end
+    if (run == 2) begin
+      note("reading the store back to back from START on");
+      probe_read_passes(store, 1, reads[run], reads_in_test[run], long_waits);
+      note($sformatf(
+           "%0d reads answered after S + 6, taken while the checker read the store", long_waits));
+    end
+
+    // Check every channel against its scoreboard and the run without reads
+    wait_idle(2_000_000);
+    repeat (20) @(posedge clk);
+    lengths[run] = probe_busy_fall - probe_busy_rise;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      check_channel(ch);
+      probe_counters(ch, counters);
+      if (ch == 0) first = counters;
+      if (run == 0) quiet[ch] = counters;
+      else
+        for (int i = 0; i < 5; i++)
+        expect_equal(counters[i], quiet[ch][i], $sformatf(
+                     "ch%0d %0s against the run without reads", ch, names[i]));
+    end
+    check_gfail();
+    expect_closed();
+    note($sformatf(
+         "%0s: busy for %0d cycles, ch0 %0d failing bits and %0d steps",
+         runs[run],
+         lengths[run],
+         first[1],
+         first[3]
+         ));
+  end
+  note($sformatf(
+       "%0d and %0d program reads checked for data and PREADY, %0d and %0d in the tests",
+       reads[1],
+       reads[2],
+       reads_in_test[1],
+       reads_in_test[2]
+       ));
+  note($sformatf(
+       "the reads lengthened the test by %0d and %0d cycles",
+       lengths[1] - lengths[0],
+       lengths[2] - lengths[0]
+       ));
+endtask
+
+// Engine reset of hold clk cycles, rst_n falling now
+task automatic probe_reset(int hold);
+  rst_n = 0;
+  repeat (hold) @(posedge clk);
+  #1;
+  rst_n = 1;
+endtask
+
+// One REG_ACCESS access by the TAP, polled until it is no longer BUSY
+task automatic probe_tap(int op, logic [15:0] addr, logic [31:0] wdata, output int status,
+                         output logic [31:0] data, output logic [15:0] raddr);
+  logic [49:0] captured;
+  meet_scan_to_update(op, addr, wdata, captured);
+  meet_leave_update();
+  meet_tap_poll(status, data, raddr);
+endtask
+
+// Expect the TAP to serve a read of ID with its data
+task automatic probe_tap_serves(string when);
+  logic [31:0] id_value = {8'(BANKS), 8'(DATA_W), 8'(CHANNELS), BUILD_CODE};
+  logic [31:0] data;
+  logic [15:0] raddr;
+  int status;
+  probe_tap(1, REG_ID, 32'h0, status, data, raddr);
+  expect_equal(status, 0, $sformatf("TAP status of an ID read %0s", when));
+  expect_equal(data, id_value, $sformatf("TAP read of ID %0s", when));
+  expect_equal(raddr, REG_ID, $sformatf("TAP address of the ID read %0s", when));
+endtask
+
+// Leave TRST through Test-Logic-Reset and select REG_ACCESS
+task automatic probe_trst_release();
+  jtag.task_trst_n = 1;
+  jtag.drive();
+  jtag.free_run(5, 1);
+  jtag.idle(2);
+  meet_select_access();
+endtask
+
+// rst_n while a PROG_WDATA3 write by the TAP is in flight, with TCK stopped from its request on
+// TRST ends the wait after the reset when trst is set, otherwise TCK runs again.
+task automatic probe_tap_rst_stopped(int pc, int delay, bit trst);
+  logic [31:0] new_value = 32'h7A00_0000 | 32'(pc);
+  logic [95:0] held;
+  logic [49:0] captured;
+  logic [31:0] value;
+  logic [31:0] data;
+  logic [15:0] raddr;
+  insn_word_t old_word;
+  insn_word_t word;
+  bit performed;
+  int status;
+
+  // Arm the write with distinct held words
+  meet_read_word(pc, old_word);
+  for (int w = 0; w < 3; w++) begin
+    held[32*w+:32] = 32'h0300_0000 * (w + 1) | 32'(pc);
+    reg_write(REG_PROG_WDATA0 + 16'(4 * w), held[32*w+:32]);
+  end
+  reg_write(REG_PROG_ADDR, 32'(pc));
+  meet_scan_to_update(2, REG_PROG_WDATA3, new_value, captured);
+
+  // Raise the request, stop TCK and reset clk delay cycles later
+  fork
+    meet_leave_update();
+    begin
+      #(longint'(jtag.tck_half_ps) + longint'(delay) * longint'(CLK_PERIOD));
+      probe_reset(8);
+    end
+  join
+  repeat (100) @(posedge clk);
+
+  // Drop the request by TRST, or let the TAP see the crossing not ready
+  if (trst) begin
+    jtag.task_trst_n = 0;
+    jtag.drive();
+    #(4 * longint'(jtag.tck_half_ps));
+    probe_trst_release();
+    meet_scan_to_update(0, 16'h0, 32'h0, captured);
+    meet_leave_update();
+    expect_equal(captured, 0, $sformatf(
+                 "REG_ACCESS capture after TRST, rst_n %0d cycles late", delay));
+  end else begin
+    meet_tap_poll(status, data, raddr);
+    expect_equal(status, 2, $sformatf(
+                 "TAP status of a write met by rst_n %0d cycles late, TCK stopped", delay));
+    expect_equal(data, 0, "TAP data of the write answered NOT_READY");
+    expect_equal(raddr, REG_PROG_WDATA3, "TAP address of the write answered NOT_READY");
+  end
+  repeat (100) @(posedge clk);
+
+  // Expect reset values, the write at most once before the reset and never at pc 0 after it
+  reg_read(REG_PROG_ADDR, value);
+  expect_equal(value, 0, "PROG_ADDR after rst_n");
+  reg_read(REG_PROG_WDATA0, value);
+  expect_equal(value, 0, "PROG_WDATA0 after rst_n");
+  meet_read_word(0, word);
+  if (word != meet_word(0))
+    fail($sformatf("pc 0 holds %h after a write met by rst_n %0d cycles late", word, delay));
+  meet_read_word(pc, word);
+  performed = word == {new_value, held};
+  if (!performed && word != old_word)
+    fail($sformatf("pc %0d holds %h after rst_n %0d cycles late", pc, word, delay));
+  if (delay <= 1 && performed)
+    fail($sformatf("write performed although rst_n fell %0d cycle after its TCK edge", delay));
+  if (delay >= 12 && !performed)
+    fail($sformatf("write lost although clk took it %0d cycles before rst_n", delay - 3));
+  probe_tap_serves(trst ? "after TRST" : "after the NOT_READY answer");
+  note($sformatf(
+       "rst_n %0d cycles after the request, TCK stopped, %0s: write %0s",
+       delay,
+       trst ? "then TRST" : "then TCK again",
+       performed ? "performed before the reset" : "not performed"
+       ));
+endtask
+
+// rst_n while a TAP read of GEOMETRY is in flight, TCK running
+task automatic probe_tap_rst_running(int delay);
+  logic [31:0] reset_geometry = 32'd17 | (32'd6 << 8) | (32'(BANKS - 1) << 16);
+  logic [49:0] captured;
+  logic [31:0] value;
+  logic [31:0] data;
+  logic [15:0] raddr;
+  longint tap_edge;
+  bit performed;
+  int answer;
+  int status;
+
+  // Keep the TCK edges about 700 ps off the clk edges, so that the answer can be judged
+  reg_write(REG_GEOMETRY, geometry_word(cfg));
+  meet_phase(1000);
+  meet_scan_to_update(1, REG_GEOMETRY, 32'h0, captured);
+  tap_edge = $time + longint'(jtag.tck_half_ps);
+  fork
+    begin
+      meet_leave_update();
+      jtag.idle(18);
+    end
+    begin
+      #(longint'(jtag.tck_half_ps) + longint'(delay) * longint'(CLK_PERIOD));
+      probe_reset(8);
+    end
+  join
+  meet_tap_poll(status, data, raddr);
+
+  // Expect the answer that the TCK edges around the acknowledge and L2 give
+  answer =
+      meet_rst_answer(tap_edge, 4, tap_edge + longint'(delay) * longint'(CLK_PERIOD), performed);
+  if (answer < 0)
+    fail($sformatf("rst_n %0d cycles after the request is too close to judge", delay));
+  else
+    expect_equal(status, (answer == 1) ? 0 : 2, $sformatf(
+                 "TAP status of a GEOMETRY read met by rst_n %0d cycles late", delay));
+  expect_equal(data, (status == 0) ? geometry_word(cfg) : 32'h0, $sformatf(
+               "TAP data with status %0d, rst_n %0d cycles late", status, delay));
+  expect_equal(raddr, REG_GEOMETRY, "TAP address of the GEOMETRY read");
+  reg_read(REG_GEOMETRY, value);
+  expect_equal(value, reset_geometry, "GEOMETRY after rst_n");
+  probe_tap_serves("after the GEOMETRY read met by rst_n");
+  note($sformatf(
+       "GEOMETRY read, rst_n %0d cycles after the request, TCK running: status %0d", delay, status
+       ));
+endtask
+
+// rst_n while a TAP access is in flight, TCK running, and TCK stopped with the wait ended by TCK
+// or by TRST
+task automatic test_tap_rst_busy();
+  configure(default_cfg());
+  meet_write_word(0, meet_word(0));
+  for (int pc = 60; pc < 64; pc++) meet_write_word(pc, meet_word(pc));
+  meet_select_access();
+  probe_tap_rst_running(1);
+  probe_tap_rst_running(40);
+  probe_tap_rst_stopped(60, 1, 0);
+  probe_tap_rst_stopped(61, 12, 0);
+  probe_tap_rst_stopped(62, 1, 1);
+  probe_tap_rst_stopped(63, 12, 1);
+  note("6 accesses met by rst_n checked for answer, store words, reset values and the next access");
+endtask
+
+// rst_n with the TAP idle: STATUS bit [4] against the reset, and the last result kept
+task automatic test_tap_rst_idle();
+  logic [31:0] value;
+  logic [31:0] captured_ir;
+  logic [31:0] data;
+  logic [15:0] raddr;
+  longint period = 2 * longint'(jtag.tck_half_ps);
+  longint lag = 3 * period + 50;
+  int status;
+  int judged[2] = '{0, 0};
+
+  configure(default_cfg());
+  meet_select_access();
+  for (int run = 0; run < 3; run++) begin
+    longint times[$];
+    logic [4:0] samples[$];
+    longint rst_fall;
+    longint l2;
+    longint h6;
+    int hold = 120 + 37 * run;
+
+    // Leave a completed write as the last result
+    probe_tap(2, REG_IRQ_ENABLE, 32'h5 + 32'(run), status, data, raddr);
+    expect_equal(status, 0, "TAP status of the IRQ_ENABLE write");
+    jtag.ir_scan(TAP_STATUS, captured_ir);
+
+    // Sample STATUS across the reset, TAP idle
+    fork
+      meet_status_samples(30, times, samples);
+      begin
+        #(longint'(run) * 700 + 3000);
+        rst_fall = $time;
+        probe_reset(hold);
+      end
+    join
+    l2 = meet_edge_at(meet_cycle_at(rst_fall) + 2);
+    h6 = meet_edge_at(meet_cycle_at(rst_fall) + 1 + longint'(hold) + 5);
+    foreach (samples[i]) begin
+      int want = -1;
+      if (times[i] - lag >= h6) want = 1;
+      else if (times[i] - lag >= l2 && times[i] <= h6 - 50) want = 0;
+      else if (times[i] < l2 - 50) want = 1;
+      if (want < 0) continue;
+      judged[want]++;
+      if (samples[i][4] != want)
+        fail($sformatf(
+             "STATUS bit [4] %0d at %0d ps from the fall of rst_n, expected %0d",
+             samples[i][4],
+             times[i] - rst_fall,
+             want
+             ));
+      expect_equal(
+          samples[i][3:0], 4'b0000, $sformatf(
+          "STATUS bits 3 to 0 with the TAP idle, %0d ps from the fall of rst_n", times[i] - rst_fall
+          ));
+    end
+
+    // Expect the result of the write kept and IRQ_ENABLE reset
+    meet_select_access();
+    meet_tap_poll(status, data, raddr);
+    expect_equal(status, 0, "captured status of the write after rst_n");
+    expect_equal(raddr, REG_IRQ_ENABLE, "captured address of the write after rst_n");
+    expect_equal(data, 0, "captured data of the write after rst_n");
+    probe_tap(1, REG_IRQ_ENABLE, 32'h0, status, data, raddr);
+    expect_equal(status, 0, "TAP status of the IRQ_ENABLE read after rst_n");
+    expect_equal(data, 0, "IRQ_ENABLE through the TAP after rst_n");
+    reg_read(REG_IRQ_ENABLE, value);
+    expect_equal(value, 0, "IRQ_ENABLE through APB after rst_n");
+    note($sformatf(
+         "rst_n for %0d cycles with the TAP idle: %0d STATUS captures", hold, samples.size()));
+  end
+  note($sformatf("STATUS bit [4] judged 0 in %0d and 1 in %0d captures", judged[0], judged[1]));
+  if (judged[0] == 0 || judged[1] == 0) fail("the captures did not judge both values of bit [4]");
+  probe_tap_serves("after the resets");
+endtask
+
+// A TAP access whose request edge is the first TCK edge after rst_n rises
+task automatic test_tap_rst_first();
+  logic [31:0] value;
+  logic [31:0] data;
+  logic [15:0] raddr;
+  logic [49:0] captured;
+  int status;
+  int not_ready = 0;
+
+  configure(default_cfg());
+  meet_select_access();
+  for (int k = 0; k < 8; k++) begin
+    longint lead = longint'(k) * longint'(CLK_PERIOD) + 700;
+    bit write = k % 2 == 0;
+    logic [15:0] addr = write ? REG_IRQ_ENABLE : REG_PROG_RDATA3;
+
+    // Scan in reset and stop TCK in Update-DR
+    wait_fuse_load();
+    @(posedge clk);
+    #1;
+    rst_n = 0;
+    meet_scan_to_update(write ? 2 : 1, addr, 32'h9, captured);
+
+    // Release rst_n lead ps before the TCK edge that leaves Update-DR
+    fork
+      begin
+        #(20_000);
+        meet_leave_update();
+      end
+      begin
+        #(20_000 + longint'(jtag.tck_half_ps) - lead);
+        rst_n = 1;
+      end
+    join
+    meet_tap_poll(status, data, raddr);
+    if (status == 2) not_ready++;
+    expect_equal(status, 2, $sformatf(
+                 "TAP status of a %0s with its edge %0d ps after rst_n rose",
+                 write ? "IRQ_ENABLE write" : "PROG_RDATA3 read",
+                 lead
+                 ));
+    expect_equal(data, 0, $sformatf("TAP data with its edge %0d ps after rst_n rose", lead));
+    expect_equal(raddr, addr, $sformatf("TAP address with its edge %0d ps after rst_n rose", lead));
+
+    // Expect the access not performed
+    repeat (50) @(posedge clk);
+    reg_read(REG_IRQ_ENABLE, value);
+    expect_equal(value, 0, $sformatf("IRQ_ENABLE after an access %0d ps after rst_n rose", lead));
+    reg_read(REG_PROG_ADDR, value);
+    expect_equal(value, 0, $sformatf("PROG_ADDR after an access %0d ps after rst_n rose", lead));
+    probe_tap_serves("after the NOT_READY answer");
+    note($sformatf(
+         "%0s with its TCK edge %0d ps after rst_n rose: status %0d",
+         write ? "IRQ_ENABLE write" : "PROG_RDATA3 read",
+         lead,
+         status
+         ));
+  end
+  note($sformatf(
+       "%0d of 8 accesses in the first TCK cycle after rst_n answered NOT_READY", not_ready));
+endtask
+
+// TRST alone across a TAP write of IRQ_ENABLE, before and after its request edge
+task automatic test_tap_trst();
+  int offsets[4] = '{-1, 2, 8, 30};
+  logic [31:0] value;
+  logic [49:0] captured;
+  logic [31:0] old_value = 32'h0;
+
+  configure(default_cfg());
+  foreach (offsets[i]) begin
+    longint offset = longint'(offsets[i]) * longint'(CLK_PERIOD) + 300;
+    logic [31:0] new_value = 32'(i + 1) | 32'h8;
+    bit performed;
+
+    // Interrupt the write with TRST, TCK stopped
+    reg_write(REG_IRQ_ENABLE, old_value);
+    meet_select_access();
+    meet_scan_to_update(2, REG_IRQ_ENABLE, new_value, captured);
+    fork
+      meet_leave_update();
+      begin
+        #(longint'(jtag.tck_half_ps) + offset);
+        jtag.task_trst_n = 0;
+        jtag.drive();
+      end
+    join
+    #(4 * longint'(jtag.tck_half_ps));
+    if (jtag_bus.tdo !== 1'b0 || jtag_bus.tdo_en !== 1'b0) fail("TDO or its enable not 0 in TRST");
+    probe_trst_release();
+    repeat (64) @(posedge clk);
+
+    // Expect a clean capture and the write performed exactly when the request was raised
+    meet_scan_to_update(0, 16'h0, 32'h0, captured);
+    meet_leave_update();
+    expect_equal(captured, 0, $sformatf("REG_ACCESS capture after TRST at %0d ps", offset));
+    reg_read(REG_IRQ_ENABLE, value);
+    performed = value == new_value;
+    if (value != new_value && value != old_value)
+      fail($sformatf("IRQ_ENABLE %h after TRST at %0d ps", value, offset));
+    if (offset < 0 && performed)
+      fail($sformatf("write performed although TRST fell %0d ps before its edge", -offset));
+    if (offset >= 2 * longint'(CLK_PERIOD) && !performed)
+      fail($sformatf("write lost although TRST fell %0d ps after its edge", offset));
+    probe_tap_serves("after TRST");
+    note($sformatf(
+         "TRST %0d ps after the request edge: write %0s",
+         offset,
+         performed ? "performed" : "not performed"
+         ));
+    old_value = value;
+  end
+  reg_write(REG_IRQ_ENABLE, 32'h0);
+endtask
+
+// Expected PRDATA of a read kind, before the reset and from reset values
+function automatic logic [31:0] probe_read_value(int kind, bit after_reset);
+  logic [31:0] reset_geometry = 32'd17 | (32'd6 << 8) | (32'(BANKS - 1) << 16);
+  insn_word_t word = meet_word(after_reset ? 0 : 9);
+  if (kind == 2) return after_reset ? reset_geometry : geometry_word(cfg);
+  if (kind == 5) return after_reset ? 32'h0 : 32'h1_0023;
+  return word[127:96];
+endfunction
+
+// One transfer of a kind set up in cycle setup, rst_n falling in cycle fall for 8 cycles
+// Kinds: 0 write IRQ_ENABLE, 1 write PROG_ADDR, 2 read GEOMETRY, 3 read PROG_RDATA3 at pc 9,
+// 4 write and 5 read CH_HIST_ADDR of channel 0.
+task automatic probe_apb_cut(int kind, int offset, int ready_after, output bit cut);
+  logic [15:0] addrs[6] = '{
+      REG_IRQ_ENABLE,
+      REG_PROG_ADDR,
+      REG_GEOMETRY,
+      REG_PROG_RDATA3,
+      chan_reg(0, CH_HIST_ADDR),
+      chan_reg(0, CH_HIST_ADDR)
+  };
+  logic [31:0] wdata[6] = '{32'hB, 32'h1A5, 32'h0, 32'h0, 32'h1_0005, 32'h0};
+  string names[6] = '{
+      "IRQ_ENABLE write",
+      "PROG_ADDR write",
+      "GEOMETRY read",
+      "PROG_RDATA3 read",
+      "CH_HIST_ADDR write",
+      "CH_HIST_ADDR read"
+  };
+  bit write = kind == 0 || kind == 1 || kind == 4;
+  logic [31:0] rdata;
+  logic [31:0] value;
+  logic [31:0] expected;
+  bit slverr;
+  bit timed_out;
+  bit taken;
+  bit completes;
+  longint base;
+  longint fall;
+  longint setup;
+  longint ready;
+  longint want_ready;
+  string what;
+
+  // Arm the register that the transfer reads
+  if (kind == 2) reg_write(REG_GEOMETRY, geometry_word(cfg));
+  if (kind == 3) reg_write(REG_PROG_ADDR, 32'd9);
+  if (kind == 5) reg_write(chan_reg(0, CH_HIST_ADDR), 32'h1_0023);
+  @(posedge clk);
+  #1;
+  base = cycle;
+  fall = base + 40;
+  setup = fall - longint'(offset);
+  what = $sformatf(
+      "%0s set up %0d cycles %0s the fall of rst_n",
+      names[kind],
+      (offset < 0) ? -offset : offset,
+      (offset < 0) ? "after" : "before"
+  );
+  probe_pready_at.delete();
+  probe_ready = -1;
+  fork
+    begin
+      meet_wait_cycle(setup);
+      apb.transfer(write, addrs[kind], wdata[kind], write ? 4'hF : 4'h0, rdata, slverr, timed_out);
+    end
+    begin
+      meet_wait_cycle(fall);
+      probe_reset(8);
+    end
+  join
+  ready = probe_ready;
+  expect_equal(probe_setup, setup, $sformatf("setup cycle of the %0s", what));
+  if (timed_out) fail($sformatf("%0s: no PREADY", what));
+
+  // L1 begins fall + 1 and H3 fall + 11. Taken before the reset if set up in fall or earlier.
+  taken = setup <= fall;
+  completes = taken && setup + ready_after <= fall + 1;
+  cut = taken && !completes;
+  if (cut) want_ready = fall + 11;
+  else if (completes) want_ready = setup + ready_after;
+  else want_ready = (setup >= fall + 10) ? setup + ready_after : fall + 10 + ready_after;
+  expect_equal(slverr, cut, $sformatf("PSLVERR of the %0s", what));
+  if (cut || taken || setup >= fall + 10)
+    expect_equal(ready, want_ready, $sformatf("PREADY cycle of the %0s, fall in %0d", what, fall));
+  else if (ready < want_ready || ready > want_ready + 1)
+    fail($sformatf(
+         "%0s: PREADY in cycle %0d, expected %0d or %0d", what, ready, want_ready, want_ready + 1));
+  for (longint n = fall + 2; n <= fall + 10; n++)
+    if (probe_pready_at.exists(n)) fail($sformatf("%0s: PREADY 1 in reset, cycle %0d", what, n));
+  if (!write) begin
+    expected = cut ? 32'h0 : probe_read_value(kind, !taken);
+    expect_equal(rdata, expected, $sformatf("PRDATA of the %0s", what));
+  end
+  repeat (40) @(posedge clk);
+
+  // Expect the register reset, or written by a transfer served after the reset
+  case (kind)
+    0: begin
+      reg_read(REG_IRQ_ENABLE, value);
+      expect_equal(value, taken ? 32'h0 : 32'hB, $sformatf("IRQ_ENABLE after the %0s", what));
+    end
+    1: begin
+      reg_read(REG_PROG_ADDR, value);
+      expect_equal(value, taken ? 32'h0 : 32'h1A5, $sformatf("PROG_ADDR after the %0s", what));
+    end
+    2: begin
+      reg_read(REG_GEOMETRY, value);
+      expect_equal(value, probe_read_value(2, 1), $sformatf("GEOMETRY after the %0s", what));
+    end
+    3: begin
+      reg_read(REG_PROG_ADDR, value);
+      expect_equal(value, taken ? 32'h0 : 32'h1, $sformatf("PROG_ADDR after the %0s", what));
+    end
+    4: begin
+      reg_read(chan_reg(0, CH_HIST_ADDR), value);
+      expect_equal(value, taken ? 32'h0 : 32'h1_0005, $sformatf("CH_HIST_ADDR after the %0s", what
+                   ));
+    end
+    default: begin
+      reg_read(chan_reg(0, CH_HIST_ADDR), value);
+      expect_equal(value, 32'h0, $sformatf("CH_HIST_ADDR after the %0s", what));
+    end
+  endcase
+  note($sformatf(
+       "%0s: %0s, PREADY %0d cycles after setup, PSLVERR %0d",
+       what,
+       cut ? "cut off" : completes ? "completed before the reset" : "served after the reset",
+       ready - setup,
+       slverr
+       ));
+  reg_write(REG_IRQ_ENABLE, 32'h0);
+endtask
+
+// APB writes or reads cut off by rst_n, and set up in and just after the reset
+task automatic test_apb_rst_cut(bit writes);
+  int kinds[$];
+  int offsets[$];
+  int ready_after[6] = '{4, 4, 4, 6, 0, 0};
+  configure(default_cfg());
+  meet_write_word(0, meet_word(0));
+  meet_write_word(9, meet_word(9));
+  probe_keep_pready = 1;
+  if (writes) kinds = '{0, 1, 4};
+  else kinds = '{2, 3, 5};
+
+  foreach (kinds[j]) begin
+    int kind = kinds[j];
+    int cut_count = 0;
+    logic [31:0] value;
+    bit cut;
+
+    // Measure the PREADY cycle of the transfer without a reset
+    if (kind == 2) reg_write(REG_GEOMETRY, geometry_word(cfg));
+    if (kind == 3) reg_write(REG_PROG_ADDR, 32'd9);
+    probe_ready = -1;
+    case (kind)
+      0: reg_write(REG_IRQ_ENABLE, 32'h0);
+      1: reg_write(REG_PROG_ADDR, 32'h0);
+      2: reg_read(REG_GEOMETRY, value);
+      3: reg_read(REG_PROG_RDATA3, value);
+      4: reg_write(chan_reg(0, CH_HIST_ADDR), 32'h0);
+      default: reg_read(chan_reg(0, CH_HIST_ADDR), value);
+    endcase
+    if (kind < 4) begin
+      expect_equal(probe_ready - probe_setup, ready_after[kind], $sformatf(
+                   "PREADY cycle of kind %0d after its setup cycle", kind));
+    end else begin
+      ready_after[kind] = int'(probe_ready - probe_setup);
+      if (ready_after[kind] < 4)
+        fail($sformatf(
+             "window access with PREADY in S + %0d, expected S + 4 or later", ready_after[kind]));
+    end
+    note($sformatf("kind %0d: PREADY in S + %0d without a reset", kind, ready_after[kind]));
+
+    // Sweep the setup cycle from before the access phase meets L1 to after the reset
+    offsets.delete();
+    for (int step = ready_after[kind]; step >= 0; step--) offsets.push_back(step);
+    offsets.push_back(-1);
+    offsets.push_back(-4);
+    offsets.push_back(-9);
+    offsets.push_back(-10);
+    offsets.push_back(-11);
+    foreach (offsets[i]) begin
+      probe_apb_cut(kind, offsets[i], ready_after[kind], cut);
+      if (cut) cut_count++;
+    end
+    note($sformatf("kind %0d: %0d of %0d transfers cut off", kind, cut_count, offsets.size()));
+    if (cut_count != ready_after[kind] - 1)
+      fail($sformatf("%0d transfers cut off, expected %0d", cut_count, ready_after[kind] - 1));
+  end
+  probe_keep_pready = 0;
+endtask
+
 task automatic run_probe_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1095,6 +1884,14 @@ task automatic run_probe_test(string name, output bit found);
     "probe_window_edges": test_window_edges();
     "probe_pause_storm": test_pause_storm();
     "probe_abort_classing": test_abort_classing();
+    "probe_prog_read_b2b": test_prog_read_b2b(0);
+    "probe_prog_read_lockstep": test_prog_read_b2b(1);
+    "probe_tap_rst_busy": test_tap_rst_busy();
+    "probe_tap_rst_idle": test_tap_rst_idle();
+    "probe_tap_rst_first": test_tap_rst_first();
+    "probe_tap_trst": test_tap_trst();
+    "probe_apb_rst_write": test_apb_rst_cut(1);
+    "probe_apb_rst_read": test_apb_rst_cut(0);
     default: found = 0;
   endcase
 endtask
