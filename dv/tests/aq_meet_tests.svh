@@ -2083,8 +2083,9 @@ endtask
 
 // rst_n against one APB write, falling just after the rising edge of cycle setup + step
 // With PREADY in cycle setup + n without a reset, L1 begins cycle setup + step + 1. For a step
-// of n - 2 or less PREADY would begin at L2 or later, and the write must be taken again. From
-// step n - 1 on PREADY begins at L1 or earlier, and it must not.
+// of n - 2 or less PREADY would begin at L2 or later, so the write must end with PSLVERR and is
+// not performed again after the reset. From step n - 1 on PREADY begins at L1 or earlier, and it
+// must not be cut off.
 task automatic meet_rst_write(int kind, int step, int ready_after, output bit cut);
   logic [31:0] value;
   logic [95:0] held;
