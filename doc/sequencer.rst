@@ -14,8 +14,7 @@ stream is the same whatever the fetch latency, backpressure or advance
 enable, and only its timing changes.
 
 The program reaching the sequencer has passed the checker described in
-`Checking`_. The sequencer relies on that and has no error path
-for a malformed program.
+`Checking`_. The sequencer has no error path for a malformed program.
 
 Ports
 ~~~~~
@@ -25,87 +24,153 @@ Ports
 
    * - Port
      - Direction
+     - Width or type
      - Description
    * - ``i_cfg``
      - in
+     - ``cfg_t``
      - Configuration (not used by the sequencer itself)
    * - ``i_start``
      - in
+     - 1
      - Pulse. Clears all program state and starts at pc 0
    * - ``i_abort``
      - in
-     - Stops the program at the next operation boundary (pulse or level)
+     - 1
+     - Pulse or level. Stops the program at the next operation boundary
    * - ``i_bound``
      - in
+     - 48
      - Step bound from the checker, stable from ``i_start`` to the end
    * - ``i_adv_en``
      - in
-     - Advance enable. Held high in independent mode
-   * - ``o_fetch_req``, ``o_fetch_pc``
+     - 1
+     - Level. Advance enable, held high in independent mode
+   * - ``o_fetch_req``
      - out
-     - Instruction request, held until granted
+     - 1
+     - Level. Instruction request, held until granted
+   * - ``o_fetch_pc``
+     - out
+     - 9
+     - pc of the request
    * - ``i_fetch_gnt``
      - in
+     - 1
      - Request accepted in this cycle
    * - ``i_fetch_valid``, ``i_fetch_insn``
      - in
+     - 1, 128
      - One return per grant, in grant order, one or more cycles after it
    * - ``o_sweep_valid``, ``i_sweep_ready``, ``o_sweep``
      - out, in, out
+     - 1, 1, ``sweep_t``
      - Sweep of the next element to the address generator
    * - ``i_tok_valid``, ``o_tok_ready``, ``i_tok``
      - in, out, in
+     - 1, 1, ``addr_tok_t``
      - Address tokens from the address generator
    * - ``o_agen_flush``
      - out
+     - 1
      - One-cycle pulse when an abort or bound error takes effect
    * - ``o_op_valid``, ``i_op_ready``, ``o_op``
      - out, in, out
+     - 1, 1, ``gen_op_t``
      - Operations to the data background generator (registered)
    * - ``i_reread_issued``
      - in
+     - 1
      - Pulse per re-read issued by the scheduler
    * - ``o_running``
      - out
-     - High from ``i_start`` until ``OPK_END`` is transferred or a stop
+     - 1
+     - Level. High from the cycle after ``i_start`` until ``OPK_END`` is
+       transferred or a stop
    * - ``o_ended``
      - out
-     - High from the transfer of ``OPK_END`` until the next ``i_start``
+     - 1
+     - Level. High from the cycle after the transfer of ``OPK_END`` until
+       the next ``i_start``
    * - ``o_bound_err``
      - out
-     - High from a bound error until the next ``i_start``
+     - 1
+     - Level. High from a bound error until the next ``i_start``
    * - ``o_steps``
      - out
-     - Step count (48 bits)
+     - 48
+     - Step count
 
 A stream transfers in a cycle in which valid and ready are both high. A
 valid output, with its payload, is held until it is transferred, except that
-``o_op_valid`` and ``o_sweep_valid`` are withdrawn at a stop (see Abort). All
-outputs depend on registers only, except ``o_tok_ready``, which also depends
-on ``i_op_ready`` and ``i_adv_en`` in the same cycle.
+``o_op_valid`` and ``o_sweep_valid`` are withdrawn at a stop (see `Abort`_).
+All outputs depend on registers only, except ``o_tok_ready``, which also
+depends on ``rst_n``, ``i_op_ready`` and ``i_adv_en`` in the same cycle.
+
+``i_adv_en`` gates only the loading of the operation output register and
+the taking of tokens. With ``i_adv_en`` low in cycle t, no token is taken and
+no operation is loaded in t, so none is newly presented in t + 1. The
+exception is the partner of a pair whose first operation is transferred in
+t, which is loaded all the same. An operation already presented in t is
+transferred in t if ``i_op_ready`` is high. Fetch, instruction execution,
+element loading and the sweep hand-over go on while ``i_adv_en`` is low.
 
 Start
 ~~~~~
 
-``i_start`` clears the program state: pc 0, loop stack empty, pattern index
-0, class-value vector 0, changed class 0, inert flag 0, step count 0, bound
-error, ended flag, both element buffers and the operation output. The
-sequencer then raises ``o_running`` and begins fetching at pc 0. An
-instruction return for a request granted before the start is discarded.
-``rst_n`` clears the same state and leaves the sequencer stopped, and
-``o_tok_ready`` is held low while ``rst_n`` is low. A start is accepted in
-the first cycle after reset.
+``i_start`` in cycle s clears the program state: pc 0, loop stack empty,
+pattern index 0, class-value vector 0, changed class 0, inert flag 0, step
+count 0, bound error, ended flag, both element buffers and the operation
+output. From s + 1, ``o_running`` is high, ``o_ended`` and ``o_bound_err``
+are low and ``o_steps`` is 0. The first request, for pc 0, is presented in
+s + 2. The cases around the start cycle come out as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - A grant in cycle s, or before it, whose return has not arrived
+     - The return is discarded
+   * - A request presented in s and not granted
+     - It stays presented with its pc until granted, its return is
+       discarded, and the request for pc 0 follows the grant
+   * - ``i_abort`` in s, or an abort registered before s
+     - No effect on the new test
+   * - ``i_reread_issued`` in s
+     - Counted in neither test
+
+``rst_n`` is the synchronized engine reset of `Clocks and resets`_. It is low
+from L1 and high again from H2, and the registers are cleared at each edge
+from L2 to H2. From L2 on and in the first cycle after reset, ``o_fetch_req``,
+``o_sweep_valid``, ``o_op_valid``, ``o_agen_flush``, ``o_running``,
+``o_ended`` and ``o_bound_err`` are low and ``o_steps`` is 0.
+``o_tok_ready`` is low from L1, because it is gated with ``rst_n``. The
+sequencer is stopped after reset, and a start is accepted in the first cycle
+after reset.
 
 Instruction fetch
 ~~~~~~~~~~~~~~~~~
 
-Instructions are fetched in program order, ahead of execution, while the
-queue and the requests in flight leave room (at most four instructions
-queued or in flight). A request stays on ``o_fetch_req`` with the same
-``o_fetch_pc`` until ``i_fetch_gnt``. A taken branch or a loop end that
-loops back empties the queue and restarts fetching at the new pc. Returns of
-requests made before the redirect are discarded when they arrive. The
-sequencer makes no assumption about the fetch latency.
+Instructions are fetched in program order, ahead of execution, while at most
+four instructions are queued or requested. Requests whose returns will be
+discarded do not count. A request is presented on ``o_fetch_req`` with
+``o_fetch_pc`` and held with the same pc until ``i_fetch_gnt``, whatever
+happens in the sequencer meanwhile.
+
+A taken branch or a loop end that loops back empties the queue and restarts
+fetching at the new pc. The returns of all requests granted up to and
+including that cycle are discarded when they arrive. A request that has not
+been granted yet stays presented, its return is discarded as well, and the
+first request for the new pc is presented in the cycle after its grant.
+Otherwise the first request for the new pc is presented two cycles after the
+redirect. A stop and a start treat requests in flight the same way.
+
+Fetch does not decode what it fetches, so it runs up to three words past
+the first ``OPC_END``, and past pc 511 it goes on at pc 0. These words are
+never executed. No new request is made once ``OPC_END`` has been executed or
+the sequencer has stopped, and a request still waiting then is held until it
+is granted. The sequencer makes no assumption about the fetch latency.
 
 Elements
 ~~~~~~~~
@@ -255,8 +320,7 @@ below. For an index outside 1 to 129 the vector is left as it is.
 The two Eulerian tables are below, one hexadecimal entry per index with bit
 ``i`` the value of class ``i``. The 4-bit table has 65 entries (index 0 to
 64) and is the sequence of Table 5.1 of the thesis. The 5-bit table has 161
-entries (index 0 to 160) and is an Eulerian circuit of the 5-cube, generated
-by ``rtl/dgen/gen_euler_rom.py``. Both start and end at 0, and each step
+entries (index 0 to 160) and is an Eulerian circuit of the 5-cube. Both start and end at 0, and each step
 changes one bit.
 
 .. code-block:: text
@@ -328,9 +392,6 @@ its 5-bit graph (5 x 32), as the count in `Two-group Type-1 program`_
 assumes. At least 256 writes are needed (1,280 arcs, 5 a write). The table
 has two more, and 10 of its 1,290 arc steps walk an arc a second time.
 
-``scripts/gen_two_group.py`` generates the table into
-``rtl/dgen/aq_two_group_table.sv`` and checks the arcs.
-
 Branches
 ~~~~~~~~
 
@@ -360,14 +421,17 @@ open loop.
    * - ``COND_LOOP_LAST`` (6)
      - The selected loop is in its last iteration
    * - ``COND_AGEN_EVENT`` (7)
-     - Bit ``arg[2:0]`` of ``addr_evt_t`` was set on any token of the most
-       recent element
+     - Bit ``arg[2:0]`` of ``addr_evt_t`` was set on any token of the
+       element whose header was executed last
 
 For ``COND_AGEN_EVENT`` the bit index is the packed bit order of
 ``addr_evt_t``: 0 ``upper_half``, 1 ``sweep_last``, 2 ``array_edge``,
-3 ``wl_last`` and 4 ``wl_first``. Indices 5 to 7 give 0. Before the first
-element of a program all events read as 0. A branch on this condition
-waits until the last token of the most recent element has been received.
+3 ``wl_last`` and 4 ``wl_first``. Indices 5 to 7 give 0. The events of all
+tokens of that element are ORed, and the token of an empty sweep contributes
+``sweep_last`` only. A branch on this condition is executed only once that
+element has taken its last token (the one with ``sweep_last``), and it reads
+the events of that element alone. Before the first element of a program all
+events read as 0.
 
 Pause and end
 ~~~~~~~~~~~~~
@@ -376,9 +440,17 @@ Pause and end
 ``pause_m1 = cycles - 1``. The scheduler drains the channel and pauses.
 ``OPC_END`` emits one ``OPK_END`` operation and stops fetching. In both
 operations, all fields other than ``kind``, ``pause_m1`` and ``pc`` (the pc
-of the instruction) are 0. ``OPK_END`` is the last operation of a program, and
-``o_ended`` rises and ``o_running`` falls in the cycle after it is
-transferred.
+of the instruction) are 0.
+
+``OPC_END`` is executed once all earlier operations have been transferred
+and no element is loaded or being expanded. When it is executed in cycle e,
+its step shows on ``o_steps`` in e + 1 and ``OPK_END`` is presented from
+e + 2. With ``OPC_END`` already at the head of the queue, e follows the
+transfer of the last earlier operation directly, so exactly two cycles
+without an operation lie between that transfer and ``OPK_END``.
+``OPK_END`` is the last operation of a program. ``o_ended`` rises and
+``o_running`` falls in the cycle after it is transferred, and an
+``i_abort`` in the cycle of that transfer or later has no effect.
 
 Steps and the bound
 ~~~~~~~~~~~~~~~~~~~
@@ -404,43 +476,60 @@ Steps and the bound
      - 1
 
 ``OPK_PAUSE`` and ``OPK_END`` are covered by the step of their instruction
-and do not count again. A full run of a program therefore ends with
+and do not count again. A full run of a program ends with
 ``o_steps`` equal to the instructions executed plus the read and write
 operations plus the re-reads. The count keeps running after the end, because
 re-reads of the last reads can still arrive.
 
-The counter is split into two 24-bit halves with a registered carry, and
-``o_steps`` always shows the exact count. In each cycle the count shown on
-``o_steps`` is compared with ``i_bound``, and when it is greater,
-``o_bound_err`` is raised in the next cycle and stays high until the next
-start. ``OPK_END`` is presented one cycle after the step of ``OPC_END`` is
-counted, and a bound error caused by that step withdraws it. A program whose
-bound is exactly its step count therefore ends normally, and one with a
+An event shows on ``o_steps`` in the cycle after it. When the count shown in
+cycle c is greater than ``i_bound``, ``o_bound_err`` is high from c + 1 until
+the next start. If the step of ``OPC_END`` executed in cycle e makes the
+count exceed the bound, ``o_bound_err`` rises in e + 2, the cycle in which
+``OPK_END`` would first be presented, and ``OPK_END`` is not presented. A
+program whose bound is exactly its step count ends normally, and one with a
 bound one lower ends with a bound error and no ``OPK_END``.
 In the cycle in which ``o_steps`` first exceeds the bound, one more
 operation can be transferred and one more instruction executed. From the
-next cycle on, only the rest of an open pair is transferred (see Abort).
-With no re-reads, the final count is therefore at most the bound plus 4 plus
+next cycle on, only the rest of an open pair is transferred (see
+`Abort`_). With no re-reads, the final count is at most the bound plus 4 plus
 the number of such pair partners.
 
 Abort
 ~~~~~
 
-The sequencer registers ``i_abort``, and a one-cycle pulse is enough. From
-the cycle after ``i_abort`` is high, no instruction is executed and no
-operation is presented except the partner of a pair whose first operation
-has already been transferred. A partner that itself opens a pair is followed
-by its partner in the same way. The stop takes effect in the first cycle
-in which no pair is open, which is the cycle after the abort unless a pair
-is in progress. In the cycle after the stop, ``o_running`` is low,
-``o_sweep_valid`` is low and ``o_agen_flush`` is high for one cycle. An
-operation or sweep that was presented but not transferred is withdrawn. No
-``OPK_END`` is emitted and ``o_ended`` stays low. Instruction returns still
-in flight are discarded when they arrive. The operations transferred before
-the stop are a prefix of the stream of the program.
+The sequencer registers ``i_abort``, so a one-cycle pulse is enough. An
+abort has an effect only while ``o_running`` is high. The stop cycle s is the
+first cycle from a + 1 on in which no pair is open, where a is the cycle with
+``i_abort`` high. It is a + 1 unless the first operation of a pair has been
+transferred and its partner has not. The partner is then transferred first,
+and a partner that itself opens a pair is followed by its partner in the same
+way.
 
-A bound error stops the sequencer in the same way, starting in the cycle in
-which ``o_bound_err`` is high.
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Sequencer
+   * - a
+     - Runs normally. An operation, a sweep and a token can be transferred
+       and an instruction executed.
+   * - a + 1 to s
+     - No instruction is executed, no new request is made and no token is
+       taken. ``o_op_valid`` is low except for a pair partner. ``o_sweep_valid``
+       keeps its value, and a presented sweep can still be transferred.
+   * - s + 1
+     - ``o_running`` and ``o_sweep_valid`` are low, and ``o_agen_flush`` is
+       high for this cycle only.
+
+An operation presented but not transferred, ``OPK_END`` included, is
+withdrawn in a + 1. A sweep transferred up to cycle s is dropped by
+the flush and gives no token. No ``OPK_END`` is emitted and ``o_ended`` stays
+low. Instruction returns still in flight are discarded when they arrive. The
+operations transferred before the stop are a prefix of the stream of the
+program.
+
+A bound error stops the sequencer in the same way, with the cycle in which
+``o_bound_err`` rises in place of a + 1.
 
 Throughput
 ~~~~~~~~~~
@@ -468,14 +557,16 @@ token, come on top.
    * - ``OPC_LOOP``, ``OPC_PAT``, not-taken ``OPC_BRANCH``
      - 1 cycle each, spent while the previous element sweeps
    * - Taken ``OPC_BRANCH``, ``OPC_LOOP_END`` looping back
-     - 1 cycle plus the refetch, spent while the previous element sweeps
+     - 4 cycles when each request is granted as it is presented, spent while
+       the previous element sweeps
    * - ``COND_AGEN_EVENT`` branch
      - Waits for the last token of the previous element. The next sweep
        starts only after it
    * - ``OPC_PAUSE``
      - Waits until all earlier operations have left the expander
    * - ``OPC_END``
-     - Waits until all earlier operations are transferred, then 2 cycles
+     - 2 cycles after the last earlier operation is transferred (see `Pause
+       and end`_)
 
 The control instructions between two elements are executed while the first
 element sweeps. They cost cycles at the operation port only when that
@@ -483,18 +574,3 @@ element has fewer operations than they need cycles. The elements of the
 tiled Type-1 neighborhood test are a fifth of the words tested long. The
 sequencer adds no cycles between them, and only the start latency of the
 address generator remains at each element boundary.
-
-Checks in the RTL
-~~~~~~~~~~~~~~~~~
-
-The RTL has concurrent assertions, enabled in all simulations, for these
-rules:
-
-* a fetch request is held stable until granted, and a sweep or operation
-  until transferred or withdrawn at a stop,
-* at most four loop levels are open, each with its remaining count below
-  2\ :sup:`24`,
-* ``o_bound_err`` is high in the cycle after ``o_steps`` exceeds
-  ``i_bound``,
-* the second operation of a pair is presented in the cycle after the first
-  is transferred, and no stop falls between them.
