@@ -271,7 +271,8 @@ errors, ``CHK_GEOMETRY`` is reported first, then ``CHK_SCRAMBLE``, then
      - 6
      - An element breaks ``bank_lo <= bank_hi <= banks_m1``,
        ``row_lo <= row_hi < 2^row_bits`` or
-       ``col_lo <= col_hi < 2^col_bits``.
+       ``col_lo <= col_hi < 2^col_bits``. The full 4-bit bank fields are
+       compared in both builds.
    * - ``CHK_GEOMETRY``
      - 7
      - ``row_bits`` is 0 or above 17, ``col_bits`` is above 6, or
@@ -328,10 +329,9 @@ An element is rejected with ``CHK_ELEM_FORMAT`` in these cases:
 - an operation with ``SRC_CLASS`` or ``SRC_CLASS_N`` has a target other than
   ``TGT_CURRENT``.
 
-The address generator does not define the two column-order combinations
-(see `Selections`_). The checker refuses them at the element header, because
-their tokens and their end would be unspecified. All other combinations of
-``order``, ``sel`` and ``class_fn`` are accepted.
+The two column-order cases are the ones the address generator does not
+define (see `Selections`_). All other combinations of ``order``, ``sel`` and
+``class_fn`` are accepted.
 
 An operation ``k`` with ``link`` set forms a back-to-back pair with
 operation ``k - 1``. It is rejected with ``CHK_PAIR_LINK`` when ``k`` is 0,
@@ -340,38 +340,25 @@ of the two has ``repeat_m1`` other than 0, or when their guards or targets
 differ. Two different targets are two different rows of one bank, which
 would need a precharge and an activation between the two commands.
 
-An element is rejected with ``CHK_REGION`` in these cases, because the
-algorithm it belongs to would miss faults or report false ones on such a
-region:
+An element is rejected with ``CHK_REGION`` in the cases below, in which the
+algorithm it belongs to would miss faults or report false ones. Reads and
+writes count alike.
 
-- one of its operations has ``TGT_DUMMY`` and its rows are not exactly 0 to
-  ``M - 1``. The dummy word lines are the first and last T-C word lines of
-  the array, and the bit-line influence test must write them before it reads
-  them.
-- one of its operations has ``TGT_ADJOINING`` and its rows are not whole
-  word-line pairs (``row_lo`` is odd or ``row_hi`` is even). The adjoining
-  row ``pr ^ 1`` of a row in a cut pair lies outside the region, where the
-  word-line sensitive test with multiple faults would read a C cell that it
-  never wrote. Reads and writes count alike.
-- one of its operations has ``TGT_CONJUGATE`` and the conjugate row of a row
-  of the element lies outside its rows. The conjugate row of ``pr`` is
-  ``pr + 3`` for odd ``pr`` and ``pr - 3`` for even ``pr``, or ``pr ^ 1``
-  where that row would fall outside the array (see `Tokens`_).
-  With ``M = 2^row_bits`` and ``row_bits`` of 3 or more, every
-  conjugate row lies inside exactly when ``row_lo <= 1`` and
-  ``row_hi >= M - 2``. With ``row_bits`` of 1 or 2 it does exactly when the
-  rows are whole word-line pairs (``row_lo`` even and ``row_hi`` odd). A
-  conjugate row outside the region is a row the program never wrote, and a
-  write there would change cells outside the region. Reads and writes count
-  alike.
-- its ``order`` is ``ORDER_ZIGZAG``, its ``class_fn`` is ``CFN_RES_OPEN``
+- One of its operations has ``TGT_DUMMY`` and its rows are not exactly 0 to
+  ``M - 1``, where ``M = 2^row_bits``.
+- One of its operations has ``TGT_ADJOINING`` and its rows are not whole
+  word-line pairs (``row_lo`` is odd or ``row_hi`` is even).
+- One of its operations has ``TGT_CONJUGATE`` and the conjugate row (see
+  `Tokens`_) of a row of the element lies outside its rows. With
+  ``row_bits`` of 3 or more this is the case unless ``row_lo <= 1`` and
+  ``row_hi >= M - 2``. With ``row_bits`` of 1 or 2 it is the case unless
+  the rows are whole word-line pairs.
+- Its ``order`` is ``ORDER_ZIGZAG``, its ``class_fn`` is ``CFN_RES_OPEN``
   and it covers an odd number of rows (``row_lo`` and ``row_hi`` have the same
-  parity). The first activation of a resistive-open pass must follow a word
-  line of the other parity, which is the last word line of the previous pass.
-- its ``order`` is ``ORDER_ZIGZAG``, its ``class_fn`` is ``CFN_RES_OPEN``,
+  parity).
+- Its ``order`` is ``ORDER_ZIGZAG``, its ``class_fn`` is ``CFN_RES_OPEN``,
   and its ``down`` differs from that of the first such element of the
-  program. A pass that runs against the previous one starts on the word line
-  where that one ended.
+  program.
 
 Only operations up to ``ops_m1`` count, and the error is reported at the
 element's last word. The direction rule compares elements in program order
@@ -430,7 +417,9 @@ loop body as the branch. The ``OPC_LOOP_END`` that closes that body is a
 legal target, and so is an ``OPC_LOOP`` in the same body. At the top level
 the body ends at ``OPC_END``, which is a legal target. A branch stays pending
 from its pc until the scan reaches its target, and at most eight branches can
-be pending at once. The ninth is rejected.
+be pending at once. The ninth is rejected. The branches that land on a word
+are released before that word is checked, so a branch at the target of
+pending branches counts only against the branches that remain.
 
 For example, in the program below the branch at pc 2 leaves the body of
 loop B, so the program is rejected with ``CHK_BRANCH_TARGET`` at pc 4.
@@ -549,36 +538,76 @@ Two-group Type-1 program
 
 The two-group Type-1 test (TLAPNPSF1G) steps through the two-group table of
 the sequencer with ``rom2g`` set. Each class write is followed by a read of
-the base cells whose neighborhoods it changed. In the notation of the
-algorithm library, with all elements over the whole region and
-``CFN_TWO_GROUP``, the program is:
+the base cells whose neighborhoods it changed. Its program is the list of
+words below. Every element has ``ext_words`` 0, ``ops_m1`` 0, ``order``
+``ORDER_ROW``, ``down`` 0, ``class_fn`` ``CFN_TWO_GROUP`` and the bank, row
+and column ranges of the region. Its one operation has ``src``
+``SRC_CLASS``, ``target`` ``TGT_CURRENT`` and ``repeat_m1``, ``link`` and
+``guard`` 0. Fields not listed are 0.
 
-.. code-block:: text
+.. list-table::
+   :header-rows: 1
 
-   ROW up, SEL_ALL: wc                          N, all zero after START
-   ROW up, SEL_ALL: rc                          N
-   LOOP 129
-     PAT_STEP_LOAD rom2g=1 half=0               toggles class G(i, 0)
-     ROW up, SEL_CLASS_CHANGED: wc              N/8
-     ROW up, SEL_CHANGED_BASES: rc              5N/8
-     PAT_LOAD_ROM rom2g=1 half=1                toggles class G(i, 1)
-     ROW up, SEL_CLASS_CHANGED: wc              N/8
-     ROW up, SEL_CHANGED_BASES: rc              5N/8
-   LOOP_END
-   END
+   * - pc
+     - Word
+     - Fields
+     - Words visited
+   * - 0
+     - ``OPC_ELEM``
+     - ``sel`` ``SEL_ALL``, ``write`` 1
+     - N
+   * - 1
+     - ``OPC_ELEM``
+     - ``sel`` ``SEL_ALL``, ``write`` 0
+     - N
+   * - 2
+     - ``OPC_LOOP``
+     - ``count`` 129
+     -
+   * - 3
+     - ``OPC_PAT``
+     - ``op`` ``PAT_STEP_LOAD``, ``rom2g`` 1, ``half`` 0
+     -
+   * - 4
+     - ``OPC_ELEM``
+     - ``sel`` ``SEL_CLASS_CHANGED``, ``write`` 1
+     - N(c)
+   * - 5
+     - ``OPC_ELEM``
+     - ``sel`` ``SEL_CHANGED_BASES``, ``write`` 0
+     - N(c) and the words of the other group
+   * - 6
+     - ``OPC_PAT``
+     - ``op`` ``PAT_LOAD_ROM``, ``rom2g`` 1, ``half`` 1
+     -
+   * - 7
+     - ``OPC_ELEM``
+     - ``sel`` ``SEL_CLASS_CHANGED``, ``write`` 1
+     - N(c)
+   * - 8
+     - ``OPC_ELEM``
+     - ``sel`` ``SEL_CHANGED_BASES``, ``write`` 0
+     - N(c) and the words of the other group
+   * - 9
+     - ``OPC_LOOP_END``
+     -
+     -
+   * - 10
+     - ``OPC_END``
+     -
+     -
 
-Because START clears the pattern index and the vector, the first
-``PAT_STEP_LOAD`` reads entry 1. The table writes class 7 34 times and each
-other class 32 times. A write of class ``c`` writes the N(c) words of that
-class and then reads them and all words of the other group. The count is
-therefore 194N + 2A + 4 N(7) for any region, where A is the number of words
-of classes 0 to 3. When the region holds all classes equally, as it does
-when its rows are a multiple of 2 and its columns a multiple of 4, this is
-2N + 258 x 3N/4 = 195.5N. Any other region runs the same class writes and
-reads on all base cells. Its fault coverage is unchanged, and only the
-count differs. For example, a region of 5 rows by 3 columns starting at row
-1 and column 3 holds A = 8 and N(7) = 1, so it takes 194 x 15 + 16 + 4 = 2,930
-operations instead of 195.5 x 15.
+N is the number of words of the region and N(c) the number of words of the
+class c written by the ``OPC_PAT`` before the element. Because START clears
+the pattern index and the vector, the first ``PAT_STEP_LOAD`` reads entry 1.
+The table writes class 7 34 times and each other class 32 times, so the
+program takes 194N + 2A + 4 N(7) operations on any region, where A is the
+number of words of classes 0 to 3. When the region holds all classes
+equally, as it does when its rows are a multiple of 2 and its columns a
+multiple of 4, this is 195.5N. On any other region the program covers the
+same arcs, and only the count differs. For example, a region of 5 rows by 3
+columns starting at row 1 and column 3 holds A = 8 and N(7) = 1 and takes
+2,930 operations.
 
 Results
 ~~~~~~~
@@ -586,49 +615,92 @@ Results
 .. list-table::
    :header-rows: 1
 
-   * - Output
+   * - Port
+     - Direction
+     - Width or type
      - Meaning
+   * - ``i_cfg``
+     - in
+     - ``cfg_t``
+     - Configuration (geometry, scrambles, refresh interval, re-read count)
+   * - ``i_start``
+     - in
+     - 1
+     - Pulse. Starts a check, taken only while ``o_busy`` is low
+   * - ``o_chk_req``, ``o_chk_addr``
+     - out
+     - 1, 9
+     - Program store read request and its pc
+   * - ``i_chk_gnt``
+     - in
+     - 1
+     - Request granted in this cycle
+   * - ``i_chk_rvalid``, ``i_chk_rdata``
+     - in
+     - 1, 128
+     - Read data, in the cycle after the grant
    * - ``o_busy``
-     - High from the start until ``o_done``
+     - out
+     - 1
+     - Level. High from the cycle after ``i_start`` up to and including the
+       cycle of ``o_done``
    * - ``o_done``
+     - out
+     - 1
      - One-cycle pulse at the end of the check
    * - ``o_err``
+     - out
+     - ``chk_err_e`` (5)
      - Error code, valid with ``o_done`` and held until the next start
    * - ``o_err_pc``
+     - out
+     - 9
      - pc of the failing word, 0 with ``CHK_OK``, held until the next start
    * - ``o_bound``
+     - out
+     - 48
      - The bound with ``CHK_OK``, 0 after an error, held until the next
        start
 
-The check takes one cycle a word, plus at most 50 cycles for each element
-and each ``OPC_LOOP_END`` and a few cycles at the start and the end. A
-program of 512 words is therefore checked in under 27,000 cycles. The exact
-length is not specified, and a test must not depend on it.
+With ``i_start`` in cycle s, the checker receives pc 0 in s + 3 and one word
+a cycle after that, except after the words that start a bound product (see
+`Bound arithmetic`_). A configuration error gives ``o_done`` in s + 2. Any
+other check gives ``o_done`` no later than cycle s + W + 7 + 46 E + 37 L,
+where W is the number of words read, E the number of elements read and L the
+number of ``OPC_LOOP_END`` words read. A program of 512 words is checked by
+cycle s + 24,025.
 
 Program store
 ~~~~~~~~~~~~~
 
-The store (``aq_prog_store``) is two 256 x 128 single-port macros, selected
-by pc bit 8. It serves one read or write a cycle, with read data one cycle
-after the grant. The requesters are served in this priority:
+The store (``aq_prog_store``) holds 512 words. It serves one read or write a
+cycle, with read data one cycle after the grant. The requesters are served in
+this priority:
 
-#. The checker. It asks for the store only while it scans the program, and
-   not while it computes the products of the bound (see `Bound
-   arithmetic`_). No channel fetches during a check.
+#. The checker. It asks for the store only while it scans the program. No
+   channel fetches during a check.
 #. The register window (whole 128-bit instructions). The register file
    refuses program writes while the engine is busy, so during a test it only
-   reads, and a read takes one cycle from the fetches. It goes ahead of
-   them because the channels can fetch in every cycle of a test, for example
-   in independent mode with loops of one-word elements.
-#. The fetches of the channel sequencers. In independent mode the requesting
-   channels are served round robin, one a cycle, and a cycle given to the
-   register window does not move the round-robin order. In lockstep mode all
-   requesting channels are granted in the same cycle with one read and get
-   the same word. Their pcs must be equal.
+   reads, and a read takes one cycle from the fetches.
+#. The fetches of the channel sequencers.
+
+In independent mode one requesting channel is granted a cycle, round robin.
+After reset the lowest-numbered requesting channel goes first. After each
+fetch grant, the next grant goes to the lowest-numbered requesting channel
+above the one just granted, or, if none of those requests, to the
+lowest-numbered requesting channel. Only fetch grants move this order. A
+cycle given to the checker or the register window and a START leave it as it
+is.
+
+In lockstep mode all requesting channels are granted in the same cycle with
+one read of the pc of the lowest-numbered requesting channel, and each of them
+receives that word. The members of a lockstep group run the same program from
+the same start under one advance enable, so their requests carry the same pc
+in the same cycle.
 
 Each grant gives exactly one read-data cycle (``o_fetch_valid`` for the
 granted channels, ``o_reg_rvalid`` or ``o_chk_rvalid``) in the next cycle.
-Read data therefore come back in grant order. A write gives none.
+Read data come back in grant order. A write gives none.
 
 No request is granted while ``rst_n`` is low, and a request in the first
 cycle after reset is served normally. A reset does not clear the program.
@@ -638,12 +710,7 @@ then treat the check as not done.
 Bound arithmetic
 ~~~~~~~~~~~~~~~~
 
-The checker has no wide multiplier. It computes each product of the bound
-with one shift-and-add multiply-accumulate unit (``aq_prog_mul``), one
-multiplier bit a cycle, with its 48-bit sum split into two 24-bit halves and
-the carry between them registered. The unit stops as soon as the remaining
-multiplier bits are zero. An element takes five products in turn (the
-operation sum with the re-reads, rows by columns, by banks, by the operation
-sum, and the fold of the single steps before it), an ``OPC_LOOP_END``
-takes three and ``OPC_END`` one. While a product runs, the checker stops
-reading, and it reads the next word again afterwards.
+The checker computes the bound with one multiply-accumulate unit, one product
+after another. An element takes five products after its last word, an
+``OPC_LOOP_END`` three and ``OPC_END`` one. While they run, the checker does
+not ask for the store, and it then reads on from the next word.
