@@ -34,7 +34,7 @@ The array port has three streams. A command lane uses valid and ready, and the
 read return uses valid only. While a valid is low, the other fields of its
 stream carry no meaning. A presented command is held with stable fields until
 it is accepted. The only exceptions are an isolation and a reset, which
-withdraw it (see End of a test).
+withdraw it (see `End of a test`_).
 
 .. list-table:: Array port of one channel
    :header-rows: 1
@@ -54,10 +54,10 @@ withdraw it (see End of a test).
      - ``ROW_ACT``, ``ROW_PRE``, ``ROW_PREA`` or ``ROW_REF``
    * - ``o_row_bank``
      - out
-     - Bank of an ACT or PRE
+     - Bank of an ACT or PRE, no meaning for a PREA or REF
    * - ``o_row_addr``
      - out
-     - Row of an ACT
+     - Row of an ACT, no meaning for a PRE, PREA or REF
    * - ``o_col_valid``
      - out
      - Column command presented
@@ -75,10 +75,10 @@ withdraw it (see End of a test).
      - Column word in the open row
    * - ``o_col_wdata``
      - out
-     - Write data of a WR
+     - Write data of a WR, no meaning for a RD
    * - ``o_col_tag``
      - out
-     - Tag of a RD
+     - Tag of a RD, no meaning for a WR
    * - ``o_col_pair``
      - out
      - First command of a back-to-back pair
@@ -114,7 +114,9 @@ the re-read requests and the classing releases described below.
        ``reread_ok``, re-read flag, pattern, pc)
    * - ``i_rd_room``
      - in
-     - Result space can be reserved for new reads
+     - High while at least two more results can be reserved, counting all RD
+       handshakes before this cycle (see `Read credits`_). It must not fall
+       for any reason other than RD handshakes
    * - ``i_reread_valid``, ``o_reread_ready``, ``i_reread``
      - in, out, in
      - Re-read request stream (``reread_req_t``), accepted at the RD
@@ -124,10 +126,72 @@ the re-read requests and the classing releases described below.
      - An original read of this word has been classed
    * - ``i_drained``
      - in
-     - No read is outstanding or being classed
+     - No read is outstanding or being classed. It must be low no later than
+       the cycle after each RD handshake
    * - ``i_stop``
      - in
-     - Comparator error, stop issuing
+     - Level. Comparator error, stop issuing
+
+The scheduler takes ``i_drained`` into account only from the second cycle
+after a RD handshake.
+
+.. list-table:: Scheduler control
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_start``
+     - in
+     - 1
+     - Pulse. Clears the scheduler for a new test
+   * - ``i_tag_gen``
+     - in
+     - 4
+     - Test generation, bits 10 to 7 of every tag
+   * - ``i_abort``
+     - in
+     - 1
+     - Pulse or level, registered. Ends the test at the next operation
+       boundary
+   * - ``i_isolate``
+     - in
+     - 1
+     - Level. Withdraws the presented commands and stops the scheduler
+   * - ``i_op_valid``, ``o_op_ready``, ``i_op``
+     - in, out, in
+     - 1, 1, ``chan_op_t``
+     - Operations from the operation FIFO
+   * - ``o_ended``
+     - out
+     - 1
+     - Level. The test closed after its end marker, until the next
+       ``i_start``
+   * - ``o_aborted``
+     - out
+     - 1
+     - Level. The test closed after an abort or ``i_stop``, until the next
+       ``i_start``
+   * - ``o_pausing``
+     - out
+     - 1
+     - Level. A retention pause runs
+   * - ``o_blocked``
+     - out
+     - 1
+     - Level, registered. High in the cycle after each cycle in which a row
+       or column command is presented without ready
+   * - ``o_broken_pair``
+     - out
+     - 1
+     - Pulse. The array did not accept a pair partner in the cycle after the
+       first
+   * - ``o_reread_issued``
+     - out
+     - 1
+     - Pulse in the cycle of each re-read RD handshake
 
 Timing rules
 ~~~~~~~~~~~~
@@ -138,22 +202,6 @@ of 0 counts as 1. Each distance is checked against the values in force when
 command B is accepted, including a distance from a command of an earlier
 test. The timing registers can change only between tests, and within a test
 one set of values applies.
-
-The scheduler loads each bank timer and its tRFC timer at the handshake of the
-command that starts it. Across a start it cannot rely on these timers, because
-they were loaded with the values of the previous test. It therefore keeps the
-start gap, the number of cycles since the last row or column handshake of the
-channel, saturating at 1,023. The counter is cleared by reset and by each
-handshake on either lane. The first command of a test is accepted no earlier
-than the cycle in which the start gap reaches the largest of tRCD, tRP, tRAS,
-tWR and tRFC of the new test (each 0 counted as 1). All distances from
-commands of the previous test then meet the new values. Because the start gap
-is cleared by reset, the first test after a reset also waits that long after
-the end of reset. The old timers keep running as well, and a lowered value
-does not shorten a distance below the old value within the cycles it still
-runs. This only delays the first command, by at most 1,023 cycles. The start
-gap reads 0 in the first cycle after reset and 1 in the cycle after a
-handshake.
 
 .. list-table:: Minimum distances between handshakes
    :header-rows: 1
@@ -181,7 +229,9 @@ handshake.
      - any row or column command
      - tRFC
 
-The bank state must also hold at each handshake:
+The table is complete. The array must accept any other spacing that the
+table and the bank state allow, down to one command on each lane in every
+cycle. The bank state must hold at each handshake:
 
 * An ACT goes only to a precharged bank.
 * A RD or WR goes only to an open bank, and addresses the row named by the
@@ -190,7 +240,14 @@ The bank state must also hold at each handshake:
 * The two lanes can hand over commands in the same cycle only for different
   banks, and a PREA or REF is not handed over together with a column command.
 
-PREA and REF address all banks, and their ``o_row_bank`` carries no meaning.
+The first command of a test keeps a start gap. It is accepted no earlier than
+the largest of tRCD, tRP, tRAS, tWR and tRFC of the new test (each 0 counted
+as 1) after the last row or column handshake of the channel. When there has
+been no handshake since reset, the gap counts from the first cycle after
+reset. All distances from commands of an earlier test then meet the new
+values. A timer started by an earlier command also keeps its own value, so a
+lowered value does not shorten a distance below the old one. The start gap
+delays the first command by at most 1,023 cycles.
 
 Lane registers and latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -206,8 +263,8 @@ bank state and the timers change at the handshake at the port, as the rules
 above require.
 
 A decision made in cycle t must be legal in cycle t + 1 and later. The
-scheduler therefore checks each timer for the next cycle, and it keeps clear
-of all commands still presented:
+scheduler checks each timer for the next cycle, and it keeps clear of all
+commands still presented:
 
 * A row command is not decided for a bank whose previous row command is still
   presented, and neither lane decides anything while a PREA or REF is
@@ -223,77 +280,83 @@ even where the programmed value is 0 or 1.
 
 An operation accepted from the operation FIFO in cycle t is presented on the
 column lane in cycle t + 2 at the earliest, once its row is open and its
-timing allows. The operation FIFO adds one cycle (see `Operation FIFO`_), and
-an operation written into an empty FIFO in cycle t can therefore be presented
-in cycle t + 3.
+timing allows. The operation FIFO adds one cycle (see `Operation FIFO`_), so
+an operation written into an empty FIFO in cycle t can be presented in cycle
+t + 3.
 
 Operation FIFO
 ~~~~~~~~~~~~~~
 
-The 16-entry operation FIFO of each channel stores its words in a register
-file behind the ``aq_ram_1r1w`` wrapper, two ``fakeregfile_64x64`` macros side
-by side (a ``chan_op_t`` is 80 bits in the small build and 113 bits in the
-large build). Only 16 of the 64 words of each macro are used. Two flop entries
-in front of the register file form the head of the FIFO. A word written while
-the register file is empty goes straight into the head and is offered to the
-scheduler in the next cycle. The head is refilled from the register file one
-word a cycle. The window of eight operations in the scheduler, held in flops,
-provides the look-ahead of the row lane.
+The operation FIFO of each channel holds 16 operations, the two at its head
+included. A word written into an empty FIFO is offered to the scheduler in
+the next cycle. The channel reports room to the dispatcher in each cycle in
+which the FIFO holds 10 operations or fewer, so that 6 or more entries are
+free. The window of eight operations in the scheduler provides the
+look-ahead of the row lane.
 
 Refresh
 ~~~~~~~
 
-A refresh is due ``tREFI`` cycles after the ``i_start`` cycle or after the
-previous REF handshake. Once it is due, the scheduler finishes the command in
-progress (and the second command of an open pair), presents nothing new,
-issues PREA once tRAS and tWR allow, then REF after tRP. The PREA is issued
-even when no bank is open. New commands follow after tRFC. A programmed
-``tREFI`` of 0 disables refresh.
+A refresh falls due in cycle r + tREFI, where r is the cycle of ``i_start``
+or of the previous REF handshake. A programmed ``tREFI`` of 0 disables
+refresh. From the cycle in which it falls due, neither lane decides a new
+command except the partner of an open pair. A command decided in the cycle
+before is still loaded and presented. The commands presented, and the
+partner, are issued when the array accepts them. The scheduler then presents
+a PREA as soon as nothing is presented, no pair is open and tRAS, tWR, tRFC
+and the start gap allow, even when no bank is open. The REF follows once tRP
+has passed since that PREA. New commands are decided from the cycle after
+the REF handshake and are accepted tRFC or more after it. A re-read requested
+while the refresh is due or in progress waits until after the REF.
 
 A refresh that falls due during a pause is owed until the pause ends, and
-only one REF is owed however many intervals the pause covers. The next
-interval counts from the handshake of that REF.
+only one REF is owed however many intervals the pause covers (see `Retention
+pause`_). The next interval counts from the handshake of that REF.
+
+Refresh goes on while the scheduler drains at the end of a test and after an
+abort or a bound error. It stops when the scheduler begins to close the test
+(see `End of a test`_), a refresh that falls due in that very cycle included,
+and at the first cycle of ``i_stop`` or of ``i_isolate``. No REF follows any
+of these in the same test, even when one is owed.
 
 You can check the cadence as follows. Each REF is at least ``tREFI`` cycles
 after the start or the previous REF. Each REF handshake, the first included,
 comes no later than max(tREFI, tRFC) + tRAS + tWR + tRP + 8 cycles after the
 start or the previous REF, plus one cycle for each cycle of that interval in
-which a row or column command is presented without ready.
-
-Refresh goes on while the scheduler drains at the end of a test and after an
-abort or a bound error. It stops when the scheduler starts to close the test
-(see End of a test), at the first cycle of ``i_stop`` and at the first cycle of
-``i_isolate``. No REF follows any of these in the same test, even when one is
-owed. The bound above therefore applies only to an interval that ends with a
-REF, and an interval that contains a pause is exempt from it.
-
-The refresh timer is 32 bits wide, kept as two 16-bit halves with a registered
-carry. Note that you should program ``tREFI`` well above tRFC + tRP +
-max(tRAS, tWR), because a refresh that falls due again soon after the previous
-one leaves only a few cycles for operations in between.
+which a row or column command is presented without ready. This upper bound
+applies only to an interval that ends with a REF. An interval that contains
+a pause is exempt from it, and so is the first interval of a test that
+follows an isolation, because bank timers started in the isolated test with
+its own values can still run.
 
 Retention pause
 ~~~~~~~~~~~~~~~
 
 An ``OPK_PAUSE`` operation with ``data[31:0]`` = N pauses the channel for
-N + 1 cycles (1 to 2^32). Before it starts, all earlier operations must have
-been issued, ``i_drained`` must be high and no re-read may be pending. The
-scheduler then issues one PREA once tRAS and tWR allow, even when no bank is
-open.
+N + 1 cycles (1 to 2^32). The pause begins in the first cycle in which the
+operation is at the head of the window, all earlier operations have been
+issued, nothing is presented, no pair is open, ``i_drained`` is high, no
+re-read is pending and no refresh is due or in progress. From then on no
+refresh starts, and the scheduler presents one PREA as soon as tRAS, tWR,
+tRFC and the start gap allow, even when no bank is open.
 
-``o_pausing`` is asserted from the cycle after that PREA handshake for exactly
-N + 1 cycles. No command is presented while it is asserted, and refresh is
-suppressed. If a refresh is due in the first cycle after the pause, its PREA is
-the first command after the pause and its REF follows before any ACT. The
-pause counter is kept as two 16-bit halves with a registered carry, and it must
-end correctly however often either half wraps.
+With that PREA accepted in cycle h, ``o_pausing`` is high from h + 1 to
+h + N + 1, and nothing is presented in those cycles. The next command can be
+presented in h + N + 3. A refresh owed at the end of the pause goes first. It
+presents its own PREA in h + N + 4 at the earliest and its REF after tRP,
+before any ACT, so one PREA never serves both the pause and a refresh.
+
+``i_abort`` in cycle a ends a pause at once, and ``o_pausing`` is then high
+no later than a + 1. A pause PREA that is presented in a + 1 is still issued,
+and otherwise the pause presents none. The scheduler then closes the test
+without the owed REF.
 
 Back-to-back pairs
 ~~~~~~~~~~~~~~~~~~
 
 An operation with ``pair_first`` set and the operation after it form an atomic
 pair. The first is presented with ``o_col_pair`` = 1 only when both commands
-are legal. The scheduler therefore waits for both rows to be open, both tRCD
+are legal. The scheduler waits for both rows to be open, both tRCD
 timers, credits for both and the write hold of both. The partner is presented
 in the cycle after the handshake of the first and is held until it is
 accepted.
@@ -303,7 +366,8 @@ it does not, ``o_broken_pair`` pulses once in that cycle and the partner is
 still issued when accepted. The first is presented only while the row lane is
 idle, and the row lane presents nothing until the partner is accepted. No row
 command and no re-read is handed over from t(first) to t(partner). A pair of
-two RDs is not started while another RD is still presented (see Read credits).
+two RDs is not started while another RD is still presented (see `Read
+credits`_).
 
 A pair does not contain a re-read, refresh or pause. If the operation after a
 ``pair_first`` operation is a pause or the end marker, the first is issued
@@ -328,7 +392,7 @@ the counters of the test that ran last, which hold until the next
 and it counts as activity on the return lane for the settle rule below. Only
 the generation tells a stale return apart. A return that is a multiple of 16
 tests late, or that was issued before an engine reset and arrives in the test
-with the same generation after it, is therefore treated like a return of the
+with the same generation after it, is treated like a return of the
 current test. The array contract below rules out all such returns.
 
 The array returns the data of each RD in issue order with its tag, nominally
@@ -337,8 +401,8 @@ The array returns the data of each RD in issue order with its tag, nominally
 up to ``rd_timeout`` cycles after the handshake and counts it as late if it
 comes after the nominal latency. A return whose tag is not the tag of the
 oldest outstanding read, or no return by ``rd_timeout`` cycles after the
-handshake, raises the read-timeout error (``CERR_READ_TIMEOUT``, or
-``CERR_TAG`` for the tag) at once. That return is not compared, the comparator
+handshake, raises the read-timeout error at once. The error code is
+``CERR_READ_TIMEOUT`` (2 in CH_STATUS.ERR), or ``CERR_TAG`` (3) for the tag. That return is not compared, the comparator
 asserts ``i_stop``, and all later returns of the test are counted as spurious
 and discarded. A return with no read outstanding is spurious.
 
@@ -353,7 +417,8 @@ settled:
 * after a read-timeout or tag error, neither a RD handshake nor a return has
   been seen for ``rd_timeout`` + 1 consecutive cycles.
 
-The analysis of the channel is finalized only then (see Finalization), and the
+The analysis of the channel is finalized only then (see `Finalization`_), and
+the
 engine accepts no START before the analysis of all channels is finished. A
 return that is still to come is then later than ``rd_timeout`` after its RD
 and later than ``rd_timeout`` + 1 cycles after the last activity of the lane,
@@ -363,25 +428,21 @@ Read credits
 ~~~~~~~~~~~~
 
 A read is issued only when the comparator and the analyzer have reserved room
-for its result. No fail is therefore lost except in the FIFO of the fail
-logger, whose overflow is counted. A reservation lasts from the RD handshake
-until the compare result of that read is known. The queue of the comparator
-and the input FIFO of the analyzer each hold 128 entries, which sustains one
-read a cycle at a latency of 63 plus the compare pipeline.
+for its result, so no fail is lost except in the FIFO of the fail logger,
+whose overflow is counted. A reservation lasts from the RD handshake until the
+compare result of that read is known. The queue of the comparator and the
+input FIFO of the analyzer each hold 128 entries, which sustains one read a
+cycle at a latency of 63 plus the compare pipeline.
 
-The comparator asserts ``i_rd_room`` while at least two more results can be
-reserved, counting all RD handshakes before the current cycle. The scheduler
-decides a new RD (a single read, a re-read or the first of a pair) only in a
-cycle with ``i_rd_room`` high, and presents it in a later cycle. The RD still
-presented in the cycle of that decision takes one of the two reservations and
-the new RD the other. A pair of two RDs needs both. Its first is therefore
-decided only while no RD is presented. The partner RD of a pair follows
-without looking at ``i_rd_room``. Because a presented RD is held until
-accepted, the comparator must not lower ``i_rd_room`` for any reason other
-than RD handshakes. While a re-read request is pending, the scheduler decides
-no original RD. A credit that the comparator grants for a waiting re-read
-alone is thus spent on that re-read. An assertion in ``aq_sched`` checks this
-in all simulations.
+The scheduler decides a new RD (a single read, a re-read or the first of a
+pair) only in a cycle with ``i_rd_room`` high, and presents it in a later
+cycle. The RD still presented in the cycle of that decision takes one of the
+two reservations that ``i_rd_room`` promises and the new RD the other. A pair
+of two RDs needs both, so its first is decided only while no RD is
+presented. The partner RD of a pair follows without looking at
+``i_rd_room``. While a re-read request is pending, the scheduler decides no
+original RD, so a credit that the comparator grants for a waiting re-read
+alone is spent on that re-read.
 
 Re-reads and the write hold
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -392,37 +453,48 @@ address of the request. Its ``rd_issue_t`` has ``reread`` = 1, ``compare`` = 1
 and ``reread_ok`` = 0, and the request is accepted (``o_reread_ready``) in the
 cycle of its RD handshake, when ``o_reread_issued`` also pulses. A pending
 re-read goes ahead of all queued operations. It does not come between the two
-commands of a pair, and it waits for a refresh in progress. The request stays
-on ``i_reread`` until its RD handshake. The scheduler therefore takes no
-request while a re-read is presented, and two re-reads are at least two
-cycles apart.
+commands of a pair, and it waits for a refresh that is due or in progress.
+The request stays on ``i_reread`` until its RD handshake, so the scheduler
+takes no request while a re-read is presented, and two re-reads are at least
+two cycles apart.
 
 A RD that is not a re-read is an original read. The comparator releases
 each original read exactly once, in a cycle after its handshake, with
 ``i_release_valid`` and the address of the word, once the read is classed (its
 compare passed, its last re-read was issued, or it cannot be re-read).
 
-While classing is enabled, a WR is not presented while an original read of the
-same word is between its handshake and its release. The re-reads of that word
-go ahead of the held write. The scheduler tracks this in a small table of
-counters indexed by a hash of bank, row and column. A write can therefore
-also be held by a read of another word that shares its table entry, which
-only delays the write. A read that opens a pair with a write to the same word
-does not hold that write, because the pair is atomic. Note that with
-classing enabled a write after a read of the same word waits for the compare
-of that read, which lowers the command rate.
+While classing is enabled, a WR is held while an original read of the same
+word waits for its release. The scheduler counts these reads in a table of 64
+entries. The entry of a word is
+
+.. code-block:: text
+
+   entry = col ^ row[5:0] ^ row[11:6] ^ row[16:12] ^ bank
+
+with each term zero-extended to 6 bits. An original RD taken from the window
+adds one to its entry when it is loaded into the column lane, one cycle
+before it is presented, and each ``i_release_valid`` subtracts one from the
+entry of its address. A WR, alone or in a pair, is not decided while the
+entry of its word is above 0. A write can thus also be held by a read of
+another word with the same entry, which only delays it. The re-reads of the
+word go ahead of the held write. A read that opens a pair with a write to the
+same word does not hold that write, because the pair is atomic. An entry
+counts up to 511, well above the 128 reads that can hold result space. Note
+that with classing enabled a write after a read of the same word waits for
+the compare of that read, which lowers the command rate.
 
 End of a test
 ~~~~~~~~~~~~~
 
 A test ends with all banks precharged. Once the scheduler has finished the
-commands of the test, it closes the test. If any bank is open, it presents
-one PREA as soon as tRAS and tWR allow and no command is presented. If no
-bank is open, no PREA is presented. The scheduler reports the end
-(``o_ended`` or ``o_aborted``) only when no bank is open, tRP has passed
-since that PREA and tRFC since the last REF. No command follows the closing
-PREA in the same test. The table gives the commands that end a test, as seen
-at the port.
+commands of the test, it begins to close it, in cycle b below. If a bank is
+open, it presents one closing PREA as soon as tRAS, tWR, tRFC and the start
+gap allow, and no earlier than b + 2. If no bank is open, no PREA is
+presented. No command follows the closing PREA in the same test. ``o_ended``
+or ``o_aborted`` rises in the first cycle that is at least 2 cycles after b,
+at least max(tRP, 2) after the last PRE or PREA handshake and at least
+max(tRFC, 2) after the last REF handshake. With a closing PREA accepted in
+cycle h, that is h + max(tRP, 2).
 
 .. list-table:: How a test ends at the port
    :header-rows: 1
@@ -450,48 +522,57 @@ at the port.
    * - Isolation (``i_isolate``)
      - ``CH_HUNG``
      - The presented commands are withdrawn without a handshake. No PREA
-       follows, and the next test begins with one
+       follows. The next test begins with one if a bank is open (see
+       `Start, reset and the next test`_)
 
-When the end marker reaches the head of the window, the scheduler waits until
-nothing is presented, no re-read is pending and ``i_drained`` is high, then
-closes and asserts ``o_ended`` until the next ``i_start``.
+The channel ends in ``CH_ERROR`` whenever a bound or comparator error is
+raised while it is in ``CH_RUNNING``, whether before an abort, in the same
+cycle or while the abort drains. When both errors are raised in one cycle,
+the comparator error is recorded. A channel isolated before its closing ends
+reports ``CH_HUNG``, and its error code keeps the bound or comparator error
+recorded before.
 
-``i_abort`` stops the scheduler at the next operation boundary. It finishes the
-command in progress and an open pair, ends a pause at once, drops the window,
-and accepts and discards all further operations. Re-reads are still issued so
-that the comparator can class its outstanding reads. Once nothing is presented,
-no re-read is pending and ``i_drained`` is high, the scheduler closes and
-asserts ``o_aborted`` until the next ``i_start``. The channel engine ends a
-bound error the same way, with the abort raised by the error of the
-sequencer.
+When the end marker reaches the head of the window, the scheduler waits for
+cycle b, the first cycle in which nothing is presented, no pair is open, no
+re-read is pending, no refresh or pause is in progress, ``i_drained`` is
+high and no RD handshake took place in b or b - 1. It then closes and asserts
+``o_ended`` until the next ``i_start``. An ``i_abort`` that comes before
+``o_ended`` rises, up to the cycle before, turns the end into an abort. If
+the marker is still waiting, the window is dropped and the test closes as
+below. If closing has begun, it goes on unchanged. In both cases
+``o_aborted`` rises instead of ``o_ended``.
 
-The scheduler takes ``i_drained`` into account only from the second cycle after
-a RD handshake. The comparator must therefore lower it no later than the cycle
-after each RD handshake.
+``i_abort`` stops the scheduler at the next operation boundary. It finishes
+the command in progress and an open pair, ends a pause at once, drops the
+window, and accepts and discards all further operations. Re-reads are still
+issued so that the comparator can class its outstanding reads. Cycle b is
+then the first cycle with an empty window that meets the other conditions
+above, and the scheduler closes and asserts ``o_aborted`` until the next
+``i_start``. The channel engine ends a bound error the same way, with the
+abort raised by the error of the sequencer.
 
-``i_stop`` stops all new commands except the closing PREA, including re-reads,
-the partner of an open pair and refresh. A command that is already presented
-stays presented with stable fields until it is accepted. Once nothing is
-presented, the scheduler closes and asserts ``o_aborted``. A port that does
-not accept the presented command keeps the channel running until the
-dispatcher isolates it.
-A channel isolated before its closing ends reports ``CH_HUNG``, and its error
-code keeps the bound or comparator error recorded first.
+``i_stop`` is seen by the decisions in the cycle in which it rises. With
+``i_stop`` first high in cycle k, no command is decided from k on except the
+closing PREA. A command decided in k - 1 or earlier is presented and stays
+presented with stable fields until it is accepted, whatever it is, so a REF,
+a re-read or a pair partner already decided is still issued. No other
+re-read, pair partner or refresh command follows. Cycle b is the first cycle
+from k on in which nothing is presented, without waiting for ``i_drained`` or
+pending re-reads, and the scheduler then closes and asserts ``o_aborted``. A
+port that does not accept a presented command keeps the channel running until
+the dispatcher isolates it. With a ``hang_limit`` of 0 it is never isolated,
+and the channel and the engine stay busy until ``rst_n``, because neither
+ABORT nor ``i_stop`` withdraws a presented command.
 
 ``i_isolate`` stops all new commands and withdraws the presented ones. If
 ``i_isolate`` is first high in cycle k, a command presented in cycle k can
 still be accepted in cycle k, and ``o_row_valid`` and ``o_col_valid`` are low
-from cycle k + 1 until the next ``i_start``. The scheduler presents no PREA
-for an isolated port and asserts neither ``o_ended`` nor ``o_aborted``.
-Inside the scheduler, ``i_isolate`` reaches only the lane valids, the
-operation ready and the end of a test directly. The decisions see it one
-cycle later. A decision made in cycle k is therefore loaded but withdrawn
-together with the lane registers in cycle k + 1. It can advance the tag and the
-write-hold count of the isolated test, which the next ``i_start`` clears.
-
-``o_blocked`` is a registered flag. It is asserted in the cycle after each
-cycle in which a row or column command is presented without ready, and the
-dispatcher uses it to detect a hung port.
+from cycle k + 1 until the next ``i_start``. ``o_op_ready`` is low from cycle
+k. The decisions see ``i_isolate`` one cycle later, so a decision made in
+cycle k is loaded but withdrawn together with the lane registers in cycle
+k + 1. It can advance the tag and the write-hold count of the isolated test,
+which the next ``i_start`` clears. The scheduler presents no PREA for an
+isolated port and asserts neither ``o_ended`` nor ``o_aborted``.
 
 Start, reset and the next test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -505,27 +586,24 @@ ways of ending a test leave both lanes empty. Operations are accepted from
 the cycle after ``i_start``, and with ``i_start`` in cycle s no command is
 presented before cycle s + 2.
 
-If any bank is open at ``i_start``, which only an isolation leaves behind, or
+If a bank is open at ``i_start``, which only an isolation leaves behind, or
 if no PREA has been accepted since reset, the first command of the test is a
-PREA. It is presented once tRAS, tWR, tRFC and the start gap allow, and nothing
-else is decided until its handshake. An abort that comes before it does not
-drop it, so the channel presents it and then closes. The first ACT follows it
-by tRP or more. After an engine reset the array may hold open rows that the
-scheduler does not know of. The first test after each reset therefore begins
-with this PREA. The bank and tRFC timers count from reset as expired, and the
-start gap counts from the end of reset. The PREA thus keeps all distances
-from commands handed over before the reset.
+PREA. It is presented once tRAS, tWR, tRFC and the start gap allow, and
+nothing else is decided until its handshake. An abort that comes before it
+does not drop it, so the channel presents it and then closes. The first ACT
+follows it by tRP or more. This PREA also closes the rows that the array may
+hold open through an engine reset, which the scheduler does not know of. The
+bank and tRFC timers count from reset as expired, and the start gap counts
+from the end of reset, so the PREA keeps all distances from commands handed
+over before the reset.
 
-A test leaves little for the next one at the port. The banks are all
-precharged, except after an isolation, and then the PREA that opens the next
-test closes them before its first ACT. Distances from commands of the earlier
-test meet the values of the new test through the start gap (see `Timing
-rules`_). No read of the earlier test is still due (see `Tags and read
-return`_). The scrambles, the geometry and the true/complement map apply only
-to the test that runs with them, because no column command goes to a row that
-an earlier test opened. You can change them freely between tests. A channel
-issues no REF from the end of one test to the start of the next, and the
-retention of the array must cover that time.
+Distances from commands of an earlier test meet the values of the new test
+through the start gap (see `Timing rules`_). No read of the earlier test is
+still due (see `Tags and read return`_). The scrambles, the geometry and the
+true/complement map apply only to the test that runs with them, because no
+column command goes to a row that an earlier test opened. You can change them
+freely between tests. A channel issues no REF from the end of one test to the
+start of the next, and the retention of the array must cover that time.
 
 From the first clock edge with ``rst_n`` low, all valid and ready outputs of
 the scheduler are low (``o_row_valid``, ``o_col_valid``, ``o_rd_issue_valid``,
