@@ -55,10 +55,10 @@ first) and ``row_xor = 3'b001``, the logical row 6 (``3'b110``) gives
 ``pr[0] = r[2] ^ 1 = 0``, ``pr[1] = r[0] = 0`` and ``pr[2] = r[1] = 1``,
 which is ``pr = 4``.
 
-Neighborhoods are taken inside one mat on the ``(pr, pc)`` grid. The class
-of a cell therefore depends on ``(pr, pc)`` only, and all bits of one word
-have the same class. The operation counts of the thesis, given there per
-cell, therefore hold here per word, with N the number of words tested.
+Neighborhoods are taken inside one mat on the ``(pr, pc)`` grid, so the class
+of a cell depends on ``(pr, pc)`` only, and all bits of one word have the same
+class. The operation counts of the thesis, given there per cell, hold here per
+word, with N the number of words tested.
 
 True and complement storage
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -197,9 +197,7 @@ Cell classes
 ~~~~~~~~~~~~
 
 The class function of the sweep (``class_fn_e``) gives each position a 4-bit
-class. A residue modulo 5 is kept by incremental counters and, where a start
-value is needed, by folding nibble sums (``16 = 1`` modulo 5). No divider is
-used.
+class.
 
 .. list-table::
    :header-rows: 1
@@ -234,14 +232,14 @@ starts 0, 2, 4, 3, 1.
 
 ``CFN_NLTF`` follows Figure 8.3 and Table 8.3 of section 8.3. Class bit 2 is
 the group (0 for group A, where ``C0 = R0``, and 1 for group B), and bits 1
-and 0 are the number ``{R0, C1 ^ R1}``. The class is therefore
+and 0 are the number ``{R0, C1 ^ R1}``. The class is
 ``4 * group + number``, with A0 to A3 as classes 0 to 3 and B0 to B3 as
 classes 4 to 7. Each cell of one group has exactly one cell of each number
 of the other group among its four neighbors. The two-group method of
 Figure 4.4 uses the same checkerboard and the same four sub-groups, so
 ``CFN_TWO_GROUP`` gives the same classes. Its group 1 has the base cells of
 classes 4 to 7 and the sub-groups A to D in classes 0 to 3, and its group 2
-swaps the two halves. A write of one class is therefore a base transition
+swaps the two halves. A write of one class is thus a base transition
 for the neighborhoods of that class and a deleted-cell transition for the
 neighborhoods whose bases are the four classes of the other group.
 ``SEL_CHANGED_BASES`` selects exactly the base cells of those five classes
@@ -252,8 +250,8 @@ which holds ``(0, 0)``) and the lower word line of the word-line pair in
 bit 1. In the formula, ``folded`` is ``cfg_t.folded``. The groups are a
 checkerboard of the level that each cell puts on its sense amplifier, not of
 the stored state. In an open array the two are the same. In a folded array
-the 2-3 word lines lie on the complement bit line. Their group bit is
-therefore inverted, and the stored states of the word lines ``2k - 1`` and
+the 2-3 word lines lie on the complement bit line, so their group bit is
+inverted, and the stored states of the word lines ``2k - 1`` and
 ``2k`` are equal in each column. The class does not depend on ``cfg_t.tc``,
 because the pattern value is a stored state and the data generator applies
 the true/complement map to it. For example, in a folded array with
@@ -277,7 +275,10 @@ The selection decides which words of the sweep are visited. Below, ``t`` is
 ``changed_class[1]``, the conjugate type of the changed class, and a row is
 a T-C word line when ``pr[1] = t``. The first T-C word line of the array is
 ``first_tc = 2t`` and the last is ``last_tc = M - 1`` for ``t = 1`` and
-``M - 3`` for ``t = 0``. The half boundary is ``M / 2``.
+``M - 3`` for ``t = 0``, both taken modulo ``M``. The half boundary is
+``M / 2``. For ``M = 2`` the first and last T-C word lines are rows 0 and 1
+for both types, although no row of such an array has ``pr[1] = 1``. There
+``SEL_WL_TC`` selects no row and ``SEL_WL_NON_TC`` every row when ``t = 1``.
 
 .. list-table::
    :header-rows: 1
@@ -311,8 +312,10 @@ a T-C word line when ``pr[1] = t``. The first T-C word line of the array is
      - Class equals ``changed_class``, or class bit 2 differs from
        ``changed_class[2]``
 
-The word-line selections (``SEL_WL_TC`` to ``SEL_WL_LAST_TC``) read
-``sel_arg`` as two fields. ``sel_arg[1:0]`` filters the words of each row:
+``SEL_ALL``, ``SEL_CLASS_CHANGED`` and ``SEL_CHANGED_BASES`` ignore
+``sel_arg``. ``SEL_CLASS`` compares all four bits, and ``SEL_GROUP`` reads
+``sel_arg[1:0]`` and ignores ``sel_arg[3:2]``. The word-line selections
+(``SEL_WL_TC`` to ``SEL_WL_LAST_TC``) read ``sel_arg`` as two fields. ``sel_arg[1:0]`` filters the words of each row:
 0 and 3 keep all words, 1 keeps the T cells (class equals
 ``changed_class``) and 2 keeps the C cells (class equals
 ``changed_class ^ 1``). ``sel_arg[3:2]`` filters the rows:
@@ -348,11 +351,16 @@ the rows below ``M / 2`` here (``SEL_HALF_LOWER``).
 
 The generator spends no cycle on a word that the selection skips. For each
 class function the selected columns of one row repeat with a period of 4 (5
-for ``CFN_TILE5``). The next word of a row is therefore found among the next
-5 columns, and the generator looks 5 lines ahead for the next line that
-holds a selected word. A line is a row in ``ORDER_ROW`` and
-``ORDER_ZIGZAG`` (a row pair) and a column in ``ORDER_COL``. Tokens
-therefore leave one per cycle from the first to the last token of a sweep
+for ``CFN_TILE5``), so the next word of a row is found among the next 5
+columns. A line is a row in ``ORDER_ROW``, a row pair in ``ORDER_ZIGZAG`` and
+a column in ``ORDER_COL``. Lines are counted in visiting order, over the rows
+that remain after the row limits of the selection (the half boundary and the
+first and last T-C word lines) are applied. In each cycle the generator looks
+at the next 5 lines. If none of them holds a selected word and more than 5
+lines remain, it moves 5 lines on, which takes one cycle. It emits a word
+only once it knows where the next selected word lies, in the same line, in
+the next bank of the line or within the next 5 lines, or that none is left.
+Tokens leave one per cycle from the first to the last token of a sweep
 whenever the next line with a selected word is at most 5 lines away. This
 holds for ``SEL_ALL``, ``SEL_CLASS``, ``SEL_CLASS_CHANGED``, ``SEL_GROUP``
 and ``SEL_CHANGED_BASES`` with all class functions and any ranges. A row
@@ -395,7 +403,7 @@ which the accesses alternate column by column between the two word lines of
 a pair, which share the bit lines.
 
 With ``down = 1`` the whole sequence is reversed. The first token of an
-``ORDER_ROW`` sweep with ``SEL_ALL`` is therefore ``(bank_lo, row_lo,
+``ORDER_ROW`` sweep with ``SEL_ALL`` is thus ``(bank_lo, row_lo,
 col_lo)`` going up and ``(bank_hi, row_hi, col_hi)`` going down, and the last
 token is the other one. The first word of a sweep with a selection is the
 first selected word of this sequence.
@@ -430,8 +438,8 @@ A token (``addr_tok_t``) carries these fields:
    * - ``dummy_prow``
      - ``first_tc`` when ``pr >= M / 2``, else ``last_tc``
    * - ``conj_prow``
-     - ``pr + 3`` for odd ``pr`` and ``pr - 3`` for even ``pr``, or
-       ``pr ^ 1`` where that row would fall outside the array
+     - The row of the conjugate cell (see the relations of `Folded array`_),
+       or ``pr ^ 1`` where that row would fall outside the array
    * - ``adj_prow``
      - ``pr ^ 1``
    * - ``dummy_row``, ``conj_row``, ``adj_row``
@@ -449,8 +457,6 @@ in Figure 5.9 of the thesis. Both lie at the array edge or next to it, and
 the conjugate row falls back to the adjoining row there. For example, with
 ``M = 64`` and changed class 3, all tokens of the rows 0 to 31 have
 ``dummy_prow = 63``, and the last T-C word line 63 has ``conj_prow = 62``.
-The rule holds for ``row_bits`` of 2 or more. The targets of a smaller array
-are the same expressions taken modulo ``M``.
 
 The dummy word line and the first and last T-C word lines are rows of the
 array given by the geometry, not of the sweep. The row range of a sweep
@@ -471,7 +477,7 @@ limits the words it visits and does not move these rows. Two cases follow:
 
 A dummy read does not write, and nothing outside the range of the sweep is
 written. The bit-line influence test needs its dummy word line written to a
-known value (not X) before its dummy reads. You must therefore run it on a
+known value (not X) before its dummy reads. You must run it on a
 row range that holds ``first_tc`` and ``last_tc`` of both types, and the
 program checker accepts a dummy target only in an element over all rows of
 the array.
@@ -502,35 +508,94 @@ row are spread over the sweep.
 Interface
 ~~~~~~~~~
 
-``aq_agen`` takes a sweep when ``i_sweep_valid`` and ``o_sweep_ready`` are
-both high. It computes the bounds, residues and lookup tables of the sweep
-in four cycles. The first token is valid 7 cycles after the handshake when
-the first selected word lies within the first 5 lines of the sweep, and the
-generator takes one more cycle for each further 5 lines that it passes
-before that word. The token of a sweep that selects no word comes one cycle
-earlier than that. ``o_sweep_ready`` is high whenever the generator has
-produced the last token of the previous sweep, even if that token is still
-waiting at the output. Tokens of two sweeps thus follow each other in order.
-It is low while ``rst_n`` is low and in the first cycle after. The output
-is registered and holds its token while ``i_tok_ready`` is low.
+.. list-table:: Ports of ``aq_agen``
+   :header-rows: 1
 
-``i_flush`` drops the current sweep and all tokens not yet transferred.
-The output is not valid in the cycle after ``i_flush``, and no sweep is
-taken in a cycle with ``i_flush`` high.
+   * - Port
+     - Direction
+     - Width or type
+     - Description
+   * - ``i_cfg``
+     - in
+     - ``cfg_t``
+     - Geometry, scrambles and ``folded``
+   * - ``i_flush``
+     - in
+     - 1
+     - Drops the current sweep and its tokens
+   * - ``i_sweep_valid``, ``o_sweep_ready``, ``i_sweep``
+     - in, out, in
+     - 1, 1, ``sweep_t``
+     - Sweep of the next element
+   * - ``o_tok_valid``, ``i_tok_ready``, ``o_tok``
+     - out, in, out
+     - 1, 1, ``addr_tok_t``
+     - Address tokens, registered
 
-``cfg_t`` must not change while a sweep runs. The generator reads the
-geometry, the scrambles and the true/complement map from it. It registers
-the row and column counts and the inverse scrambles, which are static while
-the engine is busy. A change therefore takes one cycle to reach them.
+``aq_agen`` takes a sweep in a cycle t in which ``i_sweep_valid`` and
+``o_sweep_ready`` are both high. It prepares the sweep in four cycles and then
+walks it as described in `Selections`_. The first token is valid in cycle
+t + 8 + m, where m is the number of cycles the generator spends moving 5
+lines on before it emits the first word. The token of a sweep that selects
+no word is valid in cycle t + 7 + m, with m = max(0, ceil(n / 5) - 1) for a
+sweep of n lines. For example, when the first selected word lies within the
+first 5 lines and the next selected word lies in the same line, the next bank
+or the next 5 lines, the first token is valid in t + 8.
+
+``o_sweep_ready`` is high whenever the generator has produced the last token
+of the previous sweep, even if that token is still waiting at the output, so
+the tokens of two sweeps follow each other in order. It is low while
+``rst_n`` is low and in the first cycle after. The output holds its token
+while ``i_tok_ready`` is low.
+
+``i_flush`` in cycle f drops the sweep being walked, a sweep taken in f - 1
+and all tokens not yet transferred. A token presented in f is still
+transferred in f if ``i_tok_ready`` is high. ``o_tok_valid`` is low in
+f + 1, and ``o_sweep_ready`` is low in f. The sequencer holds
+``o_tok_ready`` low in the cycle of its ``o_agen_flush``, so in a channel no
+token is transferred in a flush cycle.
+
+``i_cfg`` must not change from the cycle in which a sweep is taken until its
+last token is transferred.
 
 Data generator
 ~~~~~~~~~~~~~~
+
+.. list-table:: Ports of ``aq_dgen``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width or type
+     - Description
+   * - ``i_cfg``
+     - in
+     - ``cfg_t``
+     - True/complement map
+   * - ``i_flush``
+     - in
+     - 1
+     - Empties the stage
+   * - ``i_op_valid``, ``o_op_ready``, ``i_op``
+     - in, out, in
+     - 1, 1, ``gen_op_t``
+     - Operations from the sequencer
+   * - ``o_op_valid``, ``i_op_ready``, ``o_op``
+     - out, in, out
+     - 1, 1, ``chan_op_t``
+     - Operations to the operation FIFO, registered
 
 ``aq_dgen`` is one registered stage. For each ``gen_op_t`` it gives a
 ``chan_op_t`` with ``data[b] = value ^ tc(prow, pcol, b)`` for each bit, and
 it passes the other fields through. For ``OPK_PAUSE`` the data carries the
 pause length (``data[31:0] = pause_m1`` and the other bits 0), and
-``OPK_END`` has data 0. The stage accepts an operation in each cycle in
-which its output is empty or is being taken, except while ``rst_n`` is low
-and in the first cycle after. ``i_flush`` empties it, and an operation
-offered in the same cycle is dropped.
+``OPK_END`` has data 0. ``o_op_ready`` is high in each cycle in which the
+output is empty or is being taken, except while ``rst_n`` is low and in the
+first cycle after.
+
+``i_flush`` in cycle f empties the stage, so ``o_op_valid`` is low in f + 1.
+``o_op_ready`` does not depend on ``i_flush``. An operation taken on the input
+in f is transferred for the sequencer but dropped, and an output taken in f
+is transferred. In a channel, ``i_flush`` is high in the ``i_start`` cycle and
+in every cycle in which the channel is not in ``CH_RUNNING``, and the
+operation FIFO is flushed in the same cycles.
