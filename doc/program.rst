@@ -5,7 +5,7 @@ A program is a list of 128-bit words in the program store, executed from
 pc 0. The store holds 512 words (pc 0 to 511). Each instruction is one word,
 except an element, which is a header word followed by up to three extension
 words. The opcode is placed in bits 127:124 of each word. ``OPC_ILLEGAL`` is
-0, and a word that was never written (all zeros) is therefore rejected.
+0, so a word that was never written (all zeros) is rejected.
 
 When you write START, the program checker (``aq_prog_check``) reads the
 program from pc 0 and validates it. It either rejects the program with an
