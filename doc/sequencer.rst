@@ -515,8 +515,9 @@ way.
        and an instruction executed.
    * - a + 1 to s
      - No instruction is executed, no new request is made and no token is
-       taken. ``o_op_valid`` is low except for a pair partner. ``o_sweep_valid``
-       keeps its value, and a presented sweep can still be transferred.
+       taken. ``o_op_valid`` is low except for a pair partner.
+       ``o_sweep_valid`` can still be high, and a presented sweep can still
+       be transferred.
    * - s + 1
      - ``o_running`` and ``o_sweep_valid`` are low, and ``o_agen_flush`` is
        high for this cycle only.
