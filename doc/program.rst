@@ -667,8 +667,8 @@ a cycle after that, except after the words that start a bound product (see
 `Bound arithmetic`_). A configuration error gives ``o_done`` in s + 2. Any
 other check gives ``o_done`` no later than cycle s + W + 7 + 46 E + 37 L,
 where W is the number of words read, E the number of elements read and L the
-number of ``OPC_LOOP_END`` words read. A program of 512 words is checked by
-cycle s + 24,025.
+number of ``OPC_LOOP_END`` words read. The longest check, of 511 one-word
+elements followed by ``OPC_END``, gives ``o_done`` by cycle s + 23,003.
 
 Program store
 ~~~~~~~~~~~~~
