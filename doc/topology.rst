@@ -315,10 +315,10 @@ for both types, although no row of such an array has ``pr[1] = 1``. There
 ``SEL_ALL``, ``SEL_CLASS_CHANGED`` and ``SEL_CHANGED_BASES`` ignore
 ``sel_arg``. ``SEL_CLASS`` compares all four bits, and ``SEL_GROUP`` reads
 ``sel_arg[1:0]`` and ignores ``sel_arg[3:2]``. The word-line selections
-(``SEL_WL_TC`` to ``SEL_WL_LAST_TC``) read ``sel_arg`` as two fields. ``sel_arg[1:0]`` filters the words of each row:
-0 and 3 keep all words, 1 keeps the T cells (class equals
-``changed_class``) and 2 keeps the C cells (class equals
-``changed_class ^ 1``). ``sel_arg[3:2]`` filters the rows:
+(``SEL_WL_TC`` to ``SEL_WL_LAST_TC``) read ``sel_arg`` as two fields.
+``sel_arg[1:0]`` filters the words of each row: 0 and 3 keep all words, 1
+keeps the T cells (class equals ``changed_class``) and 2 keeps the C cells
+(class equals ``changed_class ^ 1``). ``sel_arg[3:2]`` filters the rows:
 
 .. list-table::
    :header-rows: 1
@@ -353,9 +353,11 @@ The generator spends no cycle on a word that the selection skips. For each
 class function the selected columns of one row repeat with a period of 4 (5
 for ``CFN_TILE5``), so the next word of a row is found among the next 5
 columns. A line is a row in ``ORDER_ROW``, a row pair in ``ORDER_ZIGZAG`` and
-a column in ``ORDER_COL``. Lines are counted in visiting order, over the rows
-that remain after the row limits of the selection (the half boundary and the
-first and last T-C word lines) are applied. In each cycle the generator looks
+a column in ``ORDER_COL``. Lines are counted in visiting order from the first
+line of the sweep. The row limits of the selection (the half boundary and the
+first and last T-C word lines) are applied first, so in ``ORDER_ROW`` and
+``ORDER_ZIGZAG`` the first line is the first row or pair within them, and a
+sweep whose row limits leave no row has no line. In each cycle the generator looks
 at the next 5 lines. If none of them holds a selected word and more than 5
 lines remain, it moves 5 lines on, which takes one cycle. It emits a word
 only once it knows where the next selected word lies, in the same line, in
