@@ -335,8 +335,9 @@ Retention pause
 An ``OPK_PAUSE`` operation with ``data[31:0]`` = N pauses the channel for
 N + 1 cycles (1 to 2^32). The pause begins in the first cycle in which the
 operation is at the head of the window, all earlier operations have been
-issued, nothing is presented, no pair is open, ``i_drained`` is high, no
-re-read is pending and no refresh is due or in progress. From then on no
+issued, nothing is presented, no pair is open, ``i_drained`` is high, no RD
+handshake took place in the cycle before, no re-read is pending and no
+refresh is due or in progress. From then on no
 refresh starts, and the scheduler presents one PREA as soon as tRAS, tWR,
 tRFC and the start gap allow, even when no bank is open.
 
