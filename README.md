@@ -90,33 +90,33 @@ reported apart without failing the suite.
 
 ## Measured results
 
-The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d) and `aq_apb` (afbb7a3) have changed under `rtl/`. The figures below were measured in this repository, each with the command named in its row. A row that names b97ef11, ec991dc or f79e9c6 was measured on the release RTL (ec991dc changes only the timing report script, and f79e9c6 changes the testbench, the documents and the layout settings). A row that names 315098d was measured with the first two of these changes, and a row that names c469489 on the release RTL with all three. The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
+Release 1.0. The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d) and `aq_apb` (afbb7a3) have changed under `rtl/`. The release RTL is that of afbb7a3, and commits c469489 and bf1cef3 hold the same `rtl/`. The figures below were measured in this repository, each with the command named in its row. A row that names c469489 or bf1cef3 was measured on the release RTL. A row that names b97ef11 or f79e9c6 was measured before the three changes above, and its figure was not measured again. The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
 
 | figure | target | measured | command |
 |---|---|---|---|
-| mutants, 30 rows, commit f79e9c6 | every row killed or waived, at most two waivers, within ten minutes on eight cores | 29 killed, M21 waived, none failing, in 302 s on 8 cores | `make mutants` (in `.ci/run`) |
-| coverage, unit testbenches and small-build top-level suite merged, commit f79e9c6 | at least 90 % of lines and of branches, every cover point reached or listed | 98.84 % of lines (4,685 of 4,740), 97.66 % of branches (2,091 of 2,141); 118 of 119 cover-point bins reached and the other 1 listed with its reason in `dv/cov/unreached.tsv` | `make coverage` (from the data of `make test`) |
-| lint, both builds, commit f79e9c6 | clean | clean (Verilator `-Wall`, slang) | `make lint` |
-| elaboration, both builds, commit f79e9c6 | no latch, loop, undriven or multiply driven net | none found | `make elab` |
-| unit testbenches, commit f79e9c6 | all pass | 12 of 12 testbenches pass | `make test` |
-| top-level tests, small build, commit f79e9c6 | all pass | 126 of 126 | `make test` (`dv/top/run.sh`) |
-| CI time, `bash .ci/run` | 30 minutes on 8 cores for lint, test, elab, coverage, formal and mutants; 120 minutes on 2 cores | On 8 cores, commit f79e9c6, in a clean clone with an empty HOME: 982 s (16 minutes), all steps passed, with lint 41 s, test 636 s, coverage 3 s and mutants 302 s, and formal (180 s) and elab (203 s) beside them. A global route of one unit layout shared the machine for the first 12 minutes. On 2 cores, pinned with `taskset -c 0,1`, commit c469489, in a clean clone with an empty HOME: 7,112 s (119 minutes), with lint 313 s, test 4,976 s, coverage 8 s and mutants 1,815 s, and elab (1,212 s) and formal (1,259 s) beside them, while syntheses and the figure runs were pinned to the other six cores. Every step passed except formal, whose crossing simulation stopped on its own event count (see the known issues). | `bash .ci/run` |
-| top-level tests, large build, commit f79e9c6 | all pass | 13 of 13 | `make test` (`dv/top/run.sh`) |
+| mutants, 30 rows, commit bf1cef3 | every row killed or waived, at most two waivers, within ten minutes on eight cores | 29 killed, M21 waived, none failing, in 840 s on 2 cores (the 2-core CI run below). On 8 cores the last timed run took 302 s (f79e9c6) | `make mutants` (in `.ci/run`) |
+| coverage, unit testbenches and small-build top-level suite merged, commit bf1cef3 | at least 90 % of lines and of branches, every cover point reached or listed | 98.84 % of lines (4,688 of 4,743), 97.76 % of branches (2,095 of 2,143); 118 of 119 cover-point bins reached and the other 1 listed with its reason in `dv/cov/unreached.tsv` | `make coverage` (from the data of `make test`) |
+| lint, both builds, commit bf1cef3 | clean | clean (Verilator `-Wall`, slang) | `make lint` |
+| elaboration, both builds, commit bf1cef3 | no latch, loop, undriven or multiply driven net | none found | `make elab` |
+| unit testbenches, commit bf1cef3 | all pass | 12 of 12 testbenches pass | `make test` |
+| top-level tests, small build, commit bf1cef3 | all pass | 130 of 130 | `make test` (`dv/top/run.sh`) |
+| CI time, `bash .ci/run` | 30 minutes on 8 cores for lint, test, elab, coverage, formal and mutants; 120 minutes on 2 cores | On 8 cores, commit f79e9c6, in a clean clone with an empty HOME: 982 s (16 minutes), all steps passed, with lint 41 s, test 636 s, coverage 3 s and mutants 302 s, and formal (180 s) and elab (203 s) beside them. A global route of one unit layout shared the machine for the first 12 minutes. On 2 cores, pinned with `taskset -c 0,1`, commit bf1cef3, in a clean clone with an empty HOME: 2,861 s (48 minutes), all steps passed, with lint 85 s, test 1,933 s, coverage 3 s and mutants 840 s, and elab (360 s) and formal (503 s) beside them. The other six cores ran the two whole-engine syntheses and the netlist simulation of bf1cef3 and document work. An earlier 2-core run on c469489 took 7,112 s while rate simulations, syntheses and a netlist simulation loaded the other six cores, and its formal step failed on a check that 93e5856 corrected. | `bash .ci/run` |
+| top-level tests, large build, commit bf1cef3 | all pass | 14 of 14 | `make test` (`dv/top/run.sh`) |
 | top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port, commit c469489 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies. With refresh at tREFI 3,900, 99.66 % of column slots (`rate_refresh`, printed only). Run again on c469489 with the same figures | `BUILD=small RATE_TESTS="rate_8 rate_63 rate_refresh" JOBS=2 make rate` |
 | top-level command rate, as above on all 16 channels of the large build, commit c469489 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N at latency 8, 99.74 % and 100.26 % at latency 63, on every channel. With refresh at tREFI 3,900 (`rate_refresh`, printed only) 99.65 to 99.66 % of slots. The three tests took about 1,580 s, two at a time, on the `-O1` testbench, pinned to six cores beside two syntheses and a netlist simulation | `BUILD=large JOBS=2 make rate` (`rate_8`, `rate_63`, `rate_refresh`) |
-| column-slot use in the scheduler testbench, both builds, commit b97ef11, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
-| operation counts, every algorithm, commit b97ef11, 256 words per channel with non-identity scrambles, a true/complement map and row twists, data checked | the thesis formula | exactly the formula on every channel (table below) | `make test` (`algo_*`) |
+| column-slot use in the scheduler testbench, both builds, commit bf1cef3, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
+| operation counts, every algorithm, commit bf1cef3, 256 words per channel with non-identity scrambles, a true/complement map and row twists, data checked | the thesis formula | exactly the formula on every channel (table below) | `make test` (`algo_*`) |
 | detection, march tests (March C-, A, B: stuck-at, transition, inversion and idempotent coupling; RAW1, RAW and MD2: write-opened dynamic read destructive, deceptive read destructive, incorrect read, and for MD2 dynamic transition and write destructive), small build, commit c469489 | at least 99 % of at least 2,000 instances per class | 2,045 to 2,048 of as many for each of the 23 pairs, no miss. One run of every claimed pair of the small build, for this row and the next, took 171 s, two simulations at a time, beside the large testbench's compile on the 8-core machine, which unit layouts and a synthesis shared (load average about 14) | `JOBS=2 make detect` (the default `CLAIMS`) |
 | detection, the topological algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build, commit c469489 | at least 99 % of at least 2,000 instances per class | 100 % for all 17 pairs, no miss. Tiled and two-group Type-1 NPSF, Delta-type NPSF and NLTF (static, passive and active each), bit-line influence and word-line sensitive faults in both variants had 2,016 to 2,046 instances per pair. Resistive opens under the resistive-open test with one and with three reads per word had 2,042 of 2,042 each | `JOBS=2 make detect` (the default `CLAIMS`) |
 | detection, tiled Type-1, large build (16 channels, 128 faults each), commit c469489 | at least 99 % of at least 2,000 instances per class | static, passive and active NPSF: 2,048 of 2,048 each, no miss. The three runs took 122 s, two at a time, on the `-O1` testbench, beside the large build's `make rate` on the 8-core machine, which unit layouts and a synthesis shared (load average about 11) | `BUILD=large JOBS=2 make detect` |
 | analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search), commit c469489 | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver, and every repairable bank (149,474) with a minimum cover. With a node budget of 256, 0 repairable against the solver on 1,000 deep-search maps. The whole run took 250 s, beside the compiles of both top-level testbenches on the 8-core machine, which unit layouts and a synthesis shared (load average 7 to 13) | `make ra-figure` |
-| fail storm, every bit of every channel every cycle, both builds, commit b97ef11 | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
+| fail storm, every bit of every channel every cycle, both builds, commit bf1cef3 | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model, commit eb9f4f5 | no error | no error in 5,786,134 states (189 s of the 300 s limit), and each of the four flipped decisions gives its counterexample. The whole run took 265 s. The model does not use the RTL and has not changed since, so it was not run again on the release RTL | `make model` |
-| formal proofs, commit b97ef11 | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
-| whole engine, small build, before placement, commit c469489 | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 456,650 cells; setup WNS at WC +351 ps on all paths with TNS 0, the same on data paths and on register to register paths; the reset paths +723 ps or more, with one last reset stage per channel engine (72 loads each); hold WNS -2 ps at BC before hold buffering, all 2,853 violations at macro pins | `AQ_BUILD=small make synth` |
-| whole engine, large build, before placement, commit c469489 | 480 MHz, about 300 ps of register to register slack aimed at | 2,206,916 cells; setup WNS at WC +377 ps on all paths with TNS 0 (an input path into the repair unit), +377 ps on data paths, +473 ps register to register; the reset paths +694 ps or more, with one last reset stage per channel engine (100 loads each); hold WNS -2 ps at BC before hold buffering, all 13,172 violations at macro pins | `make synth` |
+| formal proofs, commit bf1cef3 | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
+| whole engine, small build, before placement, commits c469489 and bf1cef3 (the same figures in both runs) | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 456,650 cells; setup WNS at WC +351 ps on all paths with TNS 0, the same on data paths and on register to register paths; the reset paths +723 ps or more, with one last reset stage per channel engine (72 loads each); hold WNS -2 ps at BC before hold buffering, all 2,853 violations at macro pins | `AQ_BUILD=small make synth` |
+| whole engine, large build, before placement, commits c469489 and bf1cef3 (the same figures in both runs) | 480 MHz, about 300 ps of register to register slack aimed at | 2,206,916 cells; setup WNS at WC +377 ps on all paths with TNS 0 (an input path into the repair unit), +377 ps on data paths, +473 ps register to register; the reset paths +694 ps or more, with one last reset stage per channel engine (100 loads each); hold WNS -2 ps at BC before hold buffering, all 13,172 violations at macro pins | `make synth` |
 | layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | All 25 unit entries have a layout that passes every check (table in `doc/synthesis.rst`, Layout results), all on the release RTL of their unit. The program store (315098d) and the register access unit (afbb7a3) were laid out again after their RTL changed, and all four runs passed. Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, logger, analyzer front end, allocator, register access, program store, program checker, dispatcher, repair unit. Small build: all twelve units of `syn/pnr_units.txt`. Worst setup slack at WC +14.4 ps (large repair unit), worst hold slack at BC +0.7 ps (large analyzer front end, on a macro input). The large repair unit passed on its second run (0036c94), which repairs hold with 40 ps to spare in that unit, after its first run (209ba73) missed hold at BC by 13.3 ps on 76 inputs of its record RAMs. The detailed routers of the largest units ran alone on the machine and peaked at 13.7 to 16.5 GB (21.1 GB for the large repair unit) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
-| netlist simulation, small build, synthesized `aq_top` of c469489 with the ASAP7 cell models | reset from X leaves every control output known, one march test passes | reset: 50,120 samples without X or Z in Icarus (1,223 s); `march_all` passed in Verilator against the RTL test's scoreboard (757 s with the build), both beside other runs on six cores | `make gls` |
+| netlist simulation, small build, synthesized `aq_top` of bf1cef3 with the ASAP7 cell models | reset from X leaves every control output known, one march test passes | reset: 50,120 samples without X or Z in Icarus (496 s); `march_all` passed in Verilator against the RTL test's scoreboard (740 s with the builds). The same results on the netlist of c469489 | `make gls` |
 
 Operation counts of the top-level `algo_*` tests (column commands counted by the array model):
 
@@ -150,6 +150,8 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The full 2^32-cycle pause has run through the pause counter alone. Through the whole scheduler the longest pause run is 2^24 cycles.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
-- The 2-core CI run (c469489, 7,112 s of the 120-minute limit) failed in `make formal`: the crossing simulation required 20 NOT_READY answers from `aq_tap_cdc`, which no longer forms them since it stays not ready after an engine reset (315098d). 93e5856 counts the NOT_READY answers at the model TAP instead (991 in the run), and that simulation passes alone, but the 2-core run was not repeated after it, and with 1 minute to spare it has no margin. The 8-core time (16 minutes, f79e9c6) had a unit global route beside it for its first 12 minutes.
+- The 8-core CI time (16 minutes) was last measured on f79e9c6, with a unit global route beside it for its first 12 minutes, and not on the release RTL.
+- With the hang limit at 0, hang isolation is off, and an array port that never accepts a presented command keeps the engine busy until `rst_n`, because neither ABORT nor the scheduler's stop can withdraw a presented command.
+- A SOFT_REPAIR that merges nothing, because the allocation of the last test was merged already, ends with `REP_OK` even when a checked bank is unrepairable. Only the command that merged reports `REP_UNREPAIRABLE`, so read the verdicts in the analyzer window to tell. FUSE_PROGRAM checks the verdicts every time and refuses such a bank.
 - Coverage is measured on the small build only.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
