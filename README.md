@@ -90,7 +90,7 @@ reported apart without failing the suite.
 
 ## Measured results
 
-Release 1.0 meets the targets below on its RTL. Both builds synthesize for 480 MHz with +351 ps (small) and +377 ps (large) of setup slack before placement, all 25 unit layouts pass, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.75 % of column slots, the analyzer matches the exhaustive solver on 10,000 of 10,000 maps, and `bash .ci/run` takes 48 minutes on two cores. The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d) and `aq_apb` (afbb7a3) have changed under `rtl/`. The release RTL is that of afbb7a3, and commits c469489 and bf1cef3 hold the same `rtl/`. The figures below were measured in this repository, each with the command named in its row. A row that names c469489 or bf1cef3 was measured on the release RTL. A row that names b97ef11 or f79e9c6 was measured before the three changes above, and its figure was not measured again. The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
+Release 1.0 meets the targets below on its RTL. Both builds synthesize for 480 MHz with +351 ps (small) and +377 ps (large) of setup slack before placement, all 25 unit layouts pass, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.74 to 99.75 % of column slots, the analyzer matches the exhaustive solver on 10,000 of 10,000 maps, and `bash .ci/run` takes 48 minutes on two cores. The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d) and `aq_apb` (afbb7a3) have changed under `rtl/`. The release RTL is that of afbb7a3, and commits c469489 and bf1cef3 hold the same `rtl/`. The figures below were measured in this repository, each with the command named in its row. A row that names c469489 or bf1cef3 was measured on the release RTL. A row that names b97ef11 or f79e9c6 was measured before the three changes above, and its figure was not measured again. The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
 
 | figure | target | measured | command |
 |---|---|---|---|
