@@ -61,7 +61,7 @@ A test runs as follows:
    instruction, and no channel starts (see `Checking`_ and `Error order`_).
    A good program starts all enabled channels.
 #. Each channel runs the program, logs its fails and analyzes them. When
-   all channels have ended and all analyzers have finished their final
+   every enabled channel has ended and its analyzer has finished its final
    allocation, the engine leaves busy and raises the done interrupt.
 #. You read the results (see `Counters`_, `Fail FIFO`_, `Histograms`_,
    `Verdicts`_ and `Wide counters`_), and you may command a soft repair or

@@ -266,8 +266,8 @@ follows.
    * - Configuration, CHAN_ENABLE and program store
      - Unchanged
    * - STATUS, ERROR and IRQ_STATUS
-     - TEST_DONE and IRQ_STATUS.TEST_DONE set once all analyzers are done.
-       The abort itself sets no ERROR bit
+     - TEST_DONE and IRQ_STATUS.TEST_DONE set once the analyzers of the
+       channels of the test are done. The abort itself sets no ERROR bit
    * - ABORT or CHAN_ABORT while idle, during a repair command or during the
        fuse load, and CHAN_ABORT while the checker runs
      - No effect
@@ -275,9 +275,11 @@ follows.
 Status, errors and interrupt
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-STATUS.TEST_DONE is set when the dispatcher reports that all enabled channels
-have ended, in any state, and all analyzers have finished their final
-allocation. The report comes in the last cycle of the running state. From the
+STATUS.TEST_DONE is set when the dispatcher reports that every channel of the
+test has ended, in any state, and that the analyzer of each of these channels
+has finished its final allocation. The channels of the test are those set in
+CHAN_ENABLE when START is accepted, and the analyzer of any other channel does
+not hold up the end. The report comes in the last cycle of the running state. From the
 next cycle on, the first with ``o_busy`` at 0, STATE reads idle and
 STATUS.TEST_DONE and IRQ_STATUS.TEST_DONE read 1. In the same way, the end of
 a repair command sets STATUS.REPAIR_DONE, STATUS.REP_ERR and
@@ -570,8 +572,8 @@ The engine is in one of four states, shown in STATUS.STATE.
      - check failed (to idle) or passed (to running)
    * - running
      - check passed
-     - all enabled channels have ended and all analyzers have finished
-       their final allocation
+     - all channels of the test have ended and their analyzers have
+       finished their final allocation
    * - repairing
      - accepted SOFT_REPAIR or FUSE_PROGRAM
      - the repair command ends
