@@ -214,7 +214,8 @@ command (START, SOFT_REPAIR or FUSE_PROGRAM) is taken last.
   and one performed in the first cycle with LOADING at 0 is taken.
 - An accepted START clears STATUS.TEST_DONE and STATUS.CHECK_FAIL, leaves
   STATUS.REPAIR_DONE as it is and starts the program checker. STATE reads
-  checking from the cycle after the write is performed (see `APB4 port`_). If
+  checking, and the two bits read 0, from the cycle after the write is
+  performed (see `APB4 port`_). ERROR and IRQ_STATUS are not cleared. If
   the checker passes the program, STATE changes to running and the enabled
   channels start in the next cycle. If it fails, STATE returns to idle and, in
   the same cycle, STATUS.CHECK_FAIL and ERROR.CHECK_FAIL are set and
@@ -230,6 +231,8 @@ command (START, SOFT_REPAIR or FUSE_PROGRAM) is taken last.
   is not aborted by it.
 - An accepted SOFT_REPAIR or FUSE_PROGRAM clears STATUS.REPAIR_DONE and
   starts the repair command (see `Soft repair`_ and `Fuse programming`_).
+  STATE reads repairing, and REPAIR_DONE reads 0, from the cycle after the
+  write is performed.
   When it ends, STATUS.REPAIR_DONE is set and STATUS.REP_ERR holds its
   result. A result other than ``REP_OK`` also sets ERROR.REPAIR_ERROR.
 - A fuse load after reset that fails is reported as `Fuse records at
@@ -367,17 +370,25 @@ Wide counters
 BOUND and GFAIL are read as LO then HI. Reading LO returns bits [31:0] and, in
 the same cycle, copies the upper bits into a snapshot that HI returns until
 the next read of LO. Each wide counter has one snapshot, which both ports
-share. BOUND holds the bound that the checker found for the program checked
-last. It is cleared at START, counts up while the check runs, keeps the bound
-when the check passes and reads 0 after a failed check. A read during the
-check returns a partial sum, which you should not rely on.
+share. Both halves come from the cycle in which LO is read, so LO and HI
+always form one value. Neither START nor the start of the channels clears
+the snapshot. BOUND holds the bound that the checker found for the program
+checked last. It reads 0 from the second cycle after an accepted START is
+performed, counts up while the check runs, keeps the bound when the check
+passes and reads 0 after a failed check. A read during the check returns a
+partial sum, which you should not rely on.
 
 GFAIL is the global failing-bit count of the dispatcher (see `Global failing-bit
-counter`_). It is cleared when the channels start, and at the end of the
-test it equals the sum of CH_FAIL_BITS over the channels of the test. A
-GFAIL_LO read whose setup phase is in or after the first cycle with
-``o_busy`` at 0 returns that final sum, and so does any read made after
-you have seen STATUS.BUSY at 0.
+counter`_). It reads 0 from the second cycle in which STATE reads running,
+the cycle in which the channels get their start pulse. A GFAIL_LO read
+performed in the first cycle with STATE at running, or earlier, returns the
+count of the previous test in both halves. At the end of the test GFAIL
+equals the sum of CH_FAIL_BITS over the channels of the test. A GFAIL_LO read
+performed in the second cycle with ``o_busy`` at 0 or later returns that final
+sum, and in the small build so does one performed in the first such cycle. An
+APB read whose setup cycle is in or after the first cycle with ``o_busy`` at
+0 is performed later than that, and so is any read made after you have seen
+STATUS.BUSY at 0.
 
 Configuration block
 ~~~~~~~~~~~~~~~~~~~
