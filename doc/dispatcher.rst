@@ -223,7 +223,7 @@ the last record of the channel, and ``o_busy`` of the engine falls three
 cycles after that. The count is therefore complete before ``o_busy`` falls in
 the small build and at the latest one cycle after it in the large build. In
 the large build a GFAIL_LO read performed in the first cycle with ``o_busy``
-at 0 can therefore miss the last popcounts, and `Wide counters`_ gives the
+at 0 can miss the last popcounts, and `Wide counters`_ gives the
 reads that return the final count.
 
 Reset
