@@ -204,8 +204,9 @@ command (START, SOFT_REPAIR or FUSE_PROGRAM) is taken last.
 
 - ABORT and ERROR_CLEAR are always allowed. A write with ABORT set ignores
   any command bit in the same write, without an error.
-- A write with more than one command bit set takes none of them, sets
-  ERROR.WRITE_REFUSED and ends with an error.
+- A write without ABORT and with more than one command bit set takes none
+  of them, sets ERROR.WRITE_REFUSED and ends with an error, whether or not
+  the engine is busy.
 - START while busy, or while the fuse records are read back after reset, is
   refused and sets ERROR.START_REFUSED. SOFT_REPAIR or FUSE_PROGRAM in
   either case is refused and sets ERROR.WRITE_REFUSED. A refused command
