@@ -606,7 +606,11 @@ windows and all reads are always allowed.
 After each engine reset the repair interface reads the fuse records back
 (REP_STATUS.LOADING = 1). The engine stays idle and unlocked meanwhile, and
 you can configure it and load a program. Only START, SOFT_REPAIR and
-FUSE_PROGRAM wait until LOADING falls (see `Control`_).
+FUSE_PROGRAM are refused until LOADING falls. A refused START sets
+ERROR.START_REFUSED, a refused SOFT_REPAIR or FUSE_PROGRAM sets
+ERROR.WRITE_REFUSED, and the write ends with an error (see `Control`_). No
+access waits for the load, except that a REP_REC_DATA read can wait for the
+record RAM as `Repair window`_ gives.
 
 APB4 port
 ~~~~~~~~~
