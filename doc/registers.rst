@@ -499,7 +499,11 @@ per window and channel. Their registers are described with their units.
      - Register window of `Redundancy analyzer`_
 
 A window answers each access with ready, error and read data. Its error
-becomes PSLVERR on APB and status ERROR on the TAP. A window that does not
+becomes PSLVERR on APB and status ERROR on the TAP. A window reads a register
+in the first cycle in which it sees the access and answers in the next
+cycle, so a read returns the value of the cycle before the one in which it is
+performed (S + 3 on APB without waits). CH_HIST_DATA and REP_REC_DATA answer
+later, as their sections give. A window that does not
 answer within 256 cycles ends the access with an error and read data 0.
 A partial APB write (PSTRB other than 0xF) to a window is not forwarded and
 ends with an error.
@@ -564,6 +568,32 @@ After reset, LOADING and BUSY stay 1 until the fuse records have been read
 back, and then DONE is set (see `Fuse records at reset`_). From then on the
 records, REP_USED and the analyzers' seeds hold what was read from the
 fuses.
+
+A repair command changes REP_STATUS as follows, with X the cycle in which
+the CTRL write is performed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles
+     - REP_STATUS
+   * - X + 1
+     - As before the command. STATUS.BUSY already reads 1
+   * - X + 2 until the command ends
+     - BUSY 1, DONE 0, LAST_FUSE set for FUSE_PROGRAM and cleared for
+       SOFT_REPAIR. ERR keeps the result of the previous command or of the
+       fuse load. ERR_CHANNEL, ERR_BANK and ERR_SPARE read 0 from X + 2 and
+       then take the place of each error as it is found, and for SOFT_REPAIR
+       the place of the first skipped bank, so they can change more than
+       once. MERGED reads 1 from the first cycle of the merge if the
+       command merges, and keeps its value otherwise
+   * - From the last cycle with ``o_busy`` at 1
+     - BUSY 0, DONE 1, and ERR and the places hold the result of the command
+
+REP_USED and REP_REC_DATA change while the command merges or stores lines,
+and REP_FUSE_WORDS reads 0 from X + 2 for FUSE_PROGRAM and then counts the
+words written. All three are final from the last cycle with ``o_busy`` at 1,
+one cycle before STATUS shows the end of the command.
 
 Busy state and lock
 ~~~~~~~~~~~~~~~~~~~
