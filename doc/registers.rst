@@ -291,6 +291,17 @@ IRQ_STATUS.REPAIR_DONE, and a failed check sets STATUS.CHECK_FAIL,
 ERROR.CHECK_FAIL and IRQ_STATUS.CHECK_FAIL, so that they read 1 from the first
 cycle with ``o_busy`` at 0.
 
+The results of a test are final in the first cycle with ``o_busy`` at 0.
+This holds for STATUS, ERROR, IRQ_STATUS, CHAN_ENDED, the counters, fail
+FIFOs and histograms of the channel windows, and the verdicts and allocations
+of the analyzer windows. A read performed in that cycle or later returns
+final values, a window read included, because the windows are final before
+the cycle that the read samples. There are two exceptions. In the large
+build GFAIL can take one cycle more (see `Wide counters`_), and the counters
+of read returns that arrive after the test go on counting (see `Tags and
+read return`_). After a repair command, the repair window is final one cycle
+before ``o_busy`` falls (see `Repair window`_).
+
 Every status, error and interrupt bit is set at the end of one cycle, the
 event cycle of the bit, and reads 1 from the next cycle on. A clear performed
 in the event cycle loses against the event, and one performed in a later
