@@ -761,29 +761,48 @@ Update-DR acts on the 50 bits that the register holds, however many bits were
 shifted. With OP read or write it starts the access if no access is in flight
 at that Update-DR. If one is in flight, the new access is dropped and the
 overrun flag is set. While the overrun flag is set, new accesses are dropped.
-OP 3 clears the overrun flag. A TAP write always writes all four bytes.
+OP 3 clears the overrun flag, and so does Test-Logic-Reset. A TAP write always
+writes all four bytes. An access is served as an APB access is, whatever the
+engine state, so reads are always answered and a locked write while busy ends
+with status ERROR.
+
+You poll by shifting OP 0 until the captured status is no longer BUSY. Let U
+be the rising TCK edge at which the request rises, which is the edge that
+leaves Update-DR unless the previous acknowledge is still high or the hold
+after a NOT_READY answer runs (see `Resets and meeting requests`_), and let X be the ``clk`` cycle in which the access is
+performed. The acknowledge rises at the edge that begins X + 2, and T1 is the
+first rising TCK edge after it. The TAP takes the result at T3, so a
+Capture-DR at T4 or later captures it, and one at T3 or earlier captures BUSY.
+Within the setup time of the synchronizer at T1, each of these edges is one
+later. An access to a global or configuration register that does not wait is
+performed in X = c + 4, with c the ``clk`` cycle in which U falls, or in c + 5
+within the setup time of the request synchronizer. T4 is then the fourth or
+fifth rising TCK edge after U in every case. A Capture-DR at the fifth edge
+after U or later therefore captures its result, and one at the third edge or
+earlier captures BUSY. After ``i_trst_n`` is released the captured status is
+DONE with data and address 0 until the first access starts.
 
 A full 50-bit scan takes at least 54 TCK cycles from one Update-DR to the
 next, which is 216 ``clk`` cycles at the shortest TCK period. An access to a
-global or configuration register is complete well within that time, so such
-scans overrun only when the access in flight waits longer. This happens for
-a PROG_RDATA read during a check, for a window that answers late,
-and for a TAP access that waits behind an APB access of one of these kinds. A
-scan that shifts fewer bits reaches Update-DR sooner and acts on the bits it
-captured, so its OP can start an access as well.
-
-You poll by shifting OP 0 until the captured status is no longer BUSY. An
-access normally takes a few TCK cycles (two synchronizer stages each way and
-the wait in the register engine). After ``i_trst_n`` is released the
-captured status is DONE with data and address 0, until the first access
-completes.
+global or configuration register that does not wait is complete within five
+TCK cycles of its Update-DR, so such scans overrun only when the access in
+flight waits longer. This happens for a PROG_RDATA read during a check, for a
+window that answers late, and for a TAP access that waits behind an APB access
+of one of these kinds. A scan that shifts fewer bits reaches Update-DR sooner
+and acts on the bits it captured, so its OP can start an access as well.
 
 STATUS instruction
 ^^^^^^^^^^^^^^^^^^
 
 Capture-DR loads the following. Update-DR does nothing. Bits [7:4] come
-from ``clk`` through separate synchronizers. They can lag by up to three
-TCK cycles and are not sampled together.
+from ``clk`` flops through separate two-stage synchronizers and are not
+sampled together. Bit [4] comes from the ready flop of the crossing. Bits
+[7:5] come from a flop that follows STATUS.BUSY, ``o_irq`` and
+STATUS.TEST_DONE one ``clk`` cycle late. Let e be the rising ``clk`` edge at
+which such a flop changes, and T1 the first rising TCK edge after e. A
+Capture-DR at T3 or later captures the new value, and one at T2 or earlier the
+old one. Within the setup time of the synchronizer at T1, the new value is
+captured from T4.
 
 .. list-table::
    :header-rows: 1
@@ -851,6 +870,10 @@ port`_).
        however long the TAP access waits. A new TAP request that rises while
        such an access is still being performed is presented after that
        access has completed.
+   * - Test-Logic-Reset reached through TMS during a TAP access
+     - The access goes on and completes, and REG_ACCESS captures its result
+       as usual once an instruction scan has selected REG_ACCESS again.
+       Test-Logic-Reset only selects IDCODE and clears the overrun flag.
    * - ``rst_n`` alone, with TCK running or stopped
      - The engine and all registers reset. The array, repair and fuse
        outputs are idle (valids, requests, shift, update and serial data
@@ -897,24 +920,32 @@ port`_).
    * - First access after ``rst_n``
      - APB is served normally in the first cycle. A transfer set up while
        ``clk`` is in reset waits with PREADY 0 and is then served normally
-       from its access phase. A TAP access is served
-       once STATUS bit [4] is 1, a few TCK cycles later, and NOT_READY
-       before that. The crossing is ready again from H6, the fourth edge
-       after H2, if the synchronized TAP request is low then. A request
-       still high at H6 is not taken, because the reset may have met it.
-       The crossing then waits until the TAP has dropped that request,
-       which the TAP does once it sees the acknowledge or the crossing not
-       ready, at the third rising TCK edge after L2 at the latest. The
-       crossing is ready from the edge after the one at which the
-       synchronized request is low. A request dropped for the crossing not ready is
-       answered NOT_READY and is not performed.
+       from its access phase. The crossing is ready again from H6, the
+       fourth edge after H2, if the synchronized TAP request is low then. A
+       request still high at H6 is not taken, because the reset may have
+       met it. The crossing then waits until the TAP has dropped that
+       request, which the TAP does once it sees the acknowledge or the
+       crossing not ready, at the third rising TCK edge after L2 at the
+       latest. The crossing is ready from the edge after the one at which
+       the synchronized request is low. A request dropped for the crossing
+       not ready is answered NOT_READY and is not performed. Let R be the
+       edge from which the crossing is ready and T1 the first rising TCK
+       edge after R. STATUS bit [4] reads 1 in a Capture-DR at T3 or later,
+       and a TAP access whose Update-DR is left at T3 or later is served
+       normally. One that leaves Update-DR while the TAP still sees the
+       crossing not ready, at T2 at the latest, is answered NOT_READY
+       without being performed. Within the setup time of the synchronizer
+       at T1, both bounds are one edge later.
    * - ``rst_n`` and ``i_trst_n`` together or overlapping
      - Both sides reset, and no access is left in flight. A new access is
        answered NOT_READY without being performed until STATUS bit [4] is
        1.
    * - First access after ``i_trst_n``
      - The TAP is first moved from Test-Logic-Reset through a REG_ACCESS
-       scan to Update-DR, and the access is then performed normally.
+       scan to Update-DR, and the access is then performed normally. The
+       synchronizers of the TAP show the ``clk`` side again from the fifth
+       rising TCK edge after ``i_trst_n`` rises, which is earlier than any
+       Update-DR of that scan can be reached.
    * - APB and TAP accesses that meet
      - The register engine performs the accesses in the order in which they are
        presented, and an APB access presented in the same cycle as a TAP access
