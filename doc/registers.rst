@@ -63,6 +63,13 @@ nothing. Each snapshot is shared by both ports.
    * - ANALYZED_LO, DROPPED_LO of an analyzer window
      - The upper half is copied for ANALYZED_HI or DROPPED_HI
 
+The start pulse of a channel, in the second cycle in which STATE reads
+running, clears the counters and snapshots of its channel and analyzer
+windows. A ``_HI`` read after it returns 0 until the next ``_LO`` read, and a
+``_LO`` read that the window takes in the cycle of the pulse returns the low
+half from before the clear. The snapshots of BOUND and GFAIL are not cleared
+(see `Wide counters`_).
+
 A read that a TAP reset leaves without an answer is still performed whole,
 side effect included. An APB read that an engine reset cuts off is not
 performed again after the reset (see `Resets and meeting requests`_).
