@@ -290,8 +290,8 @@ STATUS.TEST_DONE is set when the dispatcher reports that every channel of the
 test has ended, in any state, and that the analyzer of each of these channels
 has finished its final allocation. The channels of the test are those set in
 CHAN_ENABLE when START is accepted, and the analyzer of any other channel does
-not hold up the end. The report comes in the last cycle of the running state. From the
-next cycle on, the first with ``o_busy`` at 0, STATE reads idle and
+not hold up the end. The report comes in the last cycle of the running state.
+From the next cycle on, the first with ``o_busy`` at 0, STATE reads idle and
 STATUS.TEST_DONE and IRQ_STATUS.TEST_DONE read 1. In the same way, the end of
 a repair command sets STATUS.REPAIR_DONE, STATUS.REP_ERR and
 IRQ_STATUS.REPAIR_DONE, and a failed check sets STATUS.CHECK_FAIL,
@@ -776,18 +776,19 @@ with status ERROR.
 You poll by shifting OP 0 until the captured status is no longer BUSY. Let U
 be the rising TCK edge at which the request rises, which is the edge that
 leaves Update-DR unless the previous acknowledge is still high or the hold
-after a NOT_READY answer runs (see `Resets and meeting requests`_), and let X be the ``clk`` cycle in which the access is
-performed. The acknowledge rises at the edge that begins X + 2, and T1 is the
-first rising TCK edge after it. The TAP takes the result at T3, so a
-Capture-DR at T4 or later captures it, and one at T3 or earlier captures BUSY.
-Within the setup time of the synchronizer at T1, each of these edges is one
-later. An access to a global or configuration register that does not wait is
-performed in X = c + 4, with c the ``clk`` cycle in which U falls, or in c + 5
-within the setup time of the request synchronizer. T4 is then the fourth or
-fifth rising TCK edge after U in every case. A Capture-DR at the fifth edge
-after U or later therefore captures its result, and one at the third edge or
-earlier captures BUSY. After ``i_trst_n`` is released the captured status is
-DONE with data and address 0 until the first access starts.
+after a NOT_READY answer runs (see `Resets and meeting requests`_), and let X
+be the ``clk`` cycle in which the access is performed. The acknowledge rises
+at the edge that begins X + 2, and T1 is the first rising TCK edge after it.
+The TAP takes the result at T3, so a Capture-DR at T4 or later captures it,
+and one at T3 or earlier captures BUSY. Within the setup time of the
+synchronizer at T1, each of these edges is one later. An access to a global or
+configuration register that does not wait is performed in X = c + 4, with c
+the ``clk`` cycle in which U falls, or in c + 5 within the setup time of the
+request synchronizer. T4 is then the fourth or fifth rising TCK edge after U
+in every case. A Capture-DR at the fifth edge after U or later therefore
+captures its result, and one at the third edge or earlier captures BUSY. After
+``i_trst_n`` is released the captured status is DONE with data and address 0
+until the first access starts.
 
 A full 50-bit scan takes at least 54 TCK cycles from one Update-DR to the
 next, which is 216 ``clk`` cycles at the shortest TCK period. An access to a
