@@ -97,7 +97,11 @@ cycle of its ``o_ch_abort`` pulse ends as ``CH_ABORTED`` after its closing
 PREA, unless its scheduler raises ``o_ended`` in the next cycle or it has
 already recorded a bound or comparator error, which ends it as ``CH_ERROR``. A
 channel that has left ``CH_RUNNING`` keeps its state, and an abort does
-nothing to an isolated channel, whose commands are already withdrawn. The
+nothing to an isolated channel, whose commands are already withdrawn. An
+abort does not stop the hang count of a channel whose port stays blocked.
+Such a channel is isolated as below and ends as ``CH_HUNG`` with
+``CERR_HANG``, also when the abort reached it in cycles p + L or p + L + 1
+of the isolation table. The
 outcome of an abort that meets the end of a channel, in terms of the port, is
 given in `Resets and meeting requests`_.
 
@@ -169,9 +173,10 @@ the lockstep enable in that time, the isolation takes place in these cycles:
        this cycle
    * - p + L + 2
      - ``o_row_valid`` and ``o_col_valid`` of the channel are low, and stay
-       low until the next start
+       low until the next start. The channel state is ``CH_HUNG``, and its
+       CHAN_ENDED bit reads 1
    * - p + L + 3
-     - The channel state is ``CH_HUNG``
+     - ERROR.CHAN_ERROR reads 1
 
 If any cycle from p to p + L - 1 is not blocked, the count starts again and
 no isolation follows. An isolated channel presents no PREA. Its next test

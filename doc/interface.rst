@@ -57,12 +57,14 @@ A test runs as follows:
    hang limit, channel enable and mode).
 #. You load the program into the program store through the program window.
 #. You write START. The checker validates the program in one pass. A bad
-   program is refused with an error code and the index of the failing
-   instruction, and no channel starts (see `Checking`_ and `Error order`_).
+   program is refused with an error code and an instruction index, and no
+   channel starts (see `Checking`_ and `Error order`_ for the index that
+   each code reports).
    A good program starts all enabled channels.
 #. Each channel runs the program, logs its fails and analyzes them. When
    every enabled channel has ended and its analyzer has finished its final
-   allocation, the engine leaves busy and raises the done interrupt.
+   allocation, the engine leaves busy and sets TEST_DONE, which raises
+   ``o_irq`` if IRQ_ENABLE.TEST_DONE is 1.
 #. You read the results (see `Counters`_, `Fail FIFO`_, `Histograms`_,
    `Verdicts`_ and `Wide counters`_), and you may command a soft repair or
    fuse programming. The results are final by the time you can see
@@ -298,10 +300,10 @@ Timing budgets
      - 40 %, 5 %
      - 40 %, 5 %
 
-The outputs come straight from flops, with three exceptions.
-``o_busy`` is decoded from the two state flops of the register file, and
-``o_fuse_req``, ``o_rep_shift`` and ``o_rep_update`` are their flops ANDed
-with the synchronized reset. All inputs reach a flop within the share of the
+The outputs come straight from flops, ``o_irq`` included, with four
+exceptions. ``o_busy`` is decoded from the two state flops of the register
+file, and ``o_fuse_req``, ``o_rep_shift`` and ``o_rep_update`` are their flops
+ANDed with the synchronized reset. All inputs reach a flop within the share of the
 period left to the engine. Reset inputs are false paths into their
 synchronizers.
 

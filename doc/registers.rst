@@ -6,7 +6,8 @@ and the IEEE 1149.1 TAP runs on TCK and passes each register access across
 to ``clk`` through a request/acknowledge handshake. Both ports see the same
 32-bit registers at the same byte addresses. One register engine in ``clk``
 performs the accesses of both ports, one at a time. Results and status can be
-read through either port at any time.
+read through either port at any time while ``clk`` is out of reset, through
+the TAP once the crossing is ready (see `Resets and meeting requests`_).
 
 Register access
 ~~~~~~~~~~~~~~~
@@ -70,8 +71,9 @@ windows. A ``_HI`` read after it returns 0 until the next ``_LO`` read, and a
 half from before the clear. The snapshots of BOUND and GFAIL are not cleared
 (see `Wide counters`_).
 
-A read that a TAP reset leaves without an answer is still performed whole,
-side effect included. An APB read that an engine reset cuts off is not
+A read that ``clk`` has already taken when a TAP reset drops its request is
+still performed whole, side effect included, and one dropped before that is
+not performed (see `Resets and meeting requests`_). An APB read that an engine reset cuts off is not
 performed again after the reset (see `Resets and meeting requests`_).
 
 Indices outside the build
@@ -93,8 +95,9 @@ follows.
    * - Channel and analyzer windows
      - Unmapped. An access ends with an error and reads 0
    * - REP_REC_SEL
-     - Stored as written. REP_REC_DATA and REP_USED read 0 for a selection
-       outside the build, and so does a spare above 11
+     - Bits [3:0], [11:8] and [19:16] are stored as written and read back,
+       and the other bits read 0. REP_REC_DATA and REP_USED read 0 when the
+       channel or bank is outside the build or the spare is above 11
    * - Analyzer ALLOC_BANK
      - Only the low BW bits are stored
 
@@ -153,8 +156,9 @@ Global block
      - RO
      - no
      - [CH-1:0] 1 while CH_STATUS.STATE of the channel is done, aborted,
-       error or hung (2 to 5), all 0. A bit rises in the cycle in which the
-       state leaves running, before the analysis of the channel is final
+       error or hung (2 to 5), all 0. A bit reads 1 from the first cycle in
+       which CH_STATUS.STATE reads a state other than running, before the
+       analysis of the channel is final
    * - 0x001C
      - CHAN_ABORT
      - W1P
@@ -249,7 +253,12 @@ command (START, SOFT_REPAIR or FUSE_PROGRAM) is taken last.
 CHAN_ABORT aborts the channels whose bits are 1, and is always allowed. A
 channel that has already ended keeps its state. An ABORT or CHAN_ABORT
 performed in any cycle in which STATE reads running reaches the channels after
-their start, and each channel that is still running then ends as aborted. The
+their start, and each channel that is still running then ends as aborted,
+with two exceptions. A channel that raises a bound or comparator error while
+it runs ends as error (see the table below). A channel whose port stays
+blocked goes on counting toward its hang limit, because the abort does not
+withdraw the blocked command, so it ends as hung with ``CERR_HANG`` and
+without a closing PREA once it is isolated (see `Hang isolation`_). The
 outcome of an abort that meets the end of a channel is given under `Resets and
 meeting requests`_.
 
@@ -327,7 +336,8 @@ cycle clears the bit (see `Resets and meeting requests`_).
      - The cycle in which the refused write is performed
    * - ERROR.CHAN_ERROR
      - The first cycle in which CH_STATUS.STATE of the channel reads error
-       or hung, the cycle in which its CHAN_ENDED bit rises
+       or hung. CHAN_ENDED reads 1 from that cycle and ERROR.CHAN_ERROR from
+       the next
    * - ERROR.REPAIR_ERROR and STATUS.REP_ERR of the fuse load after reset
      - The first cycle in which the repair interface shows LOADING at 0
    * - IRQ_STATUS.ERROR
