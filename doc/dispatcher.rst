@@ -92,7 +92,11 @@ empty mask, ``o_done`` follows two cycles after ``i_start``.
 
 ``i_abort`` gives an ``o_ch_abort`` pulse to each channel in the mask in the
 next cycle, and ``i_chan_abort`` gives one to each requested channel in the
-mask in the next cycle as well. A channel that is in ``CH_RUNNING`` in the
+mask in the next cycle as well. An abort in the cycle of ``i_start`` reaches
+the channels together with their start pulse, and they drop it. The register
+file therefore passes an ABORT held over the check one cycle after
+``i_start``. An ``i_start`` while ``o_busy`` is high starts a new test as from
+idle. The register file never sends one. A channel that is in ``CH_RUNNING`` in the
 cycle of its ``o_ch_abort`` pulse ends as ``CH_ABORTED`` after its closing
 PREA, unless its scheduler raises ``o_ended`` in the next cycle or it has
 already recorded a bound or comparator error, which ends it as ``CH_ERROR``. A
@@ -150,7 +154,10 @@ row of this table applies:
 
 When the counter reaches ``hang_limit`` (from the HANG register),
 ``o_ch_isolate`` of that channel rises in the next cycle and stays high until
-the next start. A channel that is blocked in each cycle from cycle ``t``,
+the next start. ``i_start`` clears ``o_ch_isolate`` of every channel, member
+or not, from the next cycle on. A hung channel that the new test does not
+start keeps its hung state and its commands withdrawn, and CH_STATUS shows it
+as ``CH_DISABLED`` while its CHAN_ENABLE bit is 0. A channel that is blocked in each cycle from cycle ``t``,
 and does not wait, is isolated from cycle ``t + hang_limit``. A
 ``hang_limit`` of 0 turns isolation off. The channel engine reports an
 isolated channel as ``CH_HUNG``, and the other channels go on.

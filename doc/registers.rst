@@ -216,8 +216,8 @@ command (START, SOFT_REPAIR or FUSE_PROGRAM) is taken last.
 - ABORT and ERROR_CLEAR are always allowed. A write with ABORT set ignores
   any command bit in the same write, without an error.
 - A write without ABORT and with more than one command bit set takes none
-  of them, sets ERROR.WRITE_REFUSED and ends with an error, whether or not
-  the engine is busy.
+  of them, sets ERROR.WRITE_REFUSED alone and ends with an error, whether
+  or not the engine is busy or the fuse load runs.
 - START while busy, or while the fuse records are read back after reset, is
   refused and sets ERROR.START_REFUSED. SOFT_REPAIR or FUSE_PROGRAM in
   either case is refused and sets ERROR.WRITE_REFUSED. A refused command
@@ -244,7 +244,8 @@ command (START, SOFT_REPAIR or FUSE_PROGRAM) is taken last.
 - An accepted SOFT_REPAIR or FUSE_PROGRAM clears STATUS.REPAIR_DONE and
   starts the repair command (see `Soft repair`_ and `Fuse programming`_).
   STATE reads repairing, and REPAIR_DONE reads 0, from the cycle after the
-  write is performed.
+  write is performed. STATUS.REP_ERR keeps the previous result until the
+  command ends.
   When it ends, STATUS.REPAIR_DONE is set and STATUS.REP_ERR holds its
   result. A result other than ``REP_OK`` also sets ERROR.REPAIR_ERROR.
 - A fuse load after reset that fails is reported as `Fuse records at
@@ -275,8 +276,11 @@ follows.
      - All banks of an aborted channel precharged by the closing PREA (see
        `End of a test`_). An isolated channel is not touched.
    * - Channel state
-     - ``CH_ABORTED``, or ``CH_ERROR`` when the channel had recorded a bound
-       or comparator error first
+     - ``CH_ABORTED``, or ``CH_ERROR`` when a bound or comparator error is
+       raised at any time while the channel runs, also after the abort has
+       reached it and in the cycle in which its scheduler reports the end.
+       CH_STATUS.ERR then holds the first such error, the comparator error
+       when both come in one cycle, and ERROR.CHAN_ERROR is set
    * - Counters, fail FIFO and histograms
      - Kept until the channel starts again
    * - Analyzer
@@ -383,7 +387,10 @@ write is performed in the cycle in which it is served, and a read is
 answered three cycles after it is served (PREADY on APB). Outside a check,
 during a test too, a write is therefore performed in T + 2 and a read is
 answered in T + 5. The fetches of all channels wait for that one cycle, and
-the round-robin order of independent mode is kept. During a check the
+the round-robin order of independent mode is kept. The checker goes first,
+then the register engine, then the fetches. During a test only reads reach
+the store, and two of them are at least five cycles apart, so the fetches
+lose at most one cycle in five to them. During a check the
 checker asks for the store in every cycle of its scan, except while it
 computes the bound products of an element, an ``OPC_LOOP_END`` or
 ``OPC_END`` (see `Bound arithmetic`_), and it never asks in more than 512
@@ -391,7 +398,10 @@ consecutive cycles. A read taken during a check is therefore answered by
 T + 517 at the latest.
 
 The four PROG_WDATA registers are locked, and a refused write to any of them
-sets ERROR.PROG_REFUSED and leaves PROG_ADDR unchanged.
+sets ERROR.PROG_REFUSED and leaves PROG_ADDR unchanged. A refused write does
+not wait for the program store. It is performed in the cycle after the
+register engine takes it, as a register write is (PREADY in S + 4 on APB
+without waits).
 
 Wide counters
 ^^^^^^^^^^^^^
@@ -971,10 +981,21 @@ port`_).
        cycle c + 3 or earlier (setup cycle S <= c + 2), and second if it is
        presented in c + 4 or later. When the TCK edge falls within the
        setup time of the synchronizer, the TAP access is presented in c + 4,
-       and both bounds move one cycle later. A TAP access that waits is
-       taken in the PREADY cycle of the APB access ahead of it, so it waits
-       for at most one APB access. An access in progress always completes
+       and both bounds move one cycle later. An access that waits, from
+       either port, is taken in X + 2, where X is the cycle in which the
+       access ahead of it is performed. For an APB access ahead this is its
+       PREADY cycle, and for a TAP access ahead it is the cycle that its
+       acknowledge begins. A TAP access waits for at most one APB access,
+       and an APB access that waits behind a TAP access is taken before any
+       further TAP access. An access in progress always completes
        before the next one begins, however long it waits.
+   * - SOFT_REPAIR or FUSE_PROGRAM performed in the first cycle with
+       LOADING at 0 after a fuse load that failed
+     - Both act. The load error is reported as usual, so ERROR.REPAIR_ERROR
+       and STATUS.REP_ERR take it from the next cycle, and REP_STATUS.ERR
+       keeps it while the command runs. At the end of the command
+       STATUS.REP_ERR and REP_STATUS take the result of the command, and
+       ERROR.REPAIR_ERROR stays set until ERROR_CLEAR
    * - START and a program write by the other port in the same cycle
      - Performed in the order above. If START goes first, the write is
        refused (ERROR.PROG_REFUSED). If the write goes first, the checker
