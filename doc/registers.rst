@@ -714,11 +714,14 @@ The TAP has the sixteen-state controller of IEEE 1149.1 and a 4-bit instruction
 register, with the instructions listed below. It has no boundary-scan
 register and provides neither SAMPLE/PRELOAD nor EXTEST. ``i_trst_n`` resets
 the TAP controller asynchronously, also with TCK stopped, and the TAP leaves
-reset on the second rising TCK edge after ``i_trst_n`` rises. While
+reset on the second rising TCK edge after ``i_trst_n`` rises. TMS is first
+acted on at the third edge, which moves the controller out of
+Test-Logic-Reset when TMS is 0. While
 ``i_trst_n`` is low, ``o_tdo`` and ``o_tdo_en`` are 0 and the overrun and
 in-flight flags read 0. Test-Logic-Reset selects IDCODE. TDI and TMS are
 sampled on the rising edge of TCK, and TDO changes on the falling edge.
-``o_tdo_en`` is 1 in Shift-IR and Shift-DR. Capture-IR loads 0b0001. All data
+``o_tdo_en`` is 1 in Shift-IR and Shift-DR, and ``o_tdo`` carries no
+meaning while ``o_tdo_en`` is 0. Capture-IR loads 0b0001. All data
 registers shift least significant bit first.
 
 .. list-table::
@@ -788,7 +791,13 @@ Update-DR acts on the 50 bits that the register holds, however many bits were
 shifted. With OP read or write it starts the access if no access is in flight
 at that Update-DR. If one is in flight, the new access is dropped and the
 overrun flag is set. While the overrun flag is set, new accesses are dropped.
-OP 3 clears the overrun flag, and so does Test-Logic-Reset. A TAP write always
+OP 3 clears the overrun flag, and so does Test-Logic-Reset. OP 3 is not an
+access, so it is never dropped and never sets the overrun flag. The address
+field takes the address of a started access at its Update-DR, and the data
+field then reads 0 until the access completes, so an access in flight
+captures BUSY with its own address and data 0. An access refused with
+NOT_READY shows its own address and data 0. A dropped access leaves both
+fields as they were. A TAP write always
 writes all four bytes. An access is served as an APB access is, whatever the
 engine state, so reads are always answered and a locked write while busy ends
 with status ERROR.
@@ -910,8 +919,9 @@ port`_).
        returns NOT_READY without being performed until ``clk`` is out of
        reset and STATUS bit [4] is 1.
    * - ``rst_n`` during a TAP access
-     - The access is performed at most once, and not after the reset. Let X
-       be the cycle in which ``clk`` performed it. Its acknowledge rises at
+     - The access is performed at most once, and not after the reset. It
+       takes effect if the edge that ends its perform cycle is L1 or
+       earlier, as on APB. Let X be the cycle in which ``clk`` performed it. Its acknowledge rises at
        the edge that begins cycle X + 2, the cycle in which an APB access
        would have its PREADY, and falls at L2 together with STATUS bit [4].
        Let T1 be the first rising TCK edge after the edge that begins X + 2.
@@ -939,16 +949,21 @@ port`_).
        that ends its setup cycle, if that edge is L1 or earlier. A transfer
        taken so and whose PREADY cycle would begin at L2 or later is cut
        off. PREADY stays 0 during the reset, and the slave ends the transfer
-       with PSLVERR = 1 and PRDATA 0 in the second cycle after the reset,
-       without performing it. The access may have been performed before the
-       reset, so you read the target back to tell (the program store keeps
-       its words, and a reset does not undo a START or a repair command that
+       with PSLVERR = 1 and PRDATA 0 in the cycle that begins at H3,
+       without performing it again. An access takes effect if the edge that
+       ends the cycle in which it is performed is L1 or earlier, and not
+       otherwise. A cut-off transfer was therefore performed if its PREADY
+       cycle would have begun at L2, and not if it would have begun later.
+       Only the program store and what the engine did at its ports keep a
+       trace of it after the reset (the store keeps its words, and a reset
+       does not undo the port activity of a START or a repair command that
        had begun). A transfer whose setup cycle ends at L2 or later was not
        taken, and it is served normally after the reset (next row).
    * - First access after ``rst_n``
-     - APB is served normally in the first cycle. A transfer set up while
-       ``clk`` is in reset waits with PREADY 0 and is then served normally
-       from its access phase. The crossing is ready again from H6, the
+     - APB is served normally in the first cycle, the one that begins at
+       H2. A transfer that was not taken before the reset, set up in reset
+       or in that cycle, is taken at H3 and served as one whose setup cycle
+       S begins at H2, so its PREADY cycle begins at H6 at the earliest. The crossing is ready again from H6, the
        fourth edge after H2, if the synchronized TAP request is low then. A
        request still high at H6 is not taken, because the reset may have
        met it. The crossing then waits until the TAP has dropped that
