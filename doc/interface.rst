@@ -85,9 +85,13 @@ Ports
 -----
 
 Each port is synchronous to the clock named in the table. Input and output
-budgets are the share of the clock period left to the logic outside the
-block, and the synthesis constraints use them as separate minimum and
-maximum delays.
+budgets are the share of the clock period left to the logic outside the block,
+and the synthesis constraints use them as separate minimum and maximum delays.
+
+A port of width CH x N is a packed vector that carries channel ch in bits [ch
+x N + N - 1 : ch x N]. ``o_row_addr`` carries meaning only with an ACT.
+`Timing rules`_ and `Tags and read return`_ give the other fields that a
+command leaves without meaning.
 
 .. list-table::
    :header-rows: 1

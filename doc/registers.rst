@@ -232,7 +232,9 @@ command (START, SOFT_REPAIR or FUSE_PROGRAM) is taken last.
   channels start in the next cycle. If it fails, STATE returns to idle and, in
   the same cycle, STATUS.CHECK_FAIL and ERROR.CHECK_FAIL are set and
   ERROR.CHK_ERR and ERROR.CHK_PC record the error code and the failing
-  instruction index.
+  instruction index. Until the channels start, CH_STATUS and CHAN_ENDED
+  show the previous test. A channel of the test reads ``CH_RUNNING`` from
+  the third cycle in which STATE reads running.
 - A START with CHAN_ENABLE at 0 runs the check as usual. If the program
   passes, STATE reads running for three cycles, and the test then ends with
   TEST_DONE set and no command at any array port.
@@ -370,6 +372,10 @@ IRQ_STATUS AND IRQ_ENABLE is 1, one cycle after that condition.
 Program window
 ^^^^^^^^^^^^^^
 
+The program store has no reset and is not initialized at power-up, so a word
+reads undefined data until it is written, and the checker must not reach a
+word that was never written. A reset keeps the words.
+
 You load one 128-bit instruction by writing PROG_WDATA0 to PROG_WDATA2 and
 then PROG_WDATA3. Writing PROG_WDATA3 writes the instruction
 {PROG_WDATA3, PROG_WDATA2, PROG_WDATA1, PROG_WDATA0} into the program store
@@ -410,8 +416,8 @@ BOUND and GFAIL are read as LO then HI. Reading LO returns bits [31:0] and, in
 the same cycle, copies the upper bits into a snapshot that HI returns until
 the next read of LO. Each wide counter has one snapshot, which both ports
 share. Both halves come from the cycle in which LO is read, so LO and HI
-always form one value. Neither START nor the start of the channels clears
-the snapshot. BOUND holds the bound that the checker found for the program
+always form one value. Reset clears both snapshots, so HI reads 0 until the
+first LO read, and neither START nor the start of the channels clears them. BOUND holds the bound that the checker found for the program
 checked last. It reads 0 from the second cycle after an accepted START is
 performed, counts up while the check runs, keeps the bound when the check
 passes and reads 0 after a failed check. A read during the check returns a
@@ -541,8 +547,13 @@ becomes PSLVERR on APB and status ERROR on the TAP. A window reads a register
 in the first cycle in which it sees the access and answers in the next
 cycle, so a read returns the value of the cycle before the one in which it is
 performed (S + 3 on APB without waits). CH_HIST_DATA and REP_REC_DATA answer
-later, as their sections give. A window that does not
-answer within 256 cycles ends the access with an error and read data 0.
+later, as their sections give. The register engine raises ``valid`` two
+cycles after it takes the access, in T + 2 (S + 3 on APB without waits), so
+every other window access is performed in T + 3 and has PREADY in S + 6 on
+APB. If ``ready`` has not come in the 256 cycles with ``valid`` high, the
+access ends in the last of them with an error and read data 0, and ``valid``
+falls. Every window of this design answers within the bound that its section
+gives, so no access times out.
 A partial APB write (PSTRB other than 0xF) to a window is not forwarded and
 ends with an error.
 
@@ -695,6 +706,8 @@ cycle is S + 4. A write takes effect at the end of the cycle in which it is
 performed, two cycles before PREADY. Further wait states come from another
 access in progress, the program store and the windows. PRDATA and PSLVERR
 are valid in the cycle in which PREADY is 1, and PRDATA is 0 for writes.
+PREADY is 1 only in that last cycle of each transfer, and PREADY, PSLVERR and
+PRDATA are 0 in every other cycle, with PSEL low included.
 
 PSTRB selects byte lanes. A partial write to an RW register merges the
 enabled lanes into the stored value. For W1C and W1P registers the bits of
