@@ -16,59 +16,77 @@ Ports
 
    * - Port
      - Direction
+     - Width or type
      - Description
    * - ``i_cfg``
      - in
+     - ``cfg_t``
      - ``chan_enable``, ``lockstep`` and ``hang_limit`` are used
    * - ``i_start``
      - in
+     - 1
      - Pulse when the checker has accepted the program
    * - ``i_abort``
      - in
+     - 1
      - Pulse, abort all enabled channels
    * - ``i_chan_abort``
      - in
+     - CH
      - Pulse per channel, abort that channel
    * - ``o_ch_start``
      - out
+     - CH
      - Start pulse per channel
    * - ``o_ch_abort``
      - out
+     - CH
      - Abort pulse per channel
    * - ``o_ch_isolate``
      - out
+     - CH
      - Isolation level per channel, until the next start
    * - ``o_ch_adv_en``
      - out
+     - CH
      - Advance enable per channel
    * - ``i_ch_room``
      - in
+     - CH
      - The operation FIFO of the channel has room for the round trip of the
        enable
    * - ``i_ch_blocked``
      - in
+     - CH
      - The array port of the channel holds a command without ready
    * - ``i_ch_pausing``
      - in
+     - CH
      - The pause counter of the channel runs
    * - ``i_ch_ana_done``
      - in
+     - CH
      - The analyzer of the channel has finished its final allocation
    * - ``i_ch_state``
      - in
-     - Channel state (``ch_state_e``)
+     - ``ch_state_e`` [CH]
+     - Channel state
    * - ``i_ch_pop``
      - in
+     - CH x 7 (large), CH x 6 (small)
      - Failing bits of the channel in this cycle
    * - ``o_busy``
      - out
-     - High from the cycle after ``i_start`` until ``o_done``
+     - 1
+     - High from the cycle after ``i_start`` to the cycle before ``o_done``
    * - ``o_done``
      - out
+     - 1
      - One-cycle pulse when the test is over
    * - ``o_gfail``
      - out
-     - Global failing-bit count (64 bits)
+     - 64
+     - Global failing-bit count
 
 Start and completion
 ~~~~~~~~~~~~~~~~~~~~
@@ -87,7 +105,8 @@ start, has left ``CH_RUNNING`` (for ``CH_DONE``, ``CH_ABORTED``,
 ``CH_ERROR`` or ``CH_HUNG``), and its ``i_ch_ana_done`` is high. Requiring
 the running state first keeps the state and the analysis flag left over from
 the previous test from ending the new one. ``o_done`` pulses in the cycle
-after the last member has finished, and ``o_busy`` falls with it. With an
+after the last member has finished, and ``o_busy`` falls with it, so
+``o_busy`` reads 0 in the cycle of the ``o_done`` pulse. With an
 empty mask, ``o_done`` follows two cycles after ``i_start``.
 
 ``i_abort`` gives an ``o_ch_abort`` pulse to each channel in the mask in the
@@ -118,8 +137,10 @@ isolated. In independent mode (``lockstep = 0``) all bits of
 
 In lockstep mode all channels get the same registered enable. It is 1 in
 cycle ``t + 1`` if and only if all active channels had ``i_ch_room`` high in
-cycle ``t``. The active channels therefore advance together, and none runs
-more than its FIFO depth ahead of the others. A channel leaves the group
+cycle ``t``. A channel has room in a cycle in which its operation FIFO of 16
+entries holds 10 or fewer, which leaves 6 entries for the operations in
+flight during the round trip. The active channels therefore advance
+together, and none runs more than its FIFO depth ahead of the others. A channel leaves the group
 when it stops running or is isolated, and the enable no longer waits for it
 from the next cycle on.
 
@@ -187,7 +208,7 @@ the lockstep enable in that time, the isolation takes place in these cycles:
 
 If any cycle from p to p + L - 1 is not blocked, the count starts again and
 no isolation follows. An isolated channel presents no PREA. Its next test
-begins with one (see `End of a test`_).
+begins with one if a bank is open (see `End of a test`_).
 
 A healthy channel that waits for the shared enable, or that is in a
 retention pause, therefore does not count toward its limit. The channel that
