@@ -140,14 +140,12 @@ cycle ``t + 1`` if and only if all active channels had ``i_ch_room`` high in
 cycle ``t``. A channel has room in a cycle in which its operation FIFO of 16
 entries holds 10 or fewer, which leaves 6 entries for the operations in
 flight during the round trip. The active channels therefore advance
-together, and none runs more than its FIFO depth ahead of the others. A channel leaves the group
-when it stops running or is isolated, and the enable no longer waits for it
-from the next cycle on.
+together, and none runs more than its FIFO depth ahead of the others. A
+channel leaves the group when it stops running or is isolated, and the enable
+no longer waits for it from the next cycle on.
 
-Because the members run one program on one configuration and advance in the
-same cycles, their sequencers request the same pc in the same cycle, and the
-program store answers them with one read (an assertion in the store checks
-that the pcs are equal). At the array ports lockstep shows only as this
+The members request the same pc in the same cycle, and the program store
+answers them with one read. At the array ports lockstep shows only as this
 pacing. A member whose array holds back its commands stops the others once
 its operation FIFO has no room. Each member runs the same operations as in
 independent mode, and only their timing changes.

@@ -355,16 +355,6 @@ during a register access, is given in `Resets and meeting requests`_. After an
 engine reset the repair interface first reads the fuse records back (see `Fuse
 records at reset`_).
 
-Requests that meet
-------------------
-
-Register requests that meet, whether from the two ports or from a register
-access and an event of the engine, are resolved as `Resets and meeting
-requests`_ gives. Inside a channel, a re-read and a held write to the same
-word are ordered as `Re-reads and the write hold`_ gives. A program read
-that meets the checker or the channels' fetches is served as `Program
-window`_ gives.
-
 .. include:: registers.rst
 
 .. include:: program.rst

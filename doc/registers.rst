@@ -1066,11 +1066,10 @@ port`_).
 The closing PREA marks the end of a channel at the port. A channel closes
 without one only when no bank is open at its end, which happens when a refresh
 or a pause comes after its last column command, and its end is then not
-visible at the ports. Let h be the handshake cycle of the last command of such
-a test (the REF, or the PREA of the pause). The channel ends aborted if
-P <= h, and done if it has already left the running state in cycle P, so that its
-CHAN_ENDED bit reads 1 in that cycle. For a P between the two, either state is
-correct. With REFRESH = 0 and a program whose last operation is a RD or WR,
-each test closes with a PREA. Time an abort at this boundary through APB,
-because the ports do not show the ``clk`` cycle in which a TAP write is
-performed.
+visible at the ports. For such a test, let q be the handshake cycle of its
+last command (the REF, or the PREA of the pause). The channel ends aborted if
+P <= q, and done if its CHAN_ENDED bit already reads 1 in cycle P. For a P
+between the two, the specification leaves the state free. With REFRESH = 0 and
+a program whose last operation is a RD or WR, each test closes with a PREA.
+Time an abort at this boundary through APB, because the ports do not show the
+``clk`` cycle in which a TAP write is performed.
