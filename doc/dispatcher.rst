@@ -121,10 +121,11 @@ PREA, unless its scheduler raises ``o_ended`` in the next cycle or it has
 already recorded a bound or comparator error, which ends it as ``CH_ERROR``. A
 channel that has left ``CH_RUNNING`` keeps its state, and an abort does
 nothing to an isolated channel, whose commands are already withdrawn. An
-abort does not stop the hang count of a channel whose port stays blocked.
-Such a channel is isolated as below and ends as ``CH_HUNG`` with
-``CERR_HANG``, also when the abort reached it in cycles p + L or p + L + 1
-of the isolation table. The
+abort does not withdraw a command that the port holds back, so it does not
+stop the hang count of a channel whose port stays blocked. Such a channel is
+isolated as below and ends as ``CH_HUNG`` with ``CERR_HANG`` and without a
+closing PREA, also when the abort reached it in cycle p + L or p + L + 1 of
+the isolation table. The
 outcome of an abort that meets the end of a channel, in terms of the port, is
 given in `Resets and meeting requests`_.
 

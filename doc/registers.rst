@@ -259,9 +259,7 @@ performed in any cycle in which STATE reads running reaches the channels after
 their start, and each channel that is still running then ends as aborted,
 with two exceptions. A channel that raises a bound or comparator error while
 it runs ends as error (see the table below). A channel whose port stays
-blocked goes on counting toward its hang limit, because the abort does not
-withdraw the blocked command, so it ends as hung with ``CERR_HANG`` and
-without a closing PREA once it is isolated (see `Hang isolation`_). The
+blocked is still isolated and ends as hung (see `Hang isolation`_). The
 outcome of an abort that meets the end of a channel is given under `Resets and
 meeting requests`_.
 
