@@ -115,19 +115,21 @@ mask in the next cycle as well. An abort in the cycle of ``i_start`` reaches
 the channels together with their start pulse, and they drop it. The register
 file therefore passes an ABORT held over the check one cycle after
 ``i_start``. An ``i_start`` while ``o_busy`` is high starts a new test as from
-idle. The register file never sends one. A channel that is in ``CH_RUNNING`` in the
-cycle of its ``o_ch_abort`` pulse ends as ``CH_ABORTED`` after its closing
-PREA, unless its scheduler raises ``o_ended`` in the next cycle or it has
-already recorded a bound or comparator error, which ends it as ``CH_ERROR``. A
-channel that has left ``CH_RUNNING`` keeps its state, and an abort does
-nothing to an isolated channel, whose commands are already withdrawn. An
-abort does not withdraw a command that the port holds back, so it does not
-stop the hang count of a channel whose port stays blocked. Such a channel is
-isolated as below and ends as ``CH_HUNG`` with ``CERR_HANG`` and without a
-closing PREA, also when the abort reached it in cycle p + L or p + L + 1 of
-the isolation table. The
-outcome of an abort that meets the end of a channel, in terms of the port, is
-given in `Resets and meeting requests`_.
+idle. The register file never sends one.
+
+A channel that is in ``CH_RUNNING`` in the cycle of its ``o_ch_abort`` pulse
+ends as ``CH_ABORTED`` after its closing PREA, unless its scheduler raises
+``o_ended`` in the next cycle or it raises a bound or comparator error while
+it runs, also after the abort, which ends it as ``CH_ERROR``. A channel that
+has left ``CH_RUNNING`` keeps its state, and an abort does nothing to an
+isolated channel, whose commands are already withdrawn. An abort does not
+withdraw a command that the port holds back, so it does not stop the hang
+count of a channel whose port stays blocked. Such a channel is isolated as
+below and ends as ``CH_HUNG``, with ``CERR_HANG`` unless it raised another
+error first, and without a closing PREA, also when the abort reached it in
+cycle p + L or p + L + 1 of the isolation table. The outcome of an abort that
+meets the end of a channel, in terms of the port, is given in `Resets and
+meeting requests`_.
 
 Lockstep and independent operation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -177,10 +179,10 @@ When the counter reaches ``hang_limit`` (from the HANG register),
 the next start. ``i_start`` clears ``o_ch_isolate`` of every channel, member
 or not, from the next cycle on. A hung channel that the new test does not
 start keeps its hung state and its commands withdrawn, and CH_STATUS shows it
-as ``CH_DISABLED`` while its CHAN_ENABLE bit is 0. A channel that is blocked in each cycle from cycle ``t``,
-and does not wait, is isolated from cycle ``t + hang_limit``. A
-``hang_limit`` of 0 turns isolation off. The channel engine reports an
-isolated channel as ``CH_HUNG``, and the other channels go on.
+as ``CH_DISABLED`` while its CHAN_ENABLE bit is 0. A channel that is blocked
+in each cycle from cycle ``t``, and does not wait, is isolated from cycle
+``t + hang_limit``. A ``hang_limit`` of 0 turns isolation off. The channel engine
+reports an isolated channel as ``CH_HUNG``, and the other channels go on.
 
 Seen from the array port, with L = ``hang_limit``, a cycle is blocked when the
 channel presents a row or column command and the array holds the ready of

@@ -307,8 +307,8 @@ Timing budgets
 The outputs come straight from flops, ``o_irq`` included, with four
 exceptions. ``o_busy`` is decoded from the two state flops of the register
 file, and ``o_fuse_req``, ``o_rep_shift`` and ``o_rep_update`` are their flops
-ANDed with the synchronized reset. All inputs reach a flop within the share of the
-period left to the engine. Reset inputs are false paths into their
+ANDed with the synchronized reset. All inputs reach a flop within the share of
+the period left to the engine. Reset inputs are false paths into their
 synchronizers.
 
 A unit such as the scheduler or the repair block can be laid out alone.

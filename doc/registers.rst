@@ -7,7 +7,7 @@ to ``clk`` through a request/acknowledge handshake. Both ports see the same
 32-bit registers at the same byte addresses. One register engine in ``clk``
 performs the accesses of both ports, one at a time. Results and status can be
 read through either port at any time while ``clk`` is out of reset, through
-the TAP once the crossing is ready (see `Resets and meeting requests`_).
+the TAP once the crossing is ready (see `Engine reset and the TAP`_).
 
 Register access
 ~~~~~~~~~~~~~~~
@@ -73,8 +73,9 @@ half from before the clear. The snapshots of BOUND and GFAIL are not cleared
 
 A read that ``clk`` has already taken when a TAP reset drops its request is
 still performed whole, side effect included, and one dropped before that is
-not performed (see `Resets and meeting requests`_). An APB read that an engine reset cuts off is not
-performed again after the reset (see `Resets and meeting requests`_).
+not performed (see `Resets and meeting requests`_). An APB read that an engine
+reset cuts off is not performed again after the reset (see `Resets and meeting
+requests`_).
 
 Indices outside the build
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -415,11 +416,12 @@ the same cycle, copies the upper bits into a snapshot that HI returns until
 the next read of LO. Each wide counter has one snapshot, which both ports
 share. Both halves come from the cycle in which LO is read, so LO and HI
 always form one value. Reset clears both snapshots, so HI reads 0 until the
-first LO read, and neither START nor the start of the channels clears them. BOUND holds the bound that the checker found for the program
-checked last. It reads 0 from the second cycle after an accepted START is
-performed, counts up while the check runs, keeps the bound when the check
-passes and reads 0 after a failed check. A read during the check returns a
-partial sum, which you should not rely on.
+first LO read, and neither START nor the start of the channels clears them.
+BOUND holds the bound that the checker found for the program checked last. It
+reads 0 from the second cycle after an accepted START is performed, counts up
+while the check runs, keeps the bound when the check passes and reads 0 after
+a failed check. A read during the check returns a partial sum, which you
+should not rely on.
 
 GFAIL is the global failing-bit count of the dispatcher (see `Global failing-bit
 counter`_). It reads 0 from the second cycle in which STATE reads running,
@@ -816,12 +818,12 @@ with status ERROR.
 You poll by shifting OP 0 until the captured status is no longer BUSY. Let U
 be the rising TCK edge at which the request rises, which is the edge that
 leaves Update-DR unless the previous acknowledge is still high or the hold
-after a NOT_READY answer runs (see `Resets and meeting requests`_), and let X
-be the ``clk`` cycle in which the access is performed. The acknowledge rises
-at the edge that begins X + 2, and T1 is the first rising TCK edge after it.
-The TAP takes the result at T3, so a Capture-DR at T4 or later captures it,
-and one at T3 or earlier captures BUSY. Within the setup time of the
-synchronizer at T1, each of these edges is one later. An access to a global or
+after a NOT_READY answer runs (see `Engine reset and the TAP`_), and let X be
+the ``clk`` cycle in which the access is performed. The acknowledge rises at
+the edge that begins X + 2, and T1 is the first rising TCK edge after it. The
+TAP takes the result at T3, so a Capture-DR at T4 or later captures it, and
+one at T3 or earlier captures BUSY. Within the setup time of the synchronizer
+at T1, each of these edges is one later. An access to a global or
 configuration register that does not wait is performed in X = c + 4, with c
 the ``clk`` cycle in which U falls, or in c + 5 within the setup time of the
 request synchronizer. T4 is then the fourth or fifth rising TCK edge after U
@@ -930,30 +932,9 @@ port`_).
        returns NOT_READY without being performed until ``clk`` is out of
        reset and STATUS bit [4] is 1.
    * - ``rst_n`` during a TAP access
-     - The access is performed at most once, and not after the reset. It
-       takes effect if the edge that ends its perform cycle is L1 or
-       earlier, as on APB. Let X be the cycle in which ``clk`` performed it. Its acknowledge rises at
-       the edge that begins cycle X + 2, the cycle in which an APB access
-       would have its PREADY, and falls at L2 together with STATUS bit [4].
-       Let T1 be the first rising TCK edge after the edge that begins X + 2.
-       The
-       access answers with its own result (DONE or ERROR, with its read
-       data) if T1 comes before L2, and NOT_READY otherwise, also when it
-       was performed. Within the setup time of L2 either can happen. An
-       access that was not performed, and one during which TCK stops from
-       the edge that begins X + 2 until L2, therefore answer NOT_READY. The
-       held result changes only when ``clk`` answers a new request, never at
-       the reset, so the TAP never captures a result that is being changed.
-       After a raised request is answered NOT_READY, the next access waits
-       two more TCK cycles (shown as BUSY) before its request is raised, to
-       avoid taking an acknowledge sent before the reset as its answer. All
-       registers then hold their reset values, and a performed write leaves
-       a trace only outside them. A PROG_WDATA3 write stays in the program
-       store, which a reset does not clear, and you read the instruction
-       back to tell. A START has run on the array, a SOFT_REPAIR can have
-       changed the active repair settings until the fuse load replaces them,
-       and a FUSE_PROGRAM can have written fuse words, which the fuse load
-       reads back into the records.
+     - The access is performed at most once, and never after the reset. It
+       answers with its own result or with NOT_READY, as `Engine reset and the
+       TAP`_ gives.
    * - ``rst_n`` during an APB transfer
      - A transfer whose PREADY cycle begins at L1 or earlier completes
        normally, with its read data. The slave takes a transfer at the edge
@@ -972,24 +953,11 @@ port`_).
        taken, and it is served normally after the reset (next row).
    * - First access after ``rst_n``
      - APB is served normally in the first cycle, the one that begins at
-       H2. A transfer that was not taken before the reset, set up in reset
-       or in that cycle, is taken at H3 and served as one whose setup cycle
-       S begins at H2, so its PREADY cycle begins at H6 at the earliest. The crossing is ready again from H6, the
-       fourth edge after H2, if the synchronized TAP request is low then. A
-       request still high at H6 is not taken, because the reset may have
-       met it. The crossing then waits until the TAP has dropped that
-       request, which the TAP does once it sees the acknowledge or the
-       crossing not ready, at the third rising TCK edge after L2 at the
-       latest. The crossing is ready from the edge after the one at which
-       the synchronized request is low. A request dropped for the crossing
-       not ready is answered NOT_READY and is not performed. Let R be the
-       edge from which the crossing is ready and T1 the first rising TCK
-       edge after R. STATUS bit [4] reads 1 in a Capture-DR at T3 or later,
-       and a TAP access whose Update-DR is left at T3 or later is served
-       normally. One that leaves Update-DR while the TAP still sees the
-       crossing not ready, at T2 at the latest, is answered NOT_READY
-       without being performed. Within the setup time of the synchronizer
-       at T1, both bounds are one edge later.
+       H2. A transfer that was not taken before the reset, set up in
+       reset or in that cycle, is taken at H3 and served as one whose
+       setup cycle S begins at H2, so its PREADY cycle begins at H6 at
+       the earliest. A TAP access is served once the crossing is ready,
+       as `Engine reset and the TAP`_ gives.
    * - ``rst_n`` and ``i_trst_n`` together or overlapping
      - Both sides reset, and no access is left in flight. A new access is
        answered NOT_READY without being performed until STATUS bit [4] is
@@ -1071,3 +1039,43 @@ between the two, the specification leaves the state free. With REFRESH = 0 and
 a program whose last operation is a RD or WR, each test closes with a PREA.
 Time an abort at this boundary through APB, because the ports do not show the
 ``clk`` cycle in which a TAP write is performed.
+
+Engine reset and the TAP
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+When ``rst_n`` meets a TAP access, the access is performed at most once, and
+not after the reset. It takes effect if the edge that ends its perform cycle
+is L1 or earlier, as on APB. Let X be the cycle in which ``clk`` performed it.
+Its acknowledge rises at the edge that begins cycle X + 2, the cycle in which
+an APB access would have its PREADY, and falls at L2 together with STATUS bit
+[4]. Let T1 be the first rising TCK edge after the edge that begins X + 2. The
+access answers with its own result (DONE or ERROR, with its read data) if T1
+comes before L2, and NOT_READY otherwise, also when it was performed. Within
+the setup time of L2 either can happen. An access that was not performed, and
+one during which TCK stops from the edge that begins X + 2 until L2, therefore
+answer NOT_READY. The held result changes only when ``clk`` answers a new
+request, never at the reset, so the TAP never captures a result that is being
+changed. After a raised request is answered NOT_READY, the next access waits
+two more TCK cycles (shown as BUSY) before its request is raised, to avoid
+taking an acknowledge sent before the reset as its answer. All registers then
+hold their reset values, and a performed write leaves a trace only outside
+them. A PROG_WDATA3 write stays in the program store, which a reset does not
+clear, and you read the instruction back to tell. A START can have run on the
+array, a SOFT_REPAIR can have changed the active repair settings until the
+fuse load replaces them, and a FUSE_PROGRAM can have written fuse words, which
+the fuse load reads back into the records.
+
+After the reset the crossing is ready again from H6, the fourth edge after H2,
+if the synchronized TAP request is low then. A request still high at H6 is not
+taken, because the reset may have met it. The crossing then waits until the
+TAP has dropped that request, which the TAP does once it sees the acknowledge
+or the crossing not ready, at the third rising TCK edge after L2 at the
+latest. The crossing is ready from the edge after the one at which the
+synchronized request is low. A request dropped for the crossing not ready is
+answered NOT_READY and is not performed. Let R be the edge from which the
+crossing is ready and T1 the first rising TCK edge after R. STATUS bit [4]
+reads 1 in a Capture-DR at T3 or later, and a TAP access whose Update-DR is
+left at T3 or later is served normally. One that leaves Update-DR while the
+TAP still sees the crossing not ready, at T2 at the latest, is answered
+NOT_READY without being performed. Within the setup time of the synchronizer
+at T1, both bounds are one edge later.
