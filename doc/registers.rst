@@ -1078,4 +1078,8 @@ reads 1 in a Capture-DR at T3 or later, and a TAP access whose Update-DR is
 left at T3 or later is served normally. One that leaves Update-DR while the
 TAP still sees the crossing not ready, at T2 at the latest, is answered
 NOT_READY without being performed. Within the setup time of the synchronizer
-at T1, both bounds are one edge later.
+at T1, both bounds are one edge later. With the request low at H6, T3 is the
+fourth rising TCK edge after H2 at the latest, and the fifth within the setup
+time. With a request still high at H6, R is the third ``clk`` edge after the
+TCK edge at which the TAP drops the request, and the fourth within the setup
+time.
