@@ -16,59 +16,77 @@ Ports
 
    * - Port
      - Direction
+     - Width or type
      - Description
    * - ``i_cfg``
      - in
+     - ``cfg_t``
      - ``chan_enable``, ``lockstep`` and ``hang_limit`` are used
    * - ``i_start``
      - in
+     - 1
      - Pulse when the checker has accepted the program
    * - ``i_abort``
      - in
+     - 1
      - Pulse, abort all enabled channels
    * - ``i_chan_abort``
      - in
+     - CH
      - Pulse per channel, abort that channel
    * - ``o_ch_start``
      - out
+     - CH
      - Start pulse per channel
    * - ``o_ch_abort``
      - out
+     - CH
      - Abort pulse per channel
    * - ``o_ch_isolate``
      - out
+     - CH
      - Isolation level per channel, until the next start
    * - ``o_ch_adv_en``
      - out
+     - CH
      - Advance enable per channel
    * - ``i_ch_room``
      - in
+     - CH
      - The operation FIFO of the channel has room for the round trip of the
        enable
    * - ``i_ch_blocked``
      - in
+     - CH
      - The array port of the channel holds a command without ready
    * - ``i_ch_pausing``
      - in
+     - CH
      - The pause counter of the channel runs
    * - ``i_ch_ana_done``
      - in
+     - CH
      - The analyzer of the channel has finished its final allocation
    * - ``i_ch_state``
      - in
-     - Channel state (``ch_state_e``)
+     - ``ch_state_e`` [CH]
+     - Channel state
    * - ``i_ch_pop``
      - in
+     - CH x 7 (large), CH x 6 (small)
      - Failing bits of the channel in this cycle
    * - ``o_busy``
      - out
-     - High from the cycle after ``i_start`` until ``o_done``
+     - 1
+     - High from the cycle after ``i_start`` to the cycle before ``o_done``
    * - ``o_done``
      - out
+     - 1
      - One-cycle pulse when the test is over
    * - ``o_gfail``
      - out
-     - Global failing-bit count (64 bits)
+     - 64
+     - Global failing-bit count
 
 Start and completion
 ~~~~~~~~~~~~~~~~~~~~
@@ -87,19 +105,31 @@ start, has left ``CH_RUNNING`` (for ``CH_DONE``, ``CH_ABORTED``,
 ``CH_ERROR`` or ``CH_HUNG``), and its ``i_ch_ana_done`` is high. Requiring
 the running state first keeps the state and the analysis flag left over from
 the previous test from ending the new one. ``o_done`` pulses in the cycle
-after the last member has finished, and ``o_busy`` falls with it. With an
+after the last member has finished, and ``o_busy`` falls with it, so
+``o_busy`` reads 0 in the cycle of the ``o_done`` pulse. With an
 empty mask, ``o_done`` follows two cycles after ``i_start``.
 
 ``i_abort`` gives an ``o_ch_abort`` pulse to each channel in the mask in the
 next cycle, and ``i_chan_abort`` gives one to each requested channel in the
-mask in the next cycle as well. A channel that is in ``CH_RUNNING`` in the
-cycle of its ``o_ch_abort`` pulse ends as ``CH_ABORTED`` after its closing
-PREA, unless its scheduler raises ``o_ended`` in the next cycle or it has
-already recorded a bound or comparator error, which ends it as ``CH_ERROR``. A
-channel that has left ``CH_RUNNING`` keeps its state, and an abort does
-nothing to an isolated channel, whose commands are already withdrawn. The
-outcome of an abort that meets the end of a channel, in terms of the port, is
-given in `Resets and meeting requests`_.
+mask in the next cycle as well. An abort in the cycle of ``i_start`` reaches
+the channels together with their start pulse, and they drop it. The register
+file therefore passes an ABORT held over the check one cycle after
+``i_start``. An ``i_start`` while ``o_busy`` is high starts a new test as from
+idle. The register file never sends one.
+
+A channel that is in ``CH_RUNNING`` in the cycle of its ``o_ch_abort`` pulse
+ends as ``CH_ABORTED`` after its closing PREA, unless its scheduler raises
+``o_ended`` in the next cycle or it raises a bound or comparator error while
+it runs, also after the abort, which ends it as ``CH_ERROR``. A channel that
+has left ``CH_RUNNING`` keeps its state, and an abort does nothing to an
+isolated channel, whose commands are already withdrawn. An abort does not
+withdraw a command that the port holds back, so it does not stop the hang
+count of a channel whose port stays blocked. Such a channel is isolated as
+below and ends as ``CH_HUNG``, with ``CERR_HANG`` unless it raised another
+error first, and without a closing PREA, also when the abort reached it in
+cycle p + L or p + L + 1 of the isolation table. The outcome of an abort that
+meets the end of a channel, in terms of the port, is given in `Resets and
+meeting requests`_.
 
 Lockstep and independent operation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -110,15 +140,15 @@ isolated. In independent mode (``lockstep = 0``) all bits of
 
 In lockstep mode all channels get the same registered enable. It is 1 in
 cycle ``t + 1`` if and only if all active channels had ``i_ch_room`` high in
-cycle ``t``. The active channels therefore advance together, and none runs
-more than its FIFO depth ahead of the others. A channel leaves the group
-when it stops running or is isolated, and the enable no longer waits for it
-from the next cycle on.
+cycle ``t``. A channel has room in a cycle in which its operation FIFO of 16
+entries holds 10 or fewer, which leaves 6 entries for the operations in
+flight during the round trip. The active channels therefore advance
+together, and none runs more than its FIFO depth ahead of the others. A
+channel leaves the group when it stops running or is isolated, and the enable
+no longer waits for it from the next cycle on.
 
-Because the members run one program on one configuration and advance in the
-same cycles, their sequencers request the same pc in the same cycle, and the
-program store answers them with one read (an assertion in the store checks
-that the pcs are equal). At the array ports lockstep shows only as this
+The members request the same pc in the same cycle, and the program store
+answers them with one read. At the array ports lockstep shows only as this
 pacing. A member whose array holds back its commands stops the others once
 its operation FIFO has no room. Each member runs the same operations as in
 independent mode, and only their timing changes.
@@ -146,10 +176,13 @@ row of this table applies:
 
 When the counter reaches ``hang_limit`` (from the HANG register),
 ``o_ch_isolate`` of that channel rises in the next cycle and stays high until
-the next start. A channel that is blocked in each cycle from cycle ``t``,
-and does not wait, is isolated from cycle ``t + hang_limit``. A
-``hang_limit`` of 0 turns isolation off. The channel engine reports an
-isolated channel as ``CH_HUNG``, and the other channels go on.
+the next start. ``i_start`` clears ``o_ch_isolate`` of every channel, member
+or not, from the next cycle on. A hung channel that the new test does not
+start keeps its hung state and its commands withdrawn, and CH_STATUS shows it
+as ``CH_DISABLED`` while its CHAN_ENABLE bit is 0. A channel that is blocked
+in each cycle from cycle ``t``, and does not wait, is isolated from cycle
+``t + hang_limit``. A ``hang_limit`` of 0 turns isolation off. The channel engine
+reports an isolated channel as ``CH_HUNG``, and the other channels go on.
 
 Seen from the array port, with L = ``hang_limit``, a cycle is blocked when the
 channel presents a row or column command and the array holds the ready of
@@ -169,13 +202,14 @@ the lockstep enable in that time, the isolation takes place in these cycles:
        this cycle
    * - p + L + 2
      - ``o_row_valid`` and ``o_col_valid`` of the channel are low, and stay
-       low until the next start
+       low until the next start. The channel state is ``CH_HUNG``, and its
+       CHAN_ENDED bit reads 1
    * - p + L + 3
-     - The channel state is ``CH_HUNG``
+     - ERROR.CHAN_ERROR reads 1
 
 If any cycle from p to p + L - 1 is not blocked, the count starts again and
 no isolation follows. An isolated channel presents no PREA. Its next test
-begins with one (see `End of a test`_).
+begins with one if a bank is open (see `End of a test`_).
 
 A healthy channel that waits for the shared enable, or that is in a
 retention pause, therefore does not count toward its limit. The channel that
@@ -221,8 +255,10 @@ the cycle of ``i_start`` are therefore not counted.
 The analyzer of a channel raises ``o_final_done`` at least four cycles after
 the last record of the channel, and ``o_busy`` of the engine falls three
 cycles after that. The count is therefore complete before ``o_busy`` falls in
-the small build and at the latest one cycle after it in the large build. No
-register read can see that cycle, as `Wide counters`_ gives.
+the small build and at the latest one cycle after it in the large build. In
+the large build a GFAIL_LO read performed in the first cycle with ``o_busy``
+at 0 can miss the last popcounts, and `Wide counters`_ gives the
+reads that return the final count.
 
 Reset
 ~~~~~

@@ -57,12 +57,14 @@ A test runs as follows:
    hang limit, channel enable and mode).
 #. You load the program into the program store through the program window.
 #. You write START. The checker validates the program in one pass. A bad
-   program is refused with an error code and the index of the failing
-   instruction, and no channel starts (see `Checking`_ and `Error order`_).
+   program is refused with an error code and an instruction index, and no
+   channel starts (see `Checking`_ and `Error order`_ for the index that
+   each code reports).
    A good program starts all enabled channels.
 #. Each channel runs the program, logs its fails and analyzes them. When
-   all channels have ended and all analyzers have finished their final
-   allocation, the engine leaves busy and raises the done interrupt.
+   every enabled channel has ended and its analyzer has finished its final
+   allocation, the engine leaves busy and sets TEST_DONE, which raises
+   ``o_irq`` if IRQ_ENABLE.TEST_DONE is 1.
 #. You read the results (see `Counters`_, `Fail FIFO`_, `Histograms`_,
    `Verdicts`_ and `Wide counters`_), and you may command a soft repair or
    fuse programming. The results are final by the time you can see
@@ -83,9 +85,13 @@ Ports
 -----
 
 Each port is synchronous to the clock named in the table. Input and output
-budgets are the share of the clock period left to the logic outside the
-block, and the synthesis constraints use them as separate minimum and
-maximum delays.
+budgets are the share of the clock period left to the logic outside the block,
+and the synthesis constraints use them as separate minimum and maximum delays.
+
+A port of width CH x N is a packed vector that carries channel ch in bits [ch
+x N + N - 1 : ch x N]. ``o_row_addr`` carries meaning only with an ACT.
+`Timing rules`_ and `Tags and read return`_ give the other fields that a
+command leaves without meaning.
 
 .. list-table::
    :header-rows: 1
@@ -298,11 +304,11 @@ Timing budgets
      - 40 %, 5 %
      - 40 %, 5 %
 
-The outputs come straight from flops, with three exceptions.
-``o_busy`` is decoded from the two state flops of the register file, and
-``o_fuse_req``, ``o_rep_shift`` and ``o_rep_update`` are their flops ANDed
-with the synchronized reset. All inputs reach a flop within the share of the
-period left to the engine. Reset inputs are false paths into their
+The outputs come straight from flops, ``o_irq`` included, with four
+exceptions. ``o_busy`` is decoded from the two state flops of the register
+file, and ``o_fuse_req``, ``o_rep_shift`` and ``o_rep_update`` are their flops
+ANDed with the synchronized reset. All inputs reach a flop within the share of
+the period left to the engine. Reset inputs are false paths into their
 synchronizers.
 
 A unit such as the scheduler or the repair block can be laid out alone.
@@ -348,16 +354,6 @@ engine reset can be answered NOT_READY. The outcome of each reset, alone or
 during a register access, is given in `Resets and meeting requests`_. After an
 engine reset the repair interface first reads the fuse records back (see `Fuse
 records at reset`_).
-
-Requests that meet
-------------------
-
-Register requests that meet, whether from the two ports or from a register
-access and an event of the engine, are resolved as `Resets and meeting
-requests`_ gives. Inside a channel, a re-read and a held write to the same
-word are ordered as `Re-reads and the write hold`_ gives. A program read
-that meets the checker or the channels' fetches is served as `Program
-window`_ gives.
 
 .. include:: registers.rst
 

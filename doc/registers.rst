@@ -6,7 +6,8 @@ and the IEEE 1149.1 TAP runs on TCK and passes each register access across
 to ``clk`` through a request/acknowledge handshake. Both ports see the same
 32-bit registers at the same byte addresses. One register engine in ``clk``
 performs the accesses of both ports, one at a time. Results and status can be
-read through either port at any time.
+read through either port at any time while ``clk`` is out of reset, through
+the TAP once the crossing is ready (see `Engine reset and the TAP`_).
 
 Register access
 ~~~~~~~~~~~~~~~
@@ -63,9 +64,18 @@ nothing. Each snapshot is shared by both ports.
    * - ANALYZED_LO, DROPPED_LO of an analyzer window
      - The upper half is copied for ANALYZED_HI or DROPPED_HI
 
-A read that a TAP reset leaves without an answer is still performed whole,
-side effect included. An APB read that an engine reset cuts off is not
-performed again after the reset (see `Resets and meeting requests`_).
+The start pulse of a channel, in the second cycle in which STATE reads
+running, clears the counters and snapshots of its channel and analyzer
+windows. A ``_HI`` read after it returns 0 until the next ``_LO`` read, and a
+``_LO`` read that the window takes in the cycle of the pulse returns the low
+half from before the clear. The snapshots of BOUND and GFAIL are not cleared
+(see `Wide counters`_).
+
+A read that ``clk`` has already taken when a TAP reset drops its request is
+still performed whole, side effect included, and one dropped before that is
+not performed (see `Resets and meeting requests`_). An APB read that an engine
+reset cuts off is not performed again after the reset (see `Resets and meeting
+requests`_).
 
 Indices outside the build
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -86,8 +96,9 @@ follows.
    * - Channel and analyzer windows
      - Unmapped. An access ends with an error and reads 0
    * - REP_REC_SEL
-     - Stored as written. REP_REC_DATA and REP_USED read 0 for a selection
-       outside the build, and so does a spare above 11
+     - Bits [3:0], [11:8] and [19:16] are stored as written and read back,
+       and the other bits read 0. REP_REC_DATA and REP_USED read 0 when the
+       channel or bank is outside the build or the spare is above 11
    * - Analyzer ALLOC_BANK
      - Only the low BW bits are stored
 
@@ -146,8 +157,9 @@ Global block
      - RO
      - no
      - [CH-1:0] 1 while CH_STATUS.STATE of the channel is done, aborted,
-       error or hung (2 to 5), all 0. A bit rises in the cycle in which the
-       state leaves running, before the analysis of the channel is final
+       error or hung (2 to 5), all 0. A bit reads 1 from the first cycle in
+       which CH_STATUS.STATE reads a state other than running, before the
+       analysis of the channel is final
    * - 0x001C
      - CHAN_ABORT
      - W1P
@@ -204,8 +216,9 @@ command (START, SOFT_REPAIR or FUSE_PROGRAM) is taken last.
 
 - ABORT and ERROR_CLEAR are always allowed. A write with ABORT set ignores
   any command bit in the same write, without an error.
-- A write with more than one command bit set takes none of them, sets
-  ERROR.WRITE_REFUSED and ends with an error.
+- A write without ABORT and with more than one command bit set takes none
+  of them, sets ERROR.WRITE_REFUSED alone and ends with an error, whether
+  or not the engine is busy or the fuse load runs.
 - START while busy, or while the fuse records are read back after reset, is
   refused and sets ERROR.START_REFUSED. SOFT_REPAIR or FUSE_PROGRAM in
   either case is refused and sets ERROR.WRITE_REFUSED. A refused command
@@ -214,12 +227,15 @@ command (START, SOFT_REPAIR or FUSE_PROGRAM) is taken last.
   and one performed in the first cycle with LOADING at 0 is taken.
 - An accepted START clears STATUS.TEST_DONE and STATUS.CHECK_FAIL, leaves
   STATUS.REPAIR_DONE as it is and starts the program checker. STATE reads
-  checking from the cycle after the write is performed (see `APB4 port`_). If
+  checking, and the two bits read 0, from the cycle after the write is
+  performed (see `APB4 port`_). ERROR and IRQ_STATUS are not cleared. If
   the checker passes the program, STATE changes to running and the enabled
   channels start in the next cycle. If it fails, STATE returns to idle and, in
   the same cycle, STATUS.CHECK_FAIL and ERROR.CHECK_FAIL are set and
   ERROR.CHK_ERR and ERROR.CHK_PC record the error code and the failing
-  instruction index.
+  instruction index. Until the channels start, CH_STATUS and CHAN_ENDED
+  show the previous test. A channel of the test reads ``CH_RUNNING`` from
+  the third cycle in which STATE reads running.
 - A START with CHAN_ENABLE at 0 runs the check as usual. If the program
   passes, STATE reads running for three cycles, and the test then ends with
   TEST_DONE set and no command at any array port.
@@ -230,6 +246,9 @@ command (START, SOFT_REPAIR or FUSE_PROGRAM) is taken last.
   is not aborted by it.
 - An accepted SOFT_REPAIR or FUSE_PROGRAM clears STATUS.REPAIR_DONE and
   starts the repair command (see `Soft repair`_ and `Fuse programming`_).
+  STATE reads repairing, and REPAIR_DONE reads 0, from the cycle after the
+  write is performed. STATUS.REP_ERR keeps the previous result until the
+  command ends.
   When it ends, STATUS.REPAIR_DONE is set and STATUS.REP_ERR holds its
   result. A result other than ``REP_OK`` also sets ERROR.REPAIR_ERROR.
 - A fuse load after reset that fails is reported as `Fuse records at
@@ -238,7 +257,10 @@ command (START, SOFT_REPAIR or FUSE_PROGRAM) is taken last.
 CHAN_ABORT aborts the channels whose bits are 1, and is always allowed. A
 channel that has already ended keeps its state. An ABORT or CHAN_ABORT
 performed in any cycle in which STATE reads running reaches the channels after
-their start, and each channel that is still running then ends as aborted. The
+their start, and each channel that is still running then ends as aborted,
+with two exceptions. A channel that raises a bound or comparator error while
+it runs ends as error (see the table below). A channel whose port stays
+blocked is still isolated and ends as hung (see `Hang isolation`_). The
 outcome of an abort that meets the end of a channel is given under `Resets and
 meeting requests`_.
 
@@ -255,8 +277,11 @@ follows.
      - All banks of an aborted channel precharged by the closing PREA (see
        `End of a test`_). An isolated channel is not touched.
    * - Channel state
-     - ``CH_ABORTED``, or ``CH_ERROR`` when the channel had recorded a bound
-       or comparator error first
+     - ``CH_ABORTED``, or ``CH_ERROR`` when a bound or comparator error is
+       raised at any time while the channel runs, also after the abort has
+       reached it and in the cycle in which its scheduler reports the end.
+       CH_STATUS.ERR then holds the first such error, the comparator error
+       when both come in one cycle, and ERROR.CHAN_ERROR is set
    * - Counters, fail FIFO and histograms
      - Kept until the channel starts again
    * - Analyzer
@@ -266,8 +291,8 @@ follows.
    * - Configuration, CHAN_ENABLE and program store
      - Unchanged
    * - STATUS, ERROR and IRQ_STATUS
-     - TEST_DONE and IRQ_STATUS.TEST_DONE set once all analyzers are done.
-       The abort itself sets no ERROR bit
+     - TEST_DONE and IRQ_STATUS.TEST_DONE set once the analyzers of the
+       channels of the test are done. The abort itself sets no ERROR bit
    * - ABORT or CHAN_ABORT while idle, during a repair command or during the
        fuse load, and CHAN_ABORT while the checker runs
      - No effect
@@ -275,15 +300,28 @@ follows.
 Status, errors and interrupt
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-STATUS.TEST_DONE is set when the dispatcher reports that all enabled channels
-have ended, in any state, and all analyzers have finished their final
-allocation. The report comes in the last cycle of the running state. From the
-next cycle on, the first with ``o_busy`` at 0, STATE reads idle and
+STATUS.TEST_DONE is set when the dispatcher reports that every channel of the
+test has ended, in any state, and that the analyzer of each of these channels
+has finished its final allocation. The channels of the test are those set in
+CHAN_ENABLE when START is accepted, and the analyzer of any other channel does
+not hold up the end. The report comes in the last cycle of the running state.
+From the next cycle on, the first with ``o_busy`` at 0, STATE reads idle and
 STATUS.TEST_DONE and IRQ_STATUS.TEST_DONE read 1. In the same way, the end of
 a repair command sets STATUS.REPAIR_DONE, STATUS.REP_ERR and
 IRQ_STATUS.REPAIR_DONE, and a failed check sets STATUS.CHECK_FAIL,
 ERROR.CHECK_FAIL and IRQ_STATUS.CHECK_FAIL, so that they read 1 from the first
 cycle with ``o_busy`` at 0.
+
+The results of a test are final in the first cycle with ``o_busy`` at 0.
+This holds for STATUS, ERROR, IRQ_STATUS, CHAN_ENDED, the counters, fail
+FIFOs and histograms of the channel windows, and the verdicts and allocations
+of the analyzer windows. A read performed in that cycle or later returns
+final values, a window read included, because the windows are final before
+the cycle that the read samples. There are two exceptions. In the large
+build GFAIL can take one cycle more (see `Wide counters`_), and the counters
+of read returns that arrive after the test go on counting (see `Tags and
+read return`_). After a repair command, the repair window is final one cycle
+before ``o_busy`` falls (see `Repair window`_).
 
 Every status, error and interrupt bit is set at the end of one cycle, the
 event cycle of the bit, and reads 1 from the next cycle on. A clear performed
@@ -303,7 +341,8 @@ cycle clears the bit (see `Resets and meeting requests`_).
      - The cycle in which the refused write is performed
    * - ERROR.CHAN_ERROR
      - The first cycle in which CH_STATUS.STATE of the channel reads error
-       or hung, the cycle in which its CHAN_ENDED bit rises
+       or hung. CHAN_ENDED reads 1 from that cycle and ERROR.CHAN_ERROR from
+       the next
    * - ERROR.REPAIR_ERROR and STATUS.REP_ERR of the fuse load after reset
      - The first cycle in which the repair interface shows LOADING at 0
    * - IRQ_STATUS.ERROR
@@ -332,6 +371,10 @@ IRQ_STATUS AND IRQ_ENABLE is 1, one cycle after that condition.
 Program window
 ^^^^^^^^^^^^^^
 
+The program store has no reset and is not initialized at power-up, so a word
+reads undefined data until it is written, and the checker must not reach a
+word that was never written. A reset keeps the words.
+
 You load one 128-bit instruction by writing PROG_WDATA0 to PROG_WDATA2 and
 then PROG_WDATA3. Writing PROG_WDATA3 writes the instruction
 {PROG_WDATA3, PROG_WDATA2, PROG_WDATA1, PROG_WDATA0} into the program store
@@ -349,7 +392,10 @@ write is performed in the cycle in which it is served, and a read is
 answered three cycles after it is served (PREADY on APB). Outside a check,
 during a test too, a write is therefore performed in T + 2 and a read is
 answered in T + 5. The fetches of all channels wait for that one cycle, and
-the round-robin order of independent mode is kept. During a check the
+the round-robin order of independent mode is kept. The checker goes first,
+then the register engine, then the fetches. During a test only reads reach
+the store, and two of them are at least five cycles apart, so the fetches
+lose at most one cycle in five to them. During a check the
 checker asks for the store in every cycle of its scan, except while it
 computes the bound products of an element, an ``OPC_LOOP_END`` or
 ``OPC_END`` (see `Bound arithmetic`_), and it never asks in more than 512
@@ -357,7 +403,10 @@ consecutive cycles. A read taken during a check is therefore answered by
 T + 517 at the latest.
 
 The four PROG_WDATA registers are locked, and a refused write to any of them
-sets ERROR.PROG_REFUSED and leaves PROG_ADDR unchanged.
+sets ERROR.PROG_REFUSED and leaves PROG_ADDR unchanged. A refused write does
+not wait for the program store. It is performed in the cycle after the
+register engine takes it, as a register write is (PREADY in S + 4 on APB
+without waits).
 
 Wide counters
 ^^^^^^^^^^^^^
@@ -365,17 +414,26 @@ Wide counters
 BOUND and GFAIL are read as LO then HI. Reading LO returns bits [31:0] and, in
 the same cycle, copies the upper bits into a snapshot that HI returns until
 the next read of LO. Each wide counter has one snapshot, which both ports
-share. BOUND holds the bound that the checker found for the program checked
-last. It is cleared at START, counts up while the check runs, keeps the bound
-when the check passes and reads 0 after a failed check. A read during the
-check returns a partial sum, which you should not rely on.
+share. Both halves come from the cycle in which LO is read, so LO and HI
+always form one value. Reset clears both snapshots, so HI reads 0 until the
+first LO read, and neither START nor the start of the channels clears them.
+BOUND holds the bound that the checker found for the program checked last. It
+reads 0 from the second cycle after an accepted START is performed, counts up
+while the check runs, keeps the bound when the check passes and reads 0 after
+a failed check. A read during the check returns a partial sum, which you
+should not rely on.
 
 GFAIL is the global failing-bit count of the dispatcher (see `Global failing-bit
-counter`_). It is cleared when the channels start, and at the end of the
-test it equals the sum of CH_FAIL_BITS over the channels of the test. A
-GFAIL_LO read whose setup phase is in or after the first cycle with
-``o_busy`` at 0 returns that final sum, and so does any read made after
-you have seen STATUS.BUSY at 0.
+counter`_). It reads 0 from the second cycle in which STATE reads running,
+the cycle in which the channels get their start pulse. A GFAIL_LO read
+performed in the first cycle with STATE at running, or earlier, returns the
+count of the previous test in both halves. At the end of the test GFAIL
+equals the sum of CH_FAIL_BITS over the channels of the test. A GFAIL_LO read
+performed in the second cycle with ``o_busy`` at 0 or later returns that final
+sum, and in the small build so does one performed in the first such cycle. An
+APB read whose setup cycle is in or after the first cycle with ``o_busy`` at
+0 is performed later than that, and so is any read made after you have seen
+STATUS.BUSY at 0.
 
 Configuration block
 ~~~~~~~~~~~~~~~~~~~
@@ -485,8 +543,17 @@ per window and channel. Their registers are described with their units.
      - Register window of `Redundancy analyzer`_
 
 A window answers each access with ready, error and read data. Its error
-becomes PSLVERR on APB and status ERROR on the TAP. A window that does not
-answer within 256 cycles ends the access with an error and read data 0.
+becomes PSLVERR on APB and status ERROR on the TAP. A window reads a register
+in the first cycle in which it sees the access and answers in the next
+cycle, so a read returns the value of the cycle before the one in which it is
+performed (S + 3 on APB without waits). CH_HIST_DATA and REP_REC_DATA answer
+later, as their sections give. The register engine raises ``valid`` two
+cycles after it takes the access, in T + 2 (S + 3 on APB without waits), so
+every other window access is performed in T + 3 and has PREADY in S + 6 on
+APB. If ``ready`` has not come in the 256 cycles with ``valid`` high, the
+access ends in the last of them with an error and read data 0, and ``valid``
+falls. Every window of this design answers within the bound that its section
+gives, so no access times out.
 A partial APB write (PSTRB other than 0xF) to a window is not forwarded and
 ends with an error.
 
@@ -551,6 +618,32 @@ back, and then DONE is set (see `Fuse records at reset`_). From then on the
 records, REP_USED and the analyzers' seeds hold what was read from the
 fuses.
 
+A repair command changes REP_STATUS as follows, with X the cycle in which
+the CTRL write is performed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles
+     - REP_STATUS
+   * - X + 1
+     - As before the command. STATUS.BUSY already reads 1
+   * - X + 2 until the command ends
+     - BUSY 1, DONE 0, LAST_FUSE set for FUSE_PROGRAM and cleared for
+       SOFT_REPAIR. ERR keeps the result of the previous command or of the
+       fuse load. ERR_CHANNEL, ERR_BANK and ERR_SPARE read 0 from X + 2 and
+       then take the place of each error as it is found, and for SOFT_REPAIR
+       the place of the first skipped bank, so they can change more than
+       once. MERGED reads 1 from the first cycle of the merge if the
+       command merges, and keeps its value otherwise
+   * - From the last cycle with ``o_busy`` at 1
+     - BUSY 0, DONE 1, and ERR and the places hold the result of the command
+
+REP_USED and REP_REC_DATA change while the command merges or stores lines,
+and REP_FUSE_WORDS reads 0 from X + 2 for FUSE_PROGRAM and then counts the
+words written. All three are final from the last cycle with ``o_busy`` at 1,
+one cycle before STATUS shows the end of the command.
+
 Busy state and lock
 ~~~~~~~~~~~~~~~~~~~
 
@@ -570,8 +663,8 @@ The engine is in one of four states, shown in STATUS.STATE.
      - check failed (to idle) or passed (to running)
    * - running
      - check passed
-     - all enabled channels have ended and all analyzers have finished
-       their final allocation
+     - all channels of the test have ended and their analyzers have
+       finished their final allocation
    * - repairing
      - accepted SOFT_REPAIR or FUSE_PROGRAM
      - the repair command ends
@@ -592,7 +685,11 @@ windows and all reads are always allowed.
 After each engine reset the repair interface reads the fuse records back
 (REP_STATUS.LOADING = 1). The engine stays idle and unlocked meanwhile, and
 you can configure it and load a program. Only START, SOFT_REPAIR and
-FUSE_PROGRAM wait until LOADING falls (see `Control`_).
+FUSE_PROGRAM are refused until LOADING falls. A refused START sets
+ERROR.START_REFUSED, a refused SOFT_REPAIR or FUSE_PROGRAM sets
+ERROR.WRITE_REFUSED, and the write ends with an error (see `Control`_). No
+access waits for the load, except that a REP_REC_DATA read can wait for the
+record RAM as `Repair window`_ gives.
 
 APB4 port
 ~~~~~~~~~
@@ -609,6 +706,8 @@ cycle is S + 4. A write takes effect at the end of the cycle in which it is
 performed, two cycles before PREADY. Further wait states come from another
 access in progress, the program store and the windows. PRDATA and PSLVERR
 are valid in the cycle in which PREADY is 1, and PRDATA is 0 for writes.
+PREADY is 1 only in that last cycle of each transfer, and PREADY, PSLVERR and
+PRDATA are 0 in every other cycle, with PSEL low included.
 
 PSTRB selects byte lanes. A partial write to an RW register merges the
 enabled lanes into the stored value. For W1C and W1P registers the bits of
@@ -628,11 +727,14 @@ The TAP has the sixteen-state controller of IEEE 1149.1 and a 4-bit instruction
 register, with the instructions listed below. It has no boundary-scan
 register and provides neither SAMPLE/PRELOAD nor EXTEST. ``i_trst_n`` resets
 the TAP controller asynchronously, also with TCK stopped, and the TAP leaves
-reset on the second rising TCK edge after ``i_trst_n`` rises. While
+reset on the second rising TCK edge after ``i_trst_n`` rises. TMS is first
+acted on at the third edge, which moves the controller out of
+Test-Logic-Reset when TMS is 0. While
 ``i_trst_n`` is low, ``o_tdo`` and ``o_tdo_en`` are 0 and the overrun and
 in-flight flags read 0. Test-Logic-Reset selects IDCODE. TDI and TMS are
 sampled on the rising edge of TCK, and TDO changes on the falling edge.
-``o_tdo_en`` is 1 in Shift-IR and Shift-DR. Capture-IR loads 0b0001. All data
+``o_tdo_en`` is 1 in Shift-IR and Shift-DR, and ``o_tdo`` carries no
+meaning while ``o_tdo_en`` is 0. Capture-IR loads 0b0001. All data
 registers shift least significant bit first.
 
 .. list-table::
@@ -702,29 +804,55 @@ Update-DR acts on the 50 bits that the register holds, however many bits were
 shifted. With OP read or write it starts the access if no access is in flight
 at that Update-DR. If one is in flight, the new access is dropped and the
 overrun flag is set. While the overrun flag is set, new accesses are dropped.
-OP 3 clears the overrun flag. A TAP write always writes all four bytes.
+OP 3 clears the overrun flag, and so does Test-Logic-Reset. OP 3 is not an
+access, so it is never dropped and never sets the overrun flag. The address
+field takes the address of a started access at its Update-DR, and the data
+field then reads 0 until the access completes, so an access in flight
+captures BUSY with its own address and data 0. An access refused with
+NOT_READY shows its own address and data 0. A dropped access leaves both
+fields as they were. A TAP write always
+writes all four bytes. An access is served as an APB access is, whatever the
+engine state, so reads are always answered and a locked write while busy ends
+with status ERROR.
+
+You poll by shifting OP 0 until the captured status is no longer BUSY. Let U
+be the rising TCK edge at which the request rises, which is the edge that
+leaves Update-DR unless the previous acknowledge is still high or the hold
+after a NOT_READY answer runs (see `Engine reset and the TAP`_), and let X be
+the ``clk`` cycle in which the access is performed. The acknowledge rises at
+the edge that begins X + 2, and T1 is the first rising TCK edge after it. The
+TAP takes the result at T3, so a Capture-DR at T4 or later captures it, and
+one at T3 or earlier captures BUSY. Within the setup time of the synchronizer
+at T1, each of these edges is one later. An access to a global or
+configuration register that does not wait is performed in X = c + 4, with c
+the ``clk`` cycle in which U falls, or in c + 5 within the setup time of the
+request synchronizer. T4 is then the fourth or fifth rising TCK edge after U
+in every case. A Capture-DR at the fifth edge after U or later therefore
+captures its result, and one at the third edge or earlier captures BUSY. After
+``i_trst_n`` is released the captured status is DONE with data and address 0
+until the first access starts.
 
 A full 50-bit scan takes at least 54 TCK cycles from one Update-DR to the
 next, which is 216 ``clk`` cycles at the shortest TCK period. An access to a
-global or configuration register is complete well within that time, so such
-scans overrun only when the access in flight waits longer. This happens for
-a PROG_RDATA read during a check, for a window that answers late,
-and for a TAP access that waits behind an APB access of one of these kinds. A
-scan that shifts fewer bits reaches Update-DR sooner and acts on the bits it
-captured, so its OP can start an access as well.
-
-You poll by shifting OP 0 until the captured status is no longer BUSY. An
-access normally takes a few TCK cycles (two synchronizer stages each way and
-the wait in the register engine). After ``i_trst_n`` is released the
-captured status is DONE with data and address 0, until the first access
-completes.
+global or configuration register that does not wait is complete within five
+TCK cycles of its Update-DR, so such scans overrun only when the access in
+flight waits longer. This happens for a PROG_RDATA read during a check, for a
+window that answers late, and for a TAP access that waits behind an APB access
+of one of these kinds. A scan that shifts fewer bits reaches Update-DR sooner
+and acts on the bits it captured, so its OP can start an access as well.
 
 STATUS instruction
 ^^^^^^^^^^^^^^^^^^
 
 Capture-DR loads the following. Update-DR does nothing. Bits [7:4] come
-from ``clk`` through separate synchronizers. They can lag by up to three
-TCK cycles and are not sampled together.
+from ``clk`` flops through separate two-stage synchronizers and are not
+sampled together. Bit [4] comes from the ready flop of the crossing. Bits
+[7:5] come from a flop that follows STATUS.BUSY, ``o_irq`` and
+STATUS.TEST_DONE one ``clk`` cycle late. Let e be the rising ``clk`` edge at
+which such a flop changes, and T1 the first rising TCK edge after e. A
+Capture-DR at T3 or later captures the new value, and one at T2 or earlier the
+old one. Within the setup time of the synchronizer at T1, the new value is
+captured from T4.
 
 .. list-table::
    :header-rows: 1
@@ -792,6 +920,10 @@ port`_).
        however long the TAP access waits. A new TAP request that rises while
        such an access is still being performed is presented after that
        access has completed.
+   * - Test-Logic-Reset reached through TMS during a TAP access
+     - The access goes on and completes, and REG_ACCESS captures its result
+       as usual once an instruction scan has selected REG_ACCESS again.
+       Test-Logic-Reset only selects IDCODE and clears the overrun flag.
    * - ``rst_n`` alone, with TCK running or stopped
      - The engine and all registers reset. The array, repair and fuse
        outputs are idle (valids, requests, shift, update and serial data
@@ -800,62 +932,42 @@ port`_).
        returns NOT_READY without being performed until ``clk`` is out of
        reset and STATUS bit [4] is 1.
    * - ``rst_n`` during a TAP access
-     - The access is performed at most once, and not after the reset. Let X
-       be the cycle in which ``clk`` performed it. Its acknowledge rises at
-       the edge that begins cycle X + 2, the cycle in which an APB access
-       would have its PREADY, and falls at L2 together with STATUS bit [4].
-       Let T1 be the first rising TCK edge after the edge that begins X + 2.
-       The
-       access answers with its own result (DONE or ERROR, with its read
-       data) if T1 comes before L2, and NOT_READY otherwise, also when it
-       was performed. Within the setup time of L2 either can happen. An
-       access that was not performed, and one during which TCK stops from
-       the edge that begins X + 2 until L2, therefore answer NOT_READY. The
-       held result changes only when ``clk`` answers a new request, never at
-       the reset, so the TAP never captures a result that is being changed.
-       After a raised request is answered NOT_READY, the next access waits
-       two more TCK cycles (shown as BUSY) before its request is raised, to
-       avoid taking an acknowledge sent before the reset as its answer. All
-       registers then hold their reset values, and a performed write leaves
-       a trace only outside them. A PROG_WDATA3 write stays in the program
-       store, which a reset does not clear, and you read the instruction
-       back to tell. A START has run on the array, a SOFT_REPAIR can have
-       changed the active repair settings until the fuse load replaces them,
-       and a FUSE_PROGRAM can have written fuse words, which the fuse load
-       reads back into the records.
+     - The access is performed at most once, and never after the reset. It
+       answers with its own result or with NOT_READY, as `Engine reset and the
+       TAP`_ gives.
    * - ``rst_n`` during an APB transfer
      - A transfer whose PREADY cycle begins at L1 or earlier completes
        normally, with its read data. The slave takes a transfer at the edge
        that ends its setup cycle, if that edge is L1 or earlier. A transfer
        taken so and whose PREADY cycle would begin at L2 or later is cut
        off. PREADY stays 0 during the reset, and the slave ends the transfer
-       with PSLVERR = 1 and PRDATA 0 in the second cycle after the reset,
-       without performing it. The access may have been performed before the
-       reset, so you read the target back to tell (the program store keeps
-       its words, and a reset does not undo a START or a repair command that
+       with PSLVERR = 1 and PRDATA 0 in the cycle that begins at H3,
+       without performing it again. An access takes effect if the edge that
+       ends the cycle in which it is performed is L1 or earlier, and not
+       otherwise. A cut-off transfer was therefore performed if its PREADY
+       cycle would have begun at L2, and not if it would have begun later.
+       Only the program store and what the engine did at its ports keep a
+       trace of it after the reset (the store keeps its words, and a reset
+       does not undo the port activity of a START or a repair command that
        had begun). A transfer whose setup cycle ends at L2 or later was not
        taken, and it is served normally after the reset (next row).
    * - First access after ``rst_n``
-     - APB is served normally in the first cycle. A transfer set up while
-       ``clk`` is in reset waits with PREADY 0 and is then served normally
-       from its access phase. A TAP access is served
-       once STATUS bit [4] is 1, a few TCK cycles later, and NOT_READY
-       before that. The crossing is ready again from H6, the fourth edge
-       after H2, if the synchronized TAP request is low then. A request
-       still high at H6 is not taken, because the reset may have met it.
-       The crossing then waits until the TAP has dropped that request,
-       which the TAP does once it sees the acknowledge or the crossing not
-       ready, at the third rising TCK edge after L2 at the latest. The
-       crossing is ready from the edge after the one at which the
-       synchronized request is low. A request dropped for the crossing not ready is
-       answered NOT_READY and is not performed.
+     - APB is served normally in the first cycle, the one that begins at
+       H2. A transfer that was not taken before the reset, set up in
+       reset or in that cycle, is taken at H3 and served as one whose
+       setup cycle S begins at H2, so its PREADY cycle begins at H6 at
+       the earliest. A TAP access is served once the crossing is ready,
+       as `Engine reset and the TAP`_ gives.
    * - ``rst_n`` and ``i_trst_n`` together or overlapping
      - Both sides reset, and no access is left in flight. A new access is
        answered NOT_READY without being performed until STATUS bit [4] is
        1.
    * - First access after ``i_trst_n``
      - The TAP is first moved from Test-Logic-Reset through a REG_ACCESS
-       scan to Update-DR, and the access is then performed normally.
+       scan to Update-DR, and the access is then performed normally. The
+       synchronizers of the TAP show the ``clk`` side again from the fifth
+       rising TCK edge after ``i_trst_n`` rises, which is earlier than any
+       Update-DR of that scan can be reached.
    * - APB and TAP accesses that meet
      - The register engine performs the accesses in the order in which they are
        presented, and an APB access presented in the same cycle as a TAP access
@@ -863,10 +975,21 @@ port`_).
        cycle c + 3 or earlier (setup cycle S <= c + 2), and second if it is
        presented in c + 4 or later. When the TCK edge falls within the
        setup time of the synchronizer, the TAP access is presented in c + 4,
-       and both bounds move one cycle later. A TAP access that waits is
-       taken in the PREADY cycle of the APB access ahead of it, so it waits
-       for at most one APB access. An access in progress always completes
+       and both bounds move one cycle later. An access that waits, from
+       either port, is taken in X + 2, where X is the cycle in which the
+       access ahead of it is performed. For an APB access ahead this is its
+       PREADY cycle, and for a TAP access ahead it is the cycle that its
+       acknowledge begins. A TAP access waits for at most one APB access,
+       and an APB access that waits behind a TAP access is taken before any
+       further TAP access. An access in progress always completes
        before the next one begins, however long it waits.
+   * - SOFT_REPAIR or FUSE_PROGRAM performed in the first cycle with
+       LOADING at 0 after a fuse load that failed
+     - Both act. The load error is reported as usual, so ERROR.REPAIR_ERROR
+       and STATUS.REP_ERR take it from the next cycle, and REP_STATUS.ERR
+       keeps it while the command runs. At the end of the command
+       STATUS.REP_ERR and REP_STATUS take the result of the command, and
+       ERROR.REPAIR_ERROR stays set until ERROR_CLEAR
    * - START and a program write by the other port in the same cycle
      - Performed in the order above. If START goes first, the write is
        refused (ERROR.PROG_REFUSED). If the write goes first, the checker
@@ -909,11 +1032,54 @@ port`_).
 The closing PREA marks the end of a channel at the port. A channel closes
 without one only when no bank is open at its end, which happens when a refresh
 or a pause comes after its last column command, and its end is then not
-visible at the ports. Let h be the handshake cycle of the last command of such
-a test (the REF, or the PREA of the pause). The channel ends aborted if
-P <= h, and done if it has already left the running state in cycle P, so that its
-CHAN_ENDED bit reads 1 in that cycle. For a P between the two, either state is
-correct. With REFRESH = 0 and a program whose last operation is a RD or WR,
-each test closes with a PREA. Time an abort at this boundary through APB,
-because the ports do not show the ``clk`` cycle in which a TAP write is
-performed.
+visible at the ports. For such a test, let q be the handshake cycle of its
+last command (the REF, or the PREA of the pause). The channel ends aborted if
+P <= q, and done if its CHAN_ENDED bit already reads 1 in cycle P. For a P
+between the two, the specification leaves the state free. With REFRESH = 0 and
+a program whose last operation is a RD or WR, each test closes with a PREA.
+Time an abort at this boundary through APB, because the ports do not show the
+``clk`` cycle in which a TAP write is performed.
+
+Engine reset and the TAP
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+When ``rst_n`` meets a TAP access, the access is performed at most once, and
+not after the reset. It takes effect if the edge that ends its perform cycle
+is L1 or earlier, as on APB. Let X be the cycle in which ``clk`` performed it.
+Its acknowledge rises at the edge that begins cycle X + 2, the cycle in which
+an APB access would have its PREADY, and falls at L2 together with STATUS bit
+[4]. Let T1 be the first rising TCK edge after the edge that begins X + 2. The
+access answers with its own result (DONE or ERROR, with its read data) if T1
+comes before L2, and NOT_READY otherwise, also when it was performed. Within
+the setup time of L2 either can happen. An access that was not performed, and
+one during which TCK stops from the edge that begins X + 2 until L2, therefore
+answer NOT_READY. The held result changes only when ``clk`` answers a new
+request, never at the reset, so the TAP never captures a result that is being
+changed. After a raised request is answered NOT_READY, the next access waits
+two more TCK cycles (shown as BUSY) before its request is raised, to avoid
+taking an acknowledge sent before the reset as its answer. All registers then
+hold their reset values, and a performed write leaves a trace only outside
+them. A PROG_WDATA3 write stays in the program store, which a reset does not
+clear, and you read the instruction back to tell. A START can have run on the
+array, a SOFT_REPAIR can have changed the active repair settings until the
+fuse load replaces them, and a FUSE_PROGRAM can have written fuse words, which
+the fuse load reads back into the records.
+
+After the reset the crossing is ready again from H6, the fourth edge after H2,
+if the synchronized TAP request is low then. A request still high at H6 is not
+taken, because the reset may have met it. The crossing then waits until the
+TAP has dropped that request, which the TAP does once it sees the acknowledge
+or the crossing not ready, at the third rising TCK edge after L2 at the
+latest. The crossing is ready from the edge after the one at which the
+synchronized request is low. A request dropped for the crossing not ready is
+answered NOT_READY and is not performed. Let R be the edge from which the
+crossing is ready and T1 the first rising TCK edge after R. STATUS bit [4]
+reads 1 in a Capture-DR at T3 or later, and a TAP access whose Update-DR is
+left at T3 or later is served normally. One that leaves Update-DR while the
+TAP still sees the crossing not ready, at T2 at the latest, is answered
+NOT_READY without being performed. Within the setup time of the synchronizer
+at T1, both bounds are one edge later. With the request low at H6, T3 is the
+fourth rising TCK edge after H2 at the latest, and the fifth within the setup
+time. With a request still high at H6, R is the third ``clk`` edge after the
+TCK edge at which the TAP drops the request, and the fourth within the setup
+time.
