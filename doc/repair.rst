@@ -37,7 +37,10 @@ that cannot hold a record.
 
 A verdict counts as complete when its complete bit is set and it reads
 repairable or unrepairable. Banks above banks_m1 and channels that are not
-enabled are not checked.
+enabled are not checked. After an aborted or otherwise incomplete test, every
+bank of the channel has its complete bit at 0, also a bank found unrepairable
+during the test. Both commands then end with ``REP_NOT_COMPLETE`` while that
+channel is enabled.
 
 Fuse records at reset
 ~~~~~~~~~~~~~~~~~~~~~
@@ -131,24 +134,29 @@ ran. CTRL.SOFT_REPAIR runs these steps:
 #. The verdicts of banks 0 to banks_m1 of all enabled channels are
    checked. If any is not complete, the command ends with
    ``REP_NOT_COMPLETE`` and nothing changes.
-#. Unless the allocation of the last test was merged already
-   (REP_STATUS.MERGED), the new allocation of each such bank is merged into
-   its records.
+#. Unless REP_STATUS.MERGED is set, the allocation of the last test is
+   merged into the records (see `Merge`_). MERGED is set when merging begins
+   and cleared when the channels of the next test start. A START whose check
+   fails leaves it as it is. The merge takes the banks up to banks_m1 of each
+   enabled channel that has run a test since its allocation was last merged.
    A bank whose verdict is unrepairable is not merged, and its records are
-   kept. MERGED is set when merging begins and cleared when the channels of
-   the next test start. A START whose check fails leaves it as it is.
-   One allocation is not merged twice. A channel whose allocation was
-   merged before and that has not run a test since is checked but not
-   merged again, even after a later test of other channels has cleared
-   MERGED.
+   kept. One allocation is therefore not merged twice. Until the next test,
+   later commands merge nothing, whatever CHAN_ENABLE and banks_m1 hold then.
+   A channel of the last test that was not enabled keeps its allocation
+   unmerged. The first command that merges after the next test merges it,
+   provided that the channel is enabled then and did not run in that test.
+   The allocation of the banks above banks_m1 of a merged channel is not
+   merged by any later command.
 #. All records of all banks are shifted into the chains, the chains are
    updated, and then all records are shifted again and compared with what
    comes back.
 
 The command ends with the first error it found, ``REP_NO_SPARE`` or
 ``REP_CHAIN_MISMATCH``. Without such an error it ends with
-``REP_UNREPAIRABLE`` if a bank was skipped, and otherwise with ``REP_OK``.
-REP_STATUS records where, as `Result codes`_ gives.
+``REP_UNREPAIRABLE`` if it merged and a checked bank of an enabled channel
+is unrepairable, and otherwise with ``REP_OK``. A SOFT_REPAIR that finds
+MERGED set therefore ends with ``REP_OK`` even when a checked bank is
+unrepairable. REP_STATUS records where, as `Result codes`_ gives.
 
 Merge
 ^^^^^
@@ -167,11 +175,26 @@ channels at once. Row addresses are taken in the order
    repaired. This way only one spare responds to an address.
 #. The new record (valid, not retired, the address) goes into the lowest spare
    of that kind whose record is not valid and that is not damaged. If there is
-   none, the command ends with ``REP_NO_SPARE``. That bank keeps its records
-   unchanged, banks merged before it stay merged, and the chains are not
-   shifted.
+   none, the command ends with ``REP_NO_SPARE``.
 
 A retired record stays valid, and its spare is not reused.
+
+``REP_NO_SPARE`` is a consistency check. It cannot occur when the allocation
+comes from analyzers seeded by the current records, as in ``aq_top``. There
+each analyzer takes ``o_used`` when its channel starts a test and gives out no
+more spares of a kind than are free. After that, the records of the channel
+change only by the merge of its own allocation, which happens at most once,
+and a reset, which reloads the records, also clears the verdicts.
+
+A command that ends with ``REP_NO_SPARE`` leaves the channel and bank of the
+error with their records unchanged. The banks before it, and the channels
+before it in the same bank, keep their merged records, which are not yet in
+the fuses. The rest of the allocation is not merged. MERGED stays set and the
+merged channels stay marked as merged, so no later command merges the rest
+before the next test. The chains are not shifted, and the active repair
+settings can differ from the records until the next SOFT_REPAIR, which shifts the
+records as they are and can end with ``REP_OK``. A later FUSE_PROGRAM that
+passes its check programs the records that were merged.
 
 Chain protocol
 ^^^^^^^^^^^^^^
@@ -219,13 +242,16 @@ CTRL.FUSE_PROGRAM runs these steps:
 
 #. The verdicts of banks 0 to banks_m1 of all enabled channels are
    checked. The command ends with ``REP_NOT_COMPLETE`` if any is not
-   complete, else with ``REP_UNREPAIRABLE`` if any is unrepairable. A
-   refused command makes no fuse access.
+   complete, else with ``REP_UNREPAIRABLE`` if any is unrepairable, else
+   with ``REP_FUSE_TIMEOUT`` if REP_STATUS.LOAD_FAIL is 1. A refused command
+   makes no fuse access.
 #. If the allocation of the last test has not been merged, it is merged as
    for soft repair. The chains are not shifted. If merging ends with
    ``REP_NO_SPARE``, the command ends without a fuse access.
 #. Each valid record that is not yet in the fuses is written to its fuse
-   word, in the order channel, bank, spare, each ascending. A record is in
+   word, in the order channel, bank, spare, each ascending. This covers all
+   channels and banks, also channels that are not enabled now and banks above
+   banks_m1, whose records an earlier command merged. A record is in
    the fuses once it was loaded at reset or written by an earlier
    FUSE_PROGRAM, and it leaves that state when it is retired. Words that
    already hold their record are not written again, and the word of a
@@ -330,21 +356,24 @@ first in the order given.
      - Channel and bank, lowest channel first, then lowest bank
    * - ``REP_UNREPAIRABLE``
      - 3
-     - FUSE_PROGRAM finds a checked bank unrepairable, or SOFT_REPAIR
-       skipped an unrepairable bank and found no other error
+     - FUSE_PROGRAM finds a checked bank unrepairable, or a SOFT_REPAIR that
+       merged found a checked bank unrepairable and no other error
      - Channel and bank. For FUSE_PROGRAM lowest channel first, then lowest
        bank. For SOFT_REPAIR lowest bank first, then lowest channel, the
        order of the merge
    * - ``REP_NO_SPARE``
      - 4
-     - A merge finds no free spare for a new address
+     - A merge finds no free spare for a new address (not in ``aq_top``,
+       see `Merge`_)
      - Channel, bank, and the allocation entry in ERR_SPARE (k for
        ``row_addr[k]``, 8 + k for ``col_addr[k]``)
    * - ``REP_CHAIN_MISMATCH``
      - 5
      - The second chain pass reads back a bit that differs
-     - The record being sent at the first differing shift, in the lowest
-       channel that differs, with its bank and spare
+     - The lowest channel that differs at the first differing shift of the
+       second pass, and the bank and spare of the record sent at that shift.
+       The records are sent from bank BANKS - 1, spare 11 downwards, so the
+       highest bank and spare come first
    * - ``REP_FUSE_MISMATCH``
      - 6
      - A fuse word read back by FUSE_PROGRAM differs from its record
