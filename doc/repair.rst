@@ -79,14 +79,19 @@ in the first test.
 
 The load starts in the first cycle after reset and uses a handshake timeout of
 1,024 cycles, the reset value of FUSE_TIMEOUT, whatever FUSE_TIMEOUT holds.
-The wait of step 1 takes 1,024 cycles with a quiet macro. A fuse word takes
-a + r + 2 cycles, where a is the number of cycles from the rising edge of
-``clk`` at which ``o_fuse_req`` is first 1 to the one at which ``i_fuse_ack``
-is first seen at 1, and r the number from the edge at which ``o_fuse_req`` is
-first 0 again to the one at which ``i_fuse_ack`` is first seen at 0. The two
-chain passes then take 2 x BANKS x 12 x (CH + 20) cycles. With a = 3 and r = 1
-the whole load takes 7,936 cycles in the small build and 33,280 in the large
-build.
+The wait of step 1 takes 1,024 cycles with a quiet macro. Let a be the number
+of cycles from the rising edge of ``clk`` at which ``o_fuse_req`` is first 1
+to the one at which ``i_fuse_ack`` is first seen at 1, and r the number from
+the edge at which ``o_fuse_req`` is first 0 again to the one at which
+``i_fuse_ack`` is first seen at 0. Each fuse word then takes a + r cycles,
+except the last word, which takes a. With r = 1 each step to the next channel
+or bank adds one cycle. The two chain passes and the end of the load take
+2 x BANKS x 12 x (CH + 20) + 8 cycles. With W = CH x BANKS x 12 words and the
+same a and r for every word, LOADING is therefore 1 for
+1,024 + (W - 1) x (a + r) + a + 2 x BANKS x 12 x (CH + 20) + 8 cycles from
+the first cycle after reset, plus CH x BANKS - 1 cycles when r = 1. With
+a = 3 and r = 1 that is 7,206 cycles in the small build and 27,398 in the
+large build.
 
 While the load runs, REP_STATUS.BUSY and REP_STATUS.LOADING are 1 and
 STATUS shows the engine idle. Commands are refused meanwhile (see `Busy state
@@ -158,6 +163,15 @@ is unrepairable, and otherwise with ``REP_OK``. A SOFT_REPAIR that finds
 MERGED set therefore ends with ``REP_OK`` even when a checked bank is
 unrepairable. REP_STATUS records where, as `Result codes`_ gives.
 
+Counting the cycle in which ``i_soft`` is 1 as cycle 0, ``o_done`` is 1 in
+cycle CH + 2 x BANKS x 12 x (CH + 20) + 7 when the command merges nothing
+(4,619 in the small build, 13,847 in the large build), and ``o_busy`` is 1
+in the cycles in between. A merge adds 1 cycle, and for each bank up to
+banks_m1 another CH + 2 cycles, plus 14 for each channel merged in that bank,
+less 1 when channel CH - 1 is one of them. A merge thus adds at most
+1 + (banks_m1 + 1) x (15 x CH + 1) cycles. A command that ends in step 1
+has ``o_done`` at 1 in cycle CH + 3.
+
 Merge
 ^^^^^
 
@@ -192,8 +206,8 @@ before it in the same bank, keep their merged records, which are not yet in
 the fuses. The rest of the allocation is not merged. MERGED stays set and the
 merged channels stay marked as merged, so no later command merges the rest
 before the next test. The chains are not shifted, and the active repair
-settings can differ from the records until the next SOFT_REPAIR, which shifts the
-records as they are and can end with ``REP_OK``. A later FUSE_PROGRAM that
+settings can differ from the records until the next SOFT_REPAIR, which
+shifts the records as they are and can end with ``REP_OK``. A later FUSE_PROGRAM that
 passes its check programs the records that were merged.
 
 Chain protocol
@@ -267,6 +281,17 @@ REP_FUSE_WORDS counts the words written by the command, each once its
 acknowledge is seen. After ``REP_FUSE_MISMATCH`` it therefore holds all
 words of step 3. Each accepted FUSE_PROGRAM clears it first, also one that
 ends in step 1, and SOFT_REPAIR leaves it as it is.
+
+Counting the cycle in which ``i_fuse`` is 1 as cycle 0, ``o_done`` is 1 in
+cycle CH + 3 after a refusal in step 1. Otherwise it is 1 in cycle
+CH + 3 + 28 x CH x BANKS plus the cycles of the merge, as for soft repair, and
+the following:
+
+* 2 + a + h cycles for each word written or read back, with a as for the
+  load and h the number of cycles in which the interface waits for
+  ``i_fuse_ack`` to fall before it raises the request. h is at most r - 3,
+  and 0 when r is 3 or less.
+* 2 cycles for each channel and bank in which words are written.
 
 The records of one channel and bank are marked as in the fuses together,
 once all new words of that bank have been written. After a timeout in
