@@ -217,13 +217,27 @@ Then, if the test was complete, it decides the banks in order.
 The allocator covers the remaining sparse faults with the free spares left
 after the must-repair lines. It takes the first uncovered fault and branches
 on covering it with a spare row or a spare column, on an explicit stack of
-at most 12 levels. Each node takes about five cycles. A complete cover is
+at most 12 levels. A complete cover is
 kept if it uses fewer spares than the best so far, and a branch that cannot
 beat the best cover is pruned. The search therefore returns a minimum cover.
 The node budget is 4,096 nodes a bank. The full tree for 8 spare rows and 4
 spare columns has 2,001 nodes, and the budget cannot run out in either
 build. Should it run out, the bank is reported repairable only if a cover
 was already found, and unrepairable otherwise.
+
+Each node takes six or seven cycles. A bank that is searched takes
+6n + s + k + d cycles from the step to this bank to the step to the next,
+with these terms:
+
+* n is the number of nodes, as summed in NODES.
+* s is the number of nodes at which no spare row is left, so that only the
+  column branch is tried.
+* k is the number of lines of the cover, and 0 when no cover is found.
+* d is 1 when the line of the bank is in the match stage already, 6 when it
+  must be loaded, and 10 when a changed line must be written back first.
+
+A searched bank therefore takes at most 14,028 cycles. A bank without sparse
+faults, and a bank found unrepairable during the test, takes 2 cycles.
 
 The new spares of a bank are its must-repair lines followed by the lines of
 the cover. ``o_alloc`` gives them for the bank selected by ``i_alloc_bank``
@@ -357,3 +371,12 @@ read them LO then HI, in the same way as the counters of the logger (see
 fail a cycle, a 64-bit counter does not wrap within the life of a part. NODES
 is at most 4,096 per bank and cannot wrap either. All three are cleared at the
 start.
+
+Each record that the comparator presents enters the input FIFO, and the
+front end counts it as analyzed or as dropped. Once STATUS shows final done,
+ANALYZED plus DROPPED therefore equals ``CH_FAIL_WORDS`` of the same channel.
+This holds after an abort, an error or an isolation as well, because the
+analyzer drains its FIFO before it ends in every case. During the test the
+sum lags by the records still in the FIFO and the front end. ``CH_DROPPED`` of
+the logger counts the records that the full fail FIFO lost. Those records are
+still analyzed, so ``CH_DROPPED`` has no part in this identity.
