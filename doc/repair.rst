@@ -26,6 +26,8 @@ macro. Each spare row and spare column of a bank has one record
 
 Spare index 0 to 7 names spare rows 0 to 7 and index 8 to 11 names spare
 columns 0 to 3. Records are held in a RAM, one line per channel and bank.
+REP_REC_DATA and REP_USED read the current records, with every merge and
+retirement.
 ``rst_n`` clears all records to 0, and the records are then read back from
 the fuses as described below.
 
@@ -53,16 +55,17 @@ in the first test.
 #. The interface waits until ``i_fuse_ack`` has been 0 for 1,024
    cycles in a row. An access cut off by the reset can then no longer
    answer a read of the load. The load ends with ``REP_FUSE_TIMEOUT`` in
-   the 1,024th cycle of this wait in which ``i_fuse_ack`` is 1, whether
-   those cycles are in a row or not. An acknowledge that keeps toggling
-   therefore cannot hold the load.
+   the 1,024th cycle of this wait in which ``i_fuse_ack`` is 1. These
+   cycles are counted from the first cycle after reset, in a row or not,
+   and a new run of 0s does not restart the count.
 #. All fuse words are read with the fuse handshake (``o_fuse_write`` = 0),
    in the order channel, bank, spare, each ascending. This includes
    channels that are not enabled and banks above banks_m1, CH x BANKS x 12
    words in all (384 in the small build, 3,072 in the large build).
 #. A word with bit 18 (valid) set and bits [31:19] all 0 is loaded as
-   the record of its spare, with bits [18:0] as read. A word that reads
-   0 leaves its spare free.
+   the record of its spare, with bits [18:0] as read. This includes a
+   column record with any of bits [16:6] set. A word that reads 0 leaves
+   its spare free.
 #. Any other word is damaged. That is a word with bit 18 clear and any
    other bit set, and a word with bit 18 set and any of bits [31:19] set.
    Its record stays 0. It goes into the chains as 0, and the spare does
@@ -115,9 +118,10 @@ LOADING falls sees neither, and an ERROR_CLEAR written during the load does
 not clear an error that the load reports later. You therefore read STATUS and
 ERROR, or wait for the interrupt, after LOADING has fallen.
 
-A handshake timeout ends the reads at once, and so does ``i_fuse_ack``
-staying 1 for 1,024 cycles in step 1. The records of the banks read
-completely before it are kept and the other banks read as blank. These
+A handshake timeout ends the reads at once, and so does the 1,024th cycle
+with ``i_fuse_ack`` at 1 in step 1. The records of each channel and bank
+read completely before it are kept. The other channels and banks read as
+blank, without damaged marks, also the one whose words were partly read. These
 records are then loaded into the chains as in the last step of the load.
 The active repair settings thus always match the seeds of the analyzers.
 REP_STATUS.ERR holds ``REP_FUSE_TIMEOUT`` and REP_STATUS.LOAD_FAIL is set
@@ -215,15 +219,17 @@ Chain protocol
 
 Each channel has one chain of ``REP_CHAIN_LEN`` = banks x 12 x 19 bits
 (3,648 in the large build, 1,824 in the small build). All chains shift
-together. A chain model must behave as follows, with ``c`` the chain and
+together, and every pass loads and compares the chains of all channels,
+also those outside CHAN_ENABLE. A chain of any channel can therefore cause
+``REP_CHAIN_MISMATCH``, in a command and in the load. A chain model must behave as follows, with ``c`` the chain and
 ``L`` its length:
 
-- ``i_rep_sdi[ch]`` is ``c[L-1]`` at all times.
-- At a rising ``clk`` edge with ``o_rep_shift`` = 1, ``c`` becomes
+* ``i_rep_sdi[ch]`` is ``c[L-1]`` at all times.
+* At a rising ``clk`` edge with ``o_rep_shift`` = 1, ``c`` becomes
   ``{c[L-2:0], o_rep_sdo[ch]}``.
-- At a rising ``clk`` edge with ``o_rep_update`` = 1, the active repair
+* At a rising ``clk`` edge with ``o_rep_update`` = 1, the active repair
   settings of the channel take the value of ``c``.
-- ``o_rep_shift`` and ``o_rep_update`` are not both 1 in the same cycle.
+* ``o_rep_shift`` and ``o_rep_update`` are not both 1 in the same cycle.
 
 After a full pass, the record of bank b and spare s is held in
 ``c[(12b + s) x 19 + 18 : (12b + s) x 19]``, in the bit order of the record
@@ -293,6 +299,10 @@ the following:
   and 0 when r is 3 or less.
 * 2 cycles for each channel and bank in which words are written.
 
+A word that was written but reads back wrong in step 4 stays marked as in
+the fuses. The next FUSE_PROGRAM does not write it again, reads it back and
+reports ``REP_FUSE_MISMATCH`` again.
+
 The records of one channel and bank are marked as in the fuses together,
 once all new words of that bank have been written. After a timeout in
 step 3, the bank being written keeps all its new records unmarked, even
@@ -357,6 +367,15 @@ STATUS.REP_ERR and REP_STATUS.ERR show. REP_STATUS.ERR_CHANNEL, ERR_BANK
 and ERR_SPARE show where the code arose, and they read 0 where the table
 gives no place. Where several channels or banks qualify, the place is the
 first in the order given.
+
+While a command runs, REP_STATUS.ERR keeps the result of the previous
+command or of the load, and DONE reads 0. From the cycle after the command
+pulse LAST_FUSE shows the running command, and ERR_CHANNEL, ERR_BANK and
+ERR_SPARE read 0 until the command records a place, which can be before it
+ends. MERGED reads 1 from cycle CH + 2 of a command that merges, with the
+command pulse in cycle 0. A merge writes one line of records at a time, so
+a REP_REC_DATA or REP_USED read during a merge returns the line either
+before or after its merge.
 
 .. list-table::
    :header-rows: 1
@@ -428,11 +447,17 @@ Ports
    * - ``i_test_start``
      - in
      - 1
-     - A test has started (clears MERGED)
+     - Pulse one cycle before the channels of a test start. It clears
+       MERGED, also for a START that passes its check with CHAN_ENABLE at 0
+       and starts no channel
    * - ``o_busy``, ``o_done``, ``o_err``
      - out
      - 1, 1, ``rep_err_e``
-     - Busy from the command pulse to ``o_done``, result with ``o_done``
+     - ``o_busy`` is 1 from the cycle after the command pulse to the cycle
+       before ``o_done``, and ``o_err`` holds the result from the cycle of
+       ``o_done``. The fuse load raises neither ``o_busy`` nor ``o_done``,
+       and ``o_err`` takes its result in the first cycle with
+       ``o_loading`` at 0
    * - ``o_loading``
      - out
      - 1
