@@ -39,10 +39,14 @@ Ports
      - One fail record, pushed into the input FIFO
    * - ``o_level``
      - out
-     - Input FIFO occupancy (0 to 128)
+     - Fails held in the input FIFO, its head entries included and the
+       fails in stages A and B not (0 to 128). It changes in the cycle after
+       a push or a take, and a push and a take in one cycle leave it as it is
    * - ``i_finalize``, ``i_complete``
      - in
-     - End of the test, and whether all reads were compared
+     - End of the test, and whether the channel ended in ``CH_DONE``.
+       ``i_complete`` is 0 after an abort, a bound or comparator error and an
+       isolation
    * - ``o_final_done``
      - out
      - All banks are decided (level, until the next start)
@@ -84,9 +88,9 @@ The retest after the repair shows whether that cell is good.
 Must-repair front end
 ~~~~~~~~~~~~~~~~~~~~~
 
-The input FIFO holds 128 fail addresses in a ``fakeregfile_128x64`` macro
-behind ``aq_ram_1r1w``, with two head entries in flops that are read ahead so
-that the front end can take one fail a cycle. The comparator reserves room in
+The input FIFO holds 128 fail addresses in all, in a ``fakeregfile_128x64``
+macro behind ``aq_ram_1r1w`` and two head entries in flops that are read ahead
+so that the front end can take one fail a cycle. The comparator reserves room in
 it through ``o_level``, and an assertion checks that it does not overflow.
 The front end takes one fail a cycle from the FIFO into a two-stage pipeline.
 
@@ -142,8 +146,9 @@ Only when the cascade has ended is the bank tested against the sparse bound.
 After must-repair analysis each row holds at most as many faults as there are
 free spare columns, and each column at most as many as there are free spare
 rows. A bank with more than 2 x (free rows) x (free columns) sparse faults
-therefore cannot be repaired. Such a bank is reported unrepairable at once,
-and its later fails are dropped. With all spares free the bound is 64, the
+therefore cannot be repaired. Such a bank is marked unrepairable as soon as
+its cascade has ended (see `Pipeline hazards`_ for the cycle), and its later
+fails are dropped. With all spares free the bound is 64, the
 size of the store.
 
 Because promotions only ever remove spares, the set of must-repair lines
@@ -195,19 +200,29 @@ the comparison of its sparse count with the bound are kept in registers,
 updated a cycle ahead.
 
 A bank whose commit takes it past the bound is marked unrepairable one cycle
-later, in the cycle in which the registered comparison is acted on. A fail of
-that bank that leaves stage A in this cycle is dropped on the registered
-comparison instead of the flag. The bound therefore adds no stall cycle, and
-all fails after the one that passes the bound are dropped, whatever their
-spacing.
+later, in the cycle in which the registered comparison is acted on, or later
+if stage B or a cascade is still busy then. A fail of that bank that leaves
+stage A in this cycle is dropped on the registered comparison instead of the
+flag. The bound therefore adds no stall cycle, and all fails after the one
+that passes the bound are dropped, whatever their spacing.
+
+A promotion without a free spare and a new entry in a full store mark the
+bank unrepairable at the end of the cycle in which they commit. EARLY shows
+the bank from the cycle after the mark is made, and ``o_verdict`` and
+VERDICT_LO/HI show it one cycle after EARLY. The delay from the record to its
+commit depends on the input FIFO and is not fixed. Marks made while the
+analyzer drains after ``i_finalize`` count as found during the test. A bank
+that the search finds unrepairable is not shown in EARLY.
 
 Final allocation
 ~~~~~~~~~~~~~~~~
 
 ``i_finalize`` is a pulse once the channel has ended, and ``i_complete``
 comes with it. No fail may arrive after it, and an assertion checks this. The
-analyzer first drains its input FIFO and any cascade.
-Then, if the test was complete, it decides the banks in order.
+analyzer first drains its input FIFO and any cascade. After an incomplete
+test it then sets final done without deciding any bank. After a complete
+test it decides the banks in order, and each verdict changes when its bank
+is decided, so a read during the allocation sees the banks decided so far.
 
 * A bank found unrepairable during the test stays unrepairable.
 * A bank without sparse faults is repairable with its must-repair lines.
@@ -215,11 +230,22 @@ Then, if the test was complete, it decides the banks in order.
   allocator.
 
 The allocator covers the remaining sparse faults with the free spares left
-after the must-repair lines. It takes the first uncovered fault and branches
-on covering it with a spare row or a spare column, on an explicit stack of
-at most 12 levels. A complete cover is
-kept if it uses fewer spares than the best so far, and a branch that cannot
-beat the best cover is pruned. The search therefore returns a minimum cover.
+after the must-repair lines, on an explicit stack of at most 12 levels. A
+node is one visit of the search to a set of chosen lines, the root being the
+empty set, and NODES counts every visit. At a node of depth d (the lines
+chosen so far), with b the size of the best cover found so far (13 before
+the first):
+
+#. If no sparse fault is uncovered, the node is a cover. It is kept when
+   d < b, and the search goes back.
+#. Otherwise, if d + 1 >= b or no free spare of either kind is left, the
+   search goes back.
+#. Otherwise it branches on the uncovered fault in the lowest entry. The
+   first child covers its row with a spare row, if one is left. When the
+   search comes back, the second child covers its column with a spare
+   column, if one is left and d + 1 is still below b.
+
+The search therefore returns a minimum cover.
 The node budget is 4,096 nodes a bank. The full tree for 8 spare rows and 4
 spare columns has 2,001 nodes, and the budget cannot run out in either
 build. Should it run out, the bank is reported repairable only if a cover
@@ -242,7 +268,10 @@ faults, and a bank found unrepairable during the test, takes 2 cycles.
 The new spares of a bank are its must-repair lines followed by the lines of
 the cover. ``o_alloc`` gives them for the bank selected by ``i_alloc_bank``
 in the previous cycle, with ``rows`` and ``cols`` giving the number of valid
-addresses. The addresses past those counts read zero.
+addresses. The addresses past those counts read zero. During the test they
+show the must-repair lines found so far. A bank that is unrepairable or not
+analyzed shows its must-repair lines only, and the repair interface does not
+merge it.
 
 The order of the new spares is fixed, because the repair interface places
 them in that order. To predict it, you model the store as follows.
@@ -295,7 +324,11 @@ Register window
 ~~~~~~~~~~~~~~~
 
 The window answers a request with ``ready`` in the next cycle and takes no
-new request in the cycle in which it answers. A read of an undefined offset,
+new request in the cycle in which it answers. It takes a request from the
+first cycle after reset. After reset all registers read 0, except STATUS
+bit 3, which reads 1. STATUS bit 1 is 1 from the cycle after ``i_start`` until
+final done, and bit 2 holds ``i_complete`` from ``i_finalize`` until the next
+start. A read of an undefined offset,
 or a write to any register except ``ALLOC_BANK``, answers with ``err`` set and
 changes nothing. Unused bits read 0.
 
@@ -373,7 +406,11 @@ is at most 4,096 per bank and cannot wrap either. All three are cleared at the
 start.
 
 Each record that the comparator presents enters the input FIFO, and the
-front end counts it as analyzed or as dropped. Once STATUS shows final done,
+front end counts it as analyzed or as dropped. A fail on a must-repair line,
+a repeat and the fail that makes its bank unrepairable count as analyzed. A
+fail counts as dropped only when its bank is marked unrepairable, or is being
+marked in the cycle in which the fail leaves stage A. Once STATUS shows final
+done,
 ANALYZED plus DROPPED therefore equals ``CH_FAIL_WORDS`` of the same channel.
 This holds after an abort, an error or an isolation as well, because the
 analyzer drains its FIFO before it ends in every case. During the test the
