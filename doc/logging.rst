@@ -36,10 +36,11 @@ minus the issue cycle of the head) is at most ``i_cfg.rd_timeout``. An
 accepted return with an age above ``i_cfg.rd_latency`` is late. A return
 earlier than the latency is accepted like one on time. The checker does not
 check the READ register, and its edge values act as follows. A ``rd_latency``
-of 0 makes each accepted return late. A ``rd_timeout`` of 0 raises the
-read-timeout error one cycle after the first RD, and a ``rd_timeout`` below
-``rd_latency`` raises it at the first RD whose return would come at the
-latency.
+of 0 makes each accepted return late. The read-timeout error is raised in port
+cycle i + ``rd_timeout`` + 1 for the head read issued in cycle i whose return
+has not been accepted by then. A ``rd_timeout`` of 0 therefore raises it one
+cycle after the first RD, and a ``rd_timeout`` below ``rd_latency`` raises it
+at the first RD whose return comes at the latency.
 
 Each accepted return is checked for parity (one even-parity bit per byte on
 ``i_rd_par``), and a mismatch in any byte is one parity error. A parity error
@@ -142,7 +143,9 @@ one cycle per event.
    * - ``intermittent``
      - With each record of class ``CLS_INTERMITTENT``
    * - ``broken_pair``
-     - Always 0 here (the channel adds the pulse of the scheduler)
+     - Always 0 here. The channel passes ``o_broken_pair`` of the scheduler
+       to the logger in the same cycle, where it counts like an event
+       presented in that cycle
 
 Errors and stop
 ~~~~~~~~~~~~~~~
@@ -154,14 +157,16 @@ return is not compared and not counted. If the head
 is outstanding and its age in port cycle p is above ``i_cfg.rd_timeout``, the
 timeout raises ``CERR_READ_TIMEOUT`` in that cycle whether or not a return
 arrives, and such a return is counted as spurious. ``o_stop`` and ``o_err``
-are asserted from cycle p + 2 until the next ``i_start``.
+are asserted from cycle p + 2 until the next ``i_start``. ``o_err`` reads
+``CERR_NONE`` (0) before, and ``CERR_READ_TIMEOUT`` (2) or ``CERR_TAG`` (3)
+after, the codes of CH_STATUS.ERR.
 
-After the error all returns are spurious and discarded, nothing more is
-compared, and no new re-read request is presented. A request already presented
+Every return from port cycle p + 1 on is spurious and discarded, nothing more
+is compared, and no new re-read request is presented. A request already presented
 stays presented until it is accepted. Returns accepted before the error are
 completed and reported as usual, but words in classing that still wait for
-re-read returns produce no record. After the error ``o_drained`` is high and
-``o_rd_room`` is low.
+re-read returns produce no record. From cycle p + 2, ``o_drained`` is high
+and ``o_rd_room`` is low.
 
 A return in a cycle when no read is outstanding, and no error is pending, is
 spurious and does not stop the channel.
@@ -184,8 +189,8 @@ its report cycle without a record (a passing or dummy read), it produces a
 record, or it is discarded. Re-reads are not counted, because their word
 is counted once.
 
-``o_discard`` carries the number of reads discarded in a cycle and is 0
-otherwise. The reads outstanding and the words in classing are presented
+``o_discard`` (9 bits) carries the number of reads discarded in a cycle and
+is 0 otherwise. The reads outstanding and the words in classing are presented
 together in cycle p + 3, and an original read accepted in cycle p + 2 or
 later adds one in the cycle after its handshake. An isolation without an
 error discards nothing, because its words in classing are logged unclassed.
@@ -193,9 +198,12 @@ error discards nothing, because its words in classing are logged unclassed.
 Release and drain
 ~~~~~~~~~~~~~~~~~
 
-The comparator releases each original read exactly once, with
+The comparator releases each original read at most once, with
 ``o_release_valid`` and its address on ``o_release_addr``, so that the
-scheduler can stop holding writes to that word.
+scheduler can stop holding writes to that word. A read whose return is not
+accepted before an error is not released. A word in classing whose R-th
+request is not accepted before an error or an isolation is not released
+either, also when the isolation logs it unclassed.
 
 .. list-table:: Release of an original read
    :header-rows: 1
@@ -219,7 +227,10 @@ cycle after each RD handshake.
 
 ``o_settled`` tells the channel engine when it can finalize the analyzer, and
 ``i_isolate`` makes the comparator log the words left in classing by an
-isolation. Both follow the rules of `Finalization`_.
+isolation. Both follow the rules of `Finalization`_. The words are logged
+oldest first, one a cycle, from the first cycle after ``i_isolate`` in which
+no read is outstanding and no return is in the compare pipeline. Each record
+is presented in the cycle after its word leaves classing.
 
 Read credit
 ~~~~~~~~~~~
@@ -265,9 +276,13 @@ counted in the counters of the ending test when p + 4 < s and is counted
 nowhere when s - 4 <= p <= s, because the start drops the events still in the
 compare pipeline and in the input register of the logger. From p = s + 1 on,
 returns are judged with the new generation. ``o_rd_room`` is high in the
-cycle after ``i_start``. Reset is synchronous. From the second cycle of
-``rst_n`` low, all valid and pulse outputs of the comparator are low, and
-``o_rd_room`` stays low until the first ``i_start``. A return that arrives
+cycle after ``i_start``. Reset is synchronous, and ``rst_n`` of the unit is
+the synchronized engine reset of the channel. From the first clock edge with
+``rst_n`` low, that is from the second cycle of ``rst_n`` low,
+``o_fail_valid``, ``o_evt``, ``o_release_valid``, ``o_reread_valid``,
+``o_discard``, ``o_stop`` and ``o_rd_room`` are low, and ``o_drained`` and
+``o_settled`` are high. ``o_rd_room`` stays low until the first
+``i_start``. A return that arrives
 after reset and before the first ``i_start`` is spurious, and CH_SPURIOUS
 counts it until that start clears the counters.
 
@@ -319,6 +334,12 @@ keeps the results of the last test in which it ran.
      - ``reread`` events
    * - Discarded reads
      - Sum of ``i_discard``
+
+In a test that ends without a comparator error or an isolation, every word
+that enters classing receives its R re-reads and a classed record. Re-reads
+then equals R times the records of class ``CLS_STABLE`` and
+``CLS_INTERMITTENT``. After an error or an isolation it also counts the
+re-read returns of words that end without a classed record.
 
 You read a 64-bit counter LO then HI, in the same way as the `Wide counters`_
 of the global block. The LO read captures the high half with any registered
@@ -465,7 +486,12 @@ the next cycle, or two cycles after it for ``CH_HIST_DATA``. All registers are
      - R
      - Discarded reads, saturating at 0xFFFFFFFF (0)
 
-The head registers read 0 while the FIFO is empty. Unused bits read 0.
+The head registers read 0 while the FIFO is empty. Unused bits read 0. Each
+head register reads the current head, and the four are not captured
+together. They return one record when no pop comes between the reads, so you
+must not pop from the other access port meanwhile. A record that reaches an
+empty FIFO between the reads shows from that read on, so you use the record
+only when HEAD0 bit 31 was set.
 ``CH_HIST_ADDR`` stores a 10-bit index, which ``CH_HIST_DATA`` advances modulo
 1,024. A bin is selected by the low bits of the index only (10 bits for the
 column histogram of the large build, 9 in the small build, 8 for the row
@@ -476,9 +502,14 @@ write to ``CH_HIST_ADDR``. A read of an offset not listed returns 0 with
 ``CH_HIST_ADDR`` sets ``err`` and changes nothing.
 
 ``CH_STATUS.ERR`` holds the first error of the test and is set when the
-channel leaves the running state. A read-timeout or tag error and a bound
-error in the same cycle record the error of the comparator. An isolation
-records the hang code 4 only when no error came before it. A channel outside
+channel leaves the running state. The channel takes an error in the first
+cycle in which ``o_stop`` of the comparator or the bound error of the
+sequencer is high while it runs. When both come in the same cycle, the error
+of the comparator is recorded. An error that the comparator raises while an
+abort drains is recorded too, and the channel then ends in ``CH_ERROR``. An
+isolation records the hang code 4 only when no error came before it or in
+the same cycle. The isolated flag (bit 8) is set while the channel is hung,
+from its isolation until its next start. A channel outside
 CHAN_ENABLE keeps the error code and the isolated flag of its last test.
 The field is cleared when the channel starts.
 
