@@ -168,8 +168,8 @@ cycle. Both steps shift the line by one word a cycle. The RAM thus always
 sees entries 0 to 15, and a word needs no select. The write-back rotates the
 line through all four words, which leaves it in place. This takes 9 cycles
 after a change and 5 cycles otherwise, and it stalls only the input FIFO. A
-bank whose line has not been written since the start loads an empty line at
-once. Fails that are filtered by the must-repair lines or dropped do not
+bank whose line has not been written since the start loads an empty line in
+1 cycle, after the write-back if there is one. Fails that are filtered by the must-repair lines or dropped do not
 change the bank of the match stage. A word-line short in one bank therefore
 causes no swaps once its row is promoted.
 
@@ -197,7 +197,9 @@ probe in flight always stalls stage A. The checks that are in flight when a
 promotion commits are discarded, because the next pass checks them again.
 The free entry for the next new fault, the free spares of the loaded bank and
 the comparison of its sparse count with the bound are kept in registers,
-updated a cycle ahead.
+updated a cycle ahead. The cycle in which the front end takes a fail from the
+input FIFO is not specified beyond these rules, so a testbench checks the
+read credit against the ``o_level`` that it observes.
 
 A bank whose commit takes it past the bound is marked unrepairable one cycle
 later, in the cycle in which the registered comparison is acted on, or later

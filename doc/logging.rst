@@ -522,10 +522,11 @@ takes the request. A counter then includes all records and events presented
 two or more cycles before that cycle, and the FIFO all records presented two
 or more cycles before it.
 
-A histogram read returns the bin as last written. It includes all records
-presented four or more cycles before the request was taken, and it can include
-some later ones. Four cycles after the last record of a test has been
-presented, the counters, the bins and the FIFO are final.
+A histogram read returns the bin as last written. It includes exactly the
+records presented four or more cycles before the request was taken. Four
+cycles after the last record of a test has been presented, the counters, the
+bins and the FIFO are final. ``i_start`` and reset clear the bits that a
+``CH_HIST_DATA`` read captured for ``CH_HIST_DATA_HI``.
 
 ``i_start`` clears the counters, their snapshots, the FIFO, the overflow flag
 and all bins. It keeps ``CH_HIST_ADDR``. A ``CH_HIST_DATA`` read taken in the
