@@ -24,40 +24,53 @@ Ports
 
    * - Port
      - Direction
+     - Width or type
      - Meaning
    * - ``i_cfg``
      - in
+     - ``cfg_t``
      - Engine configuration (not used by the analyzer)
    * - ``i_start``
      - in
+     - 1
      - Clears the analysis and takes ``i_seed``
    * - ``i_seed``
      - in
+     - ``bank_used_t [BANKS]``
      - Spare rows and columns of each bank already used by earlier repairs
    * - ``i_fail_valid``, ``i_fail``
      - in
+     - 1, ``fail_rec_t``
      - One fail record, pushed into the input FIFO
    * - ``o_level``
      - out
+     - 8
      - Fails held in the input FIFO, its head entries included and the
        fails in stages A and B not (0 to 128). It changes in the cycle after
        a push or a take, and a push and a take in one cycle leave it as it is
    * - ``i_finalize``, ``i_complete``
      - in
+     - 1, 1
      - End of the test, and whether the channel ended in ``CH_DONE``.
        ``i_complete`` is 0 after an abort, a bound or comparator error and an
        isolation
    * - ``o_final_done``
      - out
-     - All banks are decided (level, until the next start)
+     - 1
+     - The analysis has ended. After a complete test all banks are decided,
+       and after an incomplete one the drain is over. It is a level and
+       holds until the next start
    * - ``o_verdict``
      - out
+     - ``bank_verdict_t [BANKS]``
      - Verdict and complete bit of each bank
    * - ``i_alloc_bank``, ``o_alloc``
      - in, out
+     - ``BW``, ``bank_alloc_t``
      - New spares of the selected bank, registered
    * - ``i_rbus``, ``o_rbus``
      - in, out
+     - ``rbus_req_t``, ``rbus_rsp_t``
      - Register window
 
 Seeds and free spares
@@ -66,24 +79,7 @@ Seeds and free spares
 At ``i_start`` the analyzer clears all banks and takes ``i_seed``. A bank
 with ``rows`` spare rows and ``cols`` spare columns in use has 8 - ``rows``
 free spare rows and 4 - ``cols`` free spare columns (a seed past the spares
-counts as none free). The analyzer does not know which addresses are
-repaired. A fail at a repaired address is an ordinary fault, and the repair
-interface retires a spare whose address the analyzer chooses again. For
-example, a bank with all four spare columns in use and a word-line fault in
-row 500 fails in all 64 column words of that row, including the four
-repaired ones. Row 500 becomes a must-repair row at its first fail, because
-no spare column is free, and the bank comes out repairable with one new
-spare row.
-
-A bad cell on a spare needs no special treatment either, because the array
-serves a word whose row and column are both repaired from the crossing of
-the two spares (see `Chain protocol`_). A fail at ``(r, c)`` on the spare
-row of ``r`` is covered correctly by a new spare row for ``r``, which
-retires the old one, or by a spare column for ``c``, which moves the word
-to the crossing of the old spare row and the new spare column. Where ``c``
-was repaired before, the fail lies at the crossing itself. Either cover then
-replaces one of its two spares, and the word moves to a new crossing cell.
-The retest after the repair shows whether that cell is good.
+counts as none free).
 
 Must-repair front end
 ~~~~~~~~~~~~~~~~~~~~~
@@ -148,11 +144,8 @@ free spare columns, and each column at most as many as there are free spare
 rows. A bank with more than 2 x (free rows) x (free columns) sparse faults
 therefore cannot be repaired. Such a bank is marked unrepairable as soon as
 its cascade has ended (see `Pipeline hazards`_ for the cycle), and its later
-fails are dropped. With all spares free the bound is 64, the
-size of the store.
-
-Because promotions only ever remove spares, the set of must-repair lines
-that the cascade reaches does not depend on the order of the fails.
+fails are dropped. With all spares free the bound is 64, the size of the
+store.
 
 Sparse-fault store
 ~~~~~~~~~~~~~~~~~~
@@ -164,21 +157,17 @@ four 384-bit words of a single-port RAM (``aq_ram_1rw``), entries 0 to 15 in
 word 0 and so on. The match stage holds the line of one bank in flops. When a
 fail of another bank needs the store, the match stage writes its four words
 back if the line changed, then reads the line of the new bank one word a
-cycle. Both steps shift the line by one word a cycle. The RAM thus always
-sees entries 0 to 15, and a word needs no select. The write-back rotates the
-line through all four words, which leaves it in place. This takes 9 cycles
-after a change and 5 cycles otherwise, and it stalls only the input FIFO. A
-bank whose line has not been written since the start loads an empty line in
-1 cycle, after the write-back if there is one. Fails that are filtered by the must-repair lines or dropped do not
-change the bank of the match stage. A word-line short in one bank therefore
-causes no swaps once its row is promoted.
+cycle. This takes 9 cycles after a change and 5 cycles otherwise, and it
+stalls only the input FIFO. A bank whose line has not been written since the
+start loads an empty line in 1 cycle, after the write-back if there is one.
+Fails that are filtered by the must-repair lines or dropped do not change the
+bank of the match stage, so a word-line short in one bank causes no swaps
+once its row is promoted.
 
 The lines take three ``fakeram_256x128`` macros per channel in both builds
 (64 of the 256 words are used in the large build, 32 in the small one). The
 input FIFO takes one ``fakeregfile_128x64`` macro (27 of its 64 bits are used
-in the large build, 26 in the small one). The cells and timing of the
-analyzer after synthesis are given in the Cells per unit and Worst paths
-sections of Synthesis and layout.
+in the large build, 26 in the small one).
 
 Pipeline hazards
 ~~~~~~~~~~~~~~~~
@@ -264,7 +253,7 @@ with these terms:
 * d is 1 when the line of the bank is in the match stage already, 6 when it
   must be loaded, and 10 when a changed line must be written back first.
 
-A searched bank therefore takes at most 14,028 cycles. A bank without sparse
+A searched bank takes at most 14,028 cycles. A bank without sparse
 faults, and a bank found unrepairable during the test, takes 2 cycles.
 
 The new spares of a bank are its must-repair lines followed by the lines of
@@ -292,6 +281,27 @@ them in that order. To predict it, you model the store as follows.
 * The lines of the cover follow the must-repair lines of their kind, in the
   order of the search from the root of the tree.
 
+Repaired addresses
+~~~~~~~~~~~~~~~~~~
+
+The analyzer does not know which addresses are repaired. A fail at a
+repaired address is an ordinary fault, and the repair interface retires a
+spare whose address the analyzer chooses again. For example, a bank with all
+four spare columns in use and a word-line fault in row 500 fails in all 64
+column words of that row, including the four repaired ones. Row 500 becomes a must-repair row at its first fail, because
+no spare column is free, and the bank comes out repairable with one new
+spare row.
+
+A bad cell on a spare needs no special treatment either, because the array
+serves a word whose row and column are both repaired from the crossing of
+the two spares (see `Chain protocol`_). A fail at ``(r, c)`` on the spare
+row of ``r`` is covered correctly by a new spare row for ``r``, which
+retires the old one, or by a spare column for ``c``, which moves the word
+to the crossing of the old spare row and the new spare column. Where ``c``
+was repaired before, the fail lies at the crossing itself. Either cover then
+replaces one of its two spares, and the word moves to a new crossing cell.
+The retest after the repair shows whether that cell is good.
+
 Verdicts
 ~~~~~~~~
 
@@ -316,8 +326,7 @@ Verdicts
 
 A bank is reported repairable only with a complete cover of a complete test.
 After an abort, an isolation or an error the complete bit stays 0 and the
-repair interface refuses the bank. ``o_final_done`` rises once all banks are
-decided, and stays high until the next start. The banks above ``banks_m1`` are
+repair interface refuses the bank. The banks above ``banks_m1`` are
 decided as well. They have no fails and read repairable after a complete test.
 An analyzer whose channel does not take part in a test keeps its verdicts,
 allocation and counters.
