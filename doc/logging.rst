@@ -7,12 +7,114 @@ comparator holds each outstanding read in a queue of 128 entries in issue
 order, compares each return with the expected data of the oldest read, classes
 failing words by re-reading them, and sends one fail record per failing word to
 the logger and to the redundancy analyzer. The logger counts fails and events
-in exact 64-bit counters, keeps the records in a fail FIFO of 64 entries and
+in 64-bit counters, keeps the records in a fail FIFO of 64 entries and
 counts failing words per column and per row bin in two histograms. You read
 all of it through the channel register window.
 
 All signals are in the ``clk`` domain. A cycle number such as p refers to the
 cycle in which a signal is seen at the comparator or logger ports.
+
+Ports
+~~~~~
+
+.. list-table:: Comparator ports
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - Port
+     - Direction
+     - Width or type
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - ``cfg_t``
+     - ``rd_latency``, ``rd_timeout`` and ``reread`` are used
+   * - ``i_start``, ``i_isolate``
+     - in
+     - 1, 1
+     - Start of the channel's test, and its isolation (pulses)
+   * - ``i_rd_issue_valid``, ``i_rd_issue``
+     - in
+     - 1, ``rd_issue_t``
+     - A RD in its issue cycle
+   * - ``o_rd_room``
+     - out
+     - 1
+     - Read credit (level)
+   * - ``i_ana_level``
+     - in
+     - 8
+     - ``o_level`` of the analyzer
+   * - ``i_rd_valid``, ``i_rd_data``, ``i_rd_par``, ``i_rd_tag``
+     - in
+     - 1, ``DATA_W``, ``DATA_W`` / 8, 11
+     - Read return of the array port
+   * - ``o_reread_valid``, ``i_reread_ready``, ``o_reread``
+     - out, in, out
+     - 1, 1, ``reread_req_t``
+     - Re-read request handshake
+   * - ``o_release_valid``, ``o_release_addr``
+     - out
+     - 1, ``word_addr_t``
+     - Release of an original read (pulse)
+   * - ``o_drained``, ``o_settled``
+     - out
+     - 1, 1
+     - Levels, see `Release and drain`_
+   * - ``o_fail_valid``, ``o_fail``
+     - out
+     - 1, ``fail_rec_t``
+     - Fail record (pulse)
+   * - ``o_evt``
+     - out
+     - ``chan_evt_t``
+     - Event pulses
+   * - ``o_stop``, ``o_err``
+     - out
+     - 1, ``ch_err_e``
+     - Error stop (level until the next start) and its code
+   * - ``o_discard``
+     - out
+     - 9
+     - Reads discarded in this cycle
+
+.. list-table:: Logger ports
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - Port
+     - Direction
+     - Width or type
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - ``cfg_t``
+     - ``row_bin_shift`` is used
+   * - ``i_start``
+     - in
+     - 1
+     - Start of the channel's test (pulse)
+   * - ``i_fail_valid``, ``i_fail``, ``i_evt``
+     - in
+     - 1, ``fail_rec_t``, ``chan_evt_t``
+     - Records and events of the comparator, with ``broken_pair`` of the
+       scheduler
+   * - ``i_state``, ``i_err``, ``i_isolated``
+     - in
+     - ``ch_state_e``, ``ch_err_e``, 1
+     - Channel state, error code and isolated flag for ``CH_STATUS``
+   * - ``i_steps``
+     - in
+     - 48
+     - Step count of the sequencer
+   * - ``i_discard``
+     - in
+     - 9
+     - ``o_discard`` of the comparator
+   * - ``i_rbus``, ``o_rbus``
+     - in, out
+     - ``rbus_req_t``, ``rbus_rsp_t``
+     - Channel register window
 
 Compare
 ~~~~~~~
@@ -184,7 +286,7 @@ are:
   enters classing from a return accepted before the error,
 * each original read whose RD handshake comes in cycle p + 2 or later.
 
-Each original read of a test thus ends in exactly one way. It is released in
+Each original read of a test ends in one of three ways. It is released in
 its report cycle without a record (a passing or dummy read), it produces a
 record, or it is discarded. Re-reads are not counted, because their word
 is counted once.
@@ -236,8 +338,7 @@ Read credit
 ~~~~~~~~~~~
 
 A read is issued only with credit (``o_rd_room``). The queue therefore does
-not overflow, and each record finds room in the input FIFO of the analyzer
-(128 entries). Each original read holds a reservation from its issue cycle
+not overflow, and each record finds room in the input FIFO of the analyzer. Each original read holds a reservation from its issue cycle
 until its report cycle, or for a word in classing until the report cycle of
 its record. A re-read holds no reservation, because its word already holds
 one.
@@ -257,9 +358,8 @@ The margin of two covers a pair, whose partner is issued without credit. The
 analyzer must count a record in its level from the cycle after
 ``o_fail_valid``. The bypass for a waiting re-read request keeps classing from
 locking up when all reservations belong to words that wait for their
-re-reads. It is safe because a re-read adds no record, provided that the
-scheduler spends a credit seen only through the bypass on the pending re-read
-and not on a new read.
+re-reads. The scheduler must spend a credit seen only through the bypass on
+the pending re-read and not on a new read.
 
 A passing read holds its reservation for the latency plus four cycles, and
 its queue entry for the latency plus one cycle. At the largest latency (63) a
@@ -353,8 +453,8 @@ Fail FIFO
 
 Each record is pushed into the fail FIFO of 64 entries. When the FIFO is full
 the record is dropped, the dropped counter increments, and the overflow flag
-is set until the next ``i_start``. The counters and histograms count all
-records, dropped or not. You read the oldest record in ``CH_HEAD0`` to
+is set until the next ``i_start``, which also empties the FIFO. The counters
+and histograms count all records, dropped or not. You read the oldest record in ``CH_HEAD0`` to
 ``CH_HEAD3`` and remove it with any write to ``CH_FIFO_POP``. A pop of an empty
 FIFO does nothing. A pop that meets a record arriving at a full FIFO is
 covered in `Resets and meeting requests`_.
@@ -372,8 +472,8 @@ leaves the bin as it is.
 
 The bins are held in one-read one-write RAMs with a read-modify-write
 pipeline. An update that meets earlier updates of the same bin still in the
-pipeline adds their count to the value it reads. A fail in each cycle is thus
-counted exactly, also when consecutive records hit one bin. Each histogram is
+pipeline adds their count to the value it reads. A record in each cycle is
+counted, also when consecutive records hit one bin. Each histogram is
 written into a second copy that only the register window reads, and a
 register read does not compete with the updates.
 
@@ -522,44 +622,15 @@ takes the request. A counter then includes all records and events presented
 two or more cycles before that cycle, and the FIFO all records presented two
 or more cycles before it.
 
-A histogram read returns the bin as last written. It includes exactly the
-records presented four or more cycles before the request was taken. Four
+A histogram read returns the bin as last written. It includes the records
+presented four or more cycles before the request was taken, and no later
+ones. Four
 cycles after the last record of a test has been presented, the counters, the
 bins and the FIFO are final. ``i_start`` and reset clear the bits that a
 ``CH_HIST_DATA`` read captured for ``CH_HIST_DATA_HI``.
 
-``i_start`` clears the counters, their snapshots, the FIFO, the overflow flag
-and all bins. It keeps ``CH_HIST_ADDR``. A ``CH_HIST_DATA`` read taken in the
+``i_start`` keeps ``CH_HIST_ADDR``. A ``CH_HIST_DATA`` read taken in the
 cycle of ``i_start`` returns the bin from before the clear, as a counter LO
 read does, and a ``CH_FIFO_POP`` write in that cycle has no effect beyond the
-clear. Reset clears all of that and ``CH_HIST_ADDR`` too, and the window takes
-a request in the first cycle after reset.
-
-Memories
-~~~~~~~~
-
-.. list-table:: Macros per channel
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Memory
-     - Large build
-     - Small build
-   * - Outstanding-read queue (128 entries)
-     - 2 x fakeregfile_128x64
-     - 2 x fakeregfile_128x64
-   * - Classing masks (128 entries)
-     - 2 x fakeregfile_128x64
-     - 1 x fakeregfile_128x64
-   * - Re-read requests (128 entries)
-     - 2 x fakeregfile_128x64
-     - 2 x fakeregfile_128x64
-   * - Fail FIFO (64 records)
-     - 2 x fakeregfile_64x64
-     - 2 x fakeregfile_64x64
-   * - Column histogram and its copy
-     - 16 x fakeregfile_128x64
-     - 8 x fakeregfile_128x64
-   * - Row histogram and its copy
-     - 4 x fakeregfile_128x64
-     - 4 x fakeregfile_128x64
+clear. Reset clears the counters, the FIFO, the bins and ``CH_HIST_ADDR``,
+and the window takes a request in the first cycle after reset.
