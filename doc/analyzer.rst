@@ -284,13 +284,13 @@ them in that order. To predict it, you model the store as follows.
 Repaired addresses
 ~~~~~~~~~~~~~~~~~~
 
-The analyzer does not know which addresses are repaired. A fail at a
-repaired address is an ordinary fault, and the repair interface retires a
-spare whose address the analyzer chooses again. For example, a bank with all
-four spare columns in use and a word-line fault in row 500 fails in all 64
-column words of that row, including the four repaired ones. Row 500 becomes a must-repair row at its first fail, because
-no spare column is free, and the bank comes out repairable with one new
-spare row.
+The analyzer does not know which addresses are repaired. A fail at a repaired
+address is an ordinary fault, and the repair interface retires a spare whose
+address the analyzer chooses again. For example, a bank with all four spare
+columns in use and a word-line fault in row 500 fails in all 64 column words of
+that row, including the four repaired ones. Row 500 becomes a must-repair row
+at its first fail, because no spare column is free, and the bank comes out
+repairable with one new spare row.
 
 A bad cell on a spare needs no special treatment either, because the array
 serves a word whose row and column are both repaired from the crossing of

@@ -264,11 +264,11 @@ are asserted from cycle p + 2 until the next ``i_start``. ``o_err`` reads
 after, the codes of CH_STATUS.ERR.
 
 Every return from port cycle p + 1 on is spurious and discarded, nothing more
-is compared, and no new re-read request is presented. A request already presented
-stays presented until it is accepted. Returns accepted before the error are
-completed and reported as usual, but words in classing that still wait for
-re-read returns produce no record. From cycle p + 2, ``o_drained`` is high
-and ``o_rd_room`` is low.
+is compared, and no new re-read request is presented. A request already
+presented stays presented until it is accepted. Returns accepted before the
+error are completed and reported as usual, but words in classing that still
+wait for re-read returns produce no record. From cycle p + 2, ``o_drained`` is
+high and ``o_rd_room`` is low.
 
 A return in a cycle when no read is outstanding, and no error is pending, is
 spurious and does not stop the channel.
@@ -337,11 +337,11 @@ is presented in the cycle after its word leaves classing.
 Read credit
 ~~~~~~~~~~~
 
-A read is issued only with credit (``o_rd_room``). The queue therefore does
-not overflow, and each record finds room in the input FIFO of the analyzer. Each original read holds a reservation from its issue cycle
-until its report cycle, or for a word in classing until the report cycle of
-its record. A re-read holds no reservation, because its word already holds
-one.
+A read is issued only with credit (``o_rd_room``). The queue therefore does not
+overflow, and each record finds room in the input FIFO of the analyzer. Each
+original read holds a reservation from its issue cycle until its report cycle,
+or for a word in classing until the report cycle of its record. A re-read holds
+no reservation, because its word already holds one.
 
 ``o_rd_room`` is low from reset until the first ``i_start``. After that it is
 high in cycle c + 1 when, counting all events of cycle c, all of the following
@@ -452,12 +452,12 @@ Fail FIFO
 ^^^^^^^^^
 
 Each record is pushed into the fail FIFO of 64 entries. When the FIFO is full
-the record is dropped, the dropped counter increments, and the overflow flag
-is set until the next ``i_start``, which also empties the FIFO. The counters
-and histograms count all records, dropped or not. You read the oldest record in ``CH_HEAD0`` to
-``CH_HEAD3`` and remove it with any write to ``CH_FIFO_POP``. A pop of an empty
-FIFO does nothing. A pop that meets a record arriving at a full FIFO is
-covered in `Resets and meeting requests`_.
+the record is dropped, the dropped counter increments, and the overflow flag is
+set until the next ``i_start``, which also empties the FIFO. The counters and
+histograms count all records, dropped or not. You read the oldest record in
+``CH_HEAD0`` to ``CH_HEAD3`` and remove it with any write to ``CH_FIFO_POP``. A
+pop of an empty FIFO does nothing. A pop that meets a record arriving at a full
+FIFO is covered in `Resets and meeting requests`_.
 
 Histograms
 ^^^^^^^^^^

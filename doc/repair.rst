@@ -178,12 +178,13 @@ and a reset, which reloads the records, also clears the verdicts.
 A command that ends with ``REP_NO_SPARE`` leaves the channel and bank of the
 error with their records unchanged. The banks before it, and the channels
 before it in the same bank, keep their merged records, which are not yet in
-the fuses. The rest of the allocation is not merged. MERGED stays set and the
-merged channels stay marked as merged, so no later command merges the rest
-before the next test. The chains are not shifted, and the active repair
-settings can differ from the records until the next SOFT_REPAIR, which
-shifts the records as they are and can end with ``REP_OK``. A later FUSE_PROGRAM that
-passes its check programs the records that were merged.
+the fuses. The rest of the allocation is not merged. MERGED stays set, and
+every channel that the merge took counts as merged, also where the merge did
+not reach its allocation. No later command merges the rest before the next
+test. The chains are not shifted, and the active repair settings can differ
+from the records until the next SOFT_REPAIR, which shifts the records as they
+are and can end with ``REP_OK``. A later FUSE_PROGRAM that passes its check
+programs the records that were merged.
 
 Chain protocol
 ^^^^^^^^^^^^^^
@@ -192,7 +193,8 @@ Each channel has one chain of ``REP_CHAIN_LEN`` = banks x 12 x 19 bits
 (3,648 in the large build, 1,824 in the small build). All chains shift
 together, and every pass loads and compares the chains of all channels,
 also those outside CHAN_ENABLE. A chain of any channel can cause
-``REP_CHAIN_MISMATCH``, in a command and in the load. A chain model must behave as follows, with ``c`` the chain and
+``REP_CHAIN_MISMATCH``, in a command and in the load. A chain model must
+behave as follows, with ``c`` the chain and
 ``L`` its length:
 
 * ``i_rep_sdi[ch]`` is ``c[L-1]`` at all times.
@@ -265,9 +267,9 @@ CH + 3 + 28 x CH x BANKS plus the cycles of the merge, as for soft repair, and
 the following:
 
 * 2 + a + h cycles for each word written or read back, with a as defined in
-  `Fuse records at reset`_ and h the number of cycles in which the interface waits for
-  ``i_fuse_ack`` to fall before it raises the request. h is at most r - 3,
-  and 0 when r is 3 or less.
+  `Fuse records at reset`_ and h the number of cycles in which the interface
+  waits for ``i_fuse_ack`` to fall before it raises the request. h is at most r
+  - 3, and 0 when r is 3 or less.
 * 2 cycles for each channel and bank in which words are written.
 
 A word that was written but reads back wrong in step 4 stays marked as in
