@@ -338,8 +338,8 @@ The window answers a request with ``ready`` in the next cycle and takes no
 new request in the cycle in which it answers. It takes a request from the
 first cycle after reset. After reset all registers read 0, except STATUS
 bit 3, which reads 1. STATUS bit 1 is 1 from the cycle after ``i_start`` until
-final done, and bit 2 holds ``i_complete`` from ``i_finalize`` until the next
-start. A read of an undefined offset,
+final done, and bit 2 holds ``i_complete`` from the cycle after ``i_finalize``
+until the next start. A read of an undefined offset,
 or a write to any register except ``ALLOC_BANK``, answers with ``err`` set and
 changes nothing. Unused bits read 0.
 

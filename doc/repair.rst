@@ -431,7 +431,7 @@ While a command runs, REP_STATUS.ERR keeps the result of the previous
 command or of the load, and DONE reads 0. From the cycle after the command
 pulse LAST_FUSE shows the running command, and ERR_CHANNEL, ERR_BANK and
 ERR_SPARE read 0 until the command records a place, which can be before it
-ends. MERGED reads 1 from cycle CH + 2 of a command that merges, with the
+ends. MERGED is 1 from cycle CH + 2 of a command that merges, with the
 command pulse in cycle 0. A merge writes one line of records at a time, so
 a REP_REC_DATA or REP_USED read during a merge returns the line either
 before or after its merge.
