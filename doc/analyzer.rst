@@ -24,36 +24,53 @@ Ports
 
    * - Port
      - Direction
+     - Width or type
      - Meaning
    * - ``i_cfg``
      - in
+     - ``cfg_t``
      - Engine configuration (not used by the analyzer)
    * - ``i_start``
      - in
+     - 1
      - Clears the analysis and takes ``i_seed``
    * - ``i_seed``
      - in
+     - ``bank_used_t [BANKS]``
      - Spare rows and columns of each bank already used by earlier repairs
    * - ``i_fail_valid``, ``i_fail``
      - in
+     - 1, ``fail_rec_t``
      - One fail record, pushed into the input FIFO
    * - ``o_level``
      - out
-     - Input FIFO occupancy (0 to 128)
+     - 8
+     - Fails held in the input FIFO, its head entries included and the
+       fails in stages A and B not (0 to 128). It changes in the cycle after
+       a push or a take, and a push and a take in one cycle leave it as it is
    * - ``i_finalize``, ``i_complete``
      - in
-     - End of the test, and whether all reads were compared
+     - 1, 1
+     - End of the test, and whether the channel ended in ``CH_DONE``.
+       ``i_complete`` is 0 after an abort, a bound or comparator error and an
+       isolation
    * - ``o_final_done``
      - out
-     - All banks are decided (level, until the next start)
+     - 1
+     - The analysis has ended. After a complete test all banks are decided,
+       and after an incomplete one the drain is over. It is a level and
+       holds until the next start
    * - ``o_verdict``
      - out
+     - ``bank_verdict_t [BANKS]``
      - Verdict and complete bit of each bank
    * - ``i_alloc_bank``, ``o_alloc``
      - in, out
+     - ``BW``, ``bank_alloc_t``
      - New spares of the selected bank, registered
    * - ``i_rbus``, ``o_rbus``
      - in, out
+     - ``rbus_req_t``, ``rbus_rsp_t``
      - Register window
 
 Seeds and free spares
@@ -62,31 +79,14 @@ Seeds and free spares
 At ``i_start`` the analyzer clears all banks and takes ``i_seed``. A bank
 with ``rows`` spare rows and ``cols`` spare columns in use has 8 - ``rows``
 free spare rows and 4 - ``cols`` free spare columns (a seed past the spares
-counts as none free). The analyzer does not know which addresses are
-repaired. A fail at a repaired address is an ordinary fault, and the repair
-interface retires a spare whose address the analyzer chooses again. For
-example, a bank with all four spare columns in use and a word-line fault in
-row 500 fails in all 64 column words of that row, including the four
-repaired ones. Row 500 becomes a must-repair row at its first fail, because
-no spare column is free, and the bank comes out repairable with one new
-spare row.
-
-A bad cell on a spare needs no special treatment either, because the array
-serves a word whose row and column are both repaired from the crossing of
-the two spares (see `Chain protocol`_). A fail at ``(r, c)`` on the spare
-row of ``r`` is covered correctly by a new spare row for ``r``, which
-retires the old one, or by a spare column for ``c``, which moves the word
-to the crossing of the old spare row and the new spare column. Where ``c``
-was repaired before, the fail lies at the crossing itself. Either cover then
-replaces one of its two spares, and the word moves to a new crossing cell.
-The retest after the repair shows whether that cell is good.
+counts as none free).
 
 Must-repair front end
 ~~~~~~~~~~~~~~~~~~~~~
 
-The input FIFO holds 128 fail addresses in a ``fakeregfile_128x64`` macro
-behind ``aq_ram_1r1w``, with two head entries in flops that are read ahead so
-that the front end can take one fail a cycle. The comparator reserves room in
+The input FIFO holds 128 fail addresses in all, in a ``fakeregfile_128x64``
+macro behind ``aq_ram_1r1w`` and two head entries in flops that are read ahead
+so that the front end can take one fail a cycle. The comparator reserves room in
 it through ``o_level``, and an assertion checks that it does not overflow.
 The front end takes one fail a cycle from the FIFO into a two-stage pipeline.
 
@@ -142,12 +142,10 @@ Only when the cascade has ended is the bank tested against the sparse bound.
 After must-repair analysis each row holds at most as many faults as there are
 free spare columns, and each column at most as many as there are free spare
 rows. A bank with more than 2 x (free rows) x (free columns) sparse faults
-therefore cannot be repaired. Such a bank is reported unrepairable at once,
-and its later fails are dropped. With all spares free the bound is 64, the
-size of the store.
-
-Because promotions only ever remove spares, the set of must-repair lines
-that the cascade reaches does not depend on the order of the fails.
+therefore cannot be repaired. Such a bank is marked unrepairable as soon as
+its cascade has ended (see `Pipeline hazards`_ for the cycle), and its later
+fails are dropped. With all spares free the bound is 64, the size of the
+store.
 
 Sparse-fault store
 ~~~~~~~~~~~~~~~~~~
@@ -159,21 +157,17 @@ four 384-bit words of a single-port RAM (``aq_ram_1rw``), entries 0 to 15 in
 word 0 and so on. The match stage holds the line of one bank in flops. When a
 fail of another bank needs the store, the match stage writes its four words
 back if the line changed, then reads the line of the new bank one word a
-cycle. Both steps shift the line by one word a cycle. The RAM thus always
-sees entries 0 to 15, and a word needs no select. The write-back rotates the
-line through all four words, which leaves it in place. This takes 9 cycles
-after a change and 5 cycles otherwise, and it stalls only the input FIFO. A
-bank whose line has not been written since the start loads an empty line at
-once. Fails that are filtered by the must-repair lines or dropped do not
-change the bank of the match stage. A word-line short in one bank therefore
-causes no swaps once its row is promoted.
+cycle. This takes 9 cycles after a change and 5 cycles otherwise, and it
+stalls only the input FIFO. A bank whose line has not been written since the
+start loads an empty line in 1 cycle, after the write-back if there is one.
+Fails that are filtered by the must-repair lines or dropped do not change the
+bank of the match stage, so a word-line short in one bank causes no swaps
+once its row is promoted.
 
 The lines take three ``fakeram_256x128`` macros per channel in both builds
 (64 of the 256 words are used in the large build, 32 in the small one). The
 input FIFO takes one ``fakeregfile_128x64`` macro (27 of its 64 bits are used
-in the large build, 26 in the small one). The cells and timing of the
-analyzer after synthesis are given in the Cells per unit and Worst paths
-sections of Synthesis and layout.
+in the large build, 26 in the small one).
 
 Pipeline hazards
 ~~~~~~~~~~~~~~~~
@@ -192,22 +186,34 @@ probe in flight always stalls stage A. The checks that are in flight when a
 promotion commits are discarded, because the next pass checks them again.
 The free entry for the next new fault, the free spares of the loaded bank and
 the comparison of its sparse count with the bound are kept in registers,
-updated a cycle ahead.
+updated a cycle ahead. The cycle in which the front end takes a fail from the
+input FIFO is not specified beyond these rules, so a testbench checks the
+read credit against the ``o_level`` that it observes.
 
 A bank whose commit takes it past the bound is marked unrepairable one cycle
-later, in the cycle in which the registered comparison is acted on. A fail of
-that bank that leaves stage A in this cycle is dropped on the registered
-comparison instead of the flag. The bound therefore adds no stall cycle, and
-all fails after the one that passes the bound are dropped, whatever their
-spacing.
+later, in the cycle in which the registered comparison is acted on, or later
+if stage B or a cascade is still busy then. A fail of that bank that leaves
+stage A in this cycle is dropped on the registered comparison instead of the
+flag. The bound therefore adds no stall cycle, and all fails after the one
+that passes the bound are dropped, whatever their spacing.
+
+A promotion without a free spare and a new entry in a full store mark the
+bank unrepairable at the end of the cycle in which they commit. EARLY shows
+the bank from the cycle after the mark is made, and ``o_verdict`` and
+VERDICT_LO/HI show it one cycle after EARLY. The delay from the record to its
+commit depends on the input FIFO and is not fixed. Marks made while the
+analyzer drains after ``i_finalize`` count as found during the test. A bank
+that the search finds unrepairable is not shown in EARLY.
 
 Final allocation
 ~~~~~~~~~~~~~~~~
 
 ``i_finalize`` is a pulse once the channel has ended, and ``i_complete``
 comes with it. No fail may arrive after it, and an assertion checks this. The
-analyzer first drains its input FIFO and any cascade.
-Then, if the test was complete, it decides the banks in order.
+analyzer first drains its input FIFO and any cascade. After an incomplete
+test it then sets final done without deciding any bank. After a complete
+test it decides the banks in order, and each verdict changes when its bank
+is decided, so a read during the allocation sees the banks decided so far.
 
 * A bank found unrepairable during the test stays unrepairable.
 * A bank without sparse faults is repairable with its must-repair lines.
@@ -215,20 +221,48 @@ Then, if the test was complete, it decides the banks in order.
   allocator.
 
 The allocator covers the remaining sparse faults with the free spares left
-after the must-repair lines. It takes the first uncovered fault and branches
-on covering it with a spare row or a spare column, on an explicit stack of
-at most 12 levels. Each node takes about five cycles. A complete cover is
-kept if it uses fewer spares than the best so far, and a branch that cannot
-beat the best cover is pruned. The search therefore returns a minimum cover.
+after the must-repair lines, on an explicit stack of at most 12 levels. A
+node is one visit of the search to a set of chosen lines, the root being the
+empty set, and NODES counts every visit. At a node of depth d (the lines
+chosen so far), with b the size of the best cover found so far (13 before
+the first):
+
+#. If no sparse fault is uncovered, the node is a cover. It is kept when
+   d < b, and the search goes back.
+#. Otherwise, if d + 1 >= b or no free spare of either kind is left, the
+   search goes back.
+#. Otherwise it branches on the uncovered fault in the lowest entry. The
+   first child covers its row with a spare row, if one is left. When the
+   search comes back, the second child covers its column with a spare
+   column, if one is left and d + 1 is still below b.
+
+The search therefore returns a minimum cover.
 The node budget is 4,096 nodes a bank. The full tree for 8 spare rows and 4
 spare columns has 2,001 nodes, and the budget cannot run out in either
 build. Should it run out, the bank is reported repairable only if a cover
 was already found, and unrepairable otherwise.
 
+Each node takes six or seven cycles. A bank that is searched takes
+6n + s + k + d cycles from the step to this bank to the step to the next,
+with these terms:
+
+* n is the number of nodes, as summed in NODES.
+* s is the number of nodes at which no spare row is left, so that only the
+  column branch is tried.
+* k is the number of lines of the cover, and 0 when no cover is found.
+* d is 1 when the line of the bank is in the match stage already, 6 when it
+  must be loaded, and 10 when a changed line must be written back first.
+
+A searched bank takes at most 14,028 cycles. A bank without sparse
+faults, and a bank found unrepairable during the test, takes 2 cycles.
+
 The new spares of a bank are its must-repair lines followed by the lines of
 the cover. ``o_alloc`` gives them for the bank selected by ``i_alloc_bank``
 in the previous cycle, with ``rows`` and ``cols`` giving the number of valid
-addresses. The addresses past those counts read zero.
+addresses. The addresses past those counts read zero. During the test they
+show the must-repair lines found so far. A bank that is unrepairable or not
+analyzed shows its must-repair lines only, and the repair interface does not
+merge it.
 
 The order of the new spares is fixed, because the repair interface places
 them in that order. To predict it, you model the store as follows.
@@ -246,6 +280,27 @@ them in that order. To predict it, you model the store as follows.
   covers it therefore returns the first that this search reaches.
 * The lines of the cover follow the must-repair lines of their kind, in the
   order of the search from the root of the tree.
+
+Repaired addresses
+~~~~~~~~~~~~~~~~~~
+
+The analyzer does not know which addresses are repaired. A fail at a repaired
+address is an ordinary fault, and the repair interface retires a spare whose
+address the analyzer chooses again. For example, a bank with all four spare
+columns in use and a word-line fault in row 500 fails in all 64 column words of
+that row, including the four repaired ones. Row 500 becomes a must-repair row
+at its first fail, because no spare column is free, and the bank comes out
+repairable with one new spare row.
+
+A bad cell on a spare needs no special treatment either, because the array
+serves a word whose row and column are both repaired from the crossing of
+the two spares (see `Chain protocol`_). A fail at ``(r, c)`` on the spare
+row of ``r`` is covered correctly by a new spare row for ``r``, which
+retires the old one, or by a spare column for ``c``, which moves the word
+to the crossing of the old spare row and the new spare column. Where ``c``
+was repaired before, the fail lies at the crossing itself. Either cover then
+replaces one of its two spares, and the word moves to a new crossing cell.
+The retest after the repair shows whether that cell is good.
 
 Verdicts
 ~~~~~~~~
@@ -271,8 +326,7 @@ Verdicts
 
 A bank is reported repairable only with a complete cover of a complete test.
 After an abort, an isolation or an error the complete bit stays 0 and the
-repair interface refuses the bank. ``o_final_done`` rises once all banks are
-decided, and stays high until the next start. The banks above ``banks_m1`` are
+repair interface refuses the bank. The banks above ``banks_m1`` are
 decided as well. They have no fails and read repairable after a complete test.
 An analyzer whose channel does not take part in a test keeps its verdicts,
 allocation and counters.
@@ -281,7 +335,11 @@ Register window
 ~~~~~~~~~~~~~~~
 
 The window answers a request with ``ready`` in the next cycle and takes no
-new request in the cycle in which it answers. A read of an undefined offset,
+new request in the cycle in which it answers. It takes a request from the
+first cycle after reset. After reset all registers read 0, except STATUS
+bit 3, which reads 1. STATUS bit 1 is 1 from the cycle after ``i_start`` until
+final done, and bit 2 holds ``i_complete`` from the cycle after ``i_finalize``
+until the next start. A read of an undefined offset,
 or a write to any register except ``ALLOC_BANK``, answers with ``err`` set and
 changes nothing. Unused bits read 0.
 
@@ -357,3 +415,16 @@ read them LO then HI, in the same way as the counters of the logger (see
 fail a cycle, a 64-bit counter does not wrap within the life of a part. NODES
 is at most 4,096 per bank and cannot wrap either. All three are cleared at the
 start.
+
+Each record that the comparator presents enters the input FIFO, and the
+front end counts it as analyzed or as dropped. A fail on a must-repair line,
+a repeat and the fail that makes its bank unrepairable count as analyzed. A
+fail counts as dropped only when its bank is marked unrepairable, or is being
+marked in the cycle in which the fail leaves stage A. Once STATUS shows final
+done,
+ANALYZED plus DROPPED therefore equals ``CH_FAIL_WORDS`` of the same channel.
+This holds after an abort, an error or an isolation as well, because the
+analyzer drains its FIFO before it ends in every case. During the test the
+sum lags by the records still in the FIFO and the front end. ``CH_DROPPED`` of
+the logger counts the records that the full fail FIFO lost. Those records are
+still analyzed, so ``CH_DROPPED`` has no part in this identity.

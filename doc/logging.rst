@@ -7,12 +7,114 @@ comparator holds each outstanding read in a queue of 128 entries in issue
 order, compares each return with the expected data of the oldest read, classes
 failing words by re-reading them, and sends one fail record per failing word to
 the logger and to the redundancy analyzer. The logger counts fails and events
-in exact 64-bit counters, keeps the records in a fail FIFO of 64 entries and
+in 64-bit counters, keeps the records in a fail FIFO of 64 entries and
 counts failing words per column and per row bin in two histograms. You read
 all of it through the channel register window.
 
 All signals are in the ``clk`` domain. A cycle number such as p refers to the
 cycle in which a signal is seen at the comparator or logger ports.
+
+Ports
+~~~~~
+
+.. list-table:: Comparator ports
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - Port
+     - Direction
+     - Width or type
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - ``cfg_t``
+     - ``rd_latency``, ``rd_timeout`` and ``reread`` are used
+   * - ``i_start``, ``i_isolate``
+     - in
+     - 1, 1
+     - Start of the channel's test, and its isolation (pulses)
+   * - ``i_rd_issue_valid``, ``i_rd_issue``
+     - in
+     - 1, ``rd_issue_t``
+     - A RD in its issue cycle
+   * - ``o_rd_room``
+     - out
+     - 1
+     - Read credit (level)
+   * - ``i_ana_level``
+     - in
+     - 8
+     - ``o_level`` of the analyzer
+   * - ``i_rd_valid``, ``i_rd_data``, ``i_rd_par``, ``i_rd_tag``
+     - in
+     - 1, ``DATA_W``, ``DATA_W`` / 8, 11
+     - Read return of the array port
+   * - ``o_reread_valid``, ``i_reread_ready``, ``o_reread``
+     - out, in, out
+     - 1, 1, ``reread_req_t``
+     - Re-read request handshake
+   * - ``o_release_valid``, ``o_release_addr``
+     - out
+     - 1, ``word_addr_t``
+     - Release of an original read (pulse)
+   * - ``o_drained``, ``o_settled``
+     - out
+     - 1, 1
+     - Levels, see `Release and drain`_
+   * - ``o_fail_valid``, ``o_fail``
+     - out
+     - 1, ``fail_rec_t``
+     - Fail record (pulse)
+   * - ``o_evt``
+     - out
+     - ``chan_evt_t``
+     - Event pulses
+   * - ``o_stop``, ``o_err``
+     - out
+     - 1, ``ch_err_e``
+     - Error stop (level until the next start) and its code
+   * - ``o_discard``
+     - out
+     - 9
+     - Reads discarded in this cycle
+
+.. list-table:: Logger ports
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - Port
+     - Direction
+     - Width or type
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - ``cfg_t``
+     - ``row_bin_shift`` is used
+   * - ``i_start``
+     - in
+     - 1
+     - Start of the channel's test (pulse)
+   * - ``i_fail_valid``, ``i_fail``, ``i_evt``
+     - in
+     - 1, ``fail_rec_t``, ``chan_evt_t``
+     - Records and events of the comparator, with ``broken_pair`` of the
+       scheduler
+   * - ``i_state``, ``i_err``, ``i_isolated``
+     - in
+     - ``ch_state_e``, ``ch_err_e``, 1
+     - Channel state, error code and isolated flag for ``CH_STATUS``
+   * - ``i_steps``
+     - in
+     - 48
+     - Step count of the sequencer
+   * - ``i_discard``
+     - in
+     - 9
+     - ``o_discard`` of the comparator
+   * - ``i_rbus``, ``o_rbus``
+     - in, out
+     - ``rbus_req_t``, ``rbus_rsp_t``
+     - Channel register window
 
 Compare
 ~~~~~~~
@@ -36,10 +138,11 @@ minus the issue cycle of the head) is at most ``i_cfg.rd_timeout``. An
 accepted return with an age above ``i_cfg.rd_latency`` is late. A return
 earlier than the latency is accepted like one on time. The checker does not
 check the READ register, and its edge values act as follows. A ``rd_latency``
-of 0 makes each accepted return late. A ``rd_timeout`` of 0 raises the
-read-timeout error one cycle after the first RD, and a ``rd_timeout`` below
-``rd_latency`` raises it at the first RD whose return would come at the
-latency.
+of 0 makes each accepted return late. The read-timeout error is raised in port
+cycle i + ``rd_timeout`` + 1 for the head read issued in cycle i whose return
+has not been accepted by then. A ``rd_timeout`` of 0 therefore raises it one
+cycle after the first RD, and a ``rd_timeout`` below ``rd_latency`` raises it
+at the first RD whose return comes at the latency.
 
 Each accepted return is checked for parity (one even-parity bit per byte on
 ``i_rd_par``), and a mismatch in any byte is one parity error. A parity error
@@ -142,7 +245,9 @@ one cycle per event.
    * - ``intermittent``
      - With each record of class ``CLS_INTERMITTENT``
    * - ``broken_pair``
-     - Always 0 here (the channel adds the pulse of the scheduler)
+     - Always 0 here. The channel passes ``o_broken_pair`` of the scheduler
+       to the logger in the same cycle, where it counts like an event
+       presented in that cycle
 
 Errors and stop
 ~~~~~~~~~~~~~~~
@@ -154,14 +259,16 @@ return is not compared and not counted. If the head
 is outstanding and its age in port cycle p is above ``i_cfg.rd_timeout``, the
 timeout raises ``CERR_READ_TIMEOUT`` in that cycle whether or not a return
 arrives, and such a return is counted as spurious. ``o_stop`` and ``o_err``
-are asserted from cycle p + 2 until the next ``i_start``.
+are asserted from cycle p + 2 until the next ``i_start``. ``o_err`` reads
+``CERR_NONE`` (0) before, and ``CERR_READ_TIMEOUT`` (2) or ``CERR_TAG`` (3)
+after, the codes of CH_STATUS.ERR.
 
-After the error all returns are spurious and discarded, nothing more is
-compared, and no new re-read request is presented. A request already presented
-stays presented until it is accepted. Returns accepted before the error are
-completed and reported as usual, but words in classing that still wait for
-re-read returns produce no record. After the error ``o_drained`` is high and
-``o_rd_room`` is low.
+Every return from port cycle p + 1 on is spurious and discarded, nothing more
+is compared, and no new re-read request is presented. A request already
+presented stays presented until it is accepted. Returns accepted before the
+error are completed and reported as usual, but words in classing that still
+wait for re-read returns produce no record. From cycle p + 2, ``o_drained`` is
+high and ``o_rd_room`` is low.
 
 A return in a cycle when no read is outstanding, and no error is pending, is
 spurious and does not stop the channel.
@@ -179,13 +286,13 @@ are:
   enters classing from a return accepted before the error,
 * each original read whose RD handshake comes in cycle p + 2 or later.
 
-Each original read of a test thus ends in exactly one way. It is released in
+Each original read of a test ends in one of three ways. It is released in
 its report cycle without a record (a passing or dummy read), it produces a
 record, or it is discarded. Re-reads are not counted, because their word
 is counted once.
 
-``o_discard`` carries the number of reads discarded in a cycle and is 0
-otherwise. The reads outstanding and the words in classing are presented
+``o_discard`` (9 bits) carries the number of reads discarded in a cycle and
+is 0 otherwise. The reads outstanding and the words in classing are presented
 together in cycle p + 3, and an original read accepted in cycle p + 2 or
 later adds one in the cycle after its handshake. An isolation without an
 error discards nothing, because its words in classing are logged unclassed.
@@ -193,9 +300,12 @@ error discards nothing, because its words in classing are logged unclassed.
 Release and drain
 ~~~~~~~~~~~~~~~~~
 
-The comparator releases each original read exactly once, with
+The comparator releases each original read at most once, with
 ``o_release_valid`` and its address on ``o_release_addr``, so that the
-scheduler can stop holding writes to that word.
+scheduler can stop holding writes to that word. A read whose return is not
+accepted before an error is not released. A word in classing whose R-th
+request is not accepted before an error or an isolation is not released
+either, also when the isolation logs it unclassed.
 
 .. list-table:: Release of an original read
    :header-rows: 1
@@ -219,17 +329,19 @@ cycle after each RD handshake.
 
 ``o_settled`` tells the channel engine when it can finalize the analyzer, and
 ``i_isolate`` makes the comparator log the words left in classing by an
-isolation. Both follow the rules of `Finalization`_.
+isolation. Both follow the rules of `Finalization`_. The words are logged
+oldest first, one a cycle, from the first cycle after ``i_isolate`` in which
+no read is outstanding and no return is in the compare pipeline. Each record
+is presented in the cycle after its word leaves classing.
 
 Read credit
 ~~~~~~~~~~~
 
-A read is issued only with credit (``o_rd_room``). The queue therefore does
-not overflow, and each record finds room in the input FIFO of the analyzer
-(128 entries). Each original read holds a reservation from its issue cycle
-until its report cycle, or for a word in classing until the report cycle of
-its record. A re-read holds no reservation, because its word already holds
-one.
+A read is issued only with credit (``o_rd_room``). The queue therefore does not
+overflow, and each record finds room in the input FIFO of the analyzer. Each
+original read holds a reservation from its issue cycle until its report cycle,
+or for a word in classing until the report cycle of its record. A re-read holds
+no reservation, because its word already holds one.
 
 ``o_rd_room`` is low from reset until the first ``i_start``. After that it is
 high in cycle c + 1 when, counting all events of cycle c, all of the following
@@ -246,9 +358,8 @@ The margin of two covers a pair, whose partner is issued without credit. The
 analyzer must count a record in its level from the cycle after
 ``o_fail_valid``. The bypass for a waiting re-read request keeps classing from
 locking up when all reservations belong to words that wait for their
-re-reads. It is safe because a re-read adds no record, provided that the
-scheduler spends a credit seen only through the bypass on the pending re-read
-and not on a new read.
+re-reads. The scheduler must spend a credit seen only through the bypass on
+the pending re-read and not on a new read.
 
 A passing read holds its reservation for the latency plus four cycles, and
 its queue entry for the latency plus one cycle. At the largest latency (63) a
@@ -265,9 +376,13 @@ counted in the counters of the ending test when p + 4 < s and is counted
 nowhere when s - 4 <= p <= s, because the start drops the events still in the
 compare pipeline and in the input register of the logger. From p = s + 1 on,
 returns are judged with the new generation. ``o_rd_room`` is high in the
-cycle after ``i_start``. Reset is synchronous. From the second cycle of
-``rst_n`` low, all valid and pulse outputs of the comparator are low, and
-``o_rd_room`` stays low until the first ``i_start``. A return that arrives
+cycle after ``i_start``. Reset is synchronous, and ``rst_n`` of the unit is
+the synchronized engine reset of the channel. From the first clock edge with
+``rst_n`` low, that is from the second cycle of ``rst_n`` low,
+``o_fail_valid``, ``o_evt``, ``o_release_valid``, ``o_reread_valid``,
+``o_discard``, ``o_stop`` and ``o_rd_room`` are low, and ``o_drained`` and
+``o_settled`` are high. ``o_rd_room`` stays low until the first
+``i_start``. A return that arrives
 after reset and before the first ``i_start`` is spurious, and CH_SPURIOUS
 counts it until that start clears the counters.
 
@@ -320,6 +435,12 @@ keeps the results of the last test in which it ran.
    * - Discarded reads
      - Sum of ``i_discard``
 
+In a test that ends without a comparator error or an isolation, every word
+that enters classing receives its R re-reads and a classed record. Re-reads
+then equals R times the records of class ``CLS_STABLE`` and
+``CLS_INTERMITTENT``. After an error or an isolation it also counts the
+re-read returns of words that end without a classed record.
+
 You read a 64-bit counter LO then HI, in the same way as the `Wide counters`_
 of the global block. The LO read captures the high half with any registered
 carry added, and each counter has a separate snapshot. The two words form the
@@ -331,12 +452,12 @@ Fail FIFO
 ^^^^^^^^^
 
 Each record is pushed into the fail FIFO of 64 entries. When the FIFO is full
-the record is dropped, the dropped counter increments, and the overflow flag
-is set until the next ``i_start``. The counters and histograms count all
-records, dropped or not. You read the oldest record in ``CH_HEAD0`` to
-``CH_HEAD3`` and remove it with any write to ``CH_FIFO_POP``. A pop of an empty
-FIFO does nothing. A pop that meets a record arriving at a full FIFO is
-covered in `Resets and meeting requests`_.
+the record is dropped, the dropped counter increments, and the overflow flag is
+set until the next ``i_start``, which also empties the FIFO. The counters and
+histograms count all records, dropped or not. You read the oldest record in
+``CH_HEAD0`` to ``CH_HEAD3`` and remove it with any write to ``CH_FIFO_POP``. A
+pop of an empty FIFO does nothing. A pop that meets a record arriving at a full
+FIFO is covered in `Resets and meeting requests`_.
 
 Histograms
 ^^^^^^^^^^
@@ -351,8 +472,8 @@ leaves the bin as it is.
 
 The bins are held in one-read one-write RAMs with a read-modify-write
 pipeline. An update that meets earlier updates of the same bin still in the
-pipeline adds their count to the value it reads. A fail in each cycle is thus
-counted exactly, also when consecutive records hit one bin. Each histogram is
+pipeline adds their count to the value it reads. A record in each cycle is
+counted, also when consecutive records hit one bin. Each histogram is
 written into a second copy that only the register window reads, and a
 register read does not compete with the updates.
 
@@ -465,7 +586,12 @@ the next cycle, or two cycles after it for ``CH_HIST_DATA``. All registers are
      - R
      - Discarded reads, saturating at 0xFFFFFFFF (0)
 
-The head registers read 0 while the FIFO is empty. Unused bits read 0.
+The head registers read 0 while the FIFO is empty. Unused bits read 0. Each
+head register reads the current head, and the four are not captured
+together. They return one record when no pop comes between the reads, so you
+must not pop from the other access port meanwhile. A record that reaches an
+empty FIFO between the reads shows from that read on, so you use the record
+only when HEAD0 bit 31 was set.
 ``CH_HIST_ADDR`` stores a 10-bit index, which ``CH_HIST_DATA`` advances modulo
 1,024. A bin is selected by the low bits of the index only (10 bits for the
 column histogram of the large build, 9 in the small build, 8 for the row
@@ -476,9 +602,14 @@ write to ``CH_HIST_ADDR``. A read of an offset not listed returns 0 with
 ``CH_HIST_ADDR`` sets ``err`` and changes nothing.
 
 ``CH_STATUS.ERR`` holds the first error of the test and is set when the
-channel leaves the running state. A read-timeout or tag error and a bound
-error in the same cycle record the error of the comparator. An isolation
-records the hang code 4 only when no error came before it. A channel outside
+channel leaves the running state. The channel takes an error in the first
+cycle in which ``o_stop`` of the comparator or the bound error of the
+sequencer is high while it runs. When both come in the same cycle, the error
+of the comparator is recorded. An error that the comparator raises while an
+abort drains is recorded too, and the channel then ends in ``CH_ERROR``. An
+isolation records the hang code 4 only when no error came before it or in
+the same cycle. The isolated flag (bit 8) is set while the channel is hung,
+from its isolation until its next start. A channel outside
 CHAN_ENABLE keeps the error code and the isolated flag of its last test.
 The field is cleared when the channel starts.
 
@@ -491,43 +622,15 @@ takes the request. A counter then includes all records and events presented
 two or more cycles before that cycle, and the FIFO all records presented two
 or more cycles before it.
 
-A histogram read returns the bin as last written. It includes all records
-presented four or more cycles before the request was taken, and it can include
-some later ones. Four cycles after the last record of a test has been
-presented, the counters, the bins and the FIFO are final.
+A histogram read returns the bin as last written. It includes the records
+presented four or more cycles before the request was taken, and no later
+ones. Four
+cycles after the last record of a test has been presented, the counters, the
+bins and the FIFO are final. ``i_start`` and reset clear the bits that a
+``CH_HIST_DATA`` read captured for ``CH_HIST_DATA_HI``.
 
-``i_start`` clears the counters, their snapshots, the FIFO, the overflow flag
-and all bins. It keeps ``CH_HIST_ADDR``. A ``CH_HIST_DATA`` read taken in the
+``i_start`` keeps ``CH_HIST_ADDR``. A ``CH_HIST_DATA`` read taken in the
 cycle of ``i_start`` returns the bin from before the clear, as a counter LO
 read does, and a ``CH_FIFO_POP`` write in that cycle has no effect beyond the
-clear. Reset clears all of that and ``CH_HIST_ADDR`` too, and the window takes
-a request in the first cycle after reset.
-
-Memories
-~~~~~~~~
-
-.. list-table:: Macros per channel
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Memory
-     - Large build
-     - Small build
-   * - Outstanding-read queue (128 entries)
-     - 2 x fakeregfile_128x64
-     - 2 x fakeregfile_128x64
-   * - Classing masks (128 entries)
-     - 2 x fakeregfile_128x64
-     - 1 x fakeregfile_128x64
-   * - Re-read requests (128 entries)
-     - 2 x fakeregfile_128x64
-     - 2 x fakeregfile_128x64
-   * - Fail FIFO (64 records)
-     - 2 x fakeregfile_64x64
-     - 2 x fakeregfile_64x64
-   * - Column histogram and its copy
-     - 16 x fakeregfile_128x64
-     - 8 x fakeregfile_128x64
-   * - Row histogram and its copy
-     - 4 x fakeregfile_128x64
-     - 4 x fakeregfile_128x64
+clear. Reset clears the counters, the FIFO, the bins and ``CH_HIST_ADDR``,
+and the window takes a request in the first cycle after reset.
