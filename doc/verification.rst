@@ -87,8 +87,9 @@ with a bank open, must be a PREA.
 The first command of a test must also keep the start gap. It may be accepted no
 earlier than the largest of the five distances of the new test after the last
 handshake on either lane, or after the last cycle of an engine reset when that
-is later. Note that after a reset the fuse load refuses START for 7,936 cycles
-in the small build, which is longer than any start gap. The gap is checked
+is later. Note that after a reset the fuse load refuses START for thousands of
+cycles (see Fuse records at reset in the interface specification), which is
+longer than any start gap. The gap is checked
 there but does not decide the first command.
 
 The bank and tRFC timers of the scheduler keep running across a start. The
