@@ -632,9 +632,9 @@ the CTRL write is performed.
      - BUSY 1, DONE 0, LAST_FUSE set for FUSE_PROGRAM and cleared for
        SOFT_REPAIR. ERR keeps the result of the previous command or of the
        fuse load. ERR_CHANNEL, ERR_BANK and ERR_SPARE read 0 from X + 2 and
-       then take the place of each error as it is found, and for SOFT_REPAIR
-       the place of the first skipped bank, so they can change more than
-       once. MERGED reads 1 from the first cycle of the merge if the
+       then take the place of each error as it is found, so they can
+       change more than once. The place of an unrepairable bank in
+       SOFT_REPAIR comes with the result. MERGED reads 1 from the first cycle of the merge if the
        command merges, and keeps its value otherwise
    * - From the last cycle with ``o_busy`` at 1
      - BUSY 0, DONE 1, and ERR and the places hold the result of the command

@@ -114,29 +114,27 @@ ran. CTRL.SOFT_REPAIR runs these steps:
 #. The verdicts of banks 0 to banks_m1 of all enabled channels are
    checked. If any is not complete, the command ends with
    ``REP_NOT_COMPLETE`` and nothing changes.
-#. Unless REP_STATUS.MERGED is set, the allocation of the last test is
-   merged into the records (see `Merge`_). MERGED is set when merging begins
-   and cleared when the channels of the next test start. A START whose check
-   fails leaves it as it is. The merge takes the banks up to banks_m1 of each
-   enabled channel that has run a test since its allocation was last merged.
-   A bank whose verdict is unrepairable is not merged, and its records are
-   kept. One allocation is not merged twice. Until the next test,
-   later commands merge nothing, whatever CHAN_ENABLE and banks_m1 hold then.
-   A channel of the last test that was not enabled keeps its allocation
-   unmerged. The first command that merges after the next test merges it,
-   provided that the channel is enabled then and did not run in that test.
-   The allocation of the banks above banks_m1 of a merged channel is not
-   merged by any later command.
+#. Each allocation not yet merged is merged into the records (see
+   `Merge`_). The interface keeps one pending flag per channel and bank. A
+   test start sets the flags of all banks of the channels it starts, and the
+   merge clears the flag of each bank it merges. The merge takes every bank
+   up to banks_m1 of an enabled channel whose flag is set, so a channel or
+   bank left out by CHAN_ENABLE or banks_m1 is merged by the first later
+   command that covers it, unless a test of that channel came first. A bank
+   whose verdict is unrepairable is not merged, its records are kept and its
+   flag is cleared. One allocation is thus never merged twice.
+   REP_STATUS.MERGED is set when a command begins to merge and cleared when
+   the channels of the next test start. A START whose check fails leaves the
+   flags and MERGED as they are.
 #. All records of all banks are shifted into the chains, the chains are
    updated, and then all records are shifted again and compared with what
    comes back.
 
 The command ends with the first error it found, ``REP_NO_SPARE`` or
 ``REP_CHAIN_MISMATCH``. Without such an error it ends with
-``REP_UNREPAIRABLE`` if it merged and a checked bank of an enabled channel
-is unrepairable, and otherwise with ``REP_OK``. A SOFT_REPAIR that finds
-MERGED set ends with ``REP_OK`` even when a checked bank is
-unrepairable. REP_STATUS records where, as `Result codes`_ gives.
+``REP_UNREPAIRABLE`` if a checked bank of an enabled channel is
+unrepairable, also when nothing was left to merge, and otherwise with
+``REP_OK``. REP_STATUS records where, as `Result codes`_ gives.
 
 Counting the cycle in which ``i_soft`` is 1 as cycle 0, ``o_done`` is 1 in
 cycle CH + 2 x BANKS x 12 x (CH + 20) + 7 when the command merges nothing
@@ -178,13 +176,13 @@ and a reset, which reloads the records, also clears the verdicts.
 A command that ends with ``REP_NO_SPARE`` leaves the channel and bank of the
 error with their records unchanged. The banks before it, and the channels
 before it in the same bank, keep their merged records, which are not yet in
-the fuses. The rest of the allocation is not merged. MERGED stays set, and
-every channel that the merge took counts as merged, also where the merge did
-not reach its allocation. No later command merges the rest before the next
-test. The chains are not shifted, and the active repair settings can differ
-from the records until the next SOFT_REPAIR, which shifts the records as they
-are and can end with ``REP_OK``. A later FUSE_PROGRAM that passes its check
-programs the records that were merged.
+the fuses, and their pending flags are cleared. The bank of the error and
+the banks after it keep their pending flags, so every later SOFT_REPAIR or
+FUSE_PROGRAM merges them again from the same records and ends with
+``REP_NO_SPARE`` at the same place, without shifting the chains or
+accessing the fuses. The chains are not shifted, and the active repair
+settings can differ from the records until a test of the channel replaces
+its allocation.
 
 Chain protocol
 ^^^^^^^^^^^^^^
@@ -238,9 +236,9 @@ CTRL.FUSE_PROGRAM runs these steps:
    complete, else with ``REP_UNREPAIRABLE`` if any is unrepairable, else
    with ``REP_FUSE_TIMEOUT`` if REP_STATUS.LOAD_FAIL is 1. A refused command
    makes no fuse access.
-#. If the allocation of the last test has not been merged, it is merged as
-   for soft repair. The chains are not shifted. If merging ends with
-   ``REP_NO_SPARE``, the command ends without a fuse access.
+#. Each allocation not yet merged is merged as for soft repair. The chains
+   are not shifted. If merging ends with ``REP_NO_SPARE``, the command ends
+   without a fuse access.
 #. Each valid record that is not yet in the fuses is written to its fuse
    word, in the order channel, bank, spare, each ascending. This covers all
    channels and banks, also channels that are not enabled now and banks above
@@ -459,11 +457,9 @@ before or after its merge.
      - Channel and bank, lowest channel first, then lowest bank
    * - ``REP_UNREPAIRABLE``
      - 3
-     - FUSE_PROGRAM finds a checked bank unrepairable, or a SOFT_REPAIR that
-       merged found a checked bank unrepairable and no other error
-     - Channel and bank. For FUSE_PROGRAM lowest channel first, then lowest
-       bank. For SOFT_REPAIR lowest bank first, then lowest channel, the
-       order of the merge
+     - A checked bank is unrepairable (FUSE_PROGRAM in step 1, SOFT_REPAIR
+       when it found no other error)
+     - Channel and bank, lowest channel first, then lowest bank
    * - ``REP_NO_SPARE``
      - 4
      - A merge finds no free spare for a new address (not in ``aq_top``,

@@ -59,8 +59,11 @@ module aq_repair
   rep_state_e state_r;
   logic fuse_cmd_r;
   logic merged_r;
-  logic [CHANNELS-1:0] fresh_r;
-  logic [CHANNELS-1:0] merge_set_r;
+  logic [LINES-1:0] fresh_r;
+  logic [LINES-1:0] merge_set_r;
+  logic [LINES-1:0] merge_scope;
+  logic [LINES-1:0] merge_due;
+  logic [LINE_AW-1:0] merge_line;
   logic busy_r;
   logic done_r;
   logic done_flag_r;
@@ -77,7 +80,6 @@ module aq_repair
   logic [7:0] err_ch_r;
   logic [7:0] err_bank_r;
   logic [SPARE_W-1:0] err_spare_r;
-  logic skipped_r;
   logic [15:0] fuse_words_r;
 
   // Merge iteration
@@ -169,7 +171,18 @@ module aq_repair
   assign ram_damaged = ram_rdata[LINE_W-1-:SPARES];
   assign repairable_here = i_verdict[ch_r][bank_r].complete &&
       (i_verdict[ch_r][bank_r].verdict == VERDICT_REPAIRABLE);
-  assign merge_this = merge_set_r[ch_r] && repairable_here;
+  assign merge_line = {ch_r, bank_r};
+  assign merge_this = merge_set_r[merge_line] && repairable_here;
+
+  // Select the lines a command may merge, and those with an allocation not yet merged
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        merge_scope[c*BANKS+b] = i_cfg.chan_enable[c] && (BANK_W'(b) <= i_cfg.banks_m1);
+      end
+    end
+  end
+  assign merge_due = fresh_r & merge_scope;
 
   // Check the verdicts of one channel
   always_comb begin
@@ -319,7 +332,7 @@ module aq_repair
     start_fuse  = 1'b0;
     start_chain = (state_r == RS_L_CHAINS);
     if ((state_r == RS_DECIDE) && !nc_found_r && !(fuse_cmd_r && (ur_found_r || load_fail_r)) &&
-        merged_r) begin
+        (merge_due == '0)) begin
       start_fuse  = fuse_cmd_r;
       start_chain = !fuse_cmd_r;
     end
@@ -351,7 +364,11 @@ module aq_repair
       // Mark the allocations of the test's channels as not yet merged
       if (i_test_start) begin
         merged_r <= 1'b0;
-        fresh_r  <= fresh_r | i_cfg.chan_enable;
+        for (int c = 0; c < CHANNELS; c++) begin
+          if (i_cfg.chan_enable[c]) begin
+            fresh_r[c*BANKS+:BANKS] <= '1;
+          end
+        end
       end
 
       unique case (state_r)
@@ -390,11 +407,10 @@ module aq_repair
           ch_r   <= '0;
           if (nc_found_r || (fuse_cmd_r && (ur_found_r || load_fail_r))) begin
             state_r <= RS_FINISH;
-          end else if (!merged_r) begin
+          end else if (merge_due != '0) begin
             // Merge only allocations that no earlier command has merged
             merged_r    <= 1'b1;
-            merge_set_r <= fresh_r & i_cfg.chan_enable;
-            fresh_r     <= fresh_r & ~i_cfg.chan_enable;
+            merge_set_r <= merge_due;
             state_r     <= RS_M_BANK;
           end else if (fuse_cmd_r) begin
             state_r <= RS_FUSE;
@@ -411,6 +427,10 @@ module aq_repair
         end
 
         RS_M_CHAN: begin
+          // Drop the allocation of a bank that is not repairable
+          if (!merge_this) begin
+            fresh_r[merge_line] <= fresh_r[merge_line] & ~merge_set_r[merge_line];
+          end
           if (merge_this) begin
             state_r <= RS_M_READ;
           end else if (ch_r == CH_W'(CHANNELS - 1)) begin
@@ -441,6 +461,9 @@ module aq_repair
 
         // Write the merged line back, or move on after a skipped channel
         RS_M_WRITE: begin
+          if (merge_this) begin
+            fresh_r[merge_line] <= 1'b0;
+          end
           if (ch_r != CH_W'(CHANNELS - 1)) begin
             ch_r <= ch_r + 1'b1;
             state_r <= RS_M_CHAN;
@@ -473,7 +496,7 @@ module aq_repair
           done_r <= !loading_r;
           loading_r <= 1'b0;
           done_flag_r <= 1'b1;
-          err_r <= ((final_err_r == REP_OK) && skipped_r) ? REP_UNREPAIRABLE : final_err_r;
+          err_r <= ((final_err_r == REP_OK) && ur_found_r) ? REP_UNREPAIRABLE : final_err_r;
           state_r <= RS_IDLE;
         end
 
@@ -489,7 +512,6 @@ module aq_repair
       err_ch_r    <= '0;
       err_bank_r  <= '0;
       err_spare_r <= '0;
-      skipped_r   <= 1'b0;
       load_fail_r <= 1'b0;
     end else begin
       if (chain_miscompare && (final_err_r == REP_OK)) begin
@@ -506,7 +528,6 @@ module aq_repair
             err_ch_r    <= '0;
             err_bank_r  <= '0;
             err_spare_r <= '0;
-            skipped_r   <= 1'b0;
           end
         end
 
@@ -524,12 +545,11 @@ module aq_repair
           end
         end
 
-        // A skipped channel leaves its position without an error code
-        RS_M_CHAN: begin
-          if (i_cfg.chan_enable[ch_r] && !repairable_here && !skipped_r) begin
-            skipped_r  <= 1'b1;
-            err_ch_r   <= 8'(ch_r);
-            err_bank_r <= 8'(bank_r);
+        // Name the first unrepairable bank when no other error came first
+        RS_FINISH: begin
+          if ((final_err_r == REP_OK) && ur_found_r) begin
+            err_ch_r   <= 8'(ur_ch_r);
+            err_bank_r <= 8'(ur_bank_r);
           end
         end
 
@@ -674,7 +694,7 @@ module aq_repair
                    (state_r == RS_FUSE));
   a_merge_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (state_r == RS_M_BANK) |-> ((merge_set_r & fresh_r) == '0));
+                   ((state_r == RS_M_WRITE) && merge_this) |-> fresh_r[merge_line]);
   a_chain_in_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (chain_ram_en || chain_miscompare) |-> (state_r == RS_CHAIN));
