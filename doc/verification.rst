@@ -2372,12 +2372,14 @@ that failed.
      - ``rtl/access/aq_regs.sv``
      - Caught with ``ch0: state 3, expected 2``
    * - ``merge_once``
-     - Each enabled channel with a repairable verdict is merged while
-       MERGED is clear, including a channel merged before that has not run
-       a test since
+     - A command that merges takes every bank up to banks_m1 of every
+       enabled channel with a repairable verdict, including a bank merged
+       before that has not run a test since
      - ``rtl/repair/aq_repair.sv``
      - Caught with ``ch0 retired records after the second soft repair: saw 3,
-       expected 0``
+       expected 0`` on the merge rule of a single MERGED flag. The patch
+       was redrawn for the pending flag of each channel and bank and has
+       not been run since
    * - ``region_conjugate_rows``
      - The checker no longer refuses conjugate targets whose conjugate rows
        leave the rows of the element

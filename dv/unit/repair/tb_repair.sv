@@ -341,6 +341,21 @@ module tb_repair;
     $display("  %s: %s after %0d cycles", what, err.name(), cycles);
   endtask
 
+  // Pick the lowest bank of a channel with a free row spare, in the records as they are now
+  function automatic int free_row_bank(input int c);
+    for (int b = 0; b < BANKS; b++)
+      for (int s = 0; s < SPARE_ROWS; s++)
+        if (!ref_rec[c][b][s].valid && ref_damaged[c][b][s] == '0) return b;
+    return 0;
+  endfunction
+
+  function automatic int highest_free_row_bank(input int c);
+    for (int b = BANKS - 1; b >= 0; b--)
+      for (int s = 0; s < SPARE_ROWS; s++)
+        if (!ref_rec[c][b][s].valid && ref_damaged[c][b][s] == '0) return b;
+    return 0;
+  endfunction
+
   task automatic new_test();
     @(negedge clk);
     test_start = 1'b1;
@@ -700,6 +715,9 @@ module tb_repair;
     cfg.banks_m1 = BANK_W'(BANKS - 1);
     set_all_verdicts(VERDICT_REPAIRABLE, 1'b1);
 
+    // Expect the next command to merge the bank that banks_m1 left out
+    for (int c = 0; c < CHANNELS; c++) void'(ref_merge(c, BANKS - 1));
+
     $display("test: chain readback mismatch");
     stuck_chain_ch  = (CHANNELS > 2) ? 2 : 1;
     stuck_chain_pos = 0;
@@ -1047,6 +1065,59 @@ module tb_repair;
     records_from_fuses();
     reset_and_load(REP_OK, "load after the toggling acknowledge");
     check_records("load after the toggling acknowledge");
+
+    $display("test: a channel left out of one command is merged by the next");
+    new_test();
+    clear_alloc();
+    set_all_verdicts(VERDICT_REPAIRABLE, 1'b1);
+    for (int c = 0; c < CHANNELS; c++) begin
+      alloc_tab[c][free_row_bank(c)].rows = 1;
+      alloc_tab[c][free_row_bank(c)].row_addr[0] = ROW_W'(16'h2A51 + c);
+    end
+    cfg.chan_enable = '0;
+    cfg.chan_enable[0] = 1'b1;
+    check("channel 0 merges", ref_merge(0, free_row_bank(0)) == REP_OK);
+    run_command(1'b0, REP_OK, "soft repair of channel 0 alone");
+    check_records("channel 0 alone");
+    cfg.chan_enable = '1;
+    for (int c = 1; c < CHANNELS; c++)
+      check($sformatf("channel %0d merges", c), ref_merge(c, free_row_bank(c)) == REP_OK);
+    run_fuse(REP_OK, "fuse program of the channels left out");
+    check_fuses("channels left out");
+    run_command(1'b0, REP_OK, "soft repair of the channels left out");
+    check_records("channels left out");
+
+    $display("test: a bank above banks_m1 is merged once banks_m1 covers it");
+    new_test();
+    clear_alloc();
+    begin
+      int top_bank;
+      top_bank = highest_free_row_bank(0);
+      check("a bank above bank 0 has a free row spare", top_bank > 0);
+      alloc_tab[0][top_bank].rows = 1;
+      alloc_tab[0][top_bank].row_addr[0] = ROW_W'(16'h1C37);
+      cfg.banks_m1 = BANK_W'(top_bank - 1);
+      run_command(1'b0, REP_OK, "soft repair below the new bank");
+      check_records("below the new bank");
+      cfg.banks_m1 = BANK_W'(BANKS - 1);
+      check("the bank above merges", ref_merge(0, top_bank) == REP_OK);
+      run_command(1'b0, REP_OK, "soft repair with the bank covered");
+      check_records("bank covered");
+    end
+
+    $display("test: a repeated soft repair reports an unrepairable bank again");
+    new_test();
+    clear_alloc();
+    verdict[CHANNELS-1][1].verdict = VERDICT_UNREPAIRABLE;
+    verdict[1][BANKS-1].verdict = VERDICT_UNREPAIRABLE;
+    run_command(1'b0, REP_UNREPAIRABLE, "soft repair with unrepairable banks");
+    win(1'b0, 8'h00, 0, value, rsp_err);
+    check("REP_STATUS names channel 1 of the last bank", value[23:8] == {8'(BANKS - 1), 8'd1});
+    run_command(1'b0, REP_UNREPAIRABLE, "repeated soft repair with unrepairable banks");
+    win(1'b0, 8'h00, 0, value, rsp_err);
+    check("repeated REP_STATUS names the same bank", value[23:8] == {8'(BANKS - 1), 8'd1});
+    check_records("unrepairable banks");
+    set_all_verdicts(VERDICT_REPAIRABLE, 1'b1);
 
     $display("test: record reads wait at most %0d cycles for the record RAM", REC_WAIT_BOUND);
     foreach (rec_reads[phase]) begin
