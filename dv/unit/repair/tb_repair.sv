@@ -343,16 +343,20 @@ module tb_repair;
 
   // Pick the lowest bank of a channel with a free row spare, in the records as they are now
   function automatic int free_row_bank(input int c);
-    for (int b = 0; b < BANKS; b++)
-      for (int s = 0; s < SPARE_ROWS; s++)
+    for (int b = 0; b < BANKS; b++) begin
+      for (int s = 0; s < SPARE_ROWS; s++) begin
         if (!ref_rec[c][b][s].valid && ref_damaged[c][b][s] == '0) return b;
+      end
+    end
     return 0;
   endfunction
 
   function automatic int highest_free_row_bank(input int c);
-    for (int b = BANKS - 1; b >= 0; b--)
-      for (int s = 0; s < SPARE_ROWS; s++)
+    for (int b = BANKS - 1; b >= 0; b--) begin
+      for (int s = 0; s < SPARE_ROWS; s++) begin
         if (!ref_rec[c][b][s].valid && ref_damaged[c][b][s] == '0) return b;
+      end
+    end
     return 0;
   endfunction
 
@@ -1080,8 +1084,9 @@ module tb_repair;
     run_command(1'b0, REP_OK, "soft repair of channel 0 alone");
     check_records("channel 0 alone");
     cfg.chan_enable = '1;
-    for (int c = 1; c < CHANNELS; c++)
+    for (int c = 1; c < CHANNELS; c++) begin
       check($sformatf("channel %0d merges", c), ref_merge(c, free_row_bank(c)) == REP_OK);
+    end
     run_fuse(REP_OK, "fuse program of the channels left out");
     check_fuses("channels left out");
     run_command(1'b0, REP_OK, "soft repair of the channels left out");
