@@ -430,9 +430,8 @@ listed under Known issues in the README.
      - low
      - Registers and test access (Resets and meeting requests) was right.
        The channel ends done or aborted, depending on whether it still runs
-       when the abort reaches it, and the test ends normally. The interface
-       specification (Requests that meet) and Channel dispatcher (Start and
-       completion) say so.
+       when the abort reaches it, and the test ends normally. Channel
+       dispatcher (Start and completion) says so as well.
      - Top-level ``abort_at_end`` writes ABORT in each cycle around the ends of
        a March C- on all channels. All runs end normally, each channel ends
        aborted up to one cycle and done from the next, and the records and
