@@ -506,7 +506,7 @@ rejects values outside the build.
      - 0
    * - 0x00B4
      - READ
-     - [5:0] rd_latency (1 to 63), [27:16] rd_timeout
+     - [5:0] rd_latency (1 to 63 in use, 0 makes every return late, see Logging), [27:16] rd_timeout
      - 8, 255
    * - 0x00B8
      - HANG
