@@ -312,6 +312,15 @@ and not compared. At the end of a test the testbench compares the channel
 status, all counters, the steps, the records of the fail FIFO in order, the
 histograms and the global failing-bit count.
 
+The repair tests keep the records that the repair interface must hold.
+After each test the testbench reads the verdicts and allocations of the
+tested channels from the analyzer windows and compares them with a minimum
+cover of the predicted failing words, found by brute force. It keeps one
+pending flag per channel and bank, and each repair command merges the
+pending allocations into its records by the rules of the Soft repair and
+Merge sections. REP_STATUS, the repair window, the chains, the fuse words and
+the order of the fuse accesses are then compared with these records.
+
 Running
 -------
 
@@ -826,6 +835,34 @@ Tests
        repair window and the chains are compared with the records worked out
        by the testbench, and a retest of both channels has no fail
      - Merge, one allocation merged once
+   * - ``merge_enable_split``
+     - March C- runs on channels 0 and 1 with repairable faults in both
+       banks of each. SOFT_REPAIR with channel 0 alone enabled must end with
+       ``REP_OK``, merge channel 0 and leave REP_USED of channel 1 at 0.
+       SOFT_REPAIR with channel 1 alone enabled must then merge channel 1,
+       with REP_USED nonzero in each of its banks, and leave channel 0 as it
+       was. FUSE_PROGRAM with both channels enabled must program the records
+       of both, and a retest of both channels has no fail
+     - Merge, pending flag per channel
+   * - ``merge_banks_split``
+     - March C- over banks 0 to 3 with repairable faults in bank 0 and bank
+       3. With banks_m1 lowered to 1 while the engine is idle, SOFT_REPAIR
+       must merge bank 0 alone and leave REP_USED of bank 3 at 0. With
+       banks_m1 back at 3, SOFT_REPAIR must merge bank 3 and leave bank 0 as
+       it was. The fuses are then programmed, and a retest has no fail
+     - Merge, pending flag per bank
+   * - ``soft_repeat_unrepairable``, ``soft_unrepairable_order``
+     - Nine word lines make bank 2 of channel 1 unrepairable, beside
+       repairable faults on channels 0 to 2, and in
+       ``soft_unrepairable_order`` bank 0 of channel 2 as well. Two
+       SOFT_REPAIR commands must each end with ``REP_UNREPAIRABLE`` at
+       channel 1, bank 2. The first merges the repairable banks and nothing
+       of the unrepairable ones, and the second must leave REP_USED and every
+       REP_REC_DATA unchanged. FUSE_PROGRAM is refused at the same place
+       without a fuse access. With the channels that hold an unrepairable bank
+       disabled, FUSE_PROGRAM must program every record, those of channel 1
+       included, and a retest of the enabled channels has no fail
+     - Merge of an unrepairable bank, place of ``REP_UNREPAIRABLE``
    * - ``fuse_damaged_upper``
      - Fuse words with the valid bit and bit 19 or bit 31 blown, and a word
        with the valid bit clear and another bit blown, are loaded at reset as

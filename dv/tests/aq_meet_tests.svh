@@ -1412,14 +1412,10 @@ task automatic test_meet_repair_at_end();
     prepare(c);
     meet_repair_faults();
     load_march(c.banks_m1);
-    alloc_rows.delete();
-    alloc_cols.delete();
-    bank_repairable.delete();
     for (int ch = 0; ch < CHANNELS; ch++) `AQ_GET(ch, shifts_before[ch], chain.shifts)
     meet_busy_at.delete();
     meet_trace = 1;
-    start_test();
-    allocation_merged = 0;
+    start_repair_test();
     started = cycle - 1;
     meet_wait_cycle(started + length + d - 2);
     meet_apb(1, REG_CTRL, 32'h8);

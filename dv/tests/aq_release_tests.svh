@@ -332,19 +332,11 @@ task automatic test_merge_once();
   end
 
   // Merge the new allocation of channel 1 alone in the testbench records
-  for (int bank = 0; bank <= cfg.banks_m1; bank++) begin
-    int key = bank_key(1, bank);
-    rep_rec_t line[SPARES] = expected_rec[1][bank];
-    bit full = 0;
-    if (!bank_repairable[key]) fail($sformatf("ch1 bank %0d is not repairable", bank));
-    foreach (alloc_rows[key][i])
-      merge_address(line, damaged[1][bank], 0, alloc_rows[key][i], full);
-    foreach (alloc_cols[key][i])
-      merge_address(line, damaged[1][bank], SPARE_ROWS, alloc_cols[key][i], full);
-    if (full) fail($sformatf("ch1 bank %0d: the testbench finds no spare for the merge", bank));
-    expected_rec[1][bank] = line;
-  end
-  allocation_merged = 1;
+  for (int bank = 0; bank <= cfg.banks_m1; bank++)
+    if (!bank_repairable[bank_key(1, bank)])
+      fail($sformatf("ch1 bank %0d is not repairable", bank));
+  expect_equal(pending_in_reach(), cfg.banks_m1 + 1, "pending banks of the second soft repair");
+  merge_model();
 
   // Check channel 0 unchanged and channel 1 merged
   count_spares(0, retired, used);
@@ -360,12 +352,257 @@ task automatic test_merge_once();
   expect_no_fails("after the second soft repair");
 endtask
 
+// Spares in use of one channel and bank, from REP_USED
+task automatic spares_used(int ch, int bank, output int used);
+  logic [31:0] value;
+  reg_write(REG_REPAIR_BASE + 16'h04, 32'(bank << 8) | (32'(ch) << 16));
+  reg_read(REG_REPAIR_BASE + 16'h0C, value);
+  used = int'(value[3:0]) + int'(value[10:8]);
+endtask
+
+// REP_USED and every REP_REC_DATA of all channels and banks, in that order
+task automatic read_window(output logic [31:0] words[$]);
+  logic [31:0] value;
+  words.delete();
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      reg_write(REG_REPAIR_BASE + 16'h04, 32'(bank << 8) | (32'(ch) << 16));
+      reg_read(REG_REPAIR_BASE + 16'h0C, value);
+      words.push_back(value);
+      for (int spare = 0; spare < SPARES; spare++) begin
+        repair_record(ch, bank, spare, value);
+        words.push_back(value);
+      end
+    end
+  end
+endtask
+
+// Change banks_m1 alone while the engine is idle
+task automatic set_banks(int banks_m1);
+  cfg.banks_m1 = banks_m1;
+  reg_write(REG_GEOMETRY, geometry_word(cfg));
+  note($sformatf("GEOMETRY banks_m1 %0d", banks_m1));
+endtask
+
+// Clear the spare hits and run the loaded program again, which must find no fail
+task automatic retest(string when);
+  for (int ch = 0; ch < CHANNELS; ch++) `AQ_ON_CHANNEL(ch, array.clear_spare_hits())
+  run_program();
+  expect_no_fails(when);
+endtask
+
+// An allocation left out by CHAN_ENABLE is merged by the first command that enables its channel
+// The test runs on channels 0 and 1. SOFT_REPAIR with channel 0 alone must leave channel 1
+// pending, so that SOFT_REPAIR with channel 1 alone merges it.
+task automatic test_merge_enable_split();
+  tb_cfg_t c = default_cfg();
+  int retired;
+  int used;
+  int used_first;
+  c.chan_enable = 'b11;
+  prepare(c);
+
+  // Test channels 0 and 1
+  note("test on ch0 and ch1, repairable faults on both");
+  word_line(0, 0, 3);
+  stuck_cell(0, 1, 7, 2, 5, 1);
+  column_line_fail(1, 0, 6, 0, 15);
+  word_line(1, 1, 11);
+  stuck_cell(1, 0, 4, 1, 9, 0);
+  load_march(c.banks_m1);
+  run_program();
+  for (int ch = 0; ch < 2; ch++)
+    if (alloc_rows[bank_key(ch, 0)].size() + alloc_cols[bank_key(ch, 0)].size() == 0 ||
+        alloc_rows[bank_key(ch, 1)].size() + alloc_cols[bank_key(ch, 1)].size() == 0)
+      fail($sformatf("ch%0d left a faulty bank without allocation", ch));
+
+  // Merge channel 0 alone
+  set_enable('b01);
+  soft_repair();
+  count_spares(0, retired, used_first);
+  count_spares(1, retired, used);
+  note($sformatf("after the merge of ch0: %0d spares in use on ch0, %0d on ch1", used_first, used));
+  if (used_first == 0) fail("ch0 allocation not merged by the soft repair that enabled it");
+  expect_equal(used, 0, "ch1 spares in use after the soft repair of ch0 alone");
+
+  // Merge channel 1 alone
+  set_enable('b10);
+  expect_equal(pending_in_reach(), cfg.banks_m1 + 1, "pending banks of ch1");
+  soft_repair();
+  for (int bank = 0; bank <= cfg.banks_m1; bank++) begin
+    spares_used(1, bank, used);
+    note($sformatf("ch1 bank %0d: REP_USED %0d after the soft repair of ch1 alone", bank, used));
+    if (used == 0)
+      fail($sformatf("ch1 bank %0d allocation not merged by the soft repair of ch1", bank));
+  end
+  count_spares(0, retired, used);
+  expect_equal(retired, 0, "ch0 retired records after the soft repair of ch1");
+  expect_equal(used, used_first, "ch0 spares in use after the soft repair of ch1");
+
+  // Program both channels
+  set_enable('b11);
+  expect_equal(pending_in_reach(), 0, "pending banks before fuse programming");
+  fuse_program();
+  for (int ch = 0; ch < 2; ch++) begin
+    int words = 0;
+    for (int bank = 0; bank < BANKS; bank++)
+      for (int spare = 0; spare < SPARES; spare++)
+        if (expected_rec[ch][bank][spare].valid) begin
+          words++;
+          expect_equal(fuse.word(fuse_address(ch, bank, spare)),
+                       32'(expected_rec[ch][bank][spare]), $sformatf(
+                       "ch%0d bank %0d spare %0d fuse word", ch, bank, spare));
+        end
+    note($sformatf("ch%0d: %0d records in the fuses", ch, words));
+    if (words == 0) fail($sformatf("ch%0d has no record to program", ch));
+  end
+
+  note("retest on ch0 and ch1");
+  retest("after the split merges");
+endtask
+
+// An allocation above banks_m1 is merged by the first command whose banks_m1 covers it
+// GEOMETRY is locked only while the engine is busy, so banks_m1 can be lowered between the test
+// and the command.
+task automatic test_merge_banks_split();
+  tb_cfg_t c = default_cfg();
+  int high = 3;
+  int used;
+  int used_low;
+  c.banks_m1 = high;
+  c.chan_enable = 'b11;
+  prepare(c);
+
+  note($sformatf("test of banks 0 to %0d, repairable faults in bank 0 and bank %0d", high, high));
+  word_line(0, 0, 5);
+  stuck_cell(0, 0, 9, 2, 3, 1);
+  column_line_fail(0, high, 4, 0, 15);
+  stuck_cell(0, high, 12, 1, 17, 0);
+  stuck_cell(1, high, 6, 6, 8, 1);
+  load_march(c.banks_m1);
+  run_program();
+  foreach (alloc_rows[key])
+    if (alloc_rows[key].size() + alloc_cols[key].size() != 0)
+      note($sformatf("ch%0d bank %0d allocated", key / BANKS, key % BANKS));
+
+  // Merge bank 0 with banks_m1 at 1
+  set_banks(1);
+  soft_repair();
+  spares_used(0, 0, used_low);
+  note($sformatf("ch0 bank 0: REP_USED %0d after the soft repair with banks_m1 1", used_low));
+  if (used_low == 0) fail("ch0 bank 0 allocation not merged");
+  for (int ch = 0; ch < 2; ch++) begin
+    spares_used(ch, high, used);
+    expect_equal(used, 0, $sformatf("ch%0d bank %0d REP_USED with banks_m1 1", ch, high));
+  end
+
+  // Merge the high bank with banks_m1 restored
+  expect_equal(pending_in_reach(), 0, "pending banks in reach with banks_m1 1");
+  set_banks(high);
+  expect_equal(pending_in_reach(), 2 * (high - 1), "pending banks in reach with banks_m1 restored");
+  soft_repair();
+  for (int ch = 0; ch < 2; ch++) begin
+    spares_used(ch, high, used);
+    note($sformatf("ch%0d bank %0d: REP_USED %0d after the soft repair with banks_m1 %0d", ch,
+                   high, used, high));
+    if (used == 0) fail($sformatf("ch%0d bank %0d allocation not merged", ch, high));
+  end
+  spares_used(0, 0, used);
+  expect_equal(used, used_low, "ch0 bank 0 REP_USED after the second soft repair");
+
+  fuse_program();
+  note("retest of banks 0 to 3");
+  retest("after the split merges");
+endtask
+
+// SOFT_REPAIR reports an unrepairable bank each time, at the lowest channel and then the lowest
+// bank, and a repeat changes no record
+// With two_banks, channel 2 also has an unrepairable bank 0, which the merge reaches first but
+// the place rule puts after bank 2 of channel 1.
+task automatic test_soft_repeat_unrepairable(bit two_banks);
+  tb_cfg_t c = default_cfg();
+  logic [31:0] first_words[$];
+  logic [31:0] second_words[$];
+  logic [31:0] value;
+  int used;
+  int fuse_words;
+  c.banks_m1 = 3;
+  prepare(c);
+
+  note("nine word lines in ch1 bank 2, repairable faults on ch0, ch1 and ch2");
+  for (int row = 0; row < 9; row++) word_line(1, 2, row);
+  word_line(0, 1, 5);
+  stuck_cell(0, 3, 8, 4, 6, 1);
+  stuck_cell(1, 0, 2, 2, 2, 0);
+  column_line_fail(1, 3, 1, 0, 15);
+  stuck_cell(2 % CHANNELS, 2, 7, 3, 11, 1);
+  if (two_banks) begin
+    note("nine word lines in ch2 bank 0 as well");
+    for (int row = 4; row < 13; row++) word_line(2 % CHANNELS, 0, row);
+  end
+  load_march(c.banks_m1);
+  run_program();
+  if (bank_repairable[bank_key(1, 2)]) fail("ch1 bank 2 is not unrepairable");
+
+  // First soft repair merges the repairable banks
+  soft_repair(REP_UNREPAIRABLE);
+  for (int spare = 0; spare < SPARES; spare++)
+    expect_equal(expected_rec[1][2][spare].valid, 0, $sformatf("ch1 bank 2 spare %0d merged",
+                 spare));
+  spares_used(0, 1, used);
+  if (used == 0) fail("ch0 bank 1 not merged by the first soft repair");
+  spares_used(1, 3, used);
+  if (used == 0) fail("ch1 bank 3 not merged by the first soft repair");
+  read_window(first_words);
+
+  // A repeat has nothing to merge and reports the same place
+  expect_equal(pending_in_reach(), 0, "pending banks before the second soft repair");
+  soft_repair(REP_UNREPAIRABLE);
+  reg_read(REG_REPAIR_BASE, value);
+  expect_equal(value[15:8], 1, "ch of the second REP_UNREPAIRABLE");
+  expect_equal(value[23:16], 2, "bank of the second REP_UNREPAIRABLE");
+  read_window(second_words);
+  foreach (first_words[i])
+    if (second_words[i] !== first_words[i]) begin
+      fail($sformatf("repair window word %0d changed from %08h to %08h in the second soft repair",
+                     i, first_words[i], second_words[i]));
+      break;
+    end
+  note($sformatf("%0d repair window words unchanged by the second soft repair",
+                 first_words.size()));
+
+  // Fuse programming is refused at the same place
+  fuse_program(REP_UNREPAIRABLE);
+
+  // Without channel 1 the check passes and every record is programmed
+  set_enable(two_banks ? 'b1001 : 'b1101);
+  fuse_program();
+  fuse_words = 0;
+  for (int bank = 0; bank < BANKS; bank++)
+    for (int spare = 0; spare < SPARES; spare++)
+      fuse_words += expected_rec[1][bank][spare].valid;
+  note($sformatf("ch1 has %0d records in the fuses while it is not enabled", fuse_words));
+  if (fuse_words == 0) fail("ch1 has no merged record to program");
+  for (int bank = 0; bank < BANKS; bank++)
+    for (int spare = 0; spare < SPARES; spare++)
+      if (expected_rec[1][bank][spare].valid)
+        expect_equal(fuse.word(fuse_address(1, bank, spare)), 32'(expected_rec[1][bank][spare]),
+                     $sformatf("ch1 bank %0d spare %0d fuse word", bank, spare));
+
+  note("retest of the channels without an unrepairable bank");
+  retest("on the repairable channels");
+endtask
+
 task automatic run_release_test(string name, output bit found);
   found = 1;
   case (name)
     "chan_error_on_enable": test_chan_error_on_enable();
     "abort_at_check_fail": test_abort_at_check_fail();
     "merge_once": test_merge_once();
+    "merge_enable_split": test_merge_enable_split();
+    "merge_banks_split": test_merge_banks_split();
+    "soft_repeat_unrepairable": test_soft_repeat_unrepairable(0);
+    "soft_unrepairable_order": test_soft_repeat_unrepairable(1);
     default: found = 0;
   endcase
 endtask

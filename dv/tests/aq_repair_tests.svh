@@ -17,7 +17,8 @@ end
 rep_rec_t expected_rec[CHANNELS][BANKS][SPARES];
 bit in_fuse[CHANNELS][BANKS][SPARES];
 bit damaged[CHANNELS][BANKS][SPARES];
-bit allocation_merged = 0;
+bit merge_pending[CHANNELS][BANKS];
+bit merged_since_start = 0;
 int alloc_rows[int][$];
 int alloc_cols[int][$];
 bit bank_repairable[int];
@@ -206,22 +207,76 @@ task automatic check_analysis(int ch);
   if (!any_unrepairable) expect_equal(dropped, 0, $sformatf("ch%0d analyzer DROPPED", ch));
 endtask
 
-// Apply the merge rules to the testbench records of every repairable bank
+// Start a test and mark the allocation of every bank of its channels as pending
+// A channel left out of the test keeps its allocation, verdicts and pending flags.
+task automatic start_repair_test();
+  start_test();
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    if (!cfg.chan_enable[ch]) continue;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      int key = bank_key(ch, bank);
+      merge_pending[ch][bank] = 1;
+      alloc_rows.delete(key);
+      alloc_cols.delete(key);
+      bank_repairable.delete(key);
+    end
+  end
+  merged_since_start = 0;
+endtask
+
+function automatic void clear_pending();
+  for (int ch = 0; ch < CHANNELS; ch++)
+    for (int bank = 0; bank < BANKS; bank++) merge_pending[ch][bank] = 0;
+  merged_since_start = 0;
+endfunction
+
+// Pending banks that the next command takes, up to banks_m1 of the enabled channels
+function automatic int pending_in_reach();
+  int count = 0;
+  for (int ch = 0; ch < CHANNELS; ch++)
+    if (cfg.chan_enable[ch])
+      for (int bank = 0; bank <= cfg.banks_m1; bank++) count += merge_pending[ch][bank];
+  return count;
+endfunction
+
+// First checked bank with an unrepairable verdict, lowest channel first, then lowest bank
+function automatic bit unrepairable_place(output int place_channel, output int place_bank);
+  place_channel = 0;
+  place_bank = 0;
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    if (!cfg.chan_enable[ch]) continue;
+    for (int bank = 0; bank <= cfg.banks_m1; bank++) begin
+      int key = bank_key(ch, bank);
+      if (bank_repairable.exists(key) && !bank_repairable[key]) begin
+        place_channel = ch;
+        place_bank = bank;
+        return 1;
+      end
+    end
+  end
+  return 0;
+endfunction
+
+// Apply the merge rules to the testbench records of every pending bank in reach
+// A pending bank above the banks_m1 of its test has no allocation read back and merges nothing.
 task automatic merge_model();
-  if (allocation_merged) return;
-  allocation_merged = 1;
   for (int ch = 0; ch < CHANNELS; ch++) begin
     if (!cfg.chan_enable[ch]) continue;
     for (int bank = 0; bank <= cfg.banks_m1; bank++) begin
       int key = bank_key(ch, bank);
       rep_rec_t line[SPARES];
       bit full = 0;
-      if (!bank_repairable.exists(key) || !bank_repairable[key]) continue;
+      if (!merge_pending[ch][bank]) continue;
+      merge_pending[ch][bank] = 0;
+      merged_since_start = 1;
+      if (bank_repairable.exists(key) && !bank_repairable[key]) continue;
       line = expected_rec[ch][bank];
-      foreach (alloc_rows[key][i])
-        merge_address(line, damaged[ch][bank], 0, alloc_rows[key][i], full);
-      foreach (alloc_cols[key][i])
-        merge_address(line, damaged[ch][bank], SPARE_ROWS, alloc_cols[key][i], full);
+      if (alloc_rows.exists(key))
+        foreach (alloc_rows[key][i])
+          merge_address(line, damaged[ch][bank], 0, alloc_rows[key][i], full);
+      if (alloc_cols.exists(key))
+        foreach (alloc_cols[key][i])
+          merge_address(line, damaged[ch][bank], SPARE_ROWS, alloc_cols[key][i], full);
       if (full) begin
         fail($sformatf("ch%0d bank %0d: the testbench finds no spare for the merge", ch, bank));
         continue;
@@ -279,11 +334,7 @@ endtask
 
 // Run the loaded program again and expect the models and the counters to agree
 task automatic run_program(longint unsigned limit = 400_000);
-  alloc_rows.delete();
-  alloc_cols.delete();
-  bank_repairable.delete();
-  start_test();
-  allocation_merged = 0;
+  start_repair_test();
   run_and_check(limit);
   for (int ch = 0; ch < CHANNELS; ch++) if (cfg.chan_enable[ch]) check_analysis(ch);
 endtask
@@ -296,7 +347,11 @@ task automatic expect_no_fails(string when);
   end
 endtask
 
-task automatic expect_repair_result(rep_err_e expected, bit fuse_command, string what);
+// Result of a repair command in STATUS, REP_STATUS and ERROR
+// A place of -1 leaves ERR_CHANNEL and ERR_BANK unchecked. REP_OK has no place, so all three
+// place fields must read 0.
+task automatic expect_repair_result(rep_err_e expected, bit fuse_command, string what,
+                                    int place_channel = -1, int place_bank = -1);
   logic [31:0] status;
   logic [31:0] value;
   wait_repair(status);
@@ -304,28 +359,53 @@ task automatic expect_repair_result(rep_err_e expected, bit fuse_command, string
   reg_read(REG_REPAIR_BASE, value);
   expect_equal(value[3:0], expected, $sformatf("%s REP_STATUS.ERR", what));
   expect_equal(value[6], fuse_command, $sformatf("%s REP_STATUS.LAST_FUSE", what));
+  if (expected == REP_OK) expect_equal(value[27:8], 0, $sformatf("%s REP_STATUS places", what));
+  if (place_channel >= 0) begin
+    expect_equal(value[15:8], place_channel, $sformatf("%s REP_STATUS.ERR_CHANNEL", what));
+    expect_equal(value[23:16], place_bank, $sformatf("%s REP_STATUS.ERR_BANK", what));
+  end
   reg_read(REG_ERROR, value);
   expect_equal(value[21], expected != REP_OK, $sformatf("%s ERROR.REPAIR_ERROR", what));
   if (expected != REP_OK) reg_write(REG_CTRL, 32'h4);
-  note($sformatf("%s ended with %s", what, expected.name()));
+  if (place_channel >= 0)
+    note($sformatf("%s ended with %s at ch%0d bank %0d", what, expected.name(), place_channel,
+                   place_bank));
+  else note($sformatf("%s ended with %s", what, expected.name()));
+endtask
+
+// Place of REP_UNREPAIRABLE as the testbench records give it
+task automatic expected_place(rep_err_e expected, output int place_channel,
+                             output int place_bank);
+  place_channel = -1;
+  place_bank = -1;
+  if (expected != REP_UNREPAIRABLE) return;
+  if (!unrepairable_place(place_channel, place_bank)) begin
+    fail("the testbench finds no unrepairable bank for REP_UNREPAIRABLE");
+    place_channel = -1;
+  end
 endtask
 
 // Soft repair, then the chain traffic and the records
+// MERGED must read 1 once a command since the last test start found a pending bank in reach.
 task automatic soft_repair(rep_err_e expected = REP_OK);
   int unsigned shifts_before[CHANNELS];
   int unsigned updates_before[CHANNELS];
+  int place_channel;
+  int place_bank;
+  int pending = pending_in_reach();
   logic [31:0] value;
   for (int ch = 0; ch < CHANNELS; ch++) begin
     `AQ_GET(ch, shifts_before[ch], chain.shifts)
     `AQ_GET(ch, updates_before[ch], chain.updates)
   end
-  note("soft repair");
+  expected_place(expected, place_channel, place_bank);
+  note($sformatf("soft repair, %0d pending banks in reach", pending));
   reg_write(REG_CTRL, 32'h8);
-  expect_repair_result(expected, 0, "soft repair");
+  expect_repair_result(expected, 0, "soft repair", place_channel, place_bank);
   if (expected inside {REP_OK, REP_UNREPAIRABLE}) merge_model();
   reg_read(REG_REPAIR_BASE, value);
-  if (expected inside {REP_OK, REP_UNREPAIRABLE} && !value[7])
-    fail($sformatf("REP_STATUS %08h lacks MERGED", value));
+  if (expected inside {REP_OK, REP_UNREPAIRABLE})
+    expect_equal(value[7], merged_since_start, "soft repair REP_STATUS.MERGED");
   for (int ch = 0; ch < CHANNELS; ch++) begin
     int unsigned shifts;
     int unsigned updates;
@@ -346,14 +426,24 @@ task automatic fuse_program(rep_err_e expected = REP_OK);
   int written[$];
   int checked[$];
   int position = 0;
+  int place_channel;
+  int place_bank;
   if (fuse.errors != 0) fail($sformatf("%0d fuse handshake violations", fuse.errors));
   fuse.clear_counts();
-  note("fuse programming");
+  expected_place(expected, place_channel, place_bank);
+  note($sformatf("fuse programming, %0d pending banks in reach", pending_in_reach()));
   reg_write(REG_CTRL, 32'h10);
-  expect_repair_result(expected, 1, "fuse programming");
+  expect_repair_result(expected, 1, "fuse programming", place_channel, place_bank);
   if (fuse.errors != 0) fail($sformatf("%0d fuse handshake violations", fuse.errors));
   if (expected inside {REP_NOT_COMPLETE, REP_UNREPAIRABLE}) begin
     expect_equal(fuse.accesses.size(), 0, "fuse accesses of a refused command");
+    return;
+  end
+
+  // A command refused for LOAD_FAIL merges nothing, a handshake timeout comes after the merge
+  reg_read(REG_REPAIR_BASE, value);
+  if (expected == REP_FUSE_TIMEOUT && value[29]) begin
+    expect_equal(fuse.accesses.size(), 0, "fuse accesses of a command refused for LOAD_FAIL");
     return;
   end
   merge_model();
@@ -654,7 +744,9 @@ task automatic reset_and_load(tb_cfg_t c);
   if (fuse.errors != 0) fail($sformatf("%0d fuse handshake violations", fuse.errors));
   fuse.clear_counts();
   engine_reset();
-  allocation_merged = 0;
+  clear_pending();
+  alloc_rows.delete();
+  alloc_cols.delete();
   bank_repairable.delete();
 
   // Commands are refused while the records load, configuration is not
@@ -822,11 +914,7 @@ task automatic test_wordline_flood();
   element(code, with_rows(region, flood_row, flood_row), '{r0()}, 0, ORDER_COL);
   march_c_minus(code, region);
   load_program(code);
-  alloc_rows.delete();
-  alloc_cols.delete();
-  bank_repairable.delete();
-  start_test();
-  allocation_merged = 0;
+  start_repair_test();
 
   // Watch the analyzer while the test runs
   for (int poll = 0; 1; poll++) begin
@@ -889,11 +977,7 @@ task automatic test_early_unrepairable();
   for (int row = 0; row < 9; row++) word_line(0, 0, row);
   stuck_cell(0, 2, 4, 4, 7, 1);
   load_march(c.banks_m1);
-  alloc_rows.delete();
-  alloc_cols.delete();
-  bank_repairable.delete();
-  start_test();
-  allocation_merged = 0;
+  start_repair_test();
   started = cycle;
 
   // Poll the verdict until the test ends
