@@ -48,7 +48,7 @@ Unit boundaries
 ---------------
 
 The port lists below are the contract between units. Inputs carry the
-``i_`` prefix and outputs ``o_``, and every unit has ``clk`` and a
+``i_`` prefix and outputs ``o_``, and each unit has ``clk`` and a
 synchronous active-low ``rst_n``. If you add a port to a unit, change this
 section first.
 
@@ -288,9 +288,8 @@ Program checker units
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``aq_prog_check`` fetches the program, decodes each word, keeps the
-element being checked and decides the error code and pc. The rest of the
-work is placed in the submodules below, and each of them carries the
-assertions on its state.
+element being checked and decides the error code and pc. The other checks
+are placed in the submodules below, each with the assertions on its state.
 
 .. list-table::
    :header-rows: 1
@@ -313,13 +312,13 @@ assertions on its state.
      - The loop levels, the partial sums and the sequence of products of the
        bound, with the multiply-accumulate unit ``aq_prog_mul``
 
-The region rules of ``CHK_REGION`` are decided in ``aq_prog_check`` from the
+``aq_prog_check`` decides the region rules of ``CHK_REGION`` from the
 registers below. The row flags are computed from ``row_lo``, ``row_hi`` and
-the registered over-range row mask in the cycle the element header is taken,
-beside the address-range compares. The target flags are set from the header
-and collect the extension words, and only operations up to ``ops_m1`` count.
-The element is refused at its last word when a target flag is set and its
-row flag is clear, or when a zigzag flag is set. The refusal in the bound
+the registered over-range row mask in the cycle in which the element header
+is taken, beside the address-range compares. The target flags are set from
+the header and collect the extension words, and only operations up to
+``ops_m1`` count. The element is refused at its last word when a target flag
+is set and its row flag is clear, or when a zigzag flag is set. The refusal in the bound
 step reads registered flags only.
 
 .. list-table::
@@ -351,24 +350,25 @@ Channel engine
 ~~~~~~~~~~~~~~
 
 ``aq_chan`` wires the channel units and holds the channel state
-(``ch_state_e``). A channel leaves ``CH_RUNNING`` for ``CH_DONE`` when the
-scheduler reports ``o_ended``, for ``CH_ABORTED`` when it reports
-``o_aborted``, for ``CH_ERROR`` when the scheduler has closed the test after a
-bound error or a comparator stop, and for ``CH_HUNG`` when the dispatcher
-isolates it. The analyzer is finalized once the comparator has settled, with
-``i_complete`` set only for ``CH_DONE``.
+(``ch_state_e``). A running channel (``CH_RUNNING``) moves to ``CH_DONE``
+when the scheduler reports ``o_ended`` and to ``CH_ABORTED`` when it reports
+``o_aborted``. It moves to ``CH_ERROR`` when the scheduler has closed the
+test after a bound error or a comparator stop, and to ``CH_HUNG`` when the
+dispatcher isolates it. The analyzer is finalized once the comparator has
+settled, with ``i_complete`` set only for ``CH_DONE``.
 
 All channel engines are instances of one module. ``aq_top`` drives the
 input ``i_enabled`` of each from the bit of that channel in
 ``chan_enable``, and the engine registers it with the rest of the
-configuration. A channel outside the mask reports ``CH_DISABLED`` whenever
-it is not running.
+configuration. A channel outside the mask reports ``CH_DISABLED`` while it
+is not running.
 
-The engine also keeps the tag generation of the channel, a 4-bit count of
-its ``i_start`` pulses that reset clears, and drives ``i_tag_gen`` of the
-scheduler with it. The scheduler places the generation in bits 10 to 7 of
-each 11-bit tag, above the 7-bit issue number. The comparator keeps a
-second count in the same way and checks each return against it.
+The engine also keeps the tag generation of the channel and drives
+``i_tag_gen`` of the scheduler with it. The generation is a 4-bit count of
+the ``i_start`` pulses of the channel and is cleared by reset. The scheduler
+places it in bits 10 to 7 of each 11-bit tag, above the 7-bit issue number.
+The comparator keeps a second count in the same way and checks each return
+against it.
 
 Note that a return that comes later than ``rd_timeout`` after its RD can
 reach the comparator after the finalization, because the settle rule relies
@@ -428,9 +428,9 @@ end and the comparator are split in this way.
 ``aq_regs`` keeps the engine state, the address decode and the read-out of
 the global block. ``aq_repair`` keeps the command sequence, the line buffer,
 the records RAM and the command result. It starts the fuse sequencer or the
-chain shifter with a one-cycle start and waits for a one-cycle done. Neither
-runs outside that wait, so the line buffer and the RAM have one user at a
-time, and assertions in ``aq_repair`` check this. ``aq_ra_front`` keeps the
+chain shifter with a one-cycle start and waits for a one-cycle done. Because
+neither runs outside that wait, the line buffer and the RAM have one user at
+a time, which assertions in ``aq_repair`` check. ``aq_ra_front`` keeps the
 fail pipeline, the cascade and the per-bank must-repair state. ``aq_cmp``
 keeps the return register, classing, the re-read requests, the releases, the
 report registers and the settle count.
@@ -440,9 +440,10 @@ Command scheduler
 
 ``aq_sched`` holds the lane registers, the tag counter, the pair state, the
 tRFC timer, the start gap and the bank state, and it wires the submodules
-below. Its types and the window size come from ``aq_sched_pkg``. The timing
-and bank-state assertions of the whole scheduler stay in ``aq_sched``, and
-each submodule carries the assertions on its state.
+below. The types of the scheduler and the window size come from
+``aq_sched_pkg``. The timing and bank-state assertions of the whole
+scheduler stay in ``aq_sched``, and each submodule carries the assertions on
+its state.
 
 .. list-table:: Submodules of ``aq_sched``
    :header-rows: 1
@@ -454,11 +455,11 @@ each submodule carries the assertions on its state.
      - The eight-entry look-ahead window, the row hit of each entry and the
        scan for the first entry whose row is not open
    * - ``aq_sched_col``
-     - The column decision: pair partner, re-read or head, with its timing,
-       credit and write-hold checks
+     - The column decision between the pair partner, a re-read and the head,
+       with its timing, credit and write-hold checks
    * - ``aq_sched_row``
-     - The row decision: PREA, REF, or the PRE or ACT for a re-read or the
-       scanned entry
+     - The row decision between PREA, REF and the PRE or ACT for a re-read or
+       the scanned entry
    * - ``aq_sched_maint``
      - The refresh, pause and start-PREA sequence, with the refresh timer
        (``aq_sched_refresh``) and the pause counter (``aq_sched_pause``)
