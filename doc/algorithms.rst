@@ -105,12 +105,13 @@ Notation
 An element is written as its order and direction followed by its
 operations, for example ``ROW up, SEL_ALL: r0, w1``. ``up`` and ``down`` set
 ``down`` to 0 and 1, and an element that the thesis leaves free (⇕) runs up.
-In the operation list ``r`` and ``w`` are a read and a write, and the data
-source follows: ``0`` and ``1`` for ``SRC_ZERO`` and ``SRC_ONE``, ``c`` for
-``SRC_CLASS`` (the pattern value of the cell's class) and ``~c`` for
-``SRC_CLASS_N``. A ``+`` joins two operations into a back-to-back pair (the
-second one has ``link`` set). ``r@dummy`` reads the token's dummy word line
-and ``first:`` puts ``GUARD_WL_FIRST`` on an operation. Pattern
+In the operation list ``r`` and ``w`` are a read and a write, followed by
+the data source. ``0`` and ``1`` stand for ``SRC_ZERO`` and ``SRC_ONE``,
+``c`` for ``SRC_CLASS`` (the pattern value of the class of the cell) and
+``~c`` for ``SRC_CLASS_N``. A ``+`` joins two operations into a
+back-to-back pair (the second one has ``link`` set). ``r@dummy`` reads the
+dummy word line of the token, and ``first:`` puts ``GUARD_WL_FIRST`` on an
+operation. Pattern
 instructions are written by their ``pat_op_e`` name. Unless an element says
 otherwise it covers all banks, rows and columns of the test.
 
@@ -177,9 +178,9 @@ third and fourth, and so on). In the thesis the listing of the second
 element ends in ``w1, w0, w0, w1``, which would leave the cells at 1 before
 the third element reads 0. The program therefore takes the second and fourth
 elements as the complements of the first and third, which all legible
-operations match. The thesis gives the cost as 70N, but its six elements
-have 66 operations per word and no other form of the test is printed. The
-program has 66N.
+operations match. The cost of 70N in the thesis does not agree with its
+listing (see the table above). The program follows the listing, because the
+thesis prints no other form of the test.
 
 .. code-block:: text
 
@@ -234,8 +235,9 @@ other. Each cell has one cell of each class of the other group among its four
 neighbors. A write of one class is a base-cell transition for the
 neighborhoods of that class and a deleted-cell transition for the
 neighborhoods of the four classes of the other group. The program writes
-one class at a time in the order of the sequencer's two-group table and
-then reads the base cells of those five classes (``SEL_CHANGED_BASES``):
+one class at a time in the order of the two-group table of the sequencer
+and then reads the base cells of those five classes
+(``SEL_CHANGED_BASES``).
 
 .. code-block:: text
 
@@ -276,8 +278,8 @@ Delta-type test
 
 TLAPNPSFΔT uses the four-cell Delta-type neighborhood of the folded array
 (``CFN_DELTA``, classes 0 to 3) and the 4-bit Eulerian sequence of
-Table 5.1 (65 nodes). Each step rewrites one class, N/4 words, which lie on
-half of the word lines and fill half of each of those word lines.
+Table 5.1 (65 nodes). Each step rewrites one class (N/4 words). These words
+lie on half of the word lines and fill half of each of those word lines.
 
 .. code-block:: text
 
@@ -550,7 +552,7 @@ count depend on the algorithm.
      - 194N + 2A + 4 N(7), with A the words of classes 0 to 3 and N(7) those
        of class 7
    * - TLAPNPSFBLΔT
-     - Exactly 0 to M - 1, checked (``CHK_REGION``)
+     - 0 to M - 1 only, checked (``CHK_REGION``)
      - As in the table above
    * - TLAPNPWSFΔT
      - Any
