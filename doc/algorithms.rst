@@ -111,9 +111,9 @@ the data source. ``0`` and ``1`` stand for ``SRC_ZERO`` and ``SRC_ONE``,
 ``~c`` for ``SRC_CLASS_N``. A ``+`` joins two operations into a
 back-to-back pair (the second one has ``link`` set). ``r@dummy`` reads the
 dummy word line of the token, and ``first:`` puts ``GUARD_WL_FIRST`` on an
-operation. Pattern
-instructions are written by their ``pat_op_e`` name. Unless an element says
-otherwise it covers all banks, rows and columns of the test.
+operation. Pattern instructions are written by their ``pat_op_e`` name.
+Unless an element says otherwise it covers all banks, rows and columns of
+the test.
 
 The data written or expected for a pattern value is the stored charge
 state. The true/complement map of the configuration therefore decides the
