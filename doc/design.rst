@@ -318,8 +318,8 @@ the registered over-range row mask in the cycle in which the element header
 is taken, beside the address-range compares. The target flags are set from
 the header and collect the extension words, and only operations up to
 ``ops_m1`` count. The element is refused at its last word when a target flag
-is set and its row flag is clear, or when a zigzag flag is set. The refusal in the bound
-step reads registered flags only.
+is set and its row flag is clear, or when a zigzag flag is set. The refusal
+in the bound step reads registered flags only.
 
 .. list-table::
    :header-rows: 1
