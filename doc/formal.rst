@@ -43,8 +43,8 @@ Properties
 
 A complete proof holds for all reachable states. It is found by k-induction
 or, for ``access_tap_cdc_result`` and ``access_tap_cdc_time``, by
-property-directed reachability (``abc pdr``), which builds an inductive
-invariant of its own. A bounded proof holds for all input sequences of the
+property-directed reachability (``abc pdr``), which constructs the inductive
+invariant itself. A bounded proof holds for all input sequences of the
 stated number of cycles from reset.
 
 .. list-table::
@@ -58,7 +58,7 @@ stated number of cycles from reset.
      - Engine
    * - ``fifo``
      - ``aq_fifo``
-     - Words leave in the order they entered, each exactly once. The level
+     - Words leave in the order they entered, none lost or repeated. The level
        equals words in minus words out and does not exceed DEPTH.
        ``o_valid`` and ``o_ready`` follow the level.
      - complete, BMC to 20
@@ -97,8 +97,8 @@ stated number of cycles from reset.
      - smtbmc yices
    * - ``sched_pause``
      - ``aq_sched_pause``
-     - The pause lasts exactly N + 1 cycles across each carry. The proof is
-       described below the table.
+     - ``o_pausing`` lasts N + 1 cycles for each N, also across a carry
+       between the counter halves. The proof is described below the table.
      - complete, BMC to 24
      - smtbmc
    * - ``ra_input``
@@ -120,11 +120,11 @@ stated number of cycles from reset.
    * - ``access_tap_cdc_result``
      - ``aq_tap_cdc``
      - Across any reset, an access that the TAP sees complete with DONE or
-       ERROR was delivered once and returns that delivery's status and read
-       data. An access that meets no reset from its Update-DR on completes
+       ERROR was delivered once and returns the status and read data of that
+       delivery. An access that meets no reset from its Update-DR on completes
        with DONE or ERROR. The held status and read data do not change in a
        cycle in which either TCK synchronizer stage of the acknowledge is
-       high, so the TAP never samples a result that is being changed.
+       high, and the TAP therefore does not sample a result while it changes.
      - complete
      - abc pdr
    * - ``access_tap_cdc_time``
@@ -150,11 +150,11 @@ must be the chosen one. Because any word can be chosen, this covers all
 words.
 
 The ``ra_input`` proof runs on the whole analyzer with its RAMs as flop
-arrays, so the front end's stalls, swaps, cascades and the allocator all
-take part. It compares the counts modulo 256, which is exact because the
-path holds at most 129 fails. It reads the low halves of the two counters
-and stage A's valid bit, and ties the input FIFO's level to its RAM count,
-read-ahead and head entries for the induction.
+arrays, and the stalls, swaps and cascades of the front end and the
+allocator all take part. It compares the counts modulo 256, which is exact
+because the path holds at most 129 fails. It reads the low halves of the two
+counters and the valid bit of stage A. For the induction it ties the level
+of the input FIFO to its RAM count, read-ahead and head entries.
 
 The ``disp_gfail`` proof starts from any accumulator value with an empty
 adder tree. Its bounded part therefore also crosses the carry between the two
@@ -163,11 +163,10 @@ adder tree. Its bounded part therefore also crosses the carry between the two
 The pause counter is proved with SymbiYosys (``formal/sched_pause.sby``).
 You can also run the proof alone from ``formal/`` with ``sby -f --prefix
 ../build/formal_sched/sched_pause sched_pause.sby``. A small harness compares
-the pause against a flat 32-bit counter. The proof is by k-induction at
-depth 4, and a bounded check from reset runs to depth 24. It shows that
-``o_pausing`` lasts exactly N + 1 cycles for every N, and that the split
-value of each counter, high half minus a pending borrow followed by the low
-half, always equals the flat count.
+the pause against a flat 32-bit counter, with k-induction at depth 4. Besides
+the pause length, it proves that the split value of each counter equals the
+flat count. The split value is the high half minus a pending borrow,
+followed by the low half.
 
 Four harnesses read internal state, only to make the induction hold. They
 assert that the state of the unit matches the reference in the harness. The
@@ -208,7 +207,7 @@ the engine runs. The other input constraints are listed below.
      - None. The channel status inputs are tied off.
    * - ``cmp``
      - A re-read is issued only in a cycle in which ``o_reread_valid`` is
-       high, with the request's address, ``compare`` = 1 and
+       high, with the address of the request, ``compare`` = 1 and
        ``reread_ok`` = 0, and ``i_reread_ready`` is that handshake. Data is
        narrowed to 2 bits, the bank to 1 bit, the row to 0 and the column
        to 1 bit. ``i_ana_level`` is 0 and ``rd_timeout`` is at least 16.
@@ -219,8 +218,8 @@ the engine runs. The other input constraints are listed below.
      - tRCD, tRP, tRAS, tWR and tRFC are at most 4 and tREFI at most 24. The
        timing values and the re-read count change only in a cycle of
        ``i_start`` with nothing presented. A re-read request is held until
-       taken. Rows are narrowed to 1 bit and
-       operation data to 2 bits, so a pause lasts at most 4 cycles.
+       taken. Rows are narrowed to 1 bit and operation data to 2 bits, which
+       limits a pause to 4 cycles.
    * - ``ra_input``
      - A fail is presented only while ``o_level`` is below 128, as the
        reservation in the comparator guarantees, and not in the cycle of
@@ -238,9 +237,10 @@ The three TAP crossing proofs use one harness, ``aq_tap_cdc_formal``, which
 selects its properties with ``TAP_CDC_FRESH``, ``TAP_CDC_RESULT`` or
 ``TAP_CDC_TIME``. The harness does not contain ``aq_tap``, because a JTAG
 scan is far deeper than any bound the solver reaches. Instead it models the
-TCK half of the handshake in ``aq_tap`` (the reset synchronizer and its
-release on TCK, the synchronizers reset from their own flop, the launch,
-request and drain states) and gives each access a new tag in its write data.
+TCK half of the handshake in ``aq_tap`` and gives each access a new tag in
+its write data. The model contains the reset synchronizer and its release on
+TCK, the synchronizers and the separate flop that resets them, and the launch,
+request and drain states.
 If you change the TCK side of ``aq_tap``, change this model with it. The
 synchronizers are modeled without metastability, and TCK edges fall on
 ``clk`` edges. Tags wrap, and a fresh delivery is therefore one whose tag
@@ -249,20 +249,20 @@ check would miss only a stale access a multiple of 256 tags old, and the
 single payload register of the crossing is rewritten by each access it
 takes.
 
-The response bound is well above the latency of a single access, which is
-the request synchronizer, up to 49 engine cycles and up to three TCK periods
-to take the acknowledge. After a TAP reset the engine can still be busy with
-a dropped access while the TCK side launches the next one, and that access
-then waits for both engine answers. The random simulation reached 86 cycles.
-PDR proves the result properties in seconds and the response time in a few
-minutes. It did not prove the delivery property of ``access_tap_cdc`` within
-15 minutes on a loaded machine, and that property is bounded instead.
-Counting synchronizer stages and TCK edges at the shortest TCK period, the
-first access can be launched about 24 cycles after reset. Depth 96 thus just
-fits one access answered after the full 48 cycles. No cover run confirms
-that count. Shorter accesses meet resets of either side and are followed by
-others within the bound, but an access that waits behind a dropped one is
-not reached.
+The response bound is well above the latency of a single access. That
+latency is the request synchronizer, up to 49 engine cycles and up to three
+TCK periods to take the acknowledge. After a TAP reset the engine can still
+be busy with a dropped access while the TCK side launches the next one, and
+that access then waits for both engine answers. The random simulation
+reached 86 cycles. PDR proves the result properties in seconds and the
+response time in a few minutes. It did not prove the delivery property of
+``access_tap_cdc`` within 15 minutes on a loaded machine, and that property
+is bounded instead. Counting synchronizer stages and TCK edges at the
+shortest TCK period, the first access can be launched about 24 cycles after
+reset. Depth 96 thus just fits one access answered after the full 48 cycles.
+No cover run confirms that count. Shorter accesses meet resets of either
+side and are followed by others within the bound, but an access that waits
+behind a dropped one is not reached.
 
 An earlier, bounded form of this proof found two faults that the simulations
 had not found. A result register was cleared by the engine reset while the
@@ -270,9 +270,9 @@ TCK side was still taking its acknowledge, and a new access was launched
 while an acknowledge from before the reset was still in the TCK
 synchronizer.
 
-The result-hold property was added after the crossing was found, by reading
-it, to rewrite its result with NOT_READY when it became ready again after an
-engine reset with the request still high. An acknowledge from before the
+The result-hold property was added after a reading of the crossing showed
+that it rewrote its result with NOT_READY when it became ready again after
+an engine reset with the request still high. An acknowledge from before the
 reset could still be in the TCK synchronizer then. The property fails on
 that design in 35 cycles and is proved on the current one.
 
@@ -456,12 +456,12 @@ of 2 and a pause of 2 cycles. The operation stream may stall in any cycle,
 which also covers the lockstep stall, and the array may refuse any command in
 any cycle. The column lane is a register. A column decision pops the window,
 takes the tag and counts the write hold, and the command is accepted in a
-later cycle. The model starts with any bank open, so the first command must
-be the start PREA, and it ends the test through the closing PREA. On commit
-``eb9f4f5`` the full check explored 5,786,134 states in 189 s on two
+later cycle. The model starts with any bank open, which requires the start
+PREA as the first command, and it ends the test through the closing PREA. On
+commit ``eb9f4f5`` the full check explored 5,786,134 states in 189 s on two
 threads, and the whole ``make model`` run, with the four flipped decisions
-below, took 265 s. The model does not use the RTL and has not changed since,
-so it was not run again on the release RTL.
+below, took 265 s. Because the model does not use the RTL and has not
+changed since, it was not run again on the release RTL.
 
 The model checks the following:
 
@@ -470,7 +470,8 @@ The model checks the following:
   the lane rules, and no command during a pause or inside a pair,
 * returns arrive in issue order with the expected tag, and no return
   arrives with no read outstanding,
-* each issued read is compared exactly once by the time the end is reached,
+* each issued read has been compared once, and not twice, by the time the
+  end is reached,
 * the test ends with all banks precharged, tRP after the closing PREA and
   tRFC after the last REF, nothing presented and no read outstanding, and no
   command follows the closing PREA or comes before the start PREA,
@@ -487,20 +488,20 @@ command exists only at its handshake), the hash collisions of the hold table
 (it keeps exact counts per word), abort, stop and isolation, a second test
 (tags restarting at a start are covered only by the empty return lane at the
 end), read timeouts and late, spurious or parity-failing returns, more than
-one word in classing at a time, the compare pipeline (a result is known in its return cycle) and the
-``i_drained`` delay. The split counters are covered by the ``sched_pause``
-proof instead.
+one word in classing at a time, the compare pipeline (a result is known in
+its return cycle) and the ``i_drained`` delay. The split counters are
+covered by the ``sched_pause`` proof instead.
 
 These decisions were made while writing the model:
 
-* ``i_rd_room`` reserves room for two reads, so the partner RD of a pair
-  always has an entry.
+* ``i_rd_room`` reserves room for two reads, which keeps an entry free for
+  the partner RD of a pair.
 * The write hold of the partner of a pair is checked before the first
   command issues. Afterwards the partner is not held, even by the first read
   of its pair.
 * A read that opens a pair with a write to the same word is not re-read. The
   sequencer clears its ``reread_ok`` and the comparator logs it unclassed.
-* Each original read is counted in the hold table and released exactly once,
+* Each original read is counted in the hold table and released once,
   whether or not classing is enabled.
 * A re-read is served ahead of the window on both lanes but waits for an open
   pair and for a refresh in progress.
