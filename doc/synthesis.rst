@@ -3,7 +3,7 @@ Synthesis and layout
 
 The engine is synthesized and laid out with the stock OpenROAD flow on the
 ASAP7 PDK. One configuration (``syn/config.mk``) and one set of constraints
-(``syn/constraint.sdc``) serve every block and both builds, and
+(``syn/constraint.sdc``) serve all blocks and both builds, and
 ``syn/run.sh`` drives the flow. None of these targets runs in CI.
 
 Running synthesis
@@ -47,16 +47,16 @@ build::
      - empty
      - Modules left out of synthesis and timed through a model (see below)
 
-Every run works in ``syn/build/<build>_<top>`` (``_pnr`` is appended for a
-layout) and first copies ``rtl/`` there, so you can keep editing the RTL while
-a run is going. The file list is the build's list without its define line.
-The macro models of ``rtl/aq_models.f`` are never read, because the macros
-come from their LEF and Liberty views and the flow hands every cell of
-``ADDITIONAL_LIBS`` to slang as a blackbox. ``make synth`` first removes the
-synthesis results of its run folder (the flow's ``clean_synth``). The flow
-itself synthesizes again only when a source or library is newer than its
-netlist, so it would keep an old netlist after a change to ``syn/config.mk``
-or to the black boxes.
+Each run works in ``syn/build/<build>_<top>`` (``_pnr`` is appended for a
+layout) and first copies ``rtl/`` there, which lets you keep editing the RTL
+while a run is going. The file list is the list of the build without its
+define line. The macro models of ``rtl/aq_models.f`` are not read, because
+the macros come from their LEF and Liberty views and the flow hands each
+cell of ``ADDITIONAL_LIBS`` to slang as a blackbox. ``make synth`` first
+removes the synthesis results of its run folder (``clean_synth`` of the
+flow). Otherwise the flow would keep an old netlist after a change to
+``syn/config.mk`` or to the black boxes, because it synthesizes again only
+when a source or library is newer than its netlist.
 
 The results are found under ``reports/asap7/aquileia/base`` of the run folder:
 
@@ -68,74 +68,75 @@ The results are found under ``reports/asap7/aquileia/base`` of the run folder:
    * - ``synth_stat.txt``
      - Cell, flop and macro counts and area per module
    * - ``aq_sta_WC.txt``
-     - Setup at WC: worst slack and TNS of all paths, the 10 worst paths of
-       each clock with the reset tree, one line per last stage of the reset
-       synchronizer (``reset stage``, with its net, load count, arrival,
-       worst slack and the endpoint of that path), worst slack and TNS of
-       the data-only view and of its internal paths, the worst register to
-       register slack, the 300 worst endpoints, the 300 worst register to
-       register endpoints and the 100 worst internal endpoints
+     - Setup at WC with the worst slack and TNS of all paths, the 10 worst
+       paths of each clock with the reset tree, one line per last stage of
+       the reset synchronizer (``reset stage``, with its net, load count,
+       arrival, worst slack and the endpoint of that path), worst slack and
+       TNS of the data-only view and of its internal paths, the worst
+       register to register slack, the 300 worst endpoints, the 300 worst
+       register to register endpoints and the 100 worst internal endpoints
    * - ``aq_sta_BC.txt``
-     - Hold at BC: worst slack, TNS, the number of endpoints with negative
-       slack and how many of them are macro pins, and the 50 worst endpoints
+     - Hold at BC with the worst slack, TNS, the number of endpoints with
+       negative slack and how many of them are macro pins, and the 50 worst
+       endpoints
 
-``syn/run.sh sta`` repeats the timing of an existing netlist without
-synthesizing again. Note that it copies ``rtl/`` and the flow settings again
-and writes the current commit to ``commit.txt``, although the netlist stays
-that of the earlier run. ``syn/units.py`` sums the cells, macros and area of
-``synth_stat.txt`` per unit, for example two levels below the top::
+You can repeat the timing of an existing netlist without synthesizing again
+with ``syn/run.sh sta``. Note that it copies ``rtl/`` and the flow settings
+again and writes the current commit to ``commit.txt``, although the netlist
+stays that of the earlier run. ``syn/units.py`` sums the cells, macros and
+area of ``synth_stat.txt`` per unit, for example two levels below the top::
 
    syn/units.py syn/build/large_aq_top/reports/asap7/aquileia/base/synth_stat.txt 2
 
 A module that several instances share appears once in ``synth_stat.txt``,
 under the name of its first instance. ``units.py`` counts the instances of
-every module through the hierarchy, prints the count and adds each module
-once per instance, so the row ``aq_top.g_chan[0].u_chan`` covers every
-channel engine. A generate scope is counted as part of the instance below it.
+each module through the hierarchy, prints the count and adds each module
+once per instance. The row ``aq_top.g_chan[0].u_chan`` therefore covers all
+channel engines. A generate scope is counted as part of the instance below
+it.
 
 Leaving channel engines out
 ---------------------------
 
-You can time a change outside the channel engines without mapping them. Every
-``aq_chan`` is then left as a black box, after a run of the channel engine
-of the same build::
+You can time a change outside the channel engines without mapping them, by
+leaving ``aq_chan`` as a black box. This needs a run of the channel engine of
+the same build first::
 
    AQ_BUILD=large AQ_TOP=aq_chan make synth
    AQ_BUILD=large AQ_BLACKBOX=aq_chan make synth
 
 The second run works in ``syn/build/large_aq_top_bb_aq_chan``. It first
 extracts a Liberty timing model of ``aq_chan`` at WC and at BC from the
-netlist of the first run (``syn/model.tcl``, OpenSTA's
-``write_timing_model``) into ``models/`` of the run folder. It stops with an
-error if that netlist is missing and warns if the RTL copy of that run
-differs from ``rtl/``. Synthesis then gets the module as
-``SYNTH_BLACKBOXES``, and ``syn/blackbox.tcl`` marks it as a kept boundary
-and drops the parameters of its instances. The timing reads the models beside
-the cell libraries, so the paths between the top and the channel engines are
-timed against the setup, hold and clock-to-output figures of the synthesized
-channel. One model serves every instance because every channel engine is
-the same module without parameters, and its enable bit comes in on the port
-``i_enabled``. The run stops at the netlist, because the flow's
-``synth`` target loads it into OpenROAD, which needs a LEF view of every
-cell.
+netlist of the first run (``syn/model.tcl`` with ``write_timing_model`` of
+OpenSTA) into ``models/`` of the run folder. It stops with an error if that
+netlist is missing and warns if the RTL copy of that run differs from
+``rtl/``. Synthesis then gets the module as ``SYNTH_BLACKBOXES``, and
+``syn/blackbox.tcl`` marks it as a kept boundary and drops the parameters of
+its instances. The timing reads the models beside the cell libraries and
+times the paths between the top and the channel engines against the setup,
+hold and clock-to-output figures of the synthesized channel. One model
+serves all instances, because the channel engines are one module without
+parameters and take their enable bit on the port ``i_enabled``. The run
+stops at the netlist, because the ``synth`` target of the flow loads it into
+OpenROAD, which needs a LEF view of each cell.
 
 Note that the model comes from a netlist before placement with an ideal
-clock, so it is no better than the channel's own figures. The cell counts of
-such a run leave out the black boxes.
+clock and is therefore no better than the figures of the channel run. The
+cell counts of such a run leave out the black boxes.
 
 Flow settings
 -------------
 
 The netlist is elaborated by the slang frontend (``SYNTH_HDL_FRONTEND =
 slang``) with ``SYNTH_ARGS = -noabc``. The hierarchy is kept
-(``SYNTH_HIERARCHICAL = 1``), so ABC maps one module at a time on one thread.
-Path names in the timing reports are therefore instance paths such as
+(``SYNTH_HIERARCHICAL = 1``), and ABC maps one module at a time on one
+thread. Path names in the timing reports are instance paths such as
 ``g_chan[3].u_chan/u_seq/changed_r[0]``.
 
-By default slang elaborates every instance into a module of its own, even
-when the instances are identical, so the flow would map the channel engine
+By default slang elaborates each instance into a separate module, even when
+the instances are identical, and the flow would then map the channel engine
 once per channel. ``SYNTH_SLANG_ARGS = --disable-instance-caching=false``
-turns on slang's instance caching, and instances with the same parameters
+turns on instance caching in slang, and instances with the same parameters
 then share one module. The module is named after its first instance (for
 example ``aq_sched$aq_top.g_chan[0].u_chan.u_sched``), and the ABC pass of
 the log lists no module of ``g_chan[1]`` or above. The slang frontend still
@@ -144,18 +145,18 @@ below.
 
 The flow keeps a module whose estimated size, less the kept modules below
 it, is above ``SYNTH_MINIMUM_KEEP_SIZE`` (1,000 gate equivalents), and
-merges a smaller one into its parent. The own logic of ``aq_chan`` is below
-that size, so it would be flattened into the top and mapped once per
-channel. ``syn/canonicalize.tcl`` (``SYNTH_CANONICALIZE_TCL``) therefore
-keeps ``aq_chan`` as well. Because the size pass never looks inside a module
-that is already kept, the script first makes the flow's own choice on a copy
-of the design, keeps the same modules, and only then adds ``aq_chan``. It
-prints ``canonicalize: N modules kept by size, and aq_chan`` in the log of
-the first synthesis step, and it also marks the black boxes through
-``syn/blackbox.tcl``.
+merges a smaller one into its parent. The logic of ``aq_chan`` outside its
+units is below that size and would be flattened into the top and mapped once
+per channel. ``syn/canonicalize.tcl`` (``SYNTH_CANONICALIZE_TCL``) therefore
+keeps ``aq_chan`` as well. The size pass does not look inside a module that
+is already kept. The script therefore first makes the choice of the flow on
+a copy of the design, keeps the same modules, and only then adds
+``aq_chan``. It prints ``canonicalize: N modules kept by size, and aq_chan``
+in the log of the first synthesis step, and it also marks the black boxes
+through ``syn/blackbox.tcl``.
 
-The flow refuses an inferred memory above 4,096 bits. Every larger array sits
-behind ``aq_ram_1rw`` or ``aq_ram_1r1w`` with one of these macros:
+The flow refuses an inferred memory above 4,096 bits. Each larger array is
+placed behind ``aq_ram_1rw`` or ``aq_ram_1r1w`` with one of these macros:
 
 .. list-table::
    :header-rows: 1
@@ -177,7 +178,7 @@ behind ``aq_ram_1rw`` or ``aq_ram_1r1w`` with one of these macros:
 for the wrappers but are not used by the RTL.
 
 Timing is checked at ``CORNERS = WC BC``, setup at WC and hold at BC. The
-floorplan keeps a 3 um halo around every macro (``MACRO_PLACE_HALO = 3 3``).
+floorplan keeps a 3 um halo around each macro (``MACRO_PLACE_HALO = 3 3``).
 A 2 um halo left a power channel under a register file of ``aq_chan`` that
 the grid generator could not repair (PDN-0179), and it left cells between
 the register files of the small logger that the detailed placer could not
@@ -187,8 +188,8 @@ Constraints
 -----------
 
 ``clk`` has a period of 2,083 ps (480 MHz) and ``i_tck`` one of 16,667 ps
-(60 MHz). The two clocks are asynchronous to each other. Every port except the
-clocks gets a separate maximum and minimum delay from the budgets in the
+(60 MHz). The two clocks are asynchronous to each other. Each port other than
+the clocks gets a separate maximum and minimum delay from the budgets in the
 Timing budgets section of the interface specification. A port that is not a
 top-level port (for example ``i_cfg`` of ``aq_chan`` synthesized alone) gets
 the block port budget, which equals the array port budget. The constraints
@@ -196,19 +197,19 @@ stop with an error when a port other than ``clk`` and ``i_tck`` is left
 without a budget.
 
 There is one timing exception. At the top level ``rst_n`` and ``i_trst_n``
-feed only their reset synchronizers, so both are false paths. A channel
-engine synthesized alone takes the synchronized reset on ``rst_n``, which
-stays timed.
+feed only their reset synchronizers, and both are therefore false paths. A
+channel engine synthesized alone takes the synchronized reset on ``rst_n``,
+which stays timed.
 
 Before placement the reset nets are not buffered. The timing script
 therefore also reports a data-only view in which the synchronized reset is
 cut. The synchronizer is far below the keep size and is flattened into the
-top, so its flops (``u_rst_sync.*``) are cut. The output pins
+top, and its flops (``u_rst_sync.*``) are cut. The output pins
 ``u_rst_sync/o_rst_n`` are cut instead when the module is kept, and
-``rst_n`` is cut for a lone channel engine.
-Within the data-only view, the register to register figure takes only paths
-between flops, and the internal view cuts every input and output port, so
-it adds the paths that start or end at a macro or a black box.
+``rst_n`` is cut for a lone channel engine. Within the data-only view, the
+register to register figure takes only paths between flops. The internal
+view cuts all input and output ports and therefore adds the paths that start
+or end at a macro or a black box.
 
 Netlist simulation
 ------------------
@@ -242,7 +243,7 @@ from ``rtl/``.
      - ``march_all``
      - Top-level test of the march step
    * - ``AQ_GLS_NETLIST``
-     - the small build's netlist
+     - the netlist of the small build
      - Netlist to simulate
    * - ``GLS_OPT``
      - ``-O1``
@@ -259,7 +260,7 @@ from ``rtl/``.
      - Checks
    * - Reset
      - Icarus Verilog (``dv/gls/aq_gls_reset_tb.sv``)
-     - Every control output is known after reset, from X
+     - Each control output is known after reset, from X
    * - March
      - Verilator (``dv/tb/aq_tb.sv``)
      - One top-level test (``GLS_TEST``, ``march_all`` by default) against
@@ -270,39 +271,38 @@ netlist, the cell models or the macro models. At least one of the outputs
 below must be unknown before the first clock edge, or the test fails because
 the netlist did not start from X. It holds ``rst_n`` and ``i_trst_n`` low
 for 16 ``clk`` cycles with TCK running, releases both and samples the
-outputs on every falling ``clk`` edge, from the fifth cycle of reset to
-5,000 cycles after the release. Every sample of ``o_row_valid``,
+outputs on each falling ``clk`` edge, from the fifth cycle of reset to
+5,000 cycles after the release. Each sample of ``o_row_valid``,
 ``o_col_valid``, ``o_fuse_req``, ``o_rep_shift``, ``o_rep_update``,
 ``o_irq``, ``o_busy``, ``o_tdo_en``, ``o_pready`` and ``o_pslverr`` must be
 0 or 1. The inputs are held idle with both array-port readies high and TMS
-high. The fuse macro acknowledges every request with a blank word, and the
-test requires at least one fuse request, because the repair interface
-starts its fuse load only after a quiet time of 1,024 cycles and the fuse
-and chain outputs would otherwise be seen idle only.
+high. The fuse macro acknowledges each request with a blank word. The test
+requires at least one fuse request, because the repair interface starts its
+fuse load only after a quiet time of 1,024 cycles and the fuse and chain
+outputs would otherwise be seen idle only.
 
 The march test builds the top-level testbench on the netlist instead of the
 RTL. Icarus cannot build that testbench, which uses unpacked structures,
 ``inside`` and DPI. Verilator 5.052 accepts the cell models, including the
-UDP tables of the flops, and ignores their specify blocks. Verilator has two
-states, so X is checked by the Icarus test alone.
+UDP tables of the flops, and ignores their specify blocks. Because Verilator
+has two states, X is checked by the Icarus test alone.
 
-The whole netlist needed 6.8 GB in Verilator, so the march test verilates
-the channel engine once and shares it among its four instances.
+Because the whole netlist needed 6.8 GB in Verilator, the march test
+verilates the channel engine once and shares it among its four instances.
 ``dv/gls/probes.py`` splits the netlist into the channel engine, renamed
 ``aq_chan``, and the rest of ``aq_top``. Verilator builds the channel engine
 alone into a library (``--lib-create``, without ``--timing``) and then the
-testbench around the top, with the library's wrapper standing for each
-channel engine. Verilator's own ``--hierarchical`` mode cannot be used,
-because it verilates the block with every file of the testbench, and it
-refuses to build a library with ``--timing`` once any of them holds a
-delay.
+testbench around the top, with the wrapper of the library standing for each
+channel engine. The ``--hierarchical`` mode of Verilator cannot be used,
+because it verilates the block with all files of the testbench and refuses
+to build a library with ``--timing`` once any of them holds a delay.
 
 The testbench reads ``u_disp.o_ch_adv_en``, ``u_disp.i_ch_room`` and
-``g_chan[ch].u_chan.u_sched.o_reread_issued`` inside the engine. Nothing
-outside the library can reach into it, so ``probes.py`` adds a port
-(``o_probe_reread_issued``) to the channel engine that carries the
-scheduler's re-read pulse, and it adds generate blocks of the RTL names to
-the top that carry the four ports. It fails when one of these instances or
+``g_chan[ch].u_chan.u_sched.o_reread_issued`` inside the engine. Because
+nothing outside the library can reach into it, ``probes.py`` adds a port
+(``o_probe_reread_issued``) to the channel engine that carries the re-read
+pulse of the scheduler. It also adds generate blocks of the RTL names to the
+top that carry the four ports. It fails when one of these instances or
 ports is missing, or when the channel engines are not one module.
 
 Running layout
@@ -319,12 +319,12 @@ works in ``syn/build/<build>_<top>_pnr``. It copies ``rtl/`` and the flow
 settings of ``syn/`` there, records the commit in ``commit.txt`` (with a
 note when ``rtl/`` or ``syn/`` has uncommitted changes), and runs the flow to
 its ``finish`` target. It then checks the layout with ``syn/pnr_check.tcl``
-and prints the unit's line of the layout report described below. You can
-repeat the checks of a finished layout with::
+and prints the line of the unit in the layout report described below. You
+can repeat the checks of a finished layout with::
 
    AQ_BUILD=large AQ_TOP=aq_seq bash syn/run.sh pnr-check
 
-Every unit of both builds is listed in ``syn/pnr_units.txt``, and::
+All units of both builds are listed in ``syn/pnr_units.txt``, and::
 
    make pnr-all
 
@@ -342,23 +342,25 @@ lay out a unit past about 25,000 cells with ``AQ_PNR_JOBS=1`` or alone on a
 Units
 ~~~~~
 
-Every unit is laid out with its own module as the top and the parameters
-that its parent gives it, which are the module defaults. The data generator
-and the operation FIFO are too small to be worth a layout each, so they are
-laid out together through the layout wrapper ``syn/aq_dgen_fifo.sv``. It
-connects ``aq_dgen`` to the FIFO exactly as ``aq_chan`` does and brings the
-push out as ``o_push``, because the channel's room flag is computed from it.
-``run.sh`` adds ``syn/<top>.sv`` to the file list when it exists.
+Each unit is laid out with its module as the top and with the parameters
+that its parent gives it (the module defaults). The data generator and the
+operation FIFO are laid out together through the layout wrapper
+``syn/aq_dgen_fifo.sv``, because each is too small to be worth a separate
+layout. The wrapper connects ``aq_dgen`` to the FIFO in the same way as
+``aq_chan`` and brings the push out as ``o_push``, because the room flag of
+the channel is computed from it. ``run.sh`` adds ``syn/<top>.sv`` to the
+file list when it exists.
 
 The small analyzer (``aq_ra``, 39,579 cells after synthesis) is listed as
-one unit. The large one has 53,628 cells, so its front end (``aq_ra_front``)
-and allocator (``aq_ra_alloc``) are laid out on their own. The rest of the
-large analyzer is not laid out: its own logic (final control, verdicts,
-statistics and register window, 12,873 cells) and its input FIFO (607 cells
-and a register file) can only be placed around the front end and the
-allocator as hard blocks, which this flat flow does not build. For the same
-reason the channel's own logic (configuration register, channel state and
-room flag) and the top's own logic (reset synchronizer) are not laid out.
+one unit. The large one has 53,628 cells, and its front end
+(``aq_ra_front``) and allocator (``aq_ra_alloc``) are laid out separately.
+The rest of the large analyzer is not laid out. Its remaining logic (final
+control, verdicts, statistics and register window, 12,873 cells) and its
+input FIFO (607 cells and a register file) can only be placed around the
+front end and the allocator as hard blocks, which this flat flow does not
+build. For the same reason the remaining logic of the channel
+(configuration register, channel state and room flag) and of the top (reset
+synchronizer) is not laid out.
 
 Layout settings
 ~~~~~~~~~~~~~~~
@@ -381,11 +383,12 @@ Router memory
 
 The detailed router keeps most of its memory from pass to pass. For units of
 about the same size, that part grows with the number of global-routing cells
-(gcells of 0.57 um by 0.57 um), so with the core area. The peak of a pass
-lies 0.6 to 0.8 GB above it with four threads and 1.3 GB above it with eight.
-The small scheduler and the small logger have about the same number of
-instances, and were measured in their ``make pnr`` runs and in a short run of
-the router (``AQ_TARGET=route`` with ``DETAILED_ROUTE_END_ITERATION=1``):
+(gcells of 0.57 um by 0.57 um) and therefore with the core area. The peak of
+a pass lies 0.6 to 0.8 GB above it with four threads and 1.3 GB above it
+with eight. The small scheduler and the small logger have about the same
+number of instances, and were measured in their ``make pnr`` runs and in a
+short run of the router (``AQ_TARGET=route`` with
+``DETAILED_ROUTE_END_ITERATION=1``):
 
 .. list-table::
    :header-rows: 1
@@ -415,15 +418,15 @@ the router (``AQ_TARGET=route`` with ``DETAILED_ROUTE_END_ITERATION=1``):
      - 7,409
      - 8,753
 
-The register files of the logger are small (8.4 um by 28 um), so a 5 um
-halo tripled their footprint, and the rule that gave the macros and cells
-only half of the core doubled it again. The halo is now 3 um and the share is
-65 %, which shrinks the cores of the units with macros by 20 to 40 %: the
-small logger from 29,256 um2 to 17,662 um2, the large logger from 44,295 um2
-to 26,305 um2, the large analyzer front end from 31,228 um2 to 21,899 um2 and
-the small analyzer from 35,253 um2 to 24,614 um2. The core of the large
-repair unit is set by its pins and stays at 29,776 um2. A 2 um halo gave a
-core of 15,439 um2 for the small logger, but its detailed placement failed.
+A 5 um halo tripled the footprint of the small register files of the logger
+(8.4 um by 28 um), and the rule that gave the macros and cells only half of
+the core doubled it again. The present halo and share shrink the cores of
+the units with macros by 20 to 40 %. The small logger went from 29,256 um2
+to 17,662 um2, the large logger from 44,295 um2 to 26,305 um2, the large
+analyzer front end from 31,228 um2 to 21,899 um2 and the small analyzer from
+35,253 um2 to 24,614 um2. The core of the large repair unit is set by its
+pins and stays at 29,776 um2. A 2 um halo gave a core of 15,439 um2 for the
+small logger, on which detailed placement failed (Flow settings).
 
 Hold is repaired with 10 ps to spare (``HOLD_SLACK_MARGIN``), because the
 last repair runs on global-route parasitics and the final timing uses the
@@ -434,10 +437,9 @@ Layout checks
 
 ``syn/pnr_check.tcl`` loads the final database with the extracted
 parasitics and the propagated clock, and writes ``aq_pnr.txt`` to the
-reports folder. ``syn/pnr_report.py`` reads it with the router's
-``5_route_drc.rpt``, the router log and the synthesis reports, and prints
-one line per unit. A unit passes when all of
-the following hold:
+reports folder. ``syn/pnr_report.py`` reads it with ``5_route_drc.rpt`` of
+the router, the router log and the synthesis reports, and prints one line
+per unit. A unit passes when all of the following hold:
 
 .. list-table::
    :header-rows: 1
@@ -448,7 +450,7 @@ the following hold:
      - 0 ps or more
    * - Hold WNS at BC
      - 0 ps or more
-   * - Hold WNS at BC on the macro inputs (every input but the clocks)
+   * - Hold WNS at BC on the macro inputs (all inputs but the clocks)
      - 0 ps or more
    * - Violations in ``5_route_drc.rpt``
      - none
@@ -470,8 +472,8 @@ report or any figure is missing, and exits with 1 when any unit did not pass.
 Measured results
 ----------------
 
-The figures below were measured on the whole ``aq_top`` with every channel
-engine, after synthesis and before placement, with an ideal clock and
+The figures below were measured on the whole ``aq_top`` with all channel
+engines, after synthesis and before placement, with an ideal clock and
 without wire parasitics. The commit of a row is the one whose RTL and flow
 settings the run copied. Setup slack is given for all paths, for the
 data-only view and for its register to register paths.
@@ -531,7 +533,7 @@ data-only view and for its register to register paths.
      - -2
 
 Commits b97ef11 and ec991dc hold the RTL of release 1.0. Commit 315098d
-adds two changes to it: the program store serves program reads of the
+adds two changes to it. The program store serves program reads of the
 register window ahead of channel fetches (``aq_prog_store``), and the TAP
 crossing stays not ready after a reset until the request drops
 (``aq_tap_cdc``). No other file under ``rtl/`` differs. Between ec991dc and
@@ -539,23 +541,24 @@ crossing stays not ready after a reset until the request drops
 hold margin and global routing capacity), which synthesis and the timing
 script do not read. The two older rows are kept for comparison.
 
-Both builds meet setup on all paths, and the setup TNS is zero in every
-view. In the small build the worst path of every view is a register to
-register path of the analyzer front end, with 351 ps. In the large build
-the worst path (377 ps) runs from an input port into the repair unit, and
-the worst register to register path (473 ps) lies in the analyzer front
-end. Both builds clear the 15 % of the period (312 ps) aimed at register to
-register before placement, the small one by 39 ps. The internal view gives
-the register to register figure in both builds. The log of each run lists
-no ABC run for a module of ``g_chan[1]`` or above, so the channel engine
-was mapped once in each build. The check pass of both runs reports no
-problem, and neither netlist contains a latch.
+Both builds meet setup on all paths, and the setup TNS is zero in all
+views. In the small build the worst path of each view is a register to
+register path of the analyzer front end. In the large build the worst path
+runs from an input port into the repair unit, and the worst register to
+register path lies in the analyzer front end (Worst paths). Both builds
+clear the 15 % of the period (312 ps) aimed at register to register before
+placement, the small one by 39 ps. The internal view gives the register to
+register figure in both builds. The log of each run lists no ABC run for a
+module of ``g_chan[1]`` or above, which shows that the channel engine was
+mapped once in each build. The check pass of both runs reports no problem,
+and neither netlist contains a latch.
 
-The channel engines have the same RTL as in b97ef11, but the small build's
-worst register to register slack fell from 405 ps to 351 ps. The new worst
-endpoint, the registered bound check of the analyzer front end, had 437 ps
-on b97ef11. The large build's worst register to register slack rose from
-468 ps to 473 ps. The cause of either change was not investigated.
+The channel engines have the same RTL as in b97ef11, but the worst register
+to register slack of the small build fell from 405 ps to 351 ps. The new
+worst endpoint, the registered bound check of the analyzer front end, had
+437 ps on b97ef11. The worst register to register slack of the large build
+rose from 468 ps to 473 ps. The cause of either change was not
+investigated.
 
 Both runs were pinned to two cores (``NUM_CORES=2``) and ran one after the
 other in a memory group of 11 GiB, the large one starting when the small
@@ -566,7 +569,7 @@ builds of other checkouts, and the large run also with the reset test of
 the netlist simulation below. The small build took 5.4 minutes to
 synthesize and 1.9 minutes to time, and the large one 9.8 minutes and 8.4
 minutes. Yosys stayed under 1 GB in both (0.7 GB and 0.8 GB). The last step
-of the flow's ``synth`` target loads the netlist into OpenROAD, which took
+of the ``synth`` target of the flow loads the netlist into OpenROAD, which took
 1.3 GB for the small build and 5.2 GB for the large one. The timing took at
 most 1.7 GB for the small build and 7.7 GB for the large one.
 
@@ -576,10 +579,10 @@ Cells per unit
 The table sums the ``synth_stat.txt`` of both runs of 315098d with
 ``syn/units.py`` at depths 1 to 3. Each row of a channel unit covers all
 channel engines (16 in the large build, 4 in the small one). A macro counts
-as one cell. The flow merges every module under 1,000 gate equivalents into
-its parent, so the data generator is counted with the channel's own logic,
-and in the small build the program store's logic is counted with the top's
-own logic.
+as one cell. Because modules below the keep size are merged into their
+parents (Flow settings), the data generator is counted with the other logic
+of the channel. In the small build the logic of the program store is
+counted with the other logic of the top.
 
 .. list-table::
    :header-rows: 1
@@ -692,7 +695,7 @@ own logic.
      - 6,275
      - 10,810
      - 4,091
-   * - Top's own logic
+   * - Top, other logic
      - ``aq_top``
      - 19
      - 7
@@ -707,8 +710,8 @@ own logic.
 
 A channel engine holds 134,245 cells and 34 macros in the large build and
 106,249 cells and 25 macros in the small one. The rest of the top holds 4
-macros in either build. The top's own logic holds the reset synchronizer,
-with one last stage per channel engine and one for the top.
+macros in either build. The other logic of the top is the reset
+synchronizer (Paths from the reset synchronizer).
 
 Against the runs of b97ef11 (small) and ec991dc (large), several channel
 units whose RTL is the same differ by up to 369 cells per instance, for
@@ -718,52 +721,54 @@ fewer). The cause was not investigated.
 Worst paths
 ~~~~~~~~~~~
 
-In the small build the worst path of every view (351 ps) ends at the
+In the small build the worst path of each view (351 ps) ends at the
 registered bound check of the analyzer front end
 (``u_ra/u_front/over_bound_r``) in each channel. The flop takes the
-comparison of the next sparse count with the bank's bound, and the path
+comparison of the next sparse count with the bound of the bank, and the path
 runs through about 35 gates from the registered row match of the sparse
 store (``row_eq_r``, which leaves the module as
 ``u_ra/u_front/o_probe_row_eq``). The sparse counts
-(``u_ra/u_front/o_sparse``, 468 to 478 ps) follow from the same start. The
-300 worst endpoints of the data-only view also hold the program bound
-(``u_prog_check/o_bound``, 496 ps from the column register
-``u_prog_check/u_sweep/col5_r``), five input paths from ``i_fuse_rdata`` to
-the error flops of the repair unit (``u_repair/err_bank_r`` and
-``err_ch_r``, 474 ps), and the must-repair lists of the front end
-(``u_ra/u_front/o_must_row`` and ``o_must_col``, 501 to 503 ps from the
-pending mask of the cascade check, ``u_ra/u_front/pending_r``). The register
-to register view holds the same endpoints without the input paths.
+(``u_ra/u_front/o_sparse``, 468 to 478 ps) follow from the same start.
+
+The 300 worst endpoints of the data-only view also hold the program bound,
+the error flops of the repair unit and the must-repair lists of the front
+end. The program bound (``u_prog_check/o_bound``) has 496 ps from the column
+register ``u_prog_check/u_sweep/col5_r``. Five input paths run from
+``i_fuse_rdata`` to the error flops (``u_repair/err_bank_r`` and
+``err_ch_r``) with 474 ps. The must-repair lists (``u_ra/u_front/o_must_row``
+and ``o_must_col``) have 501 to 503 ps from the pending mask of the cascade
+check (``u_ra/u_front/pending_r``). The register to register view holds the
+same endpoints without the input paths.
 
 In the large build the worst path runs from ``i_fuse_ack`` to the count of
 programmed fuse words (``u_repair/fuse_words_r``). It starts at half the
 period, the input budget of the port, and goes through the fuse handshake
 and the carry chain of the 16-bit counter. Four endpoints of this counter
 lie between 377 and 449 ps, and ``i_fuse_rdata`` reaches
-``u_repair/err_bank_r`` with 458 ps. Every other endpoint of the 300 worst,
-and every one of the 300 worst register to register endpoints, is a
-must-repair row list of the analyzer front end (``u_ra/u_front/o_must_row``,
-473 ps from ``u_ra/u_front/pending_r``) in one of the channels. The
-program checker path, which was the worst register to register path of
-ec991dc with 468 ps, is not among them, so its slack is 473 ps or more.
+``u_repair/err_bank_r`` with 458 ps. All other endpoints of the 300 worst,
+and all of the 300 worst register to register endpoints, are must-repair row
+lists of the analyzer front end (``u_ra/u_front/o_must_row``, 473 ps from
+``u_ra/u_front/pending_r``) in the channels. The program checker path,
+which was the worst register to register path of ec991dc with 468 ps, is
+not among them, and its slack is therefore 473 ps or more.
 
 Paths from the reset synchronizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The engine reset synchronizer (``u_rst_sync``) has one last stage per
 channel engine and one for the rest of the top, set by the ``COPIES``
-parameter of ``aq_reset_sync``. Every stage carries the ``keep`` attribute,
+parameter of ``aq_reset_sync``. Each stage carries the ``keep`` attribute,
 because synthesis would otherwise merge the equal flops back into one. Both
-netlists hold every stage as a ``DFFHQx4`` of its own, named
+netlists hold each stage as a separate ``DFFHQx4``, named
 ``u_rst_sync.o_rst_n[0]`` for the top and ``u_rst_sync.o_rst_n[1]`` to
 ``[4]`` (small) or ``[16]`` (large) for the channel engines. Synthesis
-buffers the reset inside every kept module, but the net that a stage drives
+buffers the reset inside each kept module, but the net that a stage drives
 across the hierarchy is left to placement.
 
 The table gives the ``reset stage`` lines of ``aq_sta_WC.txt`` of the runs
 of 315098d. The loads are the cell input pins that the stage reaches
 through the hierarchy, and the worst endpoint is that of the worst path
-from the stage. Every channel stage of a build has the same figures.
+from the stage. All channel stages of a build have the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -809,16 +814,16 @@ from the stage. Every channel stage of a build has the same figures.
      - 1,207
      - ``u_agen/u_walk/inner_r``
 
-Every reset path passes in both builds, so the worst path of the whole
-engine is a data path. The worst path of the top's stage ends at
+All reset paths pass in both builds, and the worst path of the whole engine
+is therefore a data path. The worst path from the stage of the top ends at
 ``o_fuse_req``, which the repair interface gates with the reset. In a
-channel engine the worst path from the stage ends in the address
-generator's walker. On b97ef11 and ec991dc the same stage reached the walker
+channel engine the worst path from the stage ends in the walker of the
+address generator. On b97ef11 and ec991dc the same stage reached the walker
 with 1,078 and 1,090 ps, through the sequencer, which gates its token ready
 (``o_tok_ready``) with ``rst_n``, and about 800 ps of logic. The paths of
-315098d have 131 and 117 ps more slack. The report gives only their endpoint,
-so their gates were not read. On b97ef11 and ec991dc the top's stage had 44
-and 43 loads and the channel stages 72 and 97.
+315098d have 131 and 117 ps more slack. Because the report gives only their
+endpoint, their gates were not read. On b97ef11 and ec991dc the stage of the
+top had 44 and 43 loads and the channel stages 72 and 97.
 
 Before the stages were split, one flop drove the reset of the whole engine
 (1,643 pins in the large build) with a clock-to-output delay of 1,525 ps,
@@ -831,15 +836,15 @@ these paths must be timed again after placement.
 Hold before buffering
 ~~~~~~~~~~~~~~~~~~~~~
 
-Every endpoint with negative hold slack at BC is an address or data pin of
-a macro driven straight from a flop (clock-to-output 48 ps against a macro
+All endpoints with negative hold slack at BC are address or data pins of
+macros driven straight from a flop (clock-to-output 48 ps against a macro
 hold time of 50 ps). There are 13,172 such endpoints in the large build and
 2,853 in the small one, with a hold TNS of -11,458 ps and -2,532 ps
-(315098d). No flop endpoint has negative hold slack. These paths have well
-over a nanosecond of setup slack, so the hold repair of ``repair_timing``
-after clock tree synthesis is expected to fix each of them with one delay
-cell. The whole engine was not laid out, but in every finished unit layout
-below the macro inputs have positive hold slack at BC.
+(315098d). No flop endpoint has negative hold slack. Because these paths
+have well over a nanosecond of setup slack, the hold repair of
+``repair_timing`` after clock tree synthesis is expected to fix each of them
+with one delay cell. The whole engine was not laid out, but in all finished
+unit layouts below the macro inputs have positive hold slack at BC.
 
 Netlist simulation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -875,7 +880,7 @@ builds of other checkouts.
 
 The 384 fuse requests are one per fuse word of the small build (4
 channels, 8 banks and 12 spares). The march test runs March C- with
-injected faults and array backpressure on every channel. It ended after
+injected faults and array backpressure on all channels. It ended after
 3,312 cycles with 6 or 7 fail records per channel, which the scoreboard
 checked.
 
@@ -887,14 +892,14 @@ simulations.
 Layout results
 --------------
 
-The table gives the line of ``make pnr-report`` for every unit whose layout
+The table gives the line of ``make pnr-report`` for each unit whose layout
 reached ``finish``. Each row was produced by::
 
    AQ_BUILD=<build> AQ_TOP=<unit> make pnr
 
-with the build and unit of the row. The commit is the one recorded in the
-run's ``commit.txt``, so it names the RTL and the flow settings that the run
-copied. Slack is given in ps as WNS and TNS, and the macro column gives the
+with the build and unit of the row. The commit is the one recorded in
+``commit.txt`` of the run and names the RTL and the flow settings that the
+run copied. Slack is given in ps as WNS and TNS, and the macro column gives the
 worst hold slack at BC on the macro inputs.
 
 .. list-table::
@@ -1214,11 +1219,11 @@ worst hold slack at BC on the macro inputs.
      - pass
 
 The runs of 68761e8 and 44a4e56 shared the machine two or three at a time,
-with two threads each, beside simulation and synthesis builds. Their
-wall-clock times and peak memory were: large sequencer 57 minutes and
-4.1 GB, large data generator and FIFO 25 minutes and 2.7 GB, large
-comparator 73 minutes and 6.2 GB, large dispatcher 33 minutes and 2.6 GB,
-and large program checker 80 minutes and 4.4 GB (44a4e56). The large address
+with two threads each, beside simulation and synthesis builds. The large
+sequencer took 57 minutes of wall-clock time and 4.1 GB of peak memory, the
+large data generator and FIFO 25 minutes and 2.7 GB, the large comparator
+73 minutes and 6.2 GB, the large dispatcher 33 minutes and 2.6 GB, and the
+large program checker 80 minutes and 4.4 GB (44a4e56). The large address
 generator of e7e59ed took 92 minutes and 5.3 GB, and the large scheduler of
 c41bd6f took 109 minutes and 7.0 GB.
 
@@ -1226,7 +1231,7 @@ The runs of 4c207a5 and eb9f4f5 ran two or three at a time on four cores,
 beside the synthesis, figure and CI runs of the release. The small address
 generator took 94 minutes and 5.4 GB, the small register access unit 44
 minutes and 3.0 GB, the large register access unit 74 minutes and 6.8 GB,
-the small repair unit 124 minutes and 6.6 GB, and the small program checker
+the small repair unit 124 minutes and 6.6 GB, the small program checker
 81 minutes and 4.5 GB, and the large program checker 79 minutes and 4.5 GB.
 
 The runs of 3822217 and a119610 had the machine to themselves while their
@@ -1276,7 +1281,7 @@ one at a time. The wall-clock times and the peak memory of the router were:
      - 21.1
 
 The program store and register access unit were laid out again after the
-program store's arbiter (fa50a85), the TAP crossing (315098d) and the APB
+arbiter of the program store (fa50a85), the TAP crossing (315098d) and the APB
 slave (afbb7a3) changed. The four runs started from copies of main, two
 threads each, two or four at a time beside top-level simulations, the
 whole-engine syntheses and a two-core CI run. The small program store took
@@ -1291,20 +1296,20 @@ constants and ``aq_reset_sync`` only its copies, which none of these units
 use apart from the register access unit. From 0ebda45 to afbb7a3 only
 ``aq_prog_store``, ``aq_tap_cdc`` and ``aq_apb`` changed under ``rtl/``. The
 program store rows name 315098d, whose program store is that of afbb7a3,
-and the register access rows name afbb7a3. On this reading every row is on
+and the register access rows name afbb7a3. On this reading all rows are on
 the release RTL.
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The port delays are measured from the clock edge at the unit's ``clk`` pin,
-while its flops see the propagated clock after the unit's own clock tree.
-An input path must therefore cover the insertion delay in its hold check,
-and an output path loses it from its setup budget. The hold repair fills
-every short input path with delay cells (683 in the small sequencer, where
+The port delays are measured from the clock edge at the ``clk`` pin of the
+unit, while its flops see the propagated clock after the clock tree of the
+unit. An input path must therefore cover the insertion delay in its hold
+check, and an output path loses it from its setup budget. The hold repair
+fills each short input path with delay cells (683 in the small sequencer, where
 the insertion delay is about 170 ps, and 1,895 in the large analyzer front
 end). When the units are put together, a block port is driven and received
-by flops behind a similar tree, so these delay cells may not be needed there
+by flops behind a similar tree. These delay cells may then not be needed,
 and the output figures are pessimistic by the insertion delay.
 
 Notes on single runs
@@ -1319,22 +1324,22 @@ register to register slack is 248 ps.
 
 The large program store has only 27 ps of setup slack. Its worst path runs
 from ``i_fetch_req[0]`` through the fetch arbiter to ``o_fetch_gnt[8]``
-without a flop, so it gets the 20 % of the period left between the two block
-port budgets. At the top level the path runs from the request outputs of
-the channel engines to their grant inputs, so it must be timed where the
+without a flop and likewise gets only the 20 % of the period between the two
+block port budgets. At the top level the path runs from the request outputs
+of the channel engines to their grant inputs and must be timed where the
 program store and the channel engines are put together.
 
 Earlier layouts that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The runs in this section shared the machine with other layouts, syntheses
-or simulations and were stopped in their detailed routers, by the kernel or
-to free memory. The large analyzer front end and repair unit, both loggers
-and the small analyzer have passed since, each router alone on the machine and with the
-smaller cores of commit a119610 (Layout results). Two large units reached
-detailed routing and were stopped there by the kernel when the machine ran
-out of memory. Their best figures come from the global-route stage, timed by
-the flow with estimated parasitics.
+The runs in this section shared the machine with other layouts, syntheses or
+simulations and were stopped in their detailed routers, by the kernel or to
+free memory. The large analyzer front end and repair unit, both loggers and
+the small analyzer have passed since, each router alone on the machine and
+with the smaller cores of commit a119610 (Layout results). Two large units
+reached detailed routing and were stopped there by the kernel when the
+machine ran out of memory. Their best figures come from the global-route
+stage, timed by the flow with estimated parasitics.
 
 .. list-table::
    :header-rows: 1
@@ -1386,22 +1391,23 @@ The detailed router of either unit grew past 12 GB in its first pass while a
 second layout or a 7 GB simulation build shared the 24 GiB machine. The
 first two runs used RTL from before the split of the front end and the
 repair unit. The second run of the front end, on the RTL with the registered
-bound check, had the address generator's layout (5.3 GB) and simulation
+bound check, had the layout of the address generator (5.3 GB) and simulation
 builds beside it, and the kernel stopped its router at 16.7 GB. Its global
-route meets setup (+2.5 ps) where the first run missed by 41.5 ps. The
-router of this unit needs more memory than the machine has left beside any
-other job, so it is listed as a miss after two attempts. The second run of
-the large repair unit was started on the release RTL and stopped in global
-placement to free the machine for the release runs, so it has had only one
-attempt that reached routing.
+route meets setup (+2.5 ps) where the first run missed by 41.5 ps. Because
+the router of this unit needed more memory than the machine had left beside
+any other job, the unit was listed as a miss after two attempts. The second
+run of the large repair unit was started on the release RTL and stopped in
+global placement to free the machine for the release runs, and it has
+therefore had only one attempt that reached routing.
 
 The layout of the front end misses setup at one endpoint, ``o_idle``. The
-path starts at ``current_bank_r``, selects that bank's sparse count, compares
-it with the bound and goes through ``bound_fail`` into ``o_idle``, about 20
-gates and 790 ps after the flop. It is launched about 380 ps into the clock tree and
-must end before the 40 % output budget, so it misses by 41 ps. The front
+path starts at ``current_bank_r``, selects the sparse count of that bank,
+compares it with the bound and goes through ``bound_fail`` into ``o_idle``,
+about 20 gates and 790 ps after the flop. It is launched about 380 ps into
+the clock tree and must end before the 40 % output budget, which it misses
+by 41 ps. The front
 end now compares the sparse count of the bank it will hold in the next cycle
-with that bank's bound a cycle ahead, and keeps the result in a flop
+with the bound of that bank a cycle ahead, and keeps the result in a flop
 (``over_bound_r``). ``o_idle`` is then a few gates after the stage valid
 bits, the pending cascade mask, the swap state and that flag, and it changes
 in the same cycles as before. The match of a fail against the must-repair
@@ -1409,38 +1415,39 @@ lists, which lay on the paths to ``o_fail_ready``, ``o_analyzed`` and
 ``o_dropped``, is taken a cycle ahead into a flop in the same way. The
 second run above is on this RTL.
 
-The logger runs of 4c207a5 reached detailed routing after about an hour.
-The router of the large logger, on a core of 44,295 um2 around its register
+The logger runs of 4c207a5 reached detailed routing after about an hour. The
+router of the large logger, on a core of 44,295 um2 around its register
 files, grew from 6.6 GB at 10 % of the first pass to 10.5 GB at 20 %, and it
 was stopped there so that it would not take the memory of the release runs.
 The kernel stopped the router of the small logger (core 29,256 um2) at 9.0
-GB, at 70 % of its first pass, while the large logger's router held 12 GB
-beside it. Their global-route timing was not extracted. The detailed route
-of the small logger was then run once more from its global route with
-jemalloc in place of the C library's allocator, to see whether the growth was
-heap fragmentation. The router returned memory between its batches (2.5 GB
-at 30 %), but its peaks were about the same (6.0 GB at 20 % and 7.4 GB at
-50 %, against 6.4 GB and 7.9 GB before), so the flow keeps the C library's
-allocator. That run was stopped at 50 % to free the machine for the CI run.
-Router memory under Layout settings gives what was measured afterwards.
+GB, at 70 % of its first pass, while the router of the large logger held 12
+GB beside it. Their global-route timing was not extracted. The detailed
+route of the small logger was then run once more from its global route with
+jemalloc in place of the allocator of the C library, to see whether the
+growth was heap fragmentation. The router returned memory between its
+batches (2.5 GB at 30 %), but its peaks were about the same (6.0 GB at 20 %
+and 7.4 GB at 50 %, against 6.4 GB and 7.9 GB before). The flow therefore
+keeps the allocator of the C library. That run was stopped at 50 % to free
+the machine for the CI run. Router memory under Layout settings gives what
+was measured afterwards.
 
-The large repair unit has 5,751 pins. Its first run failed at pin placement
-(PPL-0024) with the 40 % core, which led to the pin rule of
-``syn/floorplan.tcl``, and its second run had a core of 29,767 um2.
+The first run of the large repair unit failed pin placement as given under
+Layout settings, which led to the pin rule of ``syn/floorplan.tcl``. Its
+second run had a core of 29,767 um2.
 
 Its run of a119610 ended in global routing with 169 overflows (GRT-0116).
-Every congested gcell lay over or beside the two ``fakeram_256x128`` record
-RAMs, which the macro placer had put against the left and bottom edges. The
-pins fill the whole edge, so the inputs beside the RAMs must cross them on
-M5 to M7, and the platform reserves 25 % of every layer for the detailed
-router. ``syn/global_route.tcl`` (commit 209ba73) lowers that reserve to
-10 % for the repair unit alone, and its global route then ended with no
-overflow.
+All congested gcells lay over or beside the two ``fakeram_256x128`` record
+RAMs, which the macro placer had put against the left and bottom edges.
+Because the pins fill the whole edge, the inputs beside the RAMs must cross
+them on M5 to M7, and the platform reserves 25 % of each layer for the
+detailed router. ``syn/global_route.tcl`` (commit 209ba73) lowers that
+reserve to 10 % for the repair unit alone, and its global route then ended
+with no overflow.
 
 The run of 209ba73 then routed with no DRC violation and met setup (WC
 +16.0 ps), but it missed hold at BC by 13.3 ps (TNS -632.5 ps) at 76 of the
 276 inputs of the record RAMs. The hold repair after global routing had left
-those inputs with 10 ps to spare, so the routes crossing the RAMs at the
+those inputs with 10 ps to spare, and the routes crossing the RAMs at the
 crowded edge took 23 ps off them. Its detailed router ran alone on the
 machine with eight threads for 28.7 minutes and peaked at 21.4 GB, the
 route and finish took 35.0 minutes and the global route 11.9 minutes.
@@ -1448,15 +1455,15 @@ The run of 0036c94 repaired hold in this unit with 40 ps to spare and
 passed (Layout results). Its router peaked at 21.1 GB, alone on the machine,
 and the run took 40.9 minutes from global routing to the checks.
 
-What was not run
-----------------
+Limitations
+-----------
 
-The following was not completed:
+The following was not run:
 
 - ``aq_chan`` and ``aq_top`` are not laid out as a whole, and neither are
   the parts of them named under Units above.
-- The whole engine was not placed, so the buffering of its reset tree and the
-  hold repair were not run on it.
+- Because the whole engine was not placed, the buffering of its reset tree
+  and the hold repair were not run on it.
 - Only the synthesized netlist of the small build was simulated. The netlist
   of the large build and a routed netlist were not, and the equivalence check
   was not run.
