@@ -4,7 +4,8 @@ Synthesis and layout
 The engine is synthesized and laid out with the stock OpenROAD flow on the
 ASAP7 PDK. One configuration (``syn/config.mk``) and one set of constraints
 (``syn/constraint.sdc``) serve all blocks and both builds, and
-``syn/run.sh`` drives the flow. None of these targets runs in CI.
+``syn/run.sh`` drives the flow. None of the targets in this document runs in
+CI.
 
 Running synthesis
 -----------------
@@ -219,7 +220,7 @@ You simulate the synthesized netlist of the small build after
 
    make gls
 
-The target is not part of CI. It reads
+The target reads
 ``syn/build/small_aq_top/results/asap7/aquileia/base/1_2_yosys.v``, the
 ASAP7 cell models of the platform (the ``*RVT*.v`` files and ``empty.v`` of
 ``platforms/asap7/verilog/stdcell`` under ``FLOW_HOME``) and the macro
