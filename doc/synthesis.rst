@@ -493,21 +493,41 @@ data-only view and for its register to register paths.
      - WC register to register WNS (ps)
      - BC hold WNS (ps)
    * - small
-     - 315098d
+     - a36eaf5
      - ``AQ_BUILD=small make synth``
-     - 457,483
+     - 456,615
      - 104
-     - 104,201
+     - 104,185
+     - 421, 0
+     - 421
+     - 456
+     - -2
+   * - large
+     - a36eaf5
+     - ``make synth``
+     - 2,211,861
+     - 548
+     - 486,049
+     - 410, 0
+     - 410
+     - 454
+     - -2
+   * - small
+     - bf1cef3
+     - ``AQ_BUILD=small make synth``
+     - 456,650
+     - 104
+     - 104,109
      - 351, 0
      - 351
      - 351
      - -2
    * - large
-     - 315098d
+     - bf1cef3
      - ``make synth``
-     - 2,206,449
+     - 2,206,916
      - 548
-     - 485,329
+     - 485,387
      - 377, 0
      - 377
      - 473
@@ -533,51 +553,51 @@ data-only view and for its register to register paths.
      - 468
      - -2
 
-Commits b97ef11 and ec991dc hold the RTL of release 1.0. Commit 315098d
-adds two changes to it. The program store serves program reads of the
-register window ahead of channel fetches (``aq_prog_store``), and the TAP
-crossing stays not ready after a reset until the request drops
-(``aq_tap_cdc``). No other file under ``rtl/`` differs. Between ec991dc and
-315098d the flow settings changed only for the layout steps (macro halo,
-hold margin and global routing capacity), which synthesis and the timing
-script do not read. The two older rows are kept for comparison.
+Commits b97ef11 and ec991dc hold the RTL of release 1.0. Commit a36eaf5
+holds the release RTL, which adds four changes to it. The program store
+serves program reads of the register window ahead of channel fetches
+(``aq_prog_store``), and the TAP crossing stays not ready after a reset
+until the request drops (``aq_tap_cdc``). An APB transfer that was taken
+before an engine reset and is cut off by it ends with PSLVERR (``aq_apb``),
+and the repair interface keeps one pending flag per channel and bank
+(``aq_repair``). No other file under ``rtl/`` differs. Commit bf1cef3 holds
+the first three of these changes (the earlier release RTL of afbb7a3).
+Between ec991dc and a36eaf5 the flow settings changed only for the layout
+steps (macro halo, hold margin and global routing capacity), which synthesis
+and the timing script do not read. The older rows are kept for comparison.
 
 Both builds meet setup on all paths, and the setup TNS is zero in all
-views. In the small build the worst path of each view is a register to
-register path of the analyzer front end. In the large build the worst path
+views. In both builds the worst path of all paths and of the data-only view
 runs from an input port into the repair unit, and the worst register to
 register path lies in the analyzer front end (Worst paths). Both builds
 clear the 15 % of the period (312 ps) aimed at register to register before
-placement, the small one by 39 ps. The internal view gives the register to
-register figure in both builds. The log of each run lists no ABC run for a
-module of ``g_chan[1]`` or above, which shows that the channel engine was
-mapped once in each build. The check pass of both runs reports no problem,
-and neither netlist contains a latch.
+placement, the small one by 144 ps and the large one by 142 ps. The log of
+each run lists no ABC run for a module of ``g_chan[1]`` or above, which
+shows that the channel engine was mapped once in each build. The check pass
+of both runs reports no problem, and neither netlist contains a latch.
 
-The channel engines have the same RTL as in b97ef11, but the worst register
-to register slack of the small build fell from 405 ps to 351 ps. The new
-worst endpoint, the registered bound check of the analyzer front end, had
-437 ps on b97ef11. The worst register to register slack of the large build
-rose from 468 ps to 473 ps. The cause of either change was not
-investigated.
+The channel engines have the same RTL in all four commits, but the slack of
+the small build moved. Its worst slack was 351 ps in each view on bf1cef3
+(and on c469489, which holds the same RTL) and is 421 ps on a36eaf5, with
+456 ps register to register. On b97ef11 it was 405 ps. The worst register to
+register slack of the large build went from 468 ps on ec991dc and 473 ps on
+bf1cef3 to 454 ps. The cause of these changes was not investigated.
 
-Both runs were pinned to two cores (``NUM_CORES=2``) and ran one after the
-other in a memory group of 11 GiB, the large one starting when the small
-one had finished. They shared the machine with four unit layouts from
-another checkout (``aq_access`` and ``aq_prog_store`` of both builds, two
-threads each, in routing), with top-level rate simulations and Verilator
-builds of other checkouts, and the large run also with the reset test of
-the netlist simulation below. The small build took 5.4 minutes to
-synthesize and 1.9 minutes to time, and the large one 9.8 minutes and 8.4
-minutes. Yosys stayed under 1 GB in both (0.7 GB and 0.8 GB). The last step
-of the ``synth`` target of the flow loads the netlist into OpenROAD, which took
-1.3 GB for the small build and 5.2 GB for the large one. The timing took at
-most 1.7 GB for the small build and 7.7 GB for the large one.
+The runs of a36eaf5 used two threads (``NUM_CORES=2``) and ran one after
+the other, the large one starting when the small one had finished. They
+were pinned to six cores of the 8-core machine, which they shared with a
+layout of the large repair unit (placement and global routing), the netlist
+simulation below, top-level testbench builds and lighter jobs. The small
+build took 5.2 minutes to synthesize and 1.5 minutes to time, and the large
+one 6.7 minutes and 7.0 minutes. Yosys stayed under 1 GB in both (0.7 GB
+and 0.8 GB). The last step of the ``synth`` target of the flow loads the
+netlist into OpenROAD, which took 1.3 GB for the small build and 5.2 GB for
+the large one. The memory of the timing was not recorded for these runs.
 
 Cells per unit
 ~~~~~~~~~~~~~~
 
-The table sums the ``synth_stat.txt`` of both runs of 315098d with
+The table sums the ``synth_stat.txt`` of both runs of a36eaf5 with
 ``syn/units.py`` at depths 1 to 3. Each row of a channel unit covers all
 channel engines (16 in the large build, 4 in the small one). A macro counts
 as one cell. Because modules below the keep size are merged into their
@@ -596,16 +616,16 @@ counted with the other logic of the top.
      - Small area (um2)
    * - Sequencer
      - ``g_chan[*].u_chan.u_seq``
-     - 165,744
-     - 22,664
-     - 42,480
-     - 5,743
+     - 167,632
+     - 22,735
+     - 40,924
+     - 5,608
    * - Address generator
      - ``g_chan[*].u_chan.u_agen``
-     - 270,896
-     - 31,109
-     - 67,200
-     - 7,722
+     - 268,752
+     - 30,934
+     - 67,440
+     - 7,742
    * - Data generator and channel control
      - ``g_chan[*].u_chan.u_dgen``, ``g_chan[*].u_chan``
      - 16,768
@@ -620,10 +640,10 @@ counted with the other logic of the top.
      - 2,483
    * - Scheduler
      - ``g_chan[*].u_chan.u_sched``
-     - 353,936
-     - 43,553
-     - 62,440
-     - 7,835
+     - 352,928
+     - 43,675
+     - 62,876
+     - 7,874
    * - Comparator
      - ``g_chan[*].u_chan.u_cmp``
      - 133,904
@@ -638,10 +658,10 @@ counted with the other logic of the top.
      - 23,101
    * - Analyzer front end
      - ``g_chan[*].u_chan.u_ra.u_front``
-     - 542,832
-     - 137,265
-     - 102,288
-     - 29,718
+     - 542,016
+     - 137,049
+     - 101,180
+     - 29,621
    * - Analyzer input FIFO
      - ``g_chan[*].u_chan.u_ra.u_fifo``
      - 9,776
@@ -650,28 +670,28 @@ counted with the other logic of the top.
      - 1,421
    * - Allocator
      - ``g_chan[*].u_chan.u_ra.u_alloc``
-     - 108,976
-     - 15,173
-     - 27,180
-     - 3,800
+     - 110,000
+     - 15,412
+     - 27,476
+     - 3,838
    * - Analyzer, other logic
      - ``g_chan[*].u_chan.u_ra``
-     - 202,880
-     - 20,391
-     - 28,288
-     - 3,071
+     - 203,248
+     - 20,374
+     - 28,556
+     - 3,116
    * - Channel engines
      - ``g_chan[*].u_chan``
-     - 2,147,920
-     - 472,674
-     - 424,996
-     - 94,599
+     - 2,147,232
+     - 472,697
+     - 423,572
+     - 94,509
    * - Register access (APB, registers, TAP)
      - ``u_access``
-     - 9,660
-     - 1,152
-     - 6,605
-     - 889
+     - 9,786
+     - 1,156
+     - 6,652
+     - 893
    * - Program store
      - ``u_prog_store``
      - 1,042
@@ -680,10 +700,10 @@ counted with the other logic of the top.
      - 2,752
    * - Program checker
      - ``u_prog_check``
-     - 13,151
-     - 1,612
-     - 12,985
-     - 1,597
+     - 13,121
+     - 1,613
+     - 13,149
+     - 1,613
    * - Dispatcher
      - ``u_disp``
      - 5,576
@@ -692,10 +712,10 @@ counted with the other logic of the top.
      - 228
    * - Repair
      - ``u_repair``
-     - 29,081
-     - 6,275
-     - 10,810
-     - 4,091
+     - 35,085
+     - 6,967
+     - 11,155
+     - 4,146
    * - Top, other logic
      - ``aq_top``
      - 19
@@ -704,26 +724,41 @@ counted with the other logic of the top.
      - 45
    * - Whole engine
      - ``aq_top``
-     - 2,206,449
-     - 485,329
-     - 457,483
-     - 104,201
+     - 2,211,861
+     - 486,049
+     - 456,615
+     - 104,185
 
-A channel engine holds 134,245 cells and 34 macros in the large build and
-106,249 cells and 25 macros in the small one. The rest of the top holds 4
+A channel engine holds 134,202 cells and 34 macros in the large build and
+105,893 cells and 25 macros in the small one. The rest of the top holds 4
 macros in either build. The other logic of the top is the reset
 synchronizer (Paths from the reset synchronizer).
 
 Against the runs of b97ef11 (small) and ec991dc (large), several channel
-units whose RTL is the same differ by up to 369 cells per instance, for
-example the small sequencer (369 more) and the small address generator (173
-fewer). The cause was not investigated.
+units whose RTL is the same differ by up to 320 cells per instance, for
+example the small analyzer front end (320 fewer) and the large sequencer
+(160 more). The cause was not investigated.
 
 Worst paths
 ~~~~~~~~~~~
 
-In the small build the worst path of each view (351 ps) ends at the
-registered bound check of the analyzer front end
+In both builds of a36eaf5 the worst path of all paths and of the data-only
+view starts at a fuse input port. In the small build it runs from
+``i_fuse_rdata`` to the error flops of the repair unit
+(``u_repair/err_bank_r`` and ``err_ch_r``, 421 ps). In the large build it
+runs from ``i_fuse_ack`` to the count of programmed fuse words
+(``u_repair/fuse_words_r``, 410 ps). The worst register to register path of
+the small build runs from the registered row match of the analyzer front
+end (``u_ra/u_front/o_probe_row_eq``) to its registered bound check
+(``u_ra/u_front/over_bound_r``, 456 ps). In the large build it runs from the
+registered column match (``u_ra/u_front/o_probe_col_eq``) to the sparse
+counts (``u_ra/u_front/o_sparse``, 454 ps). The gates of these paths were
+not read.
+
+The rest of this section describes the timing reports of the runs of
+315098d, which had the RTL of bf1cef3 without the APB change and the slacks
+of the bf1cef3 rows. In the small build the worst path of each view (351 ps)
+ends at the registered bound check of the analyzer front end
 (``u_ra/u_front/over_bound_r``) in each channel. The flop takes the
 comparison of the next sparse count with the bound of the bank, and the path
 runs through about 35 gates from the registered row match of the sparse
@@ -767,7 +802,7 @@ buffers the reset inside each kept module, but the net that a stage drives
 across the hierarchy is left to placement.
 
 The table gives the ``reset stage`` lines of ``aq_sta_WC.txt`` of the runs
-of 315098d. The loads are the cell input pins that the stage reaches
+of a36eaf5. The loads are the cell input pins that the stage reaches
 through the hierarchy, and the worst endpoint is that of the worst path
 from the stage. All channel stages of a build have the same figures.
 
@@ -783,48 +818,48 @@ from the stage. All channel stages of a build have the same figures.
      - WC setup WNS (ps)
      - Worst endpoint
    * - small
-     - 315098d
+     - a36eaf5
      - ``o_rst_n[0]``
      - rest of the top
-     - 51
-     - 144
-     - 709
+     - 33
+     - 129
+     - 731
      - ``o_fuse_req``
    * - small
-     - 315098d
+     - a36eaf5
      - ``o_rst_n[1]`` to ``[4]``
      - one channel engine each
-     - 71
-     - 166
-     - 1,209
+     - 79
+     - 172
+     - 1,135
      - ``u_agen/u_walk/inner_r``
    * - large
-     - 315098d
+     - a36eaf5
      - ``o_rst_n[0]``
      - rest of the top
-     - 55
-     - 152
-     - 698
-     - ``o_fuse_req``
+     - 59
+     - 154
+     - 739
+     - ``o_rep_update``
    * - large
-     - 315098d
+     - a36eaf5
      - ``o_rst_n[1]`` to ``[16]``
      - one channel engine each
-     - 100
-     - 191
-     - 1,207
-     - ``u_agen/u_walk/inner_r``
+     - 92
+     - 183
+     - 1,115
+     - ``u_agen/u_walk/mask_lower_r``
 
 All reset paths pass in both builds, and the worst path of the whole engine
 is therefore a data path. The worst path from the stage of the top ends at
-``o_fuse_req``, which the repair interface gates with the reset. In a
-channel engine the worst path from the stage ends in the walker of the
-address generator. On b97ef11 and ec991dc the same stage reached the walker
-with 1,078 and 1,090 ps, through the sequencer, which gates its token ready
-(``o_tok_ready``) with ``rst_n``, and about 800 ps of logic. The paths of
-315098d have 131 and 117 ps more slack. Because the report gives only their
-endpoint, their gates were not read. On b97ef11 and ec991dc the stage of the
-top had 44 and 43 loads and the channel stages 72 and 97.
+``o_fuse_req`` in the small build and at ``o_rep_update`` in the large one,
+two outputs of the repair interface. In a channel engine the worst path from
+the stage ends in the walker of the address generator. On b97ef11 and
+ec991dc the same stage reached the walker with 1,078 and 1,090 ps, through
+the sequencer, which gates its token ready (``o_tok_ready``) with ``rst_n``,
+and about 800 ps of logic. Because the report gives only the endpoints of
+the paths of a36eaf5, their gates were not read. On b97ef11 and ec991dc the
+stage of the top had 44 and 43 loads and the channel stages 72 and 97.
 
 Before the stages were split, one flop drove the reset of the whole engine
 (1,643 pins in the large build) with a clock-to-output delay of 1,525 ps,
@@ -839,9 +874,9 @@ Hold before buffering
 
 All endpoints with negative hold slack at BC are address or data pins of
 macros driven straight from a flop (clock-to-output 48 ps against a macro
-hold time of 50 ps). There are 13,172 such endpoints in the large build and
-2,853 in the small one, with a hold TNS of -11,458 ps and -2,532 ps
-(315098d). No flop endpoint has negative hold slack. Because these paths
+hold time of 50 ps). There are 13,125 such endpoints in the large build and
+2,882 in the small one, with a hold TNS of -11,710 ps and -2,499 ps
+(a36eaf5). No flop endpoint has negative hold slack. Because these paths
 have well over a nanosecond of setup slack, the hold repair of
 ``repair_timing`` after clock tree synthesis is expected to fix each of them
 with one delay cell. The whole engine was not laid out, but in all finished
@@ -850,14 +885,13 @@ unit layouts below the macro inputs have positive hold slack at BC.
 Netlist simulation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These results come from ``make gls`` on the netlist of the small build of
-commit 315098d in the table above. The two tests were run one after the
-other, with ``GLS_STEPS=reset`` and then ``GLS_STEPS=march``, and the
-defaults ``GLS_OPT=-O1`` and ``GLS_JOBS=2``. Both ran in the same memory
-group of 11 GiB as the syntheses. The reset test shared the machine with
-the large synthesis, four unit layouts and top-level rate simulations, and
-the march test with two unit layouts, another synthesis and Verilator
-builds of other checkouts.
+These results come from ``make gls`` on the netlists of the small build in
+the table above, with the defaults ``GLS_OPT=-O1`` and ``GLS_JOBS=2``. The
+reset test was run on the netlist of a36eaf5 (``GLS_STEPS=reset``). The
+march test on that netlist had not finished when this section was written,
+and its row gives the run on the netlist of bf1cef3, which differs only in
+the repair interface. Both runs were pinned to the same six cores as the
+syntheses and shared them with other builds and simulations.
 
 .. list-table::
    :header-rows: 1
@@ -866,18 +900,17 @@ builds of other checkouts.
      - Result
      - Run time
      - Notes
-   * - Reset
+   * - Reset (a36eaf5)
      - passed
-     - 683 s in Icarus, of which 92 s to build, 4.1 GB peak memory (in
-       the build, 1.6 GB in the simulation)
+     - 489 s in Icarus, of which 59 s to build
      - 9 of the 10 control outputs unknown before the first clock, 50,120
        samples without X or Z, 384 fuse requests and 1,924 chain shifts
        after reset
-   * - ``march_all``
+   * - ``march_all`` (bf1cef3)
      - passed
-     - 240 s of simulation, 15 minutes in all, 2.5 GB peak memory
-     - Verilator, channel engine library built in 413 s and the testbench
-       in 245 s, checked by the same scoreboard as the RTL test
+     - 220 s of simulation
+     - Verilator, channel engine library built in 329 s and the testbench
+       in 191 s, checked by the same scoreboard as the RTL test
 
 The 384 fuse requests are one per fuse word of the small build (4
 channels, 8 banks and 12 spares). The march test runs March C- with
