@@ -64,6 +64,8 @@ module aq_repair
   logic [LINES-1:0] merge_scope;
   logic [LINES-1:0] merge_due;
   logic [LINE_AW-1:0] merge_line;
+  logic [CHANNELS-1:0] cmd_enable_r;
+  logic [BANK_W-1:0] cmd_banks_m1_r;
   logic busy_r;
   logic done_r;
   logic done_flag_r;
@@ -178,7 +180,7 @@ module aq_repair
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
       for (int b = 0; b < BANKS; b++) begin
-        merge_scope[c*BANKS+b] = i_cfg.chan_enable[c] && (BANK_W'(b) <= i_cfg.banks_m1);
+        merge_scope[c*BANKS+b] = cmd_enable_r[c] && (BANK_W'(b) <= cmd_banks_m1_r);
       end
     end
   end
@@ -191,7 +193,7 @@ module aq_repair
     first_nc = '0;
     first_ur = '0;
     for (int b = 0; b < BANKS; b++) begin
-      if (i_cfg.chan_enable[ch_r] && (BANK_W'(b) <= i_cfg.banks_m1)) begin
+      if (cmd_enable_r[ch_r] && (BANK_W'(b) <= cmd_banks_m1_r)) begin
         bank_nc[b] = !i_verdict[ch_r][b].complete ||
             !((i_verdict[ch_r][b].verdict == VERDICT_REPAIRABLE) ||
               (i_verdict[ch_r][b].verdict == VERDICT_UNREPAIRABLE));
@@ -346,6 +348,8 @@ module aq_repair
       loading_r <= 1'b1;
       fuse_cmd_r <= 1'b0;
       merged_r <= 1'b0;
+      cmd_enable_r <= '0;
+      cmd_banks_m1_r <= '0;
       fresh_r <= '0;
       merge_set_r <= '0;
       busy_r <= 1'b0;
@@ -374,13 +378,17 @@ module aq_repair
       unique case (state_r)
         RS_IDLE: begin
           if (i_soft || i_fuse) begin
-            busy_r      <= 1'b1;
-            done_flag_r <= 1'b0;
-            fuse_cmd_r  <= i_fuse;
-            nc_found_r  <= 1'b0;
-            ur_found_r  <= 1'b0;
-            ch_r        <= '0;
-            state_r     <= RS_CHECK;
+            // Hold the command's channels and banks, which the register lock keeps anyway,
+            // to take the configuration inputs off the check and merge paths
+            cmd_enable_r   <= i_cfg.chan_enable;
+            cmd_banks_m1_r <= i_cfg.banks_m1;
+            busy_r         <= 1'b1;
+            done_flag_r    <= 1'b0;
+            fuse_cmd_r     <= i_fuse;
+            nc_found_r     <= 1'b0;
+            ur_found_r     <= 1'b0;
+            ch_r           <= '0;
+            state_r        <= RS_CHECK;
           end
         end
 
@@ -467,7 +475,7 @@ module aq_repair
           if (ch_r != CH_W'(CHANNELS - 1)) begin
             ch_r <= ch_r + 1'b1;
             state_r <= RS_M_CHAN;
-          end else if (bank_r != i_cfg.banks_m1) begin
+          end else if (bank_r != cmd_banks_m1_r) begin
             bank_r  <= bank_r + 1'b1;
             state_r <= RS_M_BANK;
           end else begin
