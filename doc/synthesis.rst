@@ -1215,6 +1215,18 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_repair``
+     - large
+     - a36eaf5
+     - 46,277
+     - 7,956
+     - 0.27
+     - -29.0, -78.0
+     - 2.1, 0.0
+     - 2.1
+     - 0
+     - 0
+     - fail (WC setup)
    * - ``aq_ra``
      - small
      - a119610
@@ -1330,8 +1342,22 @@ constants and ``aq_reset_sync`` only its copies, which none of these units
 use apart from the register access unit. From 0ebda45 to afbb7a3 only
 ``aq_prog_store``, ``aq_tap_cdc`` and ``aq_apb`` changed under ``rtl/``. The
 program store rows name 315098d, whose program store is that of afbb7a3,
-and the register access rows name afbb7a3. On this reading all rows are on
-the release RTL.
+and the register access rows name afbb7a3. On this reading every row except
+those of ``aq_repair`` is on the release RTL.
+
+The repair unit changed twice after afbb7a3. Commit a36eaf5 keeps a pending
+merge flag for each channel and bank, and 2fe422c, the release RTL, holds the
+channel set and bank count of a command in flops. The large repair unit of
+a36eaf5 was laid out with six threads, alone on the machine while its router
+ran (37 minutes, 21.3 GB at the peak, 62 minutes for the whole run). It
+routed with no DRC violation and met hold, but missed setup at WC by 29.0 ps
+(TNS -78.0 ps) on paths from the ``i_cfg`` inputs through the verdict check
+to ``ur_bank_r``. These paths carry the 40 % input budget and, in a36eaf5,
+the larger fanout of the channel enables and bank count, which also drive
+the pending-flag scope. Commit 2fe422c takes those inputs off the check and
+merge paths. Neither repair unit has been laid out on 2fe422c, so the
+``aq_repair`` rows that pass (eb9f4f5 and 0036c94) predate the release RTL of
+that unit.
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
