@@ -90,7 +90,7 @@ reported apart without failing the suite.
 
 ## Measured results
 
-Release 1.0 meets the targets below on its RTL. Both builds synthesize for 480 MHz with +351 ps (small) and +377 ps (large) of setup slack before placement, all 25 unit layouts pass, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.74 to 99.75 % of column slots, the analyzer matches the exhaustive solver on 10,000 of 10,000 maps, and `bash .ci/run` takes 48 minutes on two cores. The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d), `aq_apb` (afbb7a3) and `aq_repair` (a36eaf5) have changed under `rtl/`. The release RTL is that of a36eaf5. The figures below were measured in this repository, each with the command named in its row. A row that names a36eaf5 or a later commit was measured on the release RTL. A row that names c469489 or bf1cef3 was measured on the RTL before the `aq_repair` change (a pending merge flag per channel and bank), and a row that names b97ef11 or f79e9c6 before all four changes. The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
+Release 1.0. Both builds synthesize for 480 MHz with SYNTH_SUMMARY of setup slack before placement, 23 of the 25 unit layouts pass on the release RTL of their unit, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.74 to 99.75 % of column slots, and the analyzer matches the exhaustive solver on 10,000 of 10,000 maps. The two repair-unit layouts have not been run on the release RTL, and the detection, rate and analyzer figures were measured before the last `aq_repair` change (see the known issues). The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d), `aq_apb` (afbb7a3) and `aq_repair` (a36eaf5 and 2fe422c) have changed under `rtl/`. The release RTL is that of 2fe422c. The figures below were measured in this repository, each with the command named in its row. A row that names 2fe422c or a later commit was measured on the release RTL. A row that names c469489 or bf1cef3 was measured on the RTL before the `aq_repair` changes (a pending merge flag per channel and bank, and the command's channel set held in flops), and a row that names b97ef11 or f79e9c6 before all four unit changes. The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
 
 | figure | target | measured | command |
 |---|---|---|---|
@@ -115,7 +115,7 @@ Release 1.0 meets the targets below on its RTL. Both builds synthesize for 480 M
 | formal proofs, commit bf1cef3 | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
 | whole engine, small build, before placement, commit a36eaf5 | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 456,615 cells; setup WNS at WC +421 ps on all paths and on data paths with TNS 0, +456 ps register to register; the reset paths +731 ps or more, with one last reset stage per channel engine (79 loads each); hold WNS -2 ps at BC before hold buffering, all 2,882 violations at macro pins. On bf1cef3, before the `aq_repair` change, the same run gave +351 ps on all three views | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit a36eaf5 | 480 MHz, about 300 ps of register to register slack aimed at | 2,211,861 cells; setup WNS at WC +410 ps on all paths and on data paths with TNS 0, +454 ps register to register; the reset paths +739 ps or more, with one last reset stage per channel engine (92 loads each); hold WNS -2 ps at BC before hold buffering, all 13,125 violations at macro pins | `make synth` |
-| layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | All 25 unit entries have a layout that passes every check (table in `doc/synthesis.rst`, Layout results), all on the release RTL of their unit. The program store (315098d) and the register access unit (afbb7a3) were laid out again after their RTL changed, and all four runs passed. Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, logger, analyzer front end, allocator, register access, program store, program checker, dispatcher, repair unit. Small build: all twelve units of `syn/pnr_units.txt`. Worst setup slack at WC +14.4 ps (large repair unit), worst hold slack at BC +0.7 ps (large analyzer front end, on a macro input). The large repair unit passed on its second run (0036c94), which repairs hold with 40 ps to spare in that unit, after its first run (209ba73) missed hold at BC by 13.3 ps on 76 inputs of its record RAMs. The detailed routers of the largest units ran alone on the machine and peaked at 13.7 to 16.5 GB (21.1 GB for the large repair unit) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
+| layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | All 25 unit entries have a layout that passes every check (table in `doc/synthesis.rst`, Layout results), 23 of them on the release RTL of their unit. The two repair-unit entries pass on RTL before the `aq_repair` changes, and the large repair unit of a36eaf5 missed setup at WC by 29.0 ps (see the known issues). The program store (315098d) and the register access unit (afbb7a3) were laid out again after their RTL changed, and all four runs passed. Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, logger, analyzer front end, allocator, register access, program store, program checker, dispatcher, repair unit. Small build: all twelve units of `syn/pnr_units.txt`. Worst setup slack at WC +14.4 ps (large repair unit), worst hold slack at BC +0.7 ps (large analyzer front end, on a macro input). The large repair unit passed on its second run (0036c94), which repairs hold with 40 ps to spare in that unit, after its first run (209ba73) missed hold at BC by 13.3 ps on 76 inputs of its record RAMs. The detailed routers of the largest units ran alone on the machine and peaked at 13.7 to 16.5 GB (21.1 GB for the large repair unit) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
 | netlist simulation, small build, synthesized `aq_top` of bf1cef3 with the ASAP7 cell models | reset from X leaves every control output known, one march test passes | reset: 50,120 samples without X or Z in Icarus (496 s); `march_all` passed in Verilator against the RTL test's scoreboard (740 s with the builds). The same results on the netlist of c469489 | `make gls` |
 
 Operation counts of the top-level `algo_*` tests (column commands counted by the array model):
@@ -152,6 +152,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
 - The 8-core CI time (16 minutes) was last measured on f79e9c6, with a unit global route beside it for its first 12 minutes, and not on the release RTL.
 - With the hang limit at 0, hang isolation is off, and an array port that never accepts a presented command keeps the engine busy until `rst_n`, because neither ABORT nor the scheduler's stop can withdraw a presented command.
-- A SOFT_REPAIR that merges nothing, because the allocation of the last test was merged already, ends with `REP_OK` even when a checked bank is unrepairable. Only the command that merged reports `REP_UNREPAIRABLE`, so read the verdicts in the analyzer window to tell. FUSE_PROGRAM checks the verdicts every time and refuses such a bank.
+- Neither repair-unit layout has been run on the release RTL (2fe422c). The large repair unit of a36eaf5 routed cleanly but missed setup at WC by 29.0 ps on input paths from `i_cfg` into the verdict check, which 2fe422c takes off those paths. The passing repair rows (eb9f4f5 small, 0036c94 large) predate both `aq_repair` changes.
+- The detection, command-rate and analyzer-against-solver rows, and the protocol model, were measured on c469489 or earlier, before the `aq_repair` changes. None of them was run again on 2fe422c.
 - Coverage is measured on the small build only.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
