@@ -94,25 +94,25 @@ Release 1.0. Both builds synthesize for 480 MHz with SYNTH_SUMMARY of setup slac
 
 | figure | target | measured | command |
 |---|---|---|---|
-| mutants, 30 rows, commit bf1cef3 | every row killed or waived, at most two waivers, within ten minutes on eight cores | 29 killed, M21 waived, none failing, in 840 s on 2 cores (the 2-core CI run below). On 8 cores the last timed run took 302 s (f79e9c6) | `make mutants` (in `.ci/run`) |
-| coverage, unit testbenches and small-build top-level suite merged, commit bf1cef3 | at least 90 % of lines and of branches, every cover point reached or listed | 98.84 % of lines (4,688 of 4,743), 97.76 % of branches (2,095 of 2,143); 118 of 119 cover-point bins reached and the other 1 listed with its reason in `dv/cov/unreached.tsv` | `make coverage` (from the data of `make test`) |
-| lint, both builds, commit bf1cef3 | clean | clean (Verilator `-Wall`, slang) | `make lint` |
-| elaboration, both builds, commit bf1cef3 | no latch, loop, undriven or multiply driven net | none found | `make elab` |
-| unit testbenches, commit bf1cef3 | all pass | 12 of 12 testbenches pass | `make test` |
-| top-level tests, small build, commit bf1cef3 | all pass | 130 of 130 | `make test` (`dv/top/run.sh`) |
-| CI time, `bash .ci/run` | 30 minutes on 8 cores for lint, test, elab, coverage, formal and mutants; 120 minutes on 2 cores | On 8 cores, commit f79e9c6, in a clean clone with an empty HOME: 982 s (16 minutes), all steps passed, with lint 41 s, test 636 s, coverage 3 s and mutants 302 s, and formal (180 s) and elab (203 s) beside them. A global route of one unit layout shared the machine for the first 12 minutes. On 2 cores, pinned with `taskset -c 0,1`, commit bf1cef3, in a clean clone with an empty HOME: 2,861 s (48 minutes), all steps passed, with lint 85 s, test 1,933 s, coverage 3 s and mutants 840 s, and elab (360 s) and formal (503 s) beside them. The other six cores ran the two whole-engine syntheses and the netlist simulation of bf1cef3 and document work. An earlier 2-core run on c469489 took 7,112 s while rate simulations, syntheses and a netlist simulation loaded the other six cores, and its formal step failed on a check that 93e5856 corrected. | `bash .ci/run` |
-| top-level tests, large build, commit bf1cef3 | all pass | 14 of 14 | `make test` (`dv/top/run.sh`) |
+| mutants, 30 rows, commit 2fe422c | every row killed or waived, at most two waivers, within ten minutes on eight cores | 29 killed, M21 waived, none failing, in 313 s on 8 cores (840 s on 2 cores on bf1cef3) | `make mutants` (in `.ci/run`) |
+| coverage, unit testbenches and small-build top-level suite merged, commit 2fe422c | at least 90 % of lines and of branches, every cover point reached or listed | 98.84 % of lines (4,698 of 4,753), 97.77 % of branches (2,101 of 2,149); 118 of 119 cover-point bins reached and the other 1 listed with its reason in `dv/cov/unreached.tsv` | `make coverage` (from the data of `make test`) |
+| lint, both builds, commit 2fe422c | clean | clean (Verilator `-Wall`, slang) | `make lint` |
+| elaboration, both builds, commit 2fe422c | no latch, loop, undriven or multiply driven net | none found | `make elab` |
+| unit testbenches, commit 2fe422c | all pass | 12 of 12 testbenches pass | `make test` |
+| top-level tests, small build, commit 2fe422c | all pass | 142 of 142 | `make test` (`dv/top/run.sh`) |
+| CI time, `bash .ci/run` | 30 minutes on 8 cores for lint, test, elab, coverage, formal and mutants; 120 minutes on 2 cores | On 8 cores, commit 2fe422c, in a clean clone with an empty HOME: 867 s (15 minutes), all steps passed, with lint 29 s, test 522 s, coverage 3 s and mutants 313 s, and formal (112 s) and elab (126 s) beside them. The two whole-engine syntheses and a netlist simulation ran beside it at a lower priority, on two cores. On 2 cores, pinned with `taskset -c 0,1`, commit bf1cef3, in a clean clone with an empty HOME: 2,861 s (48 minutes), all steps passed, with lint 85 s, test 1,933 s, coverage 3 s and mutants 840 s, and elab (360 s) and formal (503 s) beside them, while the other six cores ran two syntheses, a netlist simulation and document work. The 2-core run predates the `aq_repair` changes and 12 top-level tests added since (about 130 s of test time on 8 cores). An earlier 2-core run on c469489 took 7,112 s while rate simulations, syntheses and a netlist simulation loaded the other six cores | `bash .ci/run` |
+| top-level tests, large build, commit 2fe422c | all pass | 14 of 14 | `make test` (`dv/top/run.sh`) |
 | top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port, commit c469489 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies. With refresh at tREFI 3,900, 99.66 % of column slots (`rate_refresh`, printed only). Run again on c469489 with the same figures | `BUILD=small RATE_TESTS="rate_8 rate_63 rate_refresh" JOBS=2 make rate` |
 | top-level command rate, as above on all 16 channels of the large build, commit c469489 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N at latency 8, 99.74 % and 100.26 % at latency 63, on every channel. With refresh at tREFI 3,900 (`rate_refresh`, printed only) 99.65 to 99.66 % of slots. The three tests took about 1,580 s, two at a time, on the `-O1` testbench, pinned to six cores beside two syntheses and a netlist simulation | `BUILD=large JOBS=2 make rate` (`rate_8`, `rate_63`, `rate_refresh`) |
-| column-slot use in the scheduler testbench, both builds, commit bf1cef3, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
-| operation counts, every algorithm, commit bf1cef3, 256 words per channel with non-identity scrambles, a true/complement map and row twists, data checked | the thesis formula | exactly the formula on every channel (table below) | `make test` (`algo_*`) |
+| column-slot use in the scheduler testbench, both builds, commit 2fe422c, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
+| operation counts, every algorithm, commit 2fe422c, 256 words per channel with non-identity scrambles, a true/complement map and row twists, data checked | the thesis formula | exactly the formula on every channel (table below) | `make test` (`algo_*`) |
 | detection, march tests (March C-, A, B: stuck-at, transition, inversion and idempotent coupling; RAW1, RAW and MD2: write-opened dynamic read destructive, deceptive read destructive, incorrect read, and for MD2 dynamic transition and write destructive), small build, commit c469489 | at least 99 % of at least 2,000 instances per class | 2,045 to 2,048 of as many for each of the 23 pairs, no miss. One run of every claimed pair of the small build, for this row and the next, took 171 s, two simulations at a time, beside the large testbench's compile on the 8-core machine, which unit layouts and a synthesis shared (load average about 14) | `JOBS=2 make detect` (the default `CLAIMS`) |
 | detection, the topological algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build, commit c469489 | at least 99 % of at least 2,000 instances per class | 100 % for all 17 pairs, no miss. Tiled and two-group Type-1 NPSF, Delta-type NPSF and NLTF (static, passive and active each), bit-line influence and word-line sensitive faults in both variants had 2,016 to 2,046 instances per pair. Resistive opens under the resistive-open test with one and with three reads per word had 2,042 of 2,042 each | `JOBS=2 make detect` (the default `CLAIMS`) |
 | detection, tiled Type-1, large build (16 channels, 128 faults each), commit c469489 | at least 99 % of at least 2,000 instances per class | static, passive and active NPSF: 2,048 of 2,048 each, no miss. The three runs took 122 s, two at a time, on the `-O1` testbench, beside the large build's `make rate` on the 8-core machine, which unit layouts and a synthesis shared (load average about 11) | `BUILD=large JOBS=2 make detect` |
 | analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search), commit c469489 | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver, and every repairable bank (149,474) with a minimum cover. With a node budget of 256, 0 repairable against the solver on 1,000 deep-search maps. The whole run took 250 s, beside the compiles of both top-level testbenches on the 8-core machine, which unit layouts and a synthesis shared (load average 7 to 13) | `make ra-figure` |
-| fail storm, every bit of every channel every cycle, both builds, commit bf1cef3 | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
+| fail storm, every bit of every channel every cycle, both builds, commit 2fe422c | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model, commit eb9f4f5 | no error | no error in 5,786,134 states (189 s of the 300 s limit), and each of the four flipped decisions gives its counterexample. The whole run took 265 s. The model does not use the RTL and has not changed since, so it was not run again on the release RTL | `make model` |
-| formal proofs, commit bf1cef3 | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
+| formal proofs, commit 2fe422c | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
 | whole engine, small build, before placement, commit a36eaf5 | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 456,615 cells; setup WNS at WC +421 ps on all paths and on data paths with TNS 0, +456 ps register to register; the reset paths +731 ps or more, with one last reset stage per channel engine (79 loads each); hold WNS -2 ps at BC before hold buffering, all 2,882 violations at macro pins. On bf1cef3, before the `aq_repair` change, the same run gave +351 ps on all three views | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit a36eaf5 | 480 MHz, about 300 ps of register to register slack aimed at | 2,211,861 cells; setup WNS at WC +410 ps on all paths and on data paths with TNS 0, +454 ps register to register; the reset paths +739 ps or more, with one last reset stage per channel engine (92 loads each); hold WNS -2 ps at BC before hold buffering, all 13,125 violations at macro pins | `make synth` |
 | layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | All 25 unit entries have a layout that passes every check (table in `doc/synthesis.rst`, Layout results), 23 of them on the release RTL of their unit. The two repair-unit entries pass on RTL before the `aq_repair` changes, and the large repair unit of a36eaf5 missed setup at WC by 29.0 ps (see the known issues). The program store (315098d) and the register access unit (afbb7a3) were laid out again after their RTL changed, and all four runs passed. Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, logger, analyzer front end, allocator, register access, program store, program checker, dispatcher, repair unit. Small build: all twelve units of `syn/pnr_units.txt`. Worst setup slack at WC +14.4 ps (large repair unit), worst hold slack at BC +0.7 ps (large analyzer front end, on a macro input). The large repair unit passed on its second run (0036c94), which repairs hold with 40 ps to spare in that unit, after its first run (209ba73) missed hold at BC by 13.3 ps on 76 inputs of its record RAMs. The detailed routers of the largest units ran alone on the machine and peaked at 13.7 to 16.5 GB (21.1 GB for the large repair unit) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
@@ -150,7 +150,6 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The full 2^32-cycle pause has run through the pause counter alone. Through the whole scheduler the longest pause run is 2^24 cycles.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
-- The 8-core CI time (16 minutes) was last measured on f79e9c6, with a unit global route beside it for its first 12 minutes, and not on the release RTL.
 - With the hang limit at 0, hang isolation is off, and an array port that never accepts a presented command keeps the engine busy until `rst_n`, because neither ABORT nor the scheduler's stop can withdraw a presented command.
 - Neither repair-unit layout has been run on the release RTL (2fe422c). The large repair unit of a36eaf5 routed cleanly but missed setup at WC by 29.0 ps on input paths from `i_cfg` into the verdict check, which 2fe422c takes off those paths. The passing repair rows (eb9f4f5 small, 0036c94 large) predate both `aq_repair` changes.
 - The detection, command-rate and analyzer-against-solver rows, and the protocol model, were measured on c469489 or earlier, before the `aq_repair` changes. None of them was run again on 2fe422c.
