@@ -90,7 +90,7 @@ reported apart without failing the suite.
 
 ## Measured results
 
-Release 1.0. Both builds synthesize for 480 MHz with SYNTH_SUMMARY of setup slack before placement, 23 of the 25 unit layouts pass on the release RTL of their unit, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.74 to 99.75 % of column slots, and the analyzer matches the exhaustive solver on 10,000 of 10,000 maps. The two repair-unit layouts have not been run on the release RTL, and the detection, rate and analyzer figures were measured before the last `aq_repair` change (see the known issues). The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d), `aq_apb` (afbb7a3) and `aq_repair` (a36eaf5 and 2fe422c) have changed under `rtl/`. The release RTL is that of 2fe422c. The figures below were measured in this repository, each with the command named in its row. A row that names 2fe422c or a later commit was measured on the release RTL. A row that names c469489 or bf1cef3 was measured on the RTL before the `aq_repair` changes (a pending merge flag per channel and bank, and the command's channel set held in flops), and a row that names b97ef11 or f79e9c6 before all four unit changes. The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
+Release 1.0. Both builds synthesize for 480 MHz with SYNTH_SUMMARY of setup slack before placement, 23 of the 25 unit layouts pass on the release RTL of their unit, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.74 to 99.75 % of column slots, and the analyzer matches the exhaustive solver on 10,000 of 10,000 maps. The two repair-unit layouts have not been run on the release RTL, and the detection, rate and analyzer figures were measured before the last `aq_repair` change (see the known issues). The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d), `aq_apb` (afbb7a3) and `aq_repair` (a36eaf5 and 2fe422c) have changed under `rtl/`. The release RTL is that of 2fe422c. The figures below were measured in this repository, each with the command named in its row. A row that names 2fe422c or a later commit was measured on the release RTL. A row that names c469489 or bf1cef3 was measured on the RTL before the `aq_repair` changes (a pending merge flag per channel and bank, and the command's channel set held in flops). The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
 
 | figure | target | measured | command |
 |---|---|---|---|
@@ -100,7 +100,7 @@ Release 1.0. Both builds synthesize for 480 MHz with SYNTH_SUMMARY of setup slac
 | elaboration, both builds, commit 2fe422c | no latch, loop, undriven or multiply driven net | none found | `make elab` |
 | unit testbenches, commit 2fe422c | all pass | 12 of 12 testbenches pass | `make test` |
 | top-level tests, small build, commit 2fe422c | all pass | 142 of 142 | `make test` (`dv/top/run.sh`) |
-| CI time, `bash .ci/run` | 30 minutes on 8 cores for lint, test, elab, coverage, formal and mutants; 120 minutes on 2 cores | On 8 cores, commit 2fe422c, in a clean clone with an empty HOME: 867 s (15 minutes), all steps passed, with lint 29 s, test 522 s, coverage 3 s and mutants 313 s, and formal (112 s) and elab (126 s) beside them. The two whole-engine syntheses and a netlist simulation ran beside it at a lower priority, on two cores. On 2 cores, pinned with `taskset -c 0,1`, commit bf1cef3, in a clean clone with an empty HOME: 2,861 s (48 minutes), all steps passed, with lint 85 s, test 1,933 s, coverage 3 s and mutants 840 s, and elab (360 s) and formal (503 s) beside them, while the other six cores ran two syntheses, a netlist simulation and document work. The 2-core run predates the `aq_repair` changes and 12 top-level tests added since (about 130 s of test time on 8 cores). An earlier 2-core run on c469489 took 7,112 s while rate simulations, syntheses and a netlist simulation loaded the other six cores | `bash .ci/run` |
+| CI time, `bash .ci/run` | 30 minutes on 8 cores for lint, test, elab, coverage, formal and mutants; 120 minutes on 2 cores | On 8 cores, commit 2fe422c, in a clean clone with an empty HOME: 867 s (15 minutes), all steps passed, with lint 29 s, test 522 s, coverage 3 s and mutants 313 s, and formal (112 s) and elab (126 s) beside them. The two whole-engine syntheses and a netlist simulation ran beside it at a lower priority, on two cores. On 2 cores, pinned with `taskset -c 0,1`, commit bf1cef3, in a clean clone with an empty HOME: 2,861 s (48 minutes), all steps passed, with lint 85 s, test 1,933 s, coverage 3 s and mutants 840 s, and elab (360 s) and formal (503 s) beside them, while the other six cores ran two syntheses, a netlist simulation and document work. The 2-core run predates the `aq_repair` changes and the 12 top-level tests added since, whose single runs took about 90 s in all. An earlier 2-core run on c469489 took 7,112 s while rate simulations, syntheses and a netlist simulation loaded the other six cores | `bash .ci/run` |
 | top-level tests, large build, commit 2fe422c | all pass | 14 of 14 | `make test` (`dv/top/run.sh`) |
 | top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port, commit c469489 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies. With refresh at tREFI 3,900, 99.66 % of column slots (`rate_refresh`, printed only). Run again on c469489 with the same figures | `BUILD=small RATE_TESTS="rate_8 rate_63 rate_refresh" JOBS=2 make rate` |
 | top-level command rate, as above on all 16 channels of the large build, commit c469489 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N at latency 8, 99.74 % and 100.26 % at latency 63, on every channel. With refresh at tREFI 3,900 (`rate_refresh`, printed only) 99.65 to 99.66 % of slots. The three tests took about 1,580 s, two at a time, on the `-O1` testbench, pinned to six cores beside two syntheses and a netlist simulation | `BUILD=large JOBS=2 make rate` (`rate_8`, `rate_63`, `rate_refresh`) |
