@@ -123,8 +123,9 @@ ran. CTRL.SOFT_REPAIR runs these steps:
    command that covers it, unless a test of that channel came first. A bank
    whose verdict is unrepairable is not merged, its records are kept and its
    flag is cleared. One allocation is thus never merged twice.
-   REP_STATUS.MERGED is set when a command begins to merge and cleared when
-   the channels of the next test start. A START whose check fails leaves the
+   REP_STATUS.MERGED is set when a command finds a pending bank in reach,
+   also when each such bank is unrepairable, and cleared when the channels
+   of the next test start. A START whose check fails leaves the
    flags and MERGED as they are.
 #. All records of all banks are shifted into the chains, the chains are
    updated, and then all records are shifted again and compared with what

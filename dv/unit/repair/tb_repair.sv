@@ -341,18 +341,11 @@ module tb_repair;
     $display("  %s: %s after %0d cycles", what, err.name(), cycles);
   endtask
 
-  // Pick the lowest bank of a channel with a free row spare, in the records as they are now
-  function automatic int free_row_bank(input int c);
-    for (int b = 0; b < BANKS; b++) begin
-      for (int s = 0; s < SPARE_ROWS; s++) begin
-        if (!ref_rec[c][b][s].valid && ref_damaged[c][b][s] == '0) return b;
-      end
-    end
-    return 0;
-  endfunction
-
-  function automatic int highest_free_row_bank(input int c);
-    for (int b = BANKS - 1; b >= 0; b--) begin
+  // Pick the lowest or highest bank of a channel with a free row spare, in the records as they are
+  function automatic int row_spare_bank(input int c, input bit highest);
+    for (int i = 0; i < BANKS; i++) begin
+      int b;
+      b = highest ? BANKS - 1 - i : i;
       for (int s = 0; s < SPARE_ROWS; s++) begin
         if (!ref_rec[c][b][s].valid && ref_damaged[c][b][s] == '0) return b;
       end
@@ -1075,17 +1068,17 @@ module tb_repair;
     clear_alloc();
     set_all_verdicts(VERDICT_REPAIRABLE, 1'b1);
     for (int c = 0; c < CHANNELS; c++) begin
-      alloc_tab[c][free_row_bank(c)].rows = 1;
-      alloc_tab[c][free_row_bank(c)].row_addr[0] = ROW_W'(16'h2A51 + c);
+      alloc_tab[c][row_spare_bank(c, 1'b0)].rows = 1;
+      alloc_tab[c][row_spare_bank(c, 1'b0)].row_addr[0] = ROW_W'(16'h2A51 + c);
     end
     cfg.chan_enable = '0;
     cfg.chan_enable[0] = 1'b1;
-    check("channel 0 merges", ref_merge(0, free_row_bank(0)) == REP_OK);
+    check("channel 0 merges", ref_merge(0, row_spare_bank(0, 1'b0)) == REP_OK);
     run_command(1'b0, REP_OK, "soft repair of channel 0 alone");
     check_records("channel 0 alone");
     cfg.chan_enable = '1;
     for (int c = 1; c < CHANNELS; c++) begin
-      check($sformatf("channel %0d merges", c), ref_merge(c, free_row_bank(c)) == REP_OK);
+      check($sformatf("channel %0d merges", c), ref_merge(c, row_spare_bank(c, 1'b0)) == REP_OK);
     end
     run_fuse(REP_OK, "fuse program of the channels left out");
     check_fuses("channels left out");
@@ -1097,7 +1090,7 @@ module tb_repair;
     clear_alloc();
     begin
       int top_bank;
-      top_bank = highest_free_row_bank(0);
+      top_bank = row_spare_bank(0, 1'b1);
       check("a bank above bank 0 has a free row spare", top_bank > 0);
       alloc_tab[0][top_bank].rows = 1;
       alloc_tab[0][top_bank].row_addr[0] = ROW_W'(16'h1C37);
