@@ -90,7 +90,7 @@ reported apart without failing the suite.
 
 ## Measured results
 
-Release 1.0. Both builds synthesize for 480 MHz with SYNTH_SUMMARY of setup slack before placement, 23 of the 25 unit layouts pass on the release RTL of their unit, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.74 to 99.75 % of column slots, and the analyzer matches the exhaustive solver on 10,000 of 10,000 maps. The two repair-unit layouts have not been run on the release RTL, and the detection, rate and analyzer figures were measured before the last `aq_repair` change (see the known issues). The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d), `aq_apb` (afbb7a3) and `aq_repair` (a36eaf5 and 2fe422c) have changed under `rtl/`. The release RTL is that of 2fe422c. The figures below were measured in this repository, each with the command named in its row. A row that names 2fe422c or a later commit was measured on the release RTL. A row that names c469489 or bf1cef3 was measured on the RTL before the `aq_repair` changes (a pending merge flag per channel and bank, and the command's channel set held in flops). The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
+Release 1.0. Both builds synthesize for 480 MHz with SYNTH_SUMMARY of setup slack before placement, 23 of the 25 unit layouts pass on the release RTL of their unit, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.74 to 99.75 % of column slots, and the analyzer matches the exhaustive solver on 10,000 of 10,000 maps. The two repair-unit layouts have not been run on the release RTL (see the known issues). The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d), `aq_apb` (afbb7a3) and `aq_repair` (a36eaf5 and 2fe422c) have changed under `rtl/`. The release RTL is that of 2fe422c. The figures below were measured in this repository, each with the command named in its row. A row that names 2fe422c or a later commit was measured on the release RTL. A row that names c469489 or bf1cef3 was measured on the RTL before the `aq_repair` changes (a pending merge flag per channel and bank, and the command's channel set held in flops). The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
 
 | figure | target | measured | command |
 |---|---|---|---|
@@ -102,14 +102,14 @@ Release 1.0. Both builds synthesize for 480 MHz with SYNTH_SUMMARY of setup slac
 | top-level tests, small build, commit 2fe422c | all pass | 142 of 142 | `make test` (`dv/top/run.sh`) |
 | CI time, `bash .ci/run` | 30 minutes on 8 cores for lint, test, elab, coverage, formal and mutants; 120 minutes on 2 cores | On 8 cores, commit 2fe422c, in a clean clone with an empty HOME: 867 s (15 minutes), all steps passed, with lint 29 s, test 522 s, coverage 3 s and mutants 313 s, and formal (112 s) and elab (126 s) beside them. The two whole-engine syntheses and a netlist simulation ran beside it at a lower priority, on two cores. On 2 cores, pinned with `taskset -c 0,1`, commit bf1cef3, in a clean clone with an empty HOME: 2,861 s (48 minutes), all steps passed, with lint 85 s, test 1,933 s, coverage 3 s and mutants 840 s, and elab (360 s) and formal (503 s) beside them, while the other six cores ran two syntheses, a netlist simulation and document work. The 2-core run predates the `aq_repair` changes and the 12 top-level tests added since, whose single runs took about 90 s in all. An earlier 2-core run on c469489 took 7,112 s while rate simulations, syntheses and a netlist simulation loaded the other six cores | `bash .ci/run` |
 | top-level tests, large build, commit 2fe422c | all pass | 14 of 14 | `make test` (`dv/top/run.sh`) |
-| top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port, commit c469489 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies. With refresh at tREFI 3,900, 99.66 % of column slots (`rate_refresh`, printed only). Run again on c469489 with the same figures | `BUILD=small RATE_TESTS="rate_8 rate_63 rate_refresh" JOBS=2 make rate` |
-| top-level command rate, as above on all 16 channels of the large build, commit c469489 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N at latency 8, 99.74 % and 100.26 % at latency 63, on every channel. With refresh at tREFI 3,900 (`rate_refresh`, printed only) 99.65 to 99.66 % of slots. The three tests took about 1,580 s, two at a time, on the `-O1` testbench, pinned to six cores beside two syntheses and a netlist simulation | `BUILD=large JOBS=2 make rate` (`rate_8`, `rate_63`, `rate_refresh`) |
+| top-level command rate, tiled Type-1, 4,096 words per channel in two banks, all four channels of the small build, latency 8 and 63, with the registered array port, commit 2fe422c | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies. With refresh at tREFI 3,900, 99.66 % of column slots (`rate_refresh`, printed only). The same figures as on c469489. The three tests took about 116 s each, two at a time, on the testbench that the CI run of 2fe422c had built | `BUILD=small RATE_TESTS="rate_8 rate_63 rate_refresh" JOBS=2 make rate` |
+| top-level command rate, as above on all 16 channels of the large build, commit 2fe422c | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N at latency 8, 99.74 % and 100.26 % at latency 63, on every channel. With refresh at tREFI 3,900 (`rate_refresh`, printed only) 99.65 to 99.66 % of slots. The three tests took about 410 s, three at a time, on the `-O1` testbench of the CI run, beside a synthesis and a netlist simulation on two cores | `BUILD=large JOBS=3 make rate` (`rate_8`, `rate_63`, `rate_refresh`) |
 | column-slot use in the scheduler testbench, both builds, commit 2fe422c, latency 8 and 63, refresh off; refresh at tREFI 1,872, tRFC 168 beside it | at least 97 % | 100.00 % at both latencies; 90.78 % with refresh | `dv/unit/sched/run.sh` |
 | operation counts, every algorithm, commit 2fe422c, 256 words per channel with non-identity scrambles, a true/complement map and row twists, data checked | the thesis formula | exactly the formula on every channel (table below) | `make test` (`algo_*`) |
-| detection, march tests (March C-, A, B: stuck-at, transition, inversion and idempotent coupling; RAW1, RAW and MD2: write-opened dynamic read destructive, deceptive read destructive, incorrect read, and for MD2 dynamic transition and write destructive), small build, commit c469489 | at least 99 % of at least 2,000 instances per class | 2,045 to 2,048 of as many for each of the 23 pairs, no miss. One run of every claimed pair of the small build, for this row and the next, took 171 s, two simulations at a time, beside the large testbench's compile on the 8-core machine, which unit layouts and a synthesis shared (load average about 14) | `JOBS=2 make detect` (the default `CLAIMS`) |
-| detection, the topological algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build, commit c469489 | at least 99 % of at least 2,000 instances per class | 100 % for all 17 pairs, no miss. Tiled and two-group Type-1 NPSF, Delta-type NPSF and NLTF (static, passive and active each), bit-line influence and word-line sensitive faults in both variants had 2,016 to 2,046 instances per pair. Resistive opens under the resistive-open test with one and with three reads per word had 2,042 of 2,042 each | `JOBS=2 make detect` (the default `CLAIMS`) |
-| detection, tiled Type-1, large build (16 channels, 128 faults each), commit c469489 | at least 99 % of at least 2,000 instances per class | static, passive and active NPSF: 2,048 of 2,048 each, no miss. The three runs took 122 s, two at a time, on the `-O1` testbench, beside the large build's `make rate` on the 8-core machine, which unit layouts and a synthesis shared (load average about 11) | `BUILD=large JOBS=2 make detect` |
-| analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search), commit c469489 | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver, and every repairable bank (149,474) with a minimum cover. With a node budget of 256, 0 repairable against the solver on 1,000 deep-search maps. The whole run took 250 s, beside the compiles of both top-level testbenches on the 8-core machine, which unit layouts and a synthesis shared (load average 7 to 13) | `make ra-figure` |
+| detection, march tests (March C-, A, B: stuck-at, transition, inversion and idempotent coupling; RAW1, RAW and MD2: write-opened dynamic read destructive, deceptive read destructive, incorrect read, and for MD2 dynamic transition and write destructive), small build, commit 2fe422c | at least 99 % of at least 2,000 instances per class | 2,045 to 2,048 of as many for each of the 23 pairs, no miss. One run of every claimed pair of the small build, for this row and the next, took 210 s, two simulations at a time, on the testbench of the CI run, beside the large build's rate tests, a synthesis and a netlist simulation | `JOBS=2 make detect` (the default `CLAIMS`) |
+| detection, the topological algorithms with seeded scrambles, true/complement map, row twists and the folded layout, small build, commit 2fe422c | at least 99 % of at least 2,000 instances per class | 100 % for all 17 pairs, no miss. Tiled and two-group Type-1 NPSF, Delta-type NPSF and NLTF (static, passive and active each), bit-line influence and word-line sensitive faults in both variants had 2,016 to 2,046 instances per pair. Resistive opens under the resistive-open test with one and with three reads per word had 2,042 of 2,042 each | `JOBS=2 make detect` (the default `CLAIMS`) |
+| detection, tiled Type-1, large build (16 channels, 128 faults each), commit 2fe422c | at least 99 % of at least 2,000 instances per class | static, passive and active NPSF: 2,048 of 2,048 each, no miss. The three runs took 95 s, two at a time, on the `-O1` testbench of the CI run | `BUILD=large JOBS=2 make detect` |
+| analyzer against the exhaustive solver, 10,000 maps of five kinds (mixed, earlier repairs and faulty spares, all 12 spares needed, full sparse store, deep search), commit 2fe422c | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver, and every repairable bank (149,474) with a minimum cover. With a node budget of 256, 0 repairable against the solver on 1,000 deep-search maps. The whole run took 166 s, beside a synthesis and a netlist simulation | `make ra-figure` |
 | fail storm, every bit of every channel every cycle, both builds, commit 2fe422c | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model, commit eb9f4f5 | no error | no error in 5,786,134 states (189 s of the 300 s limit), and each of the four flipped decisions gives its counterexample. The whole run took 265 s. The model does not use the RTL and has not changed since, so it was not run again on the release RTL | `make model` |
 | formal proofs, commit 2fe422c | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
@@ -152,6 +152,5 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
 - With the hang limit at 0, hang isolation is off, and an array port that never accepts a presented command keeps the engine busy until `rst_n`, because neither ABORT nor the scheduler's stop can withdraw a presented command.
 - Neither repair-unit layout has been run on the release RTL (2fe422c). The large repair unit of a36eaf5 routed cleanly but missed setup at WC by 29.0 ps on input paths from `i_cfg` into the verdict check, which 2fe422c takes off those paths. The passing repair rows (eb9f4f5 small, 0036c94 large) predate both `aq_repair` changes.
-- The detection, command-rate and analyzer-against-solver rows, and the protocol model, were measured on c469489 or earlier, before the `aq_repair` changes. None of them was run again on 2fe422c.
 - Coverage is measured on the small build only.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
