@@ -116,7 +116,7 @@ Release 1.0. Both builds synthesize for 480 MHz with SYNTH_SUMMARY of setup slac
 | whole engine, small build, before placement, commit a36eaf5 | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 456,615 cells; setup WNS at WC +421 ps on all paths and on data paths with TNS 0, +456 ps register to register; the reset paths +731 ps or more, with one last reset stage per channel engine (79 loads each); hold WNS -2 ps at BC before hold buffering, all 2,882 violations at macro pins. On bf1cef3, before the `aq_repair` change, the same run gave +351 ps on all three views | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit a36eaf5 | 480 MHz, about 300 ps of register to register slack aimed at | 2,211,861 cells; setup WNS at WC +410 ps on all paths and on data paths with TNS 0, +454 ps register to register; the reset paths +739 ps or more, with one last reset stage per channel engine (92 loads each); hold WNS -2 ps at BC before hold buffering, all 13,125 violations at macro pins | `make synth` |
 | layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | All 25 unit entries have a layout that passes every check (table in `doc/synthesis.rst`, Layout results), 23 of them on the release RTL of their unit. The two repair-unit entries pass on RTL before the `aq_repair` changes, and the large repair unit of a36eaf5 missed setup at WC by 29.0 ps (see the known issues). The program store (315098d) and the register access unit (afbb7a3) were laid out again after their RTL changed, and all four runs passed. Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, logger, analyzer front end, allocator, register access, program store, program checker, dispatcher, repair unit. Small build: all twelve units of `syn/pnr_units.txt`. Worst setup slack at WC +14.4 ps (large repair unit), worst hold slack at BC +0.7 ps (large analyzer front end, on a macro input). The large repair unit passed on its second run (0036c94), which repairs hold with 40 ps to spare in that unit, after its first run (209ba73) missed hold at BC by 13.3 ps on 76 inputs of its record RAMs. The detailed routers of the largest units ran alone on the machine and peaked at 13.7 to 16.5 GB (21.1 GB for the large repair unit) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
-| netlist simulation, small build, synthesized `aq_top` of bf1cef3 with the ASAP7 cell models | reset from X leaves every control output known, one march test passes | reset: 50,120 samples without X or Z in Icarus (496 s); `march_all` passed in Verilator against the RTL test's scoreboard (740 s with the builds). The same results on the netlist of c469489 | `make gls` |
+| netlist simulation, small build, synthesized `aq_top` of 2fe422c with the ASAP7 cell models | reset from X leaves every control output known, one march test passes | reset: 50,120 samples without X or Z in Icarus (617 s); `march_all` passed in Verilator against the RTL test's scoreboard (218 s, 865 s with the builds), both beside the CI run of 2fe422c and the figure runs | `make gls` |
 
 Operation counts of the top-level `algo_*` tests (column commands counted by the array model):
 
