@@ -885,13 +885,11 @@ unit layouts below the macro inputs have positive hold slack at BC.
 Netlist simulation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These results come from ``make gls`` on the netlists of the small build in
-the table above, with the defaults ``GLS_OPT=-O1`` and ``GLS_JOBS=2``. The
-reset test was run on the netlist of a36eaf5 (``GLS_STEPS=reset``). The
-march test on that netlist had not finished when this section was written,
-and its row gives the run on the netlist of bf1cef3, which differs only in
-the repair interface. Both runs were pinned to the same six cores as the
-syntheses and shared them with other builds and simulations.
+These results come from one run of ``make gls`` on the netlist of the small
+build of 2fe422c, the release RTL, with the defaults ``GLS_OPT=-O1`` and
+``GLS_JOBS=2``. It ran at a lower priority beside the CI run of the same
+commit and the detection and rate runs. The netlist of a36eaf5 passed the
+reset test in the same way (489 s).
 
 .. list-table::
    :header-rows: 1
@@ -900,17 +898,17 @@ syntheses and shared them with other builds and simulations.
      - Result
      - Run time
      - Notes
-   * - Reset (a36eaf5)
+   * - Reset
      - passed
-     - 489 s in Icarus, of which 59 s to build
+     - 617 s in Icarus, of which 95 s to build
      - 9 of the 10 control outputs unknown before the first clock, 50,120
        samples without X or Z, 384 fuse requests and 1,924 chain shifts
        after reset
-   * - ``march_all`` (bf1cef3)
+   * - ``march_all``
      - passed
-     - 220 s of simulation
-     - Verilator, channel engine library built in 329 s and the testbench
-       in 191 s, checked by the same scoreboard as the RTL test
+     - 218 s of simulation
+     - Verilator, channel engine library built in 438 s and the testbench
+       in 209 s, checked by the same scoreboard as the RTL test
 
 The 384 fuse requests are one per fuse word of the small build (4
 channels, 8 banks and 12 spares). The march test runs March C- with
