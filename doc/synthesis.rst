@@ -493,6 +493,26 @@ data-only view and for its register to register paths.
      - WC register to register WNS (ps)
      - BC hold WNS (ps)
    * - small
+     - 2fe422c
+     - ``AQ_BUILD=small make synth``
+     - 456,207
+     - 104
+     - 104,169
+     - 420, 0
+     - 420
+     - 437
+     - -2
+   * - large
+     - 2fe422c
+     - ``make synth``
+     - 2,214,303
+     - 548
+     - 486,328
+     - 439, 0
+     - 439
+     - 454
+     - -2
+   * - small
      - a36eaf5
      - ``AQ_BUILD=small make synth``
      - 456,615
@@ -553,14 +573,16 @@ data-only view and for its register to register paths.
      - 468
      - -2
 
-Commits b97ef11 and ec991dc hold the RTL of release 1.0. Commit a36eaf5
+Commits b97ef11 and ec991dc hold the RTL of release 1.0. Commit 2fe422c
 holds the release RTL, which adds four changes to it. The program store
 serves program reads of the register window ahead of channel fetches
 (``aq_prog_store``), and the TAP crossing stays not ready after a reset
 until the request drops (``aq_tap_cdc``). An APB transfer that was taken
 before an engine reset and is cut off by it ends with PSLVERR (``aq_apb``),
-and the repair interface keeps one pending flag per channel and bank
-(``aq_repair``). No other file under ``rtl/`` differs. Commit bf1cef3 holds
+and the repair interface keeps one pending flag per channel and bank and
+holds the channel set and bank count of a command in flops (``aq_repair``).
+No other file under ``rtl/`` differs. Commit a36eaf5 holds all but the last
+part of the repair change. Commit bf1cef3 holds
 the first three of these changes (the earlier release RTL of afbb7a3).
 Between ec991dc and a36eaf5 the flow settings changed only for the layout
 steps (macro halo, hold margin and global routing capacity), which synthesis
@@ -582,6 +604,19 @@ the small build moved. Its worst slack was 351 ps in each view on bf1cef3
 456 ps register to register. On b97ef11 it was 405 ps. The worst register to
 register slack of the large build went from 468 ps on ec991dc and 473 ps on
 bf1cef3 to 454 ps. The cause of these changes was not investigated.
+
+The runs of 2fe422c used two threads and ran one after the other, at a
+lower priority beside the CI run of the same commit, the netlist simulation
+below and the detection and rate runs. In both builds the worst path runs from a
+fuse input port into the repair unit, from ``i_fuse_rdata`` to
+``u_repair/err_bank_r`` with 420 ps in the small build and from
+``i_fuse_ack`` to ``u_repair/fuse_words_r`` with 439 ps in the large build.
+The worst register to register paths have 437 ps and 454 ps. The reset stages of 2fe422c pass with
+731 ps (small) and 738 ps (large) for the top and 1,150 ps and 1,072 ps for
+the channel engines, which have 74 and 88 loads. Both runs report hold
+slack -2 ps at BC on macro pins only (2,890 and 13,127 endpoints). The
+per-unit, reset stage and worst path tables of this section and the ones
+after it are of a36eaf5, which differs only in the repair interface.
 
 The runs of a36eaf5 used two threads (``NUM_CORES=2``) and ran one after
 the other, the large one starting when the small one had finished. They

@@ -90,7 +90,7 @@ reported apart without failing the suite.
 
 ## Measured results
 
-Release 1.0. Both builds synthesize for 480 MHz with SYNTH_SUMMARY of setup slack before placement, 23 of the 25 unit layouts pass on the release RTL of their unit, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.74 to 99.75 % of column slots, and the analyzer matches the exhaustive solver on 10,000 of 10,000 maps. The two repair-unit layouts have not been run on the release RTL (see the known issues). The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d), `aq_apb` (afbb7a3) and `aq_repair` (a36eaf5 and 2fe422c) have changed under `rtl/`. The release RTL is that of 2fe422c. The figures below were measured in this repository, each with the command named in its row. A row that names 2fe422c or a later commit was measured on the release RTL. A row that names c469489 or bf1cef3 was measured on the RTL before the `aq_repair` changes (a pending merge flag per channel and bank, and the command's channel set held in flops). The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
+Release 1.0. Both builds synthesize for 480 MHz with +420 ps (small) and +439 ps (large) of setup slack before placement, 23 of the 25 unit layouts pass on the release RTL of their unit, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.74 to 99.75 % of column slots, and the analyzer matches the exhaustive solver on 10,000 of 10,000 maps. The two repair-unit layouts have not been run on the release RTL (see the known issues). The RTL identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d), `aq_apb` (afbb7a3) and `aq_repair` (a36eaf5 and 2fe422c) have changed under `rtl/`. The release RTL is that of 2fe422c. The figures below were measured in this repository, each with the command named in its row. A row that names 2fe422c or a later commit was measured on the release RTL. A row that names c469489 or bf1cef3 was measured on the RTL before the `aq_repair` changes (a pending merge flag per channel and bank, and the command's channel set held in flops). The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
 
 | figure | target | measured | command |
 |---|---|---|---|
@@ -113,8 +113,8 @@ Release 1.0. Both builds synthesize for 480 MHz with SYNTH_SUMMARY of setup slac
 | fail storm, every bit of every channel every cycle, both builds, commit 2fe422c | exact counts | exact (counters, FIFO drops, histograms, global count) | `make test` (`storm`) |
 | channel protocol model, commit eb9f4f5 | no error | no error in 5,786,134 states (189 s of the 300 s limit), and each of the four flipped decisions gives its counterexample. The whole run took 265 s. The model does not use the RTL and has not changed since, so it was not run again on the release RTL | `make model` |
 | formal proofs, commit 2fe422c | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
-| whole engine, small build, before placement, commit a36eaf5 | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 456,615 cells; setup WNS at WC +421 ps on all paths and on data paths with TNS 0, +456 ps register to register; the reset paths +731 ps or more, with one last reset stage per channel engine (79 loads each); hold WNS -2 ps at BC before hold buffering, all 2,882 violations at macro pins. On bf1cef3, before the `aq_repair` change, the same run gave +351 ps on all three views | `AQ_BUILD=small make synth` |
-| whole engine, large build, before placement, commit a36eaf5 | 480 MHz, about 300 ps of register to register slack aimed at | 2,211,861 cells; setup WNS at WC +410 ps on all paths and on data paths with TNS 0, +454 ps register to register; the reset paths +739 ps or more, with one last reset stage per channel engine (92 loads each); hold WNS -2 ps at BC before hold buffering, all 13,125 violations at macro pins | `make synth` |
+| whole engine, small build, before placement, commit 2fe422c | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 456,207 cells; setup WNS at WC +420 ps on all paths and on data paths with TNS 0 (an input path into the repair unit), +437 ps register to register; the reset paths +731 ps or more, with one last reset stage per channel engine (74 loads each); hold WNS -2 ps at BC before hold buffering, all 2,890 violations at macro pins. On bf1cef3, before the `aq_repair` changes, the same run gave +351 ps on all three views | `AQ_BUILD=small make synth` |
+| whole engine, large build, before placement, commit 2fe422c | 480 MHz, about 300 ps of register to register slack aimed at | 2,214,303 cells; setup WNS at WC +439 ps on all paths and on data paths with TNS 0 (an input path into the repair unit), +454 ps register to register; the reset paths +738 ps or more, with one last reset stage per channel engine (88 loads each); hold WNS -2 ps at BC before hold buffering, all 13,127 violations at macro pins | `make synth` |
 | layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | All 25 unit entries have a layout that passes every check (table in `doc/synthesis.rst`, Layout results), 23 of them on the release RTL of their unit. The two repair-unit entries pass on RTL before the `aq_repair` changes, and the large repair unit of a36eaf5 missed setup at WC by 29.0 ps (see the known issues). The program store (315098d) and the register access unit (afbb7a3) were laid out again after their RTL changed, and all four runs passed. Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, logger, analyzer front end, allocator, register access, program store, program checker, dispatcher, repair unit. Small build: all twelve units of `syn/pnr_units.txt`. Worst setup slack at WC +14.4 ps (large repair unit), worst hold slack at BC +0.7 ps (large analyzer front end, on a macro input). The large repair unit passed on its second run (0036c94), which repairs hold with 40 ps to spare in that unit, after its first run (209ba73) missed hold at BC by 13.3 ps on 76 inputs of its record RAMs. The detailed routers of the largest units ran alone on the machine and peaked at 13.7 to 16.5 GB (21.1 GB for the large repair unit) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
 | netlist simulation, small build, synthesized `aq_top` of 2fe422c with the ASAP7 cell models | reset from X leaves every control output known, one march test passes | reset: 50,120 samples without X or Z in Icarus (617 s); `march_all` passed in Verilator against the RTL test's scoreboard (218 s, 865 s with the builds), both beside the CI run of 2fe422c and the figure runs | `make gls` |
 
@@ -137,7 +137,7 @@ Operation counts of the top-level `algo_*` tests (column commands counted by the
 Each line is a missed target, a test that is not written or fails, or a feature not yet built, with its reason.
 
 - The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
-- Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,125 pins in the large build and 2,882 in the small one). No flop endpoint violates. In every finished unit layout the hold repair leaves these pins at +5.1 ps or more, but no run of the whole engine has reached hold repair.
+- Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,127 pins in the large build and 2,890 in the small one). No flop endpoint violates. In every finished unit layout the hold repair leaves these pins at +5.1 ps or more, but no run of the whole engine has reached hold repair.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
 - A read-timeout or tag error means the array broke its contract, and it ends the channel's test with an error. The reads still outstanding and the words still in classing at that point are counted in CH_DISCARDED but not logged with their addresses, because the comparator stops comparing at the error.
 - A read return that is a multiple of 16 tests late, or that was issued before an engine reset and arrives in the test with the same generation after it, is treated as a return of the current test, because only the 4-bit tag generation tells a stale return apart. Such a return breaks the array contract. A return seen at the port in the four cycles before a start or in the start cycle is counted nowhere.
