@@ -19,6 +19,16 @@ package aq_pkg;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
   localparam logic [7:0] VERSION_MINOR = 8'd0;
 
+  // On-die ECC codeword
+`ifdef AQ_BUILD_SMALL
+  localparam int unsigned ECC_K = 7;
+`else
+  localparam int unsigned ECC_K = 8;
+`endif
+  localparam int unsigned CW_W = DATA_W + ECC_K;
+  localparam int unsigned TC_BIT_W = $clog2(CW_W);
+  localparam int unsigned SYN_FIFO_DEPTH = 64;
+
   // Array geometry
   localparam int unsigned ROW_W = 17;
   localparam int unsigned COL_W = 6;
@@ -26,7 +36,7 @@ package aq_pkg;
   localparam int unsigned CH_W = $clog2(CHANNELS);
   localparam int unsigned PAR_W = DATA_W / 8;
   localparam int unsigned BIT_W = $clog2(DATA_W);
-  localparam int unsigned POP_W = $clog2(DATA_W + 1);
+  localparam int unsigned POP_W = $clog2(CW_W + 1);
   localparam int unsigned ROW_PERM_W = 5;
   localparam int unsigned COL_PERM_W = 3;
   localparam int unsigned ROW_BITS_W = 5;
@@ -300,7 +310,7 @@ package aq_pkg;
   typedef struct packed {
     logic [ROW_W-1:0] row_mask;
     logic [COL_W-1:0] col_mask;
-    logic [5:0]       bit_mask;
+    logic [TC_BIT_W-1:0] bit_mask;
     logic             invert;
   } tc_map_t;
 
@@ -314,6 +324,7 @@ package aq_pkg;
   typedef struct packed {
     logic [CHANNELS-1:0]       chan_enable;
     logic                      lockstep;
+    logic                      ecc_on;
     logic                      folded;
     logic [ROW_BITS_W-1:0]     row_bits;
     logic [COL_BITS_W-1:0]     col_bits;
@@ -407,7 +418,7 @@ package aq_pkg;
     logic [BANK_W-1:0]    bank;
     logic [ROW_W-1:0]     row;
     logic [COL_W-1:0]     col;
-    logic [DATA_W-1:0]    data;
+    logic [CW_W-1:0]      data;
     logic                 compare;
     logic                 reread_ok;
     logic                 pair_first;
@@ -434,7 +445,7 @@ package aq_pkg;
     logic [BANK_W-1:0]    bank;
     logic [ROW_W-1:0]     row;
     logic [COL_W-1:0]     col;
-    logic [DATA_W-1:0]    expected;
+    logic [CW_W-1:0]      expected;
     logic                 compare;
     logic                 reread_ok;
     logic                 reread;
@@ -447,7 +458,7 @@ package aq_pkg;
     logic [BANK_W-1:0]    bank;
     logic [ROW_W-1:0]     row;
     logic [COL_W-1:0]     col;
-    logic [DATA_W-1:0]    expected;
+    logic [CW_W-1:0]      expected;
     logic [PAT_IDX_W-1:0] pattern;
     logic [PC_W-1:0]      pc;
   } reread_req_t;
@@ -470,7 +481,7 @@ package aq_pkg;
     logic [BANK_W-1:0]    bank;
     logic [ROW_W-1:0]     row;
     logic [COL_W-1:0]     col;
-    logic [DATA_W-1:0]    mask;
+    logic [CW_W-1:0]      mask;
     logic [POP_W-1:0]     popcount;
     logic [PAT_IDX_W-1:0] pattern;
     logic [PC_W-1:0]      pc;
@@ -487,6 +498,26 @@ package aq_pkg;
     logic reread;
     logic intermittent;
   } chan_evt_t;
+
+  // Severity of a read return with ECC on
+  typedef enum logic [1:0] {
+    SEV_NONE          = 2'd0,
+    SEV_CORRECTED     = 2'd1,
+    SEV_UNCORRECTABLE = 2'd2,
+    SEV_RESERVED      = 2'd3
+  } sev_e;
+
+  // Syndrome event from the comparator to the logger
+  typedef struct packed {
+    logic [BANK_W-1:0]    bank;
+    logic [ROW_W-1:0]     row;
+    logic [COL_W-1:0]     col;
+    sev_e                 severity;
+    logic [ECC_K-1:0]     syndrome;
+    logic                 parity_err;
+    logic [PAT_IDX_W-1:0] pattern;
+    logic [PC_W-1:0]      pc;
+  } syn_evt_t;
 
   typedef enum logic [2:0] {
     CH_IDLE     = 3'd0,
@@ -654,5 +685,23 @@ package aq_pkg;
   // Reads discarded by a comparator error
   localparam int unsigned DISCARD_W = OUTSTANDING_W + 1;
   localparam logic [7:0] CH_DISCARDED = 8'h84;
+
+  // Syndrome logging and the check bits of the fail record
+  localparam logic [7:0] CH_CORRECTED_LO = 8'h88;
+  localparam logic [7:0] CH_CORRECTED_HI = 8'h8C;
+  localparam logic [7:0] CH_UNCORR_LO = 8'h90;
+  localparam logic [7:0] CH_UNCORR_HI = 8'h94;
+  localparam logic [7:0] CH_SYN_DROPPED_LO = 8'h98;
+  localparam logic [7:0] CH_SYN_DROPPED_HI = 8'h9C;
+  localparam logic [7:0] CH_SYN_STATUS = 8'hA0;
+  localparam logic [7:0] CH_SYN_POP = 8'hA4;
+  localparam logic [7:0] CH_SYN_HEAD0 = 8'hA8;
+  localparam logic [7:0] CH_SYN_HEAD1 = 8'hAC;
+  localparam logic [7:0] CH_HEAD4 = 8'hB0;
+
+  // Even parity of the check field and severity of a return
+  function automatic logic check_parity(input logic [ECC_K-1:0] check, input sev_e severity);
+    return ^{check, severity};
+  endfunction
 
 endpackage

@@ -43,6 +43,12 @@ module aq_top
     input  logic          [CHANNELS-1:0][DATA_W-1:0] i_rd_data,
     input  logic          [CHANNELS-1:0][ PAR_W-1:0] i_rd_par,
     input  logic          [CHANNELS-1:0][PORT_TAG_W-1:0] i_rd_tag,
+    // On-die ECC fields of the array ports
+    output logic          [      CHANNELS-1:0]   o_col_bypass,
+    output logic          [CHANNELS-1:0][ ECC_K-1:0] o_col_wcheck,
+    input  logic          [CHANNELS-1:0][ ECC_K-1:0] i_rd_check,
+    input  sev_e          [      CHANNELS-1:0]   i_rd_sev,
+    input  logic          [      CHANNELS-1:0]   i_rd_cpar,
     // Soft-repair chains
     output logic                                 o_rep_shift,
     output logic                                 o_rep_update,
