@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
 """Mutant table draw
 
-Usage: mutants_draw.py COUNT [UNIT,UNIT,...]
+Usage: mutants_draw.py COUNT [UNIT,UNIT,...] [--since COMMIT]
 
 Draws one-line RTL faults for the mutation run and appends them to
 dv/mutants/table.tsv. Lines are drawn with shuf from a fixed random source,
 half from control logic and half from datapath lines, spread over the units
 that have a bench of their own. Each line's fault is the first operator of a
 fixed list that applies to it. Existing rows are kept; later draws only add.
+With --since, only lines added or changed after COMMIT can be drawn.
 """
 
 import os
@@ -53,7 +54,23 @@ CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|done|stall|hold|grant|g
 SKIP = re.compile(r"^\s*(//|assert|a_|cover|\$|input|output|logic|localparam|parameter|typedef|import|module|end|`)")
 
 
-def candidate_lines(units):
+# Collect the RTL lines added or changed after a commit
+def changed_lines(since):
+    result = subprocess.run(["git", "diff", "-U0", since, "--", "rtl"], cwd=ROOT,
+                            capture_output=True, text=True, check=True)
+    changed = set()
+    path = None
+    for text in result.stdout.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and path:
+            added = re.search(r"\+(\d+)(?:,(\d+))?", text)
+            first, length = int(added.group(1)), int(added.group(2) or 1)
+            changed.update(f"{path}:{number}" for number in range(first, first + length))
+    return changed
+
+
+def candidate_lines(units, allowed=None):
     control, datapath = [], []
     for unit in units:
         folder = os.path.join(ROOT, "rtl", unit)
@@ -75,6 +92,8 @@ def candidate_lines(units):
                     if SKIP.match(text) or not any(re.search(op[1], text) for op in OPERATORS):
                         continue
                     entry = f"rtl/{unit}/{name}:{number}"
+                    if allowed is not None and entry not in allowed:
+                        continue
                     (control if CONTROL.search(text) else datapath).append(entry)
     return control, datapath
 
@@ -94,8 +113,14 @@ def mutate(text):
 
 
 def main():
-    count = int(sys.argv[1]) if len(sys.argv) > 1 else 30
-    units = sys.argv[2].split(",") if len(sys.argv) > 2 else sorted(UNITS)
+    args = sys.argv[1:]
+    allowed = None
+    if "--since" in args:
+        at = args.index("--since")
+        allowed = changed_lines(args[at + 1])
+        del args[at:at + 2]
+    count = int(args[0]) if args else 30
+    units = args[1].split(",") if len(args) > 1 else sorted(UNITS)
     existing = []
     notes = ["# id\tline\tkind\toperator\told text\tnew text\ttest"]
     if os.path.exists(TABLE):
@@ -104,7 +129,7 @@ def main():
         existing = [line for line in lines if not line.startswith("#")]
         notes = [line for line in lines if line.startswith("#")]
     taken = {row.split("\t")[1] for row in existing}
-    control, datapath = candidate_lines(units)
+    control, datapath = candidate_lines(units, allowed)
     picks = []
     for pool, seed in ((shuffled(control, "seed_control"), "c"), (shuffled(datapath, "seed_datapath"), "d")):
         for entry in pool:
