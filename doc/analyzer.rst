@@ -311,7 +311,7 @@ Verdicts
    * - Time
      - Verdict of a bank
      - Complete bit
-   * - After reset, before the first start
+   * - After reset, before the first bypass test
      - ``VERDICT_NOT_ANALYZED``
      - 0
    * - During the test
@@ -330,6 +330,33 @@ repair interface refuses the bank. The banks above ``banks_m1`` are
 decided as well. They have no fails and read repairable after a complete test.
 An analyzer whose channel does not take part in a test keeps its verdicts,
 allocation and counters.
+
+Syndrome-logging tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+Analysis and repair work on bypass tests only. With ECC on, the array
+corrects a single bad cell of a word before the compare, so a bank with many
+faulty words can pass and its verdict would read repairable. A test started
+with MODE.ECC_MODE = 1 therefore leaves the analyzers alone:
+
+* No fail record of the test reaches the analyzer of any channel.
+* The start of the test neither clears nor reseeds the analyzers. The
+  verdicts, allocations, sparse stores, must-repair lists and used spares,
+  and the whole analyzer window, stay those of the last bypass test of each
+  channel.
+* The repair interface does not mark any allocation as not yet merged (see
+  `Soft repair`_).
+* The analyzer is not finalized. Instead, the channel reports its analysis
+  finished to the dispatcher from the fourth cycle after the cycle in which
+  it would finalize the analyzer (see `Finalization`_) until its next start.
+  The test thus ends once the return lane of each channel has settled, and
+  the logger is final when ``o_busy`` falls, as after a bypass test.
+
+Soft repair and fuse programming after a syndrome-logging test act on the
+verdicts and allocations of the last bypass test, and refuse an
+unrepairable or incomplete bank as before. After reset and before the first
+bypass test, the verdicts read not analyzed and both commands end with
+``REP_NOT_COMPLETE``.
 
 Register window
 ~~~~~~~~~~~~~~~
@@ -416,15 +443,17 @@ fail a cycle, a 64-bit counter does not wrap within the life of a part. NODES
 is at most 4,096 per bank and cannot wrap either. All three are cleared at the
 start.
 
-Each record that the comparator presents enters the input FIFO, and the
-front end counts it as analyzed or as dropped. A fail on a must-repair line,
-a repeat and the fail that makes its bank unrepairable count as analyzed. A
-fail counts as dropped only when its bank is marked unrepairable, or is being
-marked in the cycle in which the fail leaves stage A. Once STATUS shows final
-done,
-ANALYZED plus DROPPED therefore equals ``CH_FAIL_WORDS`` of the same channel.
-This holds after an abort, an error or an isolation as well, because the
-analyzer drains its FIFO before it ends in every case. During the test the
-sum lags by the records still in the FIFO and the front end. ``CH_DROPPED`` of
-the logger counts the records that the full fail FIFO lost. Those records are
-still analyzed, so ``CH_DROPPED`` has no part in this identity.
+In a bypass test, each record that the comparator presents enters the input
+FIFO, and the front end counts it as analyzed or as dropped. A fail on a
+must-repair line, a repeat and the fail that makes its bank unrepairable
+count as analyzed. A fail counts as dropped only when its bank is marked
+unrepairable, or is being marked in the cycle in which the fail leaves
+stage A. Once STATUS shows final done after a bypass test, ANALYZED plus
+DROPPED therefore equals ``CH_FAIL_WORDS`` of the same channel. This holds
+after an abort, an error or an isolation as well, because the analyzer
+drains its FIFO before it ends in every case. During the test the sum lags
+by the records still in the FIFO and the front end. ``CH_DROPPED`` of the
+logger counts the records that the full fail FIFO lost. Those records are
+still analyzed, so ``CH_DROPPED`` has no part in this identity. After a
+syndrome-logging test ``CH_FAIL_WORDS`` counts the records of that test,
+which the analyzer does not see, and the identity does not hold.

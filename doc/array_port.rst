@@ -75,7 +75,16 @@ withdraw it (see `End of a test`_).
      - Column word in the open row
    * - ``o_col_wdata``
      - out
-     - Write data of a WR, no meaning for a RD
+     - Write data of a WR, codeword bits W - 1 to 0, no meaning for a RD
+   * - ``o_col_wcheck``
+     - out
+     - Check field of a WR, codeword bits W + K - 1 to W, no meaning for a
+       RD. The array ignores it with ECC on
+   * - ``o_col_bypass``
+     - out
+     - ECC mode of a RD or WR, 1 for bypass and 0 for ECC on. It is the
+       inverse of MODE.ECC_MODE of the test on every RD and WR, re-reads
+       included
    * - ``o_col_tag``
      - out
      - Tag of a RD, no meaning for a WR
@@ -94,6 +103,17 @@ withdraw it (see `End of a test`_).
    * - ``i_rd_tag``
      - in
      - Tag of the RD that the data belongs to
+   * - ``i_rd_check``
+     - in
+     - K bits. The stored check bits in bypass, the syndrome with ECC on
+   * - ``i_rd_sev``
+     - in
+     - Severity (``sev_e``): 0 NONE, 1 CORRECTED, 2 UNCORRECTABLE,
+       3 reserved. Always NONE in bypass
+   * - ``i_rd_cpar``
+     - in
+     - Even parity over the check field and the severity,
+       ``^{i_rd_check, i_rd_sev}`` (``aq_pkg::check_parity``)
 
 The scheduler and the comparator of the channel exchange the credit loop,
 the re-read requests and the classing releases described below.
@@ -110,8 +130,8 @@ the re-read requests and the classing releases described below.
      - High in the cycle of each RD handshake and in no other cycle
    * - ``o_rd_issue``
      - out
-     - ``rd_issue_t`` of that RD (tag, address, expected data, compare,
-       ``reread_ok``, re-read flag, pattern, pc)
+     - ``rd_issue_t`` of that RD (tag, address, expected codeword of
+       W + K bits, compare, ``reread_ok``, re-read flag, pattern, pc)
    * - ``i_rd_room``
      - in
      - High while at least two more results can be reserved, counting all RD
@@ -254,8 +274,10 @@ Lane registers and latency
 
 All outputs of the array port come from lane registers. Each lane has one
 register, which holds the presented command with all its fields, and for the
-column lane also the ``rd_issue_t`` of a RD. The scheduler decides the next
-command of each lane one cycle ahead. The decision is loaded when the lane
+column lane also the ``rd_issue_t`` of a RD. The column lane drives
+``o_col_wdata`` and ``o_col_wcheck`` from the data and check parts of the
+codeword of the operation. The scheduler decides the next command of each
+lane one cycle ahead. The decision is loaded when the lane
 register is empty or its command is accepted in that cycle. A lane thus
 still hands over one command a cycle. The window pop, the tag, the
 write-hold count and the pair state change when a decision is loaded. The
@@ -288,11 +310,13 @@ Operation FIFO
 ~~~~~~~~~~~~~~
 
 The operation FIFO of each channel holds 16 operations, the two at its head
-included. A word written into an empty FIFO is offered to the scheduler in
-the next cycle. The channel reports room to the dispatcher in each cycle in
-which the FIFO holds 10 operations or fewer, so that 6 or more entries are
-free. The window of eight operations in the scheduler provides the
-look-ahead of the row lane.
+included. An entry (``chan_op_t``) carries the whole codeword of W + K bits
+and is 121 bits wide in the large build and 87 in the small one. It still fits
+the two ``fakeregfile_64x64`` macros that hold the FIFO. A word written into
+an empty FIFO is offered to the scheduler in the next cycle. The channel
+reports room to the dispatcher in each cycle in which the FIFO holds 10
+operations or fewer, so that 6 or more entries are free. The window of eight
+operations in the scheduler provides the look-ahead of the row lane.
 
 Refresh
 ~~~~~~~
@@ -424,6 +448,88 @@ engine accepts no START before the analysis of all channels is finished. A
 return that is still to come is then later than ``rd_timeout`` after its RD
 and later than ``rd_timeout`` + 1 cycles after the last activity of the lane,
 which the array contract above rules out.
+
+On-die ECC
+~~~~~~~~~~
+
+Each column word is stored as one codeword of a Hsiao SEC-DED code, with W
+data bits and K check bits: the (72, 64) code in the large build and the
+(39, 32) code in the small build. Codeword bit b is data bit b for b < W,
+and check bit k for b = W + k. `Physical model`_ gives where the check bits
+are stored.
+
+The parity-check matrix H has one column of K bits per codeword bit. Check
+bit k has the unit column ``1 << k``, and data bit i has the column
+``H[i]`` of the tables below, with bit k of the value in row k of the
+matrix.
+
+.. include:: ecc_code_tables.inc
+
+The code is used as follows, with d the data bits and c the check bits:
+
+* Encoding: check bit k is the XOR of the data bits i whose ``H[i]`` has
+  bit k set.
+* Syndrome: s is the XOR of ``H[i]`` over the data bits i that are 1,
+  XORed with the K check bits, ``s = (XOR of H[i] for d[i] = 1) ^ c``.
+* Decoding: the syndrome selects the data and the severity that a read with
+  ECC on returns.
+
+.. list-table:: Decoding of a read with ECC on
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Syndrome s
+     - Returned data
+     - Severity
+   * - 0
+     - As stored
+     - NONE (0)
+   * - ``H[i]`` of data bit i
+     - As stored with data bit i inverted
+     - CORRECTED (1)
+   * - A unit column ``1 << k`` (check bit k in error)
+     - As stored
+     - CORRECTED (1)
+   * - Any other value
+     - As stored
+     - UNCORRECTABLE (2)
+
+The engine never computes the code. In bypass it writes and expects the
+check bits of the data generator like any other bit (see `True and
+complement storage`_), and with ECC on it leaves encoding and decoding to
+the array. Each RD and WR carries its mode on ``o_col_bypass``, and the
+array acts on each command as follows.
+
+.. list-table:: Array behaviour in each mode
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Command
+     - Bypass (``o_col_bypass`` = 1)
+     - ECC on (``o_col_bypass`` = 0)
+   * - WR
+     - Stores ``o_col_wdata`` as the data bits and ``o_col_wcheck`` as the
+       check bits, unchanged
+     - Stores ``o_col_wdata`` as the data bits and the check bits that the
+       array encodes from them. ``o_col_wcheck`` is ignored
+   * - RD
+     - Returns the stored data bits on ``i_rd_data`` and the stored check
+       bits on ``i_rd_check``, uncorrected, with ``i_rd_sev`` = NONE
+     - Returns the decoded data on ``i_rd_data``, the syndrome of the stored
+       codeword on ``i_rd_check`` and the severity on ``i_rd_sev``. An
+       uncorrectable word returns its data as stored
+
+The array never sends severity 3. The engine counts a return with severity
+3 as UNCORRECTABLE and logs the raw value (see `Syndrome events`_). The
+engine does not check the severity of a bypass return, which enters only
+the parity below.
+
+In both modes each return carries two kinds of parity. ``i_rd_par`` holds
+one even-parity bit per byte of the W data bits on ``i_rd_data``, and
+``i_rd_cpar`` the even parity of ``{i_rd_check, i_rd_sev}``. `Compare`_
+gives how the comparator checks them. The ECC fields follow the lane,
+handshake, tag, latency and timing rules of the other fields of their
+stream.
 
 Read credits
 ~~~~~~~~~~~~

@@ -38,11 +38,11 @@ buffer and hands the sweep descriptor (``sweep_t``) to the address
 generator. The address generator returns one address token
 (``addr_tok_t``) per cycle, and the sequencer turns each token into the
 operations of the element, one operation (``gen_op_t``) per cycle, with
-repeats expanded. The data generator adds the write or expected data and
-pushes a ``chan_op_t`` into the 16-entry operation FIFO in front of the
-scheduler. Pauses (``OPK_PAUSE``) and the end marker (``OPK_END``, emitted
-once) travel in the same stream, and the scheduler sees them in program
-order.
+repeats expanded. The data generator adds the write or expected codeword,
+check bits included, and pushes a ``chan_op_t`` into the 16-entry
+operation FIFO in front of the scheduler. Pauses (``OPK_PAUSE``) and the
+end marker (``OPK_END``, emitted once) travel in the same stream, and the
+scheduler sees them in program order.
 
 Unit boundaries
 ---------------
@@ -148,6 +148,8 @@ Channel units
      output logic [BANK_W-1:0] o_col_bank,
      output logic [COL_W-1:0] o_col_addr,
      output logic [DATA_W-1:0] o_col_wdata,
+     output logic [ECC_K-1:0] o_col_wcheck, // check bits of the codeword
+     output logic o_col_bypass,            // !i_cfg.ecc_on on every RD and WR
      output logic [PORT_TAG_W-1:0] o_col_tag, // {i_tag_gen, issue number}
      output logic o_col_pair,
      output logic o_ended,                 // OPK_END taken and everything drained (level)
@@ -171,6 +173,9 @@ Channel units
      input  logic [DATA_W-1:0] i_rd_data,
      input  logic [PAR_W-1:0] i_rd_par,
      input  logic [PORT_TAG_W-1:0] i_rd_tag,
+     input  logic [ECC_K-1:0] i_rd_check,  // syndrome with ECC on
+     input  sev_e i_rd_sev,
+     input  logic i_rd_cpar,
      output logic o_reread_valid,
      input  logic i_reread_ready,
      output reread_req_t o_reread,
@@ -181,6 +186,8 @@ Channel units
      output logic o_fail_valid,            // one record per failing original read
      output fail_rec_t o_fail,
      output chan_evt_t o_evt,              // pulses (broken_pair is 0 here)
+     output logic o_syn_valid,             // pulse, at most one a cycle
+     output syn_evt_t o_syn,
      output logic o_stop,                  // read timeout or tag mismatch (level)
      output ch_err_e o_err,
      output logic [DISCARD_W-1:0] o_discard // reads left without a result by the error
@@ -189,10 +196,12 @@ Channel units
    module aq_log (
      input  logic clk, rst_n,
      input  cfg_t i_cfg,
-     input  logic i_start,                 // clears counters, FIFO and histograms
+     input  logic i_start,                 // clears counters, FIFOs and histograms
      input  logic i_fail_valid,
      input  fail_rec_t i_fail,
      input  chan_evt_t i_evt,
+     input  logic i_syn_valid,
+     input  syn_evt_t i_syn,
      input  ch_state_e i_state,
      input  ch_err_e i_err,
      input  logic [BOUND_W-1:0] i_steps,
@@ -357,6 +366,13 @@ test after a bound error or a comparator stop, and to ``CH_HUNG`` when the
 dispatcher isolates it. The analyzer is finalized once the comparator has
 settled, with ``i_complete`` set only for ``CH_DONE``.
 
+In a syndrome-logging test (``cfg.ecc_on`` = 1) the channel engine keeps the
+analyzer out of the test. It does not pass ``i_start``, the fail records or
+``i_finalize`` of the test to ``aq_ra``, and it reports the analysis done to
+the dispatcher itself, low from the start and high from the fourth cycle after
+the cycle in which it would finalize the analyzer. ``aq_top`` gives
+``i_test_start`` of the repair interface only for a bypass test.
+
 All channel engines are instances of one module. ``aq_top`` drives the
 input ``i_enabled`` of each from the bit of that channel in
 ``chan_enable``, and the engine registers it with the rest of the
@@ -416,8 +432,9 @@ end and the comparator are split in this way.
      - Match stage with its 64-entry compare, the line RAM and the bank swap
    * - ``aq_cmp``
      - ``aq_cmp_head``
-     - Queue of outstanding reads, the test generation, the check of each
-       return against the head, the compare pipeline and the first error
+     - Queue of outstanding reads with the flop array of their expected
+       check bits, the test generation, the check of each return against
+       the head, the compare pipeline and the first error
    * - ``aq_cmp``
      - ``aq_cmp_diff``
      - Miscompare mask, popcount and parity of an accepted return

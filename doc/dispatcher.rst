@@ -66,7 +66,9 @@ Ports
    * - ``i_ch_ana_done``
      - in
      - CH
-     - The analyzer of the channel has finished its final allocation
+     - The analyzer of the channel has finished its final allocation, or in
+       a syndrome-logging test the channel has settled (see
+       `Syndrome-logging tests`_)
    * - ``i_ch_state``
      - in
      - ``ch_state_e`` [CH]
@@ -223,7 +225,9 @@ pause is then still counted.
 Global failing-bit counter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``o_gfail`` adds the ``i_ch_pop`` of all channels in each cycle. The popcounts
+``o_gfail`` adds the ``i_ch_pop`` of all channels in each cycle. Each
+popcount covers the W + K bits of the codeword of a record, so the count
+includes the check bits in a bypass test. The popcounts
 are registered and summed in a pairwise adder tree with one register stage
 per level (four levels in the large build, two in the small). The sum goes
 into a 64-bit accumulator made of two 32-bit halves with the carry between
@@ -238,10 +242,10 @@ half, and ``o_gfail`` is therefore exact in each cycle.
      - Largest sum a cycle
    * - large
      - 7 cycles
-     - 16 x 64 = 1,024
+     - 16 x 72 = 1,152
    * - small
      - 5 cycles
-     - 4 x 32 = 128
+     - 4 x 39 = 156
 
 A popcount presented in cycle ``t`` is included in ``o_gfail`` from cycle
 ``t + 3 + log2(CHANNELS)`` on, which gives the latencies above. A channel

@@ -21,6 +21,7 @@ One top, ``aq_top``, serves both builds. The build is chosen by the
      - File list
      - Channels
      - Data word
+     - Check bits
      - Banks
      - Row bits
      - Column-word bits
@@ -28,6 +29,7 @@ One top, ``aq_top``, serves both builds. The build is chosen by the
      - ``rtl/aq_large.f``
      - 16
      - 64
+     - 8
      - 16
      - 17
      - 6
@@ -35,17 +37,19 @@ One top, ``aq_top``, serves both builds. The build is chosen by the
      - ``rtl/aq_small.f``
      - 4
      - 32
+     - 7
      - 8
      - 17
      - 6
 
 In the tables below, ``CH`` is the channel count, ``W`` the data-word width,
-``BW`` the bank-address width (4 or 3) and ``FAW`` the fuse-address width
-(12 or 9). The register header ``sw/aq_regs.h`` is part of this
-specification. It takes the same define, and you compile software for the
-small build with ``AQ_BUILD_SMALL`` defined.
-`Indices outside the build`_ gives what a build does with a channel or bank
-index that it does not have.
+``K`` the number of check bits of a column word (``ECC_K``), ``BW`` the
+bank-address width (4 or 3) and ``FAW`` the fuse-address width (12 or 9). A
+column word is a codeword of W + K bits (``CW_W``, 72 or 39). The register
+header ``sw/aq_regs.h`` is part of this specification. It takes the same
+define, and you compile software for the small build with ``AQ_BUILD_SMALL``
+defined. `Indices outside the build`_ gives what a build does with a channel
+or bank index that it does not have.
 
 Operation
 ---------
@@ -54,7 +58,7 @@ A test runs as follows:
 
 #. You program the configuration registers (geometry, scrambles,
    true/complement map, timing, read latency and timeout, re-read count,
-   hang limit, channel enable and mode).
+   hang limit, channel enable and mode, ECC mode included).
 #. You load the program into the program store through the program window.
 #. You write START. The checker validates the program in one pass. A bad
    program is refused with an error code and an instruction index, and no
@@ -63,18 +67,38 @@ A test runs as follows:
    A good program starts all enabled channels.
 #. Each channel runs the program, logs its fails and analyzes them. When
    every enabled channel has ended and its analyzer has finished its final
-   allocation, the engine leaves busy and sets TEST_DONE, which raises
+   allocation (in a syndrome-logging test, once its return lane has
+   settled), the engine leaves busy and sets TEST_DONE, which raises
    ``o_irq`` if IRQ_ENABLE.TEST_DONE is 1.
-#. You read the results (see `Counters`_, `Fail FIFO`_, `Histograms`_,
-   `Verdicts`_ and `Wide counters`_), and you may command a soft repair or
-   fuse programming. The results are final by the time you can see
-   STATUS.BUSY or ``o_busy`` at 0, apart from the counts of returns that
-   arrive after the test (see `Tags and read return`_).
+#. You read the results (see `Counters`_, `Fail FIFO`_, `Syndrome FIFO`_,
+   `Histograms`_, `Verdicts`_ and `Wide counters`_), and you may command a
+   soft repair or fuse programming. The results are final by the time you
+   can see STATUS.BUSY or ``o_busy`` at 0, apart from the counts of returns
+   that arrive after the test (see `Tags and read return`_).
 
 While a test or a repair command runs, the engine is busy and refuses
 program and configuration writes and further commands, as `Busy state and
 lock`_ gives. ABORT and CHAN_ABORT stop a test and leave the engine as
 `Control`_ gives.
+
+Each test runs in one of two modes, which MODE.ECC_MODE selects. A bypass
+test (ECC_MODE = 0, the reset value) turns the on-die ECC of the array off.
+It writes and compares the whole codeword of each column word, check bits
+included, and its fails are analyzed for repair. A syndrome-logging test
+(ECC_MODE = 1) runs with the on-die ECC on. It compares the data bits as the
+array corrects them and logs every correction that the array reports (see
+`On-die ECC`_ and `Syndrome events`_). Analysis and repair work on bypass
+tests only. A syndrome-logging test sends no fail to the analyzers and
+leaves their verdicts and allocations as the last bypass test left them, so
+a soft repair or fuse programming after it acts on the last bypass verdicts
+(see `Syndrome-logging tests`_).
+
+A syndrome-logging test must write each word that it reads before its first
+read, because a word whose check bits were written in bypass, or never
+written, can read back as corrected or uncorrectable. The checker does not
+enforce this. A bypass test leaves check bits in the array that are in
+general not the code of the stored data. After a bypass test, you therefore rewrite the array
+with ECC on before the part goes into mission use.
 
 A test leaves the banks of its channels precharged, except on an isolated
 channel. `End of a test`_ gives the commands that end a test on each channel,
@@ -232,6 +256,31 @@ command leaves without meaning.
      - CH x 11
      - clk
      - Tag of the returned read
+   * - ``o_col_bypass``
+     - out
+     - CH
+     - clk
+     - ECC mode of a RD or WR, 1 for bypass and 0 for ECC on
+   * - ``o_col_wcheck``
+     - out
+     - CH x K
+     - clk
+     - Check bits of a WR
+   * - ``i_rd_check``
+     - in
+     - CH x K
+     - clk
+     - Stored check bits (bypass) or syndrome (ECC on) of a return
+   * - ``i_rd_sev``
+     - in
+     - CH x 2
+     - clk
+     - Severity of a return (``sev_e``)
+   * - ``i_rd_cpar``
+     - in
+     - CH
+     - clk
+     - Even parity over the check field and the severity
    * - ``o_rep_shift``, ``o_rep_update``
      - out
      - 1

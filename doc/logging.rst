@@ -6,10 +6,12 @@ Each channel checks its read returns in the response comparator
 comparator holds each outstanding read in a queue of 128 entries in issue
 order, compares each return with the expected data of the oldest read, classes
 failing words by re-reading them, and sends one fail record per failing word to
-the logger and to the redundancy analyzer. The logger counts fails and events
-in 64-bit counters, keeps the records in a fail FIFO of 64 entries and
-counts failing words per column and per row bin in two histograms. You read
-all of it through the channel register window.
+the logger and to the redundancy analyzer. With ECC on it also reports each
+correction of the array as a syndrome event. The logger counts fails and
+events in 64-bit counters, keeps the records in a fail FIFO and the
+syndrome events in a syndrome FIFO of 64 entries each, and counts failing
+words per column and per row bin in two histograms. You read all of it
+through the channel register window.
 
 All signals are in the ``clk`` domain. A cycle number such as p refers to the
 cycle in which a signal is seen at the comparator or logger ports.
@@ -28,7 +30,7 @@ Ports
    * - ``i_cfg``
      - in
      - ``cfg_t``
-     - ``rd_latency``, ``rd_timeout`` and ``reread`` are used
+     - ``rd_latency``, ``rd_timeout``, ``reread`` and ``ecc_on`` are used
    * - ``i_start``, ``i_isolate``
      - in
      - 1, 1
@@ -49,6 +51,10 @@ Ports
      - in
      - 1, ``DATA_W``, ``DATA_W`` / 8, 11
      - Read return of the array port
+   * - ``i_rd_check``, ``i_rd_sev``, ``i_rd_cpar``
+     - in
+     - ``ECC_K``, ``sev_e``, 1
+     - ECC fields of the read return
    * - ``o_reread_valid``, ``i_reread_ready``, ``o_reread``
      - out, in, out
      - 1, 1, ``reread_req_t``
@@ -69,6 +75,10 @@ Ports
      - out
      - ``chan_evt_t``
      - Event pulses
+   * - ``o_syn_valid``, ``o_syn``
+     - out
+     - 1, ``syn_evt_t``
+     - Syndrome event (pulse)
    * - ``o_stop``, ``o_err``
      - out
      - 1, ``ch_err_e``
@@ -99,6 +109,10 @@ Ports
      - 1, ``fail_rec_t``, ``chan_evt_t``
      - Records and events of the comparator, with ``broken_pair`` of the
        scheduler
+   * - ``i_syn_valid``, ``i_syn``
+     - in
+     - 1, ``syn_evt_t``
+     - Syndrome events of the comparator
    * - ``i_state``, ``i_err``, ``i_isolated``
      - in
      - ``ch_state_e``, ``ch_err_e``, 1
@@ -125,6 +139,15 @@ reads in issue order, and the comparator checks each return against the oldest
 outstanding read, the head of the queue. A read is outstanding from the cycle
 after its issue cycle until its return is accepted.
 
+The queue is held in two ``fakeregfile_128x64`` macros. An entry holds the
+address, the W expected data bits, the compare fields, pattern, pc and issue
+cycle of a read, 124 bits in the large build and 91 in the small one. The K
+expected check bits of each read are held beside it in a 128 x K flop array,
+written and read at the same addresses as the queue, because they would take
+the large entry past two register-file words. The queues of the words in
+classing and of the re-read requests carry the mask and the expected
+codeword of W + K bits and keep their register files.
+
 The queue does not store tags. The issue number of the head is counted modulo
 128 from ``i_start``, which is the numbering that the scheduler gives each RD
 in bits 6 to 0 of the tag. The comparator keeps a separate test generation,
@@ -144,20 +167,42 @@ has not been accepted by then. A ``rd_timeout`` of 0 therefore raises it one
 cycle after the first RD, and a ``rd_timeout`` below ``rd_latency`` raises it
 at the first RD whose return comes at the latency.
 
-Each accepted return is checked for parity (one even-parity bit per byte on
-``i_rd_par``), and a mismatch in any byte is one parity error. A parity error
-does not suppress the compare.
+Each accepted return is checked for parity in both modes (see `On-die
+ECC`_). A return with a wrong byte-parity bit on ``i_rd_par``, a wrong
+``i_rd_cpar``, or both, has one parity error, whatever the number of wrong
+bits. A parity error does not suppress the compare.
 
 An accepted return of an original read (``reread`` = 0) with ``compare`` = 1 is
-compared bit by bit. The miscompare mask is ``data ^ expected``, and the read
-fails when the mask is not zero. An original read with ``compare`` = 0 is a
-dummy read. It is not compared and produces no record. A re-read
-(``reread`` = 1) is always compared, whatever its ``compare`` and
-``reread_ok`` fields say, and it does not count as a new miscompare.
+compared bit by bit with the expected codeword of the read, in the mode of
+the test. The miscompare mask has W + K bits, bit b for codeword bit b, and
+the read fails when the mask is not zero. The popcount is the number of ones
+in the mask.
 
-The results of a return in port cycle p (record, events and release) are
-presented in cycle p + 3, its report cycle. The compare takes two pipeline
-stages after an input register, because the 64-bit compare and popcount do not
+.. list-table:: Compare in each mode
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Mode
+     - Compared bits
+     - Miscompare mask
+   * - Bypass
+     - All W + K bits of ``{i_rd_check, i_rd_data}``
+     - ``{i_rd_check, i_rd_data} ^ expected``
+   * - ECC on
+     - The W data bits of ``i_rd_data``
+     - ``i_rd_data ^ expected[W-1:0]`` in bits W - 1 to 0, and 0 in the
+       check-bit part
+
+The severity is not compared in either mode. A miscompare with ECC on gives a
+fail record and is classed by re-reads exactly as in bypass. An original read
+with ``compare`` = 0 is a dummy read. It is not compared and produces no
+record. A re-read (``reread`` = 1) is always compared, whatever its
+``compare`` and ``reread_ok`` fields say, and it does not count as a new
+miscompare.
+
+The results of a return in port cycle p (record, events, syndrome event and
+release) are presented in cycle p + 3, its report cycle. The compare takes two pipeline
+stages after an input register, because the 72-bit compare and popcount do not
 fit one cycle at 480 MHz.
 
 Classing
@@ -190,12 +235,12 @@ failed, and all requests of one word are made before the first request of the
 next.
 
 Re-read returns are matched to words in the same order, R returns per word.
-Each re-read return is compared with the expected data, and its mask is
-compared with the mask of the original read. When the R-th re-read of a word
-returns, the word is classed ``CLS_STABLE`` if all re-read masks equal the
-original mask, and ``CLS_INTERMITTENT`` otherwise, and its record is
-presented in the report cycle of that R-th return. The record carries the mask,
-popcount and parity flag of the original read.
+Each re-read return is compared with the expected codeword in the mode of the
+test, and its mask is compared with the mask of the original read. When the
+R-th re-read of a word returns, the word is classed ``CLS_STABLE`` if all
+re-read masks equal the original mask, and ``CLS_INTERMITTENT`` otherwise, and
+its record is presented in the report cycle of that R-th return. The record
+carries the mask, popcount and parity flag of the original read.
 
 Records and events
 ~~~~~~~~~~~~~~~~~~
@@ -213,9 +258,9 @@ for each failing original read, at most one per cycle.
      - Address of the read as presented at the array port (logical row and
        column word)
    * - ``mask``
-     - Miscompare mask of the original read
+     - Miscompare mask of the original read, W + K bits
    * - ``popcount``
-     - Failing bits in ``mask``
+     - Failing bits in ``mask`` (at most 72, or 39 in the small build)
    * - ``pattern``, ``pc``
      - From the ``rd_issue_t`` of the read
    * - ``fclass``
@@ -248,6 +293,43 @@ one cycle per event.
      - Always 0 here. The channel passes ``o_broken_pair`` of the scheduler
        to the logger in the same cycle, where it counts like an event
        presented in that cycle
+
+Syndrome events
+~~~~~~~~~~~~~~~
+
+In a syndrome-logging test (``i_cfg.ecc_on`` = 1) the comparator reports
+the corrections of the array. Each original read with ``compare`` = 1 whose
+return the comparator accepts and compares, and whose severity is not NONE,
+gives exactly one syndrome event (``syn_evt_t`` on ``o_syn`` with
+``o_syn_valid``). Late returns and returns with a parity error give their
+events too. The event is presented in the report cycle of the return,
+whether the read fails or not, so a failing read gives both a record and an
+event. At most one event is presented in a cycle.
+
+Re-reads, dummy reads, stale and spurious returns, the return that raises
+``CERR_TAG`` and reads that time out give no event. An event exists exactly
+when the return is compared, under the rules that decide a fail record of
+that return (see `Resets and meeting requests`_ for an abort or an
+isolation). A bypass test gives no event, whatever ``i_rd_sev`` carries.
+
+.. list-table:: Syndrome event fields
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - ``bank``, ``row``, ``col``
+     - Address of the read as presented at the array port
+   * - ``severity``
+     - ``i_rd_sev`` as returned (1, 2 or 3)
+   * - ``syndrome``
+     - ``i_rd_check`` of the return, K bits
+   * - ``parity_err``
+     - The return had a parity error
+   * - ``pattern``, ``pc``
+     - From the ``rd_issue_t`` of the read
+
+An event is 55 bits wide in the large build and 53 in the small one.
 
 Errors and stop
 ~~~~~~~~~~~~~~~
@@ -373,16 +455,16 @@ Start and reset
 error, and advances the generation. The issue numbers of the new test start
 at 0. With s the cycle of ``i_start``, a return seen at the port in cycle p is
 counted in the counters of the ending test when p + 4 < s and is counted
-nowhere when s - 4 <= p <= s, because the start drops the events still in the
-compare pipeline and in the input register of the logger. From p = s + 1 on,
-returns are judged with the new generation. ``o_rd_room`` is high in the
-cycle after ``i_start``. Reset is synchronous, and ``rst_n`` of the unit is
-the synchronized engine reset of the channel. From the first clock edge with
-``rst_n`` low, that is from the second cycle of ``rst_n`` low,
-``o_fail_valid``, ``o_evt``, ``o_release_valid``, ``o_reread_valid``,
-``o_discard``, ``o_stop`` and ``o_rd_room`` are low, and ``o_drained`` and
-``o_settled`` are high. ``o_rd_room`` stays low until the first
-``i_start``. A return that arrives
+nowhere when s - 4 <= p <= s, because the start drops the events, syndrome
+events included, still in the compare pipeline and in the input register of
+the logger. From p = s + 1 on, returns are judged with the new generation.
+``o_rd_room`` is high in the cycle after ``i_start``. Reset is synchronous,
+and ``rst_n`` of the unit is the synchronized engine reset of the channel.
+From the first clock edge with ``rst_n`` low, that is from the second cycle of
+``rst_n`` low, ``o_fail_valid``, ``o_evt``, ``o_syn_valid``,
+``o_release_valid``, ``o_reread_valid``, ``o_discard``, ``o_stop`` and
+``o_rd_room`` are low, and ``o_drained`` and ``o_settled`` are high.
+``o_rd_room`` stays low until the first ``i_start``. A return that arrives
 after reset and before the first ``i_start`` is spurious, and CH_SPURIOUS
 counts it until that start clears the counters.
 
@@ -391,9 +473,9 @@ Fail logger
 
 The logger takes the records and events of the comparator and the state of
 the channel. It registers its inputs. A record or event presented in cycle c
-therefore updates the counters at the end of cycle c + 1 and enters the fail
-FIFO in that cycle. The logger accepts one record and one event of each kind
-in each cycle.
+therefore updates the counters at the end of cycle c + 1 and enters its FIFO
+in that cycle. The logger accepts one record, one syndrome event and one
+event of each kind in each cycle.
 
 Counters
 ^^^^^^^^
@@ -402,8 +484,9 @@ The counters are 64 bits wide and do not saturate. Each is held as two 32-bit
 halves, and the carry out of the low half is registered and added to the high
 half in the next cycle. The discarded-read counter is the exception. It is
 32 bits wide, adds ``i_discard`` and stays at 2^32 - 1 once it gets there.
-``i_start`` clears all counters. It is the start of the channel itself, which
-a channel outside CHAN_ENABLE does not get. The window of such a channel
+``i_start`` clears all counters, in a test of either mode, so the syndrome
+counters read 0 after a bypass test. It is the start of the channel itself,
+which a channel outside CHAN_ENABLE does not get. The window of such a channel
 keeps the results of the last test in which it ran.
 
 .. list-table:: Counters
@@ -434,6 +517,12 @@ keeps the results of the last test in which it ran.
      - ``reread`` events
    * - Discarded reads
      - Sum of ``i_discard``
+   * - Corrected
+     - Syndrome events with severity 1 (CORRECTED)
+   * - Uncorrectable
+     - Syndrome events with severity 2 (UNCORRECTABLE) or 3
+   * - Dropped syndrome events
+     - Syndrome events lost because the syndrome FIFO was full
 
 In a test that ends without a comparator error or an isolation, every word
 that enters classing receives its R re-reads and a classed record. Re-reads
@@ -451,13 +540,37 @@ the snapshot. A HI read without a LO read since the start returns 0.
 Fail FIFO
 ^^^^^^^^^
 
-Each record is pushed into the fail FIFO of 64 entries. When the FIFO is full
-the record is dropped, the dropped counter increments, and the overflow flag is
-set until the next ``i_start``, which also empties the FIFO. The counters and
-histograms count all records, dropped or not. You read the oldest record in
-``CH_HEAD0`` to ``CH_HEAD3`` and remove it with any write to ``CH_FIFO_POP``. A
-pop of an empty FIFO does nothing. A pop that meets a record arriving at a full
-FIFO is covered in `Resets and meeting requests`_.
+Each record is pushed into the fail FIFO of 64 entries, which two
+``fakeregfile_64x64`` macros hold. A record is 126 bits wide in the large
+build and 91 in the small one. When the FIFO is full the record is dropped,
+the dropped counter increments, and the overflow flag is set until the next
+``i_start``, which also empties the FIFO. The counters and histograms count
+all records, dropped or not. You read the oldest record in ``CH_HEAD0`` to
+``CH_HEAD4`` and remove it with any write to ``CH_FIFO_POP``. A pop of an
+empty FIFO does nothing. A pop and a record that arrives in the same cycle
+are both judged on the FIFO as it was at the start of that cycle, so a pop
+in the cycle in which a record reaches an empty FIFO does nothing and the
+record stays. A pop that meets a record arriving at a full FIFO is covered
+in `Resets and meeting requests`_.
+
+Syndrome FIFO
+^^^^^^^^^^^^^
+
+Each syndrome event is pushed into the syndrome FIFO of 64 entries, one
+``fakeregfile_64x64`` macro per channel. You read the oldest event in
+``CH_SYN_HEAD0`` and ``CH_SYN_HEAD1`` and remove it with any write to
+``CH_SYN_POP``. The syndrome FIFO follows the rules of the fail FIFO:
+
+* An event that finds the FIFO full is dropped. ``CH_SYN_DROPPED``
+  increments, and the overflow flag is set until the next ``i_start``. The
+  CORRECTED and UNCORRECTABLE counters count all events, dropped or not.
+* A pop of an empty FIFO does nothing.
+* A pop and an event that arrives in the same cycle are both judged on the
+  FIFO as it was at the start of that cycle. A pop that meets an event
+  arriving at a full FIFO is covered in `Resets and meeting requests`_.
+* ``i_start`` empties the FIFO, and a pop or a head read in the cycle of
+  ``i_start`` acts as `Reads during a test`_ gives.
+* Reset empties the FIFO.
 
 Histograms
 ^^^^^^^^^^
@@ -585,21 +698,57 @@ the next cycle, or two cycles after it for ``CH_HIST_DATA``. All registers are
      - ``CH_DISCARDED``
      - R
      - Discarded reads, saturating at 0xFFFFFFFF (0)
+   * - 0x88, 0x8C
+     - ``CH_CORRECTED_LO``, ``_HI``
+     - R
+     - Corrected
+   * - 0x90, 0x94
+     - ``CH_UNCORR_LO``, ``_HI``
+     - R
+     - Uncorrectable
+   * - 0x98, 0x9C
+     - ``CH_SYN_DROPPED_LO``, ``_HI``
+     - R
+     - Dropped syndrome events
+   * - 0xA0
+     - ``CH_SYN_STATUS``
+     - R
+     - [6:0] level (0 to 64), [8] full, [9] overflow
+   * - 0xA4
+     - ``CH_SYN_POP``
+     - W
+     - Any write pops the head event. Reads return 0.
+   * - 0xA8
+     - ``CH_SYN_HEAD0``
+     - R
+     - [16:0] row, [22:17] column, [26:23] bank, [31] head valid
+   * - 0xAC
+     - ``CH_SYN_HEAD1``
+     - R
+     - [K-1:0] syndrome, [9:8] severity as returned, [10] parity error,
+       [19:12] pattern, [28:20] pc
+   * - 0xB0
+     - ``CH_HEAD4``
+     - R
+     - [K-1:0] mask bits W + K - 1 to W, the check-bit part of the fail
+       FIFO head (0 with ECC on)
 
-The head registers read 0 while the FIFO is empty. Unused bits read 0. Each
-head register reads the current head, and the four are not captured
-together. They return one record when no pop comes between the reads, so you
-must not pop from the other access port meanwhile. A record that reaches an
-empty FIFO between the reads shows from that read on, so you use the record
-only when HEAD0 bit 31 was set.
+The head registers of a FIFO read 0 while it is empty. Unused bits read 0.
+Each head register reads the current head, and the head registers of a FIFO
+are not captured together. They return one entry when no pop of that FIFO
+comes between the reads, so you must not pop from the other access port
+meanwhile. An entry that reaches an empty FIFO between the reads shows from
+that read on, so you use the entry only when bit 31 of ``CH_HEAD0`` or
+``CH_SYN_HEAD0`` was set. A start of the channel between the reads is
+covered in `Resets and meeting requests`_.
 ``CH_HIST_ADDR`` stores a 10-bit index, which ``CH_HIST_DATA`` advances modulo
 1,024. A bin is selected by the low bits of the index only (10 bits for the
 column histogram of the large build, 9 in the small build, 8 for the row
 histogram). A read past the last bin therefore starts again at bin 0. Because
 ``CH_HIST_DATA`` advances the index, you can read a whole histogram after one
 write to ``CH_HIST_ADDR``. A read of an offset not listed returns 0 with
-``err`` set. A write to any offset other than ``CH_FIFO_POP`` and
-``CH_HIST_ADDR`` sets ``err`` and changes nothing.
+``err`` set. A write to any offset other than ``CH_FIFO_POP``, ``CH_SYN_POP``
+and ``CH_HIST_ADDR`` sets ``err`` and changes nothing.
 
 ``CH_STATUS.ERR`` holds the first error of the test and is set when the
 channel leaves the running state. The channel takes an error in the first
@@ -618,19 +767,20 @@ Reads during a test
 
 All registers can be read while a test runs, also during a fail storm. A
 status, counter or head read returns the state of the cycle in which the logger
-takes the request. A counter then includes all records and events presented
-two or more cycles before that cycle, and the FIFO all records presented two
-or more cycles before it.
+takes the request. A counter then includes all records, events and syndrome
+events presented two or more cycles before that cycle, and each FIFO all its
+entries presented two or more cycles before it.
 
 A histogram read returns the bin as last written. It includes the records
-presented four or more cycles before the request was taken, and no later
-ones. Four
-cycles after the last record of a test has been presented, the counters, the
-bins and the FIFO are final. ``i_start`` and reset clear the bits that a
-``CH_HIST_DATA`` read captured for ``CH_HIST_DATA_HI``.
+presented four or more cycles before the request was taken, and no later ones.
+Four cycles after the last record or syndrome event of a test has been
+presented, the counters, the bins and the FIFOs are final. ``i_start`` and
+reset clear the bits that a ``CH_HIST_DATA`` read captured for
+``CH_HIST_DATA_HI``.
 
 ``i_start`` keeps ``CH_HIST_ADDR``. A ``CH_HIST_DATA`` read taken in the
 cycle of ``i_start`` returns the bin from before the clear, as a counter LO
-read does, and a ``CH_FIFO_POP`` write in that cycle has no effect beyond the
-clear. Reset clears the counters, the FIFO, the bins and ``CH_HIST_ADDR``,
-and the window takes a request in the first cycle after reset.
+read and a head read do, and a ``CH_FIFO_POP`` or ``CH_SYN_POP`` write in
+that cycle has no effect beyond the clear. Reset clears the counters, both
+FIFOs, the bins and ``CH_HIST_ADDR``, and the window takes a request in the
+first cycle after reset.

@@ -65,8 +65,9 @@ nothing. Each snapshot is shared by both ports.
      - The upper half is copied for ANALYZED_HI or DROPPED_HI
 
 The start pulse of a channel, in the second cycle in which STATE reads
-running, clears the counters and snapshots of its channel and analyzer
-windows. A ``_HI`` read after it returns 0 until the next ``_LO`` read, and a
+running, clears the counters and snapshots of its channel window, and those
+of its analyzer window in a bypass test only (see `Syndrome-logging
+tests`_). A ``_HI`` read after it returns 0 until the next ``_LO`` read, and a
 ``_LO`` read that the window takes in the cycle of the pulse returns the low
 half from before the clear. The snapshots of BOUND and GFAIL are not cleared
 (see `Wide counters`_).
@@ -204,8 +205,8 @@ Global block
      - VERSION
      - RO
      - no
-     - [7:0] minor release number, [15:8] major release number (1.0 reads
-       0x0000_0100)
+     - [7:0] minor release number, [15:8] major release number (release
+       1.1 reads 0x0000_0101)
 
 Control
 ^^^^^^^
@@ -312,16 +313,16 @@ IRQ_STATUS.REPAIR_DONE, and a failed check sets STATUS.CHECK_FAIL,
 ERROR.CHECK_FAIL and IRQ_STATUS.CHECK_FAIL, so that they read 1 from the first
 cycle with ``o_busy`` at 0.
 
-The results of a test are final in the first cycle with ``o_busy`` at 0.
-This holds for STATUS, ERROR, IRQ_STATUS, CHAN_ENDED, the counters, fail
-FIFOs and histograms of the channel windows, and the verdicts and allocations
-of the analyzer windows. A read performed in that cycle or later returns
-final values, a window read included, because the windows are final before
-the cycle that the read samples. There are two exceptions. In the large
+The results of a test are final in the first cycle with ``o_busy`` at 0. This
+holds for STATUS, ERROR, IRQ_STATUS, CHAN_ENDED, the counters, fail and
+syndrome FIFOs and histograms of the channel windows, and the verdicts and
+allocations of the analyzer windows. A read performed in that cycle or later
+returns final values, a window read included, because the windows are final
+before the cycle that the read samples. There are two exceptions. In the large
 build GFAIL can take one cycle more (see `Wide counters`_), and the counters
-of read returns that arrive after the test go on counting (see `Tags and
-read return`_). After a repair command, the repair window is final one cycle
-before ``o_busy`` falls (see `Repair window`_).
+of read returns that arrive after the test go on counting (see `Tags and read
+return`_). After a repair command, the repair window is final one cycle before
+``o_busy`` falls (see `Repair window`_).
 
 Every status, error and interrupt bit is set at the end of one cycle, the
 event cycle of the bit, and reads 1 from the next cycle on. A clear performed
@@ -452,7 +453,8 @@ rejects values outside the build.
      - Reset value
    * - 0x0080
      - MODE
-     - [0] lockstep, [1] folded array, [7:4] re-read count R (0 turns
+     - [0] lockstep, [1] folded array, [2] ECC_MODE (0 bypass, 1 syndrome
+       logging with the on-die ECC on), [7:4] re-read count R (0 turns
        classing off), [11:8] row-bin shift
      - 0
    * - 0x0084
@@ -490,7 +492,9 @@ rejects values outside the build.
      - 0
    * - 0x00A4
      - TC_COL
-     - [5:0] tc.col_mask, [13:8] tc.bit_mask, [16] tc.invert
+     - [5:0] tc.col_mask, [16] tc.invert, and tc.bit_mask in [14:8] in the
+       large build and in [13:8] in the small build, where bit 14 reads 0
+       and ignores writes
      - 0
    * - 0x00A8
      - TIMING0
@@ -905,7 +909,8 @@ port`_).
      - Outcome
    * - ``i_trst_n`` alone, in mid-test
      - The TAP resets. The test keeps running, and all results and
-       registers are kept.
+       registers are kept, ECC_MODE and the syndrome FIFOs and counters
+       included.
    * - ``i_trst_n`` during a TAP access
      - The request rises at the rising TCK edge that leaves Update-DR if the
        acknowledge of the previous access has already been seen low, and at a
@@ -925,7 +930,8 @@ port`_).
        as usual once an instruction scan has selected REG_ACCESS again.
        Test-Logic-Reset only selects IDCODE and clears the overrun flag.
    * - ``rst_n`` alone, with TCK running or stopped
-     - The engine and all registers reset. The array, repair and fuse
+     - The engine and all registers reset. ECC_MODE returns to bypass, and
+       the syndrome FIFOs and counters are cleared. The array, repair and fuse
        outputs are idle (valids, requests, shift, update and serial data
        outputs low), and APB holds PREADY low until the engine leaves
        reset. The TAP keeps working. A new access
@@ -990,14 +996,20 @@ port`_).
        keeps it while the command runs. At the end of the command
        STATUS.REP_ERR and REP_STATUS take the result of the command, and
        ERROR.REPAIR_ERROR stays set until ERROR_CLEAR
-   * - START and a program write by the other port in the same cycle
+   * - START and a program or configuration write by the other port in the
+       same cycle
      - Performed in the order above. If START goes first, the write is
-       refused (ERROR.PROG_REFUSED). If the write goes first, the checker
-       reads the new instruction.
+       refused (ERROR.PROG_REFUSED for a program word, ERROR.WRITE_REFUSED
+       for a configuration register, MODE with its ECC_MODE included). If
+       the write goes first, the checker reads the new instruction and the
+       test runs with the new configuration.
    * - START, SOFT_REPAIR, FUSE_PROGRAM or a locked write while busy or
        during the fuse load
      - Refused as `Control`_ and `Busy state and lock`_ give. A register
-       access while a repair command runs is served with that lock.
+       access while a repair command runs is served with that lock. A MODE
+       write while busy, ECC_MODE included, sets ERROR.WRITE_REFUSED and
+       leaves MODE as it was, so a test runs in one mode from its START to
+       its end.
    * - ABORT or CHAN_ABORT as a channel ends
      - The test ends normally either way. Let P be the PREADY cycle of the
        APB write and h the handshake cycle of the closing PREA. The
@@ -1013,9 +1025,26 @@ port`_).
        ``o_busy`` at 0, clears the bit. A bit that was already 1 is not a
        new error and does not set IRQ_STATUS.ERROR again. A
        failed check in that cycle writes its CHK_ERR and CHK_PC.
-   * - CH_FIFO_POP in the cycle a record reaches a full fail FIFO
-     - The head record is removed and the new record is dropped. The dropped
-       counter increments and the overflow flag is set.
+   * - CH_FIFO_POP in the cycle a record reaches a full fail FIFO, or
+       CH_SYN_POP in the cycle a syndrome event reaches a full syndrome FIFO
+     - The head entry is removed and the new entry is dropped. The dropped
+       counter of that FIFO (CH_DROPPED or CH_SYN_DROPPED) increments and its
+       overflow flag is set.
+   * - Start of a channel while you read the head registers of its fail or
+       syndrome FIFO
+     - The start empties both FIFOs. A head read that the logger takes in
+       the cycle of the start pulse or earlier returns the old entry, and a
+       later one returns 0, or an entry of the new test once one has
+       arrived. The old entry is lost, as the start clears it anyway. Read
+       the FIFOs of a test before you start the next one, and do not start
+       one from the other port meanwhile.
+   * - ABORT, CHAN_ABORT or an isolation that meets a return with a severity
+       other than NONE in a syndrome-logging test
+     - The return gives its syndrome event exactly when it is compared,
+       under the rules that decide a fail record of that return. The reads
+       outstanding at an abort are still compared, and so are those accepted
+       up to an isolation, so they give their events. A return that comes
+       after a comparator error gives none.
    * - Several channels of a test end in error or hung
      - Each channel sets ERROR.CHAN_ERROR in its own event cycle, and
        IRQ_STATUS.ERROR with it if CHAN_ERROR was 0. A clear performed after the

@@ -61,9 +61,10 @@ Ports
    * - ``i_test_start``
      - in
      - 1
-     - Pulse one cycle before the channels of a test start. It clears
-       MERGED, also for a START that passes its check with CHAN_ENABLE at 0
-       and starts no channel
+     - Pulse one cycle before the channels of a bypass test start. It
+       clears MERGED, also for a START that passes its check with
+       CHAN_ENABLE at 0 and starts no channel. A syndrome-logging test gives
+       no pulse
    * - ``o_busy``, ``o_done``, ``o_err``
      - out
      - 1, 1, ``rep_err_e``
@@ -107,26 +108,28 @@ Soft repair
 
 A repair command works on the channels in CHAN_ENABLE and the banks up to
 banks_m1 of GEOMETRY as they are when the command is accepted, whatever the
-last test ran on. A channel that did not take part in the last test
-therefore brings the verdicts and allocation of the last test in which it
-ran. CTRL.SOFT_REPAIR runs these steps:
+last test ran on. A channel that did not take part in the last test therefore
+brings the verdicts and allocation of the last test in which it ran. Only
+bypass tests count here, because a syndrome-logging test changes no verdict or
+allocation (see `Syndrome-logging tests`_). CTRL.SOFT_REPAIR runs these steps:
 
 #. The verdicts of banks 0 to banks_m1 of all enabled channels are
    checked. If any is not complete, the command ends with
    ``REP_NOT_COMPLETE`` and nothing changes.
 #. Each allocation not yet merged is merged into the records (see
-   `Merge`_). The interface keeps one pending flag per channel and bank. A
-   test start sets the flags of all banks of the channels it starts, and the
-   merge clears the flag of each bank it merges. The merge takes every bank
-   up to banks_m1 of an enabled channel whose flag is set, so a channel or
-   bank left out by CHAN_ENABLE or banks_m1 is merged by the first later
-   command that covers it, unless a test of that channel came first. A bank
+   `Merge`_). The interface keeps one pending flag per channel and bank. The
+   start of a bypass test sets the flags of all banks of the channels it
+   starts, and the merge clears the flag of each bank it merges. The merge
+   takes every bank up to banks_m1 of an enabled channel whose flag is set,
+   so a channel or bank left out by CHAN_ENABLE or banks_m1 is merged by the
+   first later command that covers it, unless a bypass test of that channel
+   came first. A bank
    whose verdict is unrepairable is not merged, its records are kept and its
    flag is cleared. One allocation is thus never merged twice.
    REP_STATUS.MERGED is set when a command finds a pending bank in reach,
    also when each such bank is unrepairable, and cleared when the channels
-   of the next test start. A START whose check fails leaves the
-   flags and MERGED as they are.
+   of the next bypass test start. A START whose check fails and a
+   syndrome-logging test leave the flags and MERGED as they are.
 #. All records of all banks are shifted into the chains, the chains are
    updated, and then all records are shifted again and compared with what
    comes back.
@@ -169,10 +172,10 @@ A retired record stays valid, and its spare is not reused.
 
 ``REP_NO_SPARE`` is a consistency check. It cannot occur when the allocation
 comes from analyzers seeded by the current records, as in ``aq_top``. There
-each analyzer takes ``o_used`` when its channel starts a test and gives out no
-more spares of a kind than are free. After that, the records of the channel
-change only by the merge of its own allocation, which happens at most once,
-and a reset, which reloads the records, also clears the verdicts.
+each analyzer takes ``o_used`` when its channel starts a bypass test and gives
+out no more spares of a kind than are free. After that, the records of the
+channel change only by the merge of its own allocation, which happens at most
+once, and a reset, which reloads the records, also clears the verdicts.
 
 A command that ends with ``REP_NO_SPARE`` leaves the channel and bank of the
 error with their records unchanged. The banks before it, and the channels
@@ -217,7 +220,8 @@ whose column has a responding spare column and whose row has none is
 served by the spare column. A word whose row and column both have one is
 served by the cell where that spare row and that spare column cross, which
 belongs to the main array of neither line. Any other word is served by the
-main array.
+main array. A spare serves the whole codeword of each word, its K check bits
+included, so the check mats have no spares of their own.
 
 The first pass loads the records. ``o_rep_update`` is then 1 for one cycle.
 The second pass sends the same bits again, and at each shift the bit on
@@ -336,7 +340,7 @@ Fuse records at reset
 Each time the engine leaves reset, the interface reads all fuse words and
 loads the records it finds. A part whose fuses already hold records
 therefore starts repaired, and its analyzers are seeded from those records
-in the first test.
+in the first bypass test.
 
 #. The interface waits until ``i_fuse_ack`` has been 0 for 1,024
    cycles in a row, so that an access cut off by the reset cannot answer a

@@ -25,6 +25,14 @@ of that word line in each mat. A 64-bit word thus spans 64 interleaved
 physical columns of the bank, and all bits of one word have the same
 ``(pr, pc)``, each in its mat.
 
+The K check bits of the on-die ECC code (see `On-die ECC`_) are ordinary
+cells in K check mats, placed after the W data mats. Check bit k is
+codeword bit ``b = W + k`` and lies in mat W + k, at the same ``(pr, pc)``
+as the data bits of its word. The check mats have the same neighborhood
+classes and the same true/complement map as the data mats, with
+``b = W + k``. A bank thus has W + K mats (72 or 39), and the rules below
+for bit ``b`` hold for every ``b`` below W + K.
+
 The geometry comes from ``cfg_t``. The array has ``M = 2^row_bits`` rows and
 ``C = 2^col_bits`` column words per bank, with ``row_bits`` of at most
 ``ROW_W`` (17) and ``col_bits`` of at most ``COL_W`` (6).
@@ -79,12 +87,14 @@ expects on a read, the logical data
 
    data[b] = value ^ tc(pr, pc, b)
 
-for each bit ``b`` of the word, and the state stored in each mat is then
-``value``. The map is linear, which covers complement bit lines, row twists
-at power-of-two row boundaries and alternating data bits. A twist scheme that
-depends on the row and the column together cannot be expressed. For the
-folded array below, ``tc.row_mask = 2`` describes the cells of the 2-3 word
-lines, which lie on the complement bit line of their sense amplifier.
+for each bit ``b`` of the codeword, and the state stored in each mat is then
+``value``. The field ``tc.bit_mask`` is ``TC_BIT_W`` bits wide (7 in the large
+build, 6 in the small one), so that it reaches every bit of the codeword. The
+map is linear, which covers complement bit lines, row twists at power-of-two
+row boundaries and alternating data bits. A twist scheme that depends on the
+row and the column together cannot be expressed. For the folded array below,
+``tc.row_mask = 2`` describes the cells of the 2-3 word lines, which lie on
+the complement bit line of their sense amplifier.
 
 Folded array
 ^^^^^^^^^^^^
@@ -588,12 +598,12 @@ Data generator
      - Operations to the operation FIFO, registered
 
 ``aq_dgen`` is one registered stage. For each ``gen_op_t`` it gives a
-``chan_op_t`` with ``data[b] = value ^ tc(prow, pcol, b)`` for each bit, and
-it passes the other fields through. For ``OPK_PAUSE`` the data carries the
-pause length (``data[31:0] = pause_m1`` and the other bits 0), and
-``OPK_END`` has data 0. ``o_op_ready`` is high in each cycle in which the
-output is empty or is being taken, except while ``rst_n`` is low and in the
-first cycle after.
+``chan_op_t`` with ``data[b] = value ^ tc(prow, pcol, b)`` for each of the
+W + K bits of the codeword, and it passes the other fields through. For
+``OPK_PAUSE`` the data carries the pause length (``data[31:0] = pause_m1`` and
+the other bits 0), and ``OPK_END`` has data 0. ``o_op_ready`` is high in each
+cycle in which the output is empty or is being taken, except while ``rst_n``
+is low and in the first cycle after.
 
 ``i_flush`` in cycle f empties the stage, so ``o_op_valid`` is low in f + 1.
 ``o_op_ready`` does not depend on ``i_flush``. An operation taken on the input

@@ -11,11 +11,17 @@
 #define AQ_BANKS 8u
 #define AQ_BANK_BITS 3u
 #define AQ_DATA_BITS 32u
+#define AQ_CHECK_BITS 7u
+#define AQ_CODEWORD_BITS 39u
+#define AQ_TC_BIT_BITS 6u
 #else
 #define AQ_CHANNELS 16u
 #define AQ_BANKS 16u
 #define AQ_BANK_BITS 4u
 #define AQ_DATA_BITS 64u
+#define AQ_CHECK_BITS 8u
+#define AQ_CODEWORD_BITS 72u
+#define AQ_TC_BIT_BITS 7u
 #endif
 
 /* Global block */
@@ -98,6 +104,17 @@
 #define AQ_CH_HIST_DATA 0x7Cu
 #define AQ_CH_HIST_DATA_HI 0x80u
 #define AQ_CH_DISCARDED 0x84u
+#define AQ_CH_CORRECTED_LO 0x88u
+#define AQ_CH_CORRECTED_HI 0x8Cu
+#define AQ_CH_UNCORR_LO 0x90u
+#define AQ_CH_UNCORR_HI 0x94u
+#define AQ_CH_SYN_DROPPED_LO 0x98u
+#define AQ_CH_SYN_DROPPED_HI 0x9Cu
+#define AQ_CH_SYN_STATUS 0xA0u
+#define AQ_CH_SYN_POP 0xA4u
+#define AQ_CH_SYN_HEAD0 0xA8u
+#define AQ_CH_SYN_HEAD1 0xACu
+#define AQ_CH_HEAD4 0xB0u
 
 /* Analyzer window offsets */
 #define AQ_ANA_STATUS 0x00u
@@ -125,6 +142,7 @@
 /* VERSION fields */
 #define AQ_VERSION_MINOR(v) ((v) & 0xFFu)
 #define AQ_VERSION_MAJOR(v) (((v) >> 8) & 0xFFu)
+#define AQ_VERSION_VALUE 0x00000101u
 
 /* CTRL bits */
 #define AQ_CTRL_START (1u << 0)
@@ -171,6 +189,7 @@
 /* Configuration fields */
 #define AQ_MODE_LOCKSTEP (1u << 0)
 #define AQ_MODE_FOLDED (1u << 1)
+#define AQ_MODE_ECC_MODE (1u << 2)
 #define AQ_MODE_REREAD(r) (((uint32_t)(r) & 0xFu) << 4)
 #define AQ_MODE_ROW_BIN_SHIFT(s) (((uint32_t)(s) & 0xFu) << 8)
 #define AQ_GEOMETRY(row_bits, col_bits, banks_m1)                         \
@@ -181,8 +200,9 @@
 #define AQ_ROW_XOR(mask) ((uint32_t)(mask) & 0x1FFFFu)
 #define AQ_COL_XOR(v) (((uint32_t)(v) & 0x3Fu) << 24)
 #define AQ_TC_ROW(row_mask) ((uint32_t)(row_mask) & 0x1FFFFu)
-#define AQ_TC_COL(col_mask, bit_mask, invert)                               \
-  (((uint32_t)(col_mask) & 0x3Fu) | (((uint32_t)(bit_mask) & 0x3Fu) << 8) | \
+#define AQ_TC_COL(col_mask, bit_mask, invert)                      \
+  (((uint32_t)(col_mask) & 0x3Fu) |                                \
+   (((uint32_t)(bit_mask) & ((1u << AQ_TC_BIT_BITS) - 1u)) << 8) | \
    (((uint32_t)(invert) & 0x1u) << 16))
 #define AQ_TIMING0(t_rcd, t_rp, t_ras, t_wr)                                 \
   (((uint32_t)(t_rcd) & 0x3Fu) | (((uint32_t)(t_rp) & 0x3Fu) << 8) |        \
@@ -237,9 +257,32 @@
 #define AQ_CH_HEAD2_PC(v) (((v) >> 16) & 0x1FFu)
 #define AQ_CH_HEAD2_CLASS(v) (((v) >> 25) & 0x3u)
 #define AQ_CH_HEAD2_PARITY (1u << 27)
+#define AQ_CH_HEAD4_MASK(v) ((v) & ((1u << AQ_CHECK_BITS) - 1u))
 #define AQ_CH_HIST_INDEX(i) ((uint32_t)(i) & 0x3FFu)
 #define AQ_CH_HIST_COLUMN 0u
 #define AQ_CH_HIST_ROW (1u << 16)
+
+/* Channel window syndrome FIFO fields */
+#define AQ_CH_SYN_LEVEL(v) ((v) & 0x7Fu)
+#define AQ_CH_SYN_FULL (1u << 8)
+#define AQ_CH_SYN_OVERFLOW (1u << 9)
+#define AQ_CH_SYN_HEAD0_ROW(v) ((v) & 0x1FFFFu)
+#define AQ_CH_SYN_HEAD0_COL(v) (((v) >> 17) & 0x3Fu)
+#define AQ_CH_SYN_HEAD0_BANK(v) (((v) >> 23) & 0xFu)
+#define AQ_CH_SYN_HEAD0_VALID (1u << 31)
+#define AQ_CH_SYN_HEAD1_SYNDROME(v) ((v) & ((1u << AQ_CHECK_BITS) - 1u))
+#define AQ_CH_SYN_HEAD1_SEVERITY(v) (((v) >> 8) & 0x3u)
+#define AQ_CH_SYN_HEAD1_PARITY (1u << 10)
+#define AQ_CH_SYN_HEAD1_PATTERN(v) (((v) >> 12) & 0xFFu)
+#define AQ_CH_SYN_HEAD1_PC(v) (((v) >> 20) & 0x1FFu)
+
+/* Severities (CH_SYN_HEAD1 severity, array port i_rd_sev) */
+enum aq_severity {
+  AQ_SEV_NONE = 0,
+  AQ_SEV_CORRECTED = 1,
+  AQ_SEV_UNCORRECTABLE = 2,
+  AQ_SEV_RESERVED = 3
+};
 
 /* Fail record classes (CH_HEAD2 class) */
 enum aq_fail_class {
