@@ -616,3 +616,62 @@ Verification, and the cases below failed.
        second is removed. Verification (Not yet covered) says which part of
        the timing rule no top-level test can reach. No RTL change.
      - A document change, no test.
+
+On-die ECC
+----------
+
+The bypass and syndrome-logging modes of the on-die ECC of release 1.1 were
+worked through before their RTL was written. Each case below failed and was
+fixed in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - EC-01
+     - ECC on, read latency 8, read timeout 20. A word with one stuck cell
+       returns late with CORRECTED. Late returns and returns with a
+       data-parity error gave no syndrome event, so CORRECTED missed the
+       correction, and a word with two stuck cells gave a fail record with
+       no UNCORRECTABLE event.
+     - high
+     - Every compared original read whose severity is not NONE gives its
+       event, late and parity-error returns included, and the event carries
+       the parity flag. Response comparator and fail logger (Syndrome
+       events) gives the rule.
+     - Top-level test ``ecc_late_parity``.
+   * - EC-02
+     - A bank with five bad column words is unrepairable in bypass. With ECC
+       on, every word reads CORRECTED, no fail reaches the analyzer, the
+       verdict reads repairable and FUSE_PROGRAM burns it. The start of the
+       syndrome-logging test also reseeded the analyzer and lost the
+       allocation of the bypass test.
+     - high
+     - Analysis and repair work on bypass tests only. A syndrome-logging
+       test sends no fail to the analyzers, and its start neither clears nor
+       reseeds them nor marks an allocation as not yet merged. Redundancy
+       analyzer (Syndrome-logging tests) gives the rule.
+     - Top-level test ``ecc_repair_bypass_verdict``.
+   * - EC-03
+     - The 6-bit bit field of the true/complement map gives check mat k of
+       the large build the polarity of data mat k.
+     - medium
+     - The field covers every codeword bit b below W + K. TC_COL holds it in
+       [14:8] in the large build and in [13:8] in the small build.
+     - Top-level test ``ecc_check_polarity``.
+   * - EC-04
+     - The outstanding-read entry of the large build, with its issue stamp,
+       is 124 bits. The 8 expected check bits make it 132 bits, past two
+       register-file words, and a third register file per channel adds 16
+       macros.
+     - medium
+     - The K expected check bits of each read are held in a 128 x K flop
+       array beside the register file, written and read at the same
+       addresses. The register-file entry keeps its width.
+     - The macro count of ``make synth``, and the top-level test ``storm``
+       and ``make rate`` with the widened queue.
