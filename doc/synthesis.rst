@@ -170,10 +170,10 @@ placed behind ``aq_ram_1rw`` or ``aq_ram_1r1w`` with one of these macros:
      - ``aq_prog_store``, ``aq_repair``, ``aq_ra_store``
    * - ``fakeregfile_128x64``
      - 1R1W
-     - ``aq_cmp`` queues, ``aq_log_hist``
+     - ``aq_cmp`` queues, ``aq_log_hist``, ``aq_ra`` input FIFO
    * - ``fakeregfile_64x64``
      - 1R1W
-     - ``aq_log`` record FIFO
+     - ``aq_chan`` operation FIFO, ``aq_log`` record FIFO and syndrome FIFO
 
 ``fakeram7_256x32`` and ``fakeram7_2048x39`` are listed in the configuration
 for the wrappers but are not used by the RTL.
@@ -766,8 +766,11 @@ counted with the other logic of the top.
 
 A channel engine holds 134,202 cells and 34 macros in the large build and
 105,893 cells and 25 macros in the small one. The rest of the top holds 4
-macros in either build. The other logic of the top is the reset
-synchronizer (Paths from the reset synchronizer).
+macros in either build. The syndrome FIFO of release 1.1 adds one
+``fakeregfile_64x64`` to each channel engine, which then holds 35 macros in
+the large build and 26 in the small one, so that the whole engine holds 564
+and 108 macros. The runs in this section predate it. The other logic of the
+top is the reset synchronizer (Paths from the reset synchronizer).
 
 Against the runs of b97ef11 (small) and ec991dc (large), several channel
 units whose RTL is the same differ by up to 320 cells per instance, for
