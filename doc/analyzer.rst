@@ -314,13 +314,13 @@ Verdicts
    * - After reset, before the first bypass test
      - ``VERDICT_NOT_ANALYZED``
      - 0
-   * - During the test
+   * - During a bypass test
      - ``VERDICT_ANALYZING``, or ``VERDICT_UNREPAIRABLE`` as soon as it is known
      - 0
-   * - After a complete test
+   * - After a complete bypass test
      - ``VERDICT_REPAIRABLE`` or ``VERDICT_UNREPAIRABLE``
      - 1
-   * - After an incomplete test
+   * - After an incomplete bypass test
      - ``VERDICT_NOT_ANALYZED``, or ``VERDICT_UNREPAIRABLE`` if found during the test
      - 0
 
@@ -440,8 +440,8 @@ The analyzed and dropped counters are 64 bits wide and do not saturate. You
 read them LO then HI, in the same way as the counters of the logger (see
 `Counters`_). A HI read without a LO read since the start returns 0. At one
 fail a cycle, a 64-bit counter does not wrap within the life of a part. NODES
-is at most 4,096 per bank and cannot wrap either. All three are cleared at the
-start.
+is at most 4,096 per bank and cannot wrap either. All three are cleared by
+``i_start``, which the analyzer gets only at the start of a bypass test.
 
 In a bypass test, each record that the comparator presents enters the input
 FIFO, and the front end counts it as analyzed or as dropped. A fail on a

@@ -283,17 +283,19 @@ follows.
        reached it and in the cycle in which its scheduler reports the end.
        CH_STATUS.ERR then holds the first such error, the comparator error
        when both come in one cycle, and ERROR.CHAN_ERROR is set
-   * - Counters, fail FIFO and histograms
+   * - Counters, fail and syndrome FIFOs and histograms
      - Kept until the channel starts again
    * - Analyzer
-     - Verdicts not complete, except banks found unrepairable during the
-       test (see `Verdicts`_). SOFT_REPAIR and FUSE_PROGRAM then end with
-       ``REP_NOT_COMPLETE``
+     - After a bypass test, verdicts not complete, except banks found
+       unrepairable during the test (see `Verdicts`_). SOFT_REPAIR and
+       FUSE_PROGRAM then end with ``REP_NOT_COMPLETE``. A syndrome-logging
+       test leaves the analyzer as the last bypass test left it
    * - Configuration, CHAN_ENABLE and program store
      - Unchanged
    * - STATUS, ERROR and IRQ_STATUS
-     - TEST_DONE and IRQ_STATUS.TEST_DONE set once the analyzers of the
-       channels of the test are done. The abort itself sets no ERROR bit
+     - TEST_DONE and IRQ_STATUS.TEST_DONE set once every channel of the
+       test has finished, as for a test that is not aborted. The abort itself
+       sets no ERROR bit
    * - ABORT or CHAN_ABORT while idle, during a repair command or during the
        fuse load, and CHAN_ABORT while the checker runs
      - No effect
@@ -302,10 +304,12 @@ Status, errors and interrupt
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 STATUS.TEST_DONE is set when the dispatcher reports that every channel of the
-test has ended, in any state, and that the analyzer of each of these channels
-has finished its final allocation. The channels of the test are those set in
-CHAN_ENABLE when START is accepted, and the analyzer of any other channel does
-not hold up the end. The report comes in the last cycle of the running state.
+test has ended, in any state, and that each of these channels has finished.
+A channel of a bypass test has finished once its analyzer has finished its
+final allocation, and a channel of a syndrome-logging test once its return
+lane has settled (see `Syndrome-logging tests`_). The channels of the test
+are those set in CHAN_ENABLE when START is accepted, and no other channel
+holds up the end. The report comes in the last cycle of the running state.
 From the next cycle on, the first with ``o_busy`` at 0, STATE reads idle and
 STATUS.TEST_DONE and IRQ_STATUS.TEST_DONE read 1. In the same way, the end of
 a repair command sets STATUS.REPAIR_DONE, STATUS.REP_ERR and
@@ -667,8 +671,8 @@ The engine is in one of four states, shown in STATUS.STATE.
      - check failed (to idle) or passed (to running)
    * - running
      - check passed
-     - all channels of the test have ended and their analyzers have
-       finished their final allocation
+     - all channels of the test have ended and finished (see `Status,
+       errors and interrupt`_)
    * - repairing
      - accepted SOFT_REPAIR or FUSE_PROGRAM
      - the repair command ends

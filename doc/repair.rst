@@ -39,10 +39,10 @@ that cannot hold a record.
 
 A verdict counts as complete when its complete bit is set and it reads
 repairable or unrepairable. Banks above banks_m1 and channels that are not
-enabled are not checked. After an aborted or otherwise incomplete test, every
-bank of the channel has its complete bit at 0, also a bank found unrepairable
-during the test. Both commands then end with ``REP_NOT_COMPLETE`` while that
-channel is enabled.
+enabled are not checked. After an aborted or otherwise incomplete bypass
+test, every bank of the channel has its complete bit at 0, also a bank found
+unrepairable during the test. Both commands then end with
+``REP_NOT_COMPLETE`` while that channel is enabled.
 
 Ports
 ~~~~~
