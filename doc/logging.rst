@@ -6,11 +6,12 @@ Each channel checks its read returns in the response comparator
 comparator holds each outstanding read in a queue of 128 entries in issue
 order, compares each return with the expected data of the oldest read, classes
 failing words by re-reading them, and sends one fail record per failing word to
-the logger and to the redundancy analyzer. With ECC on it also reports each
-correction of the array as a syndrome event. The logger counts fails and
-events in 64-bit counters, keeps the records in a fail FIFO and the
-syndrome events in a syndrome FIFO of 64 entries each, and counts failing
-words per column and per row bin in two histograms. You read all of it
+the logger and to the redundancy analyzer. With ECC on it also reports a
+syndrome event for each compared original read that the array returns as
+corrected or uncorrectable. The logger counts fails and events in 64-bit
+counters, keeps the records in a fail FIFO and the syndrome events in a
+syndrome FIFO of 64 entries each, and counts failing words per column and
+per row bin in two histograms. You read all of it
 through the channel register window.
 
 All signals are in the ``clk`` domain. A cycle number such as p refers to the
@@ -193,9 +194,11 @@ in the mask.
      - ``i_rd_data ^ expected[W-1:0]`` in bits W - 1 to 0, and 0 in the
        check-bit part
 
-The severity is not compared in either mode. A miscompare with ECC on gives a
-fail record and is classed by re-reads exactly as in bypass. An original read
-with ``compare`` = 0 is a dummy read. It is not compared and produces no
+The severity is not compared in either mode. ``i_cfg.ecc_on`` selects the
+mode and must not change while a test runs, which the lock of MODE ensures
+in the engine. A miscompare with ECC on gives a fail record and is classed by
+re-reads as in bypass. An original read with ``compare`` = 0 is a dummy
+read. It is not compared and produces no
 record. A re-read (``reread`` = 1) is always compared, whatever its
 ``compare`` and ``reread_ok`` fields say, and it does not count as a new
 miscompare.
@@ -300,17 +303,18 @@ Syndrome events
 In a syndrome-logging test (``i_cfg.ecc_on`` = 1) the comparator reports
 the corrections of the array. Each original read with ``compare`` = 1 whose
 return the comparator accepts and compares, and whose severity is not NONE,
-gives exactly one syndrome event (``syn_evt_t`` on ``o_syn`` with
-``o_syn_valid``). Late returns and returns with a parity error give their
-events too. The event is presented in the report cycle of the return,
-whether the read fails or not, so a failing read gives both a record and an
-event. At most one event is presented in a cycle.
+gives one syndrome event (``syn_evt_t`` on ``o_syn`` with ``o_syn_valid``).
+Late returns and returns with a parity error give their events too. The
+event is presented in the report cycle of the return, whether the read fails
+or not, and a failing read gives both a record and an event. At most one
+event is presented in a cycle.
 
 Re-reads, dummy reads, stale and spurious returns, the return that raises
-``CERR_TAG`` and reads that time out give no event. An event exists exactly
-when the return is compared, under the rules that decide a fail record of
-that return (see `Resets and meeting requests`_ for an abort or an
-isolation). A bypass test gives no event, whatever ``i_rd_sev`` carries.
+``CERR_TAG`` and reads that time out give no event. Whether the return of
+an original read with ``compare`` = 1 is compared, and so gives its event, is
+decided by the rules that decide its fail record (see `Resets and meeting
+requests`_ for an abort or an isolation). A bypass test gives no event,
+whatever ``i_rd_sev`` carries.
 
 .. list-table:: Syndrome event fields
    :header-rows: 1
@@ -546,11 +550,13 @@ build and 91 in the small one. When the FIFO is full the record is dropped,
 the dropped counter increments, and the overflow flag is set until the next
 ``i_start``, which also empties the FIFO. The counters and histograms count
 all records, dropped or not. You read the oldest record in ``CH_HEAD0`` to
-``CH_HEAD4`` and remove it with any write to ``CH_FIFO_POP``. A pop of an
-empty FIFO does nothing. A pop and a record that arrives in the same cycle
-are both judged on the FIFO as it was at the start of that cycle, so a pop
-in the cycle in which a record reaches an empty FIFO does nothing and the
-record stays. A pop that meets a record arriving at a full FIFO is covered
+``CH_HEAD4`` and remove it with any write to ``CH_FIFO_POP``. Like any
+window write, a pop is performed in the cycle in which the logger answers
+it, the cycle after it takes the write, and the FIFO changes at the end of
+that cycle (see `APB4 port`_). A pop of an empty FIFO does nothing. A pop
+and a record that arrives in the same cycle are both judged on the FIFO as
+it was at the start of that cycle. A pop in the cycle in which a record
+reaches an empty FIFO therefore does nothing, and the record stays. A pop that meets a record arriving at a full FIFO is covered
 in `Resets and meeting requests`_.
 
 Syndrome FIFO
@@ -613,8 +619,9 @@ the next cycle, or two cycles after it for ``CH_HIST_DATA``. All registers are
      - R
      - [2:0] ``i_state`` (0 idle, 1 running, 2 done, 3 aborted, 4 error,
        5 hung, 6 disabled), [6:4] ``i_err`` (0 none, 1 bound, 2 read timeout,
-       3 tag, 4 hang), [8] ``i_isolated``, [16] FIFO not empty, [17] FIFO
-       full, [18] FIFO overflow
+       3 tag, 4 hang), [8] ``i_isolated``, [16] fail FIFO not empty,
+       [17] fail FIFO full, [18] fail FIFO overflow. The syndrome FIFO is
+       shown only in ``CH_SYN_STATUS``
    * - 0x08, 0x0C
      - ``CH_STEPS_LO``, ``_HI``
      - R
@@ -679,7 +686,8 @@ the next cycle, or two cycles after it for ``CH_HIST_DATA``. All registers are
    * - 0x74
      - ``CH_HEAD3``
      - R
-     - Mask [63:32] (0 in the small build)
+     - Mask [63:32], the upper data bits (0 in the small build, whose
+       mask bits 38 to 32 are check bits and read in ``CH_HEAD4``)
    * - 0x78
      - ``CH_HIST_ADDR``
      - R/W
