@@ -258,11 +258,17 @@ the cycle of ``i_start`` are therefore not counted.
 
 The analyzer of a channel raises ``o_final_done`` at least four cycles after
 the last record of the channel, and ``o_busy`` of the engine falls three
-cycles after that. The count is therefore complete before ``o_busy`` falls in
-the small build and at the latest one cycle after it in the large build. In
-the large build a GFAIL_LO read performed in the first cycle with ``o_busy``
-at 0 can miss the last popcounts, and `Wide counters`_ gives the
-reads that return the final count.
+cycles after that. In a syndrome-logging test the channel raises
+``i_ch_ana_done`` itself, in the fourth cycle after the one in which it
+would finalize the analyzer (see `Syndrome-logging tests`_). That cycle
+comes at least five cycles after the last record, because the comparator
+reports ``o_settled`` only with its fail-record register empty, and
+``o_busy`` falls two cycles after it. In both modes the count is therefore
+complete before ``o_busy`` falls in the small build and at the latest one
+cycle after it in the large build. In the large build a GFAIL_LO read
+performed in the first cycle with ``o_busy`` at 0 can miss the last
+popcounts, and `Wide counters`_ gives the reads that return the final
+count.
 
 Reset
 ~~~~~
