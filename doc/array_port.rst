@@ -83,8 +83,8 @@ withdraw it (see `End of a test`_).
    * - ``o_col_bypass``
      - out
      - ECC mode of a RD or WR, 1 for bypass and 0 for ECC on. It is the
-       inverse of MODE.ECC_MODE of the test on every RD and WR, re-reads
-       included
+       inverse of MODE.ECC_MODE (``i_cfg.ecc_on``) of the test on every RD
+       and WR, re-reads included
    * - ``o_col_tag``
      - out
      - Tag of a RD, no meaning for a WR
@@ -452,9 +452,9 @@ which the array contract above rules out.
 On-die ECC
 ~~~~~~~~~~
 
-Each column word is stored as one codeword of a Hsiao SEC-DED code, with W
-data bits and K check bits: the (72, 64) code in the large build and the
-(39, 32) code in the small build. Codeword bit b is data bit b for b < W,
+Each column word is stored as one codeword of a Hsiao SEC-DED code with W
+data bits and K check bits. The large build uses the (72, 64) code and the
+small build the (39, 32) code. Codeword bit b is data bit b for b < W,
 and check bit k for b = W + k. `Physical model`_ gives where the check bits
 are stored.
 

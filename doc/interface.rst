@@ -86,19 +86,21 @@ test (ECC_MODE = 0, the reset value) turns the on-die ECC of the array off.
 It writes and compares the whole codeword of each column word, check bits
 included, and its fails are analyzed for repair. A syndrome-logging test
 (ECC_MODE = 1) runs with the on-die ECC on. It compares the data bits as the
-array corrects them and logs every correction that the array reports (see
-`On-die ECC`_ and `Syndrome events`_). Analysis and repair work on bypass
-tests only. A syndrome-logging test sends no fail to the analyzers and
-leaves their verdicts and allocations as the last bypass test left them, so
-a soft repair or fuse programming after it acts on the last bypass verdicts
-(see `Syndrome-logging tests`_).
+array returns them after correction, and it logs the syndrome of each
+compared original read that the array reports as corrected or uncorrectable
+(see `On-die ECC`_ and `Syndrome events`_). Its fails are not analyzed, and
+a soft repair or fuse programming after it acts on the verdicts of the last
+bypass test (see `Syndrome-logging tests`_).
 
-A syndrome-logging test must write each word that it reads before its first
-read, because a word whose check bits were written in bypass, or never
-written, can read back as corrected or uncorrectable. The checker does not
-enforce this. A bypass test leaves check bits in the array that are in
-general not the code of the stored data. After a bypass test, you therefore rewrite the array
-with ECC on before the part goes into mission use.
+The array keeps the check bits of the mode in which each word was last
+written. A syndrome-logging test must write each word that it reads before
+its first read, because a word whose check bits were written in bypass, or
+never written, can read back as corrected or uncorrectable. A bypass test
+that reads a word last written with ECC on finds the encoded check bits,
+which in general differ from the check bits that it expects, and logs them
+as fails. The checker enforces neither rule. A bypass test leaves check bits
+in the array that are in general not the code of the stored data, and you
+must rewrite the array with ECC on before the part goes into mission use.
 
 A test leaves the banks of its channels precharged, except on an isolated
 channel. `End of a test`_ gives the commands that end a test on each channel,

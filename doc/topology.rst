@@ -17,21 +17,19 @@ below are to that thesis.
 Physical model
 ~~~~~~~~~~~~~~
 
-Each bank of a channel is ``DATA_W`` mats placed side by side, one mat per
-data bit. Bit ``b`` of the column word ``c`` in the logical row ``r`` lies
-in mat ``b`` at the physical row ``pr`` and the physical column ``pc``. A
-physical row is a word line of the mat. A physical column selects one cell
-of that word line in each mat. A 64-bit word thus spans 64 interleaved
-physical columns of the bank, and all bits of one word have the same
-``(pr, pc)``, each in its mat.
+Each bank of a channel is W + K mats placed side by side (72 or 39), one mat
+per codeword bit. Mats 0 to W - 1 hold the data bits, and mats W to
+W + K - 1 hold the K check bits of the on-die ECC code (see `On-die ECC`_),
+check bit k in mat W + k. Bit ``b`` of the column word ``c`` in the logical
+row ``r`` lies in mat ``b`` at the physical row ``pr`` and the physical
+column ``pc``. A physical row is a word line of the mat. A physical column
+selects one cell of that word line in each mat. A column word thus spans
+W + K interleaved physical columns of the bank, and all bits of one word
+have the same ``(pr, pc)``, each in its mat.
 
-The K check bits of the on-die ECC code (see `On-die ECC`_) are ordinary
-cells in K check mats, placed after the W data mats. Check bit k is
-codeword bit ``b = W + k`` and lies in mat W + k, at the same ``(pr, pc)``
-as the data bits of its word. The check mats have the same neighborhood
-classes and the same true/complement map as the data mats, with
-``b = W + k``. A bank thus has W + K mats (72 or 39), and the rules below
-for bit ``b`` hold for every ``b`` below W + K.
+The check cells are ordinary cells. The check mats have the same
+neighborhood classes and the same true/complement map as the data mats, and
+the rules below for bit ``b`` hold for every ``b`` below W + K.
 
 The geometry comes from ``cfg_t``. The array has ``M = 2^row_bits`` rows and
 ``C = 2^col_bits`` column words per bank, with ``row_bits`` of at most
