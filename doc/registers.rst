@@ -160,7 +160,7 @@ Global block
      - [CH-1:0] 1 while CH_STATUS.STATE of the channel is done, aborted,
        error or hung (2 to 5), all 0. A bit reads 1 from the first cycle in
        which CH_STATUS.STATE reads a state other than running, before the
-       analysis of the channel is final
+       analysis and the fail and syndrome logs of the channel are final
    * - 0x001C
      - CHAN_ABORT
      - W1P
