@@ -1042,13 +1042,13 @@ port`_).
        arrived. The old entry is lost, as the start clears it anyway. Read
        the FIFOs of a test before you start the next one, and do not start
        one from the other port meanwhile.
-   * - ABORT, CHAN_ABORT or an isolation that meets a return with a severity
-       other than NONE in a syndrome-logging test
-     - The return gives its syndrome event exactly when it is compared,
-       under the rules that decide a fail record of that return. The reads
-       outstanding at an abort are still compared, and so are those accepted
-       up to an isolation, so they give their events. A return that comes
-       after a comparator error gives none.
+   * - ABORT, CHAN_ABORT, a bound error or an isolation that meets a return
+       with a severity other than NONE in a syndrome-logging test
+     - The return gives its syndrome event when it is compared, under the
+       rules that decide a fail record of that return. The reads outstanding
+       at an abort or a bound error are still compared, and so are those
+       accepted up to an isolation, and they give their events. A return that
+       comes after a comparator error gives none.
    * - Several channels of a test end in error or hung
      - Each channel sets ERROR.CHAN_ERROR in its own event cycle, and
        IRQ_STATUS.ERROR with it if CHAN_ERROR was 0. A clear performed after the
