@@ -226,9 +226,9 @@ Global failing-bit counter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``o_gfail`` adds the ``i_ch_pop`` of all channels in each cycle. Each
-popcount covers the W + K bits of the codeword of a record, so the count
-includes the check bits in a bypass test. The popcounts
-are registered and summed in a pairwise adder tree with one register stage
+popcount covers the W + K bits of the codeword of a record, and in a bypass
+test the count includes the failing check bits. The popcounts are
+registered and summed in a pairwise adder tree with one register stage
 per level (four levels in the large build, two in the small). The sum goes
 into a 64-bit accumulator made of two 32-bit halves with the carry between
 them registered. The low half is shown one cycle late to match the high

@@ -488,7 +488,7 @@ The counters are 64 bits wide and do not saturate. Each is held as two 32-bit
 halves, and the carry out of the low half is registered and added to the high
 half in the next cycle. The discarded-read counter is the exception. It is
 32 bits wide, adds ``i_discard`` and stays at 2^32 - 1 once it gets there.
-``i_start`` clears all counters, in a test of either mode, so the syndrome
+``i_start`` clears all counters in a test of either mode, and the syndrome
 counters read 0 after a bypass test. It is the start of the channel itself,
 which a channel outside CHAN_ENABLE does not get. The window of such a channel
 keeps the results of the last test in which it ran.

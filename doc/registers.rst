@@ -1012,8 +1012,8 @@ port`_).
      - Refused as `Control`_ and `Busy state and lock`_ give. A register
        access while a repair command runs is served with that lock. A MODE
        write while busy, ECC_MODE included, sets ERROR.WRITE_REFUSED and
-       leaves MODE as it was, so a test runs in one mode from its START to
-       its end.
+       leaves MODE as it was. A test thus runs in one mode from its START
+       to its end.
    * - ABORT or CHAN_ABORT as a channel ends
      - The test ends normally either way. Let P be the PREADY cycle of the
        APB write and h the handshake cycle of the closing PREA. The
