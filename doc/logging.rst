@@ -556,8 +556,9 @@ it, the cycle after it takes the write, and the FIFO changes at the end of
 that cycle (see `APB4 port`_). A pop of an empty FIFO does nothing. A pop
 and a record that arrives in the same cycle are both judged on the FIFO as
 it was at the start of that cycle. A pop in the cycle in which a record
-reaches an empty FIFO therefore does nothing, and the record stays. A pop that meets a record arriving at a full FIFO is covered
-in `Resets and meeting requests`_.
+reaches an empty FIFO therefore does nothing, and the record stays. A pop
+that meets a record arriving at a full FIFO is covered in `Resets and
+meeting requests`_.
 
 Syndrome FIFO
 ^^^^^^^^^^^^^
