@@ -465,14 +465,10 @@ matrix.
 
 .. include:: ecc_code_tables.inc
 
-The code is used as follows, with d the data bits and c the check bits:
-
-* Encoding: check bit k is the XOR of the data bits i whose ``H[i]`` has
-  bit k set.
-* Syndrome: s is the XOR of ``H[i]`` over the data bits i that are 1,
-  XORed with the K check bits, ``s = (XOR of H[i] for d[i] = 1) ^ c``.
-* Decoding: the syndrome selects the data and the severity that a read with
-  ECC on returns.
+With d the data bits and c the check bits, check bit k is encoded as the XOR
+of the data bits i whose ``H[i]`` has bit k set. The syndrome of a stored
+codeword is ``s = (XOR of H[i] for d[i] = 1) ^ c``, and it selects the data
+and the severity that a read with ECC on returns.
 
 .. list-table:: Decoding of a read with ECC on
    :header-rows: 1
