@@ -362,6 +362,10 @@ ANDed with the synchronized reset. All inputs reach a flop within the share of
 the period left to the engine. Reset inputs are false paths into their
 synchronizers.
 
+The ECC fields belong to the groups of their lanes. ``o_col_bypass`` and
+``o_col_wcheck`` take the column-lane budget, and ``i_rd_check``,
+``i_rd_sev`` and ``i_rd_cpar`` take the read-return budget.
+
 A unit such as the scheduler or the repair block can be laid out alone.
 Its ports that are not top-level ports then take the block port budget. The
 budget assumes that a block output comes from a flop or through a few gates
