@@ -19,6 +19,9 @@ module aq_cmp
     input  logic        [     DATA_W-1:0] i_rd_data,
     input  logic        [      PAR_W-1:0] i_rd_par,
     input  logic        [ PORT_TAG_W-1:0] i_rd_tag,
+    input  logic        [      ECC_K-1:0] i_rd_check,
+    input  sev_e                          i_rd_sev,
+    input  logic                          i_rd_cpar,
     output logic                          o_reread_valid,
     input  logic                          i_reread_ready,
     output reread_req_t                   o_reread,
@@ -29,15 +32,17 @@ module aq_cmp
     output logic                          o_fail_valid,
     output fail_rec_t                     o_fail,
     output chan_evt_t                     o_evt,
+    output logic                          o_syn_valid,
+    output syn_evt_t                      o_syn,
     output logic                          o_stop,
     output ch_err_e                       o_err,
     output logic        [  DISCARD_W-1:0] o_discard
 );
 
   typedef struct packed {
-    logic [DATA_W-1:0] mask;
-    logic [POP_W-1:0]  popcount;
-    logic              parity_err;
+    logic [CW_W-1:0]  mask;
+    logic [POP_W-1:0] popcount;
+    logic             parity_err;
   } class_t;
 
   // Input register
@@ -46,6 +51,9 @@ module aq_cmp
   logic [PAR_W-1:0] ret_par_r;
   logic [TAG_W-1:0] ret_tag_r;
   logic [GEN_W-1:0] ret_gen_r;
+  logic [ECC_K-1:0] ret_check_r;
+  sev_e ret_sev_r;
+  logic ret_cpar_r;
 
   // Return check
   logic [OUTSTANDING_W-1:0] q_level;
@@ -55,10 +63,12 @@ module aq_cmp
   logic s2_spurious_r;
   logic s2_late_r;
   cmp_stage_t s2_entry_r;
-  logic [DATA_W-1:0] s2_mask;
+  logic [CW_W-1:0] s2_mask;
   logic s2_fail;
   logic s2_parity_err;
   logic [POP_W-1:0] s2_popcount;
+  logic [ECC_K-1:0] s2_check;
+  sev_e s2_severity;
   logic stop_r;
   ch_err_e err_r;
 
@@ -94,6 +104,8 @@ module aq_cmp
   chan_evt_t evt;
   logic rep_release;
   logic rep_end;
+  logic syn_valid;
+  syn_evt_t syn;
 
   // Reports and releases
   logic fail_valid_r;
@@ -104,6 +116,8 @@ module aq_cmp
   logic release_pending_r;
   word_addr_t release_pending_addr_r;
   logic end_r;
+  logic syn_valid_r;
+  syn_evt_t syn_r;
 
   // Check each return against the oldest read
   aq_cmp_head u_head (
@@ -115,7 +129,10 @@ module aq_cmp
       .i_rd_issue(i_rd_issue),
       .i_ret_valid(ret_valid_r),
       .i_ret_data(ret_data_r),
+      .i_ret_check(ret_check_r),
+      .i_ret_severity(ret_sev_r),
       .i_ret_par(ret_par_r),
+      .i_ret_cpar(ret_cpar_r),
       .i_ret_tag(ret_tag_r),
       .i_ret_gen(ret_gen_r),
       .o_level(q_level),
@@ -129,6 +146,8 @@ module aq_cmp
       .o_fail(s2_fail),
       .o_parity_err(s2_parity_err),
       .o_popcount(s2_popcount),
+      .o_check(s2_check),
+      .o_severity(s2_severity),
       .o_stop(stop_r),
       .o_err(err_r)
   );
@@ -143,10 +162,13 @@ module aq_cmp
   end
 
   always_ff @(posedge clk) begin
-    ret_data_r <= i_rd_data;
-    ret_par_r  <= i_rd_par;
-    ret_tag_r  <= i_rd_tag[TAG_W-1:0];
-    ret_gen_r  <= i_rd_tag[PORT_TAG_W-1:TAG_W];
+    ret_data_r  <= i_rd_data;
+    ret_par_r   <= i_rd_par;
+    ret_tag_r   <= i_rd_tag[TAG_W-1:0];
+    ret_gen_r   <= i_rd_tag[PORT_TAG_W-1:TAG_W];
+    ret_check_r <= i_rd_check;
+    ret_sev_r   <= i_rd_sev;
+    ret_cpar_r  <= i_rd_cpar;
   end
 
   // Compare a re-read with the original mask of the oldest word in classing
@@ -220,6 +242,21 @@ module aq_cmp
     end
   end
 
+  // Log a syndrome for each compared original read with ECC on
+  assign syn_valid = s2_valid_r && i_cfg.ecc_on && !s2_entry_r.reread && s2_entry_r.compare &&
+      (s2_severity != SEV_NONE);
+
+  always_comb begin
+    syn.bank = s2_entry_r.addr.bank;
+    syn.row = s2_entry_r.addr.row;
+    syn.col = s2_entry_r.addr.col;
+    syn.severity = s2_severity;
+    syn.syndrome = s2_check;
+    syn.parity_err = s2_parity_err;
+    syn.pattern = s2_entry_r.pattern;
+    syn.pc = s2_entry_r.pc;
+  end
+
   // Give one release a cycle, reports first
   always_ff @(posedge clk) begin
     if (!rst_n || i_start) begin
@@ -254,16 +291,21 @@ module aq_cmp
       fail_valid_r <= 1'b0;
       evt_r <= '0;
       end_r <= 1'b0;
+      syn_valid_r <= 1'b0;
     end else begin
       fail_valid_r <= rec_valid;
       evt_r <= evt;
       end_r <= rep_end;
+      syn_valid_r <= syn_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (rec_valid) begin
       fail_r <= rec;
+    end
+    if (syn_valid) begin
+      syn_r <= syn;
     end
   end
 
@@ -407,6 +449,8 @@ module aq_cmp
   assign o_fail_valid = fail_valid_r;
   assign o_fail = fail_r;
   assign o_evt = evt_r;
+  assign o_syn_valid = syn_valid_r;
+  assign o_syn = syn_r;
   assign o_release_valid = release_valid_r;
   assign o_release_addr = release_addr_r;
   assign o_stop = stop_r;
@@ -415,8 +459,13 @@ module aq_cmp
 `ifndef SYNTHESIS
   logic [CREDIT_W-1:0] unreleased_r;
   logic issue_original;
+  logic compared_original;
 
   assign issue_original = i_rd_issue_valid && !stop_r && !i_rd_issue.reread;
+
+  // A return stays in the compare stage for one cycle, so an event tied to
+  // that cycle is the only one of its read
+  assign compared_original = s2_valid_r && !s2_entry_r.reread && s2_entry_r.compare;
 
   // Count originals issued and not yet released
   always_ff @(posedge clk) begin
@@ -447,6 +496,12 @@ module aq_cmp
   )));
   a_flush_after_compare :
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> (req_level == class_level));
+  a_syn_once_per_compare :
+  assert property (@(posedge clk) disable iff (!rst_n) o_syn_valid |-> $past(compared_original));
+  a_syn_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) o_syn_valid |-> $past(accept, 2));
+  a_syn_ecc_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !i_cfg.ecc_on |-> !o_syn_valid);
 `endif
 
 endmodule

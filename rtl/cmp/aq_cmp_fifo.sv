@@ -4,7 +4,8 @@ module aq_cmp_fifo #(
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 128,
     parameter string MACRO = "fakeregfile_128x64",
-    parameter int unsigned LEVEL_W = $clog2(DEPTH + 1)
+    parameter int unsigned LEVEL_W = $clog2(DEPTH + 1),
+    parameter int unsigned FLOP_W = 0
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -20,6 +21,7 @@ module aq_cmp_fifo #(
 
   localparam int unsigned AW = $clog2(DEPTH);
   localparam int unsigned HEAD_DEPTH = 2;
+  localparam int unsigned RAM_W = WIDTH - FLOP_W;
 
   logic [LEVEL_W-1:0] level_r;
   logic [LEVEL_W-1:0] ram_count_r;
@@ -67,17 +69,36 @@ module aq_cmp_fifo #(
 
   aq_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH),
+      .WIDTH(RAM_W),
       .MACRO(MACRO)
   ) u_ram (
       .clk(clk),
       .i_we(ram_we),
       .i_waddr(wr_ptr_r),
-      .i_wdata(i_data),
+      .i_wdata(i_data[RAM_W-1:0]),
       .i_re(ram_re),
       .i_raddr(rd_ptr_r),
-      .o_rdata(ram_rdata)
+      .o_rdata(ram_rdata[RAM_W-1:0])
   );
+
+  // Keep the top FLOP_W bits of each entry in a flop array beside the macros,
+  // written and read at the same addresses in the same cycles, so that they
+  // take no further macro column
+  if (FLOP_W != 0) begin : g_side
+    aq_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(FLOP_W),
+        .MACRO("none")
+    ) u_flops (
+        .clk(clk),
+        .i_we(ram_we),
+        .i_waddr(wr_ptr_r),
+        .i_wdata(i_data[WIDTH-1:RAM_W]),
+        .i_re(ram_re),
+        .i_raddr(rd_ptr_r),
+        .o_rdata(ram_rdata[WIDTH-1:RAM_W])
+    );
+  end
 
   // Pointers and counts
   always_ff @(posedge clk) begin

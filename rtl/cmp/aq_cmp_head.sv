@@ -15,7 +15,10 @@ module aq_cmp_head
     // Registered return
     input  logic                           i_ret_valid,
     input  logic       [       DATA_W-1:0] i_ret_data,
+    input  logic       [        ECC_K-1:0] i_ret_check,
+    input  sev_e                           i_ret_severity,
     input  logic       [        PAR_W-1:0] i_ret_par,
+    input  logic                           i_ret_cpar,
     input  logic       [        TAG_W-1:0] i_ret_tag,
     input  logic       [        GEN_W-1:0] i_ret_gen,
     // Queue
@@ -27,15 +30,18 @@ module aq_cmp_head
     output logic                           o_spurious,
     output logic                           o_late,
     output cmp_stage_t                     o_entry,
-    output logic       [       DATA_W-1:0] o_mask,
+    output logic       [         CW_W-1:0] o_mask,
     output logic                           o_fail,
     output logic                           o_parity_err,
     output logic       [        POP_W-1:0] o_popcount,
+    output logic       [        ECC_K-1:0] o_check,
+    output sev_e                           o_severity,
     // First error
     output logic                           o_stop,
     output ch_err_e                        o_err
 );
 
+  // Register-file part of a queue entry
   typedef struct packed {
     word_addr_t           addr;
     logic [DATA_W-1:0]    expected;
@@ -47,13 +53,21 @@ module aq_cmp_head
     logic [TIME_W-1:0]    issued;
   } entry_t;
 
+  // Expected check bits on top, held in the flop array of the queue
+  typedef struct packed {
+    logic [ECC_K-1:0] check;
+    entry_t           entry;
+  } slot_t;
+
   // Cycle stamps
   logic [TIME_W-1:0] now_r;
   logic [TIME_W-1:0] port_time_r;
 
   // Queue
-  entry_t issue_entry;
+  slot_t issue_slot;
+  slot_t head_slot;
   entry_t head;
+  logic [CW_W-1:0] head_expected;
   logic q_push;
   logic q_pop;
   logic q_ready;
@@ -92,37 +106,42 @@ module aq_cmp_head
 
   // Queue the issued reads
   always_comb begin
-    issue_entry.addr.bank = i_rd_issue.bank;
-    issue_entry.addr.row = i_rd_issue.row;
-    issue_entry.addr.col = i_rd_issue.col;
-    issue_entry.expected = i_rd_issue.expected;
-    issue_entry.compare = i_rd_issue.compare;
-    issue_entry.reread_ok = i_rd_issue.reread_ok;
-    issue_entry.reread = i_rd_issue.reread;
-    issue_entry.pattern = i_rd_issue.pattern;
-    issue_entry.pc = i_rd_issue.pc;
-    issue_entry.issued = now_r;
+    issue_slot.check = i_rd_issue.expected[CW_W-1:DATA_W];
+    issue_slot.entry.addr.bank = i_rd_issue.bank;
+    issue_slot.entry.addr.row = i_rd_issue.row;
+    issue_slot.entry.addr.col = i_rd_issue.col;
+    issue_slot.entry.expected = i_rd_issue.expected[DATA_W-1:0];
+    issue_slot.entry.compare = i_rd_issue.compare;
+    issue_slot.entry.reread_ok = i_rd_issue.reread_ok;
+    issue_slot.entry.reread = i_rd_issue.reread;
+    issue_slot.entry.pattern = i_rd_issue.pattern;
+    issue_slot.entry.pc = i_rd_issue.pc;
+    issue_slot.entry.issued = now_r;
   end
 
   assign q_push = i_rd_issue_valid && !stop_r;
 
   aq_cmp_fifo #(
-      .WIDTH  ($bits(entry_t)),
+      .WIDTH  ($bits(slot_t)),
       .DEPTH  (OUTSTANDING),
       .MACRO  ("fakeregfile_128x64"),
-      .LEVEL_W(OUTSTANDING_W)
+      .LEVEL_W(OUTSTANDING_W),
+      .FLOP_W (ECC_K)
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
       .i_flush(i_start),
       .i_valid(q_push),
       .o_ready(q_ready),
-      .i_data(issue_entry),
+      .i_data(issue_slot),
       .o_valid(q_valid),
       .i_ready(q_pop),
-      .o_data(head),
+      .o_data(head_slot),
       .o_level(o_level)
   );
+
+  assign head = head_slot.entry;
+  assign head_expected = {head_slot.check, head.expected};
 
   // Count the head's tag instead of storing it, which keeps a queue entry
   // within two macros. Tags are issue numbers modulo 128 from the start.
@@ -165,13 +184,19 @@ module aq_cmp_head
   aq_cmp_diff u_diff (
       .clk(clk),
       .i_load(accept),
+      .i_ecc_on(i_cfg.ecc_on),
       .i_data(i_ret_data),
-      .i_expected(head.expected),
+      .i_check(i_ret_check),
+      .i_severity(i_ret_severity),
+      .i_expected(head_expected),
       .i_par(i_ret_par),
+      .i_cpar(i_ret_cpar),
       .o_mask(o_mask),
       .o_fail(o_fail),
       .o_parity_err(o_parity_err),
-      .o_popcount(o_popcount)
+      .o_popcount(o_popcount),
+      .o_check(o_check),
+      .o_severity(o_severity)
   );
 
   // Second stage registers
@@ -189,7 +214,7 @@ module aq_cmp_head
     if (accept) begin
       s2_entry_r <= '{
           addr: head.addr,
-          expected: head.expected,
+          expected: head_expected,
           compare: head.compare,
           reread_ok: head.reread_ok,
           reread: head.reread,

@@ -9,7 +9,7 @@ package aq_cmp_pkg;
   // Accepted read in the compare stage
   typedef struct packed {
     word_addr_t           addr;
-    logic [DATA_W-1:0]    expected;
+    logic [CW_W-1:0]      expected;
     logic                 compare;
     logic                 reread_ok;
     logic                 reread;

@@ -41,12 +41,18 @@ module tb_cmp;
     int unsigned stale_pct;
     int unsigned stale_max;
     bit          stale_after_stop;
+    bit          ecc_on;
+    int unsigned sev_pct;
+    int unsigned reserved_pct;
+    int unsigned cpar_pct;
+    bit          check_only;
+    int unsigned run_min;
   } scenario_t;
 
   typedef struct {
     logic [TAG_W-1:0]     tag;
     word_addr_t           addr;
-    logic [DATA_W-1:0]    expected;
+    logic [CW_W-1:0]      expected;
     logic                 compare;
     logic                 reread_ok;
     logic                 reread;
@@ -57,8 +63,8 @@ module tb_cmp;
 
   typedef struct {
     word_addr_t           addr;
-    logic [DATA_W-1:0]    expected;
-    logic [DATA_W-1:0]    mask;
+    logic [CW_W-1:0]      expected;
+    logic [CW_W-1:0]      mask;
     logic [POP_W-1:0]     popcount;
     logic                 parity_err;
     logic [PAT_IDX_W-1:0] pattern;
@@ -72,7 +78,10 @@ module tb_cmp;
     longint                when;
     logic [PORT_TAG_W-1:0] tag;
     logic [DATA_W-1:0]     data;
+    logic [ECC_K-1:0]      check;
+    sev_e                  sev;
     logic [PAR_W-1:0]      par;
+    logic                  cpar;
   } return_t;
 
   logic clk;
@@ -87,6 +96,11 @@ module tb_cmp;
   logic [DATA_W-1:0] rd_data;
   logic [PAR_W-1:0] rd_par;
   logic [PORT_TAG_W-1:0] rd_tag;
+  logic [ECC_K-1:0] rd_check;
+  sev_e rd_sev;
+  logic rd_cpar;
+  logic syn_valid;
+  syn_evt_t syn;
   logic [GEN_W-1:0] tag_gen;
   logic reread_valid;
   logic reread_ready;
@@ -117,6 +131,9 @@ module tb_cmp;
       .i_rd_data(rd_data),
       .i_rd_par(rd_par),
       .i_rd_tag(rd_tag),
+      .i_rd_check(rd_check),
+      .i_rd_sev(rd_sev),
+      .i_rd_cpar(rd_cpar),
       .o_reread_valid(reread_valid),
       .i_reread_ready(reread_ready),
       .o_reread(reread),
@@ -127,6 +144,8 @@ module tb_cmp;
       .o_fail_valid(fail_valid),
       .o_fail(fail),
       .o_evt(evt),
+      .o_syn_valid(syn_valid),
+      .o_syn(syn),
       .o_stop(stop),
       .o_err(err),
       .o_discard(discard)
@@ -152,8 +171,8 @@ module tb_cmp;
   bit running;
 
   // Array contents and faults
-  logic [DATA_W-1:0] stable_mask[WORDS];
-  logic [DATA_W-1:0] flaky_mask[WORDS];
+  logic [CW_W-1:0] stable_mask[WORDS];
+  logic [CW_W-1:0] flaky_mask[WORDS];
 
   // Scheduler stand-in
   bit present_valid;
@@ -220,14 +239,63 @@ module tb_cmp;
   int unsigned discard_seen;
   int unsigned late_originals;
 
+  // Syndrome events
+  bit exp_syn_valid[longint];
+  syn_evt_t exp_syn[longint];
+  bit exp_syn_late[longint];
+  bit exp_syn_record[longint];
+  int unsigned syn_by_sev[4];
+  int unsigned syn_parity;
+  int unsigned syn_late;
+  int unsigned syn_with_record;
+  int unsigned syn_run;
+  int unsigned syn_run_max;
+  int unsigned quiet_rereads;
+  int unsigned quiet_dummies;
+  int unsigned quiet_unaccepted;
+  int unsigned quiet_check_differs;
+  int unsigned check_parity_only;
+  int unsigned check_only_records;
+
   function automatic int unsigned word_index(word_addr_t a);
     return {a.bank[1:0], a.row[2:0], a.col[1:0]};
   endfunction
 
-  function automatic logic [POP_W-1:0] ones(logic [DATA_W-1:0] v);
+  function automatic logic [POP_W-1:0] ones(logic [CW_W-1:0] v);
     logic [POP_W-1:0] n = '0;
-    for (int i = 0; i < DATA_W; i++) n += POP_W'(v[i]);
+    for (int i = 0; i < CW_W; i++) n += POP_W'(v[i]);
     return n;
+  endfunction
+
+  function automatic logic [CW_W-1:0] random_codeword();
+    return CW_W'({$urandom, $urandom, $urandom});
+  endfunction
+
+  // Even parity over the check field and the severity
+  function automatic logic check_par_of(logic [ECC_K-1:0] check, sev_e sev);
+    logic p = 1'b0;
+    for (int i = 0; i < ECC_K; i++) p ^= check[i];
+    return p ^ sev[1] ^ sev[0];
+  endfunction
+
+  // Severity of a return, NONE unless drawn
+  function automatic sev_e random_sev();
+    if (pct() >= sc.sev_pct) return SEV_NONE;
+    if (pct() < sc.reserved_pct) return SEV_RESERVED;
+    return (pct() < 50) ? SEV_CORRECTED : SEV_UNCORRECTABLE;
+  endfunction
+
+  // Codeword bits that the comparator compares in the mode of the scenario
+  function automatic logic [CW_W-1:0] compared_bits();
+    return sc.ecc_on ? CW_W'({DATA_W{1'b1}}) : '1;
+  endfunction
+
+  // Fault mask of one word, only in the check bits when the scenario says so
+  function automatic logic [CW_W-1:0] random_fault();
+    logic [CW_W-1:0] m;
+    m = random_codeword() & random_codeword();
+    if (sc.check_only) m[DATA_W-1:0] = '0;
+    return m;
   endfunction
 
   task automatic check(input bit ok, input string what);
@@ -245,7 +313,7 @@ module tb_cmp;
     r.bank = BANK_W'($urandom_range(3, 0));
     r.row = ROW_W'($urandom_range(7, 0));
     r.col = COL_W'($urandom_range(3, 0));
-    r.expected = random_word();
+    r.expected = random_codeword();
     r.compare = (pct() >= sc.dummy_pct);
     r.reread_ok = !pair_first && (pct() >= sc.unclassed_pct);
     r.reread = 1'b0;
@@ -256,7 +324,7 @@ module tb_cmp;
 
   // Expect a fail record at a cycle
   function automatic void expect_record(
-      input longint at, input word_addr_t addr, input logic [DATA_W-1:0] mask,
+      input longint at, input word_addr_t addr, input logic [CW_W-1:0] mask,
       input logic [POP_W-1:0] popcount, input logic [PAT_IDX_W-1:0] pattern,
       input logic [PC_W-1:0] pc, input fail_class_e fclass, input logic parity_err);
     exp_rec_valid[at] = 1'b1;
@@ -364,6 +432,8 @@ module tb_cmp;
         return_t ret;
         int unsigned w;
         int unsigned extra;
+        logic [CW_W-1:0] word;
+        int unsigned flip;
         r = present;
         r.tag = next_tag;
         next_tag++;
@@ -378,11 +448,23 @@ module tb_cmp;
         extra = (pct() < sc.late_pct) ? $urandom_range(sc.late_max, 1) : 0;
         ret.when = cycle + sc.latency + extra;
         if (ret.when < last_return + sc.return_gap) ret.when = last_return + sc.return_gap;
-        ret.tag  = {tag_gen, r.tag};
-        ret.data = r.expected ^ stable_mask[w] ^ (flaky_mask[w] & random_word());
-        if (pct() < sc.flip_pct) ret.data[$urandom_range(DATA_W-1, 0)] ^= 1'b1;
-        ret.par = parity_of(ret.data);
+        ret.tag = {tag_gen, r.tag};
+        word = r.expected ^ stable_mask[w] ^ (flaky_mask[w] & random_codeword());
+        if (pct() < sc.flip_pct) begin
+          flip = sc.check_only ? $urandom_range(CW_W - 1, DATA_W) : $urandom_range(CW_W - 1, 0);
+          word[flip] ^= 1'b1;
+        end
+        ret.data = word[DATA_W-1:0];
+        ret.sev  = random_sev();
+
+        // With ECC on the check field carries the syndrome, 0 only for NONE
+        if (!sc.ecc_on) ret.check = word[CW_W-1:DATA_W];
+        else if (ret.sev == SEV_NONE) ret.check = '0;
+        else ret.check = ECC_K'($urandom_range(2 ** ECC_K - 1, 1));
+        ret.par  = parity_of(ret.data);
+        ret.cpar = check_par_of(ret.check, ret.sev);
         if (pct() < sc.parity_pct) ret.par[$urandom_range(PAR_W-1, 0)] ^= 1'b1;
+        if (pct() < sc.cpar_pct) ret.cpar ^= 1'b1;
         if (sc.error == FAULT_MISTAG && issued_total == drop_at) ret.tag ^= TAG_W'(5);
         if ((sc.error == FAULT_DROP || sc.error == FAULT_TIMEOUT) && issued_total == drop_at) begin
           if (sc.error == FAULT_TIMEOUT) array_silent = 1'b1;
@@ -398,7 +480,10 @@ module tb_cmp;
         ret = returns.pop_front();
         rd_valid <= 1'b1;
         rd_data  <= ret.data;
+        rd_check <= ret.check;
+        rd_sev   <= ret.sev;
         rd_par   <= ret.par;
+        rd_cpar  <= ret.cpar;
         rd_tag   <= ret.tag;
       end else if (sc.stale_pct != 0 && stale_sent < sc.stale_max && (stop || !sc.stale_after_stop)
                    && pct() < sc.stale_pct) begin
@@ -407,7 +492,10 @@ module tb_cmp;
         low = (mq.size() > 0) ? mq[0].tag : TAG_W'($urandom);
         rd_valid <= 1'b1;
         rd_data  <= random_word();
+        rd_check <= ECC_K'($urandom);
+        rd_sev   <= sev_e'($urandom_range(3, 1));
         rd_par   <= '0;
+        rd_cpar  <= 1'($urandom);
         rd_tag   <= {tag_gen - GEN_W'($urandom_range(15, 1)), low};
         stale_sent++;
         if (mq.size() > 0) stale_on_head++;
@@ -417,7 +505,10 @@ module tb_cmp;
                    && !isolate && pct() < sc.extra_pct) begin
         rd_valid <= 1'b1;
         rd_data  <= random_word();
+        rd_check <= ECC_K'($urandom);
+        rd_sev   <= sev_e'($urandom_range(3, 1));
         rd_par   <= '0;
+        rd_cpar  <= 1'($urandom);
         rd_tag   <= {tag_gen, TAG_W'($urandom)};
       end
     end
@@ -438,8 +529,10 @@ module tb_cmp;
       // return lane for rd_timeout + 1 cycles
       if (stopped && cycle >= error_port + 3) begin
         check(settled == (cycle - last_activity > longint'(sc.timeout) + 1), $sformatf(
-              "settled %0b, %0d cycles after the last handshake or return", settled,
-              cycle - last_activity));
+              "settled %0b, %0d cycles after the last handshake or return",
+              settled,
+              cycle - last_activity
+              ));
         settled_checks++;
       end else if (!stopped && (mq.size() > 0 || words.size() > 0 || return_prev)) begin
         check(!settled, "settled with reads outstanding or words in classing");
@@ -489,7 +582,21 @@ module tb_cmp;
         check(fail == exp_rec[cycle], $sformatf("record %p, expected %p", fail, exp_rec[cycle]));
         classes_seen[fail.fclass]++;
         records_seen++;
+        if (fail.mask[DATA_W-1:0] == '0 && fail.mask != '0) check_only_records++;
       end
+
+      // Syndrome event of this cycle
+      check(syn_valid == exp_syn_valid.exists(cycle), $sformatf(
+            "syndrome valid %0b, expected %0b", syn_valid, exp_syn_valid.exists(cycle)));
+      if (syn_valid && exp_syn_valid.exists(cycle)) begin
+        check(syn == exp_syn[cycle], $sformatf("syndrome %p, expected %p", syn, exp_syn[cycle]));
+        syn_by_sev[syn.severity]++;
+        if (syn.parity_err) syn_parity++;
+        if (exp_syn_late[cycle]) syn_late++;
+        if (exp_syn_record[cycle] && fail_valid) syn_with_record++;
+      end
+      syn_run = syn_valid ? syn_run + 1 : 0;
+      if (syn_run > syn_run_max) syn_run_max = syn_run;
       e = exp_evt.exists(cycle) ? exp_evt[cycle] : '0;
       check(evt == e, $sformatf("events %b, expected %b", evt, e));
       if (evt.parity_err) events_seen[0]++;
@@ -528,7 +635,8 @@ module tb_cmp;
         end
       end
       check(int'(discard) == (exp_discard.exists(cycle) ? exp_discard[cycle] : 0), $sformatf(
-            "discard %0d, expected %0d", discard, exp_discard.exists(cycle) ? exp_discard[cycle] : 0));
+            "discard %0d, expected %0d", discard, exp_discard.exists(cycle) ? exp_discard[cycle] : 0
+            ));
       discard_seen += discard;
       if (stop)
         check(err == error_code, $sformatf("error %s, expected %s", err.name(), error_code.name()));
@@ -587,6 +695,7 @@ module tb_cmp;
       accepted_now = 1'b0;
       stale = rd_valid && (rd_tag[PORT_TAG_W-1:TAG_W] != tag_gen);
       e = exp_evt.exists(cycle + 3) ? exp_evt[cycle+3] : '0;
+      if (rd_valid && rd_sev != SEV_NONE) quiet_unaccepted++;
       if (stopped && error_port < cycle) begin
         if (rd_valid) e.spurious = 1'b1;
       end else begin
@@ -609,14 +718,38 @@ module tb_cmp;
           error_code = CERR_TAG;
         end else if (rd_valid) begin
           read_t r;
-          logic [DATA_W-1:0] mask;
+          logic [CW_W-1:0] mask;
           logic par_err;
           r = mq.pop_front();
           accepted_now = 1'b1;
-          mask = rd_data ^ r.expected;
-          par_err = (parity_of(rd_data) != rd_par);
+          if (rd_sev != SEV_NONE) quiet_unaccepted--;
+          mask = ({rd_check, rd_data} ^ r.expected) & compared_bits();
+          par_err = (parity_of(rd_data) != rd_par) || (check_par_of(rd_check, rd_sev) != rd_cpar);
+          if (par_err && parity_of(rd_data) == rd_par) check_parity_only++;
           e.parity_err = par_err;
           e.late = (age > sc.latency);
+          if (sc.ecc_on && rd_check != r.expected[CW_W-1:DATA_W]) quiet_check_differs++;
+
+          // Every compared original read with ECC on and a severity gives one syndrome event
+          if (sc.ecc_on && !r.reread && r.compare && rd_sev != SEV_NONE) begin
+            exp_syn_valid[cycle+3] = 1'b1;
+            exp_syn[cycle+3] = '{
+                bank: r.addr.bank,
+                row: r.addr.row,
+                col: r.addr.col,
+                severity: rd_sev,
+                syndrome: rd_check,
+                parity_err: par_err,
+                pattern: r.pattern,
+                pc: r.pc
+            };
+            exp_syn_late[cycle+3] = e.late;
+            exp_syn_record[cycle+3] = (mask != '0) && (sc.reread == 0 || !r.reread_ok);
+          end else if (rd_sev != SEV_NONE && r.reread) begin
+            quiet_rereads++;
+          end else if (rd_sev != SEV_NONE && !r.compare) begin
+            quiet_dummies++;
+          end
           if (r.reread) begin
             e.reread = 1'b1;
             check(words.size() > 0, "model: re-read without a word");
@@ -678,15 +811,15 @@ module tb_cmp;
     longint begin_cycle;
     sc = s;
     if (skip_scenario()) return;
-    $display("scenario %s: R = %0d, latency %0d, timeout %0d, %0d reads", s.name, s.reread,
-             s.latency, s.timeout, s.reads);
+    $display("scenario %s: %s, R = %0d, latency %0d, timeout %0d, %0d reads", s.name,
+             s.ecc_on ? "ECC on" : "bypass", s.reread, s.latency, s.timeout, s.reads);
 
     // Faults of this scenario
     for (int w = 0; w < WORDS; w++) begin
       stable_mask[w] = '0;
       flaky_mask[w]  = '0;
-      if (pct() < s.stable_pct) stable_mask[w] = random_word() & random_word();
-      else if (pct() < s.intermittent_pct) flaky_mask[w] = random_word() & random_word();
+      if (pct() < s.stable_pct) stable_mask[w] = random_fault();
+      else if (pct() < s.intermittent_pct) flaky_mask[w] = random_fault();
     end
 
     // Configure and start
@@ -694,6 +827,7 @@ module tb_cmp;
     cfg.rd_latency = LAT_W'(s.latency);
     cfg.rd_timeout = TIMEOUT_W'(s.timeout);
     cfg.reread = REREAD_W'(s.reread);
+    cfg.ecc_on = s.ecc_on;
     start <= 1'b1;
     @(negedge clk);
     start <= 1'b0;
@@ -708,6 +842,22 @@ module tb_cmp;
     exp_end.delete();
     exp_class_delta.delete();
     exp_discard.delete();
+    exp_syn_valid.delete();
+    exp_syn.delete();
+    exp_syn_late.delete();
+    exp_syn_record.delete();
+    syn_by_sev = '{default: 0};
+    syn_parity = 0;
+    syn_late = 0;
+    syn_with_record = 0;
+    syn_run = 0;
+    syn_run_max = 0;
+    quiet_rereads = 0;
+    quiet_dummies = 0;
+    quiet_unaccepted = 0;
+    quiet_check_differs = 0;
+    check_parity_only = 0;
+    check_only_records = 0;
     originals_handshaked = 0;
     discard_seen = 0;
     late_originals = 0;
@@ -795,8 +945,10 @@ module tb_cmp;
       @(posedge clk);
       for (int i = 0; i < 4; i++) begin
         @(posedge clk);
-        check(!rd_room && !reread_valid && !fail_valid && !release_valid && evt == '0 && !stop
-                && discard == '0, "outputs not idle in reset");
+        check(
+            !rd_room && !reread_valid && !fail_valid && !release_valid && evt == '0 && !stop
+                && discard == '0 && !syn_valid,
+            "outputs not idle in reset");
         @(negedge clk);
       end
       rst_n <= 1'b1;
@@ -814,8 +966,11 @@ module tb_cmp;
       check(settled, "not settled after the isolation");
       check(discard_seen == 0, "reads discarded without an error");
       check(originals_handshaked == ended + flushed, $sformatf(
-            "%0d originals, %0d ended and %0d logged after the isolation", originals_handshaked,
-            ended, flushed));
+            "%0d originals, %0d ended and %0d logged after the isolation",
+            originals_handshaked,
+            ended,
+            flushed
+            ));
     end else if (s.error == FAULT_NONE) begin
       check(!stopped && !stop, "unexpected stop");
       check(mq.size() == 0 && words.size() == 0, "model not empty at the end");
@@ -828,9 +983,10 @@ module tb_cmp;
             "error code %s", err.name()));
       check(discard_seen > 0, "no read discarded by the error");
       if (s.late_discard) check(late_originals > 0, "no original handshaked after the error");
-      check(discard_seen + ended == originals_handshaked, $sformatf(
-            "%0d discarded and %0d ended of %0d originals", discard_seen, ended,
-            originals_handshaked));
+      check(
+          discard_seen + ended == originals_handshaked, $sformatf(
+          "%0d discarded and %0d ended of %0d originals", discard_seen, ended, originals_handshaked
+          ));
     end
     $display(
         "  %0d cycles, %0d reads, %0d records (none %0d, stable %0d, intermittent %0d, unclassed %0d)",
@@ -844,9 +1000,47 @@ module tb_cmp;
              settled_checks, flushed);
     $display("  discarded: %0d reads, %0d of them handshaked after the error", discard_seen,
              late_originals);
+    $display(
+        "  syndromes: corrected %0d, uncorrectable %0d, reserved %0d, parity %0d, late %0d, with their record %0d, longest run %0d",
+        syn_by_sev[SEV_CORRECTED], syn_by_sev[SEV_UNCORRECTABLE], syn_by_sev[SEV_RESERVED],
+        syn_parity, syn_late, syn_with_record, syn_run_max);
+    $display(
+        "  no syndrome: %0d re-reads, %0d dummy reads, %0d unaccepted returns with a severity, %0d check fields unlike the expected check bits",
+        quiet_rereads, quiet_dummies, quiet_unaccepted, quiet_check_differs);
+    $display("  check bits: %0d check-parity-only errors, %0d records failing only in check bits",
+             check_parity_only, check_only_records);
+
+    // Make sure the scenario reached what it was written for
+    if (!s.ecc_on) begin
+      check(syn_by_sev.sum() == 0, "syndrome event in bypass");
+    end else if (s.sev_pct != 0) begin
+      check(syn_by_sev[SEV_CORRECTED] > 0 && syn_by_sev[SEV_UNCORRECTABLE] > 0,
+            "no corrected or no uncorrectable event");
+      if (s.reserved_pct != 0) check(syn_by_sev[SEV_RESERVED] > 0, "no event of severity 3");
+      if (s.late_pct != 0) check(syn_late > 0, "no event of a late return");
+      if (s.cpar_pct != 0) check(syn_parity > 0, "no event with a parity error");
+      if (s.reread != 0) check(quiet_rereads > 0, "no re-read with a severity");
+      if (s.dummy_pct != 0) check(quiet_dummies > 0, "no dummy read with a severity");
+      if (s.error != FAULT_NONE || s.stale_pct != 0) begin
+        check(quiet_unaccepted > 0, "no unaccepted return with a severity");
+      end
+      check(quiet_check_differs > 0, "no check field unlike the expected check bits");
+    end
+    if (s.cpar_pct != 0) check(check_parity_only > 0, "no check-parity error alone");
+    if (s.check_only) begin
+      if (!s.ecc_on) begin
+        check(check_only_records > 0 && check_only_records == records_seen, $sformatf(
+              "%0d of %0d records fail only in check bits", check_only_records, records_seen));
+      end else check(records_seen == 0, "record in ECC mode with faults only in check bits");
+    end
+    if (s.run_min != 0) begin
+      check(syn_run_max >= s.run_min, $sformatf(
+            "longest run of syndrome events %0d, below %0d", syn_run_max, s.run_min));
+    end
     if (s.stale_pct != 0) begin
       check(stale_sent >= s.stale_max / 2, $sformatf("only %0d stale returns sent", stale_sent));
-      if (s.stale_after_stop) check(stale_after_error == stale_sent, "stale return before the error");
+      if (s.stale_after_stop)
+        check(stale_after_error == stale_sent, "stale return before the error");
       else check(stale_on_head > 0 && stale_on_reread > 0, "no stale return on a queued read");
       $display(
           "  stale: %0d returns, %0d with the head's tag bits (%0d on a re-read), %0d after the error",
@@ -866,12 +1060,15 @@ module tb_cmp;
     $display("scenario stale return between tests, after %s", after);
     repeat (10) @(negedge clk);
     stop_before = stop;
-    err_before = err;
+    err_before  = err;
     #1;
     rd_valid = 1'b1;
-    rd_data  = random_word();
-    rd_par   = '0;
-    rd_tag   = {tag_gen - 1'b1, TAG_W'($urandom)};
+    rd_data = random_word();
+    rd_check = ECC_K'($urandom);
+    rd_sev = SEV_UNCORRECTABLE;
+    rd_par = '0;
+    rd_cpar = check_par_of(rd_check, rd_sev);
+    rd_tag = {tag_gen - 1'b1, TAG_W'($urandom)};
     pulses = 0;
     spurious_at = 0;
     for (int i = 0; i < 8; i++) begin
@@ -883,7 +1080,8 @@ module tb_cmp;
       others = evt;
       others.spurious = 1'b0;
       check(others == '0, $sformatf("events %b after a stale return", evt));
-      check(!fail_valid && !release_valid && !reread_valid, "output after a stale return");
+      check(!fail_valid && !release_valid && !reread_valid && !syn_valid,
+            "output after a stale return");
       check(stop == stop_before && err == err_before, "error changed by a stale return");
       check(discard == '0, "discard after a stale return");
     end
@@ -903,31 +1101,35 @@ module tb_cmp;
       int pulse_at;
       bit expected;
       repeat (10) @(negedge clk);
-      old_gen = tag_gen;
-      pulses = 0;
+      old_gen  = tag_gen;
+      pulses   = 0;
       pulse_at = -1;
       for (int n = 0; n < 16; n++) begin
         #1;
         start = (n == 7);
         rd_valid = (n == 7 + k);
         rd_data = random_word();
+        rd_check = ECC_K'($urandom);
+        rd_sev = SEV_CORRECTED;
         rd_par = '0;
+        rd_cpar = 1'b0;
         rd_tag = {(k > 0) ? old_gen : old_gen - 1'b1, TAG_W'($urandom)};
         @(posedge clk);
         if (evt.spurious) begin
           pulses++;
           pulse_at = n;
         end
-        check(!fail_valid && !release_valid && !stop && discard == '0,
-              $sformatf("output after a stale return at start %0d", k));
+        check(!fail_valid && !release_valid && !stop && discard == '0 && !syn_valid, $sformatf(
+              "output after a stale return at start %0d", k));
         @(negedge clk);
       end
       start = 1'b0;
       rd_valid = 1'b0;
       expected = (k <= -3) || (k > 0);
-      check(pulses == (expected ? 1 : 0) && (!expected || pulse_at == 7 + k + 3), $sformatf(
-            "stale return at start %0d: %0d spurious pulses, the last at %0d", k, pulses,
-            pulse_at - 7));
+      check(
+          pulses == (expected ? 1 : 0) && (!expected || pulse_at == 7 + k + 3), $sformatf(
+          "stale return at start %0d: %0d spurious pulses, the last at %0d", k, pulses, pulse_at - 7
+          ));
     end
     end_scenario();
   endtask
@@ -960,6 +1162,12 @@ module tb_cmp;
     s.stale_pct = 0;
     s.stale_max = 0;
     s.stale_after_stop = 1'b0;
+    s.ecc_on = 1'b0;
+    s.sev_pct = 0;
+    s.reserved_pct = 0;
+    s.cpar_pct = 0;
+    s.check_only = 1'b0;
+    s.run_min = 0;
     return s;
   endfunction
 
@@ -980,6 +1188,9 @@ module tb_cmp;
     rd_data = '0;
     rd_par = '0;
     rd_tag = '0;
+    rd_check = '0;
+    rd_sev = SEV_NONE;
+    rd_cpar = 1'b0;
     tag_gen = '0;
     reread_ready = 1'b0;
     isolate = 1'b0;
@@ -996,7 +1207,7 @@ module tb_cmp;
 
     s = base("stale returns on the head's tag bits R=3");
     s.reread = 3;
-    s.stale_pct = 5;
+    s.stale_pct = 10;
     s.stale_max = 150;
     run(s);
 
@@ -1132,6 +1343,139 @@ module tb_cmp;
     s.intermittent_pct = 40;
     s.issue_pct = 100;
     s.isolate_at = 900;
+    run(s);
+
+    s = base("check bits in bypass R=0");
+    s.check_only = 1'b1;
+    s.stable_pct = 30;
+    s.sev_pct = 20;
+    run(s);
+
+    s = base("check bits in bypass with classing R=3");
+    s.reread = 3;
+    s.check_only = 1'b1;
+    s.stable_pct = 30;
+    s.intermittent_pct = 30;
+    run(s);
+
+    s = base("check-parity errors in bypass R=2");
+    s.reread = 2;
+    s.parity_pct = 0;
+    s.cpar_pct = 10;
+    run(s);
+
+    s = base("ECC on ignores the check bits R=0");
+    s.ecc_on = 1'b1;
+    s.check_only = 1'b1;
+    s.stable_pct = 30;
+    s.intermittent_pct = 30;
+    s.sev_pct = 50;
+    s.reserved_pct = 20;
+    run(s);
+
+    s = base("syndromes with data fails and classing R=3");
+    s.ecc_on = 1'b1;
+    s.reread = 3;
+    s.sev_pct = 40;
+    s.reserved_pct = 20;
+    s.cpar_pct = 3;
+    s.late_pct = 5;
+    run(s);
+
+    s = base("syndromes of late returns with parity errors R=1");
+    s.ecc_on = 1'b1;
+    s.reread = 1;
+    s.late_pct = 30;
+    s.late_max = 20;
+    s.parity_pct = 10;
+    s.cpar_pct = 10;
+    s.sev_pct = 60;
+    s.reserved_pct = 10;
+    run(s);
+
+    s = base("syndrome every cycle R=0");
+    s.ecc_on = 1'b1;
+    s.sev_pct = 100;
+    s.reserved_pct = 10;
+    s.dummy_pct = 0;
+    s.issue_pct = 100;
+    s.stall_pct = 0;
+    s.late_pct = 0;
+    s.extra_pct = 0;
+    s.flip_pct = 0;
+    s.parity_pct = 0;
+    s.stable_pct = 5;
+    s.intermittent_pct = 0;
+    s.run_min = 1000;
+    run(s);
+
+    s = base("syndromes with classing R=15, full rate");
+    s.ecc_on = 1'b1;
+    s.reread = 15;
+    s.latency = 20;
+    s.issue_pct = 100;
+    s.stall_pct = 0;
+    s.sev_pct = 70;
+    s.reserved_pct = 10;
+    s.stable_pct = 40;
+    s.intermittent_pct = 40;
+    s.analyzer_pct = 30;
+    run(s);
+
+    s = base("syndromes and stale returns R=3");
+    s.ecc_on = 1'b1;
+    s.reread = 3;
+    s.sev_pct = 50;
+    s.stale_pct = 10;
+    s.stale_max = 150;
+    run(s);
+
+    s = base("syndromes and a dropped return R=3");
+    s.ecc_on = 1'b1;
+    s.reread = 3;
+    s.sev_pct = 50;
+    s.error = FAULT_DROP;
+    run(s);
+
+    s = base("syndromes and a tag mismatch R=7");
+    s.ecc_on = 1'b1;
+    s.reread = 7;
+    s.latency = 40;
+    s.stall_pct = 0;
+    s.issue_pct = 100;
+    s.sev_pct = 50;
+    s.error = FAULT_MISTAG;
+    run(s);
+
+    s = base("syndromes and a read timeout R=3");
+    s.ecc_on = 1'b1;
+    s.reread = 3;
+    s.sev_pct = 50;
+    s.error = FAULT_TIMEOUT;
+    s.stale_pct = 10;
+    s.stale_max = 30;
+    s.stale_after_stop = 1'b1;
+    run(s);
+    stale_between_tests("a read timeout with ECC on");
+
+    s = base("syndromes and isolation R=15");
+    s.ecc_on = 1'b1;
+    s.reread = 15;
+    s.latency = 63;
+    s.timeout = 200;
+    s.stable_pct = 60;
+    s.intermittent_pct = 40;
+    s.issue_pct = 100;
+    s.isolate_at = 900;
+    s.sev_pct = 50;
+    run(s);
+
+    s = base("syndromes and a reset in mid-traffic R=3");
+    s.ecc_on = 1'b1;
+    s.reread = 3;
+    s.issue_pct = 100;
+    s.cut_at = 700;
+    s.sev_pct = 50;
     run(s);
 
     if (skipped != 0) $display("%0d scenarios skipped", skipped);
