@@ -17,20 +17,26 @@ module aq_log
     input  logic      [  BOUND_W-1:0] i_steps,
     input  logic                      i_isolated,
     input  logic      [DISCARD_W-1:0] i_discard,
+    input  logic                      i_syn_valid,
+    input  syn_evt_t                  i_syn,
     input  rbus_req_t                 i_rbus,
     output rbus_rsp_t                 o_rbus
 );
 
-  localparam int unsigned COUNTERS = 9;
+  localparam int unsigned COUNTERS = 12;
+  localparam int unsigned COUNTER_SEL_W = $clog2(COUNTERS);
   localparam int unsigned FIFO_LEVEL_W = $clog2(FAIL_FIFO_DEPTH + 1);
+  localparam int unsigned MACRO_WORD_W = 64;
   localparam int unsigned COL_INDEX_W = BANK_W + COL_W;
   localparam int unsigned COL_ENTRIES = BANKS << COL_W;
   localparam int unsigned BIN_W = BOUND_W;
   localparam int unsigned HIST_INDEX_W = 10;
   localparam int unsigned HIST_SELECT_BIT = 16;
   localparam logic [7:0] CH_HIST_DATA_HI = 8'h80;
-  localparam logic [7:0] COUNTER_FIRST = CH_FAIL_WORDS_LO;
-  localparam logic [7:0] COUNTER_LAST = CH_REREADS_HI;
+  localparam logic [7:0] FAIL_COUNTER_FIRST = CH_FAIL_WORDS_LO;
+  localparam logic [7:0] FAIL_COUNTER_LAST = CH_REREADS_HI;
+  localparam logic [7:0] SYN_COUNTER_FIRST = CH_CORRECTED_LO;
+  localparam logic [7:0] SYN_COUNTER_LAST = CH_SYN_DROPPED_HI;
 
   typedef enum int unsigned {
     CNT_FAIL_WORDS = 0,
@@ -41,7 +47,10 @@ module aq_log
     CNT_BROKEN     = 5,
     CNT_DROPPED    = 6,
     CNT_INTERMIT   = 7,
-    CNT_REREADS    = 8
+    CNT_REREADS    = 8,
+    CNT_CORRECTED  = 9,
+    CNT_UNCORR     = 10,
+    CNT_SYN_DROP   = 11
   } counter_e;
 
   // Input registers
@@ -49,6 +58,8 @@ module aq_log
   fail_rec_t rec_r;
   chan_evt_t evt_r;
   logic [DISCARD_W-1:0] discard_r;
+  logic syn_valid_r;
+  syn_evt_t syn_r;
 
   // Counters
   logic [COUNTERS-1:0][POP_W-1:0] counter_inc;
@@ -66,7 +77,16 @@ module aq_log
   logic [FIFO_LEVEL_W-1:0] fifo_level;
   logic fifo_pop;
   logic dropped;
-  logic overflow_r;
+  logic fifo_overflow;
+
+  // Syndrome FIFO
+  logic syn_ready;
+  logic syn_valid;
+  syn_evt_t syn_head;
+  logic [FIFO_LEVEL_W-1:0] syn_level;
+  logic syn_pop;
+  logic syn_dropped;
+  logic syn_overflow;
 
   // Histograms
   logic [COL_INDEX_W-1:0] col_index;
@@ -88,8 +108,10 @@ module aq_log
   logic [7:0] offset;
   logic is_read;
   logic is_write;
+  logic fail_counter_hit;
+  logic syn_counter_hit;
   logic counter_hit;
-  logic [3:0] counter_sel;
+  logic [COUNTER_SEL_W-1:0] counter_sel;
   logic hist_read;
   logic busy_r;
   logic ready_r;
@@ -101,7 +123,10 @@ module aq_log
   logic [REG_DW-1:0] head1;
   logic [REG_DW-1:0] head2;
   logic [REG_DW-1:0] head3;
+  logic [REG_DW-1:0] head4;
   logic [2*REG_DW-1:0] head_mask;
+  logic [REG_DW-1:0] syn_head0;
+  logic [REG_DW-1:0] syn_head1;
 
   // Register the comparator outputs
   always_ff @(posedge clk) begin
@@ -109,10 +134,12 @@ module aq_log
       rec_valid_r <= 1'b0;
       evt_r <= '0;
       discard_r <= '0;
+      syn_valid_r <= 1'b0;
     end else begin
       rec_valid_r <= i_fail_valid;
       evt_r <= i_evt;
       discard_r <= i_discard;
+      syn_valid_r <= i_syn_valid;
     end
   end
 
@@ -120,11 +147,12 @@ module aq_log
     if (i_fail_valid) begin
       rec_r <= i_fail;
     end
+    if (i_syn_valid) begin
+      syn_r <= i_syn;
+    end
   end
 
   // Count
-  assign dropped = rec_valid_r && !fifo_ready;
-
   always_comb begin
     counter_inc = '0;
     counter_inc[CNT_FAIL_WORDS] = POP_W'(rec_valid_r);
@@ -136,6 +164,9 @@ module aq_log
     counter_inc[CNT_DROPPED] = POP_W'(dropped);
     counter_inc[CNT_INTERMIT] = POP_W'(evt_r.intermittent);
     counter_inc[CNT_REREADS] = POP_W'(evt_r.reread);
+    counter_inc[CNT_CORRECTED] = POP_W'(syn_valid_r && (syn_r.severity == SEV_CORRECTED));
+    counter_inc[CNT_UNCORR] = POP_W'(syn_valid_r && syn_r.severity[1]);
+    counter_inc[CNT_SYN_DROP] = POP_W'(syn_dropped);
   end
 
   for (genvar k = 0; k < COUNTERS; k++) begin : g_counter
@@ -181,8 +212,16 @@ module aq_log
     end
   end
 
+  // Keep each FIFO entry within its macro words
+  if ($bits(fail_rec_t) > 2 * MACRO_WORD_W) begin : g_fail_fit
+    $error("fail record exceeds two macro words");
+  end
+  if ($bits(syn_evt_t) > MACRO_WORD_W) begin : g_syn_fit
+    $error("syndrome event exceeds one macro word");
+  end
+
   // Keep the records
-  aq_cmp_fifo #(
+  aq_log_fifo #(
       .WIDTH  ($bits(fail_rec_t)),
       .DEPTH  (FAIL_FIFO_DEPTH),
       .MACRO  ("fakeregfile_64x64"),
@@ -190,23 +229,38 @@ module aq_log
   ) u_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .i_flush(i_start),
-      .i_valid(rec_valid_r),
-      .o_ready(fifo_ready),
+      .i_clear(i_start),
+      .i_push(rec_valid_r),
       .i_data(rec_r),
+      .i_pop(fifo_pop),
       .o_valid(fifo_valid),
-      .i_ready(fifo_pop),
-      .o_data(fifo_head),
-      .o_level(fifo_level)
+      .o_head(fifo_head),
+      .o_level(fifo_level),
+      .o_ready(fifo_ready),
+      .o_dropped(dropped),
+      .o_overflow(fifo_overflow)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
-      overflow_r <= 1'b0;
-    end else if (dropped) begin
-      overflow_r <= 1'b1;
-    end
-  end
+  // Keep the syndrome events
+  aq_log_fifo #(
+      .WIDTH  ($bits(syn_evt_t)),
+      .DEPTH  (SYN_FIFO_DEPTH),
+      .MACRO  ("fakeregfile_64x64"),
+      .LEVEL_W(FIFO_LEVEL_W)
+  ) u_syn_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_clear(i_start),
+      .i_push(syn_valid_r),
+      .i_data(syn_r),
+      .i_pop(syn_pop),
+      .o_valid(syn_valid),
+      .o_head(syn_head),
+      .o_level(syn_level),
+      .o_ready(syn_ready),
+      .o_dropped(syn_dropped),
+      .o_overflow(syn_overflow)
+  );
 
   // Bin the records
   assign col_index = {rec_r.bank, rec_r.col};
@@ -252,32 +306,59 @@ module aq_log
   assign offset = i_rbus.addr;
   assign is_read = take && !i_rbus.write;
   assign is_write = take && i_rbus.write;
-  assign counter_hit = (offset >= COUNTER_FIRST) && (offset <= COUNTER_LAST)
-                     && (offset[1:0] == 2'b00);
-  assign counter_sel = 4'((offset - COUNTER_FIRST) >> 3);
+  assign fail_counter_hit = (offset >= FAIL_COUNTER_FIRST) && (offset <= FAIL_COUNTER_LAST);
+  assign syn_counter_hit = (offset >= SYN_COUNTER_FIRST) && (offset <= SYN_COUNTER_LAST);
+  assign counter_hit = (fail_counter_hit || syn_counter_hit) && (offset[1:0] == 2'b00);
+  assign counter_sel = syn_counter_hit
+                     ? COUNTER_SEL_W'(CNT_CORRECTED) + COUNTER_SEL_W'((offset - SYN_COUNTER_FIRST) >> 3)
+                     : COUNTER_SEL_W'((offset - FAIL_COUNTER_FIRST) >> 3);
   assign hist_read = is_read && (offset == CH_HIST_DATA);
   assign col_rd_start = hist_read && !hist_row_r;
   assign row_rd_start = hist_read && hist_row_r;
-  assign fifo_pop = is_write && (offset == CH_FIFO_POP) && fifo_valid;
+  assign fifo_pop = is_write && (offset == CH_FIFO_POP);
+  assign syn_pop = is_write && (offset == CH_SYN_POP);
 
   always_comb begin
     for (int k = 0; k < COUNTERS; k++) begin
-      counter_snap[k] = is_read && counter_hit && !offset[2] && (counter_sel == 4'(k));
+      counter_snap[k] = is_read && counter_hit && !offset[2] && (counter_sel == COUNTER_SEL_W'(k));
     end
   end
 
+  // Place a head address, shared by both FIFOs
+  function automatic logic [REG_DW-1:0] head_address(
+      input logic valid, input logic [BANK_W-1:0] bank, input logic [ROW_W-1:0] row,
+      input logic [COL_W-1:0] col);
+    logic [REG_DW-1:0] word;
+    word = '0;
+    if (valid) begin
+      word[ROW_W-1:0] = row;
+      word[17+:COL_W] = col;
+      word[23+:BANK_W] = bank;
+      word[31] = 1'b1;
+    end
+    return word;
+  endfunction
+
+  // Place a FIFO status word, shared by both FIFOs
+  function automatic logic [REG_DW-1:0] fifo_status(input logic [FIFO_LEVEL_W-1:0] level,
+                                                    input logic full, input logic overflow);
+    logic [REG_DW-1:0] word;
+    word = '0;
+    word[FIFO_LEVEL_W-1:0] = level;
+    word[8] = full;
+    word[9] = overflow;
+    return word;
+  endfunction
+
   // Lay out the head record
-  assign head_mask = (2 * REG_DW)'(fifo_head.mask);
+  assign head_mask = (2 * REG_DW)'(fifo_head.mask[DATA_W-1:0]);
+  assign head0 = head_address(fifo_valid, fifo_head.bank, fifo_head.row, fifo_head.col);
   always_comb begin
-    head0 = '0;
     head1 = '0;
     head2 = '0;
     head3 = '0;
+    head4 = '0;
     if (fifo_valid) begin
-      head0[ROW_W-1:0] = fifo_head.row;
-      head0[17+:COL_W] = fifo_head.col;
-      head0[23+:BANK_W] = fifo_head.bank;
-      head0[31] = 1'b1;
       head1 = head_mask[REG_DW-1:0];
       head2[POP_W-1:0] = fifo_head.popcount;
       head2[8+:PAT_IDX_W] = fifo_head.pattern;
@@ -285,6 +366,20 @@ module aq_log
       head2[26:25] = fifo_head.fclass;
       head2[27] = fifo_head.parity_err;
       head3 = head_mask[2*REG_DW-1:REG_DW];
+      head4[ECC_K-1:0] = fifo_head.mask[CW_W-1:DATA_W];
+    end
+  end
+
+  // Lay out the head event
+  assign syn_head0 = head_address(syn_valid, syn_head.bank, syn_head.row, syn_head.col);
+  always_comb begin
+    syn_head1 = '0;
+    if (syn_valid) begin
+      syn_head1[ECC_K-1:0] = syn_head.syndrome;
+      syn_head1[9:8] = syn_head.severity;
+      syn_head1[10] = syn_head.parity_err;
+      syn_head1[12+:PAT_IDX_W] = syn_head.pattern;
+      syn_head1[20+:PC_W] = syn_head.pc;
     end
   end
 
@@ -302,20 +397,21 @@ module aq_log
           read_data[8]   = i_isolated;
           read_data[16]  = fifo_valid;
           read_data[17]  = !fifo_ready;
-          read_data[18]  = overflow_r;
+          read_data[18]  = fifo_overflow;
         end
         CH_STEPS_LO: read_data = i_steps[31:0];
         CH_STEPS_HI: read_data = steps_hi_r;
-        CH_FIFO_STATUS: begin
-          read_data[FIFO_LEVEL_W-1:0] = fifo_level;
-          read_data[8] = !fifo_ready;
-          read_data[9] = overflow_r;
-        end
+        CH_FIFO_STATUS: read_data = fifo_status(fifo_level, !fifo_ready, fifo_overflow);
         CH_FIFO_POP: read_data = '0;
         CH_HEAD0: read_data = head0;
         CH_HEAD1: read_data = head1;
         CH_HEAD2: read_data = head2;
         CH_HEAD3: read_data = head3;
+        CH_HEAD4: read_data = head4;
+        CH_SYN_STATUS: read_data = fifo_status(syn_level, !syn_ready, syn_overflow);
+        CH_SYN_POP: read_data = '0;
+        CH_SYN_HEAD0: read_data = syn_head0;
+        CH_SYN_HEAD1: read_data = syn_head1;
         CH_HIST_ADDR: begin
           read_data[HIST_INDEX_W-1:0] = hist_index_r;
           read_data[HIST_SELECT_BIT]  = hist_row_r;
@@ -349,7 +445,7 @@ module aq_log
         rdata_r <= read_data;
       end else if (is_write) begin
         ready_r <= 1'b1;
-        err_r   <= (offset != CH_FIFO_POP) && (offset != CH_HIST_ADDR);
+        err_r   <= (offset != CH_FIFO_POP) && (offset != CH_SYN_POP) && (offset != CH_HIST_ADDR);
         rdata_r <= '0;
       end
     end
@@ -387,12 +483,11 @@ module aq_log
   assign o_rbus.rdata = rdata_r;
 
 `ifndef SYNTHESIS
-  a_drop_only_full :
-  assert property (@(posedge clk) disable iff (!rst_n) dropped |-> (fifo_level == FIFO_LEVEL_W'(FAIL_FIFO_DEPTH)));
-  a_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_level <= FIFO_LEVEL_W'(FAIL_FIFO_DEPTH));
-  a_fifo_valid_level :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_valid == (fifo_level != '0));
+  a_syn_severity :
+  assert property (@(posedge clk) disable iff (!rst_n) i_syn_valid |-> (i_syn.severity != SEV_NONE));
+  a_syn_counted_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   syn_valid_r |-> (counter_inc[CNT_CORRECTED][0] ^ counter_inc[CNT_UNCORR][0]));
   a_discarded_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n) !i_start |=> (discarded_r >= $past(
       discarded_r

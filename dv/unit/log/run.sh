@@ -5,7 +5,7 @@ cd "$(dirname "$0")/../../.."
 VERILATOR=${VERILATOR:-/usr/local/bin/verilator}
 RTL="rtl/pkg/aq_pkg.sv rtl/models/fakeregfile_128x64.sv rtl/models/fakeregfile_64x64.sv
      rtl/common/aq_ram_1r1w.sv rtl/cmp/aq_cmp_fifo.sv
-     rtl/log/aq_log_counter.sv rtl/log/aq_log_hist.sv rtl/log/aq_log.sv"
+     rtl/log/aq_log_counter.sv rtl/log/aq_log_hist.sv rtl/log/aq_log_fifo.sv rtl/log/aq_log.sv"
 status=0
 for build in ${BUILDS:-large small}; do
   define=""

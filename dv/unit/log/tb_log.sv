@@ -3,11 +3,16 @@
 module tb_log;
   import aq_pkg::*;
 
-  localparam int unsigned COUNTERS = 9;
+  localparam int unsigned COUNTERS = 12;
+  localparam int unsigned FAIL_COUNTERS = 9;
+  localparam int CNT_CORRECTED = 9;
+  localparam int CNT_UNCORR = 10;
+  localparam int CNT_SYN_DROP = 11;
   localparam int unsigned COL_BINS = BANKS * 64;
   localparam int unsigned HIST_LAG = 4;
   localparam logic [7:0] CH_HIST_DATA_HI = 8'h80;
   localparam longint unsigned COUNTER_PRESET = 64'h0000_0000_FFFF_F000;
+  localparam longint unsigned SYN_PRESET = 64'h0000_0000_FFFF_FC18;
   localparam longint unsigned BIN_PRESET = 48'h0000_00FF_FFF0;
 
   typedef struct {
@@ -35,6 +40,8 @@ module tb_log;
   logic [BOUND_W-1:0] steps;
   logic isolated;
   logic [DISCARD_W-1:0] discard;
+  logic syn_valid;
+  syn_evt_t syn;
   rbus_req_t rbus;
   rbus_rsp_t rsp;
 
@@ -51,6 +58,8 @@ module tb_log;
       .i_steps(steps),
       .i_isolated(isolated),
       .i_discard(discard),
+      .i_syn_valid(syn_valid),
+      .i_syn(syn),
       .i_rbus(rbus),
       .o_rbus(rsp)
   );
@@ -85,6 +94,14 @@ module tb_log;
   logic [DISCARD_W-1:0] discard_prev;
   longint unsigned discarded;
   bit model_on;
+  syn_evt_t syn_fifo[$];
+  bit syn_overflow;
+  bit syn_prev;
+  syn_evt_t syn_prev_data;
+  bit meet_full_seen;
+  bit meet_partial_seen;
+  bit meet_empty_seen;
+  bit start_take_seen;
 
   function automatic int col_bin_of(fail_rec_t r);
     return int'(r.bank) * 64 + int'(r.col);
@@ -95,7 +112,18 @@ module tb_log;
   endfunction
 
   function automatic bit is_counter(logic [7:0] offset);
-    return offset >= CH_FAIL_WORDS_LO && offset <= CH_REREADS_HI && offset[1:0] == 2'b00;
+    return ((offset >= CH_FAIL_WORDS_LO && offset <= CH_REREADS_HI)
+            || (offset >= CH_CORRECTED_LO && offset <= CH_SYN_DROPPED_HI)) && offset[1:0] == 2'b00;
+  endfunction
+
+  function automatic int counter_of(logic [7:0] offset);
+    if (offset >= CH_CORRECTED_LO) return CNT_CORRECTED + ((offset - CH_CORRECTED_LO) >> 3);
+    return (offset - CH_FAIL_WORDS_LO) >> 3;
+  endfunction
+
+  function automatic logic [7:0] counter_offset(int k);
+    if (k >= CNT_CORRECTED) return CH_CORRECTED_LO + 8'(8 * (k - CNT_CORRECTED));
+    return CH_FAIL_WORDS_LO + 8'(8 * k);
   endfunction
 
   task automatic check(input bit ok, input string what);
@@ -110,14 +138,16 @@ module tb_log;
   function automatic expect_t read_model(logic [7:0] offset);
     expect_t e;
     logic [63:0] mask;
+    logic [ECC_K-1:0] check_mask;
     e.check = 1'b1;
     e.err = 1'b0;
     e.data = '0;
     e.what = $sformatf("read 0x%02h", offset);
-    mask = 64'(fifo.size() > 0 ? fifo[0].mask : '0);
+    mask = 64'(fifo.size() > 0 ? fifo[0].mask[DATA_W-1:0] : '0);
+    check_mask = fifo.size() > 0 ? fifo[0].mask[CW_W-1:DATA_W] : '0;
     if (is_counter(offset)) begin
       int k;
-      k = (offset - CH_FAIL_WORDS_LO) >> 3;
+      k = counter_of(offset);
       if (!offset[2]) begin
         e.data  = count[k][31:0];
         snap[k] = count[k];
@@ -162,6 +192,28 @@ module tb_log;
           e.data[27] = fifo[0].parity_err;
         end
         CH_HEAD3: e.data = mask[63:32];
+        CH_HEAD4: e.data[ECC_K-1:0] = check_mask;
+        CH_SYN_STATUS: begin
+          e.data[6:0] = 7'(syn_fifo.size());
+          e.data[8]   = syn_fifo.size() == SYN_FIFO_DEPTH;
+          e.data[9]   = syn_overflow;
+        end
+        CH_SYN_POP: e.data = '0;
+        CH_SYN_HEAD0:
+        if (syn_fifo.size() > 0) begin
+          e.data[16:0] = syn_fifo[0].row;
+          e.data[22:17] = syn_fifo[0].col;
+          e.data[26:23] = 4'(syn_fifo[0].bank);
+          e.data[31] = 1'b1;
+        end
+        CH_SYN_HEAD1:
+        if (syn_fifo.size() > 0) begin
+          e.data[ECC_K-1:0] = syn_fifo[0].syndrome;
+          e.data[9:8] = syn_fifo[0].severity;
+          e.data[10] = syn_fifo[0].parity_err;
+          e.data[19:12] = syn_fifo[0].pattern;
+          e.data[28:20] = syn_fifo[0].pc;
+        end
         CH_HIST_ADDR: begin
           e.data[9:0] = 10'(hist_index);
           e.data[16]  = hist_row;
@@ -183,6 +235,8 @@ module tb_log;
     if (model_on) begin
       bit take;
       bit full_before;
+      bit syn_full_before;
+      bit syn_pop;
       take = rbus.valid && !(prev_valid && !prev_ready);
 
       // Requests taken in this cycle see the state before this cycle's records
@@ -190,46 +244,70 @@ module tb_log;
         expect_t e;
         if (rbus.write) begin
           e.check = 1'b1;
-          e.data  = '0;
-          e.what  = $sformatf("write 0x%02h", rbus.addr);
-          e.err   = !(rbus.addr == CH_FIFO_POP || rbus.addr == CH_HIST_ADDR);
+          e.data = '0;
+          e.what = $sformatf("write 0x%02h", rbus.addr);
+          e.err   = !(rbus.addr == CH_FIFO_POP || rbus.addr == CH_SYN_POP
+                      || rbus.addr == CH_HIST_ADDR);
           expected.push_back(e);
         end else begin
           expected.push_back(read_model(rbus.addr));
         end
       end
 
-      // Records and events presented in the previous cycle
-      full_before = (fifo.size() == FAIL_FIFO_DEPTH);
-      if (rec_prev) begin
-        recent_t r;
-        count[0]++;
-        count[1] += rec_prev_data.popcount;
-        if (fifo.size() == FAIL_FIFO_DEPTH) begin
-          count[6]++;
-          overflow = 1'b1;
+      // The start clears everything but the histogram address
+      if (start) begin
+        if (take) start_take_seen = 1'b1;
+        clear_results();
+      end else begin
+        // Records and events presented in the previous cycle
+        full_before = (fifo.size() == FAIL_FIFO_DEPTH);
+        syn_full_before = (syn_fifo.size() == SYN_FIFO_DEPTH);
+        syn_pop = take && rbus.write && rbus.addr == CH_SYN_POP;
+        if (rec_prev) begin
+          recent_t r;
+          count[0]++;
+          count[1] += rec_prev_data.popcount;
+          if (fifo.size() == FAIL_FIFO_DEPTH) begin
+            count[6]++;
+            overflow = 1'b1;
+          end
+          col_hist[col_bin_of(rec_prev_data)]++;
+          row_hist[row_bin_of(rec_prev_data)]++;
+          r.when = cycle;
+          r.col_bin = col_bin_of(rec_prev_data);
+          r.row_bin = row_bin_of(rec_prev_data);
+          recent.push_back(r);
+          while (recent.size() > 0 && recent[0].when + 64 < cycle) void'(recent.pop_front());
         end
-        col_hist[col_bin_of(rec_prev_data)]++;
-        row_hist[row_bin_of(rec_prev_data)]++;
-        r.when = cycle;
-        r.col_bin = col_bin_of(rec_prev_data);
-        r.row_bin = row_bin_of(rec_prev_data);
-        recent.push_back(r);
-        while (recent.size() > 0 && recent[0].when + 64 < cycle) void'(recent.pop_front());
-      end
-      if (evt_prev.parity_err) count[2]++;
-      if (evt_prev.late) count[3]++;
-      if (evt_prev.spurious) count[4]++;
-      if (evt_prev.broken_pair) count[5]++;
-      if (evt_prev.intermittent) count[7]++;
-      if (evt_prev.reread) count[8]++;
-      discarded += discard_prev;
-      if (discarded > 64'hFFFF_FFFF) discarded = 64'hFFFF_FFFF;
+        if (evt_prev.parity_err) count[2]++;
+        if (evt_prev.late) count[3]++;
+        if (evt_prev.spurious) count[4]++;
+        if (evt_prev.broken_pair) count[5]++;
+        if (evt_prev.intermittent) count[7]++;
+        if (evt_prev.reread) count[8]++;
+        discarded += discard_prev;
+        if (discarded > 64'hFFFF_FFFF) discarded = 64'hFFFF_FFFF;
+        if (syn_prev) begin
+          if (syn_prev_data.severity == SEV_CORRECTED) count[CNT_CORRECTED]++;
+          if (syn_prev_data.severity[1]) count[CNT_UNCORR]++;
+          if (syn_full_before) begin
+            count[CNT_SYN_DROP]++;
+            syn_overflow = 1'b1;
+          end
+          if (syn_pop) begin
+            if (syn_full_before) meet_full_seen = 1'b1;
+            else if (syn_fifo.size() > 0) meet_partial_seen = 1'b1;
+            else meet_empty_seen = 1'b1;
+          end
+        end
 
-      // Pop before the push, a push into a full FIFO is dropped
-      if (take && rbus.write && rbus.addr == CH_FIFO_POP && fifo.size() > 0)
-        void'(fifo.pop_front());
-      if (rec_prev && !full_before) fifo.push_back(rec_prev_data);
+        // Pop before the push, a push into a full FIFO is dropped
+        if (take && rbus.write && rbus.addr == CH_FIFO_POP && fifo.size() > 0)
+          void'(fifo.pop_front());
+        if (rec_prev && !full_before) fifo.push_back(rec_prev_data);
+        if (syn_pop && syn_fifo.size() > 0) void'(syn_fifo.pop_front());
+        if (syn_prev && !syn_full_before) syn_fifo.push_back(syn_prev_data);
+      end
       if (take && rbus.write && rbus.addr == CH_HIST_ADDR) begin
         hist_index = int'(rbus.wdata[9:0]);
         hist_row   = rbus.wdata[16];
@@ -237,10 +315,12 @@ module tb_log;
     end
     prev_valid <= rbus.valid;
     prev_ready <= rsp.ready;
-    rec_prev <= fail_valid;
+    rec_prev <= fail_valid && !start;
     rec_prev_data <= fail;
-    evt_prev <= evt;
-    discard_prev <= discard;
+    evt_prev <= start ? '0 : evt;
+    discard_prev <= start ? '0 : discard;
+    syn_prev <= syn_valid && !start;
+    syn_prev_data <= syn;
     cycle <= cycle + 1;
   end
 
@@ -330,23 +410,20 @@ module tb_log;
   task automatic counter_read(input int k, input string name);
     logic [31:0] lo;
     logic [31:0] hi;
-    reg_read(CH_FAIL_WORDS_LO + 8'(8 * k), lo);
-    reg_read(CH_FAIL_WORDS_HI + 8'(8 * k), hi);
+    reg_read(counter_offset(k), lo);
+    reg_read(counter_offset(k) + 8'h4, hi);
     check({hi, lo} == snap[k], $sformatf("%s reads %0d, model %0d", name, {hi, lo}, snap[k]));
   endtask
 
+  // Pulse the start, the model clears itself in the start cycle
   task automatic start_test();
     @(negedge clk);
     start <= 1'b1;
     @(negedge clk);
     start <= 1'b0;
-    model_on = 1'b0;
-    @(posedge clk);
-    clear_model();
-    model_on = 1'b1;
   endtask
 
-  function automatic void clear_model();
+  function automatic void clear_results();
     for (int k = 0; k < COUNTERS; k++) begin
       count[k] = 0;
       snap[k]  = 0;
@@ -354,13 +431,47 @@ module tb_log;
     foreach (col_hist[i]) col_hist[i] = 0;
     foreach (row_hist[i]) row_hist[i] = 0;
     fifo.delete();
+    syn_fifo.delete();
     recent.delete();
-    expected.delete();
     overflow = 1'b0;
+    syn_overflow = 1'b0;
     discarded = 0;
     steps_snap = '0;
     hist_hi = '0;
   endfunction
+
+  function automatic void clear_model();
+    clear_results();
+    expected.delete();
+  endfunction
+
+  function automatic syn_evt_t random_event(input int severity_mode);
+    syn_evt_t e;
+    e.bank = BANK_W'($urandom);
+    e.row  = ROW_W'($urandom);
+    e.col  = COL_W'($urandom);
+    case (severity_mode)
+      1: e.severity = SEV_CORRECTED;
+      2: e.severity = sev_e'($urandom_range(3, 2));
+      default: e.severity = sev_e'($urandom_range(3, 1));
+    endcase
+    e.syndrome = ECC_K'($urandom);
+    e.parity_err = 1'($urandom);
+    e.pattern = PAT_IDX_W'($urandom);
+    e.pc = PC_W'($urandom);
+    return e;
+  endfunction
+
+  // Drive syndrome events only, at a given rate in percent
+  task automatic syn_storm(input int cycles, input int severity_mode, input int rate);
+    for (int i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      syn_valid <= ($urandom_range(99, 0) < rate);
+      syn <= random_event(severity_mode);
+    end
+    @(negedge clk);
+    syn_valid <= 1'b0;
+  endtask
 
   // Drive records for a number of cycles
   task automatic storm(input int cycles, input int mode, input bit all_events);
@@ -378,8 +489,8 @@ module tb_log;
         r.col  = COL_W'($urandom);
         if ($urandom_range(3, 0) == 0) same_left = $urandom_range(3, 1);
       end
-      r.mask = (mode == 0) ? '1 : DATA_W'({$urandom, $urandom});
-      r.popcount = (mode == 0) ? POP_W'(DATA_W) : POP_W'($countones(r.mask));
+      r.mask = (mode == 0) ? '1 : CW_W'({$urandom, $urandom, $urandom});
+      r.popcount = (mode == 0) ? POP_W'(CW_W) : POP_W'($countones(r.mask));
       r.pattern = PAT_IDX_W'($urandom);
       r.pc = PC_W'($urandom);
       r.fclass = fail_class_e'($urandom_range(3, 0));
@@ -389,12 +500,55 @@ module tb_log;
       if (all_events) evt <= '1;
       else evt <= chan_evt_t'($urandom);
       discard <= ($urandom_range(7, 0) == 0) ? DISCARD_W'($urandom) : '0;
+      syn_valid <= all_events || ($urandom_range(1, 0) == 0);
+      syn <= random_event(0);
       steps <= steps + BOUND_W'(3);
     end
     @(negedge clk);
     fail_valid <= 1'b0;
     evt <= '0;
     discard <= '0;
+    syn_valid <= 1'b0;
+  endtask
+
+  // Present one record or one syndrome event
+  task automatic drive_record(input fail_rec_t r);
+    @(negedge clk);
+    fail_valid <= 1'b1;
+    fail <= r;
+    @(negedge clk);
+    fail_valid <= 1'b0;
+  endtask
+
+  task automatic drive_event(input syn_evt_t e);
+    @(negedge clk);
+    syn_valid <= 1'b1;
+    syn <= e;
+    @(negedge clk);
+    syn_valid <= 1'b0;
+  endtask
+
+  // Take a syndrome pop in the cycle in which an event reaches the FIFO
+  task automatic pop_meets_event(input syn_evt_t e);
+    fork
+      drive_event(e);
+      begin
+        @(negedge clk);
+        reg_write(CH_SYN_POP, 32'd0);
+      end
+    join
+  endtask
+
+  // Take one access in the start cycle
+  task automatic start_with_access(input bit write, input logic [7:0] offset);
+    logic [31:0] d;
+    start_take_seen = 1'b0;
+    fork
+      start_test();
+      if (write) reg_write(offset, 32'd0);
+      else reg_read(offset, d);
+    join
+    check(start_take_seen, $sformatf("access to 0x%02h not taken in the start cycle", offset));
   endtask
 
   // Let the pipelines empty
@@ -412,7 +566,10 @@ module tb_log;
         "broken pairs",
         "dropped",
         "intermittent",
-        "re-reads"
+        "re-reads",
+        "corrected",
+        "uncorrectable",
+        "syndromes dropped"
     };
     logic [31:0] d;
     for (int k = 0; k < COUNTERS; k++) counter_read(k, names[k]);
@@ -431,11 +588,33 @@ module tb_log;
       reg_read(CH_HEAD1, d);
       reg_read(CH_HEAD2, d);
       reg_read(CH_HEAD3, d);
+      reg_read(CH_HEAD4, d);
       reg_write(CH_FIFO_POP, 32'd0);
       n++;
     end
     reg_read(CH_HEAD0, d);
+    reg_read(CH_HEAD4, d);
     reg_read(CH_FIFO_STATUS, d);
+  endtask
+
+  task automatic check_syn_drain(input int expect_level);
+    logic [31:0] d;
+    int n;
+    reg_read(CH_SYN_STATUS, d);
+    check(d[6:0] == 7'(expect_level), $sformatf(
+          "syndrome FIFO level %0d, expected %0d", d[6:0], expect_level));
+    n = 0;
+    while (syn_fifo.size() > 0 && n < 100) begin
+      reg_read(CH_SYN_HEAD0, d);
+      reg_read(CH_SYN_HEAD1, d);
+      reg_write(CH_SYN_POP, 32'd0);
+      n++;
+    end
+    reg_read(CH_SYN_HEAD0, d);
+    reg_read(CH_SYN_HEAD1, d);
+    reg_write(CH_SYN_POP, 32'd0);
+    reg_read(CH_SYN_STATUS, d);
+    check(d[6:0] == 0 && !d[8], $sformatf("syndrome FIFO status 0x%08h after the drain", d));
   endtask
 
   task automatic finish_test(input string name, input int unsigned failed_before);
@@ -469,7 +648,10 @@ module tb_log;
     steps = BOUND_W'(48'h0001_2345_6789);
     isolated = 1'b0;
     discard = '0;
+    syn_valid = 1'b0;
+    syn = '0;
     rbus = '0;
+    model_on = 1'b1;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -558,6 +740,8 @@ module tb_log;
     // Deposits jump the counters, so the counter assertions are paused
     $assertoff(0, dut);
     for (int k = 0; k < COUNTERS; k++) count[k] = COUNTER_PRESET;
+    count[CNT_CORRECTED] = SYN_PRESET;
+    count[CNT_UNCORR] = SYN_PRESET;
     dut.g_counter[0].g_single.u_counter.lo_r = COUNTER_PRESET[31:0];
     dut.g_counter[1].g_wide.u_counter.lo_r = COUNTER_PRESET[31:0];
     dut.g_counter[2].g_single.u_counter.lo_r = COUNTER_PRESET[31:0];
@@ -567,6 +751,9 @@ module tb_log;
     dut.g_counter[6].g_single.u_counter.lo_r = COUNTER_PRESET[31:0];
     dut.g_counter[7].g_single.u_counter.lo_r = COUNTER_PRESET[31:0];
     dut.g_counter[8].g_single.u_counter.lo_r = COUNTER_PRESET[31:0];
+    dut.g_counter[9].g_single.u_counter.lo_r = SYN_PRESET[31:0];
+    dut.g_counter[10].g_single.u_counter.lo_r = SYN_PRESET[31:0];
+    dut.g_counter[11].g_single.u_counter.lo_r = COUNTER_PRESET[31:0];
     col_hist[0] = BIN_PRESET;
     dut.u_col_hist.seen_r[0] = 1'b1;
     dut.u_col_hist.u_ram.g_macro.g_row[0].g_col[0].g_m.u_macro.mem[0] = 64'(BIN_PRESET);
@@ -586,6 +773,9 @@ module tb_log;
     hist_read(1'b0, 0, 1'b1);
     check(col_hist[0] > 48'h0000_0100_0000, "bin 0 did not cross the low half");
     check(count[1] > 64'h0000_0001_0000_0000, "failing bits did not cross the low half");
+    for (int k = CNT_CORRECTED; k <= CNT_SYN_DROP; k++)
+    check(count[k] > 64'h0000_0001_0000_0000, $sformatf("counter %0d did not cross the low half", k
+          ));
     finish_test("carries", failed_before);
 
     // Snapshot taken in the cycle of a registered carry
@@ -616,14 +806,27 @@ module tb_log;
     reg_read(8'h04, d);
     reg_read(8'h58, d);
     reg_read(8'hFC, d);
+    reg_read(8'hB4, d);
+    reg_read(8'h5C, d);
+    reg_read(8'h8A, d);
+    reg_read(CH_SYN_POP, d);
     reg_write(CH_STATUS, 32'h1);
     reg_write(CH_FAIL_WORDS_LO, 32'h1);
+    reg_write(CH_SYN_STATUS, 32'h1);
+    reg_write(CH_SYN_HEAD0, 32'h1);
+    reg_write(CH_HEAD4, 32'h1);
+    reg_write(CH_CORRECTED_LO, 32'h1);
+    reg_write(CH_SYN_POP, 32'h1);
     reg_write(CH_HIST_ADDR, 32'h0001_0005);
     reg_read(CH_HIST_ADDR, d);
     start_test();
     check_all_counters();
     reg_read(CH_FIFO_STATUS, d);
     reg_read(CH_HEAD0, d);
+    reg_read(CH_SYN_STATUS, d);
+    reg_read(CH_SYN_HEAD0, d);
+    reg_read(CH_SYN_HEAD1, d);
+    reg_read(CH_HEAD4, d);
     hist_read(1'b0, 0, 1'b1);
     hist_read(1'b1, 5, 1'b1);
     finish_test("register map", failed_before);
@@ -659,6 +862,8 @@ module tb_log;
     @(negedge clk);
     rbus.valid <= 1'b0;
     reg_read(CH_FIFO_STATUS, d);
+    reg_read(CH_SYN_STATUS, d);
+    reg_read(CH_SYN_HEAD0, d);
     reg_read(CH_HIST_ADDR, d);
     storm(300, 1, 1'b0);
     settle();
@@ -666,6 +871,7 @@ module tb_log;
     for (int b = 0; b < COL_BINS; b++) hist_read(1'b0, b, 1'b1);
     for (int b = 0; b < ROW_BINS; b++) hist_read(1'b1, b, 1'b1);
     check_fifo_drain(FAIL_FIFO_DEPTH);
+    check_syn_drain(syn_fifo.size());
     finish_test("reset", failed_before);
 
     // Read consecutive bins from one address write
@@ -743,6 +949,219 @@ module tb_log;
     reg_read(CH_DISCARDED, d);
     check(d == 130, $sformatf("discarded reads %0d, expected 130", d));
     finish_test("discarded reads", failed_before);
+
+    // Fill the syndrome FIFO, then overflow it by a known number
+    $display("test 11: syndrome FIFO fill, overflow and drop count");
+    failed_before = checks_failed;
+    start_test();
+    syn_storm(SYN_FIFO_DEPTH - 1, 0, 100);
+    settle();
+    reg_read(CH_SYN_STATUS, d);
+    check(d == 32'(SYN_FIFO_DEPTH - 1), $sformatf("status 0x%08h one short of full", d));
+    syn_storm(1 + 37, 0, 100);
+    settle();
+    check(count[CNT_SYN_DROP] == 37, $sformatf("model dropped %0d, expected 37", count[CNT_SYN_DROP]
+          ));
+    check(count[CNT_CORRECTED] + count[CNT_UNCORR] == SYN_FIFO_DEPTH + 37, $sformatf(
+          "model counted %0d events", count[CNT_CORRECTED] + count[CNT_UNCORR]));
+    check_all_counters();
+    reg_read(CH_SYN_STATUS, d);
+    check(d == (32'h300 | 32'(SYN_FIFO_DEPTH)), $sformatf("status 0x%08h when overflowed", d));
+    reg_read(CH_STATUS, d);
+    check(d[18:16] == 3'b000, "syndrome overflow shows in the fail FIFO bits of CH_STATUS");
+    check_syn_drain(SYN_FIFO_DEPTH);
+    reg_read(CH_SYN_STATUS, d);
+    check(d == 32'h200, $sformatf("status 0x%08h after the drain, overflow must stay", d));
+    finish_test("syndrome fill and overflow", failed_before);
+
+    // Pops that meet an event at a full, a partly filled and an empty FIFO
+    $display("test 12: syndrome pops meeting events");
+    failed_before = checks_failed;
+    start_test();
+    meet_full_seen = 1'b0;
+    meet_partial_seen = 1'b0;
+    meet_empty_seen = 1'b0;
+    syn_storm(SYN_FIFO_DEPTH, 0, 100);
+    settle();
+    reg_read(CH_SYN_STATUS, d);
+    check(d == (32'h100 | 32'(SYN_FIFO_DEPTH)), $sformatf("status 0x%08h when just full", d));
+    pop_meets_event(random_event(0));
+    settle();
+    check(meet_full_seen, "no pop met an event at the full FIFO");
+    reg_read(CH_SYN_STATUS, d);
+    check(d == (32'h200 | 32'(SYN_FIFO_DEPTH - 1)), $sformatf(
+          "status 0x%08h after a pop met an event at the full FIFO", d));
+    check(count[CNT_SYN_DROP] == 1, $sformatf("model dropped %0d, expected 1", count[CNT_SYN_DROP]
+          ));
+    counter_read(CNT_SYN_DROP, "syndromes dropped");
+    for (int i = 0; i < SYN_FIFO_DEPTH - 6; i++) reg_write(CH_SYN_POP, 32'd0);
+    reg_read(CH_SYN_STATUS, d);
+    check(d[6:0] == 5, $sformatf("level %0d after the pops, expected 5", d[6:0]));
+    pop_meets_event(random_event(0));
+    settle();
+    check(meet_partial_seen, "no pop met an event at a partly filled FIFO");
+    reg_read(CH_SYN_STATUS, d);
+    check(d[6:0] == 5, $sformatf("level %0d after a pop met an event, expected 5", d[6:0]));
+    check_syn_drain(5);
+    pop_meets_event(random_event(0));
+    settle();
+    check(meet_empty_seen, "no pop met an event at the empty FIFO");
+    reg_read(CH_SYN_STATUS, d);
+    check(d[6:0] == 1, $sformatf("level %0d after a pop met an event at the empty FIFO", d[6:0]));
+    reg_read(CH_SYN_HEAD0, d);
+    reg_read(CH_SYN_HEAD1, d);
+    check_syn_drain(1);
+    check_all_counters();
+    finish_test("syndrome pops meeting events", failed_before);
+
+    // Accesses in the start cycle and events around it
+    $display("test 13: start clears the syndrome FIFO and counters");
+    failed_before = checks_failed;
+    start_test();
+    syn_storm(70, 0, 100);
+    settle();
+    start_with_access(1'b0, CH_CORRECTED_LO);
+    reg_read(CH_CORRECTED_HI, d);
+    check(d == 0, $sformatf("HI after a LO read in the start cycle reads 0x%08h", d));
+    check_all_counters();
+    for (int k = CNT_CORRECTED; k <= CNT_SYN_DROP; k++)
+    check(count[k] == 0, $sformatf("model counter %0d not cleared", k));
+    reg_read(CH_SYN_STATUS, d);
+    check(d == 0, $sformatf("status 0x%08h after the start", d));
+    syn_storm(20, 0, 100);
+    settle();
+    start_with_access(1'b0, CH_SYN_HEAD1);
+    reg_read(CH_SYN_HEAD0, d);
+    check(d == 0, $sformatf("head 0x%08h after the start", d));
+    syn_storm(20, 0, 100);
+    settle();
+    start_with_access(1'b1, CH_SYN_POP);
+    reg_read(CH_SYN_STATUS, d);
+    check(d == 0, $sformatf("status 0x%08h after a pop in the start cycle", d));
+    syn_storm(3, 0, 100);
+    settle();
+    check_syn_drain(3);
+    syn_storm(20, 0, 100);
+    settle();
+    fork
+      begin
+        repeat (3) @(negedge clk);
+        start_test();
+      end
+      syn_storm(10, 0, 100);
+    join
+    settle();
+    reg_read(CH_SYN_STATUS, d);
+    check(d == 32'd6, $sformatf("status 0x%08h, expected the 6 events after the start", d));
+    check_all_counters();
+    check_syn_drain(6);
+    finish_test("syndrome start", failed_before);
+
+    // One event every cycle with the counters near the low-half wrap
+    $display("test 14: one syndrome event every cycle across the low-half wrap");
+    failed_before = checks_failed;
+    for (int mode = 1; mode <= 2; mode++) begin
+      for (int delta = 0; delta < 6; delta++) begin
+        start_test();
+        $assertoff(0, dut);
+        count[CNT_CORRECTED] = 64'hFFFF_FFFF - 64'(25 + delta);
+        count[CNT_UNCORR] = 64'hFFFF_FFFF - 64'(30 + delta);
+        count[CNT_SYN_DROP] = 64'hFFFF_FFFF - 64'(delta);
+        dut.g_counter[9].g_single.u_counter.lo_r = count[CNT_CORRECTED][31:0];
+        dut.g_counter[10].g_single.u_counter.lo_r = count[CNT_UNCORR][31:0];
+        dut.g_counter[11].g_single.u_counter.lo_r = count[CNT_SYN_DROP][31:0];
+        @(posedge clk);
+        @(negedge clk);
+        $asserton(0, dut);
+        fork
+          syn_storm(200, mode, 100);
+          repeat (8) begin
+            counter_read(CNT_CORRECTED, "corrected");
+            counter_read(CNT_UNCORR, "uncorrectable");
+            counter_read(CNT_SYN_DROP, "syndromes dropped");
+          end
+        join
+        settle();
+        check_all_counters();
+        check(count[mode==1?CNT_CORRECTED : CNT_UNCORR] > 64'hFFFF_FFFF, $sformatf(
+              "mode %0d: severity counter did not cross the low half", mode));
+        check(count[CNT_SYN_DROP] > 64'hFFFF_FFFF, "dropped counter did not cross the low half");
+      end
+    end
+    finish_test("syndrome counters every cycle", failed_before);
+
+    // Field placement of the heads, against constants
+    $display("test 15: head fields and the check bits of the fail record");
+    failed_before = checks_failed;
+    start_test();
+    begin
+      fail_rec_t r;
+      syn_evt_t e;
+      logic [31:0] ones_k;
+      ones_k = (32'd1 << ECC_K) - 1;
+      r = '0;
+      r.mask = {{ECC_K{1'b1}}, {DATA_W{1'b0}}};
+      r.popcount = POP_W'(ECC_K);
+      drive_record(r);
+      r.mask = {{ECC_K{1'b0}}, {DATA_W{1'b1}}};
+      r.popcount = POP_W'(DATA_W);
+      drive_record(r);
+      r.mask = '0;
+      r.mask[CW_W-1] = 1'b1;
+      r.mask[DATA_W] = 1'b1;
+      r.mask[DATA_W-1] = 1'b1;
+      r.popcount = 3;
+      drive_record(r);
+      settle();
+      reg_read(CH_HEAD4, d);
+      check(d == ones_k, $sformatf("HEAD4 0x%08h for a check-bit mask", d));
+      reg_read(CH_HEAD1, d);
+      check(d == 0, $sformatf("HEAD1 0x%08h for a check-bit mask", d));
+      reg_read(CH_HEAD3, d);
+      check(d == 0, $sformatf("HEAD3 0x%08h for a check-bit mask", d));
+      reg_write(CH_FIFO_POP, 32'd0);
+      reg_read(CH_HEAD4, d);
+      check(d == 0, $sformatf("HEAD4 0x%08h for a data mask", d));
+      reg_read(CH_HEAD1, d);
+      check(d == 32'hFFFF_FFFF, $sformatf("HEAD1 0x%08h for a data mask", d));
+      reg_read(CH_HEAD3, d);
+      check(d == ((DATA_W > 32) ? 32'hFFFF_FFFF : 32'd0), $sformatf(
+            "HEAD3 0x%08h for a data mask", d));
+      reg_write(CH_FIFO_POP, 32'd0);
+      reg_read(CH_HEAD4, d);
+      check(d == (32'd1 << (ECC_K - 1)) + 1, $sformatf("HEAD4 0x%08h for the edge bits", d));
+      reg_read(CH_HEAD3, d);
+      check(d == ((DATA_W > 32) ? 32'h8000_0000 : 32'd0), $sformatf(
+            "HEAD3 0x%08h for the edge bits", d));
+      reg_read(CH_HEAD1, d);
+      check(d == ((DATA_W > 32) ? 32'd0 : 32'h8000_0000), $sformatf(
+            "HEAD1 0x%08h for the edge bits", d));
+      reg_write(CH_FIFO_POP, 32'd0);
+      reg_read(CH_HEAD4, d);
+      check(d == 0, $sformatf("HEAD4 0x%08h with the FIFO empty", d));
+
+      e.bank = BANK_W'(5);
+      e.row = 17'h1_ABCD;
+      e.col = 6'h2D;
+      e.severity = SEV_RESERVED;
+      e.syndrome = '1;
+      e.parity_err = 1'b1;
+      e.pattern = 8'hC3;
+      e.pc = 9'h1A5;
+      drive_event(e);
+      settle();
+      reg_read(CH_SYN_HEAD0, d);
+      check(d == 32'h8000_0000 + 5 * 2 ** 23 + 'h2D * 2 ** 17 + 'h1_ABCD, $sformatf(
+            "SYN_HEAD0 0x%08h", d));
+      reg_read(CH_SYN_HEAD1, d);
+      check(d == 'h1A5 * 2 ** 20 + 'hC3 * 2 ** 12 + 2 ** 10 + 3 * 2 ** 8 + ones_k, $sformatf(
+            "SYN_HEAD1 0x%08h", d));
+      check_all_counters();
+      check(count[CNT_UNCORR] == 1 && count[CNT_CORRECTED] == 0,
+            "severity 3 not counted as uncorrectable");
+      check_syn_drain(1);
+    end
+    finish_test("head fields", failed_before);
 
     $display("%0d checks passed, %0d checks failed", checks_passed, checks_failed);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
