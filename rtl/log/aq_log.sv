@@ -310,7 +310,7 @@ module aq_log
   assign syn_counter_hit = (offset >= SYN_COUNTER_FIRST) && (offset <= SYN_COUNTER_LAST);
   assign counter_hit = (fail_counter_hit || syn_counter_hit) && (offset[1:0] == 2'b00);
   assign counter_sel = syn_counter_hit
-                     ? COUNTER_SEL_W'(CNT_CORRECTED) + COUNTER_SEL_W'((offset - SYN_COUNTER_FIRST) >> 3)
+                     ? COUNTER_SEL_W'((offset - SYN_COUNTER_FIRST + 8'(8 * CNT_CORRECTED)) >> 3)
                      : COUNTER_SEL_W'((offset - FAIL_COUNTER_FIRST) >> 3);
   assign hist_read = is_read && (offset == CH_HIST_DATA);
   assign col_rd_start = hist_read && !hist_row_r;
@@ -484,7 +484,8 @@ module aq_log
 
 `ifndef SYNTHESIS
   a_syn_severity :
-  assert property (@(posedge clk) disable iff (!rst_n) i_syn_valid |-> (i_syn.severity != SEV_NONE));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_syn_valid |-> (i_syn.severity != SEV_NONE));
   a_syn_counted_once :
   assert property (@(posedge clk) disable iff (!rst_n)
                    syn_valid_r |-> (counter_inc[CNT_CORRECTED][0] ^ counter_inc[CNT_UNCORR][0]));

@@ -57,9 +57,11 @@ module aq_log_fifo #(
 `ifndef SYNTHESIS
   logic pushed;
   logic popped;
+  logic [LEVEL_W:0] level_next;
 
   assign pushed = i_push && o_ready;
   assign popped = i_pop && o_valid;
+  assign level_next = {1'b0, o_level} + (LEVEL_W + 1)'(pushed) - (LEVEL_W + 1)'(popped);
 
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) o_level <= LEVEL_W'(DEPTH));
@@ -68,13 +70,9 @@ module aq_log_fifo #(
   a_valid_level :
   assert property (@(posedge clk) disable iff (!rst_n) o_valid == (o_level != '0));
   a_level_step :
-  assert property (@(posedge clk) disable iff (!rst_n) !i_clear |=> ((LEVEL_W + 1)'(o_level) == (LEVEL_W + 1)'($past(
-      o_level
-  )) + (LEVEL_W + 1)'($past(
-      pushed
-  )) - (LEVEL_W + 1)'($past(
-      popped
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) !i_clear |=> ({1'b0, o_level} == $past(
+      level_next
+  )));
   a_level_clear :
   assert property (@(posedge clk) disable iff (!rst_n) i_clear |=> (o_level == '0) && !o_overflow);
   a_drop_only_full :

@@ -17,7 +17,7 @@ for build in ${BUILDS:-large small}; do
   dir="build/disp/$build"
   mkdir -p "$dir"
   echo "disp: building the $build build"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --build-jobs 4 \
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 \
       -CFLAGS -O1 --top-module tb_disp $define -Mdir "$dir/obj" -o tb_disp \
       "${sources[@]}" >"$dir/build.log" 2>&1; then
     echo "disp: $build build FAILED to compile (log in $dir/build.log)"

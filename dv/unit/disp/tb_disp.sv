@@ -396,7 +396,7 @@ module tb_disp;
       bit storm;
       storm = (t >= 20000);
       for (int c = 0; c < CHANNELS; c++) begin
-        ch_pop[c] = storm ? POP_W'(DATA_W) : POP_W'($urandom_range(DATA_W));
+        ch_pop[c] = storm ? POP_W'(CW_W) : POP_W'($urandom_range(CW_W));
         total += longint'(ch_pop[c]);
       end
       for (int i = LATENCY; i > 0; i--) history[i] = history[i-1];
@@ -421,6 +421,37 @@ module tb_disp;
     report("start clears the global count", gfail == '0, $sformatf("count %0d", gfail));
   endtask
 
+  // Full-width popcounts, first one channel at a time, then every channel in every cycle
+  task automatic full_width_count(input int cycles);
+    longint unsigned history[LATENCY+1];
+    longint unsigned total = 0;
+    longint unsigned previous;
+    int bad = 0;
+    int bad_step = 0;
+    $display("Global count with full-width popcounts");
+    start_test('0);
+    foreach (history[i]) history[i] = 0;
+    for (int t = 0; t < CHANNELS + cycles; t++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        ch_pop[c] = (t >= CHANNELS || t == c) ? POP_W'(CW_W) : '0;
+        total += longint'(ch_pop[c]);
+      end
+      for (int i = LATENCY; i > 0; i--) history[i] = history[i-1];
+      history[0] = total;
+      previous   = gfail;
+      @(negedge clk);
+      if (gfail != CNT_W'(history[LATENCY-1])) bad++;
+      if (t >= CHANNELS + LATENCY && gfail - previous != CNT_W'(CHANNELS * CW_W)) bad_step++;
+    end
+    ch_pop = '0;
+    repeat (LATENCY + 1) @(negedge clk);
+    report("full-width count exact every cycle", bad == 0, $sformatf("%0d cycles wrong", bad));
+    report("full-width count adds every channel's codeword in a cycle", bad_step == 0, $sformatf(
+           "%0d cycles with a step other than %0d", bad_step, CHANNELS * CW_W));
+    report("full-width count total", gfail == CNT_W'((1 + cycles) * CHANNELS * CW_W), $sformatf(
+           "count %0d, expected %0d", gfail, (1 + cycles) * CHANNELS * CW_W));
+  endtask
+
   // Reset in mid-test, then start again
   task automatic reset_checks();
     int bad = 0;
@@ -433,7 +464,7 @@ module tb_disp;
     ch_blocked = '1;
     ch_room = '0;
     for (int t = 0; t < 30; t++) begin
-      for (int c = 0; c < CHANNELS; c++) ch_pop[c] = POP_W'(DATA_W);
+      for (int c = 0; c < CHANNELS; c++) ch_pop[c] = POP_W'(CW_W);
       next_cycle();
     end
     if (ch_isolate == '0 || gfail == '0 || !busy) begin
@@ -476,7 +507,7 @@ module tb_disp;
     void'($urandom(seed));
 
     // Cross the 32-bit wrap of the low half in the large build
-    storm = (CHANNELS * DATA_W >= 1024) ? 64'd4300000 : 64'd200000;
+    storm = (CHANNELS * CW_W >= 1024) ? 64'd4300000 : 64'd200000;
     void'($value$plusargs("storm=%d", storm));
     $display("Dispatcher bench, %0d channels, seed %0d", CHANNELS, seed);
 
@@ -507,6 +538,7 @@ module tb_disp;
     hang_independent();
     hang_lockstep();
     reset_checks();
+    full_width_count(200);
     global_count(storm);
 
     $display("%0d passed, %0d failed", passed, failed);
