@@ -18,26 +18,26 @@ module aq_dgen
     output chan_op_t o_op
 );
 
-  logic                  valid_r;
-  logic                  running_r;
-  chan_op_t              op_r;
-  chan_op_t              op_nxt;
-  logic                  take;
-  logic                  word_tc;
-  logic     [DATA_W-1:0] bit_tc;
-  logic     [DATA_W-1:0] pattern_data;
+  logic                valid_r;
+  logic                running_r;
+  chan_op_t            op_r;
+  chan_op_t            op_nxt;
+  logic                take;
+  logic                word_tc;
+  logic     [CW_W-1:0] bit_tc;
+  logic     [CW_W-1:0] pattern_data;
 
-  // Per-bit part of the true/complement map
+  // Per-bit part of the true/complement map, check bits included
   always_comb begin
-    for (int b = 0; b < DATA_W; b++) begin
-      bit_tc[b] = ^(6'(b) & i_cfg.tc.bit_mask);
+    for (int b = 0; b < CW_W; b++) begin
+      bit_tc[b] = ^(TC_BIT_W'(b) & i_cfg.tc.bit_mask);
     end
   end
 
   // Row and column part, the same for every bit
   assign word_tc = ^(i_op.prow & i_cfg.tc.row_mask) ^ ^(i_op.pcol & i_cfg.tc.col_mask)
       ^ i_cfg.tc.invert;
-  assign pattern_data = {DATA_W{i_op.value ^ word_tc}} ^ bit_tc;
+  assign pattern_data = {CW_W{i_op.value ^ word_tc}} ^ bit_tc;
 
   // Build the channel operation
   always_comb begin
@@ -52,7 +52,7 @@ module aq_dgen
     op_nxt.pc = i_op.pc;
     unique case (i_op.kind)
       OPK_READ, OPK_WRITE: op_nxt.data = pattern_data;
-      OPK_PAUSE: op_nxt.data = DATA_W'(i_op.pause_m1);
+      OPK_PAUSE: op_nxt.data = CW_W'(i_op.pause_m1);
       default: op_nxt.data = '0;
     endcase
   end

@@ -84,10 +84,10 @@ module tb_dgen;
         ($countones(op.pcol & cfg.tc.col_mask) % 2) ^ cfg.tc.invert;
     case (op.kind)
       OPK_READ, OPK_WRITE:
-      for (int b = 0; b < DATA_W; b++) begin
+      for (int b = 0; b < CW_W; b++) begin
         e.data[b] = op.value ^ word_tc ^ ($countones(b & cfg.tc.bit_mask) % 2);
       end
-      OPK_PAUSE: e.data = DATA_W'(op.pause_m1);
+      OPK_PAUSE: e.data = CW_W'(op.pause_m1);
       default:   e.data = '0;
     endcase
     return e;
@@ -118,11 +118,14 @@ module tb_dgen;
       0: ;
       1: cfg.tc.invert = 1'b1;
       2: cfg.tc.row_mask = ROW_W'(2);
-      3: cfg.tc.bit_mask = 6'h01;
+      3: cfg.tc.bit_mask = TC_BIT_W'(1);
+      // The top mask bit alone splits the check mats from the data mats
+      4: cfg.tc.bit_mask = TC_BIT_W'(DATA_W);
+      5: cfg.tc.bit_mask = TC_BIT_W'(DATA_W + 1);
       default: begin
         cfg.tc.row_mask = ROW_W'($urandom);
         cfg.tc.col_mask = COL_W'($urandom);
-        cfg.tc.bit_mask = 6'($urandom);
+        cfg.tc.bit_mask = TC_BIT_W'($urandom);
         cfg.tc.invert   = 1'($urandom);
       end
     endcase
@@ -138,7 +141,7 @@ module tb_dgen;
     next_op = random_op();
     while (received < OPS) begin
       @(negedge clk);
-      if (issued % 1000 == 999 && $urandom_range(0, 1) == 1) random_tc(4);
+      if (issued % 1000 == 999 && $urandom_range(0, 1) == 1) random_tc(6);
       out_ready = 1'($urandom_range(0, 3) != 0);
       flush = ($urandom_range(0, 499) == 0);
       in_valid = 1'($urandom_range(0, 4) != 0);
@@ -263,12 +266,16 @@ module tb_dgen;
 
   // Fixed maps with known words
   task automatic run_directed();
-    gen_op_t  op;
+    gen_op_t op;
     chan_op_t got;
+    logic [CW_W-1:0] alternate;
+    logic [CW_W-1:0] check_mats;
+    alternate = CW_W'({(CW_W + 1) / 2{2'b10}});
+    check_mats = {{ECC_K{1'b1}}, {DATA_W{1'b0}}};
     op = '0;
     op.kind = OPK_WRITE;
     out_ready = 1;
-    for (int mode = 0; mode < 4; mode++) begin
+    for (int mode = 0; mode < 6; mode++) begin
       random_tc(mode);
       for (int level = 0; level < 2; level++) begin
         for (int row_index = 0; row_index < 4; row_index++) begin
@@ -281,14 +288,19 @@ module tb_dgen;
           in_valid = 0;
           got = out_op;
           case (mode)
-            0: check(got.data == {DATA_W{1'(level)}}, "plain map");
-            1: check(got.data == {DATA_W{!1'(level)}}, "inverted map");
+            0: check(got.data == {CW_W{1'(level)}}, "plain map");
+            1: check(got.data == {CW_W{!1'(level)}}, "inverted map");
             2:
-            check(got.data == {DATA_W{1'(level) ^ 1'(row_index >> 1)}},
-                  "complement 2-3 word lines");
+            check(got.data == {CW_W{1'(level) ^ 1'(row_index >> 1)}}, "complement 2-3 word lines");
+            3:
+            check(got.data == (alternate ^ {CW_W{1'(level)}}), $sformatf(
+                  "alternating codeword bits: %h", got.data));
+            4:
+            check(got.data == (check_mats ^ {CW_W{1'(level)}}), $sformatf(
+                  "check mats of their own polarity: %h", got.data));
             default:
-            check(got.data == ({(DATA_W / 2) {2'b10}} ^ {DATA_W{1'(level)}}),
-                  "alternating data bits");
+            check(got.data == (check_mats ^ alternate ^ {CW_W{1'(level)}}), $sformatf(
+                  "check mats of their own polarity with alternating bits: %h", got.data));
           endcase
         end
       end
@@ -311,7 +323,7 @@ module tb_dgen;
     check_table(1'b1, EULER5_NODES, 5);
     check_two_group();
     run_directed();
-    random_tc(4);
+    random_tc(6);
     run_stream();
 
     $display("%0d passed, %0d failed", passed, failed);
