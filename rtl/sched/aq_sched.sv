@@ -6,7 +6,7 @@ module aq_sched
 (
     input  logic                         clk,
     input  logic                         rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the timing and re-read fields are used here
+    /* verilator lint_off UNUSEDSIGNAL */  // only the timing, re-read and ECC fields are used here
     input  cfg_t                         i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         i_start,
@@ -37,6 +37,8 @@ module aq_sched
     output logic        [    BANK_W-1:0] o_col_bank,
     output logic        [     COL_W-1:0] o_col_addr,
     output logic        [    DATA_W-1:0] o_col_wdata,
+    output logic        [     ECC_K-1:0] o_col_wcheck,
+    output logic                         o_col_bypass,
     output logic        [PORT_TAG_W-1:0] o_col_tag,
     output logic                         o_col_pair,
     output logic                         o_ended,
@@ -359,6 +361,7 @@ module aq_sched
       .i_head_held       (head_held),
       .i_partner_held    (partner_held),
       .i_hold_enable     (hold_enable),
+      .i_bypass          (!i_cfg.ecc_on),
       .i_bank_col_ok_next(bank_col_ok_next),
       .i_rfc_ok_next     (rfc_ok_next),
       .i_gap_ok          (gap_ok),
@@ -456,7 +459,9 @@ module aq_sched
   assign o_col_cmd = col_out_r.cmd;
   assign o_col_bank = col_out_r.issue.bank;
   assign o_col_addr = col_out_r.issue.col;
-  assign o_col_wdata = col_out_r.issue.expected;
+  assign o_col_wdata = col_out_r.issue.expected[DATA_W-1:0];
+  assign o_col_wcheck = col_out_r.issue.expected[CW_W-1:DATA_W];
+  assign o_col_bypass = col_out_r.bypass;
   assign o_col_tag = {i_tag_gen, col_out_r.issue.tag};
   assign o_col_pair = col_out_r.pair;
   assign o_rd_issue = col_out_r.issue;
@@ -749,9 +754,16 @@ module aq_sched
       o_col_pair
   ) && $stable(
       o_col_tag
-  ) && ((o_col_cmd != COL_WR) || $stable(
+  ) && $stable(
+      o_col_bypass
+  ) && ((o_col_cmd != COL_WR) || ($stable(
       o_col_wdata
-  ))));
+  ) && $stable(
+      o_col_wcheck
+  )))));
+  a_col_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_col_valid |-> (o_col_bypass == !i_cfg.ecc_on));
   a_pause_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) pausing |-> !o_row_valid && !o_col_valid);
   a_tag_sequence :

@@ -21,6 +21,7 @@ module aq_sched_col
     input  logic                     i_head_held,
     input  logic                     i_partner_held,
     input  logic                     i_hold_enable,
+    input  logic                     i_bypass,
     input  logic        [ BANKS-1:0] i_bank_col_ok_next,
     input  logic                     i_rfc_ok_next,
     input  logic                     i_gap_ok,
@@ -101,6 +102,7 @@ module aq_sched_col
 
   // Fill the command from the head or the re-read request
   always_comb begin
+    o_pick.bypass    = i_bypass;
     o_pick.issue     = '0;
     o_pick.issue.tag = i_tag;
     if (o_src == SRC_REREAD) begin

@@ -39,6 +39,7 @@ package aq_sched_pkg;
     col_cmd_e  cmd;
     logic      pair;
     logic      partner;
+    logic      bypass;
     rd_issue_t issue;
   } col_slot_t;
 

@@ -8,7 +8,7 @@
 
 namespace {
 
-constexpr int kOpWidth = 113;  // chan_op_t in the large build
+constexpr int kOpWidth = 121;  // chan_op_t in the large build
 constexpr int kOpDataLsb = 20;
 constexpr uint32_t kRowPrea = 2;
 

@@ -34,6 +34,8 @@ module tb_sched;
   logic [BANK_W-1:0] col_bank;
   logic [COL_W-1:0] col_addr;
   logic [DATA_W-1:0] col_wdata;
+  logic [ECC_K-1:0] col_wcheck;
+  logic col_bypass;
   logic [PORT_TAG_W-1:0] col_tag;
   logic [GEN_W-1:0] tag_gen;
   logic col_pair;
@@ -87,6 +89,8 @@ module tb_sched;
       .o_col_bank      (col_bank),
       .o_col_addr      (col_addr),
       .o_col_wdata     (col_wdata),
+      .o_col_wcheck    (col_wcheck),
+      .o_col_bypass    (col_bypass),
       .o_col_tag       (col_tag),
       .o_col_pair      (col_pair),
       .o_ended         (ended),
@@ -105,7 +109,7 @@ module tb_sched;
   class bench_program;
     int unsigned rng_state;
     chan_op_t prog[$];
-    logic [DATA_W-1:0] gen_mem[longint];
+    logic [CW_W-1:0] gen_mem[longint];
 
     function int unsigned rand32();
       rng_state ^= rng_state << 13;
@@ -127,8 +131,10 @@ module tb_sched;
       return (longint'(bank) << 32) | (longint'(row) << 8) | longint'(col);
     endfunction
 
-    function logic [DATA_W-1:0] initial_word(input longint key);
-      return DATA_W'({2{32'h9E37_79B9 ^ 32'(key * 2654435761)}});
+    // Codeword first found in a word, check bits included
+    function logic [CW_W-1:0] initial_word(input longint key);
+      return CW_W'({32'h7F4A_7C15 ^ 32'(key * 40503),
+                    {2{32'h9E37_79B9 ^ 32'(key * 2654435761)}}});
     endfunction
 
     function void program_clear();
@@ -153,7 +159,9 @@ module tb_sched;
       item.pattern = PAT_IDX_W'(prog.size());
       item.pc = PC_W'(prog.size());
       if (write) begin
-        item.data = {DATA_W / 32{rand32()}};
+        int unsigned word;
+        word = rand32();
+        item.data = CW_W'({32'(word * 2654435761) ^ 32'h85EB_CA6B, {DATA_W / 32{word}}});
         gen_mem[key] = item.data;
       end else begin
         item.data = gen_mem[key];
@@ -185,7 +193,7 @@ module tb_sched;
       chan_op_t item;
       item = '0;
       item.kind = OPK_PAUSE;
-      item.data = DATA_W'(length_m1);
+      item.data = CW_W'(length_m1);
       prog.push_back(item);
     endfunction
 
@@ -266,17 +274,17 @@ module tb_sched;
 
   typedef struct {
     rd_issue_t info;
-    logic [DATA_W-1:0] data;
-    logic [DATA_W-1:0] stored;
+    logic [CW_W-1:0] data;
+    logic [CW_W-1:0] stored;
     longint due;
   } flight_t;
 
   typedef struct {
     word_addr_t addr;
-    logic [DATA_W-1:0] expected;
+    logic [CW_W-1:0] expected;
     logic [PAT_IDX_W-1:0] pattern;
     logic [PC_W-1:0] pc;
-    logic [DATA_W-1:0] stored;
+    logic [CW_W-1:0] stored;
     int to_request;
     int to_return;
   } class_t;
@@ -303,7 +311,7 @@ module tb_sched;
   int prog_next;
 
   // Array
-  logic [DATA_W-1:0] array_mem[longint];
+  logic [CW_W-1:0] array_mem[longint];
   flight_t flight[$];
   longint cmp_done[$];
 
@@ -354,6 +362,8 @@ module tb_sched;
   logic [BANK_W-1:0] prev_col_bank;
   logic [COL_W-1:0] prev_col_addr;
   logic [DATA_W-1:0] prev_col_wdata;
+  logic [ECC_K-1:0] prev_col_wcheck;
+  logic prev_col_bypass;
   logic prev_col_pair;
   logic [PORT_TAG_W-1:0] prev_col_tag;
   bit prev_pausing;
@@ -370,6 +380,9 @@ module tb_sched;
   bit refresh_prea_seen;
   int refs_seen;
   int broken_seen;
+  int mode_writes[2];
+  int mode_reads[2];
+  int mode_rereads[2];
   int col_cmds;
   longint first_col;
   longint last_col;
@@ -547,7 +560,9 @@ module tb_sched;
     item.stored = array_mem[key];
     item.data   = array_mem[key];
     if (rd_issue.compare && pb.chance(fail_pct)) begin
-      item.data[0] = ~item.data[0];
+      int unsigned flip;
+      flip = issued_reads % CW_W;
+      item.data[flip] = ~item.data[flip];
     end
     item.due = cycle + longint'(cfg.rd_latency);
     flight.push_back(item);
@@ -583,6 +598,13 @@ module tb_sched;
     if (since_ref < longint'(cfg.timing.t_rfc)) error("REF to column below the new tRFC");
     if (refresh_owed_check) error("column command before the refresh owed after a pause");
     if (rd_issue_valid != (col_cmd == COL_RD)) error("o_rd_issue_valid differs from RD handshake");
+    if (col_bypass != !cfg.ecc_on) begin
+      error($sformatf(
+            "%s with o_col_bypass %0d and ECC mode %0d", col_cmd.name(), col_bypass, cfg.ecc_on));
+    end
+    if (col_cmd == COL_RD && {col_wcheck, col_wdata} != rd_issue.expected) begin
+      error("RD does not carry its expected codeword on the write lines");
+    end
     if (is_reread) begin
       if (!reread_valid) error("re-read accepted with no request");
       if (col_cmd != COL_RD || col_bank != reread.bank || col_addr != reread.col ||
@@ -591,6 +613,8 @@ module tb_sched;
       end
       if (!rd_issue.reread) error("re-read not flagged");
       if (pair_pending) error("re-read inside a pair");
+      if (rd_issue.expected != reread.expected) error("re-read expected codeword wrong");
+      mode_rereads[col_bypass]++;
       issue_to_array(1'b1);
       classes[0].to_request--;
       rereads_seen++;
@@ -630,8 +654,12 @@ module tb_sched;
         error("pair flag wrong");
       end
       if (col_cmd == COL_WR) begin
-        if (col_wdata != want.data) error("write data wrong");
-        array_mem[pb.word_key(col_bank, bank_row[b], col_addr)] = col_wdata;
+        if (col_wdata != want.data[DATA_W-1:0]) error("write data wrong");
+        if (col_wcheck != want.data[CW_W-1:DATA_W]) begin
+          error($sformatf("write check bits %h, want %h", col_wcheck, want.data[CW_W-1:DATA_W]));
+        end
+        array_mem[pb.word_key(col_bank, bank_row[b], col_addr)] = {col_wcheck, col_wdata};
+        mode_writes[col_bypass]++;
         last_wr_bank = b;
         since_wr[b] = 0;
         need_wr[b]  = longint'(cfg.timing.t_wr);
@@ -642,6 +670,7 @@ module tb_sched;
           error("read issue record wrong");
         end
         issue_to_array(1'b0);
+        mode_reads[col_bypass]++;
       end
     end
     col_cmds++;
@@ -715,7 +744,8 @@ module tb_sched;
     if (prev_col_hold && !start && !prev_isolate) begin
       if (!col_valid || col_cmd != prev_col_cmd || col_bank != prev_col_bank ||
           col_addr != prev_col_addr || col_pair != prev_col_pair || col_tag != prev_col_tag ||
-          (col_cmd == COL_WR && col_wdata != prev_col_wdata)) begin
+          col_bypass != prev_col_bypass || (col_cmd == COL_WR &&
+          (col_wdata != prev_col_wdata || col_wcheck != prev_col_wcheck))) begin
         error("column command changed before it was accepted");
       end
     end
@@ -817,6 +847,8 @@ module tb_sched;
     prev_col_bank  = col_bank;
     prev_col_addr  = col_addr;
     prev_col_wdata = col_wdata;
+    prev_col_wcheck = col_wcheck;
+    prev_col_bypass = col_bypass;
     prev_col_pair  = col_pair;
     prev_col_tag   = col_tag;
     prev_pausing   = pausing;
@@ -888,6 +920,9 @@ module tb_sched;
     refresh_prea_seen = 1'b0;
     refs_seen = 0;
     broken_seen = 0;
+    mode_writes = '{0, 0};
+    mode_reads = '{0, 0};
+    mode_rereads = '{0, 0};
     col_cmds = 0;
     first_col = -1;
     last_col = -1;
@@ -1070,12 +1105,14 @@ module tb_sched;
     pb.rng_state = 32'h1234_5678 ^ (seed * 32'h9E37_79B9);
     name = $sformatf("random seed %0d", seed);
     random_cfg();
+    cfg.ecc_on = 1'(seed / 2);
     pb.program_clear();
     pb.build_random(1500, (seed % 2 == 0) ? 2 : BANKS, 4, 6, 12, 2);
     $display(
         "run: %s: tRCD %0d tRP %0d tRAS %0d tWR %0d tRFC %0d tREFI %0d latency %0d re-reads %0d",
         name, cfg.timing.t_rcd, cfg.timing.t_rp, cfg.timing.t_ras, cfg.timing.t_wr,
         cfg.timing.t_rfc, cfg.timing.t_refi, cfg.rd_latency, cfg.reread);
+    $display("run: %s: ECC mode %0d", name, cfg.ecc_on);
     run_program(name);
     report(name);
   endtask
@@ -1089,6 +1126,7 @@ module tb_sched;
     int run_for;
     pb.rng_state = 32'h5A5A_0001 ^ (seed * 32'h9E37_79B9);
     random_cfg();
+    cfg.ecc_on = 1'(seed / 2);
     how = pb.below(3);
     kind = (how == 0) ? "abort" : (how == 1) ? "stop" : "isolation";
     pb.program_clear();
@@ -1216,6 +1254,29 @@ module tb_sched;
     run_program("counterexample: pair write not held by its read");
     if (broken_seen != 0) error("the scheduler split a pair");
     report("counterexample: pair write not held by its read");
+  endtask
+
+  // Writes, reads and re-reads of codewords with their own check bits, in one ECC mode
+  task automatic test_ecc_fields(input bit ecc_on);
+    string name;
+    int bypass;
+    name = ecc_on ? "check bits and mode line with ECC on" : "check bits and mode line in bypass";
+    bypass = ecc_on ? 0 : 1;
+    pb.rng_state = 32'hECC0_0000 + 32'(ecc_on);
+    default_cfg();
+    cfg.ecc_on = ecc_on;
+    cfg.reread = 2;
+    fail_pct = 30;
+    col_ready_pct = 70;
+    pb.program_clear();
+    pb.build_random(800, BANKS, 4, 6, 10, 0);
+    run_program(name);
+    $display("run: %0d WRs, %0d RDs and %0d re-reads with o_col_bypass %0d", mode_writes[bypass],
+             mode_reads[bypass], mode_rereads[bypass], bypass);
+    if (mode_writes[bypass] == 0) error("no WR checked");
+    if (mode_reads[bypass] == 0) error("no RD checked");
+    if (mode_rereads[bypass] == 0) error("no re-read checked");
+    report(name);
   endtask
 
   // A failing pair read with reread_ok clear is not re-read
@@ -1686,6 +1747,8 @@ module tb_sched;
       if (!$value$plusargs("seeds=%d", seeds)) seeds = 40;
       for (int seed = 1; seed <= seeds; seed++) test_end_soak(seed);
     end else if (only == "quick") begin
+      test_ecc_fields(1'b0);
+      test_ecc_fields(1'b1);
       test_cx_write_hold();
       test_cx_pair_write_held();
       test_cx_pair_read_reread();
@@ -1695,6 +1758,9 @@ module tb_sched;
       test_refresh_cadence();
       test_pause(64'h0000_FFFF, 1'b1);
     end else begin
+      test_ecc_fields(1'b0);
+      test_ecc_fields(1'b1);
+      test_ecc_fields(1'b0);
       test_cx_write_hold();
       test_cx_pair_write_held();
       test_cx_pair_read_reread();
