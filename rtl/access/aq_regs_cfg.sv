@@ -25,7 +25,9 @@ module aq_regs_cfg
     hit   = 1'b1;
     unique case (i_offset)
       REG_MODE[7:0]:
-      rdata = {20'h0, cfg_r.row_bin_shift, cfg_r.reread, 2'b00, cfg_r.folded, cfg_r.lockstep};
+      rdata = {
+        20'h0, cfg_r.row_bin_shift, cfg_r.reread, 1'b0, cfg_r.ecc_on, cfg_r.folded, cfg_r.lockstep
+      };
       REG_CHAN_ENABLE[7:0]: rdata = REG_DW'(cfg_r.chan_enable);
       REG_GEOMETRY[7:0]: begin
         rdata[4:0] = cfg_r.row_bits;
@@ -42,9 +44,9 @@ module aq_regs_cfg
       end
       REG_TC_ROW[7:0]: rdata = REG_DW'(cfg_r.tc.row_mask);
       REG_TC_COL[7:0]: begin
-        rdata[5:0]  = cfg_r.tc.col_mask;
-        rdata[13:8] = cfg_r.tc.bit_mask;
-        rdata[16]   = cfg_r.tc.invert;
+        rdata[5:0] = cfg_r.tc.col_mask;
+        rdata[8+:TC_BIT_W] = cfg_r.tc.bit_mask;
+        rdata[16] = cfg_r.tc.invert;
       end
       REG_TIMING0[7:0]: begin
         rdata[5:0]   = cfg_r.timing.t_rcd;
@@ -71,6 +73,7 @@ module aq_regs_cfg
     if (!rst_n) begin
       cfg_r.chan_enable <= '1;
       cfg_r.lockstep <= 1'b0;
+      cfg_r.ecc_on <= 1'b0;
       cfg_r.folded <= 1'b0;
       cfg_r.row_bits <= ROW_BITS_W'(ROW_W);
       cfg_r.col_bits <= COL_BITS_W'(COL_W);
@@ -101,6 +104,7 @@ module aq_regs_cfg
         REG_MODE[7:0]: begin
           cfg_r.lockstep <= value[0];
           cfg_r.folded <= value[1];
+          cfg_r.ecc_on <= value[2];
           cfg_r.reread <= value[7:4];
           cfg_r.row_bin_shift <= value[11:8];
         end
@@ -133,7 +137,7 @@ module aq_regs_cfg
         REG_TC_ROW[7:0]: cfg_r.tc.row_mask <= value[ROW_W-1:0];
         REG_TC_COL[7:0]: begin
           cfg_r.tc.col_mask <= value[5:0];
-          cfg_r.tc.bit_mask <= value[13:8];
+          cfg_r.tc.bit_mask <= value[8+:TC_BIT_W];
           cfg_r.tc.invert   <= value[16];
         end
         REG_TIMING0[7:0]: begin

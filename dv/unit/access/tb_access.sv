@@ -575,7 +575,7 @@ module tb_access;
   endtask
 
   task automatic cfg_masks();
-    cfg_mask[8'h80] = 32'h0000_0FF3;
+    cfg_mask[8'h80] = 32'h0000_0FF7;
     cfg_mask[8'h84] = (32'd1 << CHANNELS) - 1;
     cfg_mask[8'h88] = 32'h0000_071F | (((32'd1 << BANK_W) - 1) << 16);
     cfg_mask[8'h8C] = 32'h3FFF_FFFF;
@@ -584,7 +584,7 @@ module tb_access;
     cfg_mask[8'h98] = 32'h0001_FFFF;
     cfg_mask[8'h9C] = 32'h3F03_FFFF;
     cfg_mask[8'hA0] = 32'h0001_FFFF;
-    cfg_mask[8'hA4] = 32'h0001_3F3F;
+    cfg_mask[8'hA4] = (DATA_W == 64) ? 32'h0001_7F3F : 32'h0001_3F3F;
     cfg_mask[8'hA8] = 32'h3F3F_3F3F;
     cfg_mask[8'hAC] = 32'h0000_03FF;
     cfg_mask[8'hB0] = 32'hFFFF_FFFF;
@@ -612,6 +612,8 @@ module tb_access;
             (exp_cfg[8'h88] >> 16) & ((32'd1 << BANK_W) - 1));
     check32({when, ": cfg fuse_timeout"}, 32'(cfg.fuse_timeout), exp_cfg[8'hBC]);
     check32({when, ": cfg tc.invert"}, 32'(cfg.tc.invert), (exp_cfg[8'hA4] >> 16) & 1);
+    check32({when, ": cfg tc.bit_mask"}, 32'(cfg.tc.bit_mask), (exp_cfg[8'hA4] >> 8) & 32'h7F);
+    check32({when, ": cfg ecc_on"}, 32'(cfg.ecc_on), (exp_cfg[8'h80] >> 2) & 1);
   endtask
 
   task automatic apb_prog_write(input int addr, input logic [INSN_W-1:0] insn);
@@ -1274,6 +1276,81 @@ module tb_access;
     end
   endtask
 
+  // ECC_MODE and the bit mask of TC_COL, with the busy lock and both resets
+  task automatic test_ecc_cfg();
+    logic [31:0] bit_field;
+    logic [31:0] bit_14;
+    $display("test: ECC_MODE and the TC_COL bit mask");
+    bit_field = (DATA_W == 64) ? 32'h0000_7F00 : 32'h0000_3F00;
+    bit_14 = (DATA_W == 64) ? 32'h0000_4000 : 32'h0000_0000;
+
+    // Set and clear MODE bit 2 on its own
+    apb_write(REG_MODE, 32'h4);
+    apb_expect(REG_MODE, 32'h4);
+    check("ECC_MODE sets cfg.ecc_on", cfg.ecc_on);
+    check("ECC_MODE alone leaves lockstep and folded clear", !cfg.lockstep && !cfg.folded);
+    apb_write(REG_MODE, 32'hFFFF_FFFB);
+    apb_expect(REG_MODE, 32'h0000_0FF3);
+    check("MODE write with bit 2 clear clears cfg.ecc_on", !cfg.ecc_on);
+    apb_write(REG_MODE, 32'h0000_0FF7, 1'b0, 4'h2);
+    apb_expect(REG_MODE, 32'h0000_0FF3);
+    check("byte lane 1 leaves ECC_MODE", !cfg.ecc_on);
+    apb_write(REG_MODE, 32'h0000_0004, 1'b0, 4'h1);
+    apb_expect(REG_MODE, 32'h0000_0F04);
+    check("byte lane 0 writes ECC_MODE", cfg.ecc_on);
+
+    // Write and read back every width of the bit mask
+    apb_write(REG_TC_COL, 32'hFFFF_FFFF);
+    apb_expect(REG_TC_COL, 32'h0001_003F | bit_field);
+    check32("cfg.tc.bit_mask of all ones", 32'(cfg.tc.bit_mask), bit_field >> 8);
+    apb_write(REG_TC_COL, 32'h0000_4000);
+    apb_expect(REG_TC_COL, bit_14);
+    check32("cfg.tc.bit_mask from bit 14", 32'(cfg.tc.bit_mask), bit_14 >> 8);
+    apb_write(REG_TC_COL, 32'h0001_2A15);
+    apb_expect(REG_TC_COL, 32'h0001_2A15);
+    check32("cfg.tc.bit_mask", 32'(cfg.tc.bit_mask), 32'h2A);
+    check32("cfg.tc.col_mask beside the bit mask", 32'(cfg.tc.col_mask), 32'h15);
+    tap_write(REG_TC_COL, 32'h0000_7F00);
+    apb_expect(REG_TC_COL, bit_field);
+    apb_write(REG_TC_COL, 32'h0000_0000, 1'b0, 4'h1);
+    apb_expect(REG_TC_COL, bit_field);
+
+    // Refuse both fields while a test runs
+    apb_write(REG_TC_COL, 32'h0000_0100);
+    apb_write(REG_CTRL, 32'h1);
+    pulse_chk(CHK_OK, 0);
+    for (int c = 0; c < CHANNELS; c++) ch_state[c] = CH_RUNNING;
+    apb_write(REG_MODE, 32'h0, 1'b1);
+    tap_write(REG_MODE, 32'h0, TS_ERROR);
+    apb_write(REG_TC_COL, bit_field, 1'b1);
+    tap_write(REG_TC_COL, 32'h0000_4000, TS_ERROR);
+    apb_expect(REG_MODE, 32'h0000_0F04);
+    apb_expect(REG_TC_COL, 32'h0000_0100);
+    check("ECC_MODE held while busy", cfg.ecc_on);
+    check32("cfg.tc.bit_mask held while busy", 32'(cfg.tc.bit_mask), 1);
+    for (int c = 0; c < CHANNELS; c++) ch_state[c] = CH_DONE;
+    pulse_disp();
+    apb_write(REG_CTRL, 32'h4);
+    apb_write(REG_IRQ_STATUS, 32'hF);
+    apb_write(REG_MODE, 32'h0000_0004);
+    apb_write(REG_TC_COL, 32'hFFFF_FFFF);
+    check("ECC_MODE written once idle", cfg.ecc_on && (cfg.reread == 0));
+    exp_cfg[8'h80] = 32'h0000_0004;
+    exp_cfg[8'hA4] = cfg_mask[8'hA4];
+
+    // Keep both through a TAP reset, clear them with rst_n
+    trst_n = 1'b0;
+    repeat (10) @(negedge clk);
+    trst_n = 1'b1;
+    jtag_reset();
+    check_cfg_all("after TRST_N with ECC_MODE set");
+    check("ECC_MODE kept through TRST_N", cfg.ecc_on);
+    engine_reset();
+    check_cfg_all("after rst_n with ECC_MODE set");
+    check("ECC_MODE cleared by rst_n", !cfg.ecc_on);
+    check32("bit mask cleared by rst_n", 32'(cfg.tc.bit_mask), 0);
+  endtask
+
   // Cut a program window access off by rst_n after the store has taken it
   task automatic cut_prog_access(input logic write, input logic [15:0] addr,
                                  input logic [31:0] wdata);
@@ -1731,6 +1808,7 @@ module tb_access;
     test_chan_error_enable();
     test_window_under_fetch();
     test_rst_held_request();
+    test_ecc_cfg();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
