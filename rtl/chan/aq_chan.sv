@@ -30,12 +30,17 @@ module aq_chan
     output logic          [    BANK_W-1:0] o_col_bank,
     output logic          [     COL_W-1:0] o_col_addr,
     output logic          [    DATA_W-1:0] o_col_wdata,
+    output logic          [     ECC_K-1:0] o_col_wcheck,
+    output logic                           o_col_bypass,
     output logic          [PORT_TAG_W-1:0] o_col_tag,
     output logic                           o_col_pair,
     input  logic                           i_rd_valid,
     input  logic          [    DATA_W-1:0] i_rd_data,
     input  logic          [     PAR_W-1:0] i_rd_par,
     input  logic          [PORT_TAG_W-1:0] i_rd_tag,
+    input  logic          [     ECC_K-1:0] i_rd_check,
+    input  sev_e                           i_rd_sev,
+    input  logic                           i_rd_cpar,
     // Status to the dispatcher
     output ch_state_e                      o_state,
     output logic                           o_room,
@@ -134,6 +139,8 @@ module aq_chan
   fail_rec_t cmp_fail;
   chan_evt_t cmp_evt;
   chan_evt_t log_evt;
+  logic cmp_syn_valid;
+  syn_evt_t cmp_syn;
   logic [ANA_LEVEL_W-1:0] ana_level;
 
   // The configuration is static from START until the engine is idle again,
@@ -373,6 +380,8 @@ module aq_chan
       .o_col_bank(o_col_bank),
       .o_col_addr(o_col_addr),
       .o_col_wdata(o_col_wdata),
+      .o_col_wcheck(o_col_wcheck),
+      .o_col_bypass(o_col_bypass),
       .o_col_tag(o_col_tag),
       .o_col_pair(o_col_pair),
       .o_ended(sched_ended),
@@ -399,6 +408,9 @@ module aq_chan
       .i_rd_data(i_rd_data),
       .i_rd_par(i_rd_par),
       .i_rd_tag(i_rd_tag),
+      .i_rd_check(i_rd_check),
+      .i_rd_sev(i_rd_sev),
+      .i_rd_cpar(i_rd_cpar),
       .o_reread_valid(cmp_reread_valid),
       .i_reread_ready(sched_reread_ready),
       .o_reread(cmp_reread),
@@ -409,6 +421,8 @@ module aq_chan
       .o_fail_valid(cmp_fail_valid),
       .o_fail(cmp_fail),
       .o_evt(cmp_evt),
+      .o_syn_valid(cmp_syn_valid),
+      .o_syn(cmp_syn),
       .o_stop(cmp_stop),
       .o_err(cmp_err),
       .o_discard(cmp_discard)
@@ -449,6 +463,8 @@ module aq_chan
       .i_steps(seq_steps),
       .i_isolated(state_r == CH_HUNG),
       .i_discard(cmp_discard),
+      .i_syn_valid(cmp_syn_valid),
+      .i_syn(cmp_syn),
       .i_rbus(i_ch_rbus),
       .o_rbus(o_ch_rbus)
   );
@@ -481,6 +497,12 @@ module aq_chan
   assert property (@(posedge clk) disable iff (!rst_n || i_start)
                    (finalize || (!final_pend_r && !running && (state_r != CH_IDLE))) |->
                    !cmp_fail_valid);
+  a_syn_ecc_only :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_syn_valid |-> cfg_r.ecc_on);
+  a_no_syn_after_finalize :
+  assert property (@(posedge clk) disable iff (!rst_n || i_start)
+                   (finalize || (!final_pend_r && !running && (state_r != CH_IDLE))) |->
+                   !cmp_syn_valid);
   a_sched_ends_after_seq :
   assert property (@(posedge clk) disable iff (!rst_n) sched_ended |-> seq_ended);
   a_seq_stopped_when_done :
