@@ -11,7 +11,7 @@ for build in ${BUILDS:-large small}; do
   if ! $VERILATOR --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
       --top-module tb_chan -Mdir "$out" -o tb_chan -f "rtl/aq_$build.f" -f rtl/aq_models.f \
-      dv/unit/aq_unit_pkg.sv dv/unit/chan/tb_chan.sv > "$out/build.log" 2>&1; then
+      dv/tb/aq_ecc_code_pkg.sv dv/unit/aq_unit_pkg.sv dv/unit/chan/tb_chan.sv > "$out/build.log" 2>&1; then
     echo "chan: $build build failed, see $out/build.log"
     tail -20 "$out/build.log"
     status=1

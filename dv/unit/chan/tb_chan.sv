@@ -3,6 +3,7 @@
 module tb_chan;
   import aq_pkg::*;
   import aq_unit_pkg::*;
+  import aq_ecc_code_pkg::*;
 
   localparam int unsigned ROWS = 8;
   localparam int unsigned COLS = 4;
@@ -27,12 +28,18 @@ module tb_chan;
     int unsigned drop_delay;
     int unsigned isolate_after_reads;
     bit          expect_stale;
+    bit          ecc_on;
+    int unsigned double_pct;
+    bit          check_bits_only;
+    logic [TC_BIT_W-1:0] bit_mask;
   } test_t;
 
   typedef struct {
     longint                due;
     logic [PORT_TAG_W-1:0] tag;
     logic [DATA_W-1:0]     data;
+    logic [ECC_K-1:0]      check;
+    sev_e                  severity;
     bit                    fails;
     bit                    first_fail;
   } return_t;
@@ -58,12 +65,17 @@ module tb_chan;
   logic [BANK_W-1:0] col_bank;
   logic [COL_W-1:0] col_addr;
   logic [DATA_W-1:0] col_wdata;
+  logic [ECC_K-1:0] col_wcheck;
+  logic col_bypass;
   logic [PORT_TAG_W-1:0] col_tag;
   logic col_pair;
   logic rd_valid;
   logic [DATA_W-1:0] rd_data;
   logic [PAR_W-1:0] rd_par;
   logic [PORT_TAG_W-1:0] rd_tag;
+  logic [ECC_K-1:0] rd_check;
+  sev_e rd_sev;
+  logic rd_cpar;
   ch_state_e state;
   logic room;
   logic blocked;
@@ -102,12 +114,17 @@ module tb_chan;
       .o_col_bank(col_bank),
       .o_col_addr(col_addr),
       .o_col_wdata(col_wdata),
+      .o_col_wcheck(col_wcheck),
+      .o_col_bypass(col_bypass),
       .o_col_tag(col_tag),
       .o_col_pair(col_pair),
       .i_rd_valid(rd_valid),
       .i_rd_data(rd_data),
       .i_rd_par(rd_par),
       .i_rd_tag(rd_tag),
+      .i_rd_check(rd_check),
+      .i_rd_sev(rd_sev),
+      .i_rd_cpar(rd_cpar),
       .o_state(state),
       .o_room(room),
       .o_blocked(blocked),
@@ -138,10 +155,11 @@ module tb_chan;
   // Program store
   logic [INSN_W-1:0] prog[PROG_DEPTH];
 
-  // Array contents and faults
-  logic [DATA_W-1:0] mem[WORDS];
-  logic [DATA_W-1:0] stuck_mask[WORDS];
-  logic [DATA_W-1:0] stuck_value[WORDS];
+  // Array contents and faults, whole codewords
+  logic [CW_W-1:0] mem[WORDS];
+  logic [CW_W-1:0] written[WORDS];
+  logic [CW_W-1:0] stuck_mask[WORDS];
+  logic [CW_W-1:0] stuck_value[WORDS];
   int unsigned fails_since_write[WORDS];
   return_t returns[$];
   longint last_due;
@@ -175,11 +193,53 @@ module tb_chan;
   int unsigned records_after_final;
   int unsigned records_by_class[4];
   int unsigned records_after_isolate;
+  int unsigned mode_errors;
+  int unsigned codeword_errors;
+  int unsigned events_expected;
+  int unsigned events_log;
+  int unsigned event_errors;
+  int unsigned severity_returns[4];
+  syn_evt_t event_queue[$];
   ch_state_e prev_state;
 
   function automatic int unsigned word_index(logic [BANK_W-1:0] b, logic [ROW_W-1:0] r,
                                              logic [COL_W-1:0] c);
     return (int'(b) * ROWS + int'(r)) * COLS + int'(c);
+  endfunction
+
+  // Column of data bit i in the parity-check matrix
+  function automatic logic [ECC_K-1:0] h_column(input int i);
+    return (DATA_W == 64) ? ECC_K'(H_LARGE[i]) : ECC_K'(H_SMALL[i%32]);
+  endfunction
+
+  function automatic logic [ECC_K-1:0] encode(input logic [DATA_W-1:0] data);
+    logic [ECC_K-1:0] check;
+    check = '0;
+    for (int i = 0; i < DATA_W; i++) if (data[i]) check ^= h_column(i);
+    return check;
+  endfunction
+
+  // Decode a stored codeword as the array does with ECC on
+  function automatic void decode(input logic [CW_W-1:0] stored, output logic [DATA_W-1:0] data,
+                                 output logic [ECC_K-1:0] syndrome, output sev_e severity);
+    data = stored[DATA_W-1:0];
+    syndrome = encode(data) ^ stored[CW_W-1:DATA_W];
+    severity = (syndrome == '0) ? SEV_NONE : SEV_UNCORRECTABLE;
+    if ($onehot(syndrome)) severity = SEV_CORRECTED;
+    for (int i = 0; i < DATA_W; i++) begin
+      if (syndrome == h_column(i)) begin
+        data[i]  = !data[i];
+        severity = SEV_CORRECTED;
+      end
+    end
+  endfunction
+
+  // Codeword bit b of a march write with the value of bit 0
+  function automatic logic [CW_W-1:0] march_word(input logic value,
+                                                 input logic [TC_BIT_W-1:0] mask);
+    logic [CW_W-1:0] word;
+    for (int b = 0; b < CW_W; b++) word[b] = value ^ 1'($countones(b & mask) % 2);
+    return word;
   endfunction
 
   task automatic check(input bit ok, input string what);
@@ -232,6 +292,9 @@ module tb_chan;
       rd_data  <= r.data;
       rd_par   <= parity_of(r.data);
       rd_tag   <= r.tag;
+      rd_check <= r.check;
+      rd_sev   <= r.severity;
+      rd_cpar  <= ^{r.check, r.severity};
     end else if (dropped_valid && now >= dropped_due) begin
       // Hand back the dropped read long after its test gave up on it
       dropped_valid = 1'b0;
@@ -239,6 +302,9 @@ module tb_chan;
       rd_data  <= dropped.data;
       rd_par   <= parity_of(dropped.data);
       rd_tag   <= dropped.tag;
+      rd_check <= dropped.check;
+      rd_sev   <= dropped.severity;
+      rd_cpar  <= ^{dropped.check, dropped.severity};
       if (running) stale_delivered++;
     end
   end
@@ -272,24 +338,54 @@ module tb_chan;
         last_row_was_prea = 1'b0;
         last_activity = cycle;
         w = word_index(col_bank, open_row[col_bank], col_addr);
+        if (col_bypass != !tc.ecc_on) mode_errors++;
         if (col_write) begin
-          mem[w] = col_wdata;
+          // The array keeps the check bits of a bypass WR and encodes its own with ECC on
+          if ({col_wcheck, col_wdata} != march_word(col_wdata[0], tc.bit_mask)) codeword_errors++;
+          written[w] = {col_wcheck, col_wdata};
+          mem[w] = tc.ecc_on ? {encode(col_wdata), col_wdata} : written[w];
           fails_since_write[w] = 0;
           wr_handshakes++;
         end else begin
           return_t r;
           longint  hold;
+          logic [CW_W-1:0] stored;
+          bit original;
           rd_handshakes++;
           hold  = (pct() < tc.late_pct) ? $urandom_range(30, 1) : 0;
           r.due = cycle + tc.latency + hold;
           if (r.due <= last_due) r.due = last_due + 1;
           r.tag = col_tag;
-          r.data = (mem[w] & ~stuck_mask[w]) | (stuck_value[w] & stuck_mask[w]);
-          r.fails = (r.data != mem[w]);
+          stored = (mem[w] & ~stuck_mask[w]) | (stuck_value[w] & stuck_mask[w]);
+          if (tc.ecc_on) begin
+            decode(stored, r.data, r.check, r.severity);
+            r.fails = (r.data != written[w][DATA_W-1:0]);
+          end else begin
+            r.data = stored[DATA_W-1:0];
+            r.check = stored[CW_W-1:DATA_W];
+            r.severity = SEV_NONE;
+            r.fails = (stored != written[w]);
+          end
+          severity_returns[r.severity]++;
 
           // The first failing RD of a word since its last write is an original read
           r.first_fail = r.fails && (fails_since_write[w] == 0);
+          original = !r.fails || (fails_since_write[w] == 0);
           if (r.fails) fails_since_write[w]++;
+
+          // Every original read with ECC on and a severity gives one syndrome event
+          if (tc.ecc_on && original && (r.severity != SEV_NONE)) begin
+            syn_evt_t e;
+            e = '0;
+            e.bank = col_bank;
+            e.row = open_row[col_bank];
+            e.col = col_addr;
+            e.severity = r.severity;
+            e.syndrome = r.check;
+            event_queue.push_back(e);
+            events_expected++;
+          end
+
           // Stop returning from the dropped read on, and keep that one for later
           if (tc.drop_read != 0 && rd_handshakes == tc.drop_read) begin
             dropped = r;
@@ -341,12 +437,36 @@ module tb_chan;
       // Records reaching the analyzer and the logger
       if (dut.u_ra.i_fail_valid) begin
         records_ra++;
-        records_by_class[dut.u_ra.i_fail.fclass]++;
-        if (isolate && dut.u_ra.i_fail.fclass == CLS_UNCLASSED) records_after_isolate++;
         if (finalizations != 0) records_after_final++;
       end
       if (dut.u_log.i_fail_valid) begin
         records_log++;
+        records_by_class[dut.u_log.i_fail.fclass]++;
+        if (isolate && dut.u_log.i_fail.fclass == CLS_UNCLASSED) records_after_isolate++;
+        if (finalizations != 0) records_after_final++;
+      end
+
+      // Syndrome events in return order
+      if (dut.u_log.i_syn_valid) begin
+        syn_evt_t seen;
+        syn_evt_t want;
+        events_log++;
+        seen = dut.u_log.i_syn;
+        if (event_queue.size() == 0) begin
+          event_errors++;
+        end else begin
+          want = event_queue.pop_front();
+          if (seen.bank != want.bank || seen.row != want.row || seen.col != want.col ||
+              seen.severity != want.severity || seen.syndrome != want.syndrome ||
+              seen.parity_err) begin
+            event_errors++;
+            if (event_errors <= 3) begin
+              $display("  event b%0d r%0d c%0d %s syndrome %h, want b%0d r%0d c%0d %s %h",
+                       seen.bank, seen.row, seen.col, seen.severity.name(), seen.syndrome,
+                       want.bank, want.row, want.col, want.severity.name(), want.syndrome);
+            end
+          end
+        end
         if (finalizations != 0) records_after_final++;
       end
       cycle++;
@@ -375,22 +495,31 @@ module tb_chan;
     ch_err_e expected_err;
     ch_state_e expected_state;
     int unsigned failed_before;
+    bank_verdict_t [BANKS-1:0] verdict_before;
     tc = t;
     tests++;
     failed_before  = failed;
     errors_in_test = 0;
-    $display("test %s: R = %0d, latency %0d, timeout %0d, bound %0d", t.name, t.reread, t.latency,
-             t.timeout, t.bound);
+    $display("test %s: R = %0d, latency %0d, timeout %0d, bound %0d, ECC %0d, bit mask %h", t.name,
+             t.reread, t.latency, t.timeout, t.bound, t.ecc_on, t.bit_mask);
 
-    // Place the faults
+    // Place the faults, one or two stuck cells of a codeword
     foreach (mem[w]) begin
-      mem[w] = random_word();
+      mem[w] = {ECC_K'($urandom), random_word()};
+      written[w] = mem[w];
       stuck_mask[w] = '0;
       stuck_value[w] = '0;
       fails_since_write[w] = 0;
       if (pct() < t.fault_pct) begin
-        stuck_mask[w]  = DATA_W'(1) << $urandom_range(DATA_W - 1, 0);
-        stuck_value[w] = random_word();
+        int unsigned low;
+        int unsigned first;
+        int unsigned second;
+        low = t.check_bits_only ? DATA_W : 0;
+        first = $urandom_range(CW_W - 1, low);
+        second = $urandom_range(CW_W - 1, low);
+        stuck_mask[w] = CW_W'(1) << first;
+        if (pct() < t.double_pct && second != first) stuck_mask[w] |= CW_W'(1) << second;
+        stuck_value[w] = {ECC_K'($urandom), random_word()};
       end
     end
 
@@ -415,6 +544,13 @@ module tb_chan;
     records_after_final = 0;
     records_by_class = '{default: 0};
     records_after_isolate = 0;
+    mode_errors = 0;
+    codeword_errors = 0;
+    events_expected = 0;
+    events_log = 0;
+    event_errors = 0;
+    severity_returns = '{default: 0};
+    event_queue.delete();
     stale_delivered = 0;
     isolate_cycle = -1;
     fail_returned_at = -1;
@@ -427,8 +563,11 @@ module tb_chan;
     cfg.rd_latency = LAT_W'(t.latency);
     cfg.rd_timeout = TIMEOUT_W'(t.timeout);
     cfg.reread = REREAD_W'(t.reread);
+    cfg.ecc_on = t.ecc_on;
+    cfg.tc.bit_mask = t.bit_mask;
     bound = BOUND_W'(t.bound);
     @(negedge clk);
+    verdict_before = verdict;
     start = 1'b1;
     prev_state = state;
     running = 1'b1;
@@ -462,8 +601,20 @@ module tb_chan;
     check(finalizations == 1, $sformatf("%0d finalizations", finalizations));
     check(records_after_final == 0, $sformatf(
           "%0d records after the finalization", records_after_final));
-    check(records_ra == records_log, $sformatf(
-          "%0d records to the analyzer, %0d to the logger", records_ra, records_log));
+    // The analyzer keeps the verdicts of the last bypass test through a test with ECC on
+    if (t.ecc_on) begin
+      check(verdict == verdict_before, "analyzer verdicts changed by a test with ECC on");
+    end else begin
+      check(records_ra == records_log, $sformatf(
+            "%0d records to the analyzer, %0d to the logger", records_ra, records_log));
+    end
+    check(mode_errors == 0, $sformatf(
+          "%0d commands with o_col_bypass not %0d", mode_errors, !t.ecc_on));
+    check(codeword_errors == 0, $sformatf(
+          "%0d WRs whose check bits do not follow the bit mask", codeword_errors));
+    check(events_log == events_expected, $sformatf(
+          "%0d syndrome events, expected %0d", events_log, events_expected));
+    check(event_errors == 0, $sformatf("%0d syndrome events wrong or unexpected", event_errors));
     check(fail_words == records_log, $sformatf(
           "logger counted %0d failing words of %0d", fail_words, records_log));
     check(commands_after_leave == 0, "commands after the channel left running");
@@ -496,24 +647,24 @@ module tb_chan;
       check(returned == rd_handshakes + stale_delivered, "reads without a return");
       check(records_by_class[CLS_UNCLASSED] == 0, "unclassed record without an isolation");
       check(
-          records_ra * (t.reread + 1) == failing_returns, $sformatf(
-          "%0d records with R = %0d for %0d failing returns", records_ra, t.reread, failing_returns
+          records_log * (t.reread + 1) == failing_returns, $sformatf(
+          "%0d records with R = %0d for %0d failing returns", records_log, t.reread, failing_returns
           ));
       if (t.reread != 0) begin
-        check(records_by_class[CLS_STABLE] == records_ra, "stuck-at word not classed stable");
+        check(records_by_class[CLS_STABLE] == records_log, "stuck-at word not classed stable");
       end
     end
     if (t.bound >= PROGRAM_STEPS && t.isolate_after_reads == 0 && t.drop_read == 0) begin
-      check(steps == PROGRAM_STEPS + t.reread * records_ra, $sformatf(
-            "%0d steps, expected %0d", steps, PROGRAM_STEPS + t.reread * records_ra));
+      check(steps == PROGRAM_STEPS + t.reread * records_log, $sformatf(
+            "%0d steps, expected %0d", steps, PROGRAM_STEPS + t.reread * records_log));
       check(wr_handshakes == WORDS * 5, $sformatf("%0d writes", wr_handshakes));
-      check(rd_handshakes == WORDS * 5 + t.reread * records_ra, $sformatf("%0d reads", rd_handshakes
-            ));
+      check(rd_handshakes == WORDS * 5 + t.reread * records_log, $sformatf(
+            "%0d reads", rd_handshakes));
     end
     if (t.bound < PROGRAM_STEPS) begin
       check(bound_err_at >= 0, "no bound error");
       check(outstanding_at_bound > 0, "no read outstanding at the bound error");
-      check(steps > t.bound && steps <= t.bound + 4 + t.reread * records_ra, $sformatf(
+      check(steps > t.bound && steps <= t.bound + 4 + t.reread * records_log, $sformatf(
             "%0d steps for bound %0d", steps, t.bound));
     end
     if (t.drop_read != 0) begin
@@ -536,8 +687,10 @@ module tb_chan;
     end
 
     $display("  %0d cycles, %0d RDs, %0d WRs, %0d records (stable %0d, unclassed %0d), %0d steps",
-             cycle, rd_handshakes, wr_handshakes, records_ra, records_by_class[CLS_STABLE],
+             cycle, rd_handshakes, wr_handshakes, records_log, records_by_class[CLS_STABLE],
              records_by_class[CLS_UNCLASSED], steps);
+    $display("  returns by severity %p, %0d syndrome events of %0d expected", severity_returns,
+             events_log, events_expected);
     $display("  left running at %0d, finalized at %0d, last return at %0d", left_running,
              finalized_at, last_return);
     if (t.bound < PROGRAM_STEPS) begin
@@ -567,6 +720,10 @@ module tb_chan;
     t.drop_delay = 0;
     t.isolate_after_reads = 0;
     t.expect_stale = 1'b0;
+    t.ecc_on = 1'b0;
+    t.double_pct = 0;
+    t.check_bits_only = 1'b0;
+    t.bit_mask = '0;
     return t;
   endfunction
 
@@ -586,6 +743,9 @@ module tb_chan;
     rd_data = '0;
     rd_par = '0;
     rd_tag = '0;
+    rd_check = '0;
+    rd_sev = SEV_NONE;
+    rd_cpar = 1'b0;
     row_ready = 1'b0;
     col_ready = 1'b0;
     bound = '0;
@@ -660,6 +820,32 @@ module tb_chan;
     run(t);
 
     t = base("normal end after an isolation R=3");
+    run(t);
+
+    // Check mats of their own polarity, faults in the check bits alone
+    t = base("bypass with check-bit faults R=3");
+    t.bit_mask = TC_BIT_W'(DATA_W);
+    t.fault_pct = 30;
+    t.check_bits_only = 1'b1;
+    run(t);
+
+    t = base("ECC on with corrected faults R=3");
+    t.ecc_on = 1'b1;
+    t.bit_mask = TC_BIT_W'(DATA_W);
+    t.fault_pct = 30;
+    run(t);
+
+    t = base("ECC on with corrected and uncorrectable faults R=2, backpressure");
+    t.ecc_on = 1'b1;
+    t.reread = 2;
+    t.bit_mask = TC_BIT_W'(DATA_W + 3);
+    t.fault_pct = 40;
+    t.double_pct = 50;
+    t.col_ready_pct = 70;
+    run(t);
+
+    t = base("bypass after ECC on R=3");
+    t.bit_mask = TC_BIT_W'(DATA_W + 5);
     run(t);
 
     $display("%0d passed, %0d failed", passed, tests - passed);
