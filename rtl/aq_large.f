@@ -53,6 +53,7 @@ rtl/cmp/aq_cmp_head.sv
 rtl/log/aq_log.sv
 rtl/log/aq_log_counter.sv
 rtl/log/aq_log_hist.sv
+rtl/log/aq_log_fifo.sv
 rtl/ra/aq_ra.sv
 rtl/ra/aq_ra_alloc.sv
 rtl/ra/aq_ra_front.sv
