@@ -9,7 +9,7 @@ module aq_ra
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */  // no configuration field affects the analysis
+    /* verilator lint_off UNUSEDSIGNAL */  // only the ECC mode affects the analysis
     input  cfg_t                            i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            i_start,
@@ -80,6 +80,10 @@ module aq_ra
     return list;
   endfunction
 
+  // Test mode
+  logic bypass_start;
+  logic ecc_test_r;
+
   // Input FIFO
   word_addr_t fifo_in;
   word_addr_t fifo_out;
@@ -87,7 +91,21 @@ module aq_ra
   logic fifo_valid;
   logic fifo_pop;
   logic fifo_empty;
+  logic fifo_push;
 
+  // Latch the mode of the test at its start
+  // A start with ECC on leaves the analysis of the last bypass test in place.
+  assign bypass_start = i_start && !i_cfg.ecc_on;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_test_r <= 1'b0;
+    end else if (i_start) begin
+      ecc_test_r <= i_cfg.ecc_on;
+    end
+  end
+
+  assign fifo_push    = i_fail_valid && !ecc_test_r;
   assign fifo_empty   = (o_level == '0);
   assign fifo_in.bank = i_fail.bank;
   assign fifo_in.row  = i_fail.row;
@@ -101,8 +119,8 @@ module aq_ra
   ) u_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .i_flush(i_start),
-      .i_valid(i_fail_valid),
+      .i_flush(bypass_start),
+      .i_valid(fifo_push),
       .o_ready(fifo_ready),
       .i_data(fifo_in),
       .o_valid(fifo_valid),
@@ -169,7 +187,7 @@ module aq_ra
   ) u_front (
       .clk(clk),
       .rst_n(rst_n),
-      .i_start(i_start),
+      .i_start(bypass_start),
       .i_seed(i_seed),
       .i_fail_valid(fifo_valid),
       .o_fail_ready(fifo_pop),
@@ -206,7 +224,7 @@ module aq_ra
       .clk(clk),
       .rst_n(rst_n),
       .i_start(alloc_start),
-      .i_abort(i_start),
+      .i_abort(bypass_start),
       .i_valid(entry_valid),
       .i_free_rows(free_rows),
       .i_free_cols(free_cols),
@@ -223,9 +241,10 @@ module aq_ra
       .o_nodes(alloc_nodes)
   );
 
-  // Keep the front end in final mode after the allocation too, because the
-  // cover lines added to the lists would otherwise trip its sparse bound check.
-  assign final_mode  = (state_r != FN_IDLE) && (state_r != FN_TEST) && (state_r != FN_DRAIN);
+  // Keep the front end in final mode after the allocation too, and through a
+  // test with ECC on, because the cover lines added to the lists would
+  // otherwise trip its sparse bound check.
+  assign final_mode  = ecc_test_r || !(state_r inside {FN_IDLE, FN_TEST, FN_DRAIN});
   assign load_valid  = (state_r == FN_BANK) && !unrepairable[bank_r] && (sparse[bank_r] != '0);
   assign alloc_start = (state_r == FN_LOAD) && load_done;
 
@@ -240,10 +259,17 @@ module aq_ra
       end
     end else if (i_start) begin
       state_r <= FN_TEST;
-      bank_r <= '0;
-      complete_r <= 1'b0;
-      for (int b = 0; b < BANKS; b++) begin
-        verdict_r[b] <= '{complete: 1'b0, verdict: VERDICT_ANALYZING};
+      if (!i_cfg.ecc_on) begin
+        bank_r <= '0;
+        complete_r <= 1'b0;
+        for (int b = 0; b < BANKS; b++) begin
+          verdict_r[b] <= '{complete: 1'b0, verdict: VERDICT_ANALYZING};
+        end
+      end
+    end else if (ecc_test_r) begin
+      // Finish at the end of a test with ECC on, keeping the verdicts
+      if ((state_r == FN_TEST) && i_finalize) begin
+        state_r <= FN_DONE;
       end
     end else begin
       case (state_r)
@@ -332,7 +358,7 @@ module aq_ra
   aq_log_counter u_analyzed (
       .clk(clk),
       .rst_n(rst_n),
-      .i_clear(i_start),
+      .i_clear(bypass_start),
       .i_inc(analyzed),
       .i_snap(read_taken && (offset == RA_ANALYZED_LO)),
       .o_lo(analyzed_lo),
@@ -342,7 +368,7 @@ module aq_ra
   aq_log_counter u_dropped (
       .clk(clk),
       .rst_n(rst_n),
-      .i_clear(i_start),
+      .i_clear(bypass_start),
       .i_inc(dropped),
       .i_snap(read_taken && (offset == RA_DROPPED_LO)),
       .o_lo(dropped_lo),
@@ -352,7 +378,7 @@ module aq_ra
   // Sum the allocator nodes
   // The sum stays below BANKS x NODE_BUDGET, so 32 bits never wrap.
   always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
+    if (!rst_n || bypass_start) begin
       nodes_r <= '0;
     end else if (alloc_done && (state_r == FN_ALLOC)) begin
       nodes_r <= nodes_r + STAT_W'(alloc_nodes);
@@ -455,6 +481,23 @@ module aq_ra
   a_final_done_decided :
   assert property (@(posedge clk) disable iff (!rst_n)
                    o_final_done |-> (verdict_r[bank_r].verdict != VERDICT_ANALYZING));
+  a_no_fail_taken_with_ecc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ecc_test_r |-> (!(fifo_valid && fifo_pop) && !analyzed && !dropped));
+  a_level_holds_with_ecc :
+  assert property (@(posedge clk) disable iff (!rst_n) (ecc_test_r && !i_start) |=> $stable(
+      o_level
+  ));
+  a_verdicts_hold_with_ecc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ((i_start && i_cfg.ecc_on) || (ecc_test_r && !i_start)) |=>
+                   $stable(
+      {verdict_r, complete_r, unrepairable, must_rows, must_cols, sparse}
+  ));
+  a_done_at_once_with_ecc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (ecc_test_r && (state_r == FN_TEST) && i_finalize && !i_start) |=>
+                   o_final_done);
 `endif
 
 endmodule

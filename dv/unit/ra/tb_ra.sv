@@ -357,6 +357,218 @@ module tb_ra;
     end
   endtask
 
+  // Pulse the start with the given mode and seeds
+  task automatic start_test(input logic ecc_on, input bank_used_t [BANKS-1:0] seeds);
+    @(negedge clk);
+    cfg.ecc_on <= ecc_on;
+    seed <= seeds;
+    start <= 1'b1;
+    @(negedge clk);
+    start <= 1'b0;
+  endtask
+
+  // End a test and count the cycles until final done
+  // The count is 1 when final done is 1 in the first cycle after the finalize pulse.
+  task automatic finish_test(input logic test_complete, output int latency);
+    @(negedge clk);
+    fail_valid <= 1'b0;
+    finalize   <= 1'b1;
+    complete   <= test_complete;
+    @(negedge clk);
+    finalize <= 1'b0;
+    complete <= 1'b0;
+    latency = 1;
+    while (!final_done && latency < DONE_TIMEOUT) begin
+      @(negedge clk);
+      latency++;
+    end
+  endtask
+
+  // Keep the verdicts and allocations of a bypass test through tests with ECC on
+  // Bank LINES gets must-repair row 7 and column 20 and a sparse fault on row 300. Bank DEAD has
+  // no spare left, so its first fail condemns it and its second is dropped. Bank TIGHT has one
+  // spare of each kind and two sparse faults, so its cover uses both and it stays in the match
+  // stage with more faults than its bound, as the last bank searched.
+  task automatic check_ecc_tests();
+    localparam int LINES = 1;
+    localparam int DEAD = 3;
+    localparam int TIGHT = 5;
+    localparam int ANALYZED = 17;
+    localparam int DROPPED = 1;
+    bank_verdict_t expect_verdict[BANKS];
+    bank_alloc_t expect_alloc[BANKS];
+    bank_used_t [BANKS-1:0] seeds;
+    logic [63:0] analyzed;
+    logic [63:0] dropped;
+    logic [31:0] nodes;
+    logic [31:0] data;
+    logic err;
+    int latency;
+    int bypass_latency;
+    int early_done;
+    int level_seen;
+    int changed;
+    string label;
+
+    $display("tb_ra: keeping the bypass analysis through tests with ECC on");
+
+    // Model the bypass test
+    for (int b = 0; b < BANKS; b++) begin
+      expect_verdict[b] = '{complete: 1'b1, verdict: VERDICT_REPAIRABLE};
+      expect_alloc[b]   = '0;
+    end
+    expect_verdict[DEAD].verdict = VERDICT_UNREPAIRABLE;
+    expect_alloc[LINES].rows = 2;
+    expect_alloc[LINES].row_addr[0] = ROW_W'(7);
+    expect_alloc[LINES].row_addr[1] = ROW_W'(300);
+    expect_alloc[LINES].cols = 1;
+    expect_alloc[LINES].col_addr[0] = COL_W'(20);
+    expect_alloc[TIGHT].rows = 1;
+    expect_alloc[TIGHT].row_addr[0] = ROW_W'(300);
+    expect_alloc[TIGHT].cols = 1;
+    expect_alloc[TIGHT].col_addr[0] = COL_W'(10);
+
+    // Run the bypass test
+    seeds = '0;
+    seeds[DEAD] = '{rows: SPARE_ROW_CNT_W'(SPARE_ROWS), cols: SPARE_COL_CNT_W'(SPARE_COLS)};
+    seeds[TIGHT] = '{
+        rows: SPARE_ROW_CNT_W'(SPARE_ROWS - 1),
+        cols: SPARE_COL_CNT_W'(SPARE_COLS - 1)
+    };
+    start_test(1'b0, seeds);
+    for (int k = 1; k <= 5; k++) send_fail(LINES, 7, k, 2);
+    for (int k = 0; k < 8; k++) send_fail(LINES, 50 + k, 20, 2);
+    send_fail(LINES, 300, 9, 2);
+    send_fail(DEAD, 12, 12, 2);
+    send_fail(DEAD, 13, 13, 2);
+    send_fail(TIGHT, 300, 9, 2);
+    send_fail(TIGHT, 400, 10, 2);
+    finish_test(1'b1, latency);
+    check(final_done, "bypass test: final done");
+    rbus_read(8'h58, nodes, err);
+    check(!err && nodes != '0, $sformatf("bypass test: NODES %0d", nodes));
+
+    // Check the bypass test, then a complete and an incomplete test with ECC on
+    for (int pass = 0; pass < 3; pass++) begin
+      label = (pass == 0) ? "bypass test" : ((pass == 1) ? "complete test with ECC on" :
+          "incomplete test with ECC on");
+      if (pass > 0) begin
+        check(final_done, {label, ": final done before the start"});
+        start_test(1'b1, '0);
+        changed = 0;
+        for (int b = 0; b < BANKS; b++) changed += (verdict[b] != expect_verdict[b]);
+        check(!final_done && changed == 0 && level == '0, $sformatf(
+              "%0s: state after the start, final done %0d, %0d verdicts changed, level %0d",
+              label,
+              final_done,
+              changed,
+              level
+              ));
+
+        // Send a word-line fault and fails in the analyzed banks, one a cycle
+        early_done = 0;
+        level_seen = 0;
+        for (int k = 0; k < 88; k++) begin
+          int bank;
+          bank = (k % 3 == 0) ? LINES : ((k % 3 == 1) ? DEAD : TIGHT);
+          fail_valid <= 1'b1;
+          fail.bank  <= BANK_W'((k < 64) ? 0 : bank);
+          fail.row   <= ROW_W'((k < 64) ? 900 : 600 + k);
+          fail.col   <= COL_W'(k % 64);
+          fail.mask  <= CW_W'($urandom);
+          @(negedge clk);
+          early_done += final_done;
+          level_seen += (level != '0);
+        end
+        fail_valid <= 1'b0;
+        repeat (40) begin
+          @(negedge clk);
+          early_done += final_done;
+          level_seen += (level != '0);
+        end
+        check(early_done == 0 && level_seen == 0, $sformatf(
+              "%0s: %0d cycles with final done and %0d with fails queued before the end",
+              label,
+              early_done,
+              level_seen
+              ));
+        rbus_read(8'h0C, data, err);
+        check(!err && data == 32'(1 << DEAD), $sformatf(
+              "%0s: early mask %08x before the end", label, data));
+        progress_cycle = cycle;
+        finish_test(pass == 1, latency);
+        check(latency == 1, $sformatf(
+              "%0s: final done %0d cycles after the finalize, expected 1", label, latency));
+      end
+
+      // Compare the verdicts and allocations with the model
+      for (int b = 0; b < BANKS; b++) begin
+        @(negedge clk);
+        alloc_bank <= BANK_W'(b);
+        @(negedge clk);
+        @(negedge clk);
+        check(verdict[b] == expect_verdict[b] && alloc == expect_alloc[b], $sformatf(
+              "%0s: bank %0d verdict %0d/%0d, %0d rows, %0d columns",
+              label,
+              b,
+              verdict[b].complete,
+              verdict[b].verdict,
+              alloc.rows,
+              alloc.cols
+              ));
+      end
+
+      // Compare the window with the model
+      rbus_read(8'h0C, data, err);
+      check(!err && data == 32'(1 << DEAD), $sformatf("%0s: early mask %08x", label, data));
+      read_counter(8'h50, 8'h5C, analyzed);
+      read_counter(8'h54, 8'h60, dropped);
+      check(analyzed == 64'(ANALYZED) && dropped == 64'(DROPPED), $sformatf(
+            "%0s: ANALYZED %0d DROPPED %0d, expected %0d and %0d",
+            label,
+            analyzed,
+            dropped,
+            ANALYZED,
+            DROPPED
+            ));
+      rbus_read(8'h58, data, err);
+      check(!err && data == nodes, $sformatf("%0s: NODES %0d, expected %0d", label, data, nodes));
+      rbus_read(8'h00, data, err);
+      check(!err && data[3:0] == 4'b1101 && data[15:8] == '0, $sformatf(
+            "%0s: status %08x", label, data));
+    end
+
+    // Analyze again in bypass
+    start_test(1'b0, '0);
+    changed = 0;
+    for (int b = 0; b < BANKS; b++)
+      changed += (verdict[b] != '{complete: 1'b0, verdict: VERDICT_ANALYZING});
+    check(!final_done && changed == 0, "bypass test after ECC on: state after the start");
+    read_counter(8'h50, 8'h5C, analyzed);
+    check(analyzed == '0, $sformatf("bypass test after ECC on: ANALYZED %0d at the start", analyzed
+          ));
+    rbus_read(8'h0C, data, err);
+    check(data == '0, $sformatf("bypass test after ECC on: early mask %08x at the start", data));
+    send_fail(2, 33, 3, 2);
+    finish_test(1'b1, bypass_latency);
+    @(negedge clk);
+    alloc_bank <= BANK_W'(2);
+    @(negedge clk);
+    @(negedge clk);
+    check(verdict[2] == '{complete: 1'b1, verdict: VERDICT_REPAIRABLE}
+          && alloc.rows == 1 && alloc.row_addr[0] == ROW_W'(33) && alloc.cols == 0,
+          "bypass test after ECC on: new allocation of bank 2");
+    check(verdict[DEAD] == '{complete: 1'b1, verdict: VERDICT_REPAIRABLE},
+          "bypass test after ECC on: the bank without spares is analyzed again");
+    read_counter(8'h50, 8'h5C, analyzed);
+    check(analyzed == 64'd1, $sformatf("bypass test after ECC on: ANALYZED %0d", analyzed));
+    check(bypass_latency > 1, $sformatf(
+          "bypass test after ECC on: final done after %0d cycles", bypass_latency));
+    $display("tb_ra: final done 1 cycle after the finalize with ECC on, %0d cycles in bypass",
+             bypass_latency);
+    progress_cycle = cycle;
+  endtask
+
   initial begin
     string maps_path;
     string out_path;
@@ -432,6 +644,7 @@ module tb_ra;
     check(verdict[0].verdict == VERDICT_NOT_ANALYZED && !final_done, "reset verdict");
     check_counter_carry();
     check_bound_followers();
+    check_ecc_tests();
 
     maps_done = 0;
     while (!$feof(
