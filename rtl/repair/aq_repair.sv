@@ -5,7 +5,7 @@ module aq_repair
 (
     input  logic                                    clk,
     input  logic                                    rst_n,
-    // Only the channel enables, the bank count and the fuse timeout are used.
+    // Only the channel enables, the bank count, the ECC mode and the fuse timeout are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                    i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -366,10 +366,13 @@ module aq_repair
       done_r <= 1'b0;
 
       // Mark the allocations of the test's channels as not yet merged
+      // A test with ECC on leaves the analyzers as they were and marks nothing.
+      // The mode is taken only here, into the pending flags, to keep the
+      // configuration inputs off the check and merge paths.
       if (i_test_start) begin
         merged_r <= 1'b0;
         for (int c = 0; c < CHANNELS; c++) begin
-          if (i_cfg.chan_enable[c]) begin
+          if (i_cfg.chan_enable[c] && !i_cfg.ecc_on) begin
             fresh_r[c*BANKS+:BANKS] <= '1;
           end
         end
@@ -700,6 +703,12 @@ module aq_repair
   assert property (@(posedge clk) disable iff (!rst_n)
                    (fuse_ram_en || fuse_fetch || fuse_loaded || fuse_programmed) |->
                    (state_r == RS_FUSE));
+  a_pending_kept_with_ecc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (i_test_start && i_cfg.ecc_on && (state_r != RS_M_CHAN) &&
+                    (state_r != RS_M_WRITE)) |=> $stable(
+      fresh_r
+  ));
   a_merge_once :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ((state_r == RS_M_WRITE) && merge_this) |-> fresh_r[merge_line]);

@@ -1117,6 +1117,94 @@ module tb_repair;
     check_records("unrepairable banks");
     set_all_verdicts(VERDICT_REPAIRABLE, 1'b1);
 
+    $display("test: a test with ECC on keeps the pending flags, an unrepairable bank is refused");
+    begin
+      logic [CHANNELS*BANKS-1:0] pending;
+      int dead_ch;
+      int dead_bank;
+      int bank_of[CHANNELS];
+
+      // Run a bypass test with a new row in every channel and one unrepairable bank
+      new_test();
+      clear_alloc();
+      set_all_verdicts(VERDICT_REPAIRABLE, 1'b1);
+      for (int c = 0; c < CHANNELS; c++) begin
+        bank_of[c] = row_spare_bank(c, 1'b0);
+        alloc_tab[c][bank_of[c]].rows = 1;
+        alloc_tab[c][bank_of[c]].row_addr[0] = ROW_W'(17'h0_3B00 + c);
+      end
+      dead_ch = CHANNELS - 1;
+      dead_bank = bank_of[dead_ch];
+      verdict[dead_ch][dead_bank].verdict = VERDICT_UNREPAIRABLE;
+
+      // Start a test with ECC on, which leaves the analyzers as they are
+      pending = dut.fresh_r;
+      cfg.ecc_on = 1'b1;
+      new_test();
+      check("pending flags kept by a start with ECC on", dut.fresh_r == pending);
+
+      // Refuse the fuse command on the bank of the bypass test
+      writes = fuse_writes;
+      reads  = fuse_reads;
+      run_command(1'b1, REP_UNREPAIRABLE, "fuse after a test with ECC on");
+      check("no fuse access when refused after a test with ECC on",
+            fuse_writes == writes && fuse_reads == reads);
+      win(1'b0, 8'h00, 0, value, rsp_err);
+      check($sformatf("REP_STATUS %08x names the unrepairable bank, nothing merged", value),
+            value[23:0] == {8'(dead_bank), 8'(dead_ch), 8'h63});
+      check_records("fuse refused after a test with ECC on");
+
+      // Merge the allocations of the bypass test once
+      for (int c = 0; c < CHANNELS; c++) if (c != dead_ch) void'(ref_merge(c, bank_of[c]));
+      run_command(1'b0, REP_UNREPAIRABLE, "soft repair after a test with ECC on");
+      check_records("soft repair after a test with ECC on");
+      win(1'b0, 8'h00, 0, value, rsp_err);
+      check($sformatf("REP_STATUS %08x shows the merge and the unrepairable bank", value),
+            value[23:0] == {8'(dead_bank), 8'(dead_ch), 8'hA3});
+
+      // Merge nothing after a second test with ECC on
+      pending = dut.fresh_r;
+      new_test();
+      check("pending flags kept by a second start with ECC on", dut.fresh_r == pending);
+      run_command(1'b0, REP_UNREPAIRABLE, "repeated soft repair after a test with ECC on");
+      check_records("repeated soft repair after a test with ECC on");
+      win(1'b0, 8'h00, 0, value, rsp_err);
+      check($sformatf("REP_STATUS %08x shows no merge", value),
+            value[23:0] == {8'(dead_bank), 8'(dead_ch), 8'h23});
+      cfg.ecc_on = 1'b0;
+      set_all_verdicts(VERDICT_REPAIRABLE, 1'b1);
+    end
+
+    $display("test: fuse programming after a test with ECC on merges the bypass test once");
+    begin
+      logic [CHANNELS*BANKS-1:0] pending;
+
+      // Run a bypass test with a new row in every channel
+      new_test();
+      clear_alloc();
+      for (int c = 0; c < CHANNELS; c++) begin
+        alloc_tab[c][row_spare_bank(c, 1'b1)].rows = 1;
+        alloc_tab[c][row_spare_bank(c, 1'b1)].row_addr[0] = ROW_W'(17'h0_3C00 + c);
+        check($sformatf("channel %0d merges", c), ref_merge(c, row_spare_bank(c, 1'b1)) == REP_OK);
+      end
+
+      // Program the fuses after a test with ECC on, then again after a second one
+      cfg.ecc_on = 1'b1;
+      for (int n = 0; n < 2; n++) begin
+        pending = dut.fresh_r;
+        new_test();
+        check("pending flags kept by a start with ECC on before a fuse command",
+              dut.fresh_r == pending);
+        run_fuse(
+            REP_OK,
+            (n == 0) ? "fuse after a test with ECC on" : "second fuse after a test with ECC on");
+        check_fuses("fuse after a test with ECC on");
+      end
+      run_command(1'b0, REP_OK, "soft repair after the fuse commands");
+      check_records("soft repair after the fuse commands");
+      cfg.ecc_on = 1'b0;
+    end
+
     $display("test: record reads wait at most %0d cycles for the record RAM", REC_WAIT_BOUND);
     foreach (rec_reads[phase]) begin
       string name;
