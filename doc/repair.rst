@@ -61,10 +61,10 @@ Ports
    * - ``i_test_start``
      - in
      - 1
-     - Pulse one cycle before the channels of a bypass test start. It
-       clears MERGED, also for a START that passes its check with
-       CHAN_ENABLE at 0 and starts no channel. A syndrome-logging test gives
-       no pulse
+     - Pulse one cycle before the channels of a test start. In a bypass
+       test it clears MERGED, also for a START that passes its check with
+       CHAN_ENABLE at 0 and starts no channel. The pulse of a
+       syndrome-logging test (``i_cfg.ecc_on`` = 1) changes nothing
    * - ``o_busy``, ``o_done``, ``o_err``
      - out
      - 1, 1, ``rep_err_e``

@@ -366,13 +366,13 @@ module aq_repair
       done_r <= 1'b0;
 
       // Mark the allocations of the test's channels as not yet merged
-      // A test with ECC on leaves the analyzers as they were and marks nothing.
-      // The mode is taken only here, into the pending flags, to keep the
-      // configuration inputs off the check and merge paths.
-      if (i_test_start) begin
+      // A test with ECC on leaves the analyzers, the flags and MERGED as they
+      // were. The mode is taken only here, to keep the configuration inputs
+      // off the check and merge paths.
+      if (i_test_start && !i_cfg.ecc_on) begin
         merged_r <= 1'b0;
         for (int c = 0; c < CHANNELS; c++) begin
-          if (i_cfg.chan_enable[c] && !i_cfg.ecc_on) begin
+          if (i_cfg.chan_enable[c]) begin
             fresh_r[c*BANKS+:BANKS] <= '1;
           end
         end

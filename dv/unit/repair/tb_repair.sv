@@ -1169,8 +1169,8 @@ module tb_repair;
       run_command(1'b0, REP_UNREPAIRABLE, "repeated soft repair after a test with ECC on");
       check_records("repeated soft repair after a test with ECC on");
       win(1'b0, 8'h00, 0, value, rsp_err);
-      check($sformatf("REP_STATUS %08x shows no merge", value),
-            value[23:0] == {8'(dead_bank), 8'(dead_ch), 8'h23});
+      check($sformatf("REP_STATUS %08x keeps MERGED through a test with ECC on", value),
+            value[23:0] == {8'(dead_bank), 8'(dead_ch), 8'hA3});
       cfg.ecc_on = 1'b0;
       set_all_verdicts(VERDICT_REPAIRABLE, 1'b1);
     end
