@@ -27,15 +27,15 @@ Built-in Techniques for Testing DRAM Memory Circuits".
 
 ## Builds
 
-| build | file list | channels | data word | banks | rows | column words |
-|---|---|---|---|---|---|---|
-| large | `rtl/aq_large.f` | 16 | 64 bits | 16 | 2^17 | 64 |
-| small | `rtl/aq_small.f` | 4 | 32 bits | 8 | 2^17 | 64 |
+| build | file list | channels | data word | check bits | banks | rows | column words |
+|---|---|---|---|---|---|---|---|
+| large | `rtl/aq_large.f` | 16 | 64 bits | 8, a (72, 64) code | 16 | 2^17 | 64 |
+| small | `rtl/aq_small.f` | 4 | 32 bits | 7, a (39, 32) code | 8 | 2^17 | 64 |
 
 `rtl/aq_models.f` lists the simulation models of the ASAP7 memory macros
 behind the RAM wrappers. The register header for software is
-`sw/aq_regs.h`. The VERSION register (0x0054) reads the release, 0x0000_0100
-for 1.0, and ID gives the build.
+`sw/aq_regs.h`. The VERSION register (0x0054) reads the release, 0x0000_0101
+for 1.1 (0x0000_0100 for 1.0), and ID gives the build.
 
 ## Features
 
@@ -49,6 +49,7 @@ for 1.0, and ID gives the build.
 - Per channel, a logger with exact 64-bit counters, a 64-entry fail FIFO and exact column and row histograms under a fail every cycle, and a count of the reads that a read-timeout or tag error leaves without a result.
 - Per channel, a redundancy analyzer with must-repair cascades, a 64-entry sparse store per bank, a RAM-backed input FIFO, exact analyzed and dropped counters, early unrepairable reports and a branch-and-bound allocator that gives a minimum cover.
 - A dispatcher with lockstep and independent modes, hang isolation of a blocked channel only, and a pipelined global failing-bit count.
+- An on-die ECC mode per test (MODE.ECC_MODE). In bypass, the reset value, the check mats of the array's SEC-DED code are written, read and compared with the data mats, with a true/complement polarity of their own. In syndrome logging the array corrects, the engine compares the data bits, and each channel logs every corrected or uncorrectable original read in a 64-entry syndrome FIFO with exact CORRECTED, UNCORRECTABLE and dropped counters. Analysis and repair act on bypass tests only.
 - A repair interface with soft-repair chains (merge, retire, readback) and fuse programming of new records with readback. After each engine reset it reads the fuse records back, loads them into the chains and seeds the analyzers with them.
 
 ## Usage
