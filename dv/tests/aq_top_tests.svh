@@ -109,7 +109,7 @@ task automatic test_id_reset();
   join
   expect_equal(value, {8'(BANKS), 8'(DATA_W), 8'(CHANNELS), BUILD_CODE}, "ID register");
   reg_read(REG_VERSION, value);
-  expect_equal(value, 32'h0000_0100, "VERSION register");
+  expect_equal(value, 32'h0000_0101, "VERSION register");
   reg_read(REG_TIMING0, value);
   expect_equal(value, 32'h0204_0202, "TIMING0 reset value");
   reg_read(REG_READ, value);

@@ -17,7 +17,7 @@ package aq_pkg;
 
   // Release
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd0;
+  localparam logic [7:0] VERSION_MINOR = 8'd1;
 
   // On-die ECC codeword
 `ifdef AQ_BUILD_SMALL

@@ -654,7 +654,7 @@ module tb_access;
     logic [31:0] value;
     $display("test: reset values");
     apb_expect(REG_ID, {8'(BANKS), 8'(DATA_W), 8'(CHANNELS), BUILD_CODE});
-    apb_expect(REG_VERSION, 32'h0000_0100);
+    apb_expect(REG_VERSION, 32'h0000_0101);
     apb_expect(REG_STATUS, 0);
     apb_expect(REG_ERROR, 0);
     apb_expect(REG_IRQ_ENABLE, 0);
