@@ -23,10 +23,15 @@ module aq_array_model
     input  logic     [DATA_W-1:0] i_col_wdata,
     input  logic     [PORT_TAG_W-1:0] i_col_tag,
     input  logic                  i_col_pair,
+    input  logic                  i_col_bypass,
+    input  logic     [ ECC_K-1:0] i_col_wcheck,
     output logic                  o_rd_valid,
     output logic     [DATA_W-1:0] o_rd_data,
     output logic     [ PAR_W-1:0] o_rd_par,
-    output logic     [PORT_TAG_W-1:0] o_rd_tag
+    output logic     [PORT_TAG_W-1:0] o_rd_tag,
+    output logic     [ ECC_K-1:0] o_rd_check,
+    output sev_e                  o_rd_sev,
+    output logic                  o_rd_cpar
 );
 
   localparam longint NEVER = -64'sd1_000_000_000;
@@ -53,6 +58,7 @@ module aq_array_model
   // Return-path faults, by read issue number
   int drop_reads[$];
   int parity_reads[$];
+  int check_parity_reads[$];
   int tag_reads[$];
   int generation_reads[$];
   int late_reads[int];
@@ -63,6 +69,10 @@ module aq_array_model
   int break_pairs = 0;
   bit storm = 0;
   longint storm_from = -1;
+
+  // Sensing error in every read, one codeword bit inverted on its way out, a different bit from
+  // one read to the next, so ECC on corrects every read
+  bit sense_flips = 0;
 
   // Refused column run
   // From block_col_from on, the column lane is not ready until a column command is presented
@@ -171,6 +181,9 @@ module aq_array_model
     longint due;
     logic [DATA_W-1:0] data;
     logic [PAR_W-1:0] par;
+    logic [ECC_K-1:0] check;
+    sev_e sev;
+    logic cpar;
     logic [PORT_TAG_W-1:0] tag;
     bit drop;
     bit stale;
@@ -188,14 +201,16 @@ module aq_array_model
     logic [PORT_TAG_W-1:0] tag;
     logic [DATA_W-1:0] data;
     logic [PAR_W-1:0] par;
+    logic [ECC_K-1:0] check;
+    sev_e sev;
     bit reread;
   } port_event_t;
   port_event_t rd_log[$];
   port_event_t return_log[$];
   bit keep_log = 1;
 
-  // Storage, logical words
-  logic [DATA_W-1:0] memory[longint];
+  // Storage, logical words of a whole codeword each
+  logic [CW_W-1:0] memory[longint];
   longint last_restore[longint];
 
   // Faults
@@ -223,6 +238,9 @@ module aq_array_model
     o_rd_data = '0;
     o_rd_par = '0;
     o_rd_tag = '0;
+    o_rd_check = '0;
+    o_rd_sev = SEV_NONE;
+    o_rd_cpar = 0;
   end
 
   function automatic void reseed(int unsigned value);
@@ -288,6 +306,7 @@ module aq_array_model
   function automatic void clear_return_faults();
     drop_reads.delete();
     parity_reads.delete();
+    check_parity_reads.delete();
     tag_reads.delete();
     generation_reads.delete();
     late_reads.delete();
@@ -299,6 +318,7 @@ module aq_array_model
     break_pairs = 0;
     storm = 0;
     storm_from = -1;
+    sense_flips = 0;
     block_col_from = -1;
     block_col_cycles = -1;
     block_run_first = -1;
@@ -349,6 +369,7 @@ module aq_array_model
     spurious_returns = 0;
     dropped_returns = 0;
     stale_returns = 0;
+    decodes = '{default: 0};
     pairs = 0;
     broken_pairs = 0;
     first_command = -1;
@@ -432,7 +453,7 @@ module aq_array_model
   // True or complement storage of a cell
   function automatic bit complement_cell(int prow, int pcol, int bit_index);
     return (^(ROW_W'(prow) & tc.row_mask)) ^ (^(COL_W'(pcol) & tc.col_mask)) ^
-        (^(6'(bit_index) & tc.bit_mask)) ^ tc.invert;
+        (^(TC_BIT_W'(bit_index) & tc.bit_mask)) ^ tc.invert;
   endfunction
 
   function automatic bit inside_array(int prow, int pcol);
@@ -440,13 +461,13 @@ module aq_array_model
   endfunction
 
   // Unwritten words read as a fixed function of the address
-  function automatic logic [DATA_W-1:0] unwritten_word(longint key);
-    logic [DATA_W-1:0] value = '0;
-    for (int i = 0; i < DATA_W; i += 32) value[i+:32] = 32'(key * 2654435761 + i * 97 + 12345);
-    return value;
+  function automatic logic [CW_W-1:0] unwritten_word(longint key);
+    logic [95:0] value = '0;
+    for (int i = 0; i < CW_W; i += 32) value[i+:32] = 32'(key * 2654435761 + i * 97 + 12345);
+    return value[CW_W-1:0];
   endfunction
 
-  function automatic logic [DATA_W-1:0] read_word(longint key);
+  function automatic logic [CW_W-1:0] read_word(longint key);
     if (memory.exists(key)) return memory[key];
     return unwritten_word(key);
   endfunction
@@ -467,14 +488,14 @@ module aq_array_model
   endfunction
 
   function automatic bit cell_get(int bank, int prow, int pcol, int bit_index);
-    logic [DATA_W-1:0] word;
+    logic [CW_W-1:0] word;
     word = read_word(word_key(bank, log_row(prow), log_col(pcol)));
     return word[bit_index];
   endfunction
 
   function automatic void cell_set(int bank, int prow, int pcol, int bit_index, bit value);
     longint key;
-    logic [DATA_W-1:0] word;
+    logic [CW_W-1:0] word;
     key = word_key(bank, log_row(prow), log_col(pcol));
     word = read_word(key);
     word[bit_index] = value;
@@ -657,10 +678,10 @@ module aq_array_model
   endfunction
 
   // Column write with the victim-side and aggressor-side rules
-  function automatic void column_write(int bank, int row, int col, logic [DATA_W-1:0] data);
+  function automatic void column_write(int bank, int row, int col, logic [CW_W-1:0] data);
     longint key;
-    logic [DATA_W-1:0] old_word;
-    logic [DATA_W-1:0] new_word;
+    logic [CW_W-1:0] old_word;
+    logic [CW_W-1:0] new_word;
     bit back_to_back;
     int prow;
     int pcol;
@@ -743,10 +764,10 @@ module aq_array_model
   endfunction
 
   // Column read, returns what the sense amplifiers deliver
-  function automatic logic [DATA_W-1:0] column_read(int bank, int row, int col);
+  function automatic logic [CW_W-1:0] column_read(int bank, int row, int col);
     longint key;
-    logic [DATA_W-1:0] stored;
-    logic [DATA_W-1:0] delivered;
+    logic [CW_W-1:0] stored;
+    logic [CW_W-1:0] delivered;
     bit back_to_back;
     int prow;
     int pcol;
@@ -1044,6 +1065,24 @@ module aq_array_model
     for (int b = 0; b < BANKS; b++) for (int s = 0; s < SPARES; s++) spare_hits[b][s] = 0;
   endfunction
 
+  // ECC mode of the last column command, and the severities of the decoded reads
+  bit ecc_last = 0;
+  longint unsigned decodes[4] = '{default: 0};
+
+  function automatic int flip_bit(int unsigned issue);
+    return int'((issue * 7 + CHANNEL * 3) % CW_W);
+  endfunction
+
+  task automatic drive_return(rd_return_t entry);
+    o_rd_valid <= 1;
+    o_rd_data  <= entry.data;
+    o_rd_par   <= entry.par;
+    o_rd_tag   <= entry.tag;
+    o_rd_check <= entry.check;
+    o_rd_sev   <= entry.sev;
+    o_rd_cpar  <= entry.cpar;
+  endtask
+
   // Clock the port
   always @(posedge clk) begin
     bit row_fire;
@@ -1070,6 +1109,7 @@ module aq_array_model
       o_row_ready <= 0;
       o_col_ready <= 0;
       o_rd_valid  <= 0;
+      o_rd_sev    <= SEV_NONE;
     end else begin
 
       // Pair partner due in this cycle
@@ -1130,21 +1170,46 @@ module aq_array_model
           pair_open = 1;
           pairs++;
         end
+        if ($isunknown(i_col_bypass))
+          violation($sformatf("%s with an unknown ECC mode", i_col_write ? "WR" : "RD"));
+        ecc_last = !i_col_bypass;
         if (i_col_write) begin
+          logic [CW_W-1:0] word;
           writes++;
           t_last_wr[int'(i_col_bank)] = cycle;
           wr_held[int'(i_col_bank)] = effective(t_wr);
-          column_write(int'(i_col_bank), bank_row[int'(i_col_bank)], int'(i_col_addr), i_col_wdata);
+
+          // Bypass stores the check field as sent, ECC on stores the encoder's check bits
+          word = i_col_bypass ? {i_col_wcheck, i_col_wdata} : ecc_codeword(i_col_wdata);
+          column_write(int'(i_col_bank), bank_row[int'(i_col_bank)], int'(i_col_addr), word);
         end else begin
           rd_return_t  entry;
           port_event_t event_entry;
+          logic [CW_W-1:0] sensed;
           if (i_col_tag != current_tag(rd_issued))
             violation($sformatf("RD tag %0d:%0d, expected %0d:%0d", i_col_tag[PORT_TAG_W-1:TAG_W],
                                 i_col_tag[TAG_W-1:0], generation, TAG_W'(rd_issued)));
-          entry.data = column_read(int'(i_col_bank), bank_row[int'(i_col_bank)], int'(i_col_addr));
-          if (storm || storm_from >= 0 && cycle >= storm_from) entry.data = ~entry.data;
+          sensed = column_read(int'(i_col_bank), bank_row[int'(i_col_bank)], int'(i_col_addr));
+          if (storm || storm_from >= 0 && cycle >= storm_from) sensed = ~sensed;
+          if (sense_flips) sensed[flip_bit(rd_issued)] = !sensed[flip_bit(rd_issued)];
+
+          // Return the codeword raw in bypass, decoded with ECC on
+          if (i_col_bypass) begin
+            entry.data  = sensed[DATA_W-1:0];
+            entry.check = sensed[CW_W-1:DATA_W];
+            entry.sev   = SEV_NONE;
+          end else begin
+            ecc_result_t decoded;
+            decoded = ecc_decode(sensed);
+            entry.data = decoded.data;
+            entry.check = decoded.syndrome;
+            entry.sev = decoded.severity;
+            decodes[entry.sev]++;
+          end
           entry.par = byte_parity(entry.data);
           if (in_list(parity_reads, int'(rd_issued))) entry.par[0] = !entry.par[0];
+          entry.cpar = check_parity(entry.check, entry.sev);
+          if (in_list(check_parity_reads, int'(rd_issued))) entry.cpar = !entry.cpar;
           entry.tag = i_col_tag;
 
           // Corrupt the issue number (bits 6 to 0) or the generation (bit 7) of the returned tag
@@ -1166,6 +1231,8 @@ module aq_array_model
             event_entry.tag   = i_col_tag;
             event_entry.data  = entry.data;
             event_entry.par   = entry.par;
+            event_entry.check = entry.check;
+            event_entry.sev   = entry.sev;
             rd_log.push_back(event_entry);
             rd_log[$].reread = reread_in;
           end
@@ -1268,10 +1335,7 @@ module aq_array_model
           rd_return_t  entry;
           port_event_t event_entry;
           entry = held_returns.pop_front();
-          o_rd_valid <= 1;
-          o_rd_data  <= entry.data;
-          o_rd_par   <= entry.par;
-          o_rd_tag   <= entry.tag;
+          drive_return(entry);
           stale_returns++;
           stale_delivered_at = cycle + 1;
           stale_match_issued_at = return_queue[match].issued;
@@ -1284,6 +1348,8 @@ module aq_array_model
                 tag: entry.tag,
                 data: entry.data,
                 par: entry.par,
+                check: entry.check,
+                sev: entry.sev,
                 reread: 0
             };
             return_log.push_back(event_entry);
@@ -1293,10 +1359,7 @@ module aq_array_model
           rd_return_t  entry;
           port_event_t event_entry;
           entry = return_queue.pop_front();
-          o_rd_valid <= 1;
-          o_rd_data  <= entry.data;
-          o_rd_par   <= entry.par;
-          o_rd_tag   <= entry.tag;
+          drive_return(entry);
           returns++;
           if (cycle + 1 > entry.nominal) late_returns++;
           if (keep_log) begin
@@ -1308,6 +1371,8 @@ module aq_array_model
                 tag: entry.tag,
                 data: entry.data,
                 par: entry.par,
+                check: entry.check,
+                sev: entry.sev,
                 reread: 0
             };
             return_log.push_back(event_entry);
@@ -1315,11 +1380,17 @@ module aq_array_model
           sent = 1;
         end else if (spurious_cycles.size() > 0 && spurious_cycles[0] <= cycle + 1) begin
           port_event_t event_entry;
+          rd_return_t  entry;
           void'(spurious_cycles.pop_front());
-          o_rd_valid <= 1;
-          o_rd_data  <= '1;
-          o_rd_par   <= byte_parity('1);
-          o_rd_tag   <= current_tag(rd_issued + 64);
+
+          // A spurious return in a test with ECC on claims a correction, which must log nothing
+          entry.data  = '1;
+          entry.par   = byte_parity('1);
+          entry.check = '1;
+          entry.sev   = ecc_last ? SEV_CORRECTED : SEV_NONE;
+          entry.cpar  = check_parity(entry.check, entry.sev);
+          entry.tag   = current_tag(rd_issued + 64);
+          drive_return(entry);
           spurious_returns++;
           if (keep_log) begin
             event_entry = '{
@@ -1330,6 +1401,8 @@ module aq_array_model
                 tag: current_tag(rd_issued + 64),
                 data: '1,
                 par: byte_parity('1),
+                check: entry.check,
+                sev: entry.sev,
                 reread: 0
             };
             return_log.push_back(event_entry);

@@ -1,6 +1,13 @@
 // Array fault classes
 
+// The code tables come in by include, because the netlist simulation compiles this file without
+// naming the table package in its list.
+`include "aq_ecc_code_pkg.sv"
+
 package aq_fault_pkg;
+
+  import aq_pkg::*;
+  import aq_ecc_code_pkg::*;
 
   // Classes of "Fault Models, Algorithms and Built-in Techniques for Testing DRAM Memory
   // Circuits", each with the section whose activation rule the array model applies
@@ -410,8 +417,10 @@ package aq_fault_pkg;
   endfunction
 
   // Random fault of one class anywhere in the mat, every Type-1 neighbor inside it
+  // The mat is one of bits mats from first_bit on, so a first_bit of DATA_W and ECC_K mats place
+  // the fault in a check mat.
   function automatic fault_t random_fault(aq_rand rng, fault_class_e cls, int banks, int prows,
-                                          int pcols, int bits, int id);
+                                          int pcols, int bits, int id, int first_bit = 0);
     fault_t f;
     f = empty_fault();
     f.cls = cls;
@@ -419,9 +428,61 @@ package aq_fault_pkg;
     f.bank = rng.below(banks);
     f.prow = 1 + rng.below(prows - 2);
     f.pcol = 1 + rng.below(pcols - 2);
-    f.bit_index = rng.below(bits);
+    f.bit_index = first_bit + rng.below(bits);
     random_behavior(rng, f, prows, pcols);
     return f;
+  endfunction
+
+  // On-die ECC code
+  // Codeword bit b below DATA_W is data bit b, and bit DATA_W + k is check bit k.
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [ECC_K-1:0]  syndrome;
+    sev_e              severity;
+  } ecc_result_t;
+
+  // Parity-check column of a codeword bit
+  function automatic logic [ECC_K-1:0] code_column(int cw_bit);
+    if (cw_bit >= DATA_W) return ECC_K'(1) << (cw_bit - DATA_W);
+    if (DATA_W == 32) return ECC_K'(H_SMALL[cw_bit%32]);
+    return ECC_K'(H_LARGE[cw_bit%64]);
+  endfunction
+
+  function automatic logic [ECC_K-1:0] ecc_encode(logic [DATA_W-1:0] data);
+    logic [ECC_K-1:0] check = '0;
+    for (int i = 0; i < DATA_W; i++) if (data[i]) check ^= code_column(i);
+    return check;
+  endfunction
+
+  function automatic logic [CW_W-1:0] ecc_codeword(logic [DATA_W-1:0] data);
+    return {ecc_encode(data), data};
+  endfunction
+
+  function automatic logic [ECC_K-1:0] ecc_syndrome(logic [CW_W-1:0] word);
+    return ecc_encode(word[DATA_W-1:0]) ^ word[CW_W-1:DATA_W];
+  endfunction
+
+  // Codeword bit whose column equals a syndrome, -1 when none does
+  function automatic int ecc_error_bit(logic [ECC_K-1:0] syndrome);
+    if (syndrome == '0) return -1;
+    for (int b = 0; b < CW_W; b++) if (code_column(b) == syndrome) return b;
+    return -1;
+  endfunction
+
+  // Decode a sensed codeword as the array does with ECC on
+  function automatic ecc_result_t ecc_decode(logic [CW_W-1:0] word);
+    ecc_result_t result;
+    int position;
+    result.data = word[DATA_W-1:0];
+    result.syndrome = ecc_syndrome(word);
+    position = ecc_error_bit(result.syndrome);
+    if (result.syndrome == '0) result.severity = SEV_NONE;
+    else if (position < 0) result.severity = SEV_UNCORRECTABLE;
+    else begin
+      result.severity = SEV_CORRECTED;
+      if (position < DATA_W) result.data[position] = !result.data[position];
+    end
+    return result;
   endfunction
 
 endpackage

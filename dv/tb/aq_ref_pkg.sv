@@ -14,7 +14,7 @@ package aq_ref_pkg;
     int col;
     int prow;
     int pcol;
-    logic [DATA_W-1:0] data;
+    logic [CW_W-1:0] data;
     bit compare;
     bit reread_ok;
     bit pair_first;
@@ -46,13 +46,25 @@ package aq_ref_pkg;
     int bank;
     int row;
     int col;
-    logic [DATA_W-1:0] mask;
+    logic [CW_W-1:0] mask;
     int popcount;
     int pattern;
     int pc;
     fail_class_e fclass;
     bit parity_err;
   } fail_record_t;
+
+  // Predicted syndrome event
+  typedef struct {
+    int bank;
+    int row;
+    int col;
+    sev_e severity;
+    logic [ECC_K-1:0] syndrome;
+    bit parity_err;
+    int pattern;
+    int pc;
+  } syn_event_t;
 
   // Expected counters of one channel
   typedef struct {
@@ -66,6 +78,10 @@ package aq_ref_pkg;
     longint unsigned dropped;
     longint unsigned originals;
     longint unsigned reread_issues;
+    longint unsigned corrected;
+    longint unsigned uncorrectable;
+    longint unsigned syn_events;
+    longint unsigned syn_dropped;
     int error;
     int errors;
     bit complete;
@@ -92,6 +108,7 @@ package aq_ref_pkg;
     int banks_m1;
     bit folded;
     int reread;
+    bit ecc_on;
     scramble_t scramble;
     tc_map_t tc;
     longint t_refi;
@@ -143,6 +160,7 @@ package aq_ref_pkg;
       cfg.banks_m1 = 0;
       cfg.folded   = 0;
       cfg.reread   = 0;
+      cfg.ecc_on   = 0;
       cfg.scramble = '0;
       for (int i = 0; i < ROW_W; i++) cfg.scramble.row_perm[i] = ROW_PERM_W'(i);
       for (int i = 0; i < COL_W; i++) cfg.scramble.col_perm[i] = COL_PERM_W'(i);
@@ -173,12 +191,13 @@ package aq_ref_pkg;
 
     function bit tc_bit(int prow, int pcol, int bit_index);
       return (^(ROW_W'(prow) & cfg.tc.row_mask)) ^ (^(COL_W'(pcol) & cfg.tc.col_mask)) ^
-          (^(6'(bit_index) & cfg.tc.bit_mask)) ^ cfg.tc.invert;
+          (^(TC_BIT_W'(bit_index) & cfg.tc.bit_mask)) ^ cfg.tc.invert;
     endfunction
 
-    function logic [DATA_W-1:0] word_data(bit value, int prow, int pcol);
-      logic [DATA_W-1:0] data;
-      for (int b = 0; b < DATA_W; b++) data[b] = value ^ tc_bit(prow, pcol, b);
+    // Whole codeword of the data generator, check field included
+    function logic [CW_W-1:0] word_data(bit value, int prow, int pcol);
+      logic [CW_W-1:0] data;
+      for (int b = 0; b < CW_W; b++) data[b] = value ^ tc_bit(prow, pcol, b);
       return data;
     endfunction
 

@@ -23,17 +23,22 @@ module aq_scoreboard
     input logic     [DATA_W-1:0] i_col_wdata,
     input logic     [PORT_TAG_W-1:0] i_col_tag,
     input logic                  i_col_pair,
+    input logic                  i_col_bypass,
+    input logic     [ ECC_K-1:0] i_col_wcheck,
     input logic                  i_rd_valid,
     input logic     [DATA_W-1:0] i_rd_data,
     input logic     [ PAR_W-1:0] i_rd_par,
-    input logic     [PORT_TAG_W-1:0] i_rd_tag
+    input logic     [PORT_TAG_W-1:0] i_rd_tag,
+    input logic     [ ECC_K-1:0] i_rd_check,
+    input sev_e                  i_rd_sev,
+    input logic                  i_rd_cpar
 );
 
   // Outstanding read as the comparator sees it
   typedef struct {
     longint issue;
     logic [PORT_TAG_W-1:0] tag;
-    logic [DATA_W-1:0] expected;
+    logic [CW_W-1:0] expected;
     bit compare;
     bit reread_ok;
     bit reread;
@@ -49,8 +54,8 @@ module aq_scoreboard
     int bank;
     int row;
     int col;
-    logic [DATA_W-1:0] expected;
-    logic [DATA_W-1:0] mask;
+    logic [CW_W-1:0] expected;
+    logic [CW_W-1:0] mask;
     bit parity_err;
     bit differs;
     int requests;
@@ -79,6 +84,8 @@ module aq_scoreboard
   pending_t outstanding[$];
   classing_t classing[$];
   fail_record_t records[$];
+  syn_event_t syn_events[$];
+  bit ecc_on = 0;
   ch_err_e error = CERR_NONE;
   longint error_cycle = -1;
   int outstanding_at_error = 0;
@@ -103,6 +110,8 @@ module aq_scoreboard
   longint unsigned pauses_seen = 0;
   longint unsigned pauses_checked = 0;
   longint unsigned stream_mismatches = 0;
+  longint unsigned corrected = 0;
+  longint unsigned uncorrectable = 0;
 
   // Pause window check
   longint pause_prea = -1;
@@ -130,6 +139,7 @@ module aq_scoreboard
     if (launched) generation = (generation + 1) % (1 << GEN_W);
     reference = model;
     reread_count = reread;
+    ecc_on = (model != null) && model.cfg.ecc_on;
     rd_latency = latency;
     rd_timeout = timeout;
     active = 1;
@@ -137,6 +147,9 @@ module aq_scoreboard
     outstanding.delete();
     classing.delete();
     records.delete();
+    syn_events.delete();
+    corrected = 0;
+    uncorrectable = 0;
     error = CERR_NONE;
     error_cycle = -1;
     outstanding_at_error = 0;
@@ -171,9 +184,9 @@ module aq_scoreboard
     skip_markers();
   endfunction
 
-  function automatic int popcount(logic [DATA_W-1:0] value);
+  function automatic int popcount(logic [CW_W-1:0] value);
     int count = 0;
-    for (int i = 0; i < DATA_W; i++) count += value[i];
+    for (int i = 0; i < CW_W; i++) count += value[i];
     return count;
   endfunction
 
@@ -190,7 +203,7 @@ module aq_scoreboard
     end
   endfunction
 
-  function automatic void add_record(int bank, int row, int col, logic [DATA_W-1:0] mask,
+  function automatic void add_record(int bank, int row, int col, logic [CW_W-1:0] mask,
                                      int pattern, int pc, fail_class_e fclass, bit parity_err);
     fail_record_t r;
     r.bank = bank;
@@ -206,6 +219,22 @@ module aq_scoreboard
     fail_words++;
     fail_bits += r.popcount;
     if (fclass == CLS_INTERMITTENT) intermittent++;
+  endfunction
+
+  // Syndrome event of a compared original read with ECC on
+  function automatic void add_event(pending_t head, bit parity_bad);
+    syn_event_t e;
+    e.bank = head.bank;
+    e.row = head.row;
+    e.col = head.col;
+    e.severity = i_rd_sev;
+    e.syndrome = i_rd_check;
+    e.parity_err = parity_bad;
+    e.pattern = head.pattern;
+    e.pc = head.pc;
+    syn_events.push_back(e);
+    if (i_rd_sev == SEV_CORRECTED) corrected++;
+    else uncorrectable++;
   endfunction
 
   function automatic void raise(ch_err_e code);
@@ -224,6 +253,9 @@ module aq_scoreboard
     ref_op_t expected_op;
     bit is_reread = 0;
     column_was_reread = 0;
+    if (reference != null && i_col_bypass !== !ecc_on)
+      mismatch($sformatf("%s b%0d r%0d c%0d with o_col_bypass %b in a test with ECC %s",
+                         is_write ? "WR" : "RD", bank, row, col, i_col_bypass, ecc_on ? "on" : "off"));
 
     if (reread_probe && !is_write && reread_in) begin
       int owed = -1;
@@ -297,7 +329,7 @@ module aq_scoreboard
     op_index++;
     if ((expected_op.kind == OPK_WRITE) != is_write || expected_op.bank != bank ||
         expected_op.row != row || expected_op.col != col ||
-        (is_write && check_data && expected_op.data != i_col_wdata)) begin
+        (is_write && check_data && expected_op.data != {i_col_wcheck, i_col_wdata})) begin
       stream_mismatches++;
       mismatch($sformatf(
                "op %0d: saw %s b%0d r%0d c%0d d%h, expected %s b%0d r%0d c%0d d%h pc %0d",
@@ -306,7 +338,7 @@ module aq_scoreboard
                bank,
                row,
                col,
-               i_col_wdata,
+               {i_col_wcheck, i_col_wdata},
                expected_op.kind.name(),
                expected_op.bank,
                expected_op.row,
@@ -342,7 +374,7 @@ module aq_scoreboard
   // Return in port cycle p
   function automatic void read_return();
     pending_t head;
-    logic [DATA_W-1:0] mask;
+    logic [CW_W-1:0] mask;
     bit parity_bad;
     longint age;
 
@@ -364,9 +396,14 @@ module aq_scoreboard
     end
     void'(outstanding.pop_front());
     if (age > longint'(rd_latency)) late++;
-    parity_bad = byte_parity(i_rd_data) != i_rd_par;
+    parity_bad = byte_parity(i_rd_data) != i_rd_par || check_parity(i_rd_check, i_rd_sev) != i_rd_cpar;
     if (parity_bad) parity_errors++;
-    mask = i_rd_data ^ head.expected;
+
+    // Bypass compares the whole codeword, ECC on the data bits alone
+    if (ecc_on) mask = {ECC_K'(0), i_rd_data ^ head.expected[DATA_W-1:0]};
+    else mask = {i_rd_check, i_rd_data} ^ head.expected;
+    if (ecc_on && !head.reread && head.compare && i_rd_sev != SEV_NONE)
+      add_event(head, parity_bad);
 
     if (head.reread) begin
       rereads++;
@@ -540,6 +577,18 @@ module aq_scoreboard
     return (records.size() > FAIL_FIFO_DEPTH) ? records.size() - FAIL_FIFO_DEPTH : 0;
   endfunction
 
+  function automatic longint unsigned syn_dropped();
+    return (syn_events.size() > SYN_FIFO_DEPTH) ? syn_events.size() - SYN_FIFO_DEPTH : 0;
+  endfunction
+
+  function automatic syn_event_t event_at(int index);
+    return syn_events[index];
+  endfunction
+
+  function automatic int event_count();
+    return syn_events.size();
+  endfunction
+
   function automatic sb_counts_t counts();
     sb_counts_t c;
     c.fail_words = fail_words;
@@ -552,6 +601,10 @@ module aq_scoreboard
     c.dropped = dropped();
     c.originals = originals;
     c.reread_issues = reread_issues;
+    c.corrected = corrected;
+    c.uncorrectable = uncorrectable;
+    c.syn_events = syn_events.size();
+    c.syn_dropped = syn_dropped();
     c.error = int'(error);
     c.errors = errors;
     c.complete = stream_complete();

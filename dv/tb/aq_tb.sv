@@ -40,6 +40,11 @@ module aq_tb;
   logic [CHANNELS-1:0][DATA_W-1:0] rd_data;
   logic [CHANNELS-1:0][PAR_W-1:0] rd_par;
   logic [CHANNELS-1:0][PORT_TAG_W-1:0] rd_tag;
+  logic [CHANNELS-1:0] col_bypass;
+  logic [CHANNELS-1:0][ECC_K-1:0] col_wcheck;
+  logic [CHANNELS-1:0][ECC_K-1:0] rd_check;
+  sev_e [CHANNELS-1:0] rd_sev;
+  logic [CHANNELS-1:0] rd_cpar;
 
   // Repair and fuse ports
   logic rep_shift, rep_update;
@@ -85,6 +90,11 @@ module aq_tb;
       .i_rd_data(rd_data),
       .i_rd_par(rd_par),
       .i_rd_tag(rd_tag),
+      .o_col_bypass(col_bypass),
+      .o_col_wcheck(col_wcheck),
+      .i_rd_check(rd_check),
+      .i_rd_sev(rd_sev),
+      .i_rd_cpar(rd_cpar),
       .o_rep_shift(rep_shift),
       .o_rep_update(rep_update),
       .o_rep_sdo(rep_sdo),
@@ -130,10 +140,15 @@ module aq_tb;
         .i_col_wdata(col_wdata[ch]),
         .i_col_tag(col_tag[ch]),
         .i_col_pair(col_pair[ch]),
+        .i_col_bypass(col_bypass[ch]),
+        .i_col_wcheck(col_wcheck[ch]),
         .o_rd_valid(rd_valid[ch]),
         .o_rd_data(rd_data[ch]),
         .o_rd_par(rd_par[ch]),
-        .o_rd_tag(rd_tag[ch])
+        .o_rd_tag(rd_tag[ch]),
+        .o_rd_check(rd_check[ch]),
+        .o_rd_sev(rd_sev[ch]),
+        .o_rd_cpar(rd_cpar[ch])
     );
 
     aq_scoreboard #(
@@ -154,10 +169,15 @@ module aq_tb;
         .i_col_wdata(col_wdata[ch]),
         .i_col_tag(col_tag[ch]),
         .i_col_pair(col_pair[ch]),
+        .i_col_bypass(col_bypass[ch]),
+        .i_col_wcheck(col_wcheck[ch]),
         .i_rd_valid(rd_valid[ch]),
         .i_rd_data(rd_data[ch]),
         .i_rd_par(rd_par[ch]),
-        .i_rd_tag(rd_tag[ch])
+        .i_rd_tag(rd_tag[ch]),
+        .i_rd_check(rd_check[ch]),
+        .i_rd_sev(rd_sev[ch]),
+        .i_rd_cpar(rd_cpar[ch])
     );
 
     aq_chain_model chain (
@@ -187,6 +207,7 @@ module aq_tb;
   typedef struct {
     bit lockstep;
     bit folded;
+    bit ecc_on;
     int reread;
     int row_bin_shift;
     logic [CHANNELS-1:0] chan_enable;
@@ -307,6 +328,7 @@ module aq_tb;
       tb_cfg_t c;
       c.lockstep = 0;
       c.folded = 0;
+      c.ecc_on = 0;
       c.reread = 0;
       c.row_bin_shift = 0;
       c.chan_enable = '1;
@@ -388,6 +410,11 @@ module aq_tb;
     endtask
 
     // Configuration
+    static function logic [31:0] mode_word(tb_cfg_t c);
+      return 32'(c.lockstep) | (32'(c.folded) << 1) | (32'(c.ecc_on) << 2) | (32'(c.reread) << 4) |
+          (32'(c.row_bin_shift) << 8);
+    endfunction
+
     static function logic [31:0] geometry_word(tb_cfg_t c);
       return 32'(c.row_bits) | (32'(c.col_bits) << 8) | (32'(c.banks_m1) << 16);
     endfunction
@@ -395,9 +422,7 @@ module aq_tb;
     task configure(tb_cfg_t c);
       logic [31:0] word;
       cfg = c;
-      reg_write(REG_MODE,
-                32'(c.lockstep) | (32'(c.folded) << 1) | (32'(c.reread) << 4) |
-                (32'(c.row_bin_shift) << 8));
+      reg_write(REG_MODE, mode_word(c));
       reg_write(REG_CHAN_ENABLE, 32'(c.chan_enable));
       reg_write(REG_GEOMETRY, geometry_word(c));
       for (int r = 0; r < 3; r++) begin
@@ -431,6 +456,7 @@ module aq_tb;
       reference.cfg.banks_m1 = c.banks_m1;
       reference.cfg.folded = c.folded;
       reference.cfg.reread = c.reread;
+      reference.cfg.ecc_on = c.ecc_on;
       reference.cfg.scramble = c.scramble;
       reference.cfg.tc = c.tc;
       reference.cfg.t_refi = c.t_refi;
@@ -572,14 +598,23 @@ module aq_tb;
       expect_equal(counter, expected.rereads, $sformatf("ch%0d re-reads", ch));
       reg_read64(base + CH_DROPPED_LO, counter);
       expect_equal(counter, expected.dropped, $sformatf("ch%0d dropped records", ch));
+      reg_read64(base + CH_CORRECTED_LO, counter);
+      expect_equal(counter, expected.corrected, $sformatf("ch%0d corrected events", ch));
+      reg_read64(base + CH_UNCORR_LO, counter);
+      expect_equal(counter, expected.uncorrectable, $sformatf("ch%0d uncorrectable events", ch));
+      reg_read64(base + CH_SYN_DROPPED_LO, counter);
+      expect_equal(counter, expected.syn_dropped, $sformatf("ch%0d dropped syndrome events", ch));
       if (expect_state == int'(CH_DONE)) begin
         reg_read64(base + CH_STEPS_LO, counter);
         expect_equal(counter, reference.steps() + expected.reread_issues, $sformatf(
                      "ch%0d steps", ch));
       end
-      if (check_fifo) check_fifo_records(ch, records);
+      if (check_fifo) begin
+        check_fifo_records(ch, records);
+        check_syn_fifo(ch, int'(expected.syn_events));
+      end
       note($sformatf(
-           "ch%0d: state %0d, %0d records, %0d failing bits, %0d parity, %0d late, %0d spurious, %0d re-reads checked",
+           "ch%0d: state %0d, %0d records, %0d failing bits, %0d parity, %0d late, %0d spurious, %0d re-reads, %0d corrected, %0d uncorrectable checked",
            ch,
            expect_state,
            records,
@@ -587,14 +622,76 @@ module aq_tb;
            expected.parity,
            expected.late,
            expected.spurious,
-           expected.rereads
+           expected.rereads,
+           expected.corrected,
+           expected.uncorrectable
            ));
+    endtask
+
+    // Syndrome FIFO head words of a predicted event
+    static function logic [31:0] syn_head0(syn_event_t e);
+      return (32'h1 << 31) | (32'(e.bank) << 23) | (32'(e.col) << 17) | 32'(e.row);
+    endfunction
+
+    static function logic [31:0] syn_head1(syn_event_t e);
+      return 32'(e.syndrome) | (32'(e.severity) << 8) | (32'(e.parity_err) << 10) |
+          (32'(e.pattern) << 12) | (32'(e.pc) << 20);
+    endfunction
+
+    // Status of the syndrome FIFO, then pop it and compare every entry in order
+    task check_syn_fifo(int ch, int events);
+      logic [15:0] base;
+      logic [31:0] head0;
+      logic [31:0] head1;
+      logic [31:0] status;
+      int expected_level;
+
+      base = REG_CHAN_BASE + 16'(ch * CHAN_WINDOW);
+      expected_level = (events > SYN_FIFO_DEPTH) ? SYN_FIFO_DEPTH : events;
+      reg_read(base + CH_SYN_STATUS, status);
+      expect_equal(status, 32'(expected_level) | (32'(events >= SYN_FIFO_DEPTH) << 8) |
+                   (32'(events > SYN_FIFO_DEPTH) << 9), $sformatf("ch%0d CH_SYN_STATUS", ch));
+      for (int i = 0; i < expected_level; i++) begin
+        syn_event_t e;
+        `AQ_GET(ch, e, board.event_at(i))
+        reg_read(base + CH_SYN_HEAD0, head0);
+        reg_read(base + CH_SYN_HEAD1, head1);
+        if (head0 != syn_head0(e) || head1 != syn_head1(e))
+          fail($sformatf(
+               "ch%0d syndrome entry %0d: saw %08h %08h, expected %08h %08h (b%0d r%0d c%0d syndrome %h severity %0d parity %0d pat %0d pc %0d)",
+               ch,
+               i,
+               head0,
+               head1,
+               syn_head0(e),
+               syn_head1(e),
+               e.bank,
+               e.row,
+               e.col,
+               e.syndrome,
+               e.severity,
+               e.parity_err,
+               e.pattern,
+               e.pc
+               ));
+        reg_write(base + CH_SYN_POP, 32'h1);
+      end
+
+      // Empty once every predicted entry is out, the overflow flag kept
+      reg_read(base + CH_SYN_HEAD0, head0);
+      reg_read(base + CH_SYN_HEAD1, head1);
+      if (head0 != 0 || head1 != 0)
+        fail($sformatf("ch%0d: syndrome FIFO holds more entries than predicted (%08h %08h)", ch,
+                       head0, head1));
+      reg_read(base + CH_SYN_STATUS, status);
+      expect_equal(status, 32'(events > SYN_FIFO_DEPTH) << 9, $sformatf(
+                   "ch%0d CH_SYN_STATUS once emptied", ch));
     endtask
 
     // Pop the fail FIFO and compare every record in order
     task check_fifo_records(int ch, int records);
       logic [15:0] base;
-      logic [31:0] head[4];
+      logic [31:0] head[5];
       logic [31:0] level;
       int expected_level;
 
@@ -604,12 +701,15 @@ module aq_tb;
       expect_equal(level[6:0], expected_level, $sformatf("ch%0d FIFO level", ch));
       for (int i = 0; i < expected_level; i++) begin
         fail_record_t r;
-        logic [DATA_W-1:0] mask;
+        logic [CW_W-1:0] mask;
         `AQ_GET(ch, r, board.record_at(i))
         for (int k = 0; k < 4; k++) reg_read(base + CH_HEAD0 + 8'(4 * k), head[k]);
+        reg_read(base + CH_HEAD4, head[4]);
         mask = '0;
         mask[31:0] = head[1];
         if (DATA_W > 32) mask[DATA_W-1:DATA_W-32] = head[3];
+        mask[CW_W-1:DATA_W] = head[4][ECC_K-1:0];
+        if (head[4][31:ECC_K] != 0) fail($sformatf("ch%0d record %0d: CH_HEAD4 %08h", ch, i, head[4]));
         if (!head[0][31] || int'(head[0][16:0]) != r.row || int'(head[0][22:17]) != r.col ||
             int'(head[0][26:23]) != r.bank || mask != r.mask || int'(head[2][6:0]) != r.popcount ||
             int'(head[2][15:8]) != r.pattern || int'(head[2][24:16]) != r.pc ||
@@ -641,6 +741,8 @@ module aq_tb;
       end
       reg_read(base + CH_HEAD0, head[0]);
       if (head[0][31]) fail($sformatf("ch%0d: FIFO holds more records than predicted", ch));
+      reg_read(base + CH_HEAD4, head[4]);
+      expect_equal(head[4], 0, $sformatf("ch%0d CH_HEAD4 of an empty FIFO", ch));
     endtask
 
     // Column and row histograms against the predicted records
@@ -731,6 +833,18 @@ module aq_tb;
     return aq_tb_host::geometry_word(c);
   endfunction
 
+  function automatic logic [31:0] mode_word(tb_cfg_t c);
+    return aq_tb_host::mode_word(c);
+  endfunction
+
+  function automatic logic [31:0] syn_head0(syn_event_t e);
+    return aq_tb_host::syn_head0(e);
+  endfunction
+
+  function automatic logic [31:0] syn_head1(syn_event_t e);
+    return aq_tb_host::syn_head1(e);
+  endfunction
+
   task automatic reg_write(logic [15:0] addr, logic [31:0] data, bit expect_err = 0);
     host.reg_write(addr, data, expect_err);
   endtask
@@ -794,6 +908,10 @@ module aq_tb;
 
   task automatic check_fifo_records(int ch, int records);
     host.check_fifo_records(ch, records);
+  endtask
+
+  task automatic check_syn_fifo(int ch, int events);
+    host.check_syn_fifo(ch, events);
   endtask
 
   task automatic check_histograms(int ch, int banks);

@@ -486,7 +486,7 @@ task automatic test_meet_window_ports();
   tb_cfg_t c = default_cfg();
   logic [31:0] status;
   logic [31:0] value;
-  logic [127:0] head;
+  logic [159:0] head;
   int popped = 0;
   int records;
   int positions[3] = '{7, 63, 71};

@@ -1,7 +1,7 @@
 // Corner probes of logging, classing, abort and analysis
 
-// Fail FIFO heads taken out during a test, per channel
-logic [127:0] probe_heads[CHANNELS][$];
+// Fail FIFO heads taken out during a test, per channel, CH_HEAD4 in the top word
+logic [159:0] probe_heads[CHANNELS][$];
 longint unsigned probe_column_bins[int];
 longint unsigned probe_row_bins[int];
 
@@ -20,22 +20,26 @@ function automatic logic [15:0] ana_reg(int ch, logic [7:0] offset);
   return REG_ANA_BASE + 16'(ch * CHAN_WINDOW) + 16'(offset);
 endfunction
 
-// Compare a head, as four register words, with a predicted record
-function automatic bit head_matches(logic [127:0] head, fail_record_t r);
-  logic [DATA_W-1:0] mask = '0;
+// Compare a head, as five register words, with a predicted record
+function automatic bit head_matches(logic [159:0] head, fail_record_t r);
+  logic [CW_W-1:0] mask = '0;
   mask[31:0] = head[63:32];
   if (DATA_W > 32) mask[DATA_W-1:DATA_W-32] = head[127:96];
+  mask[CW_W-1:DATA_W] = head[128+:ECC_K];
+  if (head[159:128+ECC_K] != 0) return 0;
   return head[31] && int'(head[16:0]) == r.row && int'(head[22:17]) == r.col &&
       int'(head[26:23]) == r.bank && mask == r.mask && int'(head[70:64]) == r.popcount &&
       int'(head[79:72]) == r.pattern && int'(head[88:80]) == r.pc &&
       head[90:89] == r.fclass && head[91] == r.parity_err;
 endfunction
 
-task automatic read_head(int ch, bit by_tap, output logic [127:0] head);
+task automatic read_head(int ch, bit by_tap, output logic [159:0] head);
   logic [31:0] value;
-  for (int k = 0; k < 4; k++) begin
-    if (by_tap) tap_read(chan_reg(ch, CH_HEAD0 + 8'(4 * k)), value);
-    else reg_read(chan_reg(ch, CH_HEAD0 + 8'(4 * k)), value);
+  logic [7:0] offset;
+  for (int k = 0; k < 5; k++) begin
+    offset = (k < 4) ? CH_HEAD0 + 8'(4 * k) : CH_HEAD4;
+    if (by_tap) tap_read(chan_reg(ch, offset), value);
+    else reg_read(chan_reg(ch, offset), value);
     head[32*k+:32] = value;
   end
 endtask
@@ -47,7 +51,7 @@ endtask
 
 // Take records out of one channel's FIFO while the engine is busy, then empty it
 task automatic pop_while_busy(int ch, bit by_tap);
-  logic [127:0] head;
+  logic [159:0] head;
   probe_heads[ch].delete();
   while (busy) begin
     read_head(ch, by_tap, head);
@@ -279,7 +283,7 @@ task automatic test_storm_then_start();
   fail_record_t kept_records[$];
   logic [31:0] value;
   longint unsigned counter;
-  logic [127:0] head;
+  logic [159:0] head;
   int records;
   int left_out = 1;
 
@@ -859,7 +863,7 @@ task automatic test_window_edges();
   tb_cfg_t c = default_cfg();
   logic [31:0] value;
   logic [31:0] level;
-  logic [127:0] head;
+  logic [159:0] head;
   int records;
   int bin = -1;
   int row_bin = -1;

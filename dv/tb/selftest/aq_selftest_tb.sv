@@ -61,10 +61,15 @@ module aq_selftest_tb;
   logic [COL_W-1:0] col_addr = '0;
   logic [DATA_W-1:0] col_wdata = '0;
   logic [PORT_TAG_W-1:0] col_tag = '0;
+  logic col_bypass = 1;
+  logic [ECC_K-1:0] col_wcheck = '0;
   logic rd_valid;
   logic [DATA_W-1:0] rd_data;
   logic [PAR_W-1:0] rd_par;
   logic [PORT_TAG_W-1:0] rd_tag;
+  logic [ECC_K-1:0] rd_check;
+  sev_e rd_sev;
+  logic rd_cpar;
 
   aq_array_model #(
       .CHANNEL(0)
@@ -84,10 +89,15 @@ module aq_selftest_tb;
       .i_col_wdata(col_wdata),
       .i_col_tag(col_tag),
       .i_col_pair(col_pair),
+      .i_col_bypass(col_bypass),
+      .i_col_wcheck(col_wcheck),
       .o_rd_valid(rd_valid),
       .o_rd_data(rd_data),
       .o_rd_par(rd_par),
-      .o_rd_tag(rd_tag)
+      .o_rd_tag(rd_tag),
+      .o_rd_check(rd_check),
+      .o_rd_sev(rd_sev),
+      .o_rd_cpar(rd_cpar)
   );
 
   aq_scoreboard #(
@@ -108,10 +118,15 @@ module aq_selftest_tb;
       .i_col_wdata(col_wdata),
       .i_col_tag(col_tag),
       .i_col_pair(col_pair),
+      .i_col_bypass(col_bypass),
+      .i_col_wcheck(col_wcheck),
       .i_rd_valid(rd_valid),
       .i_rd_data(rd_data),
       .i_rd_par(rd_par),
-      .i_rd_tag(rd_tag)
+      .i_rd_tag(rd_tag),
+      .i_rd_check(rd_check),
+      .i_rd_sev(rd_sev),
+      .i_rd_cpar(rd_cpar)
   );
 
   // Direct command driver
@@ -149,12 +164,13 @@ module aq_selftest_tb;
     row_valid = 0;
   endtask
 
-  task automatic column_command(bit write, int bank, int col, logic [DATA_W-1:0] data, bit pair);
+  task automatic column_command(bit write, int bank, int col, logic [CW_W-1:0] data, bit pair);
     col_valid = 1;
     col_write = write;
     col_bank  = BANK_W'(bank);
     col_addr  = COL_W'(col);
-    col_wdata = data;
+    col_wdata = data[DATA_W-1:0];
+    col_wcheck = data[CW_W-1:DATA_W];
     col_pair  = pair;
     col_tag   = {GEN_W'(array.generation), TAG_W'(drv_tag)};
     do tick(); while (!col_taken);
@@ -666,6 +682,143 @@ module aq_selftest_tb;
           "leaky cell fails after 200 idle cycles");
   endtask
 
+  // Code properties of the brief's rules: columns distinct, odd and nonzero, every single error
+  // corrected with the column of its bit, and double errors detected
+  task automatic test_ecc_code();
+    aq_rand rng = new(77);
+    int bad_columns = 0;
+    int bad_singles = 0;
+    int bad_doubles = 0;
+    for (int a = 0; a < CW_W; a++) begin
+      if ($countones(code_column(a)) % 2 == 0) bad_columns++;
+      for (int b = 0; b < a; b++) if (code_column(a) == code_column(b)) bad_columns++;
+    end
+    for (int trial = 0; trial < 40; trial++) begin
+      logic [DATA_W-1:0] data;
+      logic [CW_W-1:0] word;
+      ecc_result_t result;
+      for (int i = 0; i < DATA_W; i += 32) data[i+:32] = rng.next();
+      word = ecc_codeword(data);
+      result = ecc_decode(word);
+      if (result.severity != SEV_NONE || result.syndrome != 0 || result.data != data) bad_singles++;
+      for (int b = 0; b < CW_W; b++) begin
+        logic [CW_W-1:0] flipped = word;
+        flipped[b] = !flipped[b];
+        result = ecc_decode(flipped);
+        if (result.severity != SEV_CORRECTED || result.syndrome != code_column(b) ||
+            result.data != data)
+          bad_singles++;
+        for (int c = 0; c < b; c += 5) begin
+          logic [CW_W-1:0] twice = flipped;
+          twice[c] = !twice[c];
+          result = ecc_decode(twice);
+          if (result.severity != SEV_UNCORRECTABLE || result.data != twice[DATA_W-1:0])
+            bad_doubles++;
+        end
+      end
+    end
+    check(bad_columns == 0, "code columns distinct and of odd weight");
+    check(bad_singles == 0, "codewords decode clean, single errors corrected with their column");
+    check(bad_doubles == 0, "double errors uncorrectable, data returned as stored");
+  endtask
+
+  // Write-read run of one bank with ECC on or off
+  task automatic ecc_run(bit ecc_on, output aq_ref_model model);
+    insn_word_t code[$];
+    model = small_model();
+    model.cfg.ecc_on = ecc_on;
+    march_c_minus(code, '{bank_lo: 0, bank_hi: 0, row_lo: 0, row_hi: 3, col_lo: 0, col_hi: 7});
+    load(model, code);
+    void'(model.check());
+    model.expand();
+    configure_array(model);
+    col_bypass = !ecc_on;
+    begin_run(model, 0);
+    drive_stream(model);
+    col_bypass = 1;
+  endtask
+
+  task automatic stuck(int prow, int pcol, int bit_index, bit value);
+    fault_t f = empty_fault();
+    f.cls = FLT_SAF;
+    f.prow = prow;
+    f.pcol = pcol;
+    f.bit_index = bit_index;
+    f.value = value;
+    array.add_fault(f);
+  endtask
+
+  // One stuck cell in a data mat and one in a check mat, ECC on: events, no record
+  // March C- reads each word twice as ones and three times as zeros, so the data cell fails twice
+  // and the check cell three times, twice more when the check bit of all ones is 0.
+  task automatic test_ecc_single();
+    aq_ref_model model;
+    logic [ECC_K-1:0] ones_check = ecc_encode('1);
+    int expected_events = 2 + 3 + (ones_check[3] ? 0 : 2);
+    int wrong = 0;
+    array.clear_faults();
+    array.clear_memory();
+    stuck(1, 2, 5, 0);
+    stuck(2, 6, DATA_W + 3, 1);
+    ecc_run(1, model);
+    foreach (board.syn_events[i]) begin
+      syn_event_t e = board.syn_events[i];
+      int expected_bit = (e.row == 1) ? 5 : DATA_W + 3;
+      if (e.severity != SEV_CORRECTED || e.syndrome != code_column(expected_bit) ||
+          !(e.row == 1 && e.col == 2 || e.row == 2 && e.col == 6))
+        wrong++;
+    end
+    check(array.errors == 0 && board.errors == 0 && board.records.size() == 0,
+          "ECC on corrects one stuck cell per word, no record");
+    check(board.syn_events.size() == expected_events && wrong == 0 &&
+            board.corrected == expected_events,
+          $sformatf("CORRECTED events with the column of the stuck bit (%0d events)",
+                    board.syn_events.size()));
+  endtask
+
+  // The same check-mat cell in bypass fails in its check bit, and a double fault is uncorrectable
+  task automatic test_ecc_check_mat();
+    aq_ref_model model;
+    array.clear_faults();
+    array.clear_memory();
+    stuck(2, 6, DATA_W + 3, 1);
+    ecc_run(0, model);
+    check(board.errors == 0 && board.records.size() == 3 &&
+            board.records[0].mask == (CW_W'(1) << (DATA_W + 3)) && board.records[0].popcount == 1 &&
+            board.syn_events.size() == 0,
+          "bypass compares the check mats, one record bit for the check cell");
+    array.clear_faults();
+    array.clear_memory();
+    stuck(3, 1, 7, 0);
+    stuck(3, 1, 9, 0);
+    ecc_run(1, model);
+    check(board.errors == 0 && board.uncorrectable == 2 && board.records.size() == 2 &&
+            board.records[0].mask == CW_W'(12'h280) &&
+            board.syn_events[0].severity == SEV_UNCORRECTABLE,
+          $sformatf("two stuck cells of one word: %0d uncorrectable events and %0d records",
+                    board.uncorrectable, board.records.size()));
+  endtask
+
+  // Byte and check parity errors, each counted once and carried by its event
+  task automatic test_ecc_parity();
+    aq_ref_model model;
+    array.clear_faults();
+    array.clear_memory();
+    array.sense_flips = 1;
+    array.parity_reads = '{3};
+    array.check_parity_reads = '{3, 9};
+    ecc_run(1, model);
+    array.sense_flips = 0;
+    array.parity_reads.delete();
+    array.check_parity_reads.delete();
+    check(board.errors == 0 && board.records.size() == 0 && board.parity_errors == 2 &&
+            board.corrected == board.originals,
+          $sformatf("every read corrected (%0d of %0d), two parity errors", board.corrected,
+                    board.originals));
+    check(board.syn_events[3].parity_err && board.syn_events[9].parity_err &&
+            !board.syn_events[4].parity_err, "events carry the parity flag of their return");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -690,6 +843,12 @@ module aq_selftest_tb;
     test_returns();
     test_backpressure();
     test_retention();
+
+    $display("-- on-die ECC");
+    test_ecc_code();
+    test_ecc_single();
+    test_ecc_check_mat();
+    test_ecc_parity();
 
     $display("-- fault classes");
     test_fault_class(FLT_SAF, 0, 1);

@@ -13,7 +13,7 @@ for build in ${BUILDS:-large small}; do
   if ! verilator --binary --build-jobs 4 --timing --assert -MAKEFLAGS "OPT_FAST=-O1" -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME \
       -Wno-TIMESCALEMOD -Wno-IMPLICITSTATIC -Wno-UNUSED -Wno-UNDRIVEN \
       $define --top-module aq_selftest_tb -Mdir "$out" -o aq_selftest \
-      rtl/pkg/aq_pkg.sv dv/tb/aq_fault_pkg.sv dv/tb/aq_ref_pkg.sv dv/tb/aq_prog_lib_pkg.sv \
+      -Idv/tb rtl/pkg/aq_pkg.sv dv/tb/aq_fault_pkg.sv dv/tb/aq_ref_pkg.sv dv/tb/aq_prog_lib_pkg.sv \
       dv/tb/aq_array_model.sv dv/tb/aq_scoreboard.sv dv/tb/aq_apb_if.sv dv/tb/aq_jtag_if.sv \
       dv/tb/aq_apb_bfm_pkg.sv dv/tb/aq_jtag_bfm_pkg.sv \
       dv/tb/aq_rbb.c dv/tb/selftest/aq_st_apb_slave.sv dv/tb/selftest/aq_st_tap.sv \
