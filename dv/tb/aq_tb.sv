@@ -947,11 +947,12 @@ module aq_tb;
   `include "aq_probe_tests.svh"
   `include "aq_meet_tests.svh"
   `include "aq_window_tests.svh"
+  `include "aq_ecc_tests.svh"
 
   // Test groups
   // Each group runs from a process of its own, so Verilator builds one coroutine per group
   // instead of one that inlines every test, and the C++ compiles in parallel.
-  localparam int TEST_GROUPS = 11;
+  localparam int TEST_GROUPS = 12;
   bit test_go;
   bit test_found;
   int groups_declined;
@@ -1035,6 +1036,13 @@ module aq_tb;
     bit found;
     wait (test_go);
     run_window_test(test_name, found);
+    group_result(found);
+  end
+
+  initial begin : ecc_group
+    bit found;
+    wait (test_go);
+    run_ecc_test(test_name, found);
     group_result(found);
   end
 

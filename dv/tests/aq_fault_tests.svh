@@ -99,9 +99,10 @@ function automatic bit placement_clash(fault_t a, fault_t b);
 endfunction
 
 // Inject faults of one class, run an algorithm and count the faults a fail record covers
+// With check_mats set, every fault is placed in a check mat.
 task automatic run_detection(input string algorithm, input string class_text, input int count,
                              input int seed, input int banks, input bit print_misses,
-                             output int detected, output int total);
+                             output int detected, output int total, input bit check_mats = 0);
   tb_cfg_t c = default_cfg();
   fault_class_e cls;
   neighborhood_e nbhd;
@@ -140,7 +141,7 @@ task automatic run_detection(input string algorithm, input string class_text, in
         f.nbhd = nbhd;
         f.id = i;
         f.bank = (i / DATA_W) % (cfg.banks_m1 + 1);
-        f.bit_index = (i + ch) % DATA_W;
+        f.bit_index = check_mats ? DATA_W + (i + ch) % ECC_K : (i + ch) % DATA_W;
         f.prow = rng.below(rows);
         f.pcol = rng.below(cols);
         clash = 0;
@@ -178,7 +179,7 @@ task automatic run_detection(input string algorithm, input string class_text, in
     for (int r = 0; r < records; r++) begin
       fail_record_t rec;
       `AQ_GET(ch, rec, board.record_at(r))
-      for (int b = 0; b < DATA_W; b++)
+      for (int b = 0; b < CW_W; b++)
       if (rec.mask[b])
         seen[(longint'(rec.bank) << 40) | (longint'(rec.row) << 16) | (longint'(rec.col) << 8) | b] = 1;
     end
