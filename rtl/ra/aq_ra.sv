@@ -267,10 +267,21 @@ module aq_ra
         end
       end
     end else if (ecc_test_r) begin
-      // Finish at the end of a test with ECC on, keeping the verdicts
-      if ((state_r == FN_TEST) && i_finalize) begin
-        state_r <= FN_DONE;
-      end
+      // Finish three cycles after the finalize of a test with ECC on
+      // The verdicts are kept. The two extra cycles give the logger and the
+      // global failing-bit count the margin to the end of busy that a bypass
+      // test has.
+      unique case (state_r)
+        FN_TEST: begin
+          if (i_finalize) begin
+            state_r <= FN_DRAIN;
+          end
+        end
+        FN_DRAIN: state_r <= FN_NEXT;
+        FN_NEXT: state_r <= FN_DONE;
+        default: begin
+        end
+      endcase
     end else begin
       case (state_r)
         FN_TEST, FN_DRAIN: begin
@@ -494,9 +505,9 @@ module aq_ra
                    $stable(
       {verdict_r, complete_r, unrepairable, must_rows, must_cols, sparse}
   ));
-  a_done_at_once_with_ecc :
+  a_done_with_ecc :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (ecc_test_r && (state_r == FN_TEST) && i_finalize && !i_start) |=>
+                   (ecc_test_r && (state_r == FN_TEST) && i_finalize) ##1 !i_start [* 2] |=>
                    o_final_done);
 `endif
 

@@ -497,8 +497,8 @@ module tb_ra;
               "%0s: early mask %08x before the end", label, data));
         progress_cycle = cycle;
         finish_test(pass == 1, latency);
-        check(latency == 1, $sformatf(
-              "%0s: final done %0d cycles after the finalize, expected 1", label, latency));
+        check(latency == 3, $sformatf(
+              "%0s: final done %0d cycles after the finalize, expected 3", label, latency));
       end
 
       // Compare the verdicts and allocations with the model
