@@ -564,7 +564,7 @@ module tb_ra;
     check(analyzed == 64'd1, $sformatf("bypass test after ECC on: ANALYZED %0d", analyzed));
     check(bypass_latency > 1, $sformatf(
           "bypass test after ECC on: final done after %0d cycles", bypass_latency));
-    $display("tb_ra: final done 1 cycle after the finalize with ECC on, %0d cycles in bypass",
+    $display("tb_ra: final done 3 cycles after the finalize with ECC on, %0d cycles in bypass",
              bypass_latency);
     progress_cycle = cycle;
   endtask
