@@ -81,7 +81,11 @@ stated number of cycles from reset.
      - ``aq_cmp``
      - Releases do not outnumber original reads, in total or for any one
        word. Fail records of a word do not outnumber the compared original
-       reads of that word, and records do not outnumber read returns.
+       reads of that word, and records do not outnumber read returns. A
+       syndrome event is raised only in the cycle after the compare stage
+       holds an original read with ``compare`` set, and never with
+       ``cfg.ecc_on`` = 0. The events of a word do not outnumber the compared
+       original reads of that word.
      - bounded, 12
      - smtbmc bitwuzla
    * - ``sched_timing``
@@ -135,12 +139,14 @@ stated number of cycles from reset.
      - abc pdr
    * - ``log_count``
      - ``aq_log``
-     - A read of any of the nine counters answers with the number of
+     - A read of any of the twelve counters answers with the number of
        events of its kind presented since reset or ``i_start``, up to two
        cycles before the read. The failing-bit counter adds the popcount of
        each fail, and the dropped counter counts each fail that met a full
-       FIFO. A high half read returns the high half of the value whose low
-       half was last read.
+       FIFO. CORRECTED counts the syndrome events of severity 1,
+       UNCORRECTABLE those of severity 2 or 3, and SYN_DROPPED each event
+       that met a full syndrome FIFO. A high half read returns the high half
+       of the value whose low half was last read.
      - complete, BMC to 12
      - smtbmc yices
 
@@ -168,23 +174,29 @@ the pause length, it proves that the split value of each counter equals the
 flat count. The split value is the high half minus a pending borrow,
 followed by the low half.
 
-Four harnesses read internal state, only to make the induction hold. They
+Four harnesses read internal state to make the induction hold. They
 assert that the state of the unit matches the reference in the harness. The
 state checked is:
 
 * the FIFO slot and pointers,
 * the hang counters and member mask of the dispatcher,
 * each stage of the failing-bit adder tree,
-* the counter halves, carries, snapshots, input register and fail FIFO level
-  of the logger.
+* the counter halves, carries, snapshots, input registers and the levels of
+  the fail FIFO and the syndrome FIFO of the logger.
 
-These helper assertions are proved along with the property.
+These helper assertions are proved along with the property. The ``cmp``
+harness also reads the valid bit and entry of the compare stage, because its
+syndrome property is stated against that stage.
 
 The ``log_count`` harness counts the events at its inputs in 64-bit
-registers and mirrors the fail FIFO level from the bus, and it predicts the
-drops from the ports. The induction starts from any state that meets the
-helper assertions. It therefore also covers the carry between the 32-bit
-halves, which no simulation reaches.
+registers and mirrors the levels of the fail FIFO and the syndrome FIFO from
+the bus, and it predicts the drops of both from the ports. The induction
+starts from any state that meets the helper assertions. It therefore also
+covers the carry between the 32-bit halves, which no simulation reaches.
+The proof uses k-induction at depth 3, and its bounded task runs to 12
+cycles. The severity of a syndrome event is a free input, NONE included,
+although the comparator never sends it. An event of severity NONE enters
+the FIFO and is counted only when it meets a full FIFO.
 
 Assumptions
 -----------
@@ -209,11 +221,13 @@ the engine runs. The other input constraints are listed below.
      - A re-read is issued only in a cycle in which ``o_reread_valid`` is
        high, with the address of the request, ``compare`` = 1 and
        ``reread_ok`` = 0, and ``i_reread_ready`` is that handshake. Data is
-       narrowed to 2 bits, the bank to 1 bit, the row to 0 and the column
-       to 1 bit. ``i_ana_level`` is 0 and ``rd_timeout`` is at least 16.
+       narrowed to 2 bits, the check field to 1 bit, the bank to 1 bit, the
+       row to 0 and the column to 1 bit. ``i_ana_level`` is 0 and
+       ``rd_timeout`` is at least 16. Severity and check parity are free.
    * - ``log_count``
      - No histogram data read, because it holds the bus for several cycles.
-       The configuration, state, error and steps inputs are tied to 0.
+       The configuration, state, error and steps inputs are tied to 0. A
+       syndrome event carries only its severity, and its other fields are 0.
    * - ``sched_timing``
      - tRCD, tRP, tRAS, tWR and tRFC are at most 4 and tREFI at most 24. The
        timing values and the re-read count change only in a cycle of
@@ -311,8 +325,10 @@ check fails.
      - 10,000 cycles with a count
    * - ``cmp``
      - 20 tests of 600 cycles, reads under ``o_rd_room``, requested
-       re-reads, returns after 1 to 8 cycles with bit flips, 0 to 3 re-reads
-     - 1,000 releases, 100 records
+       re-reads, returns after 1 to 8 cycles with bit flips, 0 to 3 re-reads,
+       ECC on in about half of the tests with random severities and
+       syndromes, and a wrong check parity on 2 % of the returns
+     - 1,000 releases, 100 records, 100 syndrome events
    * - ``sched_timing``
      - 20 tests of 1,500 cycles, random operations with pairs and pauses,
        new random timing up to 6 at each start once the lanes are empty,
@@ -333,9 +349,11 @@ check fails.
        more, 50 resets of each side
    * - ``log_count``
      - 40,000 cycles of fails on three cycles in four, random events,
-       counter reads, FIFO pops and other offsets, with rare starts and
-       resets
-     - 4,000 reads of a nonzero counter and one cycle with the FIFO full
+       syndrome events in phases of 1,000 cycles that are dense or sparse at
+       random, counter reads, pops of both FIFOs and other offsets, with rare
+       starts and resets
+     - 4,000 reads of a nonzero counter, 800 of them of a syndrome counter,
+       and one cycle with each FIFO full
 
 Results
 -------

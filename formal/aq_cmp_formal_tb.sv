@@ -12,6 +12,8 @@ module aq_cmp_formal_tb;
     int unsigned       due;
     logic [TAG_W-1:0]  tag;
     logic [DATA_W-1:0] data;
+    logic [ECC_K-1:0]  check;
+    sev_e              severity;
   } return_t;
 
   logic clk;
@@ -19,6 +21,7 @@ module aq_cmp_formal_tb;
   logic [LAT_W-1:0] rd_latency;
   logic [TIMEOUT_W-1:0] rd_timeout;
   logic [REREAD_W-1:0] reread;
+  logic ecc_on;
   logic start;
   logic rd_issue_valid;
   rd_issue_t rd_issue;
@@ -26,6 +29,9 @@ module aq_cmp_formal_tb;
   logic [DATA_W-1:0] rd_data;
   logic [PAR_W-1:0] rd_par;
   logic [PORT_TAG_W-1:0] rd_tag;
+  logic [ECC_K-1:0] rd_check;
+  sev_e rd_sev;
+  logic rd_cpar;
   logic [GEN_W-1:0] tag_gen;
   int unsigned stale_returns;
   word_addr_t watch;
@@ -36,6 +42,8 @@ module aq_cmp_formal_tb;
   int unsigned records;
   int unsigned releases;
   int unsigned watched_records;
+  int unsigned syns;
+  int unsigned watched_syns;
 
   aq_cmp_formal u_dut (
       .clk             (clk),
@@ -43,6 +51,7 @@ module aq_cmp_formal_tb;
       .i_rd_latency    (rd_latency),
       .i_rd_timeout    (rd_timeout),
       .i_reread        (reread),
+      .i_ecc_on        (ecc_on),
       .i_start         (start),
       .i_rd_issue_valid(rd_issue_valid),
       .i_rd_issue      (rd_issue),
@@ -51,6 +60,9 @@ module aq_cmp_formal_tb;
       .i_rd_data       (rd_data),
       .i_rd_par        (rd_par),
       .i_rd_tag        (rd_tag),
+      .i_rd_check      (rd_check),
+      .i_rd_sev        (rd_sev),
+      .i_rd_cpar       (rd_cpar),
       .i_watch         (watch)
   );
 
@@ -68,21 +80,46 @@ module aq_cmp_formal_tb;
     return word;
   endfunction
 
-  // Read back a word, flipping bits of the odd columns now and then
-  function automatic logic [DATA_W-1:0] array_data(input rd_issue_t issue);
-    logic [DATA_W-1:0] data;
-    data = issue.expected;
+  // Read back a word, flipping bits of the odd columns now and then. With ECC on the check
+  // field holds a syndrome and the data bits only are flipped.
+  function automatic return_t array_read(input rd_issue_t issue);
+    return_t ret;
+    logic [CW_W-1:0] word;
+    int unsigned draw;
+    int unsigned top_bit;
+    word = issue.expected;
+    top_bit = ecc_on ? DATA_W - 1 : CW_W - 1;
     if (issue.col[0] && ($urandom_range(99) < 60)) begin
-      data[$urandom_range(DATA_W-1)] ^= 1'b1;
+      word[$urandom_range(top_bit)] ^= 1'b1;
     end
-    return data;
+    ret.data = word[DATA_W-1:0];
+    ret.check = word[CW_W-1:DATA_W];
+    ret.severity = SEV_NONE;
+    if (ecc_on) begin
+      draw = $urandom_range(99);
+      ret.severity = (draw < 50) ? SEV_NONE : (draw < 80) ? SEV_CORRECTED
+                   : (draw < 98) ? SEV_UNCORRECTABLE : SEV_RESERVED;
+      ret.check = (ret.severity == SEV_NONE) ? '0 : ECC_K'($urandom_range((1 << ECC_K) - 1, 1));
+    end
+    return ret;
   endfunction
+
+  // Drive a return, with a wrong check parity now and then
+  task automatic drive_return(input return_t ret);
+    rd_data  = ret.data;
+    rd_check = ret.check;
+    rd_sev   = ret.severity;
+    rd_par   = byte_parity(ret.data);
+    rd_cpar  = check_parity(ret.check, ret.severity) ^ ($urandom_range(99) < 2);
+  endtask
 
   initial begin
     void'($urandom(32'd31));
     records         = 0;
     releases        = 0;
     watched_records = 0;
+    syns            = 0;
+    watched_syns    = 0;
     stale_returns   = 0;
     tag_gen         = '0;
     now             = 0;
@@ -91,12 +128,16 @@ module aq_cmp_formal_tb;
     rd_latency      = '0;
     rd_timeout      = '0;
     reread          = '0;
+    ecc_on          = 1'b0;
     rd_issue_valid  = 1'b0;
     rd_issue        = '0;
     rd_valid        = 1'b0;
     rd_data         = '0;
     rd_par          = '0;
     rd_tag          = '0;
+    rd_check        = '0;
+    rd_sev          = SEV_NONE;
+    rd_cpar         = 1'b0;
     watch           = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -106,6 +147,7 @@ module aq_cmp_formal_tb;
       rd_latency = LAT_W'($urandom_range(8, 1));
       rd_timeout = TIMEOUT_W'(60);
       reread     = REREAD_W'($urandom_range(3));
+      ecc_on     = 1'($urandom_range(1));
       watch      = small_word();
       next_tag   = '0;
       pending.delete();
@@ -138,13 +180,16 @@ module aq_cmp_formal_tb;
           rd_issue.bank      = word.bank;
           rd_issue.row       = word.row;
           rd_issue.col       = word.col;
-          rd_issue.expected  = DATA_W'($urandom);
+          rd_issue.expected  = CW_W'({$urandom, $urandom});
           rd_issue.compare   = ($urandom_range(99) < 85);
           rd_issue.reread_ok = ($urandom_range(99) < 80);
         end
         if (rd_issue_valid) begin
-          pending.push_back('{due: now + 32'(rd_latency), tag: next_tag,
-                            data: array_data(rd_issue)});
+          return_t ret;
+          ret     = array_read(rd_issue);
+          ret.due = now + 32'(rd_latency);
+          ret.tag = next_tag;
+          pending.push_back(ret);
           next_tag++;
         end
 
@@ -154,14 +199,16 @@ module aq_cmp_formal_tb;
           head     = pending.pop_front();
           rd_valid = 1'b1;
           rd_tag   = {tag_gen, head.tag};
-          rd_data  = head.data;
-          rd_par   = byte_parity(head.data);
+          drive_return(head);
         end else if ($urandom_range(99) < 5) begin
           // Send a return of another generation now and then
+          return_t stale;
+          stale.data = DATA_W'($urandom);
+          stale.check = ECC_K'($urandom);
+          stale.severity = ecc_on ? sev_e'($urandom_range(2)) : SEV_NONE;
           rd_valid = 1'b1;
-          rd_tag   = {tag_gen + GEN_W'($urandom_range(15, 1)), TAG_W'($urandom)};
-          rd_data  = DATA_W'($urandom);
-          rd_par   = byte_parity(rd_data);
+          rd_tag = {tag_gen + GEN_W'($urandom_range(15, 1)), TAG_W'($urandom)};
+          drive_return(stale);
           stale_returns++;
         end
 
@@ -170,6 +217,8 @@ module aq_cmp_formal_tb;
         records += int'(u_dut.fail_valid);
         releases += int'(u_dut.release_valid);
         watched_records += int'(u_dut.record_watched);
+        syns += int'(u_dut.syn_valid);
+        watched_syns += int'(u_dut.syn_watched);
       end
       if (u_dut.stop) begin
         $display("aq_cmp stopped with error %0d in segment %0d", u_dut.err, segment);
@@ -177,11 +226,13 @@ module aq_cmp_formal_tb;
       if ((segment + 1) % 5 == 0) begin
         $display("cmp: %0d segments, %0d releases, %0d records, %0d of the watched word, %0d stale",
                  segment + 1, releases, records, watched_records, stale_returns);
+        $display("cmp: %0d syndrome events, %0d of the watched word", syns, watched_syns);
       end
     end
 
     // Require releases and records to have been checked
-    if ((releases < 1000) || (records < 100) || (watched_records < 10) || (stale_returns < 100)) begin
+    if ((releases < 1000) || (records < 100) || (watched_records < 10) || (stale_returns < 100)
+        || (syns < 100) || (watched_syns < 10)) begin
       $display("cmp: too few events checked");
       $display("0 passed, 1 failed");
       $fatal(1);

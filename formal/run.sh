@@ -110,7 +110,7 @@ ra_units="rtl/common/aq_ram_1r1w.sv rtl/common/aq_ram_1rw.sv rtl/common/aq_ram_t
   rtl/models/fakeram_256x128.sv rtl/models/fakeram7_256x32.sv rtl/models/fakeram7_2048x39.sv
   rtl/cmp/aq_cmp_fifo.sv rtl/log/aq_log_counter.sv rtl/ra/aq_ra_store.sv rtl/ra/aq_ra_front.sv
   rtl/ra/aq_ra_alloc.sv rtl/ra/aq_ra.sv"
-log_units="rtl/models/fakeregfile_64x64.sv rtl/models/fakeregfile_128x64.sv rtl/common/aq_ram_1r1w.sv rtl/cmp/aq_cmp_fifo.sv rtl/log/aq_log_counter.sv rtl/log/aq_log_hist.sv rtl/log/aq_log.sv"
+log_units="rtl/models/fakeregfile_64x64.sv rtl/models/fakeregfile_128x64.sv rtl/common/aq_ram_1r1w.sv rtl/cmp/aq_cmp_fifo.sv rtl/log/aq_log_counter.sv rtl/log/aq_log_fifo.sv rtl/log/aq_log_hist.sv rtl/log/aq_log.sv"
 
 # Run every proof and the concurrent forms of the same properties in Verilator, a few at a time
 # The longest proofs start first. Each entry is a proof name or "sim" with its arguments.
