@@ -238,7 +238,8 @@ the engine runs. The other input constraints are listed below.
      - A fail is presented only while ``o_level`` is below 128, as the
        reservation in the comparator guarantees, and not in the cycle of
        ``i_start``. Seeds, fails, finalize, the allocation bank and window
-       requests are otherwise free.
+       requests are otherwise free. The configuration is 0, so every test is
+       a bypass test.
    * - ``access_tap_cdc``, ``access_tap_cdc_result``, ``access_tap_cdc_time``
      - Both resets are asserted in the first cycle and can then be asserted
        in any cycle for any length. TCK is an enable of ``clk`` with a

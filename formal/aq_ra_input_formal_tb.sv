@@ -74,7 +74,7 @@ module aq_ra_input_formal_tb;
     record.bank = BANK_W'(($urandom_range(3) == 0) ? $urandom_range(BANKS - 1) : hot_bank);
     record.row = ROW_W'($urandom_range(40));
     record.col = COL_W'($urandom_range(15));
-    record.mask = DATA_W'($urandom);
+    record.mask = CW_W'({$urandom, $urandom});
     return record;
   endfunction
 

@@ -44,6 +44,8 @@ module aq_sched_timing_formal
   logic [BANK_W-1:0] col_bank;
   logic [COL_W-1:0] col_addr;
   logic [DATA_W-1:0] col_wdata;
+  logic [ECC_K-1:0] col_wcheck;
+  logic col_bypass;
   logic [PORT_TAG_W-1:0] col_tag;
   logic col_pair;
   logic ended;
@@ -126,6 +128,8 @@ module aq_sched_timing_formal
       .o_col_bank      (col_bank),
       .o_col_addr      (col_addr),
       .o_col_wdata     (col_wdata),
+      .o_col_wcheck    (col_wcheck),
+      .o_col_bypass    (col_bypass),
       .o_col_tag       (col_tag),
       .o_col_pair      (col_pair),
       .o_ended         (ended),
@@ -265,7 +269,7 @@ module aq_sched_timing_formal
   assume property (@(posedge clk) (i_t_rcd <= 4) && (i_t_rp <= 4) && (i_t_ras <= 4)
                    && (i_t_wr <= 4) && (i_t_rfc <= 4) && (i_t_refi <= 24));
   m_small_ops :
-  assume property (@(posedge clk) (i_op.row[ROW_W-1:1] == '0) && (i_op.data[DATA_W-1:2] == '0)
+  assume property (@(posedge clk) (i_op.row[ROW_W-1:1] == '0) && (i_op.data[CW_W-1:2] == '0)
                    && (i_reread.row[ROW_W-1:1] == '0));
 
   // No column command within tRCD of its ACT, no ACT within tRP of its PRE

@@ -68,13 +68,13 @@ module aq_sched_timing_formal_tb;
       result.kind = OPK_END;
     end else if ($urandom_range(99) < 2) begin
       result.kind = OPK_PAUSE;
-      result.data = DATA_W'($urandom_range(12));
+      result.data = CW_W'($urandom_range(12));
     end else begin
       result.kind       = ($urandom_range(1) == 0) ? OPK_READ : OPK_WRITE;
       result.bank       = BANK_W'($urandom);
       result.row        = ROW_W'($urandom_range(3));
       result.col        = COL_W'($urandom);
-      result.data       = DATA_W'($urandom);
+      result.data       = CW_W'({$urandom, $urandom});
       result.compare    = 1'b1;
       result.reread_ok  = 1'b1;
       result.pair_first = ($urandom_range(99) < 10);
