@@ -160,7 +160,8 @@ arrays, and the stalls, swaps and cascades of the front end and the
 allocator all take part. It compares the counts modulo 256, which is exact
 because the path holds at most 129 fails. It reads the low halves of the two
 counters and the valid bit of stage A. For the induction it ties the level
-of the input FIFO to its RAM count, read-ahead and head entries.
+of the input FIFO to its RAM count, read-ahead and head entries, and it
+asserts that the test mode latched at the start is bypass.
 
 The ``disp_gfail`` proof starts from any accumulator value with an empty
 adder tree. Its bounded part therefore also crosses the carry between the two

@@ -119,6 +119,10 @@ module aq_ra_input_formal
   a_help_head_room :
   assert property (@(posedge clk) !checking ||
                    ((2'(u_ra.u_fifo.pending_r) + u_ra.u_fifo.head_count_r) <= 2'(HEAD_DEPTH)));
+
+  // Hold the latched test mode at bypass, which is all a zero configuration can start
+  a_help_bypass :
+  assert property (@(posedge clk) !checking || !u_ra.ecc_test_r);
 `else
   a_accounted :
   assert property (@(posedge clk) disable iff (!rst_n) presented_r - counted == in_flight);
