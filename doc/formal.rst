@@ -385,8 +385,8 @@ whole script, with the Verilator builds, takes about four minutes.
      - passed
    * - ``cmp``
      - bounded to 12
-     - 10 s
-     - passed, 3,903 releases, 1,023 records
+     - 19 s
+     - passed, 4,054 releases, 962 records, 812 syndrome events
    * - ``sched_timing``
      - bounded to 16
      - 139 s
@@ -401,8 +401,9 @@ whole script, with the Verilator builds, takes about four minutes.
      - passed, 5,891 analyzed, 20,649 dropped, 21,832 cycles with the FIFO full
    * - ``log_count``
      - proved
-     - 25 s
-     - passed, 5,925 counter reads checked
+     - 18 s
+     - passed, 5,771 counter reads checked, 1,070 of them of a syndrome
+       counter
    * - ``access_tap_cdc``
      - bounded to 96
      - 47 s
@@ -418,14 +419,16 @@ whole script, with the Verilator builds, takes about four minutes.
      - (same simulation)
 
 The TAP crossing rows come from a later ``make formal`` run than the other
-rows, on a machine shared with other builds. The ``sched_timing`` row comes
-from a run of that proof and its simulation alone, on a shared machine,
-after the reference clocks were kept across starts. The PDR time varies from
-run to run, and ``access_tap_cdc_time`` took 68 s in an earlier run.
-``access_tap_cdc`` also passed BMC to 128 cycles in 255 s, run alone outside
-``make formal``. A planted fault that returns DONE for an engine error was
-caught by ``access_tap_cdc_result``, and a response bound of 60 cycles fails
-``access_tap_cdc_time`` with a counterexample of 133 cycles.
+rows, on a machine shared with other builds. The ``cmp`` and ``log_count``
+rows come from a still later run of ``formal/run.sh`` with one step at a
+time (``FORMAL_JOBS=1``), also on a shared machine. The ``sched_timing`` row
+comes from a run of that proof and its simulation alone, on a shared
+machine, after the reference clocks were kept across starts. The PDR time
+varies from run to run, and ``access_tap_cdc_time`` took 68 s in an earlier
+run. ``access_tap_cdc`` also passed BMC to 128 cycles in 255 s, run alone
+outside ``make formal``. A planted fault that returns DONE for an engine
+error was caught by ``access_tap_cdc_result``, and a response bound of 60
+cycles fails ``access_tap_cdc_time`` with a counterexample of 133 cycles.
 
 Each harness was also run against a unit with one line changed, to show that
 the proof can fail. The proof or the simulation caught each of these
