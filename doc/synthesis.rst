@@ -1155,6 +1155,18 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_repair``
+     - small
+     - 2753629
+     - 14,574
+     - 4,492
+     - 0.35
+     - 21.7, 0.0
+     - 34.5, 0.0
+     - 34.5
+     - 0
+     - 0
+     - pass
    * - ``aq_prog_check``
      - large
      - eb9f4f5
@@ -1260,6 +1272,18 @@ worst hold slack at BC on the macro inputs.
      - -29.0, -78.0
      - 2.1, 0.0
      - 2.1
+     - 0
+     - 0
+     - fail (WC setup)
+   * - ``aq_repair``
+     - large
+     - 2753629
+     - 46,184
+     - 7,958
+     - 0.27
+     - -42.0, -229.7
+     - 19.4, 0.0
+     - 19.4
      - 0
      - 0
      - fail (WC setup)
@@ -1391,9 +1415,24 @@ routed with no DRC violation and met hold, but missed setup at WC by 29.0 ps
 to ``ur_bank_r``. These paths carry the 40 % input budget and, in a36eaf5,
 the larger fanout of the channel enables and bank count, which also drive
 the pending-flag scope. Commit 2fe422c takes those inputs off the check and
-merge paths. Neither repair unit has been laid out on 2fe422c, so the
-``aq_repair`` rows that pass (eb9f4f5 and 0036c94) predate the release RTL of
-that unit.
+merge paths. The large repair unit of 2fe422c was laid out from commit
+2753629, whose ``rtl/`` is that of 2fe422c, with eight threads. Its router
+ran beside unit-testbench builds that were held to 3 GiB of memory and a
+lower priority, and took 75 minutes and 21.9 GB at the peak (131 minutes for
+the whole run). It routed with no DRC violation and met hold at BC with
+19.4 ps to spare, but missed setup at WC by 42.0 ps (TNS -229.7 ps). The
+failing paths now run from the ``i_fuse_ack`` input through the fuse
+timeout of ``u_fuse`` to ``err_bank_r``. The hold repair with its 40 ps
+margin placed a chain of buffers worth about 400 ps on that input, inside
+the 50 % budget of the fuse port group. The two layouts of the changed large
+repair unit (a36eaf5 and 2753629) both missed setup, so its passing row
+(0036c94) still predates the release RTL of that unit. The small repair
+unit of 2fe422c, laid out from 2753629, passes every check (WC setup
++21.7 ps, BC hold +34.5 ps). It was taken to clock tree synthesis with two
+threads beside the large run's placement, and was routed with four threads
+once the large router had ended, beside top-level simulations (router
+37 minutes, 7.2 GB at the peak). A fix would register the fuse handshake inputs before the
+timeout and error logic, which adds a cycle to the fuse handshake.
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
