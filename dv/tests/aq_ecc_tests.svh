@@ -400,17 +400,16 @@ task automatic test_ecc_late_parity();
   ecc_sense_flips(0);
 endtask
 
-// Verdicts and allocations of the analyzer windows, in a fixed order
+// Every register of the analyzer windows, allocations of every bank included, in a fixed order
 task automatic ecc_analysis_words(output logic [31:0] words[$]);
+  logic [7:0] offsets[9] = '{8'h00, 8'h04, 8'h08, 8'h0C, 8'h50, 8'h5C, 8'h54, 8'h60, 8'h58};
   logic [31:0] value;
   words.delete();
   for (int ch = 0; ch < CHANNELS; ch++) begin
-    analyzer_read(ch, 8'h04, value);
-    words.push_back(value);
-    analyzer_read(ch, 8'h08, value);
-    words.push_back(value);
-    analyzer_read(ch, 8'h0C, value);
-    words.push_back(value);
+    foreach (offsets[i]) begin
+      analyzer_read(ch, offsets[i], value);
+      words.push_back(value);
+    end
     for (int bank = 0; bank <= cfg.banks_m1; bank++) begin
       logic [31:0] count;
       reg_write(REG_ANA_BASE + 16'(ch * CHAN_WINDOW) + 16'h10, 32'(bank));
