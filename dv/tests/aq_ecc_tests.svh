@@ -24,13 +24,15 @@ function automatic int ecc_key(int bank, int row, int col);
 endfunction
 
 // Syndrome-logging program, every word written before it is read
-// Each word is then read as zeros twice and as ones once.
-function automatic void syndrome_march(ref insn_word_t code[$], input region_t region);
+// Each word is then read as zeros twice and as ones once, and as zeros again in each extra pass.
+function automatic void syndrome_march(ref insn_word_t code[$], input region_t region,
+                                       input int extra_passes = 0);
   code.delete();
   element(code, region, '{w0()});
   element(code, region, '{r0(), w1()});
   element(code, region, '{r1(), w0()}, 1);
   element(code, region, '{r0()});
+  for (int i = 0; i < extra_passes; i++) element(code, region, '{r0()});
   finish(code);
 endfunction
 
@@ -509,7 +511,7 @@ task automatic test_ecc_check_polarity();
     for (int b = 0; b < CW_W; b++)
       if ((^(TC_BIT_W'(b) & c.tc.bit_mask)) != (b >= DATA_W))
         fail($sformatf("bit_mask %h does not single out check bit %0d", c.tc.bit_mask, b));
-    note($sformatf("ECC %s, bit_mask %h, all %0ds", ecc_on ? "on" : "off", c.tc.bit_mask, solid));
+    note($sformatf("ECC_MODE %0d, bit_mask %h, all %0ds", ecc_on, c.tc.bit_mask, solid));
     code.delete();
     write_read(code, full_region(), solid, 1);
     load_program(code);
@@ -597,7 +599,7 @@ task automatic test_ecc_mode_busy();
     load_program(code);
     reg_write(REG_CTRL, 32'h4);
     start_test();
-    note($sformatf("MODE writes that turn ECC %s while busy", other.ecc_on ? "on" : "off"));
+    note($sformatf("MODE writes with ECC_MODE %0d while busy", other.ecc_on));
     reg_write(REG_MODE, mode_word(other), 1);
     tap_write(REG_MODE, mode_word(other), 1);
     reg_read(REG_MODE, value);
@@ -736,11 +738,13 @@ task automatic test_ecc_reset_mid_test();
   logic [31:0] value;
 
   // TRST alone changes no ECC state
+  // Four banks and four more read passes keep the test running through the TAP accesses.
+  c.banks_m1 = 3;
   configure(c);
   clear_arrays();
   ecc_sense_flips(1);
   inject_march_faults(0);
-  syndrome_march(code, full_region());
+  syndrome_march(code, full_region(), 4);
   load_program(code);
   start_test();
   repeat (300) @(posedge clk);
@@ -759,7 +763,9 @@ task automatic test_ecc_reset_mid_test();
   ecc_engine_reset(1);
 
   note("a clean syndrome-logging test after the resets");
+  c = ecc_cfg(1);
   configure(c);
+  syndrome_march(code, full_region());
   clear_arrays();
   ecc_sense_flips(1);
   inject_march_faults(1 % CHANNELS);
@@ -851,6 +857,7 @@ task automatic test_ecc_fifo_meet();
   // A bypass START by the TAP while APB reads and pops ch0's entries of a short test
   foreach (offsets[trial]) begin
     int events;
+    syn_event_t old_events[$];
     int pops = 0;
     int valid_reads = 0;
     int clear_reads = 0;
@@ -875,6 +882,13 @@ task automatic test_ecc_fifo_meet();
     old_corrected = counts.corrected;
     check_syn_level(0, events);
 
+    // Keep the entries of ch0, because arming the next test clears the scoreboard
+    for (int i = 0; i < events; i++) begin
+      syn_event_t e;
+      `AQ_GET(0, e, board.event_at(i))
+      old_events.push_back(e);
+    end
+
     // Arm a bypass test and start it from the TAP in the middle of the reads
     ecc_sense_flips(0);
     c = ecc_cfg(0);
@@ -893,15 +907,14 @@ task automatic test_ecc_fifo_meet();
       for (int i = 0; i < 40; i++) begin
         logic [31:0] seen[4];
         logic [31:0] old[4];
-        syn_event_t e;
         reg_read(chan_reg(0, CH_CORRECTED_LO), seen[0]);
         reg_read(chan_reg(0, CH_SYN_HEAD0), seen[1]);
         reg_read(chan_reg(0, CH_SYN_HEAD1), seen[2]);
         reg_read(chan_reg(0, CH_CORRECTED_LO), seen[3]);
-        if (pops < events) begin
-          `AQ_GET(0, e, board.event_at(pops))
-          old = '{32'(old_corrected), syn_head0(e), syn_head1(e), 32'(old_corrected)};
-        end else old = '{32'(old_corrected), 0, 0, 32'(old_corrected)};
+        if (pops < events)
+          old = '{32'(old_corrected), syn_head0(old_events[pops]), syn_head1(old_events[pops]),
+                  32'(old_corrected)};
+        else old = '{32'(old_corrected), 0, 0, 32'(old_corrected)};
         for (int k = 0; k < 4; k++) begin
           if (!cleared && seen[k] == old[k]) continue;
           if (seen[k] != 0)
@@ -936,6 +949,7 @@ endtask
 // Release 1.1 reads back as its version
 task automatic test_ecc_version();
   logic [31:0] value;
+  configure(default_cfg());
   reg_read(REG_VERSION, value);
   expect_equal(value, 32'h0000_0101, "VERSION by APB");
   tap_read(REG_VERSION, value);
