@@ -59,6 +59,9 @@ module aq_array_model
   int drop_reads[$];
   int parity_reads[$];
   int check_parity_reads[$];
+
+  // Reads returned with ECC on and the reserved severity 3, which a real array never sends
+  int reserved_reads[$];
   int tag_reads[$];
   int generation_reads[$];
   int late_reads[int];
@@ -307,6 +310,7 @@ module aq_array_model
     drop_reads.delete();
     parity_reads.delete();
     check_parity_reads.delete();
+    reserved_reads.delete();
     tag_reads.delete();
     generation_reads.delete();
     late_reads.delete();
@@ -1204,6 +1208,7 @@ module aq_array_model
             entry.data = decoded.data;
             entry.check = decoded.syndrome;
             entry.sev = decoded.severity;
+            if (in_list(reserved_reads, int'(rd_issued))) entry.sev = SEV_RESERVED;
             decodes[entry.sev]++;
           end
           entry.par = byte_parity(entry.data);

@@ -333,8 +333,9 @@ task automatic clear_memory_only();
 endtask
 
 // EC-01: late returns at latency 8 and timeout 20, byte and check parity errors
-// Sensing errors make every read an event, and stuck cells add uncorrectable ones. The bypass
-// pass repeats the injections with the check bits compared.
+// Sensing errors make every read an event, stuck cells add uncorrectable ones, and two reads
+// come back with the reserved severity 3. The bypass pass repeats the injections with the check
+// bits compared.
 task automatic test_ecc_late_parity();
   int late_issue[5] = '{5, 17, 29, 30, 44};
   int late_by[5] = '{12, 3, 7, 12, 9};
@@ -350,6 +351,7 @@ task automatic test_ecc_late_parity();
       `AQ_ON_CHANNEL(ch, array.sense_flips = 1)
       `AQ_ON_CHANNEL(ch, array.parity_reads = '{6, 17, 33})
       `AQ_ON_CHANNEL(ch, array.check_parity_reads = '{8, 17, 40, 44})
+      `AQ_ON_CHANNEL(ch, array.reserved_reads = '{12, 30})
       for (int i = 0; i < 5; i++) `AQ_ON_CHANNEL(ch, array.late_reads[late_issue[i]] = late_by[i])
     end
     note($sformatf("%s: every read with a sensing error, late returns and parity errors",
@@ -389,11 +391,15 @@ task automatic test_ecc_late_parity();
       for (int i = 0; i < events && i < issues.size(); i++) begin
         syn_event_t e;
         bit injected = issues[i] inside {6, 17, 33, 8, 40, 44};
+        bit reserved = issues[i] inside {12, 30};
         `AQ_GET(ch, e, board.event_at(i))
         flagged += e.parity_err;
         if (e.parity_err != injected)
           fail($sformatf("ch%0d event %0d of read %0d: parity flag %0d", ch, i, issues[i],
                          e.parity_err));
+        if ((e.severity == SEV_RESERVED) != reserved)
+          fail($sformatf("ch%0d event %0d of read %0d: severity %0d", ch, i, issues[i],
+                         e.severity));
       end
       if (flagged == 0) fail($sformatf("ch%0d: no event carries the parity flag", ch));
       if (counts.uncorrectable == 0) fail($sformatf("ch%0d: no uncorrectable event", ch));
@@ -693,7 +699,8 @@ task automatic ecc_engine_reset(bit window_first);
   load_program(code);
   start_test();
 
-  // Wait for logged events, then reset
+  // Wait for events of this test, past the start that clears the counters, then reset
+  repeat (200) @(posedge clk);
   started = cycle;
   do begin
     repeat (32) @(posedge clk);
@@ -791,8 +798,9 @@ task automatic syn_pop_while_busy(int ch, bit by_tap);
       else reg_write(chan_reg(ch, CH_SYN_POP), 32'h1);
     end else if (busy) repeat (8) @(posedge clk);
   end while (busy || head0[31]);
-  note($sformatf("ch%0d: %0d syndrome entries taken out by %s", ch, syn_taken[ch].size(),
-                 by_tap ? "the TAP" : "APB"));
+  if (by_tap) note($sformatf("ch%0d: %0d syndrome entries taken out by the TAP", ch,
+                            syn_taken[ch].size()));
+  else note($sformatf("ch%0d: %0d syndrome entries taken out by APB", ch, syn_taken[ch].size()));
 endtask
 
 // Entries taken out must be predicted events in order, the first 64 never dropped
