@@ -24,13 +24,15 @@ function automatic int ecc_key(int bank, int row, int col);
 endfunction
 
 // Syndrome-logging program, every word written before it is read
-// Each word is then read as zeros twice and as ones once.
-function automatic void syndrome_march(ref insn_word_t code[$], input region_t region);
+// Each word is then read as zeros twice and as ones once, and as zeros again in each extra pass.
+function automatic void syndrome_march(ref insn_word_t code[$], input region_t region,
+                                       input int extra_passes = 0);
   code.delete();
   element(code, region, '{w0()});
   element(code, region, '{r0(), w1()});
   element(code, region, '{r1(), w0()}, 1);
   element(code, region, '{r0()});
+  for (int i = 0; i < extra_passes; i++) element(code, region, '{r0()});
   finish(code);
 endfunction
 
@@ -331,8 +333,9 @@ task automatic clear_memory_only();
 endtask
 
 // EC-01: late returns at latency 8 and timeout 20, byte and check parity errors
-// Sensing errors make every read an event, and stuck cells add uncorrectable ones. The bypass
-// pass repeats the injections with the check bits compared.
+// Sensing errors make every read an event, stuck cells add uncorrectable ones, and two reads
+// come back with the reserved severity 3. The bypass pass repeats the injections with the check
+// bits compared.
 task automatic test_ecc_late_parity();
   int late_issue[5] = '{5, 17, 29, 30, 44};
   int late_by[5] = '{12, 3, 7, 12, 9};
@@ -348,6 +351,7 @@ task automatic test_ecc_late_parity();
       `AQ_ON_CHANNEL(ch, array.sense_flips = 1)
       `AQ_ON_CHANNEL(ch, array.parity_reads = '{6, 17, 33})
       `AQ_ON_CHANNEL(ch, array.check_parity_reads = '{8, 17, 40, 44})
+      `AQ_ON_CHANNEL(ch, array.reserved_reads = '{12, 30})
       for (int i = 0; i < 5; i++) `AQ_ON_CHANNEL(ch, array.late_reads[late_issue[i]] = late_by[i])
     end
     note($sformatf("%s: every read with a sensing error, late returns and parity errors",
@@ -387,11 +391,15 @@ task automatic test_ecc_late_parity();
       for (int i = 0; i < events && i < issues.size(); i++) begin
         syn_event_t e;
         bit injected = issues[i] inside {6, 17, 33, 8, 40, 44};
+        bit reserved = issues[i] inside {12, 30};
         `AQ_GET(ch, e, board.event_at(i))
         flagged += e.parity_err;
         if (e.parity_err != injected)
           fail($sformatf("ch%0d event %0d of read %0d: parity flag %0d", ch, i, issues[i],
                          e.parity_err));
+        if ((e.severity == SEV_RESERVED) != reserved)
+          fail($sformatf("ch%0d event %0d of read %0d: severity %0d", ch, i, issues[i],
+                         e.severity));
       end
       if (flagged == 0) fail($sformatf("ch%0d: no event carries the parity flag", ch));
       if (counts.uncorrectable == 0) fail($sformatf("ch%0d: no uncorrectable event", ch));
@@ -400,17 +408,16 @@ task automatic test_ecc_late_parity();
   ecc_sense_flips(0);
 endtask
 
-// Verdicts and allocations of the analyzer windows, in a fixed order
+// Every register of the analyzer windows, allocations of every bank included, in a fixed order
 task automatic ecc_analysis_words(output logic [31:0] words[$]);
+  logic [7:0] offsets[9] = '{8'h00, 8'h04, 8'h08, 8'h0C, 8'h50, 8'h5C, 8'h54, 8'h60, 8'h58};
   logic [31:0] value;
   words.delete();
   for (int ch = 0; ch < CHANNELS; ch++) begin
-    analyzer_read(ch, 8'h04, value);
-    words.push_back(value);
-    analyzer_read(ch, 8'h08, value);
-    words.push_back(value);
-    analyzer_read(ch, 8'h0C, value);
-    words.push_back(value);
+    foreach (offsets[i]) begin
+      analyzer_read(ch, offsets[i], value);
+      words.push_back(value);
+    end
     for (int bank = 0; bank <= cfg.banks_m1; bank++) begin
       logic [31:0] count;
       reg_write(REG_ANA_BASE + 16'(ch * CHAN_WINDOW) + 16'h10, 32'(bank));
@@ -510,7 +517,7 @@ task automatic test_ecc_check_polarity();
     for (int b = 0; b < CW_W; b++)
       if ((^(TC_BIT_W'(b) & c.tc.bit_mask)) != (b >= DATA_W))
         fail($sformatf("bit_mask %h does not single out check bit %0d", c.tc.bit_mask, b));
-    note($sformatf("ECC %s, bit_mask %h, all %0ds", ecc_on ? "on" : "off", c.tc.bit_mask, solid));
+    note($sformatf("ECC_MODE %0d, bit_mask %h, all %0ds", ecc_on, c.tc.bit_mask, solid));
     code.delete();
     write_read(code, full_region(), solid, 1);
     load_program(code);
@@ -598,7 +605,7 @@ task automatic test_ecc_mode_busy();
     load_program(code);
     reg_write(REG_CTRL, 32'h4);
     start_test();
-    note($sformatf("MODE writes that turn ECC %s while busy", other.ecc_on ? "on" : "off"));
+    note($sformatf("MODE writes with ECC_MODE %0d while busy", other.ecc_on));
     reg_write(REG_MODE, mode_word(other), 1);
     tap_write(REG_MODE, mode_word(other), 1);
     reg_read(REG_MODE, value);
@@ -692,7 +699,8 @@ task automatic ecc_engine_reset(bit window_first);
   load_program(code);
   start_test();
 
-  // Wait for logged events, then reset
+  // Wait for events of this test, past the start that clears the counters, then reset
+  repeat (200) @(posedge clk);
   started = cycle;
   do begin
     repeat (32) @(posedge clk);
@@ -737,11 +745,13 @@ task automatic test_ecc_reset_mid_test();
   logic [31:0] value;
 
   // TRST alone changes no ECC state
+  // Four banks and four more read passes keep the test running through the TAP accesses.
+  c.banks_m1 = 3;
   configure(c);
   clear_arrays();
   ecc_sense_flips(1);
   inject_march_faults(0);
-  syndrome_march(code, full_region());
+  syndrome_march(code, full_region(), 4);
   load_program(code);
   start_test();
   repeat (300) @(posedge clk);
@@ -760,7 +770,9 @@ task automatic test_ecc_reset_mid_test();
   ecc_engine_reset(1);
 
   note("a clean syndrome-logging test after the resets");
+  c = ecc_cfg(1);
   configure(c);
+  syndrome_march(code, full_region());
   clear_arrays();
   ecc_sense_flips(1);
   inject_march_faults(1 % CHANNELS);
@@ -786,8 +798,9 @@ task automatic syn_pop_while_busy(int ch, bit by_tap);
       else reg_write(chan_reg(ch, CH_SYN_POP), 32'h1);
     end else if (busy) repeat (8) @(posedge clk);
   end while (busy || head0[31]);
-  note($sformatf("ch%0d: %0d syndrome entries taken out by %s", ch, syn_taken[ch].size(),
-                 by_tap ? "the TAP" : "APB"));
+  if (by_tap) note($sformatf("ch%0d: %0d syndrome entries taken out by the TAP", ch,
+                            syn_taken[ch].size()));
+  else note($sformatf("ch%0d: %0d syndrome entries taken out by APB", ch, syn_taken[ch].size()));
 endtask
 
 // Entries taken out must be predicted events in order, the first 64 never dropped
@@ -852,6 +865,7 @@ task automatic test_ecc_fifo_meet();
   // A bypass START by the TAP while APB reads and pops ch0's entries of a short test
   foreach (offsets[trial]) begin
     int events;
+    syn_event_t old_events[$];
     int pops = 0;
     int valid_reads = 0;
     int clear_reads = 0;
@@ -876,6 +890,13 @@ task automatic test_ecc_fifo_meet();
     old_corrected = counts.corrected;
     check_syn_level(0, events);
 
+    // Keep the entries of ch0, because arming the next test clears the scoreboard
+    for (int i = 0; i < events; i++) begin
+      syn_event_t e;
+      `AQ_GET(0, e, board.event_at(i))
+      old_events.push_back(e);
+    end
+
     // Arm a bypass test and start it from the TAP in the middle of the reads
     ecc_sense_flips(0);
     c = ecc_cfg(0);
@@ -894,15 +915,14 @@ task automatic test_ecc_fifo_meet();
       for (int i = 0; i < 40; i++) begin
         logic [31:0] seen[4];
         logic [31:0] old[4];
-        syn_event_t e;
         reg_read(chan_reg(0, CH_CORRECTED_LO), seen[0]);
         reg_read(chan_reg(0, CH_SYN_HEAD0), seen[1]);
         reg_read(chan_reg(0, CH_SYN_HEAD1), seen[2]);
         reg_read(chan_reg(0, CH_CORRECTED_LO), seen[3]);
-        if (pops < events) begin
-          `AQ_GET(0, e, board.event_at(pops))
-          old = '{32'(old_corrected), syn_head0(e), syn_head1(e), 32'(old_corrected)};
-        end else old = '{32'(old_corrected), 0, 0, 32'(old_corrected)};
+        if (pops < events)
+          old = '{32'(old_corrected), syn_head0(old_events[pops]), syn_head1(old_events[pops]),
+                  32'(old_corrected)};
+        else old = '{32'(old_corrected), 0, 0, 32'(old_corrected)};
         for (int k = 0; k < 4; k++) begin
           if (!cleared && seen[k] == old[k]) continue;
           if (seen[k] != 0)
@@ -937,6 +957,7 @@ endtask
 // Release 1.1 reads back as its version
 task automatic test_ecc_version();
   logic [31:0] value;
+  configure(default_cfg());
   reg_read(REG_VERSION, value);
   expect_equal(value, 32'h0000_0101, "VERSION by APB");
   tap_read(REG_VERSION, value);
