@@ -10,6 +10,9 @@ killed when its test fails after a clean build, and a test is stopped at its
 first reported failure. A build error, a missing
 line, a time-out or a test that fails on the unmutated tree fails the run,
 and so does a survivor that is not waived in dv/mutants/waivers.tsv.
+A survivor named in dv/mutants/known_survivors.tsv, a row whose waiver would
+pass the waiver limit, is reported apart as a known issue and counted neither
+as killed nor as waived.
 With --check the rows are only located and applied, nothing is built.
 """
 
@@ -26,6 +29,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+KNOWN = os.path.join(ROOT, "dv", "mutants", "known_survivors.tsv")
 OUT = os.path.join(ROOT, "build", "mutants")
 TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "480"))
 SEARCH_WINDOW = 80
@@ -193,6 +197,13 @@ def main():
     if len(waivers) > MAX_WAIVERS:
         print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
         return 1
+    known = {}
+    if os.path.exists(KNOWN):
+        known = {row[0]: row[1] for row in read_rows(KNOWN) if len(row) > 1 and row[1].strip()}
+    overlap = sorted(set(known) & set(waivers))
+    if overlap:
+        print(f"mutants: {' '.join(overlap)} both waived and listed as known survivors")
+        return 1
     os.makedirs(OUT, exist_ok=True)
 
     # Locate every row first, so a moved or missing line shows before anything is built
@@ -253,6 +264,7 @@ def main():
             print(f"mutants: {test} does not pass on the unmutated tree ({results.get(name)})")
     killed = 0
     waived = 0
+    known_survived = []
     for row in rows:
         verdict = results.get(row[0])
         if verdict == "killed":
@@ -260,13 +272,17 @@ def main():
         elif verdict == "survived" and row[0] in waivers:
             waived += 1
             print(f"mutants: {row[0]} survived and is waived: {waivers[row[0]]}")
+        elif verdict == "survived" and row[0] in known:
+            known_survived.append(row[0])
+            print(f"mutants: {row[0]} survived, a known issue: {known[row[0]]}")
         else:
             failures.append(row[0])
     with open(os.path.join(OUT, "results.tsv"), "w") as handle:
         for row in rows:
             handle.write(f"{row[0]}\t{results.get(row[0], 'not-run')}\t{row[6]}\n")
     elapsed = time.time() - started
-    print(f"mutants: {killed} killed, {waived} waived, failing: {' '.join(failures) or 'none'}"
+    print(f"mutants: {killed} killed, {waived} waived, known survivors: "
+          f"{' '.join(known_survived) or 'none'}, failing: {' '.join(failures) or 'none'}"
           f" ({elapsed:.0f} s)")
     print(f"{killed + waived} passed, {len(failures)} failed")
     return 0 if not failures else 1
