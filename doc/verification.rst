@@ -904,6 +904,68 @@ The large build runs a shorter list (the ``large`` lines of
 ``dv/top/lists``), the tests that depend on the channel count, because it
 simulates about ten times slower than the small build.
 
+On-die ECC tests
+~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/aq_ecc_tests.svh`` and ``dv/top/lists/ecc.lst`` run
+in both builds. They were written from the specification and the port list
+alone. The array model stores whole codewords. It encodes on a WR with ECC
+on, stores the check field of a bypass WR as it is, and decodes a RD with
+ECC on, all from the code tables of the specification
+(``dv/tb/aq_ecc_code_pkg.sv``). Check cells take every fault class that data
+cells take. The scoreboard predicts each syndrome event from the array
+model's decode of each compared original read. Every other top-level test
+runs in bypass, the reset value, with the check mats compared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``ecc_correct_single``
+     - One stuck cell per word with ECC on gives CORRECTED events with the
+       syndrome of that cell, and no fail record
+   * - ``ecc_uncorrectable_double``
+     - Two stuck cells in one word give UNCORRECTABLE events, and fail
+       records when a data cell reads wrong
+   * - ``ecc_check_mat_fault``
+     - Fault classes placed in the check mats alone, found in bypass by the
+       algorithm that detects each class, and stuck check cells corrected
+       with ECC on
+   * - ``ecc_late_parity``
+     - EC-01. Late returns at latency 8 and timeout 20, byte-parity and
+       check-parity errors and the reserved severity 3, each an event with
+       its parity flag, against the scoreboard. A bypass pass repeats the
+       injections with the check bits compared
+   * - ``ecc_repair_bypass_verdict``
+     - EC-02. A bypass test finds a bank unrepairable, a syndrome-logging
+       test of the same channels leaves every analyzer register alone, and
+       SOFT_REPAIR and FUSE_PROGRAM then act on the bypass verdicts
+   * - ``ecc_check_polarity``
+     - EC-03. A TC_COL bit mask that inverts the check mats alone, checked
+       against the charge the array model stores, and the width of the field
+   * - ``ecc_event_storm``
+     - An event on every read of every channel. The syndrome FIFO overflows
+       and the three counters stay exact
+   * - ``ecc_mode_busy``
+     - ECC_MODE writes refused while busy and taken when idle
+   * - ``ecc_bypass_then_syndrome``
+     - A syndrome-logging test decodes the codewords that a bypass test left
+   * - ``ecc_reset_mid_test``
+     - A TRST_N reset in mid-test changes no ECC state. An engine reset in
+       mid-test clears it, with a configuration read and a window read in the
+       first cycle after the reset
+   * - ``ecc_fifo_meet``
+     - Pops meeting events at a full syndrome FIFO, and a START from the TAP
+       meeting APB head reads and pops
+   * - ``ecc_version``
+     - VERSION reads 0x0000_0101
+
+For EC-04, the ``storm`` test runs with the widened outstanding-read queue
+in both builds. The rate tests and the macro count of ``make synth`` have
+not been run on this RTL.
+
 Probe tests
 ~~~~~~~~~~~
 
