@@ -37,7 +37,7 @@ COPY_FOLDERS = ["rtl", "dv", "scripts"]
 MAX_WAIVERS = 2
 POLL = 2
 # A bench's FAIL line, a result line with failures or a fatal stop ends the test early
-FAILURE = re.compile(r"^FAIL[ :]|^\d+ passed, [1-9]\d* failed|%Fatal:", re.M)
+FAILURE = re.compile(r"^\s*FAIL[ :]|^\d+ passed, [1-9]\d* failed|%Fatal:", re.M)
 # Baseline seconds of each unit bench in the small build, to start the longest first
 BENCH_SECONDS = {"seq": 135, "access": 115, "prog_check": 105, "sched": 100, "log": 90,
                  "agen": 75, "cmp": 70, "ra": 65}

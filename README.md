@@ -98,7 +98,18 @@ was measured on: synthesis, layouts, netlist simulation, command rate,
 detection, the analyzer figure and the protocol model. The known issues
 list what release 1.1 still lacks.
 
-RELEASE_1_1_TABLE
+| figure, release 1.1 RTL, commit d9a7b50 | target | measured | command |
+|---|---|---|---|
+| lint, both builds | clean | clean (Verilator `-Wall`, slang) | `make lint` |
+| elaboration, both builds | no latch, loop, undriven or multiply driven net | none found | `make elab` |
+| unit testbenches | all pass | 12 of 12 testbenches pass in both builds, with the ECC cases | `make test` |
+| top-level tests, small build | all pass | 154 of 154, the 12 ECC tests and the 1.0 suite in bypass (`openocd` included) | `make test` (`dv/top/run.sh`) |
+| top-level tests, large build | all pass | 26 of 26, the 12 ECC tests and the 14 tests of 1.0 | `make test` (`dv/top/run.sh`) |
+| fail storm with ECC on (`ecc_event_storm`), both builds | exact counts | exact CORRECTED, UNCORRECTABLE and dropped counts with the syndrome FIFO overflowing | `make test` |
+| coverage, unit testbenches and small-build top-level suite merged | at least 90 % of lines and of branches, every cover point reached or listed | 98.88 % of lines (4,774 of 4,828), 97.84 % of branches (2,133 of 2,180); 118 of 119 cover-point bins reached and the other 1 listed. No cover point of the ECC feature exists yet | `make coverage` |
+| formal proofs | pass | 19 of 19 proofs and their Verilator runs pass, with the three ECC counters proved exact in `log_count` (k-induction at depth 3) and the event rule in `cmp` (bounded to 12) | `make formal` |
+| mutants, 36 rows | every row killed or waived, at most two waivers | 33 killed, M21 waived, none failing; M36 and M40 survive as equivalents and are reported apart as known survivors (see the known issues). 676 s on 8 cores, in which M34 ran 371 s because the runner then missed the comparator bench's indented `FAIL` lines; the runner now stops on them, and M34 alone is then killed in 40 s | `make mutants` |
+| CI time, 8 cores, clean clone, empty HOME | 30 minutes | 1,993 s (33 minutes), all steps passed, with lint 49 s, test 1,261 s, coverage 7 s and mutants 676 s, and formal (371 s) and elab (286 s) beside them. Top-level simulations of a verification run and two documentation runs shared the machine during the test step. This misses the 30-minute aim; the 2-core time was not measured | `bash .ci/run` |
 
 Release 1.0. Both builds synthesize for 480 MHz with +420 ps (small) and +439 ps (large) of setup slack before placement, 24 of the 25 unit layouts pass on the release RTL of their unit, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.74 to 99.75 % of column slots, and the analyzer matches the exhaustive solver on 10,000 of 10,000 maps. The large repair unit of the release RTL routes cleanly but misses setup at WC by 42.0 ps (see the known issues). The RTL of release 1.0 identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d), `aq_apb` (afbb7a3) and `aq_repair` (a36eaf5 and 2fe422c) have changed under `rtl/`. The release RTL is that of 2fe422c. The figures below were measured in this repository, each with the command named in its row. A row that names 2fe422c or a later commit up to 2753629 was measured on the release 1.0 RTL. A row that names c469489 or bf1cef3 was measured on the RTL before the `aq_repair` changes (a pending merge flag per channel and bank, and the command's channel set held in flops). The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
 
