@@ -67,7 +67,7 @@ review" the design-review tables.
 | `make elab` | Yosys elaboration of both builds, which must show no latch, loop, undriven or multiply driven net | yes |
 | `make formal` | SymbiYosys proofs, each property also run as SVA in Verilator | yes |
 | `make coverage` | line and branch coverage of the RTL, merged from the unit testbenches and the top-level suite of the small build, with the functional cover points | yes (reports the data that `make test` leaves) |
-| `make mutants` | the 30-row mutation run, each row against its test in the small build, rows in parallel | yes |
+| `make mutants` | the mutation run of `dv/mutants/table.tsv` (36 rows), each row against its test in the small build, rows in parallel | yes |
 | `make model` | the Murphi model of the channel protocol (installs rumur) | no |
 | `make rate` | the command-rate figure | no |
 | `make detect` | the detection figure | no |
@@ -177,4 +177,5 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - No functional cover points were added for the syndrome event kinds, the syndrome FIFO drop or the two modes, so coverage of the new RTL is given by its line and branch figures only.
 - The mutant rows M36 and M40, drawn from the lines the feature changed, survive because each is equivalent to the design (a size guard whose two forms agree for both builds, and a write past the last bank that SystemVerilog ignores). With M21 they would be three waivers against a limit of two, so they stand in `dv/mutants/known_survivors.tsv`, which the mutant run reports apart without failing.
 - Coverage is measured on the small build only.
+- The CI run of the release 1.1 RTL (d9a7b50) took 1,993 s on 8 cores against the aim of 30 minutes, with top-level simulations of a verification run sharing the machine during its test step. It has not been measured alone or on 2 cores since the 12 ECC tests were added to each build.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
