@@ -108,8 +108,8 @@ list what release 1.1 still lacks.
 | fail storm with ECC on (`ecc_event_storm`), both builds | exact counts | exact CORRECTED, UNCORRECTABLE and dropped counts with the syndrome FIFO overflowing | `make test` |
 | coverage, unit testbenches and small-build top-level suite merged | at least 90 % of lines and of branches, every cover point reached or listed | 98.88 % of lines (4,774 of 4,828), 97.84 % of branches (2,133 of 2,180); 118 of 119 cover-point bins reached and the other 1 listed. No cover point of the ECC feature exists yet | `make coverage` |
 | formal proofs | pass | 19 of 19 proofs and their Verilator runs pass, with the three ECC counters proved exact in `log_count` (k-induction at depth 3) and the event rule in `cmp` (bounded to 12) | `make formal` |
-| mutants, 36 rows | every row killed or waived, at most two waivers | 33 killed, M21 waived, none failing; M36 and M40 survive as equivalents and are reported apart as known survivors (see the known issues). 676 s on 8 cores, in which M34 ran 371 s because the runner then missed the comparator bench's indented `FAIL` lines; the runner now stops on them, and M34 alone is then killed in 40 s | `make mutants` |
-| CI time, 8 cores, clean clone, empty HOME | 30 minutes | 1,993 s (33 minutes), all steps passed, with lint 49 s, test 1,261 s, coverage 7 s and mutants 676 s, and formal (371 s) and elab (286 s) beside them. Top-level simulations of a verification run and two documentation runs shared the machine during the test step. This misses the 30-minute aim; the 2-core time was not measured | `bash .ci/run` |
+| mutants, 36 rows | every row killed or waived, at most two waivers, within ten minutes on eight cores | 33 killed, M21 waived, none failing; M36 and M40 survive as equivalents and are reported apart as known survivors (see the known issues). 676 s on 8 cores, in which M34 ran 371 s because the runner then missed the comparator bench's indented `FAIL` lines; the runner now stops on them, and M34 alone is then killed in 40 s. The 676 s miss the ten-minute aim, and the whole run has not been timed again with the fixed runner | `make mutants` |
+| CI time, 8 cores, clean clone, empty HOME | 30 minutes | 1,993 s (33 minutes), all steps passed, with lint 49 s, test 1,261 s, coverage 7 s and mutants 676 s, and formal (371 s) and elab (286 s) beside them. Top-level simulations of a verification run in another worktree shared the machine during the test step. This misses the 30-minute aim; the 2-core time was not measured | `bash .ci/run` |
 
 Release 1.0. Both builds synthesize for 480 MHz with +420 ps (small) and +439 ps (large) of setup slack before placement, 24 of the 25 unit layouts pass on the release RTL of their unit, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.74 to 99.75 % of column slots, and the analyzer matches the exhaustive solver on 10,000 of 10,000 maps. The large repair unit of the release RTL routes cleanly but misses setup at WC by 42.0 ps (see the known issues). The RTL of release 1.0 identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d), `aq_apb` (afbb7a3) and `aq_repair` (a36eaf5 and 2fe422c) have changed under `rtl/`. The release RTL is that of 2fe422c. The figures below were measured in this repository, each with the command named in its row. A row that names 2fe422c or a later commit up to 2753629 was measured on the release 1.0 RTL. A row that names c469489 or bf1cef3 was measured on the RTL before the `aq_repair` changes (a pending merge flag per channel and bank, and the command's channel set held in flops). The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
 
@@ -177,5 +177,5 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - No functional cover points were added for the syndrome event kinds, the syndrome FIFO drop or the two modes, so coverage of the new RTL is given by its line and branch figures only.
 - The mutant rows M36 and M40, drawn from the lines the feature changed, survive because each is equivalent to the design (a size guard whose two forms agree for both builds, and a write past the last bank that SystemVerilog ignores). With M21 they would be three waivers against a limit of two, so they stand in `dv/mutants/known_survivors.tsv`, which the mutant run reports apart without failing.
 - Coverage is measured on the small build only.
-- The CI run of the release 1.1 RTL (d9a7b50) took 1,993 s on 8 cores against the aim of 30 minutes, with top-level simulations of a verification run sharing the machine during its test step. It has not been measured alone or on 2 cores since the 12 ECC tests were added to each build.
+- The CI run of the release 1.1 RTL (d9a7b50) took 1,993 s on 8 cores against the aim of 30 minutes, and its mutant step 676 s against the aim of ten minutes, with top-level simulations of a verification run sharing the machine during its test step. It has not been measured alone or on 2 cores since the 12 ECC tests were added to each build.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
