@@ -94,8 +94,9 @@ reported apart without failing the suite.
 Release 1.1 (on-die ECC) is in progress on this RTL. The figures measured
 again on the 1.1 RTL are in the first table below. Every other figure is
 still that of release 1.0 and stands in the second table with the commit it
-was measured on: synthesis, layouts, netlist simulation, command rate,
-detection, the analyzer figure and the protocol model. The known issues
+was measured on: synthesis, layouts, netlist simulation, the command rate
+and detection of the large build, the analyzer figure and the protocol
+model. The known issues
 list what release 1.1 still lacks.
 
 | figure, release 1.1 RTL, commit d9a7b50 | target | measured | command |
@@ -109,6 +110,8 @@ list what release 1.1 still lacks.
 | coverage, unit testbenches and small-build top-level suite merged | at least 90 % of lines and of branches, every cover point reached or listed | 98.88 % of lines (4,774 of 4,828), 97.84 % of branches (2,133 of 2,180); 118 of 119 cover-point bins reached and the other 1 listed. No cover point of the ECC feature exists yet | `make coverage` |
 | formal proofs | pass | 19 of 19 proofs and their Verilator runs pass, with the three ECC counters proved exact in `log_count` (k-induction at depth 3) and the event rule in `cmp` (bounded to 12) | `make formal` |
 | mutants, 36 rows | every row killed or waived, at most two waivers, within ten minutes on eight cores | 33 killed, M21 waived, none failing; M36 and M40 survive as equivalents and are reported apart as known survivors (see the known issues). 676 s on 8 cores, in which M34 ran 371 s because the runner then missed the comparator bench's indented `FAIL` lines; the runner now stops on them, and M34 alone is then killed in 40 s. The 676 s miss the ten-minute aim, and the whole run has not been timed again with the fixed runner | `make mutants` |
+| top-level command rate, tiled Type-1, small build, in bypass, latency 8 and 63 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies (about 185 s each, two at a time, on the testbench of the CI run) | `BUILD=small RATE_TESTS="rate_8 rate_63" JOBS=2 make rate` |
+| detection, every claimed pair of the small build, faults in data mats, in bypass | at least 99 % of at least 2,000 instances per class | 100 % for all 40 pairs, 2,016 to 2,048 instances each, no miss (five simulations at a time, beside the rate runs) | `JOBS=5 make detect` |
 | CI time, 8 cores, clean clone, empty HOME | 30 minutes | 1,993 s (33 minutes), all steps passed, with lint 49 s, test 1,261 s, coverage 7 s and mutants 676 s, and formal (371 s) and elab (286 s) beside them. Top-level simulations of a verification run in another worktree shared the machine during the test step. This misses the 30-minute aim; the 2-core time was not measured | `bash .ci/run` |
 
 Release 1.0. Both builds synthesize for 480 MHz with +420 ps (small) and +439 ps (large) of setup slack before placement, 24 of the 25 unit layouts pass on the release RTL of their unit, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.74 to 99.75 % of column slots, and the analyzer matches the exhaustive solver on 10,000 of 10,000 maps. The large repair unit of the release RTL routes cleanly but misses setup at WC by 42.0 ps (see the known issues). The RTL of release 1.0 identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d), `aq_apb` (afbb7a3) and `aq_repair` (a36eaf5 and 2fe422c) have changed under `rtl/`. The release RTL is that of 2fe422c. The figures below were measured in this repository, each with the command named in its row. A row that names 2fe422c or a later commit up to 2753629 was measured on the release 1.0 RTL. A row that names c469489 or bf1cef3 was measured on the RTL before the `aq_repair` changes (a pending merge flag per channel and bank, and the command's channel set held in flops). The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
@@ -173,7 +176,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
 - With the hang limit at 0, hang isolation is off, and an array port that never accepts a presented command keeps the engine busy until `rst_n`, because neither ABORT nor the scheduler's stop can withdraw a presented command.
 - The large repair unit misses setup at WC in layout on the release 1.0 RTL. Two layouts of the changed unit were run: a36eaf5 missed by 29.0 ps on paths from `i_cfg` into the verdict check, and 2fe422c (run from 2753629) by 42.0 ps (TNS -229.7 ps) on paths from the `i_fuse_ack` input through the fuse timeout to `err_bank_r`, where the hold repair of that unit (40 ps margin) put about 400 ps of buffers. Both routed with no DRC violation and met hold. The best passing row of that unit (0036c94) predates both `aq_repair` changes. Registering the fuse handshake inputs before the timeout logic would remove the path, at one more cycle of fuse handshake. The small repair unit of the release RTL passes.
-- Release 1.1 is not yet measured beyond the first table: `make synth` of both builds (and the macro count of EC-04), `make pnr` of the units that the feature changed (data generator, scheduler, comparator, logger, analyzer, repair unit, dispatcher, register access), `make gls` with a syndrome-logging test, `make detect` with faults in check mats only and again with faults in data mats, and `make rate` in bypass have not been run on the 1.1 RTL.
+- Release 1.1 is not yet measured beyond the first table: `make synth` of both builds (and the macro count of EC-04), `make pnr` of the units that the feature changed (data generator, scheduler, comparator, logger, analyzer, repair unit, dispatcher, register access), `make gls` with a syndrome-logging test, `make detect` with faults in check mats only (the detection script has no switch for it yet) and of the large build, `make rate` of the large build, and `make ra-figure` have not been run on the 1.1 RTL.
 - During a syndrome-logging test the analyzer's STATUS busy bit reads 1, because the analyzer waits in its test state, while the specification says that the analyzer window stays as the last bypass test left it. The top-level test compares the window before and after such a test, not during it.
 - Every row of the (72, 64) parity-check matrix has an even count of ones, so a solid word and its complement get the same check bits. With ECC on, check cells then see no transition under solid-data tests, and their transition and coupling faults are found only in bypass.
 - No functional cover points were added for the syndrome event kinds, the syndrome FIFO drop or the two modes, so coverage of the new RTL is given by its line and branch figures only.
