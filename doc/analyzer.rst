@@ -208,12 +208,13 @@ that the search finds unrepairable is not shown in EARLY.
 Final allocation
 ~~~~~~~~~~~~~~~~
 
-``i_finalize`` is a pulse once the channel has ended, and ``i_complete``
-comes with it. No fail may arrive after it, and an assertion checks this. The
-analyzer first drains its input FIFO and any cascade. After an incomplete
-test it then sets final done without deciding any bank. After a complete
-test it decides the banks in order, and each verdict changes when its bank
-is decided, so a read during the allocation sees the banks decided so far.
+``i_finalize`` is a pulse in the finalization cycle of the channel (see
+`Finalization`_), and ``i_complete`` comes with it. No fail may arrive after
+it, and an assertion checks this. The analyzer first drains its input FIFO
+and any cascade. After an incomplete test it then sets final done without
+deciding any bank. After a complete test it decides the banks in order, and
+each verdict changes when its bank is decided, so a read during the
+allocation sees the banks decided so far.
 
 * A bank found unrepairable during the test stays unrepairable.
 * A bank without sparse faults is repairable with its must-repair lines.
@@ -255,6 +256,12 @@ with these terms:
 
 A searched bank takes at most 14,028 cycles. A bank without sparse
 faults, and a bank found unrepairable during the test, takes 2 cycles.
+
+After an incomplete test, ``o_final_done`` rises at the earliest in the
+second cycle after the finalization cycle. After a complete test it rises at
+the earliest in cycle 2 + 2 x ``BANKS`` after it. A fail still in the input
+FIFO or a cascade delays final done, and so does each searched bank. The
+drain time is not fixed, so only these lower bounds are specified.
 
 The new spares of a bank are its must-repair lines followed by the lines of
 the cover. ``o_alloc`` gives them for the bank selected by ``i_alloc_bank``
@@ -347,8 +354,8 @@ with MODE.ECC_MODE = 1 therefore leaves the analyzers alone:
 * The repair interface does not mark any allocation as not yet merged (see
   `Soft repair`_).
 * The analyzer is not finalized. Instead, the channel reports its analysis
-  finished to the dispatcher from the fourth cycle after the cycle in which
-  it would finalize the analyzer (see `Finalization`_) until its next start.
+  finished to the dispatcher from the fourth cycle after its finalization
+  cycle (see `Finalization`_) until its next start.
   The test thus ends once the return lane of each channel has settled, and
   the logger is final when ``o_busy`` falls, as after a bypass test.
 

@@ -716,9 +716,21 @@ After reset the scheduler is idle until ``i_start``, and it presents nothing.
 Finalization
 ~~~~~~~~~~~~
 
-The channel engine finalizes the analyzer of the channel once the channel has
-left ``CH_RUNNING`` and the comparator reports ``o_settled``. No fail record
-of the test can then reach the analyzer or the logger after the finalization.
+The channel engine finalizes the analyzer of the channel with an
+``i_finalize`` pulse in the first cycle in which both of these hold:
+
+* the channel state is no longer ``CH_RUNNING``, and
+* the comparator asserts ``o_settled``.
+
+This cycle is the finalization cycle of the channel. The pulse is not
+registered, so it comes in that cycle and not in the next. The finalization
+cycle is at the earliest the first cycle after the last cycle in
+``CH_RUNNING``, and each channel has exactly one in a test. In a
+syndrome-logging test the same cycle times the end of the test, while the
+analyzer keeps the results of the last bypass test (see `Syndrome-logging
+tests`_). No fail record of the test reaches the analyzer or the logger from
+the finalization cycle on.
+
 The comparator asserts ``o_settled`` in a cycle in which its return register,
 its compare stage and its fail-record register are empty, and
 

@@ -67,8 +67,8 @@ Ports
      - in
      - CH
      - The analyzer of the channel has finished its final allocation, or in
-       a syndrome-logging test the channel has settled (see
-       `Syndrome-logging tests`_)
+       a syndrome-logging test the channel is at least four cycles past its
+       finalization cycle (see `Syndrome-logging tests`_)
    * - ``i_ch_state``
      - in
      - ``ch_state_e`` [CH]
@@ -259,11 +259,13 @@ the cycle of ``i_start`` are therefore not counted.
 The analyzer of a channel raises ``o_final_done`` at least four cycles after
 the last record of the channel, and ``o_busy`` of the engine falls three
 cycles after that. In a syndrome-logging test the channel raises
-``i_ch_ana_done`` itself, in the fourth cycle after the one in which it
-would finalize the analyzer (see `Syndrome-logging tests`_). That cycle
-comes at least five cycles after the last record, because the comparator
-reports ``o_settled`` only with its fail-record register empty, and
-``o_busy`` falls two cycles after it. In both modes the count is therefore
+``i_ch_ana_done`` itself, in the fourth cycle after its finalization cycle
+(see `Finalization`_ and `Syndrome-logging tests`_), and ``o_busy`` falls two
+cycles after it. Such a test therefore has ``o_busy`` at 0 from the sixth
+cycle after the latest finalization cycle of its members. The finalization
+cycle needs ``o_settled``, which the comparator asserts only with its
+fail-record register empty, so ``i_ch_ana_done`` rises at least five cycles
+after the last record. In both modes the count is therefore
 complete before ``o_busy`` falls in the small build and at the latest one
 cycle after it in the large build. In the large build a GFAIL_LO read
 performed in the first cycle with ``o_busy`` at 0 can miss the last

@@ -609,138 +609,168 @@ the next cycle, or two cycles after it for ``CH_HIST_DATA``. All registers are
 
 .. list-table:: Channel window
    :header-rows: 1
-   :widths: 12 22 8 58
+   :widths: 10 20 8 52 10
 
    * - Offset
      - Register
      - Access
      - Content
+     - Reset
    * - 0x00
      - ``CH_STATUS``
-     - R
+     - RO
      - [2:0] ``i_state`` (0 idle, 1 running, 2 done, 3 aborted, 4 error,
        5 hung, 6 disabled), [6:4] ``i_err`` (0 none, 1 bound, 2 read timeout,
        3 tag, 4 hang), [8] ``i_isolated``, [16] fail FIFO not empty,
        [17] fail FIFO full, [18] fail FIFO overflow. The syndrome FIFO is
        shown only in ``CH_SYN_STATUS``
+     - 0
    * - 0x08, 0x0C
      - ``CH_STEPS_LO``, ``_HI``
-     - R
+     - RO
      - Steps, ``i_steps`` zero-extended
+     - 0
    * - 0x10, 0x14
      - ``CH_FAIL_WORDS_LO``, ``_HI``
-     - R
+     - RO
      - Failing words
+     - 0
    * - 0x18, 0x1C
      - ``CH_FAIL_BITS_LO``, ``_HI``
-     - R
+     - RO
      - Failing bits
+     - 0
    * - 0x20, 0x24
      - ``CH_PARITY_LO``, ``_HI``
-     - R
+     - RO
      - Parity errors
+     - 0
    * - 0x28, 0x2C
      - ``CH_LATE_LO``, ``_HI``
-     - R
+     - RO
      - Late returns
+     - 0
    * - 0x30, 0x34
      - ``CH_SPURIOUS_LO``, ``_HI``
-     - R
+     - RO
      - Spurious returns
+     - 0
    * - 0x38, 0x3C
      - ``CH_BROKEN_LO``, ``_HI``
-     - R
+     - RO
      - Broken pairs
+     - 0
    * - 0x40, 0x44
      - ``CH_DROPPED_LO``, ``_HI``
-     - R
+     - RO
      - Dropped records
+     - 0
    * - 0x48, 0x4C
      - ``CH_INTERMIT_LO``, ``_HI``
-     - R
+     - RO
      - Intermittent words
+     - 0
    * - 0x50, 0x54
      - ``CH_REREADS_LO``, ``_HI``
-     - R
+     - RO
      - Re-read returns
+     - 0
    * - 0x60
      - ``CH_FIFO_STATUS``
-     - R
+     - RO
      - [6:0] level (0 to 64), [8] full, [9] overflow
+     - 0
    * - 0x64
      - ``CH_FIFO_POP``
-     - W
+     - WO
      - Any write pops the head record. Reads return 0.
+     -
    * - 0x68
      - ``CH_HEAD0``
-     - R
+     - RO
      - [16:0] row, [22:17] column, [26:23] bank, [31] head valid
+     - 0
    * - 0x6C
      - ``CH_HEAD1``
-     - R
+     - RO
      - Mask [31:0]
+     - 0
    * - 0x70
      - ``CH_HEAD2``
-     - R
+     - RO
      - [6:0] popcount, [15:8] pattern, [24:16] pc, [26:25] class, [27] parity
        error
+     - 0
    * - 0x74
      - ``CH_HEAD3``
-     - R
+     - RO
      - Mask [63:32], the upper data bits (0 in the small build, whose
        mask bits 38 to 32 are check bits and read in ``CH_HEAD4``)
+     - 0
    * - 0x78
      - ``CH_HIST_ADDR``
-     - R/W
+     - RW
      - [9:0] bin index, [16] 0 for the column histogram, 1 for the row
        histogram
+     - 0
    * - 0x7C
      - ``CH_HIST_DATA``
-     - R
+     - RO
      - Bits 31:0 of the selected bin. The read captures bits 47:32 for
        ``CH_HIST_DATA_HI`` and then adds one to the bin index.
+     - 0
    * - 0x80
      - ``CH_HIST_DATA_HI``
-     - R
+     - RO
      - Bits 47:32 of the bin of the last ``CH_HIST_DATA`` read
+     - 0
    * - 0x84
      - ``CH_DISCARDED``
-     - R
-     - Discarded reads, saturating at 0xFFFFFFFF (0)
+     - RO
+     - Discarded reads, saturating at 0xFFFFFFFF
+     - 0
    * - 0x88, 0x8C
      - ``CH_CORRECTED_LO``, ``_HI``
-     - R
+     - RO
      - Corrected
+     - 0
    * - 0x90, 0x94
      - ``CH_UNCORR_LO``, ``_HI``
-     - R
+     - RO
      - Uncorrectable
+     - 0
    * - 0x98, 0x9C
      - ``CH_SYN_DROPPED_LO``, ``_HI``
-     - R
+     - RO
      - Dropped syndrome events
+     - 0
    * - 0xA0
      - ``CH_SYN_STATUS``
-     - R
+     - RO
      - [6:0] level (0 to 64), [8] full, [9] overflow
+     - 0
    * - 0xA4
      - ``CH_SYN_POP``
-     - W
+     - WO
      - Any write pops the head event. Reads return 0.
+     -
    * - 0xA8
      - ``CH_SYN_HEAD0``
-     - R
+     - RO
      - [16:0] row, [22:17] column, [26:23] bank, [31] head valid
+     - 0
    * - 0xAC
      - ``CH_SYN_HEAD1``
-     - R
+     - RO
      - [K-1:0] syndrome, [9:8] severity as returned, [10] parity error,
        [19:12] pattern, [28:20] pc
+     - 0
    * - 0xB0
      - ``CH_HEAD4``
-     - R
+     - RO
      - [K-1:0] mask bits W + K - 1 to W, the check-bit part of the fail
        FIFO head (0 with ECC on)
+     - 0
 
 The head registers of a FIFO read 0 while it is empty. Unused bits read 0.
 Each head register reads the current head, and the head registers of a FIFO

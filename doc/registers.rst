@@ -34,6 +34,9 @@ The access types in the tables are:
      - Writing 1 to a bit clears it. Writing 0 has no effect.
    * - W1P
      - Write-1 pulse. Writing 1 to a bit starts its action once. Reads return 0.
+   * - WO
+     - Write only. Any write starts its action once, whatever the data. Reads
+       return 0.
 
 A bit that the tables do not name reads 0 and ignores writes. A register marked
 *locked* refuses writes while the engine is busy (see `Busy state and lock`_).
