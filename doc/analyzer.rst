@@ -29,11 +29,13 @@ Ports
    * - ``i_cfg``
      - in
      - ``cfg_t``
-     - Engine configuration (not used by the analyzer)
+     - Engine configuration. Only ``ecc_on`` (MODE.ECC_MODE) is used, and
+       it is taken with ``i_start``
    * - ``i_start``
      - in
      - 1
-     - Clears the analysis and takes ``i_seed``
+     - Start of a test. The start of a bypass test clears the analysis and
+       takes ``i_seed``
    * - ``i_seed``
      - in
      - ``bank_used_t [BANKS]``
@@ -59,7 +61,9 @@ Ports
      - 1
      - The analysis has ended. After a complete test all banks are decided,
        and after an incomplete one the drain is over. It is a level and
-       holds until the next start
+       holds until the next start. In a syndrome-logging test it is low
+       from the cycle after ``i_start`` and high from the third cycle after
+       ``i_finalize``
    * - ``o_verdict``
      - out
      - ``bank_verdict_t [BANKS]``
@@ -76,10 +80,10 @@ Ports
 Seeds and free spares
 ~~~~~~~~~~~~~~~~~~~~~
 
-At ``i_start`` the analyzer clears all banks and takes ``i_seed``. A bank
-with ``rows`` spare rows and ``cols`` spare columns in use has 8 - ``rows``
-free spare rows and 4 - ``cols`` free spare columns (a seed past the spares
-counts as none free).
+At the start of a bypass test the analyzer clears all banks and takes
+``i_seed``. A bank with ``rows`` spare rows and ``cols`` spare columns in use
+has 8 - ``rows`` free spare rows and 4 - ``cols`` free spare columns (a seed
+past the spares counts as none free).
 
 Must-repair front end
 ~~~~~~~~~~~~~~~~~~~~~
@@ -339,16 +343,22 @@ corrects a single bad cell of a word before the compare, so a bank with many
 faulty words can pass and its verdict would read repairable. A test started
 with MODE.ECC_MODE = 1 therefore leaves the analyzers alone:
 
-* No fail record of the test reaches the analyzer of any channel.
+* No fail record of the test enters the input FIFO of any analyzer.
 * The start of the test neither clears nor reseeds the analyzers. The
-  verdicts, allocations, sparse stores, must-repair lists and used spares,
-  and the whole analyzer window, stay those of the last bypass test of each
-  channel.
+  verdicts, allocations, sparse stores, must-repair lists and used spares
+  stay those of the last bypass test of each channel.
+* During the test and after it, every register of the analyzer window
+  reads as the last bypass test left it, or as reset left it if no bypass
+  test has run since. This includes STATUS, so its bit 1 (test or
+  allocation in progress) stays 0. A write to ALLOC_BANK and the capture of
+  a HI half by its LO read work as at any other time.
 * The repair interface does not mark any allocation as not yet merged (see
   `Soft repair`_).
-* The analyzer is not finalized. Instead, the channel reports its analysis
-  finished to the dispatcher from the fourth cycle after the cycle in which
-  it would finalize the analyzer (see `Finalization`_) until its next start.
+* The analysis is not finalized. ``aq_ra`` still takes ``i_finalize`` and
+  raises ``o_final_done`` in the third cycle after it, with its window
+  unchanged. The channel therefore reports its analysis finished to the
+  dispatcher from the fourth cycle after the cycle in which it finalizes
+  the analyzer (see `Finalization`_) until its next start.
   The test thus ends once the return lane of each channel has settled, and
   the logger is final when ``o_busy`` falls, as after a bypass test.
 
@@ -364,11 +374,14 @@ Register window
 The window answers a request with ``ready`` in the next cycle and takes no
 new request in the cycle in which it answers. It takes a request from the
 first cycle after reset. After reset all registers read 0, except STATUS
-bit 3, which reads 1. STATUS bit 1 is 1 from the cycle after ``i_start`` until
-final done, and bit 2 holds ``i_complete`` from the cycle after ``i_finalize``
-until the next start. A read of an undefined offset,
-or a write to any register except ``ALLOC_BANK``, answers with ``err`` set and
-changes nothing. Unused bits read 0.
+bit 3, which reads 1. STATUS follows bypass tests only. Bit 0 is the final
+done of the last bypass test, which differs from ``o_final_done`` during a
+syndrome-logging test. Bit 1 is 1 from the cycle after the start of a bypass
+test until its final done, and bit 2 holds ``i_complete`` from the cycle
+after the ``i_finalize`` of a bypass test until the next bypass start. A
+read of an undefined offset, or a write to any register except
+``ALLOC_BANK``, answers with ``err`` set and changes nothing. Unused bits
+read 0.
 
 .. list-table::
    :header-rows: 1
@@ -438,10 +451,10 @@ changes nothing. Unused bits read 0.
 
 The analyzed and dropped counters are 64 bits wide and do not saturate. You
 read them LO then HI, in the same way as the counters of the logger (see
-`Counters`_). A HI read without a LO read since the start returns 0. At one
-fail a cycle, a 64-bit counter does not wrap within the life of a part. NODES
-is at most 4,096 per bank and cannot wrap either. All three are cleared by
-``i_start``, which the analyzer gets only at the start of a bypass test.
+`Counters`_). A HI read without a LO read since the start of the last bypass
+test returns 0. At one fail a cycle, a 64-bit counter does not wrap within
+the life of a part. NODES is at most 4,096 per bank and cannot wrap either.
+All three are cleared by the start of a bypass test.
 
 In a bypass test, each record that the comparator presents enters the input
 FIFO, and the front end counts it as analyzed or as dropped. A fail on a

@@ -366,12 +366,14 @@ test after a bound error or a comparator stop, and to ``CH_HUNG`` when the
 dispatcher isolates it. The analyzer is finalized once the comparator has
 settled, with ``i_complete`` set only for ``CH_DONE``.
 
-In a syndrome-logging test (``cfg.ecc_on`` = 1) the channel engine keeps the
-analyzer out of the test. It does not pass ``i_start``, the fail records or
-``i_finalize`` of the test to ``aq_ra``, and it reports the analysis done to
-the dispatcher itself, low from the start and high from the fourth cycle after
-the cycle in which it would finalize the analyzer. ``aq_top`` gives
-``i_test_start`` of the repair interface only for a bypass test.
+In a syndrome-logging test (``cfg.ecc_on`` = 1) the analyzer keeps out of
+the test. ``aq_ra`` takes the mode with ``i_start``, leaves its analysis and
+window as they are, and drops the fail records of the test. Its
+``o_final_done`` is low from the cycle after the start and high from the third
+cycle after ``i_finalize``, so the channel reports the analysis done to the
+dispatcher from the fourth cycle after the cycle in which it finalizes the
+analyzer. ``aq_top`` gives ``i_test_start`` of the repair interface only for a
+bypass test.
 
 All channel engines are instances of one module. ``aq_top`` drives the
 input ``i_enabled`` of each from the bit of that channel in

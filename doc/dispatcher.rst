@@ -258,9 +258,10 @@ the cycle of ``i_start`` are therefore not counted.
 
 The analyzer of a channel raises ``o_final_done`` at least four cycles after
 the last record of the channel, and ``o_busy`` of the engine falls three
-cycles after that. In a syndrome-logging test the channel raises
-``i_ch_ana_done`` itself, in the fourth cycle after the one in which it
-would finalize the analyzer (see `Syndrome-logging tests`_). That cycle
+cycles after that. In a syndrome-logging test the analyzer raises
+``o_final_done`` without analyzing, and ``i_ch_ana_done`` rises in the fourth
+cycle after the one in which the channel finalizes the analyzer (see
+`Syndrome-logging tests`_). That cycle
 comes at least five cycles after the last record, because the comparator
 reports ``o_settled`` only with its fail-record register empty, and
 ``o_busy`` falls two cycles after it. In both modes the count is therefore

@@ -88,9 +88,11 @@ included, and its fails are analyzed for repair. A syndrome-logging test
 (ECC_MODE = 1) runs with the on-die ECC on. It compares the data bits as the
 array returns them after correction, and it logs the syndrome of each
 compared original read that the array reports as corrected or uncorrectable
-(see `On-die ECC`_ and `Syndrome events`_). Its fails are not analyzed, and
-a soft repair or fuse programming after it acts on the verdicts of the last
-bypass test (see `Syndrome-logging tests`_).
+(see `On-die ECC`_ and `Syndrome events`_). Its fails are not analyzed.
+During the test and after it, every analyzer register that you read, the
+busy bit of the analyzer STATUS included, reads as the last bypass test left
+it, and a soft repair or fuse programming acts on the verdicts of that bypass
+test (see `Syndrome-logging tests`_).
 
 The array keeps the check bits of the mode in which each word was last
 written. A syndrome-logging test must write each word that it reads before

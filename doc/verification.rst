@@ -1951,6 +1951,16 @@ must-repair row and a fail of another bank, back to back and with one and two
 idle cycles between them. Each of the five comes first in one run. ANALYZED
 and DROPPED must match, with all later fails of the bank dropped.
 
+Before the maps, three tests with ECC on are run. The first follows reset and
+gets seeds and fails that a bypass test would analyze. The others follow a
+directed bypass test, once complete and once incomplete, and get a word-line
+fault and fails in the analyzed banks. While the fails arrive, the testbench
+reads the whole window, with the allocation registers of every bank. It then
+reads STATUS from the finalize to final done and reads the whole window once
+more. Every read must return what reset or the bypass test left, STATUS
+included, and final done must come 3 cycles after the finalize. A bypass
+test run after them must clear the analysis and analyze again.
+
 ``dv/unit/ra/run.sh`` runs the first 1,000 of the 10,000 seeded maps in the
 large build and 200 maps with 8 banks in the small build, because all 10,000
 take longer than three minutes. ``dv/unit/ra/run_figure.sh`` (or
@@ -2341,8 +2351,8 @@ that failed.
    * - ``isolate_in_flight``
      - The analyzer is finalized as soon as the channel leaves
        ``CH_RUNNING``, without waiting for ``o_settled``. The assertions
-       ``a_no_record_after_finalize`` and ``a_no_fail_after_finalize`` are
-       deleted
+       ``a_no_record_after_finalize``, ``a_no_syn_after_finalize`` and
+       ``a_no_fail_after_finalize`` are deleted
      - ``rtl/chan/aq_chan.sv``, ``rtl/ra/aq_ra.sv``
      - Not caught
    * - ``isolate_in_flight_late``

@@ -83,6 +83,7 @@ module aq_ra
   // Test mode
   logic bypass_start;
   logic ecc_test_r;
+  logic [2:0] ecc_end_r;
 
   // Input FIFO
   word_addr_t fifo_in;
@@ -163,6 +164,7 @@ module aq_ra
 
   // Final control
   final_e state_r;
+  logic bypass_done;
   logic [BANK_W-1:0] bank_r;
   logic complete_r;
   bank_verdict_t [BANKS-1:0] verdict_r;
@@ -241,10 +243,9 @@ module aq_ra
       .o_nodes(alloc_nodes)
   );
 
-  // Keep the front end in final mode after the allocation too, and through a
-  // test with ECC on, because the cover lines added to the lists would
-  // otherwise trip its sparse bound check.
-  assign final_mode  = ecc_test_r || !(state_r inside {FN_IDLE, FN_TEST, FN_DRAIN});
+  // Keep the front end in final mode after the allocation too, because the
+  // cover lines added to the lists would otherwise trip its sparse bound check.
+  assign final_mode  = !(state_r inside {FN_IDLE, FN_TEST, FN_DRAIN});
   assign load_valid  = (state_r == FN_BANK) && !unrepairable[bank_r] && (sparse[bank_r] != '0);
   assign alloc_start = (state_r == FN_LOAD) && load_done;
 
@@ -257,32 +258,14 @@ module aq_ra
       for (int b = 0; b < BANKS; b++) begin
         verdict_r[b] <= '{complete: 1'b0, verdict: VERDICT_NOT_ANALYZED};
       end
-    end else if (i_start) begin
+    end else if (bypass_start) begin
       state_r <= FN_TEST;
-      if (!i_cfg.ecc_on) begin
-        bank_r <= '0;
-        complete_r <= 1'b0;
-        for (int b = 0; b < BANKS; b++) begin
-          verdict_r[b] <= '{complete: 1'b0, verdict: VERDICT_ANALYZING};
-        end
+      bank_r <= '0;
+      complete_r <= 1'b0;
+      for (int b = 0; b < BANKS; b++) begin
+        verdict_r[b] <= '{complete: 1'b0, verdict: VERDICT_ANALYZING};
       end
-    end else if (ecc_test_r) begin
-      // Finish three cycles after the finalize of a test with ECC on
-      // The verdicts are kept. The two extra cycles give the logger and the
-      // global failing-bit count the margin to the end of busy that a bypass
-      // test has.
-      unique case (state_r)
-        FN_TEST: begin
-          if (i_finalize) begin
-            state_r <= FN_DRAIN;
-          end
-        end
-        FN_DRAIN: state_r <= FN_NEXT;
-        FN_NEXT: state_r <= FN_DONE;
-        default: begin
-        end
-      endcase
-    end else begin
+    end else if (!ecc_test_r) begin
       case (state_r)
         FN_TEST, FN_DRAIN: begin
           for (int b = 0; b < BANKS; b++) begin
@@ -353,8 +336,21 @@ module aq_ra
     end
   end
 
-  assign o_final_done = (state_r == FN_DONE);
-  assign o_verdict = verdict_r;
+  // End a test with ECC on three cycles after its finalize
+  // The analysis and its window are left alone, so this count stands in for
+  // final done. The two extra cycles give the logger and the global
+  // failing-bit count the margin to the end of busy that a bypass test has.
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_start) begin
+      ecc_end_r <= '0;
+    end else if (ecc_test_r) begin
+      ecc_end_r <= {ecc_end_r[1:0], ecc_end_r[0] || i_finalize};
+    end
+  end
+
+  assign bypass_done  = (state_r == FN_DONE);
+  assign o_final_done = ecc_test_r ? ecc_end_r[2] : bypass_done;
+  assign o_verdict    = verdict_r;
 
   // Register the selected allocation
   always_ff @(posedge clk) begin
@@ -405,7 +401,7 @@ module aq_ra
     write_ok  = 1'b0;
     case (offset)
       RA_STATUS: begin
-        read_data[0] = o_final_done;
+        read_data[0] = bypass_done;
         read_data[1] = (state_r != FN_IDLE) && (state_r != FN_DONE);
         read_data[2] = complete_r;
         read_data[3] = front_idle && fifo_empty;
@@ -485,7 +481,11 @@ module aq_ra
   assert property (@(posedge clk) disable iff (!rst_n) i_fail_valid |-> fifo_ready);
   a_no_fail_after_finalize :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (state_r != FN_IDLE && state_r != FN_TEST) |-> !i_fail_valid);
+                   (ecc_test_r ? ecc_end_r[0] : !(state_r inside {FN_IDLE, FN_TEST})) |->
+                   !i_fail_valid);
+  a_ecc_start_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (i_start && i_cfg.ecc_on) |-> (state_r inside {FN_IDLE, FN_DONE}));
   a_complete_only_when_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (verdict_r[bank_r].complete && !i_start) |-> complete_r);
@@ -495,20 +495,38 @@ module aq_ra
   a_no_fail_taken_with_ecc :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ecc_test_r |-> (!(fifo_valid && fifo_pop) && !analyzed && !dropped));
-  a_level_holds_with_ecc :
-  assert property (@(posedge clk) disable iff (!rst_n) (ecc_test_r && !i_start) |=> $stable(
-      o_level
-  ));
-  a_verdicts_hold_with_ecc :
+  a_window_holds_with_ecc :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ((i_start && i_cfg.ecc_on) || (ecc_test_r && !i_start)) |=>
                    $stable(
-      {verdict_r, complete_r, unrepairable, must_rows, must_cols, sparse}
+      {
+        state_r,
+        bank_r,
+        verdict_r,
+        complete_r,
+        unrepairable,
+        must_rows,
+        must_cols,
+        must_row,
+        must_col,
+        sparse,
+        nodes_r,
+        analyzed_lo,
+        dropped_lo,
+        front_idle,
+        o_level
+      }
   ));
   a_done_with_ecc :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (ecc_test_r && (state_r == FN_TEST) && i_finalize) ##1 !i_start [* 2] |=>
+                   (ecc_test_r && !ecc_end_r[0] && i_finalize && !i_start) ##1 !i_start [* 2] |=>
                    o_final_done);
+  a_not_done_early_with_ecc :
+  assert property (@(posedge clk) disable iff (!rst_n) (ecc_test_r && $rose(
+      o_final_done
+  )) |-> $past(
+      i_finalize, 3
+  ));
 `endif
 
 endmodule

@@ -135,6 +135,91 @@ module tb_ra;
     err = rbus_rsp.err;
   endtask
 
+  // Window image
+  // The fixed registers come first, the counters low word first, then the allocation registers
+  // of every bank as ALLOC_BANK selects it.
+  localparam int unsigned FIXED_WORDS = 23;
+  localparam int unsigned BANK_WORDS = 1 + SPARE_ROWS + SPARE_COLS;
+  localparam int unsigned WINDOW_WORDS = FIXED_WORDS + BANKS * BANK_WORDS;
+  typedef logic [WINDOW_WORDS-1:0][31:0] window_t;
+
+  // Give the offset of one image word
+  function automatic logic [7:0] window_offset(input int index);
+    int k;
+    if (index < 6) return 8'(4 * index);
+    if (index < FIXED_WORDS - 5) return 8'h20 + 8'(4 * (index - 6));
+    if (index < FIXED_WORDS) begin
+      case (index - (FIXED_WORDS - 5))
+        0: return 8'h50;
+        1: return 8'h5C;
+        2: return 8'h54;
+        3: return 8'h60;
+        default: return 8'h58;
+      endcase
+    end
+    k = (index - FIXED_WORDS) % BANK_WORDS;
+    return (k == 0) ? 8'h14 : 8'h20 + 8'(4 * (k - 1));
+  endfunction
+
+  // Name one image word
+  function automatic string window_word(input int index);
+    if (index < FIXED_WORDS) return $sformatf("offset %02x", window_offset(index));
+    return $sformatf(
+        "bank %0d offset %02x", (index - FIXED_WORDS) / BANK_WORDS, window_offset(index)
+    );
+  endfunction
+
+  // Read the whole window, restoring ALLOC_BANK at the end
+  task automatic read_window(output window_t image, output int errors);
+    logic err;
+    errors = 0;
+    for (int k = 0; k < FIXED_WORDS; k++) begin
+      rbus_read(window_offset(k), image[k], err);
+      errors += int'(err);
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      rbus_write(8'h10, 32'(b), err);
+      errors += int'(err);
+      for (int k = 0; k < BANK_WORDS; k++) begin
+        rbus_read(window_offset(FIXED_WORDS + k), image[FIXED_WORDS+b*BANK_WORDS+k], err);
+        errors += int'(err);
+      end
+    end
+    rbus_write(8'h10, image[4], err);
+    errors += int'(err);
+  endtask
+
+  // Compare a window image with an earlier one, naming the first words that differ
+  task automatic compare_window(input window_t expected, input window_t seen, input int errors,
+                                input string label);
+    int differ;
+    differ = 0;
+    for (int k = 0; k < WINDOW_WORDS; k++) begin
+      if (seen[k] != expected[k]) begin
+        if (differ < 4) begin
+          $display("tb_ra: %0s: %0s reads %08x, expected %08x", label, window_word(k), seen[k],
+                   expected[k]);
+        end
+        differ++;
+      end
+    end
+    check(differ == 0 && errors == 0, $sformatf(
+          "%0s: %0d of %0d window words changed, %0d errors", label, differ, WINDOW_WORDS, errors));
+  endtask
+
+  // Read STATUS until final done, and count the reads that differ from the given value
+  task automatic watch_status(input logic [31:0] expected, output int reads, output int changed);
+    logic [31:0] data;
+    logic err;
+    reads   = 0;
+    changed = 0;
+    do begin
+      rbus_read(8'h00, data, err);
+      reads++;
+      changed += int'(err || data != expected);
+    end while (!final_done && reads < DONE_TIMEOUT);
+  endtask
+
   // Read a split counter, low word first
   task automatic read_counter(input logic [7:0] lo_addr, input logic [7:0] hi_addr,
                               output logic [63:0] value);
@@ -408,6 +493,11 @@ module tb_ra;
     int early_done;
     int level_seen;
     int changed;
+    window_t bypass_image;
+    window_t image;
+    int errors;
+    int status_reads;
+    int status_changed;
     string label;
 
     $display("tb_ra: keeping the bypass analysis through tests with ECC on");
@@ -447,6 +537,14 @@ module tb_ra;
     check(final_done, "bypass test: final done");
     rbus_read(8'h58, nodes, err);
     check(!err && nodes != '0, $sformatf("bypass test: NODES %0d", nodes));
+    read_window(bypass_image, errors);
+    check(errors == 0 && bypass_image[0] == 32'h0000_000D && bypass_image[3] == 32'(1 << DEAD),
+          $sformatf(
+          "bypass test: window status %08x, early mask %08x, %0d errors",
+          bypass_image[0],
+          bypass_image[3],
+          errors
+          ));
 
     // Check the bypass test, then a complete and an incomplete test with ECC on
     for (int pass = 0; pass < 3; pass++) begin
@@ -465,27 +563,34 @@ module tb_ra;
               level
               ));
 
-        // Send a word-line fault and fails in the analyzed banks, one a cycle
+        // Send a word-line fault and fails in the analyzed banks, one a cycle, and read the
+        // whole window meanwhile
         early_done = 0;
         level_seen = 0;
-        for (int k = 0; k < 88; k++) begin
-          int bank;
-          bank = (k % 3 == 0) ? LINES : ((k % 3 == 1) ? DEAD : TIGHT);
-          fail_valid <= 1'b1;
-          fail.bank  <= BANK_W'((k < 64) ? 0 : bank);
-          fail.row   <= ROW_W'((k < 64) ? 900 : 600 + k);
-          fail.col   <= COL_W'(k % 64);
-          fail.mask  <= CW_W'($urandom);
-          @(negedge clk);
-          early_done += final_done;
-          level_seen += (level != '0);
-        end
-        fail_valid <= 1'b0;
-        repeat (40) begin
-          @(negedge clk);
-          early_done += final_done;
-          level_seen += (level != '0);
-        end
+        fork
+          begin
+            for (int k = 0; k < 88; k++) begin
+              int bank;
+              bank = (k % 3 == 0) ? LINES : ((k % 3 == 1) ? DEAD : TIGHT);
+              fail_valid <= 1'b1;
+              fail.bank  <= BANK_W'((k < 64) ? 0 : bank);
+              fail.row   <= ROW_W'((k < 64) ? 900 : 600 + k);
+              fail.col   <= COL_W'(k % 64);
+              fail.mask  <= CW_W'($urandom);
+              @(negedge clk);
+              early_done += final_done;
+              level_seen += (level != '0);
+            end
+            fail_valid <= 1'b0;
+            repeat (40) begin
+              @(negedge clk);
+              early_done += final_done;
+              level_seen += (level != '0);
+            end
+          end
+          read_window(image, errors);
+        join
+        compare_window(bypass_image, image, errors, {label, ", during the test"});
         check(early_done == 0 && level_seen == 0, $sformatf(
               "%0s: %0d cycles with final done and %0d with fails queued before the end",
               label,
@@ -496,9 +601,20 @@ module tb_ra;
         check(!err && data == 32'(1 << DEAD), $sformatf(
               "%0s: early mask %08x before the end", label, data));
         progress_cycle = cycle;
-        finish_test(pass == 1, latency);
+        fork
+          finish_test(pass == 1, latency);
+          watch_status(bypass_image[0], status_reads, status_changed);
+        join
         check(latency == 3, $sformatf(
               "%0s: final done %0d cycles after the finalize, expected 3", label, latency));
+        check(status_changed == 0, $sformatf(
+              "%0s: %0d of %0d status reads around the finalize changed",
+              label,
+              status_changed,
+              status_reads
+              ));
+        read_window(image, errors);
+        compare_window(bypass_image, image, errors, {label, ", after the test"});
       end
 
       // Compare the verdicts and allocations with the model
@@ -566,6 +682,61 @@ module tb_ra;
           "bypass test after ECC on: final done after %0d cycles", bypass_latency));
     $display("tb_ra: final done 3 cycles after the finalize with ECC on, %0d cycles in bypass",
              bypass_latency);
+    progress_cycle = cycle;
+  endtask
+
+  // Leave the window as reset left it through a test with ECC on
+  task automatic check_ecc_after_reset();
+    bank_used_t [BANKS-1:0] seeds;
+    window_t expected;
+    window_t image;
+    int errors;
+    int latency;
+    int status_reads;
+    int status_changed;
+
+    $display("tb_ra: keeping the reset window through a test with ECC on");
+    expected = '0;
+    expected[0] = 32'h0000_0008;
+    read_window(image, errors);
+    compare_window(expected, image, errors, "window after reset");
+
+    // Run the test with seeds and fails that a bypass test would analyze
+    for (int b = 0; b < BANKS; b++) seeds[b] = '{rows: SPARE_ROW_CNT_W'(b % 3), cols: '0};
+    start_test(1'b1, seeds);
+    fork
+      begin
+        for (int k = 0; k < 96; k++) begin
+          fail_valid <= 1'b1;
+          fail.bank  <= BANK_W'(k % BANKS);
+          fail.row   <= ROW_W'(20 + k % 5);
+          fail.col   <= COL_W'(k % 7);
+          fail.mask  <= CW_W'($urandom);
+          @(negedge clk);
+        end
+        fail_valid <= 1'b0;
+      end
+      read_window(image, errors);
+    join
+    compare_window(expected, image, errors, "test with ECC on after reset, during the test");
+    fork
+      finish_test(1'b1, latency);
+      watch_status(expected[0], status_reads, status_changed);
+    join
+    check(latency == 3 && status_changed == 0, $sformatf(
+          "test with ECC on after reset: done after %0d cycles, %0d of %0d status reads changed",
+          latency,
+          status_changed,
+          status_reads
+          ));
+    read_window(image, errors);
+    compare_window(expected, image, errors, "test with ECC on after reset, after the test");
+    check(verdict[0].verdict == VERDICT_NOT_ANALYZED && !verdict[0].complete,
+          "test with ECC on after reset: verdict");
+
+    // Return to bypass for the checks that pulse the start directly
+    @(negedge clk);
+    cfg.ecc_on <= 1'b0;
     progress_cycle = cycle;
   endtask
 
@@ -642,6 +813,7 @@ module tb_ra;
 
     // Check the idle state after reset
     check(verdict[0].verdict == VERDICT_NOT_ANALYZED && !final_done, "reset verdict");
+    check_ecc_after_reset();
     check_counter_carry();
     check_bound_followers();
     check_ecc_tests();
