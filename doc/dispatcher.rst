@@ -258,14 +258,15 @@ the cycle of ``i_start`` are therefore not counted.
 
 The analyzer of a channel raises ``o_final_done`` at least four cycles after
 the last record of the channel, and ``o_busy`` of the engine falls three
-cycles after that. In a syndrome-logging test the channel raises
-``i_ch_ana_done`` itself, in the fourth cycle after its finalization cycle
-(see `Finalization`_ and `Syndrome-logging tests`_), and ``o_busy`` falls two
-cycles after it. Such a test therefore has ``o_busy`` at 0 from the sixth
-cycle after the latest finalization cycle of its members. The finalization
-cycle needs ``o_settled``, which the comparator asserts only with its
-fail-record register empty, so ``i_ch_ana_done`` rises at least five cycles
-after the last record. In both modes the count is therefore
+cycles after that. In a syndrome-logging test the analyzer raises
+``o_final_done`` without analyzing, and ``i_ch_ana_done`` rises in the fourth
+cycle after the finalization cycle of the channel (see `Finalization`_ and
+`Syndrome-logging tests`_). ``o_busy`` falls two cycles after it, so such a
+test has ``o_busy`` at 0 from the sixth cycle after the latest finalization
+cycle of its members. The finalization cycle needs ``o_settled``, which the
+comparator asserts only with its fail-record register empty, so
+``i_ch_ana_done`` rises at least five cycles after the last record. In both
+modes the count is therefore
 complete before ``o_busy`` falls in the small build and at the latest one
 cycle after it in the large build. In the large build a GFAIL_LO read
 performed in the first cycle with ``o_busy`` at 0 can miss the last
