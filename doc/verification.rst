@@ -2115,6 +2115,8 @@ that has no stamp, because it stopped early, counts as missing. The report
 also fails in these cases:
 
 * the line or the branch figure is below its target,
+* the new-RTL line or branch figure is below its target, or cannot be
+  measured,
 * a cover-point bin is not reached and not listed,
 * a module file of ``rtl/aq_small.f`` has no data and is not listed as
   holding no coverage point.
@@ -2134,9 +2136,24 @@ also fails in these cases:
      - 90 %
      - Arms of ``if``, ``else``, ``else if``, ``case`` items and conditional
        operators that ran at least once
+   * - New-RTL lines
+     - 90 %
+     - Lines as counted above, taken only from the lines that
+       ``git diff -U0 2fe422c -- rtl/`` shows as added or changed since the
+       release 1.0 RTL
+   * - New-RTL branches
+     - 90 %
+     - Branch arms as counted above that begin on such a line
    * - Cover points
      - All bins
      - Bins of the cover modules below, summed over instances
+
+The new-RTL figures need commit 2fe422c in the history of the clone, as an
+ancestor of ``HEAD``. The report fails when git cannot show that commit, for
+example in a shallow clone, so ``.ci/run`` fetches the whole history when it
+finds a shallow clone. A changed file without a measured line, such as a
+package or ``aq_top``, is named in the report and left out of the figures.
+Lines that were only deleted leave nothing to count.
 
 The wrapper adds the cover module of each RTL unit in the build, and the
 benches need no change. It turns line coverage off for the files under
@@ -2212,11 +2229,32 @@ into one unit and observes only its ports and named signals.
    * - ``aq_cov_log``
      - ``aq_log``
      - Each channel state and error code, the fail FIFO full and
-       overflowing, each return event and each record class
+       overflowing, each return event and each record class. A syndrome
+       event dropped at a full FIFO, one dropped by ``i_start`` in the input
+       register or on its way into the FIFO, and the FIFO level (empty,
+       partly filled, full) when a pop meets an arriving event
+   * - ``aq_cov_chan``
+     - ``aq_chan``
+     - Each syndrome event severity (CORRECTED, UNCORRECTABLE and the
+       reserved 3), and an event of a late return, of a return with a byte
+       parity error and of a return with a parity error over the check field
+       and severity
+   * - ``aq_cov_disp``
+     - ``aq_disp``
+     - Each channel started in bypass and in syndrome logging
+   * - ``aq_cov_regs``
+     - ``aq_regs``
+     - A test whose mode differs from that of the test before it, and a
+       MODE write refused while busy that would have changed ECC_MODE, in
+       both directions
    * - ``aq_cov_ra``
      - ``aq_ra``
      - Each bank with spares allocated, and each count of spare rows and
        spare columns
+
+``aq_cov_chan`` finds the kind of parity error from the return at the array
+port and carries it to the report cycle three cycles later, where the event
+shows only one parity flag for both kinds.
 
 Each covergroup takes its values as arguments of ``sample()``, which an
 ``always`` block of the cover module calls on the clock edge. Verilator

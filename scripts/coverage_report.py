@@ -4,15 +4,17 @@
 Usage: coverage_report.py MERGED_DAT
 
 Prints line and branch coverage of the RTL from the merged Verilator data,
-after the exclusions of dv/cov/exclusions.tsv, and every cover-point bin of
-the cover modules. Fails below the line or branch target, and on any bin not
-reached that dv/cov/unreached.tsv does not list with a reason.
+after the exclusions of dv/cov/exclusions.tsv, the same figures over the RTL
+lines added or changed since release 1.0, and every cover-point bin of the
+cover modules. Fails below the line or branch target of either, and on any
+bin not reached that dv/cov/unreached.tsv does not list with a reason.
 """
 
 import collections
 import fnmatch
 import os
 import re
+import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -21,6 +23,10 @@ UNREACHED = os.path.join(ROOT, "dv", "cov", "unreached.tsv")
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 NO_POINTS = "no points"
+
+# Release 1.0 RTL, the base of the new-RTL figure
+NEW_RTL_BASE = "2fe422c766d032ec4c36118ad13a0eede5ad0fff"
+NEW_RTL_NAME = NEW_RTL_BASE[:7]
 
 
 def read_table(path, fields):
@@ -86,6 +92,48 @@ def read_lines(path):
     return lines, branches
 
 
+def git(*args):
+    return subprocess.run(["git", "-C", ROOT] + list(args), capture_output=True, text=True)
+
+
+def changed_lines():
+    """Return {file: lines} of rtl/ added or changed since NEW_RTL_BASE, or None and the reason"""
+    try:
+        found = git("rev-parse", "--verify", "--quiet", f"{NEW_RTL_BASE}^{{commit}}")
+    except OSError as error:
+        return None, f"git cannot run ({error})"
+    if found.returncode != 0:
+        if git("rev-parse", "--is-shallow-repository").stdout.strip() == "true":
+            return None, (f"the clone is shallow and lacks commit {NEW_RTL_NAME}, so fetch its"
+                          " history (git fetch --unshallow)")
+        return None, f"commit {NEW_RTL_NAME} is not in the history of {ROOT}"
+    if git("merge-base", "--is-ancestor", NEW_RTL_BASE, "HEAD").returncode != 0:
+        return None, f"commit {NEW_RTL_NAME} is not an ancestor of HEAD"
+    diff = git("diff", "-U0", "--no-color", "--no-ext-diff", "--no-renames", "--src-prefix=a/",
+               "--dst-prefix=b/", NEW_RTL_BASE, "--", "rtl")
+    if diff.returncode != 0:
+        return None, f"git diff against {NEW_RTL_NAME} failed: {diff.stderr.strip()}"
+
+    # Take the new-side line range of every hunk
+    changed = collections.defaultdict(set)
+    path = None
+    previous = ""
+    for text in diff.stdout.splitlines():
+        header = text.startswith("+++ ") and previous.startswith("--- ")
+        previous = text
+        if header:
+            path = text[6:] if text.startswith("+++ b/") else None
+            continue
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and path:
+            first = int(hunk.group(1))
+            count = int(hunk.group(2) if hunk.group(2) is not None else 1)
+            changed[path].update(range(first, first + count))
+    if not changed:
+        return None, f"git diff against {NEW_RTL_NAME} shows no added or changed line in rtl/"
+    return changed, None
+
+
 def read_bins(path):
     """Return {bin name: hits} for every cover-point bin, summed over instances"""
     bins = collections.Counter()
@@ -139,10 +187,16 @@ def main():
     for name in absent:
         print(f"coverage: no coverage data for {name}")
 
+    # Find the lines of the new RTL
+    changed, git_error = changed_lines()
+    new_hit = new_total = new_arm_hit = new_arm_total = 0
+    new_missed = []
+
     # Drop excluded lines and their branches
     excluded_lines = collections.Counter()
     line_hit = line_total = branch_hit = branch_total = 0
     per_file = []
+    measured = set()
     for path in sorted(lines):
         source = open(os.path.join(ROOT, path)).read().split("\n")
         skip = set()
@@ -157,6 +211,7 @@ def main():
         arms = {k: h for k, h in branches[path].items() if k[0] not in skip}
         if not kept and not arms:
             continue
+        measured.add(path)
         file_hit = sum(1 for h in kept.values() if h > 0)
         arm_hit = sum(1 for h in arms.values() if h > 0)
         line_hit += file_hit
@@ -165,6 +220,26 @@ def main():
         branch_total += len(arms)
         missed = sorted(n for n, h in kept.items() if h == 0)
         per_file.append((path, file_hit, len(kept), arm_hit, len(arms), missed))
+
+        # Count the new lines and the arms that begin on them
+        if changed is not None and path in changed:
+            new_lines = {n: h for n, h in kept.items() if n in changed[path]}
+            new_arms = {k: h for k, h in arms.items() if k[0] in changed[path]}
+            new_hit += sum(1 for h in new_lines.values() if h > 0)
+            new_total += len(new_lines)
+            new_arm_hit += sum(1 for h in new_arms.values() if h > 0)
+            new_arm_total += len(new_arms)
+            lines_out = sorted(n for n, h in new_lines.items() if h == 0)
+            arms_out = sorted({k[0] for k, h in new_arms.items() if h == 0})
+            if lines_out or arms_out:
+                new_missed.append((path, lines_out, arms_out))
+
+    # Name the changed source files that the data does not measure
+    if changed is not None:
+        for path in sorted(changed):
+            if path.endswith(".sv") and path not in measured:
+                print(f"coverage: {path} has lines changed since {NEW_RTL_NAME} but no"
+                      " measured line, so the new-RTL figure leaves it out")
 
     print("coverage: RTL file, lines hit of lines, branches hit of branches")
     for path, file_hit, file_total, arm_hit, arm_total, missed in per_file:
@@ -197,20 +272,44 @@ def main():
     for name in sorted(name for name in unreached if bins.get(name, 0) > 0):
         print(f"coverage: listed bin {name} is reached now and can leave the list")
 
+    # List the new lines and branch lines that no test reached
+    for path, lines_out, arms_out in new_missed:
+        if lines_out:
+            print(f"coverage: new lines not hit in {path}: {','.join(map(str, lines_out))}")
+        if arms_out:
+            print(f"coverage: new branch arms not hit in {path} on lines"
+                  f" {','.join(map(str, arms_out))}")
+
     line_share = 100.0 * line_hit / line_total if line_total else 0.0
     branch_share = 100.0 * branch_hit / branch_total if branch_total else 0.0
+    new_share = 100.0 * new_hit / new_total if new_total else 0.0
+    new_arm_share = 100.0 * new_arm_hit / new_arm_total if new_arm_total else 0.0
     reached = sum(1 for hits in bins.values() if hits > 0)
     print(f"coverage: lines {line_hit} of {line_total}, {line_share:.2f} % (target {LINE_TARGET} %)")
     print(f"coverage: branches {branch_hit} of {branch_total}, {branch_share:.2f} %"
           f" (target {BRANCH_TARGET} %)")
+    if changed is None:
+        print(f"coverage: new RTL since {NEW_RTL_NAME} NOT MEASURED: {git_error}")
+    else:
+        for kind, hit, total, share, target in (
+                ("lines", new_hit, new_total, new_share, LINE_TARGET),
+                ("branches", new_arm_hit, new_arm_total, new_arm_share, BRANCH_TARGET)):
+            if total:
+                print(f"coverage: new RTL since {NEW_RTL_NAME}, {kind} {hit} of {total},"
+                      f" {share:.2f} % (target {target} %)")
+            else:
+                print(f"coverage: new RTL since {NEW_RTL_NAME}, {kind} NOT MEASURED: no point of"
+                      " the data lies on a changed line")
     print(f"coverage: cover-point bins {reached} of {len(bins)} reached,"
           f" {len(open_bins)} not reached and not listed")
     failures = 0
     failures += line_share < LINE_TARGET
     failures += branch_share < BRANCH_TARGET
+    failures += new_share < LINE_TARGET
+    failures += new_arm_share < BRANCH_TARGET
     failures += len(open_bins) > 0 or not bins
     failures += len(absent) > 0
-    print(f"{4 - failures} passed, {failures} failed")
+    print(f"{6 - failures} passed, {failures} failed")
     return 0 if failures == 0 else 1
 
 

@@ -21,6 +21,9 @@ COVER_MODULES = {
     "aq_log.sv": "dv/tb/aq_cov_log.sv",
     "aq_sched.sv": "dv/tb/aq_cov_sched.sv",
     "aq_ra.sv": "dv/tb/aq_cov_ra.sv",
+    "aq_chan.sv": "dv/tb/aq_cov_chan.sv",
+    "aq_regs.sv": "dv/tb/aq_cov_regs.sv",
+    "aq_disp.sv": "dv/tb/aq_cov_disp.sv",
 }
 
 # Only the small build is measured

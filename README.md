@@ -82,7 +82,10 @@ starts `make formal` and `make elab` beside `make lint`, `make test` and
 `make mutants` with the whole machine and prints the time of each step at
 the end. `make test` builds the testbenches of the small build with
 coverage, and `make coverage` then reports from that data. The data must
-match the tree and come from a complete passing run. The top-level suite
+match the tree and come from a complete passing run. `make coverage` also
+measures the RTL lines changed since release 1.0 (commit 2fe422c) and fails
+without that commit in the history, so `.ci/run` fetches the whole history
+of a shallow clone first. The top-level suite
 compiles both builds side by side, each with all test groups, at `-O1` with
 the test sequences at `-O0`. It starts the tests of each build, the longest
 first, as soon as that build is ready. Top-level tests that fail and stand in the
@@ -107,7 +110,7 @@ list what release 1.1 still lacks.
 | top-level tests, small build | all pass | 154 of 154, the 12 ECC tests and the 1.0 suite in bypass (`openocd` included) | `make test` (`dv/top/run.sh`) |
 | top-level tests, large build | all pass | 26 of 26, the 12 ECC tests and the 14 tests of 1.0 | `make test` (`dv/top/run.sh`) |
 | fail storm with ECC on (`ecc_event_storm`), both builds | exact counts | exact CORRECTED, UNCORRECTABLE and dropped counts with the syndrome FIFO overflowing | `make test` |
-| coverage, unit testbenches and small-build top-level suite merged | at least 90 % of lines and of branches, every cover point reached or listed | 98.88 % of lines (4,774 of 4,828), 97.84 % of branches (2,133 of 2,180); 118 of 119 cover-point bins reached and the other 1 listed. No cover point of the ECC feature exists yet | `make coverage` |
+| coverage, unit testbenches and small-build top-level suite merged | at least 90 % of lines and of branches, every cover point reached or listed | 98.88 % of lines (4,774 of 4,828), 97.84 % of branches (2,133 of 2,180); 118 of 119 cover-point bins reached and the other 1 listed. Measured before the cover points of the ECC feature and the new-RTL figure were added | `make coverage` |
 | formal proofs | pass | 19 of 19 proofs and their Verilator runs pass, with the three ECC counters proved exact in `log_count` (k-induction at depth 3) and the event rule in `cmp` (bounded to 12) | `make formal` |
 | mutants, 36 rows | every row killed or waived, at most two waivers, within ten minutes on eight cores | 33 killed, M21 waived, none failing; M36 and M40 survive as equivalents and are reported apart as known survivors (see the known issues). 676 s on 8 cores, in which M34 ran 371 s because the runner then missed the comparator bench's indented `FAIL` lines; the runner now stops on them, and M34 alone is then killed in 40 s. The 676 s miss the ten-minute aim, and the whole run has not been timed again with the fixed runner | `make mutants` |
 | top-level command rate, tiled Type-1, small build, in bypass, latency 8 and 63 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies (about 185 s each, two at a time, on the testbench of the CI run) | `BUILD=small RATE_TESTS="rate_8 rate_63" JOBS=2 make rate` |
@@ -179,7 +182,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - Release 1.1 is not yet measured beyond the first table: `make synth` of both builds (and the macro count of EC-04), `make pnr` of the units that the feature changed (data generator, scheduler, comparator, logger, analyzer, repair unit, dispatcher, register access), `make gls` with a syndrome-logging test, `make detect` with faults in check mats only (the detection script has no switch for it yet) and of the large build, `make rate` of the large build, and `make ra-figure` have not been run on the 1.1 RTL.
 - During a syndrome-logging test the analyzer's STATUS busy bit reads 1, because the analyzer waits in its test state, while the specification says that the analyzer window stays as the last bypass test left it. The top-level test compares the window before and after such a test, not during it.
 - Every row of the (72, 64) parity-check matrix has an even count of ones, so a solid word and its complement get the same check bits. With ECC on, check cells then see no transition under solid-data tests, and their transition and coupling faults are found only in bypass.
-- No functional cover points were added for the syndrome event kinds, the syndrome FIFO drop or the two modes, so coverage of the new RTL is given by its line and branch figures only.
+- The cover points of the ECC feature (syndrome event kinds, syndrome FIFO drops, the mode of each channel and the MODE lock) and the line and branch figures over the RTL lines changed since 2fe422c have not been measured by a full `make test` and `make coverage`. Only the unit benches of the changed units and the small-build ECC tests have run with them.
 - The mutant rows M36 and M40, drawn from the lines the feature changed, survive because each is equivalent to the design (a size guard whose two forms agree for both builds, and a write past the last bank that SystemVerilog ignores). With M21 they would be three waivers against a limit of two, so they stand in `dv/mutants/known_survivors.tsv`, which the mutant run reports apart without failing.
 - Coverage is measured on the small build only.
 - The CI run of the release 1.1 RTL (d9a7b50) took 1,993 s on 8 cores against the aim of 30 minutes, and its mutant step 676 s against the aim of ten minutes, with top-level simulations of a verification run sharing the machine during its test step. It has not been measured alone or on 2 cores since the 12 ECC tests were added to each build.
