@@ -359,8 +359,9 @@ The outputs come straight from flops, ``o_irq`` included, with four
 exceptions. ``o_busy`` is decoded from the two state flops of the register
 file, and ``o_fuse_req``, ``o_rep_shift`` and ``o_rep_update`` are their flops
 ANDed with the synchronized reset. All inputs reach a flop within the share of
-the period left to the engine. Reset inputs are false paths into their
-synchronizers.
+the period left to the engine. ``i_fuse_ack`` and ``i_fuse_rdata`` go straight
+into a flop with no logic in front of it (see `Fuse handshake`_). Reset inputs
+are false paths into their synchronizers.
 
 The ECC fields belong to the groups of their lanes. ``o_col_bypass`` and
 ``o_col_wcheck`` take the column-lane budget, and ``i_rd_check``,

@@ -269,10 +269,10 @@ cycle CH + 3 after a refusal in step 1. Otherwise it is 1 in cycle
 CH + 3 + 28 x CH x BANKS plus the cycles of the merge, as for soft repair, and
 the following:
 
-* 2 + a + h cycles for each word written or read back, with a as defined in
-  `Fuse records at reset`_ and h the number of cycles in which the interface
-  waits for ``i_fuse_ack`` to fall before it raises the request. h is at most r
-  - 3, and 0 when r is 3 or less.
+* 3 + a + h cycles for each word written or read back, with a and r as
+  defined in `Fuse records at reset`_ and h the number of cycles in which the
+  interface waits for ``i_fuse_ack`` to fall before it raises the request. h is
+  at most r - 2, and 0 when r is 2 or less.
 * 2 cycles for each channel and bank in which words are written.
 
 A word that was written but reads back wrong in step 4 stays marked as in
@@ -311,16 +311,26 @@ Fuse handshake
 ^^^^^^^^^^^^^^
 
 The fuse macro is synchronous to ``clk`` and uses a four-phase handshake.
+``i_fuse_ack`` and ``i_fuse_rdata`` go into a register with no logic in front
+of it, and the interface acts on that register. It therefore responds to a
+level of ``i_fuse_ack`` one cycle after the rising edge of ``clk`` at which
+the port has it. An edge below is a rising edge of ``clk``, and a port has a
+level at an edge when it is sampled there.
 
 #. The interface waits until ``i_fuse_ack`` is 0.
 #. It drives ``o_fuse_write``, ``o_fuse_addr`` and ``o_fuse_wdata`` and
    raises ``o_fuse_req`` in the same cycle. They are held while
    ``o_fuse_req`` is 1.
 #. The macro raises ``i_fuse_ack`` when the word is written, or for a read
-   when ``i_fuse_rdata`` is valid. The interface samples ``i_fuse_rdata`` at
-   the first edge at which it sees ``i_fuse_ack`` = 1.
-#. The interface lowers ``o_fuse_req`` in the next cycle, and the macro
-   then lowers ``i_fuse_ack``.
+   when ``i_fuse_rdata`` is valid. The interface takes ``i_fuse_rdata`` as it
+   is at the first edge at which ``i_fuse_ack`` is 1.
+#. The interface lowers ``o_fuse_req``, and the macro then lowers
+   ``i_fuse_ack``.
+
+If F is the first edge at which ``i_fuse_ack`` is 1, ``o_fuse_req`` is still 1
+in the cycle that begins at F and is 0 from the cycle that begins at F + 1. If
+G is the first edge after F at which ``i_fuse_ack`` is 0, the next request is
+raised at G + 1 at the earliest.
 
 An engine reset can drop ``o_fuse_req`` before ``i_fuse_ack`` rises. The
 macro may then finish the access, but it must raise ``i_fuse_ack`` within
@@ -328,11 +338,23 @@ macro may then finish the access, but it must raise ``i_fuse_ack`` within
 A write cut off this way can leave any of its new bits programmed. Apart
 from that case the macro does not raise ``i_fuse_ack`` without a request.
 
-Each wait for ``i_fuse_ack`` to change is limited to FUSE_TIMEOUT cycles.
-If the awaited level is not seen at any of the FUSE_TIMEOUT rising edges
-after ``o_fuse_req`` changed (or after the wait of step 1 began), the
-command ends with ``REP_FUSE_TIMEOUT`` and ``o_fuse_req`` is 0 from then on.
-FUSE_TIMEOUT = 0 turns the timeout off.
+Each wait for ``i_fuse_ack`` to change is limited by FUSE_TIMEOUT, T below.
+Let E be the edge at which the wait begins. For the acknowledge of step 3,
+E is the edge at which ``o_fuse_req`` rises. For step 1, E is one edge before
+the earliest edge at which the request can rise. During the load, after the
+first word, that is the edge at which ``o_fuse_req`` falls, or one edge later
+after the last word of a channel and bank. During a command it is two edges after the fall at the
+earliest.
+
+The wait ends in time if ``i_fuse_ack`` has the awaited level at any of the
+edges E to E + T. The acknowledge of step 3 cannot be 1 at E, so the macro
+has the T edges after E to answer, and an acknowledge first seen at E + T + 1
+is too late. If the level is not seen at any of these edges, the wait times
+out. ``o_fuse_req`` is then 0 from the cycle that begins at E + T + 1. A
+command ends with ``REP_FUSE_TIMEOUT`` and ``o_done`` at 1 in the cycle that
+begins at E + T + 2, and the load goes on as `Fuse records at reset`_ gives. A
+request that times out is therefore 1 for T + 1 cycles, the same as a request
+whose acknowledge comes at E + T. FUSE_TIMEOUT = 0 turns the timeout off.
 
 Fuse records at reset
 ~~~~~~~~~~~~~~~~~~~~~
@@ -344,10 +366,10 @@ in the first bypass test.
 
 #. The interface waits until ``i_fuse_ack`` has been 0 for 1,024
    cycles in a row, so that an access cut off by the reset cannot answer a
-   read of the load. The load ends with ``REP_FUSE_TIMEOUT`` in
-   the 1,024th cycle of this wait in which ``i_fuse_ack`` is 1. These
-   cycles are counted from the first cycle after reset, in a row or not,
-   and a new run of 0s does not restart the count.
+   read of the load. The load ends with ``REP_FUSE_TIMEOUT`` in the cycle
+   after the 1,024th cycle of this wait in which ``i_fuse_ack`` is 1. These
+   cycles are counted at the port from the first cycle after reset, in a
+   row or not, and a new run of 0s does not restart the count.
 #. All fuse words are read with the fuse handshake (``o_fuse_write`` = 0),
    in the order channel, bank, spare, each ascending. This includes
    channels that are not enabled and banks above banks_m1, CH x BANKS x 12
@@ -372,19 +394,18 @@ in the first bypass test.
 
 The load starts in the first cycle after reset and uses a handshake timeout of
 1,024 cycles, the reset value of FUSE_TIMEOUT, whatever FUSE_TIMEOUT holds.
-The wait of step 1 takes 1,024 cycles with a quiet macro. Let a be the number
-of cycles from the rising edge of ``clk`` at which ``o_fuse_req`` is first 1
-to the one at which ``i_fuse_ack`` is first seen at 1, and r the number from
-the edge at which ``o_fuse_req`` is first 0 again to the one at which
-``i_fuse_ack`` is first seen at 0. Each fuse word then takes a + r cycles,
-except the last word, which takes a. With r = 1 each step to the next channel
-or bank adds one cycle. The two chain passes and the end of the load take
-2 x BANKS x 12 x (CH + 20) + 8 cycles. With W = CH x BANKS x 12 words and the
-same a and r for every word, LOADING is 1 for
-1,024 + (W - 1) x (a + r) + a + 2 x BANKS x 12 x (CH + 20) + 8 cycles from
-the first cycle after reset, plus CH x BANKS - 1 cycles when r = 1. With
-a = 3 and r = 1 that is 7,206 cycles in the small build and 27,398 in the
-large build.
+The wait of step 1 takes 1,025 cycles with a quiet macro, one more than its
+count, because the input register holds its reset value in the first cycle
+after reset. Let a be the number of cycles from the edge at which
+``o_fuse_req`` rises to the first edge at which ``i_fuse_ack`` is 1, and r the
+number from the edge at which ``o_fuse_req`` falls to the first edge at which
+``i_fuse_ack`` is 0. Each fuse word then takes a + r + 2 cycles, except the
+last word, which takes a + 1. The two chain
+passes and the end of the load take 2 x BANKS x 12 x (CH + 20) + 8 cycles.
+With W = CH x BANKS x 12 words and the same a and r for every word, LOADING
+is 1 for 1,025 + (W - 1) x (a + r + 2) + a + 1 + 2 x BANKS x 12 x (CH + 20)
++ 8 cycles from the first cycle after reset. With a = 4 and r = 2 that is
+8,710 cycles in the small build and 39,430 in the large build.
 
 While the load runs, REP_STATUS.BUSY and REP_STATUS.LOADING are 1 and
 STATUS shows the engine idle. Commands are refused meanwhile (see `Busy state

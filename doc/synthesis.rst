@@ -1431,8 +1431,9 @@ unit of 2fe422c, laid out from 2753629, passes every check (WC setup
 +21.7 ps, BC hold +34.5 ps). It was taken to clock tree synthesis with two
 threads beside the large run's placement, and was routed with four threads
 once the large router had ended, beside top-level simulations (router
-37 minutes, 7.2 GB at the peak). A fix would register the fuse handshake inputs before the
-timeout and error logic, which adds a cycle to the fuse handshake.
+37 minutes, 7.2 GB at the peak). The RTL now registers ``i_fuse_ack`` and ``i_fuse_rdata``
+before the timeout and error logic, which adds a cycle to the fuse handshake.
+The repair unit has not been laid out again with that change.
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -42,7 +42,7 @@ module aq_fuse_model
   int unsigned wait_left = 0;
   int unsigned reset_cycles = 0;
   bit req_r = 0;
-  bit ack_seen = 0;
+  int unsigned ack_edges = 0;
   logic write_r = 0;
   logic [FUSE_AW-1:0] addr_r = '0;
   logic [FUSE_DW-1:0] wdata_r = '0;
@@ -87,11 +87,12 @@ module aq_fuse_model
     if (i_req && !req_r && o_ack) violation("request raised before the acknowledge fell");
     if (i_req && req_r && (i_write !== write_r || i_addr !== addr_r || (i_write && i_wdata !== wdata_r)))
       violation("write, address or data changed while the request was held");
-    if (i_req && o_ack && ack_seen) violation("request held after the acknowledge was seen");
+    // The engine registers the acknowledge, so the request may stay up for one more edge
+    if (i_req && o_ack && ack_edges >= 2) violation("request held after the acknowledge was seen");
     if (!i_req && req_r && !o_ack) abandoned++;
     if (i_req && !req_r) req_rise = cycle;
     if (!i_req && req_r) req_fall = cycle;
-    ack_seen = i_req && o_ack;
+    ack_edges = (i_req && o_ack) ? ack_edges + 1 : 0;
     req_r    = i_req;
     write_r  = i_write;
     addr_r   = i_addr;
@@ -104,15 +105,16 @@ module aq_fuse_model
       if (wait_left == 0 && !silent) begin
         if (i_write) begin
           if (damaged(word(i_addr)))
-            violation($sformatf("write of %08h to damaged word %0h (%08h)", i_wdata, i_addr,
-                                word(i_addr)));
+            violation($sformatf(
+                      "write of %08h to damaged word %0h (%08h)", i_wdata, i_addr, word(i_addr)));
           fuses[i_addr] = word(i_addr) | (i_wdata & ~stuck_zero);
           writes++;
         end else begin
           o_rdata <= word(i_addr);
           reads++;
         end
-        accesses.push_back('{cycle: cycle, write: i_write, addr: int'(i_addr), data: i_write ? i_wdata : word(i_addr)});
+        accesses.push_back('{cycle: cycle, write: i_write, addr: int'(i_addr),
+                           data: i_write ? i_wdata : word(i_addr)});
         o_ack <= 1;
       end
     end else if (!i_req && o_ack && !hold_ack) o_ack <= 0;

@@ -1032,8 +1032,8 @@ task automatic test_fuse_fault(bit timeout);
     expect_equal(fuse.abandoned, 1, "abandoned fuse requests");
     reg_read(REG_REPAIR_BASE + 16'h10, value);
     expect_equal(value[15:0], 0, "REP_FUSE_WORDS");
-    if (fuse.req_fall - fuse.req_rise < c.fuse_timeout ||
-        fuse.req_fall - fuse.req_rise > c.fuse_timeout + 4)
+    // The registered acknowledge holds a timed-out request for FUSE_TIMEOUT + 1 cycles
+    if (fuse.req_fall - fuse.req_rise != c.fuse_timeout + 1)
       fail($sformatf("request held for %0d cycles, FUSE_TIMEOUT %0d",
                      fuse.req_fall - fuse.req_rise, c.fuse_timeout));
     repeat (200) @(posedge clk);

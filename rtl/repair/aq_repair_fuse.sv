@@ -66,18 +66,34 @@ module aq_repair_fuse
   logic [FUSE_DW-1:0] fuse_wdata_r;
   logic [FUSE_TIMEOUT_W-1:0] wait_r;
   logic [FUSE_TIMEOUT_W-1:0] quiet_r;
+  logic fuse_ack_r;
+  logic [FUSE_DW-1:0] fuse_rdata_r;
   logic wait_expired;
   logic load_expired;
+  logic quiet_expired;
   logic hs_timeout;
   logic fuse_loadable;
   rep_rec_t fuse_record;
   logic fuse_damaged;
 
+  // Register the macro inputs
+  // Keep every gate off the fuse input ports. They arrive late in the period and carry the hold
+  // buffers of the layout, so the handshake and its timeouts act on these flops a cycle later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fuse_ack_r   <= 1'b0;
+      fuse_rdata_r <= '0;
+    end else begin
+      fuse_ack_r   <= i_fuse_ack;
+      fuse_rdata_r <= i_fuse_rdata;
+    end
+  end
+
   // Take a word as a record only if nothing outside the record is blown. A word with any
   // other bit pattern would miscompare on every later read-back, so it holds its spare instead.
-  assign fuse_loadable = i_fuse_rdata[REP_REC_W-1] && (i_fuse_rdata[FUSE_DW-1:REP_REC_W] == '0);
-  assign fuse_record = fuse_loadable ? rep_rec_t'(i_fuse_rdata[REP_REC_W-1:0]) : '0;
-  assign fuse_damaged = !fuse_loadable && (i_fuse_rdata != '0);
+  assign fuse_loadable = fuse_rdata_r[REP_REC_W-1] && (fuse_rdata_r[FUSE_DW-1:REP_REC_W] == '0);
+  assign fuse_record = fuse_loadable ? rep_rec_t'(fuse_rdata_r[REP_REC_W-1:0]) : '0;
+  assign fuse_damaged = !fuse_loadable && (fuse_rdata_r != '0);
 
   // Pick the fuse words of the pass: new records when writing, every record when reading back
   assign word_todo = i_line[spare_r].valid && !word_done_r[spare_r] && (pass_r || i_pend[spare_r]);
@@ -86,21 +102,24 @@ module aq_repair_fuse
   assign last_line = (bank_r == BANK_W'(BANKS - 1)) && (ch_r == CH_W'(CHANNELS - 1));
   assign record_done = (state_r == FS_RECORD) && !word_todo && last_spare && !line_wrote_r &&
       last_line && pass_r;
-  assign ack_taken = (state_r == FS_WAIT_ACK) && i_fuse_ack;
+  assign ack_taken = (state_r == FS_WAIT_ACK) && fuse_ack_r;
 
-  assign wait_expired = (i_timeout != '0) && ((wait_r + 1'b1) >= i_timeout);
+  // Expire one count later than the limit. The first registered value after the request changes
+  // is the level from before the change, so the macro still gets the full limit at the port.
+  assign wait_expired = (i_timeout != '0) && (wait_r >= i_timeout);
 
   // The load runs before software can set FUSE_TIMEOUT, so it keeps the reset value
-  assign load_expired = ((wait_r + 1'b1) >= FUSE_LOAD_TIMEOUT);
+  assign load_expired = (wait_r >= FUSE_LOAD_TIMEOUT);
+  assign quiet_expired = ((wait_r + 1'b1) >= FUSE_LOAD_TIMEOUT);
 
   // Time out a fuse wait, with the load's limit while loading
   always_comb begin
     unique case (state_r)
-      FS_QUIET, FS_WAIT_LOW: hs_timeout = i_fuse_ack;
-      FS_WAIT_ACK: hs_timeout = !i_fuse_ack;
+      FS_QUIET: hs_timeout = fuse_ack_r && quiet_expired;
+      FS_WAIT_LOW: hs_timeout = fuse_ack_r && (i_loading ? load_expired : wait_expired);
+      FS_WAIT_ACK: hs_timeout = !fuse_ack_r && (i_loading ? load_expired : wait_expired);
       default: hs_timeout = 1'b0;
     endcase
-    hs_timeout = hs_timeout && (i_loading ? load_expired : wait_expired);
   end
 
   // Step through the lines, the records and the handshake
@@ -157,13 +176,13 @@ module aq_repair_fuse
         FS_WRITE: state_r <= FS_RECORD;
 
         FS_WAIT_LOW: begin
-          if (!i_fuse_ack) begin
+          if (!fuse_ack_r) begin
             state_r <= FS_WAIT_ACK;
           end
         end
 
         FS_WAIT_ACK: begin
-          if (i_fuse_ack) begin
+          if (fuse_ack_r) begin
             if (!i_loading) begin
               state_r <= FS_RECORD;
             end else if (!last_spare) begin
@@ -177,7 +196,7 @@ module aq_repair_fuse
 
         // Wait until an access cut off by the reset can no longer be answered
         FS_QUIET: begin
-          if (!i_fuse_ack && ((quiet_r + 1'b1) >= FUSE_LOAD_TIMEOUT)) begin
+          if (!fuse_ack_r && ((quiet_r + 1'b1) >= FUSE_LOAD_TIMEOUT)) begin
             state_r <= FS_WAIT_LOW;
           end
         end
@@ -241,7 +260,7 @@ module aq_repair_fuse
         fuse_addr_r  <= {ch_r, bank_r, spare_r};
         fuse_wdata_r <= FUSE_DW'(i_line[spare_r]);
       end
-      if ((state_r == FS_WAIT_LOW) && !i_fuse_ack) begin
+      if ((state_r == FS_WAIT_LOW) && !fuse_ack_r) begin
         fuse_req_r <= 1'b1;
       end
       if (ack_taken) begin
@@ -267,7 +286,9 @@ module aq_repair_fuse
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wait_r  <= '0;
-      quiet_r <= '0;
+      // Start at all ones, so that the cleared input register in the first cycle after reset
+      // wraps the count to zero and is not taken for a quiet port
+      quiet_r <= '1;
     end else begin
       unique case (state_r)
         FS_RECORD: begin
@@ -275,12 +296,12 @@ module aq_repair_fuse
             wait_r <= '0;
           end
         end
-        FS_WAIT_LOW: wait_r <= i_fuse_ack ? wait_r + 1'b1 : '0;
-        FS_WAIT_ACK: wait_r <= i_fuse_ack ? '0 : wait_r + 1'b1;
+        FS_WAIT_LOW: wait_r <= fuse_ack_r ? wait_r + 1'b1 : '0;
+        FS_WAIT_ACK: wait_r <= fuse_ack_r ? '0 : wait_r + 1'b1;
         // Count every acknowledge cycle toward the load timeout, in a row or
         // not, so that an acknowledge that keeps toggling cannot hold the load
         FS_QUIET: begin
-          if (i_fuse_ack) begin
+          if (fuse_ack_r) begin
             quiet_r <= '0;
             wait_r  <= wait_r + 1'b1;
           end else begin
@@ -305,7 +326,7 @@ module aq_repair_fuse
   assign o_record = fuse_record;
   assign o_damaged = fuse_damaged;
   assign o_programmed = ack_taken && !i_loading && fuse_write_r;
-  assign o_mismatch = ack_taken && !i_loading && !fuse_write_r && (i_fuse_rdata != fuse_wdata_r);
+  assign o_mismatch = ack_taken && !i_loading && !fuse_write_r && (fuse_rdata_r != fuse_wdata_r);
   assign o_timeout = hs_timeout;
   // Drop the request in the first reset cycle, as the array lanes do
   assign o_fuse_req = fuse_req_r && rst_n;
@@ -321,15 +342,30 @@ module aq_repair_fuse
       {fuse_write_r, fuse_addr_r, fuse_wdata_r}
   ));
   a_fuse_req_after_ack_low :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(fuse_req_r) |-> $past(!i_fuse_ack));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(fuse_req_r) |-> $past(!fuse_ack_r));
+  // An acknowledge that rises at the port during a request is taken exactly once, in the next
+  // cycle, unless the wait had already run out
+  a_fuse_ack_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (fuse_req_r && i_fuse_ack && !fuse_ack_r && !hs_timeout) |=> ack_taken);
+  a_fuse_ack_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_taken |=> (!fuse_req_r && !ack_taken));
+  a_fuse_ack_needs_req :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_taken |-> fuse_req_r);
+  a_fuse_req_drops_on_ack_or_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      fuse_req_r
+  ) |-> $past(
+      ack_taken || hs_timeout
+  ));
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) i_start |-> (state_r == FS_IDLE));
   a_loaded_word_blank_above :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   fuse_record.valid |-> (i_fuse_rdata == FUSE_DW'(fuse_record)));
+                   fuse_record.valid |-> (fuse_rdata_r == FUSE_DW'(fuse_record)));
   a_loaded_or_damaged :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (i_fuse_rdata != '0) |-> (fuse_record.valid != fuse_damaged));
+                   (fuse_rdata_r != '0) |-> (fuse_record.valid != fuse_damaged));
 `endif
 
 endmodule

@@ -56,6 +56,16 @@ module tb_repair;
   int rec_reads[3] = '{0, 0, 0};
   int rec_wait_max[3] = '{0, 0, 0};
 
+  // Port timing of the load, the commands and the fuse requests
+  int load_cycles = 0;
+  logic load_open = 1'b0;
+  int command_cycle = 0;
+  int done_cycle = -1;
+  int req_cycles = 0;
+  int last_req_cycles = 0;
+  int req_gap = 0;
+  int done_after_req = -1;
+
   // Models
   logic [L-1:0] chain[CHANNELS];
   logic [L-1:0] active[CHANNELS];
@@ -178,6 +188,35 @@ module tb_repair;
       end
     end
   end
+
+  // Count the load, the command and the fuse request cycles
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_cycles = 0;
+      load_open   = 1'b1;
+    end else if (load_open) begin
+      if (loading) load_cycles++;
+      else load_open = 1'b0;
+    end
+    if (rst_n && (fuse || soft_cmd)) command_cycle = 0;
+    else command_cycle++;
+    if (done) done_cycle = command_cycle;
+    if (fuse_req) begin
+      req_cycles++;
+    end else if (req_cycles != 0) begin
+      last_req_cycles = req_cycles;
+      req_cycles = 0;
+    end
+    req_gap = fuse_req ? 0 : req_gap + 1;
+    if (done) done_after_req = req_gap;
+  end
+
+  // LOADING cycles of a load with a and r the same for every word
+  function automatic int load_length(input int a, input int r);
+    int words;
+    words = CHANNELS * BANKS * SPARES;
+    return 1025 + (words - 1) * (a + r + 2) + a + 1 + 2 * BANKS * SPARES * (CHANNELS + 20) + 8;
+  endfunction
 
   task automatic check(input string what, input logic ok);
     if (ok) begin
@@ -310,7 +349,7 @@ module tb_repair;
   endfunction
 
   task automatic run_command(input logic is_fuse, input rep_err_e expected, input string what);
-    int cycles;
+    int   cycles;
     logic ended;
     @(negedge clk);
     command_is_fuse = is_fuse;
@@ -527,7 +566,7 @@ module tb_repair;
     soft_cmd = 1'b1;
     @(negedge clk);
     soft_cmd = 1'b0;
-    cycles   = 0;
+    cycles = 0;
     poll_records = 1'b1;
     fork
       begin
@@ -576,7 +615,7 @@ module tb_repair;
   endtask
 
   initial begin
-    #(2_000_000_000);
+    repeat (2) #(2_000_000_000);
     $display("FAIL: watchdog");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $fatal(1);
@@ -614,6 +653,10 @@ module tb_repair;
     reset_and_load(REP_OK, "blank load");
     fuse_fixed = 1'b0;
     check_records("blank load");
+
+    // Check the length of the load, the model answering with a = 4 and r = 2
+    check($sformatf("blank load: LOADING for %0d cycles (seen %0d)", load_length(4, 2), load_cycles
+          ), load_cycles == load_length(4, 2));
 
     $display("test: first soft repair loads and verifies the chains");
     new_test();
@@ -762,7 +805,17 @@ module tb_repair;
     check_fuses("fuse program");
 
     $display("test: a second fuse command writes nothing and reads every record");
+    fuse_fixed = 1'b1;
     run_fuse(REP_OK, "fuse again");
+    fuse_fixed = 1'b0;
+
+    // Check the end of the command, each read back taking 3 + a cycles with a = 4
+    begin
+      int expect_done;
+      expect_done = CHANNELS + 3 + 28 * CHANNELS * BANKS + record_words() * (3 + 4);
+      check($sformatf("fuse again: o_done in cycle %0d (seen %0d)", expect_done, done_cycle),
+            done_cycle == expect_done);
+    end
 
     $display("test: a retired spare is programmed again");
     new_test();
@@ -812,6 +865,46 @@ module tb_repair;
     cfg.fuse_timeout = 16'd16;
     run_fuse(REP_OK, "fuse after the timeout");
     check_fuses("fuse after the timeout");
+
+    $display("test: an acknowledge one edge before, at and one edge after the FUSE_TIMEOUT limit");
+    for (int late = -1; late <= 1; late++) begin
+      int c;
+      int b;
+      int limit;
+      int expect_req;
+      string what;
+      what = late < 0 ? "acknowledge one edge early" :
+          late == 0 ? "acknowledge at the limit" : "acknowledge one edge late";
+      limit = int'(cfg.fuse_timeout);
+      c = 1 % CHANNELS;
+      new_test();
+      clear_alloc();
+      b = row_spare_bank(c, 1'b0);
+      alloc_tab[c][b].rows = 1;
+      alloc_tab[c][b].row_addr[0] = ROW_W'(17'h0_2D11 + late);
+      check({what, ": a row merges"}, ref_merge(c, b) == REP_OK);
+
+      // Delay every answer so that the first edge with the acknowledge at 1 is E + limit + late
+      fuse_slow  = limit - 2 + late;
+      expect_req = limit + 1 + (late < 0 ? late : 0);
+      if (late <= 0) begin
+        run_fuse(REP_OK, what);
+        check_fuses(what);
+      end else begin
+        run_command(1'b1, REP_FUSE_TIMEOUT, what);
+        check($sformatf("%s: o_done 2 cycles after the request (seen %0d)", what, done_after_req),
+              done_after_req == 2);
+      end
+      check($sformatf("%s: request 1 for %0d cycles (seen %0d)", what, expect_req, last_req_cycles),
+            last_req_cycles == expect_req);
+
+      // Program the timed-out record with a prompt macro
+      fuse_slow = 0;
+      if (late > 0) begin
+        run_fuse(REP_OK, {what, ", then in time"});
+        check_fuses({what, ", then in time"});
+      end
+    end
 
     $display("test: window errors");
     win(1'b1, 8'h00, 32'h1, value, rsp_err);
@@ -963,8 +1056,8 @@ module tb_repair;
             !rsp_err && value == 32'h0008_0000);
       win(1'b1, 8'h04, 32'(col_spare) | (32'(b) << 8) | (32'(c) << 16), value, rsp_err);
       win(1'b0, 8'h08, 0, value, rsp_err);
-      check($sformatf("REP_REC_DATA of the column word shows damaged, no record (seen %08x)",
-                      value), !rsp_err && value == 32'h0008_0000);
+      check($sformatf("REP_REC_DATA of the column word shows damaged, no record (seen %08x)", value
+            ), !rsp_err && value == 32'h0008_0000);
 
       // The same addresses allocated again go to other spares
       new_test();
@@ -1213,11 +1306,19 @@ module tb_repair;
       check($sformatf("record reads during %s (seen %0d)", name, rec_reads[phase]),
             rec_reads[phase] > 0);
       if (rec_wait_max[phase] == int'(REC_WAIT_BOUND))
-        $display("  %s: %0d reads, longest wait %0d cycles, the bound is reached", name,
-                 rec_reads[phase], rec_wait_max[phase]);
+        $display(
+            "  %s: %0d reads, longest wait %0d cycles, the bound is reached",
+            name,
+            rec_reads[phase],
+            rec_wait_max[phase]
+        );
       else
-        $display("  %s: %0d reads, longest wait %0d cycles, below the bound (not a worst case)",
-                 name, rec_reads[phase], rec_wait_max[phase]);
+        $display(
+            "  %s: %0d reads, longest wait %0d cycles, below the bound (not a worst case)",
+            name,
+            rec_reads[phase],
+            rec_wait_max[phase]
+        );
     end
 
     $display("%0d passed, %0d failed", passed, failed);
