@@ -2519,9 +2519,10 @@ that failed.
      - After reset the fuse load waits only for the acknowledge to be low,
        not for 1,024 cycles in a row with it low
      - ``rtl/repair/aq_repair_fuse.sv``
-     - Caught with ``the cut-off read was answered late`` and ``load after a
-       cut-off read: active chain settings``, then ``load with a toggling
-       acknowledge: load result REP_FUSE_TIMEOUT (seen REP_OK)``
+     - Caught with ``blank load: LOADING for 8710 cycles (seen 7686)``, then
+       ``the cut-off read was answered late`` and ``load after a cut-off read:
+       active chain settings``, then ``load with a toggling acknowledge: load
+       result REP_FUSE_TIMEOUT (seen REP_OK)``
    * - ``unit_cmp_unclassed`` (comparator bench)
      - After an isolation the words left in classing leave it without a
        record, and none is logged unclassed
