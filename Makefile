@@ -2,7 +2,7 @@
 
 SHELL := /bin/bash
 
-.PHONY: all lint test elab coverage model formal mutants synth pnr pnr-all pnr-report gls rate detect ra-figure clean
+.PHONY: all lint test elab coverage new-rtl-lines model formal mutants synth pnr pnr-all pnr-report gls rate detect ra-figure clean
 
 all: lint test elab
 
@@ -17,6 +17,9 @@ elab:
 
 coverage:
 	bash scripts/coverage.sh
+
+new-rtl-lines:
+	python3 scripts/coverage_report.py --write-new-lines
 
 model:
 	bash model/run.sh

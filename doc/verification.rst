@@ -2149,7 +2149,7 @@ also fails in these cases:
    * - New-RTL lines
      - 90 %
      - Lines as counted above, taken only from the lines that
-       ``git diff -U0 2fe422c -- rtl/`` shows as added or changed since the
+       ``dv/cov/new_rtl_lines.tsv`` lists as added or changed since the
        release 1.0 RTL
    * - New-RTL branches
      - 90 %
@@ -2158,12 +2158,40 @@ also fails in these cases:
      - All bins
      - Bins of the cover modules below, summed over instances
 
-The new-RTL figures need commit 2fe422c in the history of the clone, as an
-ancestor of ``HEAD``. The report fails when git cannot show that commit, for
-example in a shallow clone, so ``.ci/run`` fetches the whole history when it
-finds a shallow clone. A changed file without a measured line, such as a
-package or ``aq_top``, is named in the report and left out of the figures.
-Lines that were only deleted leave nothing to count.
+The new RTL lines are committed in ``dv/cov/new_rtl_lines.tsv``, so the
+report does not depend on the depth of the clone. The list is generated from
+``git diff -U0 2fe422c -- rtl/`` and holds, for each file that the diff
+names, the SHA-256 of its content and the new-side line ranges of its hunks.
+Its ``rtl/`` row holds one hash over the path and content hash of every
+tracked file under ``rtl/``. Every change under ``rtl/`` makes the list
+stale, so you must regenerate it and commit it with the RTL change:
+
+.. code-block:: text
+
+   make new-rtl-lines
+
+The command runs ``python3 scripts/coverage_report.py --write-new-lines``,
+which needs commit 2fe422c in the history, as an ancestor of ``HEAD``. The
+report checks the list before it uses it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Clone
+     - Check of the list
+   * - Holds commit 2fe422c
+     - Every listed hash and the ``rtl/`` hash match the tree, and the list
+       names the same files and lines as ``git diff`` gives now
+   * - Shallow, without 2fe422c
+     - Every listed hash and the ``rtl/`` hash match the tree. The report
+       says that it checked the list by content hash only
+
+A failed check is reported as a stale list, and both new-RTL figures then
+fail. The report also fails if commit 2fe422c is present but not an ancestor
+of ``HEAD``. A changed file without a measured line, such as a package or
+``aq_top``, is named in the report and left out of the figures. Lines that
+were only deleted leave nothing to count.
 
 The wrapper adds the cover module of each RTL unit in the build, and the
 benches need no change. It turns line coverage off for the files under

@@ -2,16 +2,20 @@
 """Coverage report
 
 Usage: coverage_report.py MERGED_DAT
+       coverage_report.py --write-new-lines
 
 Prints line and branch coverage of the RTL from the merged Verilator data,
 after the exclusions of dv/cov/exclusions.tsv, the same figures over the RTL
 lines added or changed since release 1.0, and every cover-point bin of the
 cover modules. Fails below the line or branch target of either, and on any
 bin not reached that dv/cov/unreached.tsv does not list with a reason.
+The new lines come from dv/cov/new_rtl_lines.tsv, which --write-new-lines
+writes from git diff.
 """
 
 import collections
 import fnmatch
+import hashlib
 import os
 import re
 import subprocess
@@ -27,6 +31,9 @@ NO_POINTS = "no points"
 # Release 1.0 RTL, the base of the new-RTL figure
 NEW_RTL_BASE = "2fe422c766d032ec4c36118ad13a0eede5ad0fff"
 NEW_RTL_NAME = NEW_RTL_BASE[:7]
+NEW_LINES = os.path.join(ROOT, "dv", "cov", "new_rtl_lines.tsv")
+NEW_LINES_NAME = "dv/cov/new_rtl_lines.tsv"
+REGENERATE = "make new-rtl-lines"
 
 
 def read_table(path, fields):
@@ -96,26 +103,16 @@ def git(*args):
     return subprocess.run(["git", "-C", ROOT] + list(args), capture_output=True, text=True)
 
 
-def changed_lines():
+def diff_lines():
     """Return {file: lines} of rtl/ added or changed since NEW_RTL_BASE, or None and the reason"""
-    try:
-        found = git("rev-parse", "--verify", "--quiet", f"{NEW_RTL_BASE}^{{commit}}")
-    except OSError as error:
-        return None, f"git cannot run ({error})"
-    if found.returncode != 0:
-        if git("rev-parse", "--is-shallow-repository").stdout.strip() == "true":
-            return None, (f"the clone is shallow and lacks commit {NEW_RTL_NAME}, so fetch its"
-                          " history (git fetch --unshallow)")
-        return None, f"commit {NEW_RTL_NAME} is not in the history of {ROOT}"
-    if git("merge-base", "--is-ancestor", NEW_RTL_BASE, "HEAD").returncode != 0:
-        return None, f"commit {NEW_RTL_NAME} is not an ancestor of HEAD"
     diff = git("diff", "-U0", "--no-color", "--no-ext-diff", "--no-renames", "--src-prefix=a/",
                "--dst-prefix=b/", NEW_RTL_BASE, "--", "rtl")
     if diff.returncode != 0:
         return None, f"git diff against {NEW_RTL_NAME} failed: {diff.stderr.strip()}"
 
     # Take the new-side line range of every hunk
-    changed = collections.defaultdict(set)
+    # A file that only lost lines keeps an empty set, so that the list still names it.
+    changed = {}
     path = None
     previous = ""
     for text in diff.stdout.splitlines():
@@ -123,14 +120,144 @@ def changed_lines():
         previous = text
         if header:
             path = text[6:] if text.startswith("+++ b/") else None
+            if path:
+                changed.setdefault(path, set())
             continue
         hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
         if hunk and path:
             first = int(hunk.group(1))
             count = int(hunk.group(2) if hunk.group(2) is not None else 1)
             changed[path].update(range(first, first + count))
-    if not changed:
+    if not any(changed.values()):
         return None, f"git diff against {NEW_RTL_NAME} shows no added or changed line in rtl/"
+    return changed, None
+
+
+def history():
+    """Return True with NEW_RTL_BASE an ancestor of HEAD, False without it, None otherwise"""
+    found = git("rev-parse", "--verify", "--quiet", f"{NEW_RTL_BASE}^{{commit}}")
+    if found.returncode != 0:
+        if git("rev-parse", "--is-shallow-repository").stdout.strip() == "true":
+            return False, f"the clone is shallow and lacks commit {NEW_RTL_NAME}"
+        return False, f"the history of {ROOT} lacks commit {NEW_RTL_NAME}"
+    if git("merge-base", "--is-ancestor", NEW_RTL_BASE, "HEAD").returncode != 0:
+        return None, f"commit {NEW_RTL_NAME} is not an ancestor of HEAD"
+    return True, None
+
+
+def file_hash(path):
+    try:
+        with open(os.path.join(ROOT, path), "rb") as handle:
+            return hashlib.sha256(handle.read()).hexdigest()
+    except FileNotFoundError:
+        return "missing"
+
+
+def tree_hash():
+    """Hash the path and content hash of every tracked file under rtl/"""
+    listed = git("ls-files", "-z", "--", "rtl")
+    if listed.returncode != 0:
+        raise OSError(f"git ls-files failed: {listed.stderr.strip()}")
+    digest = hashlib.sha256()
+    for path in sorted(name for name in listed.stdout.split("\0") if name):
+        digest.update(f"{path}\0{file_hash(path)}\n".encode())
+    return digest.hexdigest()
+
+
+def ranges(numbers):
+    """Write a line set as 12-15,40, or - when it is empty"""
+    parts = []
+    for number in sorted(numbers):
+        if parts and number == parts[-1][1] + 1:
+            parts[-1][1] = number
+        else:
+            parts.append([number, number])
+    return ",".join(f"{low}-{high}" if high > low else str(low) for low, high in parts) or "-"
+
+
+def write_new_lines():
+    present, note = history()
+    if not present:
+        print(f"coverage: cannot write {NEW_LINES_NAME}, because {note}")
+        return 1
+    changed, error = diff_lines()
+    if changed is None:
+        print(f"coverage: cannot write {NEW_LINES_NAME}, because {error}")
+        return 1
+    rows = [f"rtl/\t{tree_hash()}\t-"]
+    rows += [f"{path}\t{file_hash(path)}\t{ranges(changed[path])}" for path in sorted(changed)]
+    with open(NEW_LINES, "w") as handle:
+        handle.write(f"# Generated by {REGENERATE} (python3 scripts/coverage_report.py"
+                     " --write-new-lines), do not edit\n"
+                     f"# Lines of rtl/ added or changed since {NEW_RTL_BASE}, taken from\n"
+                     f"# git diff -U0 {NEW_RTL_NAME} -- rtl/ as file, SHA-256 of its content and"
+                     " line ranges (- for none).\n"
+                     "# The rtl/ row hashes the path and SHA-256 of every tracked file under"
+                     " rtl/.\n")
+        handle.write("\n".join(rows) + "\n")
+    total = sum(len(lines) for lines in changed.values())
+    print(f"coverage: wrote {NEW_LINES_NAME}, {total} lines in {len(changed)} files changed"
+          f" since {NEW_RTL_NAME}")
+    return 0
+
+
+def read_new_lines():
+    """Return {file: lines}, {file: SHA-256} and the tree hash of the committed list"""
+    changed = {}
+    hashes = {}
+    tree = None
+    for path, digest, text in read_table(NEW_LINES, 3):
+        if path == "rtl/":
+            tree = digest
+            continue
+        changed[path] = set() if text == "-" else span(text, 0)
+        hashes[path] = digest
+    if tree is None:
+        raise ValueError(f"{NEW_LINES_NAME} has no rtl/ row")
+    return changed, hashes, tree
+
+
+def changed_lines():
+    """Return {file: lines} of the new RTL from the committed list, or None and the reason"""
+    stale = f"{NEW_LINES_NAME} is stale, regenerate it with {REGENERATE}"
+    try:
+        changed, hashes, tree = read_new_lines()
+        present, note = history()
+        current_tree = tree_hash()
+    except (OSError, ValueError) as error:
+        return None, f"cannot check {NEW_LINES_NAME}: {error}"
+    if present is None:
+        return None, note
+
+    # Compare the content of every listed file and of the whole of rtl/
+    problems = [f"{path} has changed since {NEW_LINES_NAME} was written"
+                for path in sorted(hashes) if file_hash(path) != hashes[path]]
+    if current_tree != tree and not problems:
+        problems.append(f"a file under rtl/ that {NEW_LINES_NAME} does not list was added,"
+                        " removed or changed since the list was written")
+
+    # Compare the list with git diff where the history allows it
+    if present:
+        print(f"coverage: new RTL lines from {NEW_LINES_NAME}, checked against git diff"
+              f" {NEW_RTL_NAME} and by content hash")
+        now, error = diff_lines()
+        if now is None:
+            return None, error
+        for path in sorted(set(now) | set(changed)):
+            if path not in changed:
+                problems.append(f"{path} has changed since {NEW_RTL_NAME} but is not listed")
+            elif path not in now:
+                problems.append(f"{path} is listed but git diff shows no change in it")
+            elif now[path] != changed[path]:
+                problems.append(f"{path} is listed with lines {ranges(changed[path])}, but git"
+                                f" diff gives {ranges(now[path])}")
+    else:
+        print(f"coverage: {note}, so the new RTL lines come from {NEW_LINES_NAME}, checked by"
+              " content hash only")
+    for problem in problems:
+        print(f"coverage: {problem}")
+    if problems:
+        return None, stale
     return changed, None
 
 
@@ -148,6 +275,11 @@ def read_bins(path):
 
 
 def main():
+    if sys.argv[1:] == ["--write-new-lines"]:
+        return write_new_lines()
+    if len(sys.argv) != 2 or sys.argv[1].startswith("-"):
+        print(__doc__.strip())
+        return 2
     dat = sys.argv[1]
     try:
         exclusions = read_table(EXCLUSIONS, 3)

@@ -83,9 +83,10 @@ starts `make formal` and `make elab` beside `make lint`, `make test` and
 the end. `make test` builds the testbenches of the small build with
 coverage, and `make coverage` then reports from that data. The data must
 match the tree and come from a complete passing run. `make coverage` also
-measures the RTL lines changed since release 1.0 (commit 2fe422c) and fails
-without that commit in the history, so `.ci/run` fetches the whole history
-of a shallow clone first. The top-level suite
+measures the RTL lines changed since release 1.0 (commit 2fe422c), which are
+listed in `dv/cov/new_rtl_lines.tsv`, so a shallow clone is enough. Run
+`make new-rtl-lines` and commit the list whenever `rtl/` changes, or the
+report fails on a stale list. The top-level suite
 compiles both builds side by side, each with all test groups, at `-O1` with
 the test sequences at `-O0`. It starts the tests of each build, the longest
 first, as soon as that build is ready. Top-level tests that fail and stand in the
