@@ -248,9 +248,13 @@ def changed_lines():
                 problems.append(f"{path} has changed since {NEW_RTL_NAME} but is not listed")
             elif path not in now:
                 problems.append(f"{path} is listed but git diff shows no change in it")
-            elif now[path] != changed[path]:
-                problems.append(f"{path} is listed with lines {ranges(changed[path])}, but git"
-                                f" diff gives {ranges(now[path])}")
+            else:
+                if now[path] - changed[path]:
+                    problems.append(f"{path} lines {ranges(now[path] - changed[path])} have"
+                                    " changed but are not listed")
+                if changed[path] - now[path]:
+                    problems.append(f"{path} lines {ranges(changed[path] - now[path])} are listed"
+                                    " but git diff shows no change in them")
     else:
         print(f"coverage: {note}, so the new RTL lines come from {NEW_LINES_NAME}, checked by"
               " content hash only")
