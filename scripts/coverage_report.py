@@ -250,11 +250,11 @@ def changed_lines():
                 problems.append(f"{path} is listed but git diff shows no change in it")
             else:
                 if now[path] - changed[path]:
-                    problems.append(f"{path} lines {ranges(now[path] - changed[path])} have"
-                                    " changed but are not listed")
+                    problems.append(f"{path} has changed lines that the list lacks:"
+                                    f" {ranges(now[path] - changed[path])}")
                 if changed[path] - now[path]:
-                    problems.append(f"{path} lines {ranges(changed[path] - now[path])} are listed"
-                                    " but git diff shows no change in them")
+                    problems.append(f"{path} has listed lines that git diff shows unchanged:"
+                                    f" {ranges(changed[path] - now[path])}")
     else:
         print(f"coverage: {note}, so the new RTL lines come from {NEW_LINES_NAME}, checked by"
               " content hash only")
