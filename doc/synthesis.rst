@@ -224,7 +224,7 @@ The target reads
 ``syn/build/small_aq_top/results/asap7/aquileia/base/1_2_yosys.v``, the
 ASAP7 cell models of the platform (the ``*RVT*.v`` files and ``empty.v`` of
 ``platforms/asap7/verilog/stdcell`` under ``FLOW_HOME``) and the macro
-models of ``rtl/aq_models.f``. It runs the two tests below into
+models of ``rtl/aq_models.f``. It runs the three tests below into
 ``build/gls`` and prints ``N passed, N failed``. A missing netlist, cell
 model or tool is a failure, and so is a netlist that carries an initial
 block or an initialized register, because the flow drops register initial
@@ -238,11 +238,14 @@ from ``rtl/``.
      - Default
      - Meaning
    * - ``GLS_STEPS``
-     - ``reset march``
+     - ``reset march syndrome``
      - Tests to run
    * - ``GLS_TEST``
      - ``march_all``
      - Top-level test of the march step
+   * - ``GLS_SYNDROME_TEST``
+     - ``ecc_uncorrectable_double``
+     - Top-level test of the syndrome step
    * - ``AQ_GLS_NETLIST``
      - the netlist of the small build
      - Netlist to simulate
@@ -266,6 +269,11 @@ from ``rtl/``.
      - Verilator (``dv/tb/aq_tb.sv``)
      - One top-level test (``GLS_TEST``, ``march_all`` by default) against
        the scoreboard of the RTL tests
+   * - Syndrome
+     - Verilator (``dv/tb/aq_tb.sv``)
+     - One syndrome-logging test (``GLS_SYNDROME_TEST``,
+       ``ecc_uncorrectable_double`` by default) against the same scoreboard,
+       with CORRECTED and UNCORRECTABLE events checked
 
 The reset test starts the netlist from X, with no initial value in the
 netlist, the cell models or the macro models. At least one of the outputs
@@ -282,13 +290,15 @@ requires at least one fuse request, because the repair interface starts its
 fuse load only after a quiet time of 1,024 cycles and the fuse and chain
 outputs would otherwise be seen idle only.
 
-The march test builds the top-level testbench on the netlist instead of the
-RTL. Icarus cannot build that testbench, which uses unpacked structures,
-``inside`` and DPI. Verilator 5.052 accepts the cell models, including the
-UDP tables of the flops, and ignores their specify blocks. Because Verilator
-has two states, X is checked by the Icarus test alone.
+The march and syndrome tests build the top-level testbench on the netlist
+instead of the RTL. The testbench is built once and runs both tests, so a
+failed build fails both. Icarus cannot build that testbench, which uses
+unpacked structures, ``inside`` and DPI. Verilator 5.052 accepts the cell
+models, including the UDP tables of the flops, and ignores their specify
+blocks. Because Verilator has two states, X is checked by the Icarus test
+alone.
 
-Because the whole netlist needed 6.8 GB in Verilator, the march test
+Because the whole netlist needed 6.8 GB in Verilator, the build
 verilates the channel engine once and shares it among its four instances.
 ``dv/gls/probes.py`` splits the netlist into the channel engine, renamed
 ``aq_chan``, and the rest of ``aq_top``. Verilator builds the channel engine
@@ -297,6 +307,21 @@ testbench around the top, with the wrapper of the library standing for each
 channel engine. The ``--hierarchical`` mode of Verilator cannot be used,
 because it verilates the block with all files of the testbench and refuses
 to build a library with ``--timing`` once any of them holds a delay.
+
+The syndrome test runs with the on-die ECC on (MODE.ECC_MODE = 1). The
+default test places two stuck cells in each of five words per channel,
+across data and check mats, and runs the syndrome-logging program. Some
+reads of these words find one wrong cell and others find two, so the test
+logs both CORRECTED and UNCORRECTABLE events, and a fail record for each
+uncorrectable read with a wrong data cell. After the program, the testbench
+compares ``CH_SYN_STATUS`` and the ``CH_CORRECTED``, ``CH_UNCORR`` and
+``CH_SYN_DROPPED`` counters with the scoreboard and pops every entry of the
+syndrome FIFO against its predicted event. The step also adds up the
+CORRECTED and UNCORRECTABLE events that the scoreboard checked on the four
+channels and fails when either sum is 0. Other tests of the ECC list pass
+with one kind only (``ecc_correct_single`` and ``ecc_event_storm`` log
+CORRECTED events alone), so a test given in ``GLS_SYNDROME_TEST`` must log
+both.
 
 The testbench reads ``u_disp.o_ch_adv_en``, ``u_disp.i_ch_room`` and
 ``g_chan[ch].u_chan.u_sched.o_reread_issued`` inside the engine. Because

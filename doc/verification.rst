@@ -374,9 +374,10 @@ The model self-test runs without the RTL:
 
    dv/tb/selftest/run.sh
 
-``make gls`` runs one test on the synthesized netlist of the small build,
-outside CI, beside a separate reset test from X. Both are described in the
-Netlist simulation section of Synthesis and layout.
+``make gls`` runs a march test and a syndrome-logging test on the
+synthesized netlist of the small build, outside CI, beside a separate reset
+test from X. All three are described in the Netlist simulation section of
+Synthesis and layout.
 
 Run time
 ~~~~~~~~

@@ -6,7 +6,8 @@ root="$PWD"
 
 netlist="${AQ_GLS_NETLIST:-$root/syn/build/small_aq_top/results/asap7/aquileia/base/1_2_yosys.v}"
 test="${GLS_TEST:-march_all}"
-steps="${GLS_STEPS:-reset march}"
+syndrome_test="${GLS_SYNDROME_TEST:-ecc_uncorrectable_double}"
+steps="${GLS_STEPS:-reset march syndrome}"
 out="$root/build/gls"
 passed=0
 failed=0
@@ -94,7 +95,7 @@ reset_test() {
   result "reset ($((SECONDS - start)) s, log $out/reset.log)" "$status"
 }
 
-# Build the top-level testbench on the netlist and run one test
+# Build the top-level testbench on the netlist
 # The channel engine is verilated once into a library that serves its four
 # instances, because the whole netlist needed 6.8 GB in Verilator. Verilator
 # builds no library with --timing when any source has a delay, and its own
@@ -103,9 +104,10 @@ reset_test() {
 # files are compiled one by one, and the dataflow optimizer stays off to
 # save memory. Against -O0, -O1 doubles the library's compile time but
 # halves the run time of the test, which is the longer of the two.
-march_test() {
+# The march and syndrome steps share one build, which is tried once.
+top_built=""
+build_top() {
   local start=$SECONDS
-  local status=0
   local opt="${GLS_OPT:--O1}"
   local tb=(dv/tb/aq_fault_pkg.sv dv/tb/aq_ref_pkg.sv dv/tb/aq_prog_lib_pkg.sv
     dv/tb/aq_array_model.sv dv/tb/aq_scoreboard.sv dv/tb/aq_apb_if.sv dv/tb/aq_jtag_if.sv
@@ -113,6 +115,12 @@ march_test() {
     dv/tb/aq_chain_model.sv dv/tb/aq_fuse_model.sv dv/tb/aq_rbb.c dv/tb/aq_tb.sv)
   local waivers=(-Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -Wno-TIMESCALEMOD -Wno-IMPLICITSTATIC
     -Wno-UNUSED -Wno-UNDRIVEN -Wno-PINCONNECTEMPTY -Wno-SPECIFYIGN -Wno-MULTIDRIVEN)
+
+  if [ -n "$top_built" ]; then
+    [ "$top_built" = yes ]
+    return
+  fi
+  top_built=no
 
   # Build the channel engine library
   echo "gls: building the channel engine library in Verilator"
@@ -123,8 +131,7 @@ march_test() {
     "$out/aq_chan_gls.v" "${macros[@]}" "${cells[@]}" >"$out/chan_build.log" 2>&1; then
     grep -E "%Error|error:" "$out/chan_build.log" | head -20
     echo "gls: Verilator could not build the channel engine, see $out/chan_build.log"
-    result "$test build ($((SECONDS - start)) s)" 1
-    return
+    return 1
   fi
   echo "gls: channel engine library built in $((SECONDS - start)) s"
 
@@ -138,26 +145,67 @@ march_test() {
     "${macros[@]}" "${cells[@]}" "${tb[@]}" >"$out/top_build.log" 2>&1; then
     grep -E "%Error|error:" "$out/top_build.log" | head -20
     echo "gls: Verilator could not build the testbench, see $out/top_build.log"
-    result "$test build ($((SECONDS - start)) s)" 1
-    return
+    return 1
   fi
   echo "gls: testbench built in $((SECONDS - start)) s"
+  top_built=yes
+}
 
-  # Run the test against the scoreboard
+# Run one top-level test against the scoreboard
+run_top() {
+  echo "gls: running $1"
+  timeout "${GLS_TIMEOUT:-7200}" stdbuf -oL "$out/top/aq_tb" +TEST="$1" +seed=1 2>&1 |
+    tee "$out/$1.log" | grep --line-buffered -E "^\[|^ERROR|^PASS|^FAIL|%Error|%Fatal"
+  grep -q "^1 passed, 0 failed" "$out/$1.log"
+}
+
+# Run the march test
+march_step() {
+  local start
+  local status=0
+  if ! build_top; then
+    result "$test (testbench not built)" 1
+    return
+  fi
   start=$SECONDS
-  echo "gls: running $test"
-  timeout "${GLS_TIMEOUT:-7200}" stdbuf -oL "$out/top/aq_tb" +TEST="$test" +seed=1 2>&1 |
-    tee "$out/$test.log" | grep --line-buffered -E "^\[|^ERROR|^PASS|^FAIL|%Error|%Fatal"
-  grep -q "^1 passed, 0 failed" "$out/$test.log" || status=1
+  run_top "$test" || status=1
   result "$test ($((SECONDS - start)) s, log $out/$test.log)" "$status"
+}
+
+# Run the syndrome-logging test
+# A test can pass with no CORRECTED or no UNCORRECTABLE event at all, so the
+# step adds up the counts that the scoreboard checked on each channel and
+# fails when either sum is 0.
+syndrome_step() {
+  local start
+  local status=0
+  local counts channels corrected uncorrectable
+  if ! build_top; then
+    result "$syndrome_test (testbench not built)" 1
+    return
+  fi
+  start=$SECONDS
+  run_top "$syndrome_test" || status=1
+
+  # Add up the checked events of the channels
+  counts="$(sed -nE 's/.* ([0-9]+) corrected, ([0-9]+) uncorrectable checked$/\1 \2/p' \
+    "$out/$syndrome_test.log" | awk '{ c += $1; u += $2; n++ } END { print n + 0, c + 0, u + 0 }')"
+  read -r channels corrected uncorrectable <<<"$counts"
+  echo "gls: $syndrome_test checked $corrected CORRECTED and $uncorrectable UNCORRECTABLE events on $channels channels"
+  if [ "$corrected" -eq 0 ] || [ "$uncorrectable" -eq 0 ]; then
+    echo "gls: $syndrome_test must check both CORRECTED and UNCORRECTABLE events"
+    status=1
+  fi
+  result "$syndrome_test ($((SECONDS - start)) s, log $out/$syndrome_test.log)" "$status"
 }
 
 for step in $steps; do
   case "$step" in
     reset) reset_test ;;
-    march) march_test ;;
+    march) march_step ;;
+    syndrome) syndrome_step ;;
     *)
-      echo "gls: unknown step $step (reset or march)"
+      echo "gls: unknown step $step (reset, march or syndrome)"
       result "$step" 1
       ;;
   esac

@@ -74,7 +74,7 @@ review" the design-review tables.
 | `make ra-figure` | the analyzer against the exhaustive solver on 10,000 maps | no |
 | `make synth` | synthesis and timing of the whole `aq_top` (`AQ_BUILD=small` for the small build) with the OpenROAD flow | no |
 | `AQ_TOP=<unit> make pnr` | layout of one unit (`AQ_BUILD` defaults to `small`), `make pnr-all` each unit of `syn/pnr_units.txt`, `make pnr-report` one line per laid-out unit | no |
-| `make gls` | simulation of the synthesized netlist of the small build (reset from X in Icarus and a march test) | no |
+| `make gls` | simulation of the synthesized netlist of the small build (reset from X in Icarus, a march test and a syndrome-logging test) | no |
 
 The test command is `make lint test coverage elab formal mutants`. `.ci/run`
 starts `make formal` and `make elab` beside `make lint`, `make test` and
