@@ -355,6 +355,9 @@ command ends with ``REP_FUSE_TIMEOUT`` and ``o_done`` at 1 in the cycle that
 begins at E + T + 2, and the load goes on as `Fuse records at reset`_ gives. A
 request that times out is therefore 1 for T + 1 cycles, the same as a request
 whose acknowledge comes at E + T. FUSE_TIMEOUT = 0 turns the timeout off.
+The interface holds FUSE_TIMEOUT in a register of its own, so a write to it
+reaches the timeout compare one cycle later than it reaches the rest of the
+engine. A wait uses the value that stood in FUSE_TIMEOUT two edges earlier.
 
 Fuse records at reset
 ~~~~~~~~~~~~~~~~~~~~~

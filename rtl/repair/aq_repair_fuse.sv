@@ -68,6 +68,7 @@ module aq_repair_fuse
   logic [FUSE_TIMEOUT_W-1:0] quiet_r;
   logic fuse_ack_r;
   logic [FUSE_DW-1:0] fuse_rdata_r;
+  logic [FUSE_TIMEOUT_W-1:0] timeout_r;
   logic wait_expired;
   logic load_expired;
   logic quiet_expired;
@@ -89,6 +90,18 @@ module aq_repair_fuse
     end
   end
 
+  // Register the timeout limit
+  // Start the timeout compare at a flop instead of the configuration port, whose input budget
+  // leaves little of the period. The load ignores the limit, and no command starts in the
+  // cycle after reset, so the cleared flop is never used.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timeout_r <= '0;
+    end else begin
+      timeout_r <= i_timeout;
+    end
+  end
+
   // Take a word as a record only if nothing outside the record is blown. A word with any
   // other bit pattern would miscompare on every later read-back, so it holds its spare instead.
   assign fuse_loadable = fuse_rdata_r[REP_REC_W-1] && (fuse_rdata_r[FUSE_DW-1:REP_REC_W] == '0);
@@ -106,7 +119,7 @@ module aq_repair_fuse
 
   // Expire one count later than the limit. The first registered value after the request changes
   // is the level from before the change, so the macro still gets the full limit at the port.
-  assign wait_expired = (i_timeout != '0) && (wait_r >= i_timeout);
+  assign wait_expired = (timeout_r != '0) && (wait_r >= timeout_r);
 
   // The load runs before software can set FUSE_TIMEOUT, so it keeps the reset value
   assign load_expired = (wait_r >= FUSE_LOAD_TIMEOUT);
