@@ -492,6 +492,189 @@ task automatic test_ecc_repair_bypass_verdict();
   fuse_program(REP_UNREPAIRABLE);
 endtask
 
+// Read every analyzer window, the allocation registers of each tested bank included
+// ALLOC_BANK is written to walk the banks and then set back to the value read first.
+task automatic ecc_window_read(output logic [31:0] words[$], output string names[$]);
+  logic [7:0] offsets[10] = '{8'h00, 8'h04, 8'h08, 8'h0C, 8'h10, 8'h58, 8'h50, 8'h5C, 8'h54, 8'h60};
+  string labels[10] = '{
+      "STATUS",
+      "VERDICT_LO",
+      "VERDICT_HI",
+      "EARLY",
+      "ALLOC_BANK",
+      "NODES",
+      "ANALYZED_LO",
+      "ANALYZED_HI",
+      "DROPPED_LO",
+      "DROPPED_HI"
+  };
+  logic [31:0] value;
+  words.delete();
+  names.delete();
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    logic [31:0] selected;
+    foreach (offsets[i]) begin
+      analyzer_read(ch, offsets[i], value);
+      words.push_back(value);
+      names.push_back($sformatf("ch%0d %s", ch, labels[i]));
+      if (offsets[i] == 8'h10) selected = value;
+    end
+
+    // Walk the banks of the test
+    for (int bank = 0; bank <= cfg.banks_m1; bank++) begin
+      reg_write(REG_ANA_BASE + 16'(ch * CHAN_WINDOW) + 16'h10, 32'(bank));
+      analyzer_read(ch, 8'h14, value);
+      words.push_back(value);
+      names.push_back($sformatf("ch%0d bank %0d ALLOC_COUNT", ch, bank));
+      for (int i = 0; i < SPARE_ROWS; i++) begin
+        analyzer_read(ch, 8'h20 + 8'(4 * i), value);
+        words.push_back(value);
+        names.push_back($sformatf("ch%0d bank %0d ALLOC_ROW%0d", ch, bank, i));
+      end
+      for (int i = 0; i < SPARE_COLS; i++) begin
+        analyzer_read(ch, 8'h40 + 8'(4 * i), value);
+        words.push_back(value);
+        names.push_back($sformatf("ch%0d bank %0d ALLOC_COL%0d", ch, bank, i));
+      end
+    end
+    reg_write(REG_ANA_BASE + 16'(ch * CHAN_WINDOW) + 16'h10, selected);
+  end
+endtask
+
+// Value of one named register in a window read, X when the read has no such name
+function automatic logic [31:0] ecc_window_word(logic [31:0] words[$], string names[$],
+                                                string name);
+  foreach (names[i]) if (names[i] == name && i < words.size()) return words[i];
+  return 'x;
+endfunction
+
+// Compare a window read with the reference, reporting the first difference of each register
+task automatic ecc_window_compare(logic [31:0] reference_words[$], logic [31:0] words[$],
+                                  string names[$], string when, longint read_cycle,
+                                  ref bit reported[$], ref int differences);
+  if (words.size() != reference_words.size()) begin
+    fail($sformatf(
+         "%s: %0d window words read, expected %0d", when, words.size(), reference_words.size()));
+    return;
+  end
+  foreach (words[i]) begin
+    if (words[i] === reference_words[i]) continue;
+    differences++;
+    if (reported[i]) continue;
+    reported[i] = 1;
+    fail($sformatf(
+         "%s, read from cycle %0d: %s is %08h, the bypass test left %08h",
+         when,
+         read_cycle,
+         names[i],
+         words[i],
+         reference_words[i]
+         ));
+  end
+endtask
+
+// A syndrome-logging test leaves every analyzer window as the last bypass test left it, both
+// while it runs and after it, STATUS included
+task automatic test_ecc_ra_window_steady();
+  tb_cfg_t c = default_cfg();
+  logic [31:0] left[$];
+  logic [31:0] words[$];
+  string names[$];
+  bit reported[$];
+  int differences = 0;
+  int busy_rounds = 0;
+  int records;
+  logic [31:0] verdicts;
+  logic [31:0] mode;
+  longint started;
+  longint elapsed;
+  c.banks_m1 = 3;
+  prepare(c);
+
+  // Leave fails and allocations on every channel and an unrepairable bank on ch1
+  note("bypass test with stuck cells, a column and a word line on every channel");
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    stuck_cell(ch, 0, (3 + ch) % 16, ch % 8, (5 * ch + 1) % DATA_W, ch % 2);
+    column_line_fail(ch, 1, (ch + 2) % 8, 4, 12);
+    word_line(ch, 3, (ch + 6) % 16);
+  end
+  for (int row = 0; row < 9; row++) word_line(1 % CHANNELS, 2, row);
+  load_march(c.banks_m1);
+  run_program();
+
+  // Read the window twice while idle, which must agree
+  ecc_window_read(left, names);
+  ecc_window_read(words, names);
+  foreach (left[i]) reported.push_back(0);
+  ecc_window_compare(left, words, names, "second read while idle", cycle, reported, differences);
+  note($sformatf("%0d window words left by the bypass test", left.size()));
+
+  // Check that the bypass test left a window worth comparing
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    int allocations = 0;
+    logic [31:0] value;
+    value = ecc_window_word(left, names, $sformatf("ch%0d STATUS", ch));
+    if (value[2:0] !== 3'b101)
+      fail($sformatf(
+           "ch%0d STATUS %08h after the bypass test, expected done and complete", ch, value));
+    value = ecc_window_word(left, names, $sformatf("ch%0d ANALYZED_LO", ch));
+    if ($isunknown(value) || value == 0)
+      fail($sformatf("ch%0d ANALYZED_LO %08h after a bypass test with fails", ch, value));
+    for (int bank = 0; bank <= c.banks_m1; bank++) begin
+      value = ecc_window_word(left, names, $sformatf("ch%0d bank %0d ALLOC_COUNT", ch, bank));
+      if (!$isunknown(value) && value != 0) allocations++;
+    end
+    if (allocations == 0) fail($sformatf("ch%0d allocated no spare in the bypass test", ch));
+  end
+  verdicts = ecc_window_word(left, names, "ch1 VERDICT_LO");
+  if (verdicts[9:8] !== 2'(VERDICT_UNREPAIRABLE))
+    fail($sformatf("ch1 VERDICT_LO %08h, bank 2 is not unrepairable", verdicts));
+
+  // Syndrome-logging test over the same banks, long enough for several window reads
+  // Two stuck cells in a word of each channel give records that the analyzers must not take.
+  c.ecc_on = 1;
+  configure(c);
+  reg_read(REG_MODE, mode);
+  if (!mode[2])
+    fail($sformatf("MODE %08h has ECC_MODE clear before the syndrome-logging test", mode));
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    stuck_cell(ch, 0, 9, (ch + 5) % 8, (3 * ch + 10) % DATA_W, 0);
+    stuck_cell(ch, 0, 9, (ch + 5) % 8, (3 * ch + 20) % DATA_W, 0);
+  end
+  syndrome_march(code, full_region(), 3 * CHANNELS);
+  load_program(code);
+  start_test();
+  started = cycle;
+  for (int i = 0; i < 100 && !busy; i++) @(posedge clk);
+  if (!busy) fail("o_busy did not rise after START of the syndrome-logging test");
+
+  // Read the window over and over while the engine is busy
+  while (busy) begin
+    longint read_cycle = cycle;
+    string  when;
+    ecc_window_read(words, names);
+    busy_rounds++;
+    when = $sformatf("syndrome-logging test busy, read %0d", busy_rounds);
+    ecc_window_compare(left, words, names, when, read_cycle, reported, differences);
+  end
+  elapsed = cycle - started;
+  note($sformatf("%0d window reads in the %0d cycles from START", busy_rounds, elapsed));
+  if (busy_rounds < 2)
+    fail($sformatf("only %0d window reads fell while the engine was busy", busy_rounds));
+  run_and_check(600_000, 1);
+  `AQ_GET(0, records, board.record_count())
+  if (records == 0) fail("the syndrome-logging test logged no record on ch0");
+
+  // Read the window twice after the end
+  for (int round = 0; round < 2; round++) begin
+    longint read_cycle = cycle;
+    string  when = $sformatf("after the syndrome-logging test, read %0d", round + 1);
+    ecc_window_read(words, names);
+    ecc_window_compare(left, words, names, when, read_cycle, reported, differences);
+  end
+  note($sformatf("%0d window words differed from the bypass test's", differences));
+endtask
+
 // EC-03: a bit_mask that sets the top bit index alone turns the check mats to the other polarity
 // and leaves every data mat as it is
 task automatic test_ecc_check_polarity();
@@ -979,6 +1162,7 @@ task automatic run_ecc_test(string name, output bit found);
     "ecc_reset_mid_test": test_ecc_reset_mid_test();
     "ecc_fifo_meet": test_ecc_fifo_meet();
     "ecc_version": test_ecc_version();
+    "ecc_ra_window_steady": test_ecc_ra_window_steady();
     default: found = 0;
   endcase
 endtask

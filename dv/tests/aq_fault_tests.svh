@@ -99,7 +99,8 @@ function automatic bit placement_clash(fault_t a, fault_t b);
 endfunction
 
 // Inject faults of one class, run an algorithm and count the faults a fail record covers
-// With check_mats set, every fault is placed in a check mat.
+// With check_mats set, every fault and its aggressors sit in a check mat (codeword bits DATA_W
+// and up), and the run stays in bypass, where the check bits are written and compared.
 task automatic run_detection(input string algorithm, input string class_text, input int count,
                              input int seed, input int banks, input bit print_misses,
                              output int detected, output int total, input bit check_mats = 0);
@@ -108,9 +109,11 @@ task automatic run_detection(input string algorithm, input string class_text, in
   neighborhood_e nbhd;
   aq_rand rng;
   logic [31:0] status;
+  logic [31:0] mode;
   fault_t placed[CHANNELS][$];
   int rows;
   int cols;
+  int data_records = 0;
 
   detected = 0;
   total = 0;
@@ -120,6 +123,7 @@ task automatic run_detection(input string algorithm, input string class_text, in
   end
   rng = new(seed * 7919 + 13);
   c.banks_m1 = banks - 1;
+  c.ecc_on = 0;
   if (topological(algorithm)) random_topology(rng, c);
   configure(c);
   clear_arrays();
@@ -128,8 +132,15 @@ task automatic run_detection(input string algorithm, input string class_text, in
   note($sformatf("%s, %0d %s faults per channel, row perm %h xor %h, col perm %h xor %h, tc %h %h",
                  algorithm, count, class_name(cls), cfg.scramble.row_perm, cfg.scramble.row_xor,
                  cfg.scramble.col_perm, cfg.scramble.col_xor, cfg.tc, cfg.folded));
+  if (check_mats) note("every fault in a check mat");
+
+  // Check the mode, because only bypass compares the check bits
+  reg_read(REG_MODE, mode);
+  if (mode[2]) fail($sformatf("MODE %08h has ECC_MODE set in a detection run", mode));
 
   // Place the faults, spread over banks and mats
+  // Check mats take the next bank after every ECC_K faults, so each bank gets its share of the
+  // few check mats.
   for (int ch = 0; ch < CHANNELS; ch++) begin
     for (int i = 0; i < count; i++) begin
       fault_t f;
@@ -140,7 +151,7 @@ task automatic run_detection(input string algorithm, input string class_text, in
         f.cls = cls;
         f.nbhd = nbhd;
         f.id = i;
-        f.bank = (i / DATA_W) % (cfg.banks_m1 + 1);
+        f.bank = (i / (check_mats ? ECC_K : DATA_W)) % (cfg.banks_m1 + 1);
         f.bit_index = check_mats ? DATA_W + (i + ch) % ECC_K : (i + ch) % DATA_W;
         f.prow = rng.below(rows);
         f.pcol = rng.below(cols);
@@ -162,6 +173,23 @@ task automatic run_detection(input string algorithm, input string class_text, in
     end
   end
 
+  // Count the faults whose victim and aggressor both sit in a check mat
+  if (check_mats) begin
+    int in_check = 0;
+    int placed_total = 0;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      foreach (placed[ch][i]) begin
+        fault_t f = placed[ch][i];
+        placed_total++;
+        if (f.bit_index >= DATA_W && f.bit_index < CW_W && f.agg_bit >= DATA_W && f.agg_bit < CW_W)
+          in_check++;
+        else fail($sformatf("ch%0d fault %s is outside the check mats", ch, describe(f)));
+      end
+    end
+    note($sformatf("%0d of %0d faults placed in check mats", in_check, placed_total));
+    if (placed_total == 0) fail("no fault placed in a check mat");
+  end
+
   // Run the algorithm
   if (!detect_program(algorithm, code)) begin
     fail($sformatf("no program for %s", algorithm));
@@ -179,6 +207,17 @@ task automatic run_detection(input string algorithm, input string class_text, in
     for (int r = 0; r < records; r++) begin
       fail_record_t rec;
       `AQ_GET(ch, rec, board.record_at(r))
+      // Expect no failing data bit, because only check cells are faulty
+      if (check_mats && rec.mask[DATA_W-1:0] != 0) begin
+        data_records++;
+        if (data_records <= 5)
+          fail($sformatf(
+               "ch%0d record %0d fails data bits %h with faults in check mats only",
+               ch,
+               r,
+               rec.mask[DATA_W-1:0]
+               ));
+      end
       for (int b = 0; b < CW_W; b++)
       if (rec.mask[b])
         seen[(longint'(rec.bank) << 40) | (longint'(rec.row) << 16) | (longint'(rec.col) << 8) | b] = 1;
@@ -196,6 +235,7 @@ task automatic run_detection(input string algorithm, input string class_text, in
     end
     check_channel(ch, int'(CH_DONE), 0);
   end
+  if (data_records > 5) fail($sformatf("%0d records in all fail data bits", data_records));
   note($sformatf("%0d of %0d %s faults detected", detected, total, class_name(cls)));
 endtask
 
@@ -207,11 +247,14 @@ task automatic test_detect();
   int seed;
   int detected;
   int total;
+  bit check_mats;
   if (!$value$plusargs("ALG=%s", algorithm)) algorithm = "march_c";
   if (!$value$plusargs("CLASS=%s", class_text)) class_text = "saf";
   if (!$value$plusargs("COUNT=%d", count)) count = 50;
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
-  run_detection(algorithm, class_text, count, seed, 2, 1, detected, total);
+  check_mats = $test$plusargs("CHECK_MATS");
+  run_detection(algorithm, class_text, count, seed, 2, 1, detected, total, check_mats);
+  if (total == 0) fail("no fault placed");
   $display("DETECT %s %s %0d of %0d", algorithm, class_text, detected, total);
 endtask
 

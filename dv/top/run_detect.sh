@@ -3,14 +3,34 @@
 set -u
 cd "$(dirname "$0")/../.."
 build=${BUILD:-small}
+mats=${MATS:-data}
 out=build/top_$build
+if [ "$mats" != data ] && [ "$mats" != check ]; then
+  echo "detect: MATS=$mats, expected data or check"
+  exit 1
+fi
+
 # One small-build seed holds 1,024 faults and one large-build seed 2,048
-if [ "$build" = large ]; then
-  seeds=${SEEDS:-1}
-  count=${COUNT:-128}
+# The check mats are few (7 or 8 a bank), so a check run places four faults in each of them,
+# the density of the small build's data mats, and takes more seeds to reach 2,000 instances.
+if [ "$mats" = check ]; then
+  plusargs=+CHECK_MATS
+  if [ "$build" = large ]; then
+    seeds=${SEEDS:-3}
+    count=${COUNT:-64}
+  else
+    seeds=${SEEDS:-10}
+    count=${COUNT:-56}
+  fi
 else
-  seeds=${SEEDS:-2}
-  count=${COUNT:-256}
+  plusargs=""
+  if [ "$build" = large ]; then
+    seeds=${SEEDS:-1}
+    count=${COUNT:-128}
+  else
+    seeds=${SEEDS:-2}
+    count=${COUNT:-256}
+  fi
 fi
 jobs=${JOBS:-2}
 if [ ! -x "$out/aq_tb" ]; then
@@ -37,10 +57,11 @@ run_one() {
   local algorithm=${1%%:*}
   local class=${1##*:}
   local seed=$2
-  local log=$out/detect_${algorithm}_${class}_$seed.log
+  local log=$out/detect_${mats}_${algorithm}_${class}_$seed.log
   local start=$SECONDS
+  # shellcheck disable=SC2086
   timeout 3600 "$out/aq_tb" +TEST=detect +ALG="$algorithm" +CLASS="$class" +COUNT="$count" \
-    +seed="$seed" > "$log" 2>&1
+    +seed="$seed" $plusargs > "$log" 2>&1
   local line
   line=$(grep "^DETECT" "$log")
   if [ -z "$line" ] || ! grep -q "^1 passed, 0 failed" "$log"; then
@@ -51,9 +72,9 @@ run_one() {
   grep "^MISS" "$log"
 }
 export -f run_one
-export out count
+export out count mats plusargs
 
-echo "detect: $build build, $seeds seeds of $count faults per channel, $jobs at a time"
+echo "detect: $build build, faults in $mats mats, $seeds seeds of $count faults per channel, $jobs at a time"
 # FIRST_SEED skips seeds whose logs are already in place
 for seed in $(seq "${FIRST_SEED:-1}" "$seeds"); do
   for claim in $claims; do echo "$claim $seed"; done
@@ -61,7 +82,8 @@ done | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"'
 
 # Gather the table from the logs
 status=0
-printf '\n%-12s %-8s %9s %9s %8s %6s\n' algorithm class detected injected percent misses
+printf '\nDetection, %s build, faults in %s mats\n' "$build" "$mats"
+printf '%-12s %-8s %9s %9s %8s %6s\n' algorithm class detected injected percent misses
 for claim in $claims; do
   algorithm=${claim%%:*}
   class=${claim##*:}
@@ -69,7 +91,7 @@ for claim in $claims; do
   total=0
   misses=0
   for seed in $(seq 1 "$seeds"); do
-    log=$out/detect_${algorithm}_${class}_$seed.log
+    log=$out/detect_${mats}_${algorithm}_${class}_$seed.log
     line=$(grep "^DETECT" "$log" 2>/dev/null)
     if [ -z "$line" ] || ! grep -q "^1 passed, 0 failed" "$log"; then
       status=1
