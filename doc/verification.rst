@@ -961,6 +961,12 @@ runs in bypass, the reset value, with the check mats compared.
        meeting APB head reads and pops
    * - ``ecc_version``
      - VERSION reads 0x0000_0101
+   * - ``ecc_ra_window_steady``
+     - A bypass test leaves fails, allocations and an unrepairable bank. A
+       syndrome-logging test with fails then runs while every analyzer
+       register, STATUS and the allocation registers of each tested bank
+       included, is read over and over, and every read during and after
+       the test must equal the read after the bypass test
 
 For EC-04, the ``storm`` test runs with the widened outstanding-read queue
 in both builds. The rate tests and the macro count of ``make synth`` have
@@ -1424,6 +1430,24 @@ With ``BUILD=large`` the script runs the three tiled Type-1 classes only, on
 the large build, with one seed of 128 faults per channel, which holds 2,048
 faults (16 channels). You can narrow a run with ``CLAIMS`` (for example
 ``CLAIMS="delta:dsnpsf"``).
+
+``MATS`` selects the mats that take the faults, ``data`` by default or
+``check``. With ``MATS=check`` every fault and its aggressors are placed in
+the check mats (codeword bits W to W + K - 1), and the run stays in bypass,
+where the check bits are written and compared like the data bits. The test
+fails when a placed fault lies outside the check mats or a fail record
+marks a data bit. A bank has only K check mats, so the faults go to the
+banks in turns of K, which places four faults in each check mat of each
+bank, as the data-mat run of the small build does in its data mats. The
+small build then runs 10 seeds of 56 faults per channel (2,240 instances
+per pair), and the large build 3 seeds of 64 faults per channel (3,072 per
+class). The logs are named after the mats (``detect_check_...`` or
+``detect_data_...``), so both runs can share a build folder.
+
+.. code-block:: text
+
+   MATS=check JOBS=2 make detect
+   BUILD=large MATS=check JOBS=2 make detect
 
 Measured figures
 ~~~~~~~~~~~~~~~~

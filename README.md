@@ -177,7 +177,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - With the hang limit at 0, hang isolation is off, and an array port that never accepts a presented command keeps the engine busy until `rst_n`, because neither ABORT nor the scheduler's stop can withdraw a presented command.
 - The large repair unit misses setup at WC in layout on the release 1.0 RTL. Two layouts of the changed unit were run: a36eaf5 missed by 29.0 ps on paths from `i_cfg` into the verdict check, and 2fe422c (run from 2753629) by 42.0 ps (TNS -229.7 ps) on paths from the `i_fuse_ack` input through the fuse timeout to `err_bank_r`, where the hold repair of that unit (40 ps margin) put about 400 ps of buffers. Both routed with no DRC violation and met hold. The best passing row of that unit (0036c94) predates both `aq_repair` changes. Registering the fuse handshake inputs before the timeout logic would remove the path, at one more cycle of fuse handshake. The small repair unit of the release RTL passes.
 - Release 1.1 is not yet measured beyond the first table: `make synth` of both builds (and the macro count of EC-04), `make pnr` of the units that the feature changed (data generator, scheduler, comparator, logger, analyzer, repair unit, dispatcher, register access), `make gls` with a syndrome-logging test, `make detect` with faults in check mats only (the detection script has no switch for it yet) and of the large build, `make rate` of the large build, and `make ra-figure` have not been run on the 1.1 RTL.
-- During a syndrome-logging test the analyzer's STATUS busy bit reads 1, because the analyzer waits in its test state, while the specification says that the analyzer window stays as the last bypass test left it. The top-level test compares the window before and after such a test, not during it.
+- During a syndrome-logging test the analyzer's STATUS reads 0x0E (test in progress, final done clear) where the last bypass test left 0x0D, while the specification says that the whole analyzer window stays as that test left it. `ecc_ra_window_steady` reads every analyzer register while such a test runs and fails on STATUS alone in both builds (every other register, and STATUS after the test, keep their values), so it is listed in `dv/top/known_failures.txt`.
 - Every row of the (72, 64) parity-check matrix has an even count of ones, so a solid word and its complement get the same check bits. With ECC on, check cells then see no transition under solid-data tests, and their transition and coupling faults are found only in bypass.
 - No functional cover points were added for the syndrome event kinds, the syndrome FIFO drop or the two modes, so coverage of the new RTL is given by its line and branch figures only.
 - The mutant rows M36 and M40, drawn from the lines the feature changed, survive because each is equivalent to the design (a size guard whose two forms agree for both builds, and a write past the last bank that SystemVerilog ignores). With M21 they would be three waivers against a limit of two, so they stand in `dv/mutants/known_survivors.tsv`, which the mutant run reports apart without failing.
