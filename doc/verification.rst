@@ -969,8 +969,9 @@ runs in bypass, the reset value, with the check mats compared.
        the test must equal the read after the bypass test
 
 For EC-04, the ``storm`` test runs with the widened outstanding-read queue
-in both builds. The rate tests and the macro count of ``make synth`` have
-not been run on this RTL.
+in both builds, and the rate tests of both builds keep their targets (see
+the measured results of the project overview). The macro count of ``make
+synth`` has not been taken on this RTL.
 
 Probe tests
 ~~~~~~~~~~~

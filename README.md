@@ -94,9 +94,9 @@ reported apart without failing the suite.
 Release 1.1 (on-die ECC) is in progress on this RTL. The figures measured
 again on the 1.1 RTL are in the first table below. Every other figure is
 still that of release 1.0 and stands in the second table with the commit it
-was measured on: synthesis, layouts, netlist simulation, the command rate
-and detection of the large build, the analyzer figure and the protocol
-model. The known issues
+was measured on: synthesis, layouts, netlist simulation, the analyzer
+figure and the protocol model. The rows that name commit 8116874 were
+measured with the testbench of that commit on the same RTL. The known issues
 list what release 1.1 still lacks.
 
 | figure, release 1.1 RTL, commit d9a7b50 | target | measured | command |
@@ -112,6 +112,11 @@ list what release 1.1 still lacks.
 | mutants, 36 rows | every row killed or waived, at most two waivers, within ten minutes on eight cores | 33 killed, M21 waived, none failing; M36 and M40 survive as equivalents and are reported apart as known survivors (see the known issues). 676 s on 8 cores, in which M34 ran 371 s because the runner then missed the comparator bench's indented `FAIL` lines; the runner now stops on them, and M34 alone is then killed in 40 s. The 676 s miss the ten-minute aim, and the whole run has not been timed again with the fixed runner | `make mutants` |
 | top-level command rate, tiled Type-1, small build, in bypass, latency 8 and 63 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies (about 185 s each, two at a time, on the testbench of the CI run) | `BUILD=small RATE_TESTS="rate_8 rate_63" JOBS=2 make rate` |
 | detection, every claimed pair of the small build, faults in data mats, in bypass | at least 99 % of at least 2,000 instances per class | 100 % for all 40 pairs, 2,016 to 2,048 instances each, no miss (five simulations at a time, beside the rate runs) | `JOBS=5 make detect` |
+| detection, every claimed pair of the small build, faults in check mats only, in bypass, testbench of 8116874 | at least 99 % of at least 2,000 instances per class | 100 % for all 40 pairs, 2,205 to 2,240 instances each (10 seeds of 56 faults per channel), no miss; every placed fault was in a check mat. 886 s for 400 simulations, two at a time | `MATS=check JOBS=2 make detect` |
+| detection, tiled Type-1 (static, passive, active NPSF), large build, faults in check mats only, in bypass, testbench of 8116874 | at least 99 % of at least 2,000 instances per class | 3,072 of 3,072 in each class (3 seeds of 64 faults on each of 16 channels), no miss; every placed fault was in a check mat. 285 s, about 57 s a simulation, two at a time | `BUILD=large MATS=check JOBS=2 make detect` |
+| detection, tiled Type-1, large build, faults in data mats, in bypass, testbench of 8116874 | at least 99 % of at least 2,000 instances per class | 2,048 of 2,048 in each class, no miss. 99 s, two at a time | `BUILD=large JOBS=2 make detect` |
+| top-level command rate, tiled Type-1, large build (16 channels), in bypass, latency 8 and 63, testbench of 8116874 | at least 97 % of slots, within 3 % of 194N | 794,624 column commands on every channel, in 796,616 to 796,631 cycles at latency 8 (99.75 % of column slots, 100.25 % of 194N) and 796,671 to 796,686 cycles at latency 63 (99.74 %, 100.26 %). `rate_8` and `rate_63` took 397 and 396 s side by side. With refresh at tREFI 3,900 (`rate_refresh`, printed only) 99.65 to 99.66 % of slots in 797,362 to 797,397 cycles, 397 s. The whole run took 793 s | `BUILD=large JOBS=2 make rate` |
+| analyzer window through a syndrome-logging test (`ecc_ra_window_steady`), both builds, testbench of 8116874 | every analyzer register equal to its value after the last bypass test, during and after the test | fails in both builds on STATUS alone (0x0E while the test runs, 0x0D after the bypass test), with 5 window reads in the small build and 4 in the large build while busy; every other register, and STATUS after the test, unchanged (see the known issues). 6 s in the small build and 103 s in the large build | `BUILDS=small TOP_TESTS=ecc_ra_window_steady bash dv/top/run.sh`, then `BUILDS=large` (part of `make test`) |
 | CI time, 8 cores, clean clone, empty HOME | 30 minutes | 1,993 s (33 minutes), all steps passed, with lint 49 s, test 1,261 s, coverage 7 s and mutants 676 s, and formal (371 s) and elab (286 s) beside them. Top-level simulations of a verification run in another worktree shared the machine during the test step. This misses the 30-minute aim; the 2-core time was not measured | `bash .ci/run` |
 
 Release 1.0. Both builds synthesize for 480 MHz with +420 ps (small) and +439 ps (large) of setup slack before placement, 24 of the 25 unit layouts pass on the release RTL of their unit, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.74 to 99.75 % of column slots, and the analyzer matches the exhaustive solver on 10,000 of 10,000 maps. The large repair unit of the release RTL routes cleanly but misses setup at WC by 42.0 ps (see the known issues). The RTL of release 1.0 identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d), `aq_apb` (afbb7a3) and `aq_repair` (a36eaf5 and 2fe422c) have changed under `rtl/`. The release RTL is that of 2fe422c. The figures below were measured in this repository, each with the command named in its row. A row that names 2fe422c or a later commit up to 2753629 was measured on the release 1.0 RTL. A row that names c469489 or bf1cef3 was measured on the RTL before the `aq_repair` changes (a pending merge flag per channel and bank, and the command's channel set held in flops). The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
@@ -176,7 +181,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
 - With the hang limit at 0, hang isolation is off, and an array port that never accepts a presented command keeps the engine busy until `rst_n`, because neither ABORT nor the scheduler's stop can withdraw a presented command.
 - The large repair unit misses setup at WC in layout on the release 1.0 RTL. Two layouts of the changed unit were run: a36eaf5 missed by 29.0 ps on paths from `i_cfg` into the verdict check, and 2fe422c (run from 2753629) by 42.0 ps (TNS -229.7 ps) on paths from the `i_fuse_ack` input through the fuse timeout to `err_bank_r`, where the hold repair of that unit (40 ps margin) put about 400 ps of buffers. Both routed with no DRC violation and met hold. The best passing row of that unit (0036c94) predates both `aq_repair` changes. Registering the fuse handshake inputs before the timeout logic would remove the path, at one more cycle of fuse handshake. The small repair unit of the release RTL passes.
-- Release 1.1 is not yet measured beyond the first table: `make synth` of both builds (and the macro count of EC-04), `make pnr` of the units that the feature changed (data generator, scheduler, comparator, logger, analyzer, repair unit, dispatcher, register access), `make gls` with a syndrome-logging test, `make detect` with faults in check mats only (the detection script has no switch for it yet) and of the large build, `make rate` of the large build, and `make ra-figure` have not been run on the 1.1 RTL.
+- Release 1.1 is not yet measured beyond the first table: `make synth` of both builds (and the macro count of EC-04), `make pnr` of the units that the feature changed (data generator, scheduler, comparator, logger, analyzer, repair unit, dispatcher, register access), `make gls` with a syndrome-logging test and `make ra-figure` have not been run on the 1.1 RTL.
 - During a syndrome-logging test the analyzer's STATUS reads 0x0E (test in progress, final done clear) where the last bypass test left 0x0D, while the specification says that the whole analyzer window stays as that test left it. `ecc_ra_window_steady` reads every analyzer register while such a test runs and fails on STATUS alone in both builds (every other register, and STATUS after the test, keep their values), so it is listed in `dv/top/known_failures.txt`.
 - Every row of the (72, 64) parity-check matrix has an even count of ones, so a solid word and its complement get the same check bits. With ECC on, check cells then see no transition under solid-data tests, and their transition and coupling faults are found only in bypass.
 - No functional cover points were added for the syndrome event kinds, the syndrome FIFO drop or the two modes, so coverage of the new RTL is given by its line and branch figures only.
