@@ -518,6 +518,26 @@ data-only view and for its register to register paths.
      - WC register to register WNS (ps)
      - BC hold WNS (ps)
    * - small
+     - 79de08f
+     - ``AQ_BUILD=small make synth``
+     - 493,113
+     - 108
+     - 110,299
+     - 375, 0
+     - 375
+     - 375
+     - -2
+   * - large
+     - 79de08f
+     - ``make synth``
+     - 2,367,652
+     - 564
+     - 512,230
+     - 454, 0
+     - 454
+     - 454
+     - -2
+   * - small
      - 2fe422c
      - ``AQ_BUILD=small make synth``
      - 456,207
@@ -597,6 +617,26 @@ data-only view and for its register to register paths.
      - 377
      - 468
      - -2
+
+Commit 79de08f holds the RTL of release 1.1 (on-die ECC bypass and
+syndrome logging), with the fuse acknowledge, the fuse read data and the
+fuse timeout limit registered in the repair unit. Both builds meet setup in
+every view with TNS 0. The worst path of the small build lies in the
+sequencer (``u_seq/u_fetch.u_queue/rd_ptr_r`` to ``u_seq/changed_r``,
++375 ps), a unit the feature did not change, and that of the large build in
+the analyzer front end (+454 ps). No input port path is the worst path any
+longer. The reset stages pass with +711 ps (small) and +703 ps (large) for
+the top and +1,026 ps and +1,090 ps for the channel engines, which have 81
+and 106 loads. Hold slack at BC is -2 ps on macro pins only (3,254 and
+14,680 endpoints). The macro count is that of release 1.0 plus one
+``fakeregfile_64x64`` syndrome FIFO per channel engine (108 against 104 in
+the small build and 564 against 548 in the large one), so the expected check
+bits add no register file to the outstanding-read queue. The small run took 7 minutes
+and the large one 14 minutes, synthesis and timing together, with four
+threads beside a layout. An earlier run of dee98a6, before the analyzer
+window and fuse changes, gave the same slack in the small build and +434 ps
+on all paths in the large build, on the path from ``i_fuse_ack`` into the
+repair unit.
 
 Commits b97ef11 and ec991dc hold the RTL of release 1.0. Commit 2fe422c
 holds the release RTL, which adds four changes to it. The program store
@@ -947,6 +987,37 @@ unit layouts below the macro inputs have positive hold slack at BC.
 
 Netlist simulation results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The netlist of the small build of dee98a6, the release 1.1 RTL before the
+analyzer window and fuse input changes, passed all three tests in one run of
+``make gls`` (29 minutes in all, beside a layout and the large synthesis, at
+most 6.0 GB):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Run time
+     - Notes
+   * - Reset
+     - passed
+     - 574 s in Icarus, of which 72 s to build
+     - 50,120 samples without X or Z, 9 of the 10 control outputs unknown
+       before the first clock, 384 fuse requests and 1,924 chain shifts
+   * - ``march_all``
+     - passed
+     - 269 s of simulation
+     - channel engine library built in 434 s and the testbench in 231 s,
+       3,312 cycles, 6 or 7 fail records per channel
+   * - ``ecc_uncorrectable_double``
+     - passed
+     - 256 s of simulation
+     - ECC on, 1,725 cycles, 14 CORRECTED and 32 UNCORRECTABLE events,
+       the counters, CH_SYN_STATUS and every syndrome FIFO entry checked by
+       the scoreboard
+
+The netlist of 79de08f has not been simulated.
 
 These results come from one run of ``make gls`` on the netlist of the small
 build of 2fe422c, the release RTL, with the defaults ``GLS_OPT=-O1`` and
@@ -1345,6 +1416,18 @@ worst hold slack at BC on the macro inputs.
      - 345.2, 0.0
      - 17.1, 0.0
      - 17.1
+     - 0
+     - 0
+     - pass
+   * - ``aq_log``
+     - small
+     - dee98a6
+     - 21,551
+     - 6,858
+     - 0.35
+     - 364.5, 0.0
+     - 8.2, 0.0
+     - 8.2
      - 0
      - 0
      - pass
