@@ -114,6 +114,18 @@ stated number of cycles from reset.
        level does not exceed 128.
      - complete, BMC to 20
      - smtbmc yices
+   * - ``ra_ecc_window``
+     - ``aq_ra``
+     - From the cycle after the start of a syndrome-logging test until the
+       next bypass start, each window offset reads as it did in the start
+       cycle, with the same ``err``, while ALLOC_BANK holds the bank it held
+       then, and a read answers with that data. ``o_verdict`` and
+       ``o_level`` do not change, ``o_alloc`` does not change for the same
+       ``i_alloc_bank``, and no fail enters the input FIFO or the front end.
+       ``o_final_done`` is low until the third cycle after the first
+       ``i_finalize`` of the test and high from then on.
+     - bounded, 24
+     - smtbmc bitwuzla
    * - ``access_tap_cdc``
      - ``aq_tap_cdc``
      - Across any reset of the TAP, the engine or both, each register
@@ -162,6 +174,31 @@ because the path holds at most 129 fails. It reads the low halves of the two
 counters and the valid bit of stage A. For the induction it ties the level
 of the input FIFO to its RAM count, read-ahead and head entries, and it
 asserts that the test mode latched at the start is bypass.
+
+The ``ra_ecc_window`` proof uses the same analyzer build with the mode as a
+free input. In the cycle of the ECC start, the harness samples the decoded
+window data (``read_data`` and ``read_ok`` of ``aq_ra``) at the offset then
+on the bus. Because the address is free, the sample stands for every
+offset, the undefined ones included. The harness follows ALLOC_BANK from the
+bus writes rather than from the register, so a start that changed the
+register would be found as well. Fails come only inside a test up to its
+finalize, and a syndrome-logging test starts only after reset or once the
+previous test shows final done. Bypass starts, finalizes, seeds, register
+accesses and ALLOC_BANK writes are otherwise free.
+
+A cover run to 30 cycles shows what the depth of 24 reaches. A window read
+in a syndrome-logging test after reset comes at step 4. After an incomplete
+bypass test, the held window contains nonzero ANALYZED, DROPPED and EARLY
+values and a must-repair row in ALLOC_COUNT by step 12. A complete bypass
+test without fails steps through all eight banks and is held from step 22.
+The proof leaves out the done timing after a complete bypass test (step 25)
+and a bypass test whose allocator searches sparse faults, which gives a
+nonzero NODES and was not reached in 30 cycles. It also expects each HI
+half to keep its value. Within the bound the counts stay far below 2^32, so
+this holds there. In a long test, however, a LO read during the
+syndrome-logging test captures a new HI half when the last LO read came
+before the count passed 2^32, as the specification allows. These cases are
+left to the analyzer testbench.
 
 The ``disp_gfail`` proof starts from any accumulator value with an empty
 adder tree. Its bounded part therefore also crosses the carry between the two
@@ -342,6 +379,17 @@ check fails.
        window accesses, a reset in mid-traffic every seventh test, and a
        finalize that drains the path
      - 5,000 analyzed and 1,000 dropped fails, 100 cycles with the FIFO full
+   * - ``ra_ecc_window``
+     - 60 bypass tests of 400 cycles with fails from a few rows and columns,
+       each followed by one to three syndrome-logging tests of 10 to 120
+       cycles with fails on half of the cycles, a syndrome-logging test
+       after each reset with a reset after every eighth bypass test, window
+       accesses on 30 % of the idle cycles, a quarter of them to ALLOC_BANK
+       and one in ten a write, and the offset at the start stepped through
+       the defined offsets
+     - 2,000 compared cycles, 200 answers, 20 cycles each with nonzero held
+       counts and a nonzero held ALLOC_COUNT, 20 ALLOC_BANK writes in
+       syndrome-logging tests
    * - ``tap_cdc``
      - 200,000 cycles, TCK period 4 to 8, an update at 60 % of TCK edges,
        engine resets of 1 to 8 cycles about every 500 cycles and TAP resets
@@ -399,6 +447,10 @@ whole script, with the Verilator builds, takes about four minutes.
      - proved
      - 88 s
      - passed, 5,891 analyzed, 20,649 dropped, 21,832 cycles with the FIFO full
+   * - ``ra_ecc_window``
+     - bounded to 24
+     - 150 s
+     - passed, 4,465 compared cycles, 750 answers
    * - ``log_count``
      - proved
      - 18 s
@@ -421,9 +473,13 @@ whole script, with the Verilator builds, takes about four minutes.
 The TAP crossing rows come from a later ``make formal`` run than the other
 rows, on a machine shared with other builds. The ``cmp`` and ``log_count``
 rows come from a still later run of ``formal/run.sh`` with one step at a
-time (``FORMAL_JOBS=1``), also on a shared machine. The ``sched_timing`` row
-comes from a run of that proof and its simulation alone, on a shared
-machine, after the reference clocks were kept across starts. The PDR time
+time (``FORMAL_JOBS=1``), also on a shared machine. The ``ra_ecc_window``
+row comes from a run of that proof beside ``ra_input``, with their
+simulations, on a shared machine. The same proof took 51 s at depth 20 and
+251 s at depth 26 there, and 161 s at depth 20 with yices. The
+``sched_timing`` row comes from a run of that proof and its simulation
+alone, on a shared machine, after the reference clocks were kept across
+starts. The PDR time
 varies from run to run, and ``access_tap_cdc_time`` took 68 s in an earlier
 run. ``access_tap_cdc`` also passed BMC to 128 cycles in 255 s, run alone
 outside ``make formal``. A planted fault that returns DONE for an engine
@@ -439,30 +495,46 @@ changes:
 * a hang limit compared one cycle late,
 * a tRCD timer loaded one short,
 * a tRAS timer read one cycle early,
-* a release at each re-read.
+* a release at each re-read,
+* a STATUS bit 1 that reads 1 from the start of a syndrome-logging test
+  until its final done,
+* a syndrome-logging test that ends one cycle early,
+* fails pushed into the input FIFO during a syndrome-logging test,
+* a STATUS bit 0 that follows ``o_final_done``,
+* counters cleared by the start of a syndrome-logging test,
+* verdicts set to analyzing by the start of a syndrome-logging test,
+* a front end cleared by the start of a syndrome-logging test,
+* read answers of 0 during a syndrome-logging test.
 
 A start gap that does not hold the first command fails ``sched_timing`` at
 step 7, with a PREA at tRP 2, a start with tRP 4 and an ACT three cycles
-after the PREA. A dropped pulse withheld from fails that are also placed on
-a must-repair line was caught by the ``ra_input`` induction, although BMC to
-20 cycles does not reach it. A late-return counter fed from the spurious flag
-was caught by both the ``log_count`` proof and its simulation.
+after the PREA. A dropped pulse withheld from fails that are also placed on a
+must-repair line was caught by the ``ra_input`` induction, although BMC to 20
+cycles does not reach it. The STATUS bit 1 change fails ``ra_ecc_window`` at
+step 3 in a syndrome-logging test after reset. With an added assumption that
+a bypass test comes first, it fails at step 6, where an incomplete bypass
+test ends, a syndrome-logging test starts, and STATUS reads 0xB instead of
+0x9 in the next cycle. The ``ra_ecc_window`` simulation catches the same
+change. The last three changes were run against ``ra_ecc_window`` with only
+the assertion on ``o_verdict``, ``o_alloc`` or the read answer kept, so that
+each of those assertions is shown to fail on its own. A late-return counter
+fed from the spurious flag was caught by both the ``log_count`` proof and its
+simulation.
 
 Limits
 ------
 
-The large build is not proved. ``cmp``, ``sched_timing`` and
-``access_tap_cdc`` are bounded, and their depths are given above. The TAP
-crossing proofs cover the TCK handshake of a model, not of ``aq_tap``
-itself, and the response time is bounded only from the request, not from
-Update-DR. They hold for TCK periods of 4 to 8 ``clk`` cycles and register
-answers within 48 cycles. A slower answer or a TCK period above 8 ``clk``
-cycles is covered neither by the proofs nor by the simulation. The
-remaining rules of the scheduler (PREA to REF, tRFC, bank state and the lane
-rules) are checked by assertions in the scheduler during simulation, not
-here. The pause counter harness has no random simulation in this script,
-because the same carry properties run inside ``aq_sched_split_cnt`` in each
-scheduler simulation.
+The large build is not proved. ``cmp``, ``sched_timing``, ``ra_ecc_window``
+and ``access_tap_cdc`` are bounded, and their depths are given above. The TAP
+crossing proofs cover the TCK handshake of a model, not of ``aq_tap`` itself,
+and the response time is bounded only from the request, not from Update-DR.
+They hold for TCK periods of 4 to 8 ``clk`` cycles and register answers
+within 48 cycles. A slower answer or a TCK period above 8 ``clk`` cycles is
+covered neither by the proofs nor by the simulation. The remaining rules of
+the scheduler (PREA to REF, tRFC, bank state and the lane rules) are checked
+by assertions in the scheduler during simulation, not here. The pause counter
+harness has no random simulation in this script, because the same carry
+properties run inside ``aq_sched_split_cnt`` in each scheduler simulation.
 
 Protocol model
 --------------

@@ -116,9 +116,10 @@ log_units="rtl/models/fakeregfile_64x64.sv rtl/models/fakeregfile_128x64.sv rtl/
 # The longest proofs start first. Each entry is a proof name or "sim" with its arguments.
 # shellcheck disable=SC2086
 steps=(
-  "access_tap_cdc_time" "ra_input" "sched_timing" "access_tap_cdc" "log_count"
+  "access_tap_cdc_time" "ra_input" "sched_timing" "ra_ecc_window" "access_tap_cdc" "log_count"
   "sim sched_timing rtl/pkg/aq_pkg.sv $sched_units"
   "sim ra_input rtl/pkg/aq_pkg.sv $ra_units"
+  "sim ra_ecc_window rtl/pkg/aq_pkg.sv $ra_units"
   "sim cmp rtl/pkg/aq_pkg.sv $cmp_units"
   "sim log_count rtl/pkg/aq_pkg.sv $log_units"
   "sim tap_cdc rtl/pkg/aq_pkg.sv rtl/common/aq_sync.sv rtl/access/aq_tap_cdc.sv"
@@ -126,7 +127,7 @@ steps=(
   "sim disp_hang rtl/pkg/aq_pkg.sv $disp_units"
   "sim fifo rtl/common/aq_fifo.sv"
 )
-longest=" ${steps[*]:0:5} "
+longest=" ${steps[*]:0:6} "
 for sby_file in formal/*.sby; do
   name=$(basename "$sby_file" .sby)
   [[ "$longest" == *" $name "* ]] || steps+=("$name")
