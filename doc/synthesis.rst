@@ -1383,6 +1383,18 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - fail (WC setup)
+   * - ``aq_repair``
+     - large
+     - 79de08f
+     - 45,690
+     - 7,972
+     - 0.27
+     - 13.1, 0.0
+     - 18.8, 0.0
+     - 18.8
+     - 0
+     - 0
+     - pass
    * - ``aq_ra``
      - small
      - a119610
@@ -1539,9 +1551,16 @@ unit of 2fe422c, laid out from 2753629, passes every check (WC setup
 +21.7 ps, BC hold +34.5 ps). It was taken to clock tree synthesis with two
 threads beside the large run's placement, and was routed with four threads
 once the large router had ended, beside top-level simulations (router
-37 minutes, 7.2 GB at the peak). The RTL now registers ``i_fuse_ack`` and ``i_fuse_rdata``
-before the timeout and error logic, which adds a cycle to the fuse handshake.
-The repair unit has not been laid out again with that change.
+37 minutes, 7.2 GB at the peak). Release 1.1 registers ``i_fuse_ack``, ``i_fuse_rdata`` and the fuse
+timeout limit before the timeout and error logic, which adds a cycle to the
+fuse handshake. The large repair unit of that RTL (79de08f) passes every
+check, with WC setup +13.1 ps on the path from ``rst_n`` through logic to
+``o_rep_shift``, which gets only the 20 % of the period between the two port
+budgets, and +172.9 ps register to register. Hold at BC has 18.8 ps to spare.
+It ran with eight threads. Its router shared the machine only with formal
+proofs and simulations of the repair unit held to a lower priority, and took
+32 minutes and 22.4 GB at the peak (57 minutes for the whole run). It was
+the first layout of that RTL, and it passed.
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
