@@ -95,35 +95,45 @@ reported apart without failing the suite.
 
 ## Measured results
 
-Release 1.1 (on-die ECC) is in progress on this RTL. The figures measured
-again on the 1.1 RTL are in the first table below. Every other figure is
-still that of release 1.0 and stands in the second table with the commit it
-was measured on: synthesis, layouts, netlist simulation, the analyzer
-figure and the protocol model. The rows that name commit 8116874 were
-measured with the testbench of that commit on the same RTL. The known issues
-list what release 1.1 still lacks.
+Release 1.1 adds the on-die ECC bypass and syndrome logging. Its RTL is that
+of commit 79de08f, and its VERSION register reads 0x0000_0101. The first
+table gives the figures measured on that RTL. The second gives release 1.1
+figures measured on earlier commits, whose RTL differs from 79de08f only in
+the analyzer, which now holds its window through a syndrome-logging test
+(`aq_ra`), and in the fuse interface, which now registers its inputs and its
+timeout limit (`aq_repair_fuse`). Neither change touches the command rate or
+detection paths. The table after the release 1.0 text keeps the figures of
+release 1.0 with the commit each was measured on.
 
-| figure, release 1.1 RTL, commit d9a7b50 | target | measured | command |
+| figure, release 1.1 RTL (79de08f) | target | measured | command |
 |---|---|---|---|
-| lint, both builds | clean | clean (Verilator `-Wall`, slang) | `make lint` |
-| elaboration, both builds | no latch, loop, undriven or multiply driven net | none found | `make elab` |
-| unit testbenches | all pass | 12 of 12 testbenches pass in both builds, with the ECC cases | `make test` |
-| top-level tests, small build | all pass | 154 of 154, the 12 ECC tests and the 1.0 suite in bypass (`openocd` included) | `make test` (`dv/top/run.sh`) |
-| top-level tests, large build | all pass | 26 of 26, the 12 ECC tests and the 14 tests of 1.0 | `make test` (`dv/top/run.sh`) |
-| fail storm with ECC on (`ecc_event_storm`), both builds | exact counts | exact CORRECTED, UNCORRECTABLE and dropped counts with the syndrome FIFO overflowing | `make test` |
-| coverage, unit testbenches and small-build top-level suite merged | at least 90 % of lines and of branches, every cover point reached or listed | 98.88 % of lines (4,774 of 4,828), 97.84 % of branches (2,133 of 2,180); 118 of 119 cover-point bins reached and the other 1 listed. Measured before the cover points of the ECC feature and the new-RTL figure were added | `make coverage` |
-| formal proofs | pass | 19 of 19 proofs and their Verilator runs pass, with the three ECC counters proved exact in `log_count` (k-induction at depth 3) and the event rule in `cmp` (bounded to 12) | `make formal` |
-| mutants, 36 rows | every row killed or waived, at most two waivers, within ten minutes on eight cores | 33 killed, M21 waived, none failing; M36 and M40 survive as equivalents and are reported apart as known survivors (see the known issues). 676 s on 8 cores, in which M34 ran 371 s because the runner then missed the comparator bench's indented `FAIL` lines; the runner now stops on them, and M34 alone is then killed in 40 s. The 676 s miss the ten-minute aim, and the whole run has not been timed again with the fixed runner | `make mutants` |
-| top-level command rate, tiled Type-1, small build, in bypass, latency 8 and 63 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies (about 185 s each, two at a time, on the testbench of the CI run) | `BUILD=small RATE_TESTS="rate_8 rate_63" JOBS=2 make rate` |
-| detection, every claimed pair of the small build, faults in data mats, in bypass | at least 99 % of at least 2,000 instances per class | 100 % for all 40 pairs, 2,016 to 2,048 instances each, no miss (five simulations at a time, beside the rate runs) | `JOBS=5 make detect` |
+| lint, both builds, commit ae60e62 | clean | clean (Verilator `-Wall`, slang) | `make lint` |
+| elaboration, both builds, commit ae60e62 | no latch, loop, undriven or multiply driven net | none found | `make elab` |
+| unit testbenches, commit ae60e62 | all pass | 12 of 12 testbenches pass in both builds, with the ECC cases | `make test` |
+| top-level tests, both builds, commit ae60e62 | all pass | 155 of 155 in the small build and 27 of 27 in the large build: the 13 ECC tests of each build (`ecc_ra_window_steady` reads the whole analyzer window while a syndrome-logging test runs) and the 1.0 suite in bypass, `openocd` included. No test is listed as a known failure | `make test` (`dv/top/run.sh`) |
+| fail storm with ECC on (`ecc_event_storm`), both builds, commit ae60e62 | exact counts | exact CORRECTED, UNCORRECTABLE and dropped counts with the syndrome FIFO overflowing | `make test` |
+| coverage, unit testbenches and small-build top-level suite merged, commit ae60e62 | at least 90 % of lines and of branches, and of the RTL changed since release 1.0, every cover point reached or listed | 98.88 % of lines (4,783 of 4,837), 97.85 % of branches (2,137 of 2,184). Over the RTL lines changed since 2fe422c, 100 % of lines (143 of 143) and of branches (59 of 59). 147 of 148 cover-point bins reached and the other 1 listed, with bins for each syndrome event kind, each drop, each mode of each channel and the MODE lock | `make coverage` |
+| formal proofs, commit ae60e62 | pass | 21 of 21 steps pass, with the three ECC counters proved exact in `log_count` (k-induction at depth 3), the event rule in `cmp` (bounded to 12) and the analyzer window held through a syndrome-logging test in `ra_ecc_window` (bounded to 24) | `make formal` |
+| mutants, 36 rows, commit ae60e62 | every row killed or waived, at most two waivers, within ten minutes on eight cores | 33 killed, M21 waived, none failing; M36 and M40 survive as equivalents and are reported apart as known survivors (see the known issues). 276 s on 8 cores | `make mutants` |
+| CI time, 8 cores, clean clone, empty HOME, commit ae60e62 | 30 minutes | 1,046 s (17 minutes), all steps passed, with lint 37 s, test 729 s, coverage 4 s and mutants 276 s, and formal (343 s) and elab (145 s) beside them. A layout and a netlist simulation were stopped while it ran. The 2-core time was not measured | `bash .ci/run` |
+| analyzer window through a syndrome-logging test (`ecc_ra_window_steady`), both builds, commit 21457f6 | every analyzer register equal to its value after the last bypass test, during and after the test | passes in both builds (6 s small, about 100 s large) | `BUILDS=small TOP_TESTS=ecc_ra_window_steady bash dv/top/run.sh`, then `BUILDS=large` |
+| whole engine, small build, before placement | 480 MHz (2,083 ps) on ASAP7, about 300 ps of register to register slack aimed at | 493,113 cells and 108 macros (104 in release 1.0, plus one syndrome FIFO per channel); setup WNS at WC +375 ps on all paths, on data paths and register to register, TNS 0 (in the sequencer); the reset stages +711 ps or more; hold -2 ps at BC before hold buffering, on macro pins only (3,254), which the hold repair of every unit layout clears | `AQ_BUILD=small make synth` |
+| whole engine, large build, before placement | as above | 2,367,652 cells and 564 macros (548 in release 1.0, plus one syndrome FIFO per channel, so the expected check bits add no register file); setup WNS at WC +454 ps on all paths, on data paths and register to register, TNS 0 (in the analyzer front end); the reset stages +703 ps or more; hold -2 ps at BC before hold buffering, on macro pins only (14,680) | `make synth` |
+| layout, large repair unit | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | passes on its first run: 45,690 cells, WC setup +13.1 ps (from `rst_n` to `o_rep_shift`), +172.9 ps register to register, BC hold +18.8 ps, no DRC violation, no unrouted net. Router 32 minutes and 22.4 GB at the peak, 57 minutes in all | `AQ_BUILD=large AQ_TOP=aq_repair make pnr` |
+
+| figure, release 1.1, earlier commit | target | measured | command |
+|---|---|---|---|
+| top-level command rate, tiled Type-1, small build, in bypass, latency 8 and 63, commit d9a7b50 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies (about 185 s each, two at a time, on the testbench of the CI run) | `BUILD=small RATE_TESTS="rate_8 rate_63" JOBS=2 make rate` |
+| top-level command rate, tiled Type-1, large build (16 channels), in bypass, latency 8 and 63, testbench of 8116874 | at least 97 % of slots, within 3 % of 194N | 794,624 column commands on every channel, in 796,616 to 796,631 cycles at latency 8 (99.75 % of column slots, 100.25 % of 194N) and 796,671 to 796,686 cycles at latency 63 (99.74 %, 100.26 %). `rate_8` and `rate_63` took 397 and 396 s side by side. With refresh at tREFI 3,900 (`rate_refresh`, printed only) 99.65 to 99.66 % of slots in 797,362 to 797,397 cycles, 397 s. The whole run took 793 s | `BUILD=large JOBS=2 make rate` |
+| detection, every claimed pair of the small build, faults in data mats, in bypass, commit d9a7b50 | at least 99 % of at least 2,000 instances per class | 100 % for all 40 pairs, 2,016 to 2,048 instances each, no miss (five simulations at a time, beside the rate runs) | `JOBS=5 make detect` |
 | detection, every claimed pair of the small build, faults in check mats only, in bypass, testbench of 8116874 | at least 99 % of at least 2,000 instances per class | 100 % for all 40 pairs, 2,205 to 2,240 instances each (10 seeds of 56 faults per channel), no miss; every placed fault was in a check mat. 886 s for 400 simulations, two at a time | `MATS=check JOBS=2 make detect` |
 | detection, tiled Type-1 (static, passive, active NPSF), large build, faults in check mats only, in bypass, testbench of 8116874 | at least 99 % of at least 2,000 instances per class | 3,072 of 3,072 in each class (3 seeds of 64 faults on each of 16 channels), no miss; every placed fault was in a check mat. 285 s, about 57 s a simulation, two at a time | `BUILD=large MATS=check JOBS=2 make detect` |
 | detection, tiled Type-1, large build, faults in data mats, in bypass, testbench of 8116874 | at least 99 % of at least 2,000 instances per class | 2,048 of 2,048 in each class, no miss. 99 s, two at a time | `BUILD=large JOBS=2 make detect` |
-| top-level command rate, tiled Type-1, large build (16 channels), in bypass, latency 8 and 63, testbench of 8116874 | at least 97 % of slots, within 3 % of 194N | 794,624 column commands on every channel, in 796,616 to 796,631 cycles at latency 8 (99.75 % of column slots, 100.25 % of 194N) and 796,671 to 796,686 cycles at latency 63 (99.74 %, 100.26 %). `rate_8` and `rate_63` took 397 and 396 s side by side. With refresh at tREFI 3,900 (`rate_refresh`, printed only) 99.65 to 99.66 % of slots in 797,362 to 797,397 cycles, 397 s. The whole run took 793 s | `BUILD=large JOBS=2 make rate` |
-| analyzer window through a syndrome-logging test (`ecc_ra_window_steady`), both builds, testbench of 8116874 | every analyzer register equal to its value after the last bypass test, during and after the test | fails in both builds on STATUS alone (0x0E while the test runs, 0x0D after the bypass test), with 5 window reads in the small build and 4 in the large build while busy; every other register, and STATUS after the test, unchanged (see the known issues). 6 s in the small build and 103 s in the large build | `BUILDS=small TOP_TESTS=ecc_ra_window_steady bash dv/top/run.sh`, then `BUILDS=large` (part of `make test`) |
-| CI time, 8 cores, clean clone, empty HOME | 30 minutes | 1,993 s (33 minutes), all steps passed, with lint 49 s, test 1,261 s, coverage 7 s and mutants 676 s, and formal (371 s) and elab (286 s) beside them. Top-level simulations of a verification run in another worktree shared the machine during the test step. This misses the 30-minute aim; the 2-core time was not measured | `bash .ci/run` |
+| analyzer against the exhaustive solver, 10,000 maps of five kinds, commit 7d18b03 (its analyzer RTL is that of the release) | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver, and every repairable bank (149,474) with a minimum cover. With a node budget of 256, 0 repairable against the solver on 1,000 deep-search maps. The whole run took 224 s | `make ra-figure` |
+| netlist simulation, small build, synthesized `aq_top` of dee98a6 with the ASAP7 cell models | reset from X leaves every control output known, the march test and one syndrome-logging test pass | reset: 50,120 samples without X or Z in Icarus (574 s); `march_all` passed (269 s of simulation) and `ecc_uncorrectable_double` passed with ECC on (256 s, 14 CORRECTED and 32 UNCORRECTABLE events, counters and every syndrome FIFO entry checked by the scoreboard), 29 minutes in all | `make gls` |
+| layout, small logger, commit dee98a6, whose logger RTL is that of the release | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | passes: 21,551 cells, WC setup +364.5 ps, BC hold +8.2 ps (on a macro input), no DRC violation, no unrouted net. Router 28 minutes and 11.0 GB at the peak, 42 minutes in all | `AQ_TOP=aq_log make pnr` |
 
-Release 1.0. Both builds synthesize for 480 MHz with +420 ps (small) and +439 ps (large) of setup slack before placement, 24 of the 25 unit layouts pass on the release RTL of their unit, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.74 to 99.75 % of column slots, and the analyzer matches the exhaustive solver on 10,000 of 10,000 maps. The large repair unit of the release RTL routes cleanly but misses setup at WC by 42.0 ps (see the known issues). The RTL of release 1.0 identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d), `aq_apb` (afbb7a3) and `aq_repair` (a36eaf5 and 2fe422c) have changed under `rtl/`. The release RTL is that of 2fe422c. The figures below were measured in this repository, each with the command named in its row. A row that names 2fe422c or a later commit up to 2753629 was measured on the release 1.0 RTL. A row that names c469489 or bf1cef3 was measured on the RTL before the `aq_repair` changes (a pending merge flag per channel and bank, and the command's channel set held in flops). The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
+Release 1.0. Both builds synthesize for 480 MHz with +420 ps (small) and +439 ps (large) of setup slack before placement, 24 of the 25 unit layouts pass on the release RTL of their unit, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.74 to 99.75 % of column slots, and the analyzer matches the exhaustive solver on 10,000 of 10,000 maps. The large repair unit of the release RTL routes cleanly but misses setup at WC by 42.0 ps (TNS -229.7 ps) on paths from the `i_fuse_ack` input through the fuse timeout, after a first run of a36eaf5 missed by 29.0 ps on paths from `i_cfg`. Release 1.1 registers the fuse inputs and the timeout limit, and its large repair unit passes. The RTL of release 1.0 identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d), `aq_apb` (afbb7a3) and `aq_repair` (a36eaf5 and 2fe422c) have changed under `rtl/`. The release RTL is that of 2fe422c. The figures below were measured in this repository, each with the command named in its row. A row that names 2fe422c or a later commit up to 2753629 was measured on the release 1.0 RTL. A row that names c469489 or bf1cef3 was measured on the RTL before the `aq_repair` changes (a pending merge flag per channel and bank, and the command's channel set held in flops). The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
 
 | figure | target | measured | command |
 |---|---|---|---|
@@ -170,7 +180,6 @@ Operation counts of the top-level `algo_*` tests (column commands counted by the
 Each line is a missed target, a test that is not written or fails, or a feature not yet built, with its reason.
 
 - The whole engine is synthesized and timed only before placement, with an ideal clock and no wire parasitics. Neither the whole engine nor a channel engine has been laid out, because both are far past the 40,000 cells that the flow routes in an hour or two, so `make pnr` lays out one unit at a time.
-- Hold slack before placement is -2 ps at BC on the macro address and data pins that flops drive directly (13,127 pins in the large build and 2,890 in the small one). No flop endpoint violates. In every finished unit layout the hold repair leaves these pins at +5.1 ps or more, but no run of the whole engine has reached hold repair.
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
 - A read-timeout or tag error means the array broke its contract, and it ends the channel's test with an error. The reads still outstanding and the words still in classing at that point are counted in CH_DISCARDED but not logged with their addresses, because the comparator stops comparing at the error.
 - A read return that is a multiple of 16 tests late, or that was issued before an engine reset and arrives in the test with the same generation after it, is treated as a return of the current test, because only the 4-bit tag generation tells a stale return apart. Such a return breaks the array contract. A return seen at the port in the four cycles before a start or in the start cycle is counted nowhere.
@@ -184,11 +193,9 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
 - With the hang limit at 0, hang isolation is off, and an array port that never accepts a presented command keeps the engine busy until `rst_n`, because neither ABORT nor the scheduler's stop can withdraw a presented command.
-- The large repair unit misses setup at WC in layout on the release 1.0 RTL. Two layouts of the changed unit were run: a36eaf5 missed by 29.0 ps on paths from `i_cfg` into the verdict check, and 2fe422c (run from 2753629) by 42.0 ps (TNS -229.7 ps) on paths from the `i_fuse_ack` input through the fuse timeout to `err_bank_r`, where the hold repair of that unit (40 ps margin) put about 400 ps of buffers. Both routed with no DRC violation and met hold. The best passing row of that unit (0036c94) predates both `aq_repair` changes. Registering the fuse handshake inputs before the timeout logic would remove the path, at one more cycle of fuse handshake. The small repair unit of the release RTL passes.
-- Release 1.1 is not yet measured beyond the first table: `make synth` of both builds (and the macro count of EC-04), `make pnr` of the units that the feature changed (data generator, scheduler, comparator, logger, analyzer, repair unit, dispatcher, register access), `make gls` with a syndrome-logging test, `make detect` with faults in check mats only (the detection script has no switch for it yet) and of the large build, `make rate` of the large build, and `make ra-figure` have not been run on the 1.1 RTL.
+- Of the units whose RTL changed for release 1.1, in their own files or through `aq_pkg`, only the large repair unit (79de08f) and the small logger (dee98a6, whose logger RTL is that of the release) have been laid out on the 1.1 RTL, and both pass. The data generator with the operation FIFO, the scheduler, the comparator, the analyzer (its front end and allocator in the large build), the dispatcher and the register access unit of both builds, the large logger and the small repair unit still have only their release 1.0 layouts, because each layout runs alone on the machine for up to two hours and only these were reached. The netlist of 79de08f has not finished its netlist simulation, so the `make gls` figure is that of dee98a6.
 - Every row of the (72, 64) parity-check matrix has an even count of ones, so a solid word and its complement get the same check bits. In the small build the all-ones word of the (39, 32) code encodes to 0x09, so check bits 1, 2, 4, 5 and 6 have the same value for a solid word and its complement. With ECC on, these check cells then see no transition under solid-data tests, and their transition and coupling faults are found only in bypass.
-- The cover points of the ECC feature (syndrome event kinds, syndrome FIFO drops, the mode of each channel and the MODE lock) and the line and branch figures over the RTL lines changed since 2fe422c have not been measured by a full `make test` and `make coverage`. Only the unit benches of the changed units and the small-build ECC tests have run with them.
 - The mutant rows M36 and M40, drawn from the lines the feature changed, survive because each is equivalent to the design (a size guard whose two forms agree for both builds, and a write past the last bank that SystemVerilog ignores). With M21 they would be three waivers against a limit of two, so they stand in `dv/mutants/known_survivors.tsv`, which the mutant run reports apart without failing.
 - Coverage is measured on the small build only.
-- The CI run of the release 1.1 RTL (d9a7b50) took 1,993 s on 8 cores against the aim of 30 minutes, and its mutant step 676 s against the aim of ten minutes, with top-level simulations of a verification run sharing the machine during its test step. It has not been measured alone or on 2 cores since the 12 ECC tests were added to each build.
+- The CI time on 2 cores has not been measured on the release 1.1 RTL. The last 2-core run (bf1cef3, release 1.0 RTL before the `aq_repair` changes) took 2,861 s against the limit of 120 minutes.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
