@@ -1017,7 +1017,13 @@ most 6.0 GB):
        the counters, CH_SYN_STATUS and every syndrome FIFO entry checked by
        the scoreboard
 
-The netlist of 79de08f has not been simulated.
+The netlist of 79de08f, the release 1.1 RTL, passed the same three tests:
+the reset test with 50,120 samples without X or Z (542 s), ``march_all``
+(251 s of simulation) and ``ecc_uncorrectable_double`` with the same 14
+CORRECTED and 32 UNCORRECTABLE events (245 s). Its reset test saw 1,317
+chain shifts in its window instead of 1,924, because the registered fuse
+acknowledge makes each fuse word of the load two cycles longer. The run was
+stopped for 24 minutes while a CI run used the machine.
 
 These results come from one run of ``make gls`` on the netlist of the small
 build of 2fe422c, the release RTL, with the defaults ``GLS_OPT=-O1`` and
@@ -1384,6 +1390,18 @@ worst hold slack at BC on the macro inputs.
      - 0
      - fail (WC setup)
    * - ``aq_repair``
+     - small
+     - 79de08f
+     - 15,447
+     - 4,555
+     - 0.36
+     - 34.0, 0.0
+     - 18.5, 0.0
+     - 18.5
+     - 0
+     - 0
+     - pass
+   * - ``aq_repair``
      - large
      - 79de08f
      - 45,690
@@ -1560,7 +1578,11 @@ budgets, and +172.9 ps register to register. Hold at BC has 18.8 ps to spare.
 It ran with eight threads. Its router shared the machine only with formal
 proofs and simulations of the repair unit held to a lower priority, and took
 32 minutes and 22.4 GB at the peak (57 minutes for the whole run). It was
-the first layout of that RTL, and it passed.
+the first layout of that RTL, and it passed. The small repair unit of 79de08f
+passes too, with WC setup +34.0 ps on the same port path, +844.0 ps register
+to register and BC hold +18.5 ps. Its router peaked at 8.3 GB. The run was
+stopped for 24 minutes in its detailed router while a CI run used the
+machine, and took about 19 minutes apart from that stop.
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -120,6 +120,8 @@ release 1.0 with the commit each was measured on.
 | whole engine, small build, before placement | 480 MHz (2,083 ps) on ASAP7, about 300 ps of register to register slack aimed at | 493,113 cells and 108 macros (104 in release 1.0, plus one syndrome FIFO per channel); setup WNS at WC +375 ps on all paths, on data paths and register to register, TNS 0 (in the sequencer); the reset stages +711 ps or more; hold -2 ps at BC before hold buffering, on macro pins only (3,254), which the hold repair of every unit layout clears | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement | as above | 2,367,652 cells and 564 macros (548 in release 1.0, plus one syndrome FIFO per channel, so the expected check bits add no register file); setup WNS at WC +454 ps on all paths, on data paths and register to register, TNS 0 (in the analyzer front end); the reset stages +703 ps or more; hold -2 ps at BC before hold buffering, on macro pins only (14,680) | `make synth` |
 | layout, large repair unit | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | passes on its first run: 45,690 cells, WC setup +13.1 ps (from `rst_n` to `o_rep_shift`), +172.9 ps register to register, BC hold +18.8 ps, no DRC violation, no unrouted net. Router 32 minutes and 22.4 GB at the peak, 57 minutes in all | `AQ_BUILD=large AQ_TOP=aq_repair make pnr` |
+| layout, small repair unit | as above | passes on its first run: 15,447 cells, WC setup +34.0 ps (from `rst_n` to `o_rep_shift`), +844.0 ps register to register, BC hold +18.5 ps, no DRC violation, no unrouted net. Router 8.3 GB at the peak | `AQ_TOP=aq_repair make pnr` |
+| netlist simulation, small build, synthesized `aq_top` with the ASAP7 cell models | reset from X leaves every control output known, the march test and one syndrome-logging test pass | reset: 50,120 samples without X or Z in Icarus (542 s); `march_all` passed (251 s of simulation) and `ecc_uncorrectable_double` passed with ECC on (245 s, 14 CORRECTED and 32 UNCORRECTABLE events, the counters and every syndrome FIFO entry checked by the scoreboard). The run was stopped for 24 minutes while a CI run used the machine | `make gls` |
 
 | figure, release 1.1, earlier commit | target | measured | command |
 |---|---|---|---|
@@ -130,7 +132,6 @@ release 1.0 with the commit each was measured on.
 | detection, tiled Type-1 (static, passive, active NPSF), large build, faults in check mats only, in bypass, testbench of 8116874 | at least 99 % of at least 2,000 instances per class | 3,072 of 3,072 in each class (3 seeds of 64 faults on each of 16 channels), no miss; every placed fault was in a check mat. 285 s, about 57 s a simulation, two at a time | `BUILD=large MATS=check JOBS=2 make detect` |
 | detection, tiled Type-1, large build, faults in data mats, in bypass, testbench of 8116874 | at least 99 % of at least 2,000 instances per class | 2,048 of 2,048 in each class, no miss. 99 s, two at a time | `BUILD=large JOBS=2 make detect` |
 | analyzer against the exhaustive solver, 10,000 maps of five kinds, commit 7d18b03 (its analyzer RTL is that of the release) | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver, and every repairable bank (149,474) with a minimum cover. With a node budget of 256, 0 repairable against the solver on 1,000 deep-search maps. The whole run took 224 s | `make ra-figure` |
-| netlist simulation, small build, synthesized `aq_top` of dee98a6 with the ASAP7 cell models | reset from X leaves every control output known, the march test and one syndrome-logging test pass | reset: 50,120 samples without X or Z in Icarus (574 s); `march_all` passed (269 s of simulation) and `ecc_uncorrectable_double` passed with ECC on (256 s, 14 CORRECTED and 32 UNCORRECTABLE events, counters and every syndrome FIFO entry checked by the scoreboard), 29 minutes in all | `make gls` |
 | layout, small logger, commit dee98a6, whose logger RTL is that of the release | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | passes: 21,551 cells, WC setup +364.5 ps, BC hold +8.2 ps (on a macro input), no DRC violation, no unrouted net. Router 28 minutes and 11.0 GB at the peak, 42 minutes in all | `AQ_TOP=aq_log make pnr` |
 
 Release 1.0. Both builds synthesize for 480 MHz with +420 ps (small) and +439 ps (large) of setup slack before placement, 24 of the 25 unit layouts pass on the release RTL of their unit, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.74 to 99.75 % of column slots, and the analyzer matches the exhaustive solver on 10,000 of 10,000 maps. The large repair unit of the release RTL routes cleanly but misses setup at WC by 42.0 ps (TNS -229.7 ps) on paths from the `i_fuse_ack` input through the fuse timeout, after a first run of a36eaf5 missed by 29.0 ps on paths from `i_cfg`. Release 1.1 registers the fuse inputs and the timeout limit, and its large repair unit passes. The RTL of release 1.0 identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d), `aq_apb` (afbb7a3) and `aq_repair` (a36eaf5 and 2fe422c) have changed under `rtl/`. The release RTL is that of 2fe422c. The figures below were measured in this repository, each with the command named in its row. A row that names 2fe422c or a later commit up to 2753629 was measured on the release 1.0 RTL. A row that names c469489 or bf1cef3 was measured on the RTL before the `aq_repair` changes (a pending merge flag per channel and bank, and the command's channel set held in flops). The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
@@ -193,7 +194,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
 - With the hang limit at 0, hang isolation is off, and an array port that never accepts a presented command keeps the engine busy until `rst_n`, because neither ABORT nor the scheduler's stop can withdraw a presented command.
-- Of the units whose RTL changed for release 1.1, in their own files or through `aq_pkg`, only the large repair unit (79de08f) and the small logger (dee98a6, whose logger RTL is that of the release) have been laid out on the 1.1 RTL, and both pass. The data generator with the operation FIFO, the scheduler, the comparator, the analyzer (its front end and allocator in the large build), the dispatcher and the register access unit of both builds, the large logger and the small repair unit still have only their release 1.0 layouts, because each layout runs alone on the machine for up to two hours and only these were reached. The netlist of 79de08f has not finished its netlist simulation, so the `make gls` figure is that of dee98a6.
+- Of the units whose RTL changed for release 1.1, in their own files or through `aq_pkg`, only the repair unit of both builds (79de08f) and the small logger (dee98a6, whose logger RTL is that of the release) have been laid out on the 1.1 RTL, and all three pass. The data generator with the operation FIFO, the scheduler, the comparator, the analyzer (its front end and allocator in the large build), the dispatcher and the register access unit of both builds, and the large logger still have only their release 1.0 layouts, because each layout runs alone on the machine for up to two hours and only these were reached.
 - Every row of the (72, 64) parity-check matrix has an even count of ones, so a solid word and its complement get the same check bits. In the small build the all-ones word of the (39, 32) code encodes to 0x09, so check bits 1, 2, 4, 5 and 6 have the same value for a solid word and its complement. With ECC on, these check cells then see no transition under solid-data tests, and their transition and coupling faults are found only in bypass.
 - The mutant rows M36 and M40, drawn from the lines the feature changed, survive because each is equivalent to the design (a size guard whose two forms agree for both builds, and a write past the last bank that SystemVerilog ignores). With M21 they would be three waivers against a limit of two, so they stand in `dv/mutants/known_survivors.tsv`, which the mutant run reports apart without failing.
 - Coverage is measured on the small build only.
