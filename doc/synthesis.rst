@@ -1022,7 +1022,7 @@ the reset test with 50,120 samples without X or Z (542 s), ``march_all``
 (251 s of simulation) and ``ecc_uncorrectable_double`` with the same 14
 CORRECTED and 32 UNCORRECTABLE events (245 s). Its reset test saw 1,317
 chain shifts in its window instead of 1,924, because the registered fuse
-acknowledge makes each fuse word of the load two cycles longer. The run was
+inputs make the fuse load longer, so fewer shifts fall in the same window. The run was
 stopped for 24 minutes while a CI run used the machine.
 
 These results come from one run of ``make gls`` on the netlist of the small
