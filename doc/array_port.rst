@@ -413,8 +413,9 @@ return of an earlier test. It is not compared, raises no error, does not count
 as the return of any outstanding read and does not stop the channel. It is
 counted as spurious in the counters of the current test (or, between tests, in
 the counters of the test that ran last, which hold until the next
-``i_start``), except in the cycles around a start given in `Start and reset`_,
-and it counts as activity on the return lane for the settle rule below. Only
+``i_start``). A return in the four cycles before a start or in the start
+cycle is counted in the counters of the new test, as `Start and reset`_
+gives. It counts as activity on the return lane for the settle rule below. Only
 the generation tells a stale return apart. A return that is a multiple of 16
 tests late, or that was issued before an engine reset and arrives in the test
 with the same generation after it, is treated like a return of the

@@ -127,7 +127,7 @@ has left ``CH_RUNNING`` keeps its state, and an abort does nothing to an
 isolated channel, whose commands are already withdrawn. An abort does not
 withdraw a command that the port holds back, so it does not stop the hang
 count of a channel whose port stays blocked. Such a channel is isolated as
-below and ends as ``CH_HUNG``, with ``CERR_HANG`` unless it raised another
+below, with the limit 4096 when ``hang_limit`` is 0, and ends as ``CH_HUNG``, with ``CERR_HANG`` unless it raised another
 error first, and without a closing PREA, also when the abort reached it in
 cycle p + L or p + L + 1 of the isolation table. The outcome of an abort that
 meets the end of a channel, in terms of the port, is given in `Resets and
@@ -183,8 +183,14 @@ or not, from the next cycle on. A hung channel that the new test does not
 start keeps its hung state and its commands withdrawn, and CH_STATUS shows it
 as ``CH_DISABLED`` while its CHAN_ENABLE bit is 0. A channel that is blocked
 in each cycle from cycle ``t``, and does not wait, is isolated from cycle
-``t + hang_limit``. A ``hang_limit`` of 0 turns isolation off. The channel engine
-reports an isolated channel as ``CH_HUNG``, and the other channels go on.
+``t + hang_limit``. The channel engine reports an isolated channel as
+``CH_HUNG``, and the other channels go on.
+
+A ``hang_limit`` of 0 turns isolation off until the channel is aborted. The
+``o_ch_abort`` pulse of a member clears its hang count in that cycle, and from
+then until the next start the channel is isolated at the limit 4096 (the
+reset value of HANG). An abort therefore always ends a test, also when the
+array never accepts a command that the channel presents.
 
 Seen from the array port, with L = ``hang_limit``, a cycle is blocked when the
 channel presents a row or column command and the array holds the ready of
@@ -210,7 +216,15 @@ the lockstep enable in that time, the isolation takes place in these cycles:
      - ERROR.CHAN_ERROR reads 1
 
 If any cycle from p to p + L - 1 is not blocked, the count starts again and
-no isolation follows. An isolated channel presents no PREA. Its next test
+no isolation follows.
+
+With ``hang_limit`` at 0, let P be the cycle of the ``o_ch_abort`` pulse of the
+channel. This is the PREADY cycle of the APB write of ABORT or CHAN_ABORT when
+the write is performed while STATE reads running and the checker is not
+running. The table applies with L = 4096, where p is the first blocked cycle
+from P on. A channel that is blocked in every cycle from P - 1 on therefore
+has ``o_ch_isolate`` high in cycle P + 4097, and its valids low from cycle
+P + 4098. An isolated channel presents no PREA. Its next test
 begins with one if a bank is open (see `End of a test`_).
 
 A healthy channel that waits for the shared enable, or that is in a

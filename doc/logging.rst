@@ -458,10 +458,13 @@ Start and reset
 ``i_start`` clears the queue, classing, the pipeline, the credit and the
 error, and advances the generation. The issue numbers of the new test start
 at 0. With s the cycle of ``i_start``, a return seen at the port in cycle p is
-counted in the counters of the ending test when p + 4 < s and is counted
-nowhere when s - 4 <= p <= s, because the start drops the events, syndrome
-events included, still in the compare pipeline and in the input register of
-the logger. From p = s + 1 on, returns are judged with the new generation.
+counted in the counters of the ending test when p + 4 < s. A return seen when
+s - 4 <= p <= s is still in the compare pipeline or in the input register of
+the logger at the start. Because the ending test has settled, such a return
+has no read outstanding, so it is spurious. The start keeps its spurious event,
+which is counted in CH_SPURIOUS of the new test and in no other counter. It
+gives no record and no syndrome event. From p = s + 1 on, returns are judged
+with the new generation.
 ``o_rd_room`` is high in the cycle after ``i_start``. Reset is synchronous,
 and ``rst_n`` of the unit is the synchronized engine reset of the channel.
 From the first clock edge with ``rst_n`` low, that is from the second cycle of

@@ -264,7 +264,8 @@ performed in any cycle in which STATE reads running reaches the channels after
 their start, and each channel that is still running then ends as aborted,
 with two exceptions. A channel that raises a bound or comparator error while
 it runs ends as error (see the table below). A channel whose port stays
-blocked is still isolated and ends as hung (see `Hang isolation`_). The
+blocked is still isolated and ends as hung (see `Hang isolation`_), also
+when HANG is 0, in which case the abort sets the limit to 4096. The
 outcome of an abort that meets the end of a channel is given under `Resets and
 meeting requests`_.
 
