@@ -186,6 +186,13 @@ finalize, and a syndrome-logging test starts only after reset or once the
 previous test shows final done. Bypass starts, finalizes, seeds, register
 accesses and ALLOC_BANK writes are otherwise free.
 
+The two analyzer harnesses share their analyzer instance, the start from
+reset and the FIFO room assumption (``formal/aq_ra_formal_instance.svh`` and
+``formal/aq_ra_formal_assume.svh``). Their testbenches share the clock, the
+reset and the bypass test stimulus (``formal/aq_ra_formal_stimulus.svh``). If
+you change one of these files, you must run both proofs and both simulations
+again.
+
 A cover run to 30 cycles shows what the depth of 24 reaches. A window read
 in a syndrome-logging test after reset comes at step 4. After an incomplete
 bypass test, the held window contains nonzero ANALYZED, DROPPED and EARLY

@@ -18,12 +18,7 @@ module aq_ra_ecc_window_formal
 
   localparam logic [7:0] RA_ALLOC_BANK = 8'h10;
 
-  cfg_t cfg;
-  logic [ANA_LEVEL_W-1:0] level;
-  logic final_done;
-  bank_verdict_t [BANKS-1:0] verdict;
-  bank_alloc_t alloc;
-  rbus_rsp_t rbus_rsp;
+  `include "formal/aq_ra_formal_instance.svh"
 
   logic ecc_start;
   logic bank_write;
@@ -53,28 +48,6 @@ module aq_ra_ecc_window_formal
     cfg = '0;
     cfg.ecc_on = i_ecc_on;
   end
-
-  aq_ra #(
-      .MACRO     ("none"),
-      .FIFO_MACRO("none")
-  ) u_ra (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .i_cfg       (cfg),
-      .i_start     (i_start),
-      .i_seed      (i_seed),
-      .i_fail_valid(i_fail_valid),
-      .i_fail      (i_fail),
-      .o_level     (level),
-      .i_finalize  (i_finalize),
-      .i_complete  (i_complete),
-      .o_final_done(final_done),
-      .o_verdict   (verdict),
-      .i_alloc_bank(i_alloc_bank),
-      .o_alloc     (alloc),
-      .i_rbus      (i_rbus),
-      .o_rbus      (rbus_rsp)
-  );
 
   assign ecc_start = i_start && i_ecc_on;
 
@@ -150,26 +123,12 @@ module aq_ra_ecc_window_formal
   assign fail_taken = u_ra.fifo_push || u_ra.analyzed || u_ra.dropped;
 
 `ifdef FORMAL
-  logic reset_seen_r = 1'b0;
-  logic checking;
-
-  // Start from reset
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen_r <= 1'b1;
-    end
-  end
-
-  assign checking = reset_seen_r && rst_n;
+  `include "formal/aq_ra_formal_assume.svh"
 
   // Drive the analyzer as its channel does
   // Fails come only inside a test up to its finalize, and an ECC test starts
   // only after reset or the final done of the previous test, because the
   // front end would otherwise still be analyzing.
-  m_reset_first :
-  assume property (@(posedge clk) reset_seen_r || !rst_n);
-  m_room :
-  assume property (@(posedge clk) !i_fail_valid || (level != ANA_LEVEL_W'(ANA_FIFO_DEPTH)));
   m_fail_in_test :
   assume property (@(posedge clk) !i_fail_valid || (open_r && !i_start && (final_age_r == '0)));
   m_ecc_start_settled :

@@ -8,17 +8,9 @@ module aq_ra_ecc_window_formal_tb;
   localparam int unsigned BYPASS_CYCLES = 400;
   localparam int unsigned DRAIN_LIMIT = 200_000;
 
-  logic clk;
-  logic rst_n;
-  logic start;
+  `include "formal/aq_ra_formal_stimulus.svh"
+
   logic ecc_on;
-  bank_used_t [BANKS-1:0] seed;
-  logic fail_valid;
-  fail_rec_t fail;
-  logic finalize;
-  logic complete;
-  logic [BANK_W-1:0] alloc_bank;
-  rbus_req_t rbus;
   int unsigned watched_cycles;
   int unsigned answers;
   int unsigned ecc_tests;
@@ -41,11 +33,6 @@ module aq_ra_ecc_window_formal_tb;
       .i_alloc_bank(alloc_bank),
       .i_rbus      (rbus)
   );
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
 
   // Pick a window offset, mostly a defined one
   localparam int unsigned OFFSETS = 23;
@@ -108,17 +95,6 @@ module aq_ra_ecc_window_formal_tb;
     end
   end
 
-  // Draw a fail from a few rows and columns, so that lines fill and promote
-  function automatic fail_rec_t draw_fail(input int unsigned hot_bank);
-    fail_rec_t record;
-    record = '0;
-    record.bank = BANK_W'(($urandom_range(3) == 0) ? $urandom_range(BANKS - 1) : hot_bank);
-    record.row = ROW_W'($urandom_range(40));
-    record.col = COL_W'($urandom_range(15));
-    record.mask = CW_W'({$urandom, $urandom});
-    return record;
-  endfunction
-
   task automatic fail_out(input string reason);
     $display("ra_ecc_window: %s", reason);
     $display("0 passed, 1 failed");
@@ -180,51 +156,22 @@ module aq_ra_ecc_window_formal_tb;
     bank_writes = 0;
     aim_valid = 1'b0;
     aim_offset = '0;
-    rst_n = 1'b0;
-    start = 1'b0;
     ecc_on = 1'b0;
-    seed = '0;
-    fail_valid = 1'b0;
-    fail = '0;
-    finalize = 1'b0;
-    complete = 1'b0;
-    alloc_bank = '0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    reset_inputs();
 
     // Hold the reset state through a first syndrome-logging test
     ecc_test();
 
     for (int segment = 0; segment < SEGMENTS; segment++) begin
-      // Start a bypass test with a few banks that have no spare left
-      @(negedge clk);
-      for (int b = 0; b < BANKS; b++) begin
-        seed[b].rows = ($urandom_range(5) == 0) ? SPARE_ROW_CNT_W'(SPARE_ROWS) :
-            SPARE_ROW_CNT_W'($urandom_range(3));
-        seed[b].cols = ($urandom_range(5) == 0) ? SPARE_COL_CNT_W'(SPARE_COLS) :
-            SPARE_COL_CNT_W'($urandom_range(2));
-      end
-      start = 1'b1;
-      @(negedge clk);
-      start = 1'b0;
+      start_bypass_test();
       hot_bank = $urandom_range(BANKS - 1);
       rate = $urandom_range(5, 40);
 
       // Present fails while the FIFO has room
-      for (int cycle = 0; cycle < BYPASS_CYCLES; cycle++) begin
-        fail_valid = ($urandom_range(99) < rate) && (u_dut.level != ANA_LEVEL_W'(ANA_FIFO_DEPTH));
-        fail = draw_fail(hot_bank);
-        alloc_bank = BANK_W'($urandom_range(BANKS - 1));
-        @(negedge clk);
-      end
-      fail_valid = 1'b0;
+      for (int cycle = 0; cycle < BYPASS_CYCLES; cycle++) present_fail(hot_bank, rate);
 
       // End the bypass test and let the analysis finish
-      finalize   = 1'b1;
-      complete   = ($urandom_range(3) != 0);
-      @(negedge clk);
-      finalize = 1'b0;
-      complete = 1'b0;
+      finalize_bypass_test();
       wait_done(DRAIN_LIMIT);
 
       // Run one to three syndrome-logging tests on the result, then reset now and then

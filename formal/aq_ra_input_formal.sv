@@ -19,12 +19,7 @@ module aq_ra_input_formal
   localparam int unsigned TALLY_W = 8;
   localparam int unsigned HEAD_DEPTH = 2;
 
-  cfg_t cfg;
-  logic [ANA_LEVEL_W-1:0] level;
-  logic final_done;
-  bank_verdict_t [BANKS-1:0] verdict;
-  bank_alloc_t alloc;
-  rbus_rsp_t rbus_rsp;
+  `include "formal/aq_ra_formal_instance.svh"
 
   logic push;
   logic analyzed;
@@ -34,29 +29,8 @@ module aq_ra_input_formal
   logic [TALLY_W-1:0] counted;
   logic [TALLY_W-1:0] in_flight;
 
-  assign cfg = '0;
-
-  aq_ra #(
-      .MACRO     ("none"),
-      .FIFO_MACRO("none")
-  ) u_ra (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .i_cfg       (cfg),
-      .i_start     (i_start),
-      .i_seed      (i_seed),
-      .i_fail_valid(i_fail_valid),
-      .i_fail      (i_fail),
-      .o_level     (level),
-      .i_finalize  (i_finalize),
-      .i_complete  (i_complete),
-      .o_final_done(final_done),
-      .o_verdict   (verdict),
-      .i_alloc_bank(i_alloc_bank),
-      .o_alloc     (alloc),
-      .i_rbus      (i_rbus),
-      .o_rbus      (rbus_rsp)
-  );
+  // Tie the configuration to zero, a bypass test
+  assign cfg  = '0;
 
   // Count the fails presented since reset or start
   assign push = i_fail_valid && !i_start;
@@ -77,22 +51,9 @@ module aq_ra_input_formal
   assign in_flight = TALLY_W'(level) + TALLY_W'(stage_a);
 
 `ifdef FORMAL
-  logic reset_seen_r = 1'b0;
-  logic checking;
+  `include "formal/aq_ra_formal_assume.svh"
 
-  // Start from reset
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen_r <= 1'b1;
-    end
-  end
-
-  assign checking = reset_seen_r && rst_n;
-
-  m_reset_first :
-  assume property (@(posedge clk) reset_seen_r || !rst_n);
-  m_room :
-  assume property (@(posedge clk) !i_fail_valid || (level != ANA_LEVEL_W'(ANA_FIFO_DEPTH)));
+  // Keep fails out of the start cycle
   m_no_fail_at_start :
   assume property (@(posedge clk) !(i_fail_valid && i_start));
 

@@ -8,16 +8,8 @@ module aq_ra_input_formal_tb;
   localparam int unsigned SEGMENT_CYCLES = 1500;
   localparam int unsigned DRAIN_LIMIT = 200_000;
 
-  logic clk;
-  logic rst_n;
-  logic start;
-  bank_used_t [BANKS-1:0] seed;
-  logic fail_valid;
-  fail_rec_t fail;
-  logic finalize;
-  logic complete;
-  logic [BANK_W-1:0] alloc_bank;
-  rbus_req_t rbus;
+  `include "formal/aq_ra_formal_stimulus.svh"
+
   int unsigned analyzed_total;
   int unsigned dropped_total;
   int unsigned full_cycles;
@@ -36,11 +28,6 @@ module aq_ra_input_formal_tb;
       .i_alloc_bank(alloc_bank),
       .i_rbus      (rbus)
   );
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
 
   // Tally the outcomes and the full FIFO
   always @(posedge clk) begin
@@ -67,17 +54,6 @@ module aq_ra_input_formal_tb;
     end
   end
 
-  // Draw a fail from a few rows and columns, so that lines fill and promote
-  function automatic fail_rec_t draw_fail(input int unsigned hot_bank);
-    fail_rec_t record;
-    record = '0;
-    record.bank = BANK_W'(($urandom_range(3) == 0) ? $urandom_range(BANKS - 1) : hot_bank);
-    record.row = ROW_W'($urandom_range(40));
-    record.col = COL_W'($urandom_range(15));
-    record.mask = CW_W'({$urandom, $urandom});
-    return record;
-  endfunction
-
   initial begin
     int unsigned hot_bank;
     int unsigned rate;
@@ -88,29 +64,10 @@ module aq_ra_input_formal_tb;
     full_cycles = 0;
     drained_checks = 0;
     window_reads = 0;
-    rst_n = 1'b0;
-    start = 1'b0;
-    seed = '0;
-    fail_valid = 1'b0;
-    fail = '0;
-    finalize = 1'b0;
-    complete = 1'b0;
-    alloc_bank = '0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    reset_inputs();
 
     for (int segment = 0; segment < SEGMENTS; segment++) begin
-      // Start with a few banks that have no spare left, so their fails are dropped
-      @(negedge clk);
-      for (int b = 0; b < BANKS; b++) begin
-        seed[b].rows = ($urandom_range(5) == 0) ? SPARE_ROW_CNT_W'(SPARE_ROWS) :
-            SPARE_ROW_CNT_W'($urandom_range(3));
-        seed[b].cols = ($urandom_range(5) == 0) ? SPARE_COL_CNT_W'(SPARE_COLS) :
-            SPARE_COL_CNT_W'($urandom_range(2));
-      end
-      start = 1'b1;
-      @(negedge clk);
-      start = 1'b0;
+      start_bypass_test();
       hot_bank = $urandom_range(BANKS - 1);
       rate = (segment % 3 == 0) ? 100 : $urandom_range(30, 95);
 
@@ -125,20 +82,12 @@ module aq_ra_input_formal_tb;
           @(negedge clk);
           start = 1'b0;
         end
-        fail_valid = ($urandom_range(99) < rate) && (u_dut.level != ANA_LEVEL_W'(ANA_FIFO_DEPTH));
-        fail = draw_fail(hot_bank);
-        alloc_bank = BANK_W'($urandom_range(BANKS - 1));
-        @(negedge clk);
+        present_fail(hot_bank, rate);
       end
-      fail_valid = 1'b0;
 
       // End the test and let every fail leave the path
-      finalize   = 1'b1;
-      complete   = ($urandom_range(3) != 0);
-      @(negedge clk);
-      finalize = 1'b0;
-      complete = 1'b0;
-      waited   = 0;
+      finalize_bypass_test();
+      waited = 0;
       while (!u_dut.final_done && waited < DRAIN_LIMIT) begin
         @(negedge clk);
         waited++;

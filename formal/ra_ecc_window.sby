@@ -24,3 +24,5 @@ prep -top aq_ra_ecc_window_formal
 ../rtl/ra/aq_ra_alloc.sv
 ../rtl/ra/aq_ra.sv
 aq_ra_ecc_window_formal.sv
+formal/aq_ra_formal_instance.svh aq_ra_formal_instance.svh
+formal/aq_ra_formal_assume.svh aq_ra_formal_assume.svh

@@ -30,3 +30,5 @@ prep -top aq_ra_input_formal
 ../rtl/ra/aq_ra_alloc.sv
 ../rtl/ra/aq_ra.sv
 aq_ra_input_formal.sv
+formal/aq_ra_formal_instance.svh aq_ra_formal_instance.svh
+formal/aq_ra_formal_assume.svh aq_ra_formal_assume.svh
