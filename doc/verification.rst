@@ -2402,15 +2402,17 @@ model that removes the one behavior a test checks. It shows that the test
 can fail. The patches are kept in ``dv/testbugs``, one per test and named
 after it. You run them with ``dv/testbugs/run.sh`` and give it test names,
 or none to run all patches. For each test the script copies the repository
-without ``build`` into ``build/testbugs/<test>``, applies the patch there,
-builds the small build at ``-O0`` with two C++ jobs and runs that test
-alone. A unit bench is named ``unit_<bench>``, or ``unit_<bench>_<bug>`` when
+without ``build`` into ``build/testbugs/<test>``, applies the patch there
+with no fuzz, builds the small build at ``-O0`` with two C++ jobs and runs
+that test alone. A unit bench is named ``unit_<bench>``, or ``unit_<bench>_<bug>`` when
 the bench has more than one patch, and runs through its script in the small
 build. A patch for a top-level test of another name gives that name on a
 line ``Test: <test>`` above the diff. A patch can also name a formal proof
 on a line ``Proof: <proof>``, and the script then runs that proof on the
 patched copy as well. The product files are not patched, and the script is
-not part of ``make test`` or CI.
+not part of ``make test`` or CI. A patch whose context lines no longer
+match the tree is not applied, and its run has no verdict until the patch is
+moved onto the current lines.
 
 A bug is caught only when the test ends with its ``FAIL`` line, or the bench
 with a result line that counts failed tests. An RTL assertion, a build error
@@ -2748,6 +2750,10 @@ message.
    * - Commit c469489
      - ``window_read_in_test`` with the patch ``fetch_first``, caught by the
        test
+   * - Commit b197449, with the ``abort_in_check`` and
+       ``fuse_load_mismatch`` patches moved onto its lines
+     - ``abort_in_check`` and ``fuse_load_mismatch``, both caught with the
+       message of the table. Both tests passed unpatched there
 
 The other rows last ran on the earlier states. The tests of the rows run at
 commit 8a511af pass unpatched there, and ``isolate_in_flight_late`` and

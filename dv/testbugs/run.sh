@@ -37,9 +37,11 @@ for name in "${names[@]}"; do
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
   # Apply the bug to the copy alone
+  # Fuzz is turned off, because a hunk whose neighbouring lines have changed could otherwise
+  # land on the wrong line.
   echo "testbugs: $name: applying $patch"
-  if ! patch -d "$copy" -p1 --quiet --no-backup-if-mismatch <"$patch"; then
-    echo "testbugs: $name: the patch does not apply"
+  if ! patch -d "$copy" -p1 --quiet --fuzz=0 --no-backup-if-mismatch <"$patch"; then
+    echo "testbugs: $name: the patch does not apply without fuzz"
     undecided+=("$name")
     continue
   fi
