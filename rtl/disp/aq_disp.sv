@@ -27,12 +27,20 @@ module aq_disp
     output logic      [   CNT_W-1:0]            o_gfail
 );
 
+  // Limit after an abort with hang_limit at 0, the reset value of HANG
+  localparam logic [HANG_W-1:0] ABORT_HANG_LIMIT = HANG_W'(4096);
+
   logic [CHANNELS-1:0] start_r;
   logic [CHANNELS-1:0] abort_r;
   logic [CHANNELS-1:0] members_r;
   logic [CHANNELS-1:0] seen_running_r;
   logic [CHANNELS-1:0] isolate_r;
   logic [CHANNELS-1:0][HANG_W-1:0] hang_r;
+  logic [CHANNELS-1:0] aborted_r;
+  logic [CHANNELS-1:0] abort_taken;
+  logic [CHANNELS-1:0] limit_on;
+  logic hang_off;
+  logic [HANG_W-1:0] limit;
   logic [CHANNELS-1:0] running;
   logic [CHANNELS-1:0] active;
   logic [CHANNELS-1:0] waiting;
@@ -82,23 +90,36 @@ module aq_disp
   // whole group for ever.
   assign waiting = i_ch_pausing | (i_cfg.lockstep && !advance_r ? i_ch_room : '0);
 
-  // Count blocked cycles and isolate at the hang limit
+  // Skip an abort pulse that meets the start pulse, because the channel drops it
+  assign abort_taken = abort_r & members_r & ~start_r;
+
+  // Select the hang limit
+  assign hang_off = (i_cfg.hang_limit == '0);
+  assign limit = hang_off ? ABORT_HANG_LIMIT : i_cfg.hang_limit;
+  assign limit_on = hang_off ? aborted_r : '1;
+
+  // Count blocked cycles and isolate at the limit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hang_r    <= '0;
       isolate_r <= '0;
+      aborted_r <= '0;
     end else if (i_start) begin
       hang_r    <= '0;
       isolate_r <= '0;
+      aborted_r <= '0;
     end else begin
+      aborted_r <= aborted_r | abort_taken;
       for (int c = 0; c < CHANNELS; c++) begin
         if (!active[c]) begin
+          hang_r[c] <= '0;
+        end else if (hang_off && abort_taken[c]) begin
           hang_r[c] <= '0;
         end else if (waiting[c]) begin
           hang_r[c] <= hang_r[c];
         end else if (i_ch_blocked[c]) begin
           hang_r[c] <= hang_r[c] + 1'b1;
-          if ((i_cfg.hang_limit != '0) && ((hang_r[c] + 1'b1) == i_cfg.hang_limit)) begin
+          if (limit_on[c] && ((hang_r[c] + 1'b1) == limit)) begin
             isolate_r[c] <= 1'b1;
           end
         end else begin
@@ -160,6 +181,24 @@ module aq_disp
   ) |-> ($past(
       o_ch_isolate
   ) & ~o_ch_isolate) == '0);
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_hang_checks
+    a_hang_off_needs_abort :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (hang_off && !aborted_r[c] && !isolate_r[c]) |=> !isolate_r[c]);
+    a_abort_clears_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (hang_off && abort_taken[c] && !i_start) |=> (hang_r[c] == '0));
+    a_abort_count_below_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (hang_off && aborted_r[c] && active[c] && !i_start) |->
+                     (hang_r[c] < ABORT_HANG_LIMIT));
+    a_abort_isolates_at_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (hang_off && aborted_r[c] && !abort_taken[c] && !i_start && active[c] &&
+                      !waiting[c] && i_ch_blocked[c] && (hang_r[c] == ABORT_HANG_LIMIT - 1'b1))
+                     |=> isolate_r[c]);
+  end
 `endif
 
 endmodule
