@@ -2026,6 +2026,18 @@ storm in which all bits of all channels fail in each cycle. The storm runs for
 reach the wrap. A reset in the middle of a lockstep test with isolated
 channels and a running count is followed by a normal start.
 
+With ``hang_limit`` at 0, no channel may be isolated in 8,500 blocked cycles
+before an abort. The same holds in a test that follows an aborted test, a
+reset after an abort, an abort pulse in the cycle of ``i_start``, or an abort
+pulse that comes with the start pulse. With P the cycle of the abort pulse, a
+channel whose ``i_ch_blocked`` is high from P, P + 1 or P + 2 on must be
+isolated in P + 4097, P + 4097 or P + 4098, and the valids of its channel
+model, which drops them in the cycle after ``o_ch_isolate``, must be low from
+the next cycle. Further cases block the port 50 cycles after P, free it for
+one cycle, abort a channel a second time, abort while the channel waits in
+lockstep or pauses, abort a channel outside the mask, and abort with the
+limit 5000, which keeps its count.
+
 Channel engine bench
 ~~~~~~~~~~~~~~~~~~~~
 

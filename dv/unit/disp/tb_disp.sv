@@ -30,11 +30,21 @@ module tb_disp;
   int ana_delay[CHANNELS];
   int ana_count[CHANNELS];
   int abort_count[CHANNELS];
+  int abort_delay[CHANNELS];
+  logic [CHANNELS-1:0] port_valid;
   int cycle = 0;
 
   // Reference hang counters
   int hang_ref[CHANNELS];
   logic [CHANNELS-1:0] isolate_ref;
+  logic [CHANNELS-1:0] members_ref;
+  logic [CHANNELS-1:0] aborted_ref;
+
+  // Hang results of one test
+  int first_isolated[CHANNELS];
+  int first_valid_low[CHANNELS];
+  int last_held[CHANNELS];
+  int hang_bad = 0;
 
   int passed = 0;
   int failed = 0;
@@ -88,8 +98,9 @@ module tb_disp;
         end else if (cycle >= end_at[c]) begin
           ch_state[c] = CH_DONE;
         end
-        if (ch_abort[c] && abort_count[c] < 0) abort_count[c] = 3;
-        if (abort_count[c] > 0) abort_count[c]--;
+        // Close an aborted channel only while its port takes commands
+        if (ch_abort[c] && abort_count[c] < 0) abort_count[c] = abort_delay[c];
+        if (abort_count[c] > 0 && !ch_blocked[c]) abort_count[c]--;
         if (ch_state[c] != CH_RUNNING) ana_count[c] = ana_delay[c];
       end else if (ana_count[c] > 0) begin
         ana_count[c]--;
@@ -105,25 +116,40 @@ module tb_disp;
     for (int c = 0; c < CHANNELS; c++) begin
       bit active;
       bit waiting;
-      active  = (ch_state[c] == CH_RUNNING) && cfg.chan_enable[c] && !ch_isolate[c];
+      bit aborted;
+      int limit;
+      active  = (ch_state[c] == CH_RUNNING) && members_ref[c] && !ch_isolate[c];
       waiting = ch_pausing[c] || (cfg.lockstep && !ch_adv_en[c] && ch_room[c]);
+
+      // Take an abort of a member unless it comes with the start pulse
+      aborted = ch_abort[c] && members_ref[c] && !ch_start[c];
+      limit   = int'(cfg.hang_limit);
+      if (limit == 0 && aborted_ref[c]) limit = 4096;
       if (!active) begin
         hang_ref[c] = 0;
+      end else if (cfg.hang_limit == 0 && aborted) begin
+        hang_ref[c] = 0;
       end else if (waiting) begin
-        hang_ref[c] = hang_ref[c];
+        hang_ref[c]  = hang_ref[c];
+        last_held[c] = cycle;
       end else if (ch_blocked[c]) begin
         hang_ref[c]++;
-        if (cfg.hang_limit != 0 && hang_ref[c] == int'(cfg.hang_limit)) isolate_ref[c] = 1'b1;
+        if (limit != 0 && hang_ref[c] == limit) isolate_ref[c] = 1'b1;
       end else begin
         hang_ref[c] = 0;
       end
+      if (aborted) aborted_ref[c] = 1'b1;
     end
   endfunction
 
   // Step the channel models at every falling edge
+  // Withdraw the modelled port valids in the cycle after o_ch_isolate, as the scheduler does
   task automatic next_cycle();
+    logic [CHANNELS-1:0] isolated;
+    isolated = ch_isolate;
     @(negedge clk);
     cycle++;
+    port_valid = port_valid & ~isolated;
     step_channels();
   endtask
 
@@ -134,6 +160,9 @@ module tb_disp;
     start = 1'b0;
     foreach (hang_ref[c]) hang_ref[c] = 0;
     isolate_ref = '0;
+    members_ref = enable;
+    aborted_ref = '0;
+    port_valid  = enable;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -382,6 +411,284 @@ module tb_disp;
     end
   endtask
 
+  // Start a test with every member presenting a command
+  task automatic start_hang_test(input logic [CHANNELS-1:0] enable, input int delay);
+    foreach (end_at[c]) end_at[c] = cycle + 1000000;
+    foreach (abort_delay[c]) abort_delay[c] = delay;
+    foreach (first_isolated[c]) first_isolated[c] = -1;
+    foreach (first_valid_low[c]) first_valid_low[c] = -1;
+    foreach (last_held[c]) last_held[c] = -1;
+    start_test(enable);
+  endtask
+
+  // Run with the hang reference checked in each cycle
+  task automatic run_hang(input int cycles);
+    repeat (cycles) begin
+      step_hang_reference();
+      next_cycle();
+      if (ch_isolate != isolate_ref) hang_bad++;
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (ch_isolate[c] && first_isolated[c] < 0) first_isolated[c] = cycle;
+        if (!port_valid[c] && first_valid_low[c] < 0) first_valid_low[c] = cycle;
+      end
+    end
+  endtask
+
+  // Request an abort in this cycle and return the cycle of its o_ch_abort pulse
+  task automatic pulse_abort(input bit all, input logic [CHANNELS-1:0] channels,
+                             output int pulse_at);
+    abort = all;
+    chan_abort = channels;
+    run_hang(1);
+    abort = 1'b0;
+    chan_abort = '0;
+    pulse_at = cycle;
+  endtask
+
+  // Compare the isolation and valids-low cycles of every channel, -1 for never
+  function automatic bit isolation_as(input int expected[CHANNELS]);
+    int errors = 0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      int valid_low;
+      valid_low = (expected[c] < 0) ? -1 : expected[c] + 1;
+      if (first_isolated[c] != expected[c] ||
+          (members_ref[c] && first_valid_low[c] != valid_low)) begin
+        errors++;
+        $display("  ch%0d: isolated in %0d, valids low from %0d, expected %0d and %0d", c,
+                 first_isolated[c], first_valid_low[c], expected[c], valid_low);
+      end
+    end
+    return errors == 0;
+  endfunction
+
+  task automatic end_hang_test();
+    ch_blocked = '0;
+    ch_pausing = '0;
+    ch_room    = '1;
+    foreach (ana_delay[c]) ana_delay[c] = 2;
+    foreach (end_at[c]) end_at[c] = 0;
+    for (int t = 0; t < 200 && busy; t++) next_cycle();
+    if (busy) begin
+      hang_bad++;
+      $display("  test still busy in cycle %0d", cycle);
+    end
+  endtask
+
+  // Hang limit 0: no isolation until an abort, then the limit 4096 from the abort pulse P
+  task automatic hang_off_abort();
+    int expected[CHANNELS];
+    int pulse_at;
+    int second_at;
+    int blocked_at;
+    int gap_at;
+    int room_back;
+    int pause_end;
+    bit hung;
+    bit held;
+    logic [CHANNELS-1:0] members;
+    int last = CHANNELS - 1;
+    $display("Hang limit 0 with aborts");
+    cfg.lockstep   = 1'b0;
+    cfg.hang_limit = '0;
+    hang_bad       = 0;
+
+    // Block every member past 8,192 cycles, then abort them all
+    start_hang_test('1, 3);
+    ch_blocked = '1;
+    run_hang(8500);
+    report("hang limit 0 isolates nothing in 8,500 blocked cycles", ch_isolate == '0, $sformatf(
+           "isolated %b", ch_isolate));
+    pulse_abort(1'b1, '0, pulse_at);
+    report("ABORT reaches every member", ch_abort == '1, $sformatf("abort %b", ch_abort));
+    run_hang(4200);
+    expected = '{default: pulse_at + 4097};
+    report("blocked from before P, isolated in P + 4097", isolation_as(expected), $sformatf(
+           "P %0d", pulse_at));
+    hung = 1'b1;
+    foreach (ch_state[c]) if (ch_state[c] != CH_HUNG) hung = 1'b0;
+    report("aborted blocked channels end hung", hung, "state not hung");
+    end_hang_test();
+
+    // Start again without an abort
+    start_hang_test('1, 3);
+    ch_blocked = '1;
+    run_hang(8500);
+    expected = '{default: -1};
+    report("start clears the abort limit", isolation_as(expected), "isolated after a new start");
+    end_hang_test();
+
+    // Raise i_ch_blocked in P, P + 1 and P + 2 on channels 0, 1 and 2
+    start_hang_test('1, 10);
+    run_hang(20);
+    pulse_abort(1'b1, '0, pulse_at);
+    ch_blocked[0] = 1'b1;
+    run_hang(1);
+    ch_blocked[1] = 1'b1;
+    run_hang(1);
+    ch_blocked[2] = 1'b1;
+    run_hang(4200);
+    expected = '{default: -1};
+    expected[0] = pulse_at + 4097;
+    expected[1] = pulse_at + 4097;
+    expected[2] = pulse_at + 4098;
+    report("port blocked from P - 1, P or P + 1", isolation_as(expected), $sformatf(
+           "P %0d", pulse_at));
+    end_hang_test();
+
+    // Block after the abort, with one free cycle on channel 0
+    start_hang_test('1, 200);
+    run_hang(20);
+    pulse_abort(1'b1, '0, pulse_at);
+    run_hang(50);
+    ch_blocked = '1;
+    blocked_at = cycle - 1;
+    run_hang(3000);
+    ch_blocked[0] = 1'b0;
+    gap_at = cycle;
+    run_hang(1);
+    ch_blocked[0] = 1'b1;
+    run_hang(4200);
+    expected = '{default: blocked_at + 4097};
+    expected[0] = gap_at + 4097;
+    report("blocked after P, isolated in p + 4097, a free cycle restarts", isolation_as(expected),
+           $sformatf("P %0d, p %0d, free cycle %0d", pulse_at, blocked_at, gap_at));
+    end_hang_test();
+
+    // Abort channels 0 and 1, channel 1 a second time, and the rest later
+    start_hang_test('1, 3);
+    ch_blocked = '1;
+    run_hang(100);
+    pulse_abort(1'b0, CHANNELS'(3), pulse_at);
+    report("CHAN_ABORT reaches its channels only", ch_abort == CHANNELS'(3), $sformatf(
+           "abort %b", ch_abort));
+    run_hang(2000);
+    pulse_abort(1'b0, CHANNELS'(2), second_at);
+    run_hang(4200);
+    expected = '{default: -1};
+    expected[0] = pulse_at + 4097;
+    expected[1] = second_at + 4097;
+    report("a second abort restarts the count, channels not aborted go on", isolation_as(expected),
+           $sformatf("P %0d and %0d", pulse_at, second_at));
+    pulse_abort(1'b1, '0, pulse_at);
+    run_hang(4200);
+    foreach (expected[c]) if (c > 1) expected[c] = pulse_at + 4097;
+    report("a later ABORT isolates the others, isolated ones keep their cycle", isolation_as(
+           expected), $sformatf("P %0d", pulse_at));
+    end_hang_test();
+
+    // Abort a channel that waits in lockstep and one that pauses
+    cfg.lockstep = 1'b1;
+    start_hang_test('1, 3);
+    ch_blocked[0] = 1'b1;
+    ch_blocked[2] = 1'b1;
+    run_hang(100);
+    ch_room[1] = 1'b0;
+    run_hang(50);
+    ch_pausing[2] = 1'b1;
+    run_hang(50);
+    pulse_abort(1'b0, CHANNELS'(5), pulse_at);
+    run_hang(200);
+    ch_room[1] = 1'b1;
+    room_back  = cycle;
+    run_hang(500);
+    ch_pausing[2] = 1'b0;
+    pause_end = cycle - 1;
+    run_hang(4200);
+    expected = '{default: -1};
+    expected[0] = room_back + 4097;
+    expected[2] = pause_end + 4097;
+    report("abort while waiting or pausing, count from the last held cycle", isolation_as(expected),
+           $sformatf("P %0d, held until %0d and %0d", pulse_at, last_held[0], last_held[2]));
+    held = (last_held[0] == room_back) && (last_held[2] == pause_end);
+    report("bench hold windows", held, $sformatf("stimulus %0d and %0d", room_back, pause_end));
+    end_hang_test();
+    cfg.lockstep = 1'b0;
+
+    // Abort a channel outside the mask that runs and blocks
+    members = '1;
+    members[last] = 1'b0;
+    start_hang_test(members, 3);
+    ch_state[last] = CH_RUNNING;
+    ch_blocked = '1;
+    run_hang(20);
+    pulse_abort(1'b0, CHANNELS'(1) << last, pulse_at);
+    report("CHAN_ABORT of a channel outside the mask gives no pulse", ch_abort == '0, $sformatf(
+           "abort %b", ch_abort));
+    cfg.chan_enable = '1;
+    pulse_abort(1'b1, '0, pulse_at);
+    run_hang(4200);
+    cfg.chan_enable = members;
+    expected = '{default: pulse_at + 4097};
+    expected[last] = -1;
+    report("abort of a channel outside the mask isolates only the members", isolation_as(expected),
+           $sformatf("P %0d", pulse_at));
+    end_hang_test();
+
+    // Abort pulse in the cycle of i_start, from the test before
+    start_hang_test('1, 3);
+    ch_blocked = '1;
+    run_hang(100);
+    abort = 1'b1;
+    next_cycle();
+    abort = 1'b0;
+    report("abort pulse in the start cycle", ch_abort == '1, $sformatf("abort %b", ch_abort));
+    start_hang_test('1, 3);
+    run_hang(8500);
+    expected = '{default: -1};
+    report("abort pulse in the start cycle gives no limit", isolation_as(expected),
+           "isolated in the new test");
+    end_hang_test();
+
+    // Abort pulse with the start pulse, which the channels drop
+    abort = 1'b1;
+    start_hang_test('1, 3);
+    abort = 1'b0;
+    report("abort with i_start pulses with the start", ch_abort == '1 && ch_start == '1, $sformatf(
+           "abort %b start %b", ch_abort, ch_start));
+    ch_blocked = '1;
+    run_hang(8500);
+    report("abort dropped with the start gives no limit", isolation_as(expected),
+           "isolated after a dropped abort");
+    end_hang_test();
+
+    // Reset after an abort
+    start_hang_test('1, 3);
+    ch_blocked = '1;
+    run_hang(100);
+    pulse_abort(1'b1, '0, pulse_at);
+    run_hang(100);
+    rst_n = 1'b0;
+    repeat (2) next_cycle();
+    for (int c = 0; c < CHANNELS; c++) begin
+      ch_state[c] = CH_IDLE;
+      ch_ana_done[c] = 1'b0;
+      ana_count[c] = -1;
+    end
+    rst_n = 1'b1;
+    next_cycle();
+    start_hang_test('1, 3);
+    run_hang(8500);
+    report("reset clears the abort limit", isolation_as(expected), "isolated after a reset");
+    end_hang_test();
+
+    // Keep a nonzero limit and its count through an abort
+    cfg.hang_limit = HANG_W'(5000);
+    start_hang_test('1, 3);
+    ch_blocked = '1;
+    blocked_at = cycle - 1;
+    run_hang(1000);
+    pulse_abort(1'b1, '0, pulse_at);
+    run_hang(4500);
+    expected = '{default: blocked_at + 5001};
+    report("abort keeps a nonzero limit and its count", isolation_as(expected), $sformatf(
+           "p %0d, P %0d", blocked_at, pulse_at));
+    end_hang_test();
+    cfg.hang_limit = '0;
+
+    report("hang limit 0 with aborts follows the hang rule", hang_bad == 0, $sformatf(
+           "%0d cycles or ends wrong", hang_bad));
+  endtask
+
   // Global failing-bit count against a bench sum, random then a full storm
   task automatic global_count(input longint storm_cycles);
     longint unsigned history[LATENCY+1];
@@ -525,6 +832,7 @@ module tb_disp;
       ch_state[c] = CH_IDLE;
       ana_count[c] = -1;
       abort_count[c] = -1;
+      abort_delay[c] = 3;
       end_at[c] = 0;
       ana_delay[c] = 0;
     end
@@ -537,6 +845,7 @@ module tb_disp;
     lockstep_enable(300);
     hang_independent();
     hang_lockstep();
+    hang_off_abort();
     reset_checks();
     full_width_count(200);
     global_count(storm);
