@@ -68,7 +68,9 @@ stated number of cycles from reset.
      - ``o_ch_isolate`` of a channel rises when, and only when, its blocked
        cycles, counted by the table of the Hang isolation section of Channel
        dispatcher, reach ``hang_limit``. A pausing channel, or one with room
-       that waits for the lockstep enable, does not count.
+       that waits for the lockstep enable, does not count. With
+       ``hang_limit`` at 0 the channel is isolated only after an abort pulse,
+       which clears its count, and then at 4096 blocked cycles.
      - complete, BMC to 24
      - smtbmc yices
    * - ``disp_gfail``
@@ -362,9 +364,11 @@ check fails.
      - 20,000 cycles of random push, pop, flush and reset
      - 100 chosen words popped
    * - ``disp_hang``
-     - 60 tests of 400 cycles with random enable mask, mode and limit, and
-       channels that are dead, bursty, pausing or healthy
-     - 10 isolations
+     - 60 tests with random enable mask, mode and limit, and channels that
+       are dead, bursty, pausing or healthy. Every third test runs for 9,000
+       cycles with ``hang_limit`` at 0 and aborts some channels, and the
+       others run for 400 cycles
+     - 10 isolations, and 10 with ``hang_limit`` at 0 after an abort
    * - ``disp_gfail``
      - 20,000 cycles of random popcounts up to 32 per channel, with rare
        starts and resets

@@ -28,12 +28,18 @@ module aq_disp_hang_formal
   logic [CNT_W-1:0] gfail;
 
   logic [CHANNELS-1:0] member_r;
+  logic [CHANNELS-1:0] start_pulse_r;
+  logic [CHANNELS-1:0] abort_pulse_r;
+  logic [CHANNELS-1:0] aborted_r;
+  logic [CHANNELS-1:0] abort_taken;
   logic [CHANNELS-1:0] active;
   logic [CHANNELS-1:0] waiting;
+  logic [CHANNELS-1:0] restarts;
   logic [CHANNELS-1:0] counts;
   logic [CHANNELS-1:0] reaches;
   logic [CHANNELS-1:0][HANG_W-1:0] blocked_r;
   logic [CHANNELS-1:0] expect_isolate_r;
+  logic hang_off;
 
   always_comb begin
     cfg = '0;
@@ -73,17 +79,46 @@ module aq_disp_hang_formal
     end
   end
 
-  // Classify each channel from its port signals
-  always_comb begin
-    for (int c = 0; c < CHANNELS; c++) begin
-      active[c]  = member_r[c] && (i_ch_state[c] == CH_RUNNING) && !ch_isolate[c];
-      waiting[c] = i_ch_pausing[c] || (i_lockstep && !ch_adv_en[c] && i_ch_room[c]);
-      counts[c]  = active[c] && !waiting[c] && i_ch_blocked[c];
-      reaches[c] = counts[c] && (i_hang_limit != '0) && (blocked_r[c] + 1'b1 == i_hang_limit);
+  // Predict the start and abort pulses from the requests
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_pulse_r <= '0;
+      abort_pulse_r <= '0;
+    end else begin
+      start_pulse_r <= i_start ? i_chan_enable : '0;
+      abort_pulse_r <= ({CHANNELS{i_abort}} | i_chan_abort) & i_chan_enable;
     end
   end
 
-  // Count blocked cycles that are not waits
+  // Note the members aborted since the start, leaving out an abort that meets the start pulse
+  assign abort_taken = abort_pulse_r & member_r & ~start_pulse_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_start) begin
+      aborted_r <= '0;
+    end else begin
+      aborted_r <= aborted_r | abort_taken;
+    end
+  end
+
+  // Classify each channel from its port signals
+  assign hang_off = (i_hang_limit == '0);
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      active[c]   = member_r[c] && (i_ch_state[c] == CH_RUNNING) && !ch_isolate[c];
+      waiting[c]  = i_ch_pausing[c] || (i_lockstep && !ch_adv_en[c] && i_ch_room[c]);
+      restarts[c] = active[c] && hang_off && abort_taken[c];
+      counts[c]   = active[c] && !restarts[c] && !waiting[c] && i_ch_blocked[c];
+      if (!hang_off) begin
+        reaches[c] = counts[c] && (blocked_r[c] + 1'b1 == i_hang_limit);
+      end else begin
+        reaches[c] = counts[c] && aborted_r[c] && (blocked_r[c] == HANG_W'(4095));
+      end
+    end
+  end
+
+  // Count blocked cycles that are not waits, from 0 again at an abort while HANG is 0
   always_ff @(posedge clk) begin
     if (!rst_n || i_start) begin
       blocked_r        <= '0;
@@ -92,7 +127,7 @@ module aq_disp_hang_formal
       for (int c = 0; c < CHANNELS; c++) begin
         if (counts[c]) begin
           blocked_r[c] <= blocked_r[c] + 1'b1;
-        end else if (!active[c] || !waiting[c]) begin
+        end else if (!active[c] || !waiting[c] || restarts[c]) begin
           blocked_r[c] <= '0;
         end
       end
@@ -150,23 +185,40 @@ module aq_disp_hang_formal
   assert property (@(posedge clk) !checking || (ch_isolate == expect_isolate_r));
   a_isolate_rise_blocked :
   assert property (@(posedge clk) !checking || ((isolate_rise & ~counted_prev_r) == '0));
+  a_hang_off_needs_abort :
+  assert property (@(posedge clk) !checking || !hang_off || ((ch_isolate & ~aborted_r) == '0));
 
-  // Match the counters, so the induction holds
+  // Pulse the starts and aborts a cycle after their requests
+  a_start_pulse :
+  assert property (@(posedge clk) !checking || (ch_start == start_pulse_r));
+  a_abort_pulse :
+  assert property (@(posedge clk) !checking || (ch_abort == abort_pulse_r));
+
+  // Match the counters and abort flags, so the induction holds
   a_help_count :
   assert property (@(posedge clk) !checking || (u_disp.hang_r == blocked_r));
   a_help_members :
   assert property (@(posedge clk) !checking || (u_disp.members_r == member_r));
+  a_help_aborted :
+  assert property (@(posedge clk) !checking || (u_disp.aborted_r == aborted_r));
 `else
   a_isolate_exact :
   assert property (@(posedge clk) disable iff (!rst_n) ch_isolate == expect_isolate_r);
+  a_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ch_start == start_pulse_r);
+  a_abort_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ch_abort == abort_pulse_r);
   for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
     a_isolate_rise_blocked :
     assert property (@(posedge clk) disable iff (!rst_n)
                      (!i_start && !ch_isolate[c]) ##1 ch_isolate[c] |-> $past(
-        counts[c] && (i_hang_limit != '0) && (blocked_r[c] + 1'b1 == i_hang_limit)
+        reaches[c]
     ));
     a_isolate_at_limit :
     assert property (@(posedge clk) disable iff (!rst_n || i_start) reaches[c] |=> ch_isolate[c]);
+    a_hang_off_needs_abort :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (hang_off && !aborted_r[c] && !ch_isolate[c]) |=> !ch_isolate[c]);
   end
 `endif
 
