@@ -747,6 +747,16 @@ Tests
        read that returns by p + 43 and ``CH_HUNG`` in each read called from
        p + 42 on
      - DR-27
+   * - ``isolate_after_abort``
+     - Hang limit 0. The column lane of the last channel is refused for good
+       from its first blocked cycle p. After 9,000 blocked cycles the channel
+       still runs, and the others have ended done. ABORT is then written, and
+       the abort pulse of the channel must come in its PREADY cycle P. The
+       command is last presented in P + 4097. CH_STATUS, read back to back,
+       must show ``CH_RUNNING`` in each read that returns by P + 4099 and
+       ``CH_HUNG`` in each read called from P + 4098 on, and the channel ends
+       hung with ``CERR_HANG``
+     - DR-37
    * - ``storm``
      - All bits of all channels fail on each read, with exact counters, FIFO
        overflow and histograms

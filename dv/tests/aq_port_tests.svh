@@ -359,6 +359,106 @@ task automatic test_isolate_count();
   end
 endtask
 
+// Cycles of the PREADY of the last APB write of ABORT and of the last abort pulse of the last
+// channel, counted like the array models' cycles
+longint hang_off_pready = -1;
+longint hang_off_pulse = -1;
+longint hang_off_cycle = 0;
+always @(posedge clk) begin
+  hang_off_cycle++;
+  if (apb_bus.psel && apb_bus.penable && apb_bus.pready && apb_bus.pwrite &&
+      apb_bus.paddr == REG_CTRL && apb_bus.pwdata[1])
+    hang_off_pready = hang_off_cycle;
+  if (dut.u_disp.o_ch_abort[CHANNELS-1]) hang_off_pulse = hang_off_cycle;
+end
+
+// Isolation after an abort with the hang limit 0
+// The column lane of the last channel is refused for good from its first presented command p.
+// Nothing is isolated in 9,000 blocked cycles. ABORT, with its PREADY and the abort pulse in cycle
+// P, then isolates the channel at the limit 4096. The command is last presented in P + 4097, and
+// CH_HUNG must read back from P + 4099. The other channels have ended done by then and keep their
+// state.
+task automatic test_isolate_after_abort();
+  localparam int LIMIT = 4096;
+  tb_cfg_t c = default_cfg();
+  int hung = CHANNELS - 1;
+  logic [15:0] base = REG_CHAN_BASE + 16'(hung * CHAN_WINDOW);
+  logic [31:0] value;
+  logic [31:0] status;
+  longint p;
+  longint pulse;
+  longint run_start;
+  longint last_valid;
+  longint last_column;
+  longint started;
+
+  c.hang_limit = 0;
+  configure(c);
+  clear_arrays();
+  for (int ch = 0; ch < CHANNELS; ch++) inject_march_faults(ch);
+  code.delete();
+  march_c_minus(code, full_region());
+  load_program(code);
+  start_test();
+  note($sformatf("ch%0d: column lane refused for good from the first command after 600 cycles, hang limit 0",
+                 hung));
+  `AQ_ON_CHANNEL(hung, array.block_run_first = -1)
+  `AQ_ON_CHANNEL(hung, array.block_col_cycles = -1)
+  `AQ_ON_CHANNEL(hung, array.block_col_from = cycle + 600)
+
+  // Wait for the first blocked cycle
+  started = cycle;
+  do begin
+    @(negedge clk);
+    `AQ_GET(hung, p, array.block_run_first)
+  end while (p < 0 && cycle - started < 10_000);
+  if (p < 0) begin
+    fail($sformatf("ch%0d presented no column command to refuse", hung));
+    return;
+  end
+
+  // Hold the lane past twice the abort limit
+  while (cycle < p + 9000) @(negedge clk);
+  reg_read(base + CH_STATUS, value);
+  expect_equal(value[2:0], CH_RUNNING, $sformatf("ch%0d state after 9,000 blocked cycles", hung));
+  for (int ch = 0; ch < CHANNELS - 1; ch++) begin
+    reg_read(REG_CHAN_BASE + 16'(ch * CHAN_WINDOW) + CH_STATUS, value);
+    expect_equal(value[2:0], CH_DONE, $sformatf("ch%0d state before the abort", ch));
+  end
+  `AQ_GET(hung, last_valid, array.last_valid)
+  `AQ_GET(hung, run_start, array.last_blocked_run_start)
+  note($sformatf("ch%0d: blocked from cycle %0d, still presenting in cycle %0d", hung, run_start,
+                 last_valid));
+  if (run_start != p || last_valid < p + 9000)
+    fail($sformatf("ch%0d: blocked run from %0d and last valid %0d, expected %0d and %0d on", hung,
+                   run_start, last_valid, p, p + 9000));
+
+  // Abort and isolate at the limit 4096 from P
+  note("ABORT");
+  reg_write(REG_CTRL, 32'h2);
+  pulse = hang_off_pready;
+  note($sformatf("ABORT PREADY in cycle %0d, abort pulse of ch%0d in cycle %0d", pulse, hung,
+                 hang_off_pulse));
+  expect_equal(hang_off_pulse, pulse, $sformatf("ch%0d abort pulse against the PREADY cycle", hung));
+  while (cycle < pulse + LIMIT - 100) @(negedge clk);
+  poll_hung(hung, pulse + LIMIT + 3);
+
+  wait_done(300_000, status);
+  repeat (20) @(posedge clk);
+  for (int ch = 0; ch < CHANNELS - 1; ch++) check_channel(ch);
+  check_channel(hung, int'(CH_HUNG));
+  `AQ_GET(hung, last_valid, array.last_valid)
+  `AQ_GET(hung, last_column, array.last_column)
+  note($sformatf("ch%0d: P %0d, last valid %0d, last column handshake %0d", hung, pulse,
+                 last_valid, last_column));
+  expect_equal(last_valid, pulse + LIMIT + 1, $sformatf("ch%0d last presented cycle", hung));
+  if (last_column >= p)
+    fail($sformatf("ch%0d: column handshake in cycle %0d, after the lane hung in %0d", hung,
+                   last_column, p));
+  check_gfail();
+  `AQ_ON_CHANNEL(hung, array.block_col_from = -1)
+endtask
+
 // A read of one test returns in the next one, under the issue bits of a read outstanding there
 // Channel 0 holds back the return of the last read of a test, which times out. The return comes
 // well after the settle window, while the next test's read with the same issue bits waits for its
@@ -461,6 +561,7 @@ task automatic run_port_test(string name, output bit found);
     "timing_lowered": test_timing_change(0);
     "abort_at_end": test_abort_at_end();
     "isolate_count": test_isolate_count();
+    "isolate_after_abort": test_isolate_after_abort();
     "stale_return": test_stale_return();
     "tag_flip": test_tag_flip();
     default: found = 0;
