@@ -616,6 +616,18 @@ Verification, and the cases below failed.
        second is removed. Verification (Not yet covered) says which part of
        the timing rule no top-level test can reach. No RTL change.
      - A document change, no test.
+   * - DR-37
+     - HANG is 0, and the array never accepts a command that a channel
+       presents. An abort does not withdraw the held command, so the channel
+       never leaves ``CH_RUNNING`` and the test never ends.
+     - medium
+     - The abort pulse of a member clears its hang count, and until the next
+       start the channel is isolated at the limit 4096, the reset value of
+       HANG. Channel dispatcher (Hang isolation) gives the cycles.
+     - In the dispatcher bench a channel blocked from P - 1 on is isolated
+       in P + 4097, and nothing is isolated in 8,500 blocked cycles without
+       an abort. Formal proof ``disp_hang`` (induction). Top-level
+       ``isolate_after_abort``.
 
 On-die ECC
 ----------
