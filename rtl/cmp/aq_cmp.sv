@@ -152,9 +152,10 @@ module aq_cmp
       .o_err(err_r)
   );
 
-  // Register the return
+  // Register the return. Keep a return of the start cycle, because the new test counts it as
+  // spurious.
   always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
+    if (!rst_n) begin
       ret_valid_r <= 1'b0;
     end else begin
       ret_valid_r <= i_rd_valid;
@@ -289,14 +290,23 @@ module aq_cmp
   always_ff @(posedge clk) begin
     if (!rst_n || i_start) begin
       fail_valid_r <= 1'b0;
-      evt_r <= '0;
       end_r <= 1'b0;
       syn_valid_r <= 1'b0;
     end else begin
       fail_valid_r <= rec_valid;
-      evt_r <= evt;
       end_r <= rep_end;
       syn_valid_r <= syn_valid;
+    end
+  end
+
+  // Drop all events at a start but a spurious one, which the new test counts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt_r <= '0;
+    end else if (i_start) begin
+      evt_r <= '{spurious: evt.spurious, default: 1'b0};
+    end else begin
+      evt_r <= evt;
     end
   end
 
@@ -460,12 +470,16 @@ module aq_cmp
   logic [CREDIT_W-1:0] unreleased_r;
   logic issue_original;
   logic compared_original;
+  chan_evt_t kept_evt;
 
   assign issue_original = i_rd_issue_valid && !stop_r && !i_rd_issue.reread;
 
   // A return stays in the compare stage for one cycle, so an event tied to
   // that cycle is the only one of its read
   assign compared_original = s2_valid_r && !s2_entry_r.reread && s2_entry_r.compare;
+
+  // Keep only the spurious event across a start
+  assign kept_evt = '{spurious: s2_spurious_r, default: 1'b0};
 
   // Count originals issued and not yet released
   always_ff @(posedge clk) begin
@@ -502,6 +516,11 @@ module aq_cmp
   assert property (@(posedge clk) disable iff (!rst_n) o_syn_valid |-> $past(accept, 2));
   a_syn_ecc_only :
   assert property (@(posedge clk) disable iff (!rst_n) !i_cfg.ecc_on |-> !o_syn_valid);
+  a_start_keeps_event :
+  assert property (@(posedge clk) disable iff (!rst_n) i_start |=> (evt_r == $past(kept_evt)));
+  a_start_return_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (i_start && i_rd_valid) |=> ##1 s2_spurious_r);
 `endif
 
 endmodule

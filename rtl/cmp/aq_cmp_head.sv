@@ -203,9 +203,16 @@ module aq_cmp_head
   always_ff @(posedge clk) begin
     if (!rst_n || i_start) begin
       s2_valid_r <= 1'b0;
-      s2_spurious_r <= 1'b0;
     end else begin
       s2_valid_r <= accept;
+    end
+  end
+
+  // Keep a spurious return across a start for the new test to count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_spurious_r <= 1'b0;
+    end else begin
       s2_spurious_r <= spurious;
     end
   end
@@ -268,6 +275,9 @@ module aq_cmp_head
   assert property (@(posedge clk) disable iff (!rst_n) q_push |-> q_ready);
   a_accept_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> (q_valid && !stop_r));
+  a_start_keeps_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (i_start && spurious) |=> (s2_spurious_r && !s2_valid_r));
 `endif
 
 endmodule

@@ -1090,47 +1090,100 @@ module tb_cmp;
     end_scenario();
   endtask
 
-  // Send a stale return k cycles from a start, k = -6 to +1. The comparator must show it as
-  // spurious three cycles later unless the start drops it from the pipeline (k = -2 to 0).
-  task automatic stale_around_start();
+  // Send a return in each cycle from first to last, counted from a start, while no read is
+  // outstanding. Up to the start cycle a return carries the generation of the ending test, and
+  // after it that of the new test, or one less for a stale return. Each must show as one spurious
+  // event three cycles later and as nothing else.
+  task automatic returns_at_start(input int first, input int last, input bit stale);
     logic [GEN_W-1:0] old_gen;
+    logic [GEN_W-1:0] gen;
+    int unsigned pulses;
+    int unsigned new_test_pulses;
+    int first_at;
+    int last_at;
+    int expected_new;
+    chan_evt_t others;
+    repeat (10) @(negedge clk);
+    old_gen = tag_gen;
+    pulses = 0;
+    new_test_pulses = 0;
+    first_at = -100;
+    last_at = -100;
+    for (int k = -7; k <= 8; k++) begin
+      #1;
+      gen = (k > 0) ? old_gen + 1'b1 : old_gen;
+      start = (k == 0);
+      rd_valid = (k >= first) && (k <= last);
+      rd_data = random_word();
+      rd_check = ECC_K'($urandom);
+      rd_sev = SEV_CORRECTED;
+      rd_par = '0;
+      rd_cpar = 1'b0;
+      rd_tag = {stale ? gen - 1'b1 : gen, TAG_W'($urandom)};
+      @(posedge clk);
+      if (evt.spurious) begin
+        pulses++;
+        if (first_at == -100) first_at = k;
+        last_at = k;
+
+        // The logger counts an event shown from the cycle before the start on in the new test
+        if (k >= -1) new_test_pulses++;
+      end
+      others = evt;
+      others.spurious = 1'b0;
+      check(others == '0, $sformatf("events %b after returns at %0d to %0d", evt, first, last));
+      check(!fail_valid && !release_valid && !stop && discard == '0 && !syn_valid, $sformatf(
+            "output after returns at %0d to %0d", first, last));
+      @(negedge clk);
+    end
+    start = 1'b0;
+    rd_valid = 1'b0;
+
+    // Check the pulses and the share of the new test
+    expected_new = (last < -4) ? 0 : last - ((first > -4) ? first : -4) + 1;
+    check(pulses == last - first + 1 && first_at == first + 3 && last_at == last + 3, $sformatf(
+          "returns at %0d to %0d: %0d spurious pulses at %0d to %0d",
+          first,
+          last,
+          pulses,
+          first_at,
+          last_at
+          ));
+    check(new_test_pulses == expected_new, $sformatf(
+          "returns at %0d to %0d: %0d pulses for the new test, expected %0d",
+          first,
+          last,
+          new_test_pulses,
+          expected_new
+          ));
+  endtask
+
+  // Send a stale return in one cycle from 6 cycles before a start to 1 cycle after it. The return
+  // 2 cycles after a start runs with the last scenarios, which keeps the random draws of the
+  // scenarios in between as they were.
+  task automatic stale_around_start();
     if (skip_scenario()) return;
     $display("scenario stale returns from 6 cycles before a start to 1 cycle after it");
-    for (int k = -6; k <= 1; k++) begin
-      int unsigned pulses;
-      int pulse_at;
-      bit expected;
-      repeat (10) @(negedge clk);
-      old_gen  = tag_gen;
-      pulses   = 0;
-      pulse_at = -1;
-      for (int n = 0; n < 16; n++) begin
-        #1;
-        start = (n == 7);
-        rd_valid = (n == 7 + k);
-        rd_data = random_word();
-        rd_check = ECC_K'($urandom);
-        rd_sev = SEV_CORRECTED;
-        rd_par = '0;
-        rd_cpar = 1'b0;
-        rd_tag = {(k > 0) ? old_gen : old_gen - 1'b1, TAG_W'($urandom)};
-        @(posedge clk);
-        if (evt.spurious) begin
-          pulses++;
-          pulse_at = n;
-        end
-        check(!fail_valid && !release_valid && !stop && discard == '0 && !syn_valid, $sformatf(
-              "output after a stale return at start %0d", k));
-        @(negedge clk);
-      end
-      start = 1'b0;
-      rd_valid = 1'b0;
-      expected = (k <= -3) || (k > 0);
-      check(
-          pulses == (expected ? 1 : 0) && (!expected || pulse_at == 7 + k + 3), $sformatf(
-          "stale return at start %0d: %0d spurious pulses, the last at %0d", k, pulses, pulse_at - 7
-          ));
-    end
+    for (int k = -6; k <= 1; k++) returns_at_start(k, k, 1'b1);
+    end_scenario();
+  endtask
+
+  // Send a stale return 2 cycles after a start, then in every cycle from 6 cycles before a start
+  // to 2 cycles after it
+  task automatic stale_burst_at_start();
+    if (skip_scenario()) return;
+    $display("scenario stale returns 2 cycles after a start and from 6 before to 2 after it");
+    returns_at_start(2, 2, 1'b1);
+    returns_at_start(-6, 2, 1'b1);
+    end_scenario();
+  endtask
+
+  // Send returns that are not stale around a start, one cycle at a time and then in every cycle
+  task automatic current_returns_at_start();
+    if (skip_scenario()) return;
+    $display("scenario returns of the current test from 6 cycles before a start to 2 after it");
+    for (int k = -6; k <= 2; k++) returns_at_start(k, k, 1'b0);
+    returns_at_start(-6, 2, 1'b0);
     end_scenario();
   endtask
 
@@ -1477,6 +1530,8 @@ module tb_cmp;
     s.cut_at = 700;
     s.sev_pct = 50;
     run(s);
+    stale_burst_at_start();
+    current_returns_at_start();
 
     if (skipped != 0) $display("%0d scenarios skipped", skipped);
     $display("%0d passed, %0d failed", passed, scenarios - skipped - passed);
