@@ -132,14 +132,23 @@ module aq_log
   always_ff @(posedge clk) begin
     if (!rst_n || i_start) begin
       rec_valid_r <= 1'b0;
-      evt_r <= '0;
-      discard_r <= '0;
+      discard_r   <= '0;
       syn_valid_r <= 1'b0;
     end else begin
       rec_valid_r <= i_fail_valid;
-      evt_r <= i_evt;
-      discard_r <= i_discard;
+      discard_r   <= i_discard;
       syn_valid_r <= i_syn_valid;
+    end
+  end
+
+  // Drop all events at a start but a spurious one, which the new test counts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt_r <= '0;
+    end else if (i_start) begin
+      evt_r <= '{spurious: i_evt.spurious, default: 1'b0};
+    end else begin
+      evt_r <= i_evt;
     end
   end
 
@@ -184,7 +193,8 @@ module aq_log
       );
     end else begin : g_single
       aq_log_counter #(
-          .INC_W(1)
+          .INC_W(1),
+          .COUNT_AT_CLEAR(k == CNT_SPURIOUS)
       ) u_counter (
           .clk(clk),
           .rst_n(rst_n),
@@ -483,6 +493,13 @@ module aq_log
   assign o_rbus.rdata = rdata_r;
 
 `ifndef SYNTHESIS
+  chan_evt_t kept_evt;
+  logic [31:0] kept_count;
+
+  // Keep only the spurious event across a start
+  assign kept_evt   = '{spurious: i_evt.spurious, default: 1'b0};
+  assign kept_count = 32'(evt_r.spurious);
+
   a_syn_severity :
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_syn_valid |-> (i_syn.severity != SEV_NONE));
@@ -495,6 +512,13 @@ module aq_log
   )));
   a_hist_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) hist_done |-> busy_r);
+  a_start_keeps_event :
+  assert property (@(posedge clk) disable iff (!rst_n) i_start |=> (evt_r == $past(kept_evt)));
+  a_start_counts_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_start |=> (counter_lo[CNT_SPURIOUS] == $past(
+      kept_count
+  )));
 `endif
 
 endmodule

@@ -254,10 +254,12 @@ module tb_log;
         end
       end
 
-      // The start clears everything but the histogram address
+      // The start clears everything but the histogram address, and the spurious counter takes
+      // the event in the input register
       if (start) begin
         if (take) start_take_seen = 1'b1;
         clear_results();
+        if (evt_prev.spurious) count[4] = 1;
       end else begin
         // Records and events presented in the previous cycle
         full_before = (fifo.size() == FAIL_FIFO_DEPTH);
@@ -317,7 +319,7 @@ module tb_log;
     prev_ready <= rsp.ready;
     rec_prev <= fail_valid && !start;
     rec_prev_data <= fail;
-    evt_prev <= start ? '0 : evt;
+    evt_prev <= start ? '{spurious: evt.spurious, default: 1'b0} : evt;
     discard_prev <= start ? '0 : discard;
     syn_prev <= syn_valid && !start;
     syn_prev_data <= syn;
@@ -549,6 +551,83 @@ module tb_log;
       else reg_read(offset, d);
     join
     check(start_take_seen, $sformatf("access to 0x%02h not taken in the start cycle", offset));
+  endtask
+
+  // Present every event, a record, a syndrome event and discarded reads for returns seen at the
+  // port in each cycle from first to last, counted from a start. The comparator presents them
+  // three cycles after the port cycle. Of the returns from four cycles before the start to the
+  // start cycle, only the spurious event reaches the new test.
+  task automatic events_at_start(input int first, input int last, input bit carry);
+    int kept;
+    int after;
+    fail_rec_t r;
+    kept = 0;
+    after = 0;
+    r = '0;
+    r.popcount = POP_W'(3);
+    r.mask = CW_W'(7);
+    if (carry) begin
+      // Put the spurious counter at the top of its low half, so the ending test leaves a carry
+      $assertoff(0, dut);
+      count[4] = 64'hFFFF_FFFF;
+      dut.g_counter[4].g_single.u_counter.lo_r = 32'hFFFF_FFFF;
+      @(posedge clk);
+      @(negedge clk);
+      $asserton(0, dut);
+    end
+
+    // Present the results of port cycle p in cycle p + 3, the start in cycle 0
+    for (int p = -6; p <= 2; p++) begin
+      bit on;
+      @(negedge clk);
+      on = (p >= first) && (p <= last);
+      start <= (p + 3 == 0);
+      evt <= on ? '1 : '0;
+      fail_valid <= on;
+      fail <= r;
+      syn_valid <= on;
+      syn <= random_event(1);
+      discard <= on ? DISCARD_W'(2) : '0;
+      if (on && p >= -4) kept++;
+      if (on && p >= -2) after++;
+    end
+    @(negedge clk);
+    start <= 1'b0;
+    evt <= '0;
+    fail_valid <= 1'b0;
+    syn_valid <= 1'b0;
+    discard <= '0;
+    settle();
+
+    // Compare the model with the expected outcome, then the DUT with the model
+    for (int k = 0; k < COUNTERS; k++) begin
+      longint unsigned expected_count;
+      case (k)
+        1: expected_count = 3 * after;
+        4: expected_count = kept;
+        6, CNT_UNCORR, CNT_SYN_DROP: expected_count = 0;
+        default: expected_count = after;
+      endcase
+      check(count[k] == expected_count, $sformatf(
+            "returns at %0d to %0d: model counter %0d reads %0d, expected %0d",
+            first,
+            last,
+            k,
+            count[k],
+            expected_count
+            ));
+    end
+    check(fifo.size() == after && syn_fifo.size() == after && discarded == 2 * after, $sformatf(
+          "returns at %0d to %0d: model holds %0d records, %0d syndrome events, %0d discarded",
+          first,
+          last,
+          fifo.size(),
+          syn_fifo.size(),
+          discarded
+          ));
+    check_all_counters();
+    check_fifo_drain(after);
+    check_syn_drain(after);
   endtask
 
   // Let the pipelines empty
@@ -1162,6 +1241,15 @@ module tb_log;
       check_syn_drain(1);
     end
     finish_test("head fields", failed_before);
+
+    // Returns from six cycles before a start to two after it
+    $display("test 16: events of returns around a start");
+    failed_before = checks_failed;
+    for (int p = -6; p <= 2; p++) events_at_start(p, p, 1'b0);
+    events_at_start(-4, -3, 1'b0);
+    events_at_start(-6, 2, 1'b0);
+    events_at_start(-5, -4, 1'b1);
+    finish_test("events at a start", failed_before);
 
     $display("%0d checks passed, %0d checks failed", checks_passed, checks_failed);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
