@@ -71,6 +71,9 @@ module aq_cmp_formal
   logic [COUNT_W-1:0] watched_releases_r;
   logic [COUNT_W-1:0] watched_records_r;
   logic [COUNT_W-1:0] watched_syns_r;
+  logic return_r;
+  logic spurious_r;
+  logic spurious_event_r;
 
   always_comb begin
     cfg = '0;
@@ -160,6 +163,20 @@ module aq_cmp_formal
     compare_stage_r <= compare_stage;
   end
 
+  // Follow each return that is neither accepted nor a tag error to its spurious event, which a
+  // start in between must not drop
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      return_r <= 1'b0;
+      spurious_r <= 1'b0;
+      spurious_event_r <= 1'b0;
+    end else begin
+      return_r <= i_rd_valid;
+      spurious_r <= return_r && !u_cmp.accept && !u_cmp.u_head.tag_err;
+      spurious_event_r <= spurious_r;
+    end
+  end
+
   // Count reads, returns, releases and records since the start
   always_ff @(posedge clk) begin
     if (!rst_n || i_start) begin
@@ -221,6 +238,10 @@ module aq_cmp_formal
   a_syn_compared :
   assert property (@(posedge clk) !checking || !syn_valid || (i_ecc_on && compare_stage_r
                    && (!syn_watched || (watched_syns_r < watched_compares_r))));
+
+  // Each such return gives one spurious event three cycles later, starts included
+  a_spurious_each_return :
+  assert property (@(posedge clk) !checking || (evt.spurious == spurious_event_r));
 `else
   a_release_bound :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> (releases_r < originals_r));
@@ -235,6 +256,8 @@ module aq_cmp_formal
   a_syn_compared :
   assert property (@(posedge clk) disable iff (!rst_n) syn_valid |-> (i_ecc_on && compare_stage_r
                    && (!syn_watched || (watched_syns_r < watched_compares_r))));
+  a_spurious_each_return :
+  assert property (@(posedge clk) disable iff (!rst_n) evt.spurious == spurious_event_r);
 `endif
 
 endmodule

@@ -44,6 +44,9 @@ module aq_cmp_formal_tb;
   int unsigned watched_records;
   int unsigned syns;
   int unsigned watched_syns;
+  logic [6:0] window;
+  int unsigned around_start[7];
+  int unsigned fewest_around;
 
   aq_cmp_formal u_dut (
       .clk             (clk),
@@ -104,6 +107,18 @@ module aq_cmp_formal_tb;
     return ret;
   endfunction
 
+  // Drive a return of another generation
+  task automatic drive_stale();
+    return_t stale;
+    stale.data = DATA_W'($urandom);
+    stale.check = ECC_K'($urandom);
+    stale.severity = ecc_on ? sev_e'($urandom_range(2)) : SEV_NONE;
+    rd_valid = 1'b1;
+    rd_tag = {tag_gen + GEN_W'($urandom_range(15, 1)), TAG_W'($urandom)};
+    drive_return(stale);
+    stale_returns++;
+  endtask
+
   // Drive a return, with a wrong check parity now and then
   task automatic drive_return(input return_t ret);
     rd_data  = ret.data;
@@ -121,6 +136,8 @@ module aq_cmp_formal_tb;
     syns            = 0;
     watched_syns    = 0;
     stale_returns   = 0;
+    around_start    = '{default: 0};
+    window          = 7'($urandom);
     tag_gen         = '0;
     now             = 0;
     rst_n           = 1'b0;
@@ -153,11 +170,20 @@ module aq_cmp_formal_tb;
       pending.delete();
       tag_gen++;
       start = 1'b1;
+
+      // Send a stale return in the start cycle as drawn
+      rd_valid = 1'b0;
+      if (window[5]) begin
+        drive_stale();
+        around_start[5]++;
+      end
       @(negedge clk);
       now++;
       start = 1'b0;
 
       for (int cycle = 0; cycle < SEGMENT_CYCLES; cycle++) begin
+        int around;
+
         // Issue a requested re-read first, else a new read when there is room
         rd_issue_valid = 1'b0;
         rd_issue = '0;
@@ -193,24 +219,25 @@ module aq_cmp_formal_tb;
           next_tag++;
         end
 
-        // Return the oldest read at its latency
+        // Return the oldest read at its latency. Index 6 of the window is the cycle after the
+        // start, index 0 to 4 the last five cycles before the next start.
+        around = (cycle == 0) ? 6 : cycle - int'(SEGMENT_CYCLES - 5);
+        if ((around < 6) && (segment == SEGMENTS - 1)) around = -1;
         rd_valid = 1'b0;
         if ((pending.size() != 0) && (pending[0].due == now)) begin
           head     = pending.pop_front();
           rd_valid = 1'b1;
           rd_tag   = {tag_gen, head.tag};
           drive_return(head);
-        end else if ($urandom_range(99) < 5) begin
+        end else if ((around >= 0) && window[around]) begin
+          // Send the stale returns drawn for the cycles around a start
+          drive_stale();
+          around_start[around]++;
+        end else if ((around < 0) && ($urandom_range(99) < 5)) begin
           // Send a return of another generation now and then
-          return_t stale;
-          stale.data = DATA_W'($urandom);
-          stale.check = ECC_K'($urandom);
-          stale.severity = ecc_on ? sev_e'($urandom_range(2)) : SEV_NONE;
-          rd_valid = 1'b1;
-          rd_tag = {tag_gen + GEN_W'($urandom_range(15, 1)), TAG_W'($urandom)};
-          drive_return(stale);
-          stale_returns++;
+          drive_stale();
         end
+        if (cycle == 0) window = 7'($urandom);
 
         @(negedge clk);
         now++;
@@ -227,12 +254,17 @@ module aq_cmp_formal_tb;
         $display("cmp: %0d segments, %0d releases, %0d records, %0d of the watched word, %0d stale",
                  segment + 1, releases, records, watched_records, stale_returns);
         $display("cmp: %0d syndrome events, %0d of the watched word", syns, watched_syns);
+        $display("cmp: stale returns at -5 to 1 cycles from a start: %0d %0d %0d %0d %0d %0d %0d",
+                 around_start[0], around_start[1], around_start[2], around_start[3],
+                 around_start[4], around_start[5], around_start[6]);
       end
     end
 
-    // Require releases and records to have been checked
+    // Require releases, records and stale returns in each cycle around a start to have been checked
+    fewest_around = around_start[0];
+    foreach (around_start[k]) if (around_start[k] < fewest_around) fewest_around = around_start[k];
     if ((releases < 1000) || (records < 100) || (watched_records < 10) || (stale_returns < 100)
-        || (syns < 100) || (watched_syns < 10)) begin
+        || (syns < 100) || (watched_syns < 10) || (fewest_around < 3)) begin
       $display("cmp: too few events checked");
       $display("0 passed, 1 failed");
       $fatal(1);

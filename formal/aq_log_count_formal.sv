@@ -17,6 +17,7 @@ module aq_log_count_formal
 );
 
   localparam int unsigned COUNTERS = 12;
+  localparam int unsigned SPURIOUS = 4;
   localparam int unsigned DROPPED = 6;
   localparam int unsigned CORRECTED = 9;
   localparam int unsigned UNCORRECTABLE = 10;
@@ -135,11 +136,17 @@ module aq_log_count_formal
     event_inc[UNCORRECTABLE] = POP_W'(i_syn_valid && i_syn_severity[1]);
   end
 
-  // Count every event presented since reset or start, and the ones still in the input register
+  // Count every event presented since reset or start, and the ones still in the input register.
+  // A start keeps the spurious event in the input register and the one presented in its cycle.
   always_ff @(posedge clk) begin
-    if (!rst_n || i_start) begin
+    if (!rst_n) begin
       presented_r <= '0;
       pending_r   <= '0;
+    end else if (i_start) begin
+      presented_r <= '0;
+      pending_r <= '0;
+      presented_r[SPURIOUS] <= TOTAL_W'(pending_r[SPURIOUS]) + TOTAL_W'(event_inc[SPURIOUS]);
+      pending_r[SPURIOUS] <= event_inc[SPURIOUS];
     end else begin
       for (int k = 0; k < COUNTERS; k++) begin
         presented_r[k] <= presented_r[k] + TOTAL_W'(event_inc[k]);

@@ -23,6 +23,7 @@ module aq_log_count_formal_tb;
   int unsigned dropped;
   int unsigned syn_checked;
   int unsigned syn_dropped;
+  int unsigned spurious_starts;
   logic syn_read;
 
   aq_log_count_formal u_dut (
@@ -73,6 +74,7 @@ module aq_log_count_formal_tb;
     dropped = 0;
     syn_checked = 0;
     syn_dropped = 0;
+    spurious_starts = 0;
     syn_read = 1'b0;
     syn_valid = 1'b0;
     syn_severity = SEV_CORRECTED;
@@ -104,6 +106,9 @@ module aq_log_count_formal_tb;
         pick_request();
       end
       syn_read = u_dut.counter_read && u_dut.syn_counter_read;
+
+      // Count the starts that keep a spurious event
+      if (rst_n && start && (evt.spurious || u_dut.pending_r[4][0])) spurious_starts++;
       @(negedge clk);
       if (u_dut.expect_r && u_dut.rsp.ready && (u_dut.expected_r != '0)) begin
         checked++;
@@ -116,14 +121,17 @@ module aq_log_count_formal_tb;
                  cycle + 1, checked, syn_checked);
         $display("log_count: %0d cycles with the fail FIFO full, %0d with the syndrome FIFO full",
                  dropped, syn_dropped);
+        $display("log_count: %0d starts with a spurious event in the input register or presented",
+                 spurious_starts);
       end
     end
 
-    // Require reads of nonzero counts and both FIFOs full
+    // Require reads of nonzero counts, both FIFOs full and starts that keep a spurious event
     if ((checked < CYCLES / 10) || (syn_checked < CYCLES / 50) || (dropped == 0)
-        || (syn_dropped == 0)) begin
+        || (syn_dropped == 0) || (spurious_starts < 3)) begin
       $display("log_count: only %0d reads checked, %0d syndrome counts, %0d and %0d full cycles",
                checked, syn_checked, dropped, syn_dropped);
+      $display("log_count: only %0d starts with a spurious event", spurious_starts);
       $display("0 passed, 1 failed");
       $fatal(1);
     end
