@@ -628,6 +628,29 @@ Verification, and the cases below failed.
        in P + 4097, and nothing is isolated in 8,500 blocked cycles without
        an abort. Formal proof ``disp_hang`` (induction). Top-level
        ``isolate_after_abort``.
+   * - DR-38
+     - A stale return arrives in one of the four cycles before ``i_start`` or
+       in the start cycle. Under DR-34 the start drops its spurious event from
+       the compare pipeline or from the input register of the logger, so the
+       return reached the port but no counter of either test shows it.
+     - low
+     - The start keeps the return register and the spurious flag of the
+       compare stage and of the event registers of the comparator and the
+       logger, and clears the rest of the pipeline. The spurious counter loads
+       the increment of the start cycle instead of 0. The event is counted in CH_SPURIOUS of
+       the new test and in no other counter, and it gives no record and no
+       syndrome event. Array port and command scheduler (Tags and read
+       return) and Response comparator and fail logger (Start and reset) say
+       so.
+     - The comparator bench sends a return in each cycle from s - 6 to
+       s + 2, one cycle at a time and then in all of them, both stale and
+       with the generation of the test, and expects one spurious event three
+       cycles after each and nothing else. The logger bench presents every
+       event, a record, a syndrome event and discarded reads for the same
+       port cycles, also with a carry in flight, and reads back every
+       counter. The ``cmp`` and ``log_count`` proofs and their simulations
+       cover starts with returns in flight. No top-level test sends a return
+       in these cycles.
 
 On-die ECC
 ----------

@@ -87,7 +87,9 @@ stated number of cycles from reset.
        syndrome event is raised only in the cycle after the compare stage
        holds an original read with ``compare`` set, and never with
        ``cfg.ecc_on`` = 0. The events of a word do not outnumber the compared
-       original reads of that word.
+       original reads of that word. Each return that is not accepted and
+       raises no error gives one spurious event three cycles after its port
+       cycle, also across a start, and no other spurious event is given.
      - bounded, 12
      - smtbmc bitwuzla
    * - ``sched_timing``
@@ -155,7 +157,9 @@ stated number of cycles from reset.
      - ``aq_log``
      - A read of any of the twelve counters answers with the number of
        events of its kind presented since reset or ``i_start``, up to two
-       cycles before the read. The failing-bit counter adds the popcount of
+       cycles before the read. The spurious counter also counts the spurious
+       event in the input register at ``i_start`` and the one presented in
+       the start cycle. The failing-bit counter adds the popcount of
        each fail, and the dropped counter counts each fail that met a full
        FIFO. CORRECTED counts the syndrome events of severity 1,
        UNCORRECTABLE those of severity 2 or 3, and SYN_DROPPED each event
@@ -233,7 +237,9 @@ state checked is:
 
 These helper assertions are proved along with the property. The ``cmp``
 harness also reads the valid bit and entry of the compare stage, because its
-syndrome property is stated against that stage.
+syndrome property is stated against that stage, and the accept and tag-error
+decisions of the return check, because its spurious property is stated
+against them.
 
 The ``log_count`` harness counts the events at its inputs in 64-bit
 registers and mirrors the levels of the fail FIFO and the syndrome FIFO from
@@ -377,8 +383,11 @@ check fails.
      - 20 tests of 600 cycles, reads under ``o_rd_room``, requested
        re-reads, returns after 1 to 8 cycles with bit flips, 0 to 3 re-reads,
        ECC on in about half of the tests with random severities and
-       syndromes, and a wrong check parity on 2 % of the returns
-     - 1,000 releases, 100 records, 100 syndrome events
+       syndromes, a wrong check parity on 2 % of the returns, stale returns
+       on 5 % of the other cycles, and at each start stale returns drawn
+       for each cycle from five cycles before it to one after it
+     - 1,000 releases, 100 records, 100 syndrome events, 100 stale returns
+       and 3 in each cycle around a start
    * - ``sched_timing``
      - 20 tests of 1,500 cycles, random operations with pairs and pauses,
        new random timing up to 6 at each start once the lanes are empty,
@@ -414,7 +423,8 @@ check fails.
        random, counter reads, pops of both FIFOs and other offsets, with rare
        starts and resets
      - 4,000 reads of a nonzero counter, 800 of them of a syndrome counter,
-       and one cycle with each FIFO full
+       one cycle with each FIFO full, and 3 starts with a spurious event in
+       the input register or presented in the start cycle
 
 Results
 -------
@@ -444,8 +454,8 @@ whole script, with the Verilator builds, takes about four minutes.
      - passed
    * - ``cmp``
      - bounded to 12
-     - 19 s
-     - passed, 4,054 releases, 962 records, 812 syndrome events
+     - 17 s
+     - passed, 3,920 releases, 1,016 records, 708 syndrome events
    * - ``sched_timing``
      - bounded to 16
      - 139 s
@@ -464,8 +474,8 @@ whole script, with the Verilator builds, takes about four minutes.
      - passed, 4,465 compared cycles, 750 answers
    * - ``log_count``
      - proved
-     - 18 s
-     - passed, 5,771 counter reads checked, 1,070 of them of a syndrome
+     - 17 s
+     - passed, 5,773 counter reads checked, 1,070 of them of a syndrome
        counter
    * - ``access_tap_cdc``
      - bounded to 96
@@ -483,8 +493,9 @@ whole script, with the Verilator builds, takes about four minutes.
 
 The TAP crossing rows come from a later ``make formal`` run than the other
 rows, on a machine shared with other builds. The ``cmp`` and ``log_count``
-rows come from a still later run of ``formal/run.sh`` with one step at a
-time (``FORMAL_JOBS=1``), also on a shared machine. The ``ra_ecc_window``
+rows come from a still later run of these two proofs one after the other,
+each with ``sby`` as ``formal/run.sh`` calls it, and of their simulations,
+also on a shared machine. The ``ra_ecc_window``
 row comes from a run of that proof beside ``ra_input``, with their
 simulations, on a shared machine. The same proof took 51 s at depth 20 and
 251 s at depth 26 there, and 161 s at depth 20 with yices. The
@@ -531,6 +542,13 @@ the assertion on ``o_verdict``, ``o_alloc`` or the read answer kept, so that
 each of those assertions is shown to fail on its own. A late-return counter
 fed from the spurious flag was caught by both the ``log_count`` proof and its
 simulation.
+
+The ``cmp`` and ``log_count`` harnesses were also run against the comparator
+and the logger in which the start drops the spurious events still in flight.
+The ``cmp`` proof fails the spurious property at step 5 and the
+``log_count`` proof fails the helper assertion on the input register at
+step 3. Both simulations fail, ``cmp`` on the spurious property and
+``log_count`` on a counter read.
 
 Limits
 ------

@@ -1883,23 +1883,28 @@ separate model.
    * - Comparator
      - R = 0, 1, 3 and 15, latencies 1 to 63, late, extra and mis-tagged
        returns, stale returns on the tag bits of the head and on a re-read of
-       a word in classing, after a read timeout, between tests and in each
-       cycle from six cycles before a start to one after it, dropped
-       returns, a read without a return, parity flips,
+       a word in classing, after a read timeout and between tests, stale
+       returns and returns of the current test in each cycle from six cycles
+       before a start to two after it, alone and in all of these cycles at
+       once, dropped returns, a read without a return, parity flips,
        stable and intermittent faults, unclassed pairs, a slow analyzer and a
        slow array that exhaust both credit terms, reset in mid-traffic,
        settling after a read timeout with late returns, isolation with reads
        in flight and words in classing, discarded reads after tag errors and
        timeouts (with pairs, words in classing and reads handed over after
        the stop)
-     - 23 of 23 scenarios pass in each build
+     - 40 of 40 scenarios pass in each build
    * - Logger
      - Full-mask storms to one bin and to many bins, counter and histogram
        reads during storms, pops during traffic, carries across both counter
        halves and both bin halves, the register map and its errors, reset in
        mid-storm with a read in the first cycle after it, histogram bins read
-       in a row, the discarded-read counter at its top and after a start
-     - 10 of 10 tests pass in each build
+       in a row, the discarded-read counter at its top and after a start,
+       every event, a record, a syndrome event and discarded reads for a
+       return in each cycle from six cycles before a start to two after it,
+       one cycle at a time and in all of these cycles, also with a carry in
+       flight
+     - 16 of 16 tests pass in each build
 
 Analyzer testbench
 ~~~~~~~~~~~~~~~~~~
@@ -2827,3 +2832,8 @@ ended normally or by ABORT, above the largest tRCD, tRP, tRAS and tWR of 63. An
 isolated channel has no closing PREA, but the START latency alone (107 cycles
 for a program of four words) keeps its next command further away. The scheduler
 bench checks the rule where the timers of the scheduler still run.
+
+No top-level test sends a return in the four cycles before a start or in the
+start cycle, where the spurious event of the return is counted in the new
+test. The comparator and logger benches and the ``cmp`` and ``log_count``
+proofs check that rule.
