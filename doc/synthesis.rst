@@ -1461,6 +1461,30 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_ra``
+     - small
+     - 292b41e
+     - 41,166
+     - 9,846
+     - 0.40
+     - 98.7, 0.0
+     - 6.5, 0.0
+     - 6.5
+     - 0
+     - 0
+     - pass
+   * - ``aq_dgen_fifo``
+     - small
+     - 292b41e
+     - 2,080
+     - 741
+     - 0.34
+     - 791.8, 0.0
+     - 10.1, 0.0
+     - 10.1
+     - 0
+     - 0
+     - pass
 
 The runs of 68761e8 and 44a4e56 shared the machine two or three at a time,
 with two threads each, beside simulation and synthesis builds. The large
@@ -1583,6 +1607,15 @@ passes too, with WC setup +34.0 ps on the same port path, +844.0 ps register
 to register and BC hold +18.5 ps. Its router peaked at 8.3 GB. The run was
 stopped for 24 minutes in its detailed router while a CI run used the
 machine, and took about 19 minutes apart from that stop.
+
+The small analyzer of 292b41e, whose analyzer RTL is that of release 1.1,
+passes every check on its first run, with WC setup +98.7 ps and BC hold
++6.5 ps on a macro input. Its detailed router ran with eight threads for
+90 minutes and peaked at 16.3 GB, beside unit and top-level simulation
+builds held in a 6 GiB memory group, and the whole run took 124 minutes.
+The small data generator with the operation FIFO of the same commit passes
+on its first run in 10 minutes, with WC setup +791.8 ps and BC hold
++10.1 ps on a macro input (router 5 minutes, 3.3 GB).
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -194,7 +194,6 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The full 2^32-cycle pause has run through the pause counter alone. Through the whole scheduler the longest pause run is 2^24 cycles.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
-- With the hang limit at 0, hang isolation is off, and an array port that never accepts a presented command keeps the engine busy until `rst_n`, because neither ABORT nor the scheduler's stop can withdraw a presented command.
 - Of the units whose RTL changed for release 1.1, in their own files or through `aq_pkg`, only the repair unit of both builds (79de08f) and the small logger (dee98a6, whose logger RTL is that of the release) have been laid out on the 1.1 RTL, and all three pass. The data generator with the operation FIFO, the scheduler, the comparator, the analyzer (its front end and allocator in the large build), the dispatcher and the register access unit of both builds, and the large logger still have only their release 1.0 layouts, because each layout runs alone on the machine for up to two hours and only these were reached.
 - Every row of the (72, 64) parity-check matrix has an even count of ones, so a solid word and its complement get the same check bits. In the small build the all-ones word of the (39, 32) code encodes to 0x09, so check bits 1, 2, 4, 5 and 6 have the same value for a solid word and its complement. With ECC on, these check cells then see no transition under solid-data tests, and their transition and coupling faults are found only in bypass.
 - The mutant rows M36 and M40, drawn from the lines the feature changed, survive because each is equivalent to the design (a size guard whose two forms agree for both builds, and a write past the last bank that SystemVerilog ignores). With M21 they would be three waivers against a limit of two, so they stand in `dv/mutants/known_survivors.tsv`, which the mutant run reports apart without failing.
