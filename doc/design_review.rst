@@ -627,7 +627,8 @@ Verification, and the cases below failed.
      - In the dispatcher bench a channel blocked from P - 1 on is isolated
        in P + 4097, and nothing is isolated in 8,500 blocked cycles without
        an abort. Formal proof ``disp_hang`` (induction). Top-level
-       ``isolate_after_abort``.
+       ``isolate_after_abort``, ``abort_hang_off`` (both builds) and
+       ``chan_abort_hang_off``.
    * - DR-38
      - A stale return arrives in one of the four cycles before ``i_start`` or
        in the start cycle. Under DR-34 the start drops its spurious event from
@@ -649,8 +650,8 @@ Verification, and the cases below failed.
        event, a record, a syndrome event and discarded reads for the same
        port cycles, also with a carry in flight, and reads back every
        counter. The ``cmp`` and ``log_count`` proofs and their simulations
-       cover starts with returns in flight. No top-level test sends a return
-       in these cycles.
+       cover starts with returns in flight. Top-level
+       ``start_window_spurious``.
 
 On-die ECC
 ----------

@@ -757,6 +757,35 @@ Tests
        ``CH_HUNG`` in each read called from P + 4098 on, and the channel ends
        hung with ``CERR_HANG``
      - DR-37
+   * - ``start_window_spurious``
+     - March C- over the whole array on all channels, in bypass and then
+       with ECC on. The start cycle s of the channels is found from STATUS
+       reads placed one cycle apart. In nine back-to-back tests of each mode
+       each channel gets one spurious return in each cycle from s - 6 to
+       s + 2. A return up to s - 5 must count in CH_SPURIOUS of the ending
+       test, which a LO read taken in cycle s shows on one channel. A return
+       from s - 4 on must count in CH_SPURIOUS of the new test alone, with
+       every other counter, the fail FIFO and the syndrome FIFO exact
+     - DR-38
+   * - ``abort_hang_off``
+     - Hang limit 0. The last channel has its column lane refused for good
+       600 cycles into March C-, channel CH - 3 has both lanes refused from
+       before START, and channel CH - 2 runs at 5 % ready. After 20,000
+       cycles the hung channels must still run. ABORT is written, and with P
+       its PREADY cycle both hung channels must present their last command in
+       P + 4097, read 1 in CHAN_ENDED in P + 4098 and end hung with
+       ``CERR_HANG`` and the isolated flag. ERROR must hold CHAN_ERROR alone,
+       and ``o_irq`` must rise in P + 4100. Channel CH - 2 ends aborted. A
+       test started next with the hang limit still 0 must not isolate a
+       channel refused for 20,000 cycles
+     - DR-37
+   * - ``chan_abort_hang_off``
+     - As ``abort_hang_off``, with CHAN_ABORT of the two hung channels, which
+       must read 0 in CHAN_ENDED in P + 4097. Channel CH - 2 has its column
+       lane refused 900 cycles into the test instead. It must still run
+       6,096 cycles after P, and once released it must end done with exact
+       records and counters
+     - DR-37
    * - ``storm``
      - All bits of all channels fail on each read, with exact counters, FIFO
        overflow and histograms

@@ -554,6 +554,474 @@ task automatic test_tag_flip();
   end
 endtask
 
+// Time PREADY, the START and abort writes and o_irq
+// The count runs at the rising edge like that of the array models, so a cycle here is the one
+// in which the array models see a signal.
+longint bus_cycle = 0;
+longint last_ready_cycle = -1;
+longint start_ready_cycle = -1;
+longint abort_ready_cycle = -1;
+longint irq_rise_cycle = -1;
+always @(posedge clk) begin
+  bus_cycle++;
+  if (apb_bus.psel && apb_bus.penable && apb_bus.pready) begin
+    last_ready_cycle = bus_cycle;
+    if (apb_bus.pwrite && apb_bus.paddr == REG_CTRL && apb_bus.pwdata[0])
+      start_ready_cycle = bus_cycle;
+    if (apb_bus.pwrite && (apb_bus.paddr == REG_CTRL && apb_bus.pwdata[1] ||
+                           apb_bus.paddr == REG_CHAN_ABORT))
+      abort_ready_cycle = bus_cycle;
+  end
+  if (irq && irq_rise_cycle < 0) irq_rise_cycle = bus_cycle;
+end
+
+// Compare a cycle number
+task automatic expect_cycle(longint seen, longint expected, string what);
+  if (seen != expected) fail($sformatf("%s: saw cycle %0d, expected %0d", what, seen, expected));
+endtask
+
+// Measure the read latency from the falling edge of the call
+int global_read_latency = -1;
+int window_read_latency = -1;
+
+task automatic measure_read_latency();
+  logic [31:0] value;
+  longint called;
+  @(negedge clk);
+  called = cycle;
+  reg_read(REG_ID, value);
+  global_read_latency = int'(last_ready_cycle - called);
+  @(negedge clk);
+  called = cycle;
+  reg_read(REG_CHAN_BASE + CH_STATUS, value);
+  window_read_latency = int'(last_ready_cycle - called);
+  note($sformatf("PREADY %0d cycles after the call of a global read, %0d after a window read",
+                 global_read_latency, window_read_latency));
+  expect_equal(window_read_latency - global_read_latency, 2,
+               "window read PREADY after a global read PREADY");
+endtask
+
+// Read with PREADY in a given cycle
+// A global register read returns the value of the cycle two before its PREADY, and a window read
+// that of the cycle three before it.
+task automatic read_ready_at(logic [15:0] address, bit window, longint ready,
+                             output logic [31:0] value);
+  longint call = ready - (window ? window_read_latency : global_read_latency);
+  @(negedge clk);
+  if (cycle > call)
+    fail($sformatf("read of %04h called in cycle %0d, too late for PREADY in %0d", address, cycle,
+                   ready));
+  while (cycle < call) @(negedge clk);
+  reg_read(address, value);
+  if (last_ready_cycle != ready)
+    fail($sformatf("read of %04h had PREADY in cycle %0d, aimed at %0d", address,
+                   last_ready_cycle, ready));
+endtask
+
+// Wait for a clean end and check every channel
+task automatic finish_clean_run(string label);
+  logic [31:0] status;
+  wait_not_busy(200_000, status);
+  expect_equal(status[4], 0, $sformatf("%s: STATUS.CHECK_FAIL", label));
+  repeat (20) @(posedge clk);
+  for (int ch = 0; ch < CHANNELS; ch++) if (cfg.chan_enable[ch]) check_channel(ch);
+  check_gfail();
+endtask
+
+// Find the channel start, counted from the PREADY cycle of START
+// The channels start in the second cycle in which STATE reads running. Back-to-back STATUS reads
+// bracket the first such cycle, and one run per cycle inside the bracket narrows it, because the
+// check of one program takes the same number of cycles in every run.
+task automatic measure_channel_start(output longint start_after);
+  logic [31:0] status;
+  longint started;
+  longint checking_until = -1;
+  longint running_from = -1;
+
+  start_test();
+  started = start_ready_cycle;
+  while (running_from < 0 && cycle - started < 50_000) begin
+    reg_read(REG_STATUS, status);
+    if (status[1:0] == 2'd1) checking_until = last_ready_cycle - 2 - started;
+    else if (status[1:0] == 2'd2) running_from = last_ready_cycle - 2 - started;
+    else begin
+      fail($sformatf("STATUS %08h while the check of a good program should run", status));
+      break;
+    end
+  end
+  finish_clean_run("bracketing run");
+  if (running_from < 0) begin
+    fail("STATE never read running");
+    start_after = 0;
+    return;
+  end
+  note($sformatf("STATE read checking in cycle %0d and running in cycle %0d after START",
+                 checking_until, running_from));
+
+  // Narrow the bracket
+  for (longint k = checking_until + 1; k < running_from; k++) begin
+    start_test();
+    started = start_ready_cycle;
+    read_ready_at(REG_STATUS, 0, started + k + 2, status);
+    finish_clean_run($sformatf("STATUS performed %0d cycles after START", k));
+    if (status[1:0] == 2'd2) begin
+      running_from = k;
+      break;
+    end
+    if (status[1:0] != 2'd1)
+      fail($sformatf("STATUS %08h performed %0d cycles after START", status, k));
+  end
+  start_after = running_from + 1;
+  note($sformatf("STATE reads running from cycle %0d after START, so the channels start in %0d",
+                 running_from, start_after));
+endtask
+
+// Find the spurious return of this test
+task automatic spurious_sent_at(int ch, output longint at);
+  int count;
+  int bank;
+  at = -1;
+  `AQ_GET(ch, count, array.return_log.size())
+  for (int i = 0; i < count; i++) begin
+    `AQ_GET(ch, bank, array.return_log[i].bank)
+    if (bank == -1) `AQ_GET(ch, at, array.return_log[i].cycle)
+  end
+endtask
+
+// Place returns from s - 6 to s + 2 around the channel start s
+localparam int START_WINDOW_FIRST = -6;
+localparam int START_WINDOW_OFFSETS = 9;
+
+int window_checked[START_WINDOW_OFFSETS];
+int window_matched[START_WINDOW_OFFSETS];
+int ending_checked[START_WINDOW_OFFSETS];
+int ending_matched[START_WINDOW_OFFSETS];
+
+function automatic string start_offset_name(int offset);
+  if (offset == 0) return "s";
+  return $sformatf("s %s %0d", (offset < 0) ? "-" : "+", (offset < 0) ? -offset : offset);
+endfunction
+
+// Send one spurious return per channel around each start
+// The offsets rotate over the channels, so that nine starts give each channel each offset. The
+// ending test shows its count only up to cycle s, which leaves room for one read, so that read
+// goes to one channel per pass.
+task automatic start_window_pass(bit ecc_on, int read_channel);
+  tb_cfg_t c = default_cfg();
+  string mode = ecc_on ? "ECC on" : "bypass";
+  longint start_after;
+  logic [15:0] read_base = REG_CHAN_BASE + 16'(read_channel * CHAN_WINDOW);
+
+  c.ecc_on = ecc_on;
+  configure(c);
+  clear_arrays();
+  for (int ch = 0; ch < CHANNELS; ch++) inject_march_faults(ch);
+  code.delete();
+  march_c_minus(code, full_region());
+  load_program(code);
+  measure_channel_start(start_after);
+  if (start_after + START_WINDOW_FIRST < 4) begin
+    fail($sformatf("%s: the channels start %0d cycles after START, too early to place a return",
+                   mode, start_after));
+    return;
+  end
+
+  for (int run = 0; run < START_WINDOW_OFFSETS; run++) begin
+    int offset[CHANNELS];
+    int ending_offset;
+    logic [31:0] value;
+    logic [31:0] ending_count;
+    logic [31:0] ending_expected;
+    longint start;
+
+    // Arm the returns after START
+    reg_read(read_base + CH_SPURIOUS_LO, ending_count);
+    start_test();
+    start = start_ready_cycle + start_after;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      offset[ch] = START_WINDOW_FIRST + (run + ch) % START_WINDOW_OFFSETS;
+      if (start + offset[ch] < cycle + 2)
+        fail($sformatf("%s: ch%0d cannot send its return in cycle %0d", mode, ch,
+                       start + offset[ch]));
+      else `AQ_ON_CHANNEL(ch, array.spurious_cycles = '{start + offset[ch]})
+    end
+    ending_offset = offset[read_channel];
+    note($sformatf("%s: channel start in cycle %0d, return of ch%0d at %s", mode, start,
+                   read_channel, start_offset_name(ending_offset)));
+
+    // Read the ending test in cycle s
+    read_ready_at(read_base + CH_SPURIOUS_LO, 1, start + 3, value);
+    ending_expected = ending_count + 32'(ending_offset + 4 < 0);
+    ending_checked[ending_offset-START_WINDOW_FIRST]++;
+    if (value == ending_expected) ending_matched[ending_offset-START_WINDOW_FIRST]++;
+    expect_equal(value, ending_expected, $sformatf(
+                 "%s, return at %s (cycle %0d, s %0d): ch%0d CH_SPURIOUS_LO of the ending test",
+                 mode, start_offset_name(ending_offset), start + ending_offset, start,
+                 read_channel));
+
+    wait_not_busy(200_000, value);
+    expect_equal(value[4], 0, $sformatf("%s: STATUS.CHECK_FAIL", mode));
+    repeat (20) @(posedge clk);
+    reg_read(REG_ERROR, value);
+    expect_equal(value, 0, $sformatf("%s: ERROR", mode));
+
+    // Check the new test
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      longint sent;
+      longint unsigned seen;
+      longint unsigned board_count;
+      longint unsigned expected;
+      expected = longint'(offset[ch] >= -4);
+      spurious_sent_at(ch, sent);
+      expect_cycle(sent, start + offset[ch], $sformatf("ch%0d spurious return", ch));
+      `AQ_GET(ch, board_count, board.spurious)
+      expect_equal(board_count, 1, $sformatf("ch%0d spurious returns seen by the scoreboard", ch));
+      reg_read64(REG_CHAN_BASE + 16'(ch * CHAN_WINDOW) + CH_SPURIOUS_LO, seen);
+      window_checked[offset[ch]-START_WINDOW_FIRST]++;
+      if (seen == expected) window_matched[offset[ch]-START_WINDOW_FIRST]++;
+      note($sformatf("%s: ch%0d return at %s (cycle %0d, s %0d), new test CH_SPURIOUS %0d, expected %0d",
+                     mode, ch, start_offset_name(offset[ch]), start + offset[ch], start, seen,
+                     expected));
+
+      // Predict the counter by the start rule
+      // The scoreboard has no start cycle and counts every return after the START write.
+      `AQ_ON_CHANNEL(ch, board.spurious = expected)
+      check_channel(ch);
+    end
+    check_gfail();
+  end
+endtask
+
+task automatic test_start_window_spurious();
+  logic [31:0] value;
+
+  window_checked = '{default: 0};
+  window_matched = '{default: 0};
+  ending_checked = '{default: 0};
+  ending_matched = '{default: 0};
+  reg_write(REG_CTRL, 32'h4);
+  measure_read_latency();
+  start_window_pass(0, 0);
+  start_window_pass(1, CHANNELS - 1);
+  reg_read(REG_ERROR, value);
+  expect_equal(value, 0, "ERROR after both passes");
+
+  // Sum up each offset
+  for (int i = 0; i < START_WINDOW_OFFSETS; i++) begin
+    int offset = START_WINDOW_FIRST + i;
+    note($sformatf("return at %s: ending test +%0d in %0d of %0d reads, new test %0d in %0d of %0d",
+                   start_offset_name(offset), (offset + 4 < 0) ? 1 : 0, ending_matched[i],
+                   ending_checked[i], (offset >= -4) ? 1 : 0, window_matched[i],
+                   window_checked[i]));
+    if (ending_checked[i] == 0 || window_checked[i] == 0)
+      fail($sformatf("return at %s was never checked", start_offset_name(offset)));
+  end
+endtask
+
+// Check a blocked channel that still runs
+task automatic expect_not_isolated(int ch, longint blocked_for, string when);
+  logic [31:0] value;
+  longint last_valid;
+  longint run_start;
+  reg_read(REG_CHAN_BASE + 16'(ch * CHAN_WINDOW) + CH_STATUS, value);
+  expect_equal(value[2:0], CH_RUNNING, $sformatf("%s: ch%0d state", when, ch));
+  expect_equal(value[8], 0, $sformatf("%s: ch%0d CH_STATUS.ISOLATED", when, ch));
+  reg_read(REG_CHAN_ENDED, value);
+  expect_equal(value[ch], 0, $sformatf("%s: ch%0d CHAN_ENDED", when, ch));
+  `AQ_GET(ch, last_valid, array.last_valid)
+  `AQ_GET(ch, run_start, array.blocked_run_start)
+  if (last_valid < cycle - 1)
+    fail($sformatf("%s: ch%0d last presented a command in cycle %0d", when, ch, last_valid));
+  if (run_start < 0 || cycle - run_start < blocked_for)
+    fail($sformatf("%s: ch%0d blocked since cycle %0d, expected at least %0d cycles", when, ch,
+                   run_start, blocked_for));
+endtask
+
+// Wait for o_busy low up to a cycle
+task automatic wait_busy_low(longint last, output bit ended);
+  while (busy && cycle < last) @(posedge clk);
+  ended = !busy;
+endtask
+
+// Release every refused lane
+task automatic release_lanes();
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    `AQ_ON_CHANNEL(ch, array.hang_row_from = -1)
+    `AQ_ON_CHANNEL(ch, array.hang_col_from = -1)
+  end
+endtask
+
+// End a hang under hang limit 0 by ABORT or CHAN_ABORT
+// The last channel has its column lane refused for good 600 cycles into the test, and channel
+// CHANNELS - 3 has both lanes refused from before START, so no command of it is ever accepted.
+// Both must be isolated at the limit 4096 counted from the abort pulse in the PREADY cycle P of
+// the write. With ABORT, channel CHANNELS - 2 runs at 5 % ready and ends aborted. With CHAN_ABORT
+// of the two hung channels, channel CHANNELS - 2 hangs too and must keep running until released.
+task automatic test_abort_hang_off(bit per_channel);
+  localparam longint BLOCKED_WAIT = 20_000;
+  localparam longint ABORT_LIMIT = 4096;
+  tb_cfg_t c = default_cfg();
+  int refused = CHANNELS - 1;
+  int silent = CHANNELS - 3;
+  int other = CHANNELS - 2;
+  int hung[2];
+  string how = per_channel ? "CHAN_ABORT" : "ABORT";
+  string other_role;
+  logic [31:0] hung_mask;
+  logic [31:0] value;
+  longint aborted;
+  longint blocked_since[2];
+  bit ended;
+
+  hung = '{refused, silent};
+  hung_mask = (32'(1) << refused) | (32'(1) << silent);
+  c.hang_limit = 0;
+  configure(c);
+  clear_arrays();
+  for (int ch = 0; ch < CHANNELS; ch++) inject_march_faults(ch);
+  code.delete();
+  march_c_minus(code, full_region());
+  load_program(code);
+  measure_read_latency();
+  reg_write(REG_CTRL, 32'h4);
+  reg_write(REG_IRQ_STATUS, 32'hF);
+  reg_write(REG_IRQ_ENABLE, 32'h8);
+
+  // Refuse the lanes
+  `AQ_ON_CHANNEL(silent, array.hang_row_from = cycle)
+  `AQ_ON_CHANNEL(silent, array.hang_col_from = cycle)
+  if (!per_channel) `AQ_ON_CHANNEL(other, array.set_backpressure(5, 5))
+  start_test();
+  `AQ_ON_CHANNEL(refused, array.hang_col_from = cycle + 600)
+  if (per_channel) `AQ_ON_CHANNEL(other, array.hang_col_from = cycle + 900)
+  other_role = per_channel ? "column lane refused after 900 cycles" : "at 5 % ready";
+  note($sformatf("hang limit 0: ch%0d refused from START, ch%0d column lane refused after 600 cycles, ch%0d %s",
+                 silent, refused, other, other_role));
+  repeat (BLOCKED_WAIT) @(posedge clk);
+  @(negedge clk);
+
+  // Check the state before the abort
+  foreach (hung[i]) expect_not_isolated(hung[i], BLOCKED_WAIT - 1000, "hang limit 0");
+  if (per_channel) expect_not_isolated(other, BLOCKED_WAIT - 1000, "hang limit 0");
+  reg_read(REG_CHAN_BASE + 16'(other * CHAN_WINDOW) + CH_STATUS, value);
+  expect_equal(value[2:0], CH_RUNNING, $sformatf("ch%0d state before the %s", other, how));
+  for (int ch = 0; ch < silent; ch++) begin
+    reg_read(REG_CHAN_BASE + 16'(ch * CHAN_WINDOW) + CH_STATUS, value);
+    expect_equal(value[2:0], CH_DONE, $sformatf("ch%0d state before the %s", ch, how));
+  end
+  reg_read(REG_STATUS, value);
+  expect_equal(value[2:0], 3'b110, "STATUS state and BUSY before the abort");
+  expect_equal(busy, 1, "o_busy before the abort");
+  expect_equal(irq, 0, "o_irq before the abort");
+
+  // Abort
+  irq_rise_cycle = -1;
+  abort_ready_cycle = -1;
+  if (per_channel) reg_write(REG_CHAN_ABORT, hung_mask);
+  else reg_write(REG_CTRL, 32'h2);
+  aborted = abort_ready_cycle;
+  if (aborted < 0) fail($sformatf("no PREADY seen for the %s write", how));
+  foreach (hung[i]) `AQ_ON_CHANNEL(hung[i], board.abort_requested())
+  if (!per_channel) `AQ_ON_CHANNEL(other, board.abort_requested())
+  foreach (hung[i]) begin
+    `AQ_GET(hung[i], blocked_since[i], array.blocked_run_start)
+    if (blocked_since[i] < 0 || blocked_since[i] > aborted - 1)
+      fail($sformatf("ch%0d blocked since cycle %0d, not in every cycle from P - 1 = %0d on",
+                     hung[i], blocked_since[i], aborted - 1));
+    note($sformatf("%s with PREADY in cycle P = %0d, ch%0d blocked since cycle %0d", how, aborted,
+                   hung[i], blocked_since[i]));
+  end
+
+  // Read CHAN_ENDED on either side of its rise in P + 4098
+  if (per_channel) begin
+    read_ready_at(REG_CHAN_ENDED, 0, aborted + ABORT_LIMIT + 3, value);
+    expect_equal(value & hung_mask, 0, "CHAN_ENDED of the hung channels in P + 4097");
+  end else begin
+    read_ready_at(REG_CHAN_ENDED, 0, aborted + ABORT_LIMIT + 4, value);
+    expect_equal(value & hung_mask, hung_mask, "CHAN_ENDED of the hung channels in P + 4098");
+  end
+
+  // Release the channel that was not aborted
+  if (per_channel) begin
+    while (cycle < aborted + ABORT_LIMIT + 2000) @(posedge clk);
+    @(negedge clk);
+    expect_not_isolated(other, BLOCKED_WAIT, $sformatf("after the %s", how));
+    `AQ_ON_CHANNEL(other, array.hang_col_from = -1)
+  end
+
+  // Wait for the end
+  wait_busy_low(aborted + ABORT_LIMIT + 4000, ended);
+  if (!ended) begin
+    foreach (hung[i]) begin
+      reg_read(REG_CHAN_BASE + 16'(hung[i] * CHAN_WINDOW) + CH_STATUS, value);
+      fail($sformatf("still busy in P + %0d after the %s, ch%0d CH_STATUS %08h", cycle - aborted,
+                     how, hung[i], value));
+    end
+    note("lanes released to end the test");
+    release_lanes();
+  end
+  wait_not_busy(200_000, value);
+  expect_equal(value[4], 0, "STATUS.CHECK_FAIL");
+  repeat (20) @(posedge clk);
+
+  // Check the isolation cycles
+  // The valids fall in P + 4098 and ERROR.CHAN_ERROR rises in P + 4099, so o_irq rises in P + 4100.
+  foreach (hung[i]) begin
+    longint last_valid;
+    longint run_start;
+    `AQ_GET(hung[i], last_valid, array.last_valid)
+    `AQ_GET(hung[i], run_start, array.last_blocked_run_start)
+    expect_cycle(last_valid, aborted + ABORT_LIMIT + 1, $sformatf(
+                 "ch%0d last presented, %s in %0d", hung[i], how, aborted));
+    expect_cycle(run_start, blocked_since[i], $sformatf(
+                 "ch%0d start of its last blocked run", hung[i]));
+  end
+  begin
+    longint first;
+    `AQ_GET(silent, first, array.first_command)
+    expect_cycle(first, -1, $sformatf("ch%0d first accepted command", silent));
+  end
+  expect_cycle(irq_rise_cycle, aborted + ABORT_LIMIT + 4, $sformatf("o_irq rise, %s in %0d", how,
+                                                                     aborted));
+
+  // Check the registers
+  reg_read(REG_ERROR, value);
+  expect_equal(value, 32'h0010_0000, "ERROR");
+  reg_read(REG_IRQ_STATUS, value);
+  expect_equal(value, 32'h9, "IRQ_STATUS");
+  reg_read(REG_CHAN_ENDED, value);
+  expect_equal(value[CHANNELS-1:0], cfg.chan_enable, "CHAN_ENDED");
+  foreach (hung[i]) begin
+    reg_read(REG_CHAN_BASE + 16'(hung[i] * CHAN_WINDOW) + CH_STATUS, value);
+    expect_equal(value[8], 1, $sformatf("ch%0d CH_STATUS.ISOLATED", hung[i]));
+    check_channel(hung[i], int'(CH_HUNG));
+  end
+  reg_read(REG_CHAN_BASE + 16'(other * CHAN_WINDOW) + CH_STATUS, value);
+  expect_equal(value[8], 0, $sformatf("ch%0d CH_STATUS.ISOLATED", other));
+  check_channel(other, per_channel ? int'(CH_DONE) : int'(CH_ABORTED));
+  for (int ch = 0; ch < silent; ch++) check_channel(ch);
+  check_gfail();
+
+  // Start again without an abort
+  release_lanes();
+  `AQ_ON_CHANNEL(other, array.set_backpressure(100, 100))
+  reg_write(REG_CTRL, 32'h4);
+  reg_write(REG_IRQ_STATUS, 32'hF);
+  note("next test with the hang limit still 0 and no abort");
+  start_test();
+  reg_read(REG_ERROR, value);
+  expect_equal(value[17], 0, "ERROR.START_REFUSED after the next START");
+  `AQ_ON_CHANNEL(refused, array.hang_col_from = cycle + 600)
+  repeat (BLOCKED_WAIT) @(posedge clk);
+  @(negedge clk);
+  expect_not_isolated(refused, BLOCKED_WAIT - 1000, "next test");
+  expect_equal(busy, 1, "o_busy in the next test");
+  `AQ_ON_CHANNEL(refused, array.hang_col_from = -1)
+  finish_clean_run("next test");
+  reg_read(REG_ERROR, value);
+  expect_equal(value, 0, "ERROR after the next test");
+endtask
+
 task automatic run_port_test(string name, output bit found);
   found = 1;
   case (name)
@@ -564,6 +1032,9 @@ task automatic run_port_test(string name, output bit found);
     "isolate_after_abort": test_isolate_after_abort();
     "stale_return": test_stale_return();
     "tag_flip": test_tag_flip();
+    "start_window_spurious": test_start_window_spurious();
+    "abort_hang_off": test_abort_hang_off(0);
+    "chan_abort_hang_off": test_abort_hang_off(1);
     default: found = 0;
   endcase
 endtask
