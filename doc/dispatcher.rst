@@ -190,7 +190,9 @@ A ``hang_limit`` of 0 turns isolation off until the channel is aborted. The
 ``o_ch_abort`` pulse of a member clears its hang count in that cycle, and from
 then until the next start the channel is isolated at the limit 4096 (the
 reset value of HANG). An abort therefore always ends a test, also when the
-array never accepts a command that the channel presents.
+array never accepts a command that the channel presents. A pulse that comes
+with the start pulse of the channel is dropped with it, as above, and does
+not turn isolation on.
 
 Seen from the array port, with L = ``hang_limit``, a cycle is blocked when the
 channel presents a row or column command and the array holds the ready of
