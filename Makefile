@@ -25,7 +25,7 @@ model:
 	bash model/run.sh
 
 formal:
-	bash formal/run.sh
+	bash formal/run.sh $(STEPS)
 
 mutants:
 	python3 scripts/mutants_run.py $(ROWS)

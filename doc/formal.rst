@@ -35,6 +35,14 @@ all tasks of its file end in PASS. A failed, undecided (UNKNOWN), errored or
 timed-out proof fails, and so does a missing tool. Each proof has 900 s and
 each simulation 120 s.
 
+To run only some steps, you give their names, for example
+``bash formal/run.sh cmp log_count`` or ``make formal STEPS="cmp log_count"``.
+A name selects the proof and the simulation of that name. ``cmp`` therefore
+runs ``formal/cmp.sby`` and the ``cmp`` harness testbench, ``sched_pause``
+runs only its proof, and ``tap_cdc`` runs only the TAP crossing simulation.
+A name that matches no step is counted as a failed step. Without names, the
+script runs every step.
+
 A failed proof leaves its counterexample in
 ``build/formal/<name>/<name>_<task>/engine_0/`` as a VCD trace.
 

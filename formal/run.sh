@@ -112,7 +112,7 @@ ra_units="rtl/common/aq_ram_1r1w.sv rtl/common/aq_ram_1rw.sv rtl/common/aq_ram_t
   rtl/ra/aq_ra_alloc.sv rtl/ra/aq_ra.sv"
 log_units="rtl/models/fakeregfile_64x64.sv rtl/models/fakeregfile_128x64.sv rtl/common/aq_ram_1r1w.sv rtl/cmp/aq_cmp_fifo.sv rtl/log/aq_log_counter.sv rtl/log/aq_log_fifo.sv rtl/log/aq_log_hist.sv rtl/log/aq_log.sv"
 
-# Run every proof and the concurrent forms of the same properties in Verilator, a few at a time
+# List every proof and the concurrent forms of the same properties in Verilator
 # The longest proofs start first. Each entry is a proof name or "sim" with its arguments.
 # shellcheck disable=SC2086
 steps=(
@@ -132,6 +132,41 @@ for sby_file in formal/*.sby; do
   name=$(basename "$sby_file" .sby)
   [[ "$longest" == *" $name "* ]] || steps+=("$name")
 done
+
+# Keep only the named steps, if any are given
+# A name selects both the proof and the simulation of that name. An unknown
+# name counts as a failure, because a check that cannot run must not pass.
+if [ "$#" -gt 0 ]; then
+  declare -A wanted=()
+  for name in "$@"; do
+    if [ -z "$name" ]; then
+      echo "formal: empty step name"
+      failed=$((failed + 1))
+      continue
+    fi
+    wanted[$name]=unknown
+  done
+  selected=()
+  for step in "${steps[@]}"; do
+    read -r -d "" -a words <<<"$step"
+    name=${words[0]}
+    [ "$name" = sim ] && name=${words[1]}
+    if [ -n "${wanted[$name]:-}" ]; then
+      selected+=("$step")
+      wanted[$name]=known
+    fi
+  done
+  for name in "$@"; do
+    if [ -n "$name" ] && [ "${wanted[$name]}" = unknown ]; then
+      echo "formal: unknown step $name"
+      failed=$((failed + 1))
+      wanted[$name]=reported
+    fi
+  done
+  echo "formal: running ${#selected[@]} of ${#steps[@]} steps for $*"
+  steps=("${selected[@]}")
+fi
+
 results=()
 for step in "${steps[@]}"; do
   read -r -d "" -a words <<<"$step"
@@ -143,6 +178,7 @@ for step in "${steps[@]}"; do
 done
 rm -f "${results[@]/%//result}"
 
+# Run the steps a few at a time
 jobs=${FORMAL_JOBS:-2}
 running=0
 for step in "${steps[@]}"; do
