@@ -455,15 +455,17 @@ whole script, with the Verilator builds, takes about four minutes.
    * - ``disp_hang``
      - proved
      - 3 s
-     - passed, 68 isolations
+     - passed, 75 isolations, 25 of them with ``hang_limit`` at 0 after an
+       abort
    * - ``disp_gfail``
      - proved
      - 10 s
      - passed
    * - ``cmp``
      - bounded to 12
-     - 17 s
-     - passed, 3,920 releases, 1,016 records, 708 syndrome events
+     - 7 s
+     - passed, 3,920 releases, 1,016 records, 708 syndrome events, 438 stale
+       returns, at least 6 in each cycle around a start
    * - ``sched_timing``
      - bounded to 16
      - 139 s
@@ -482,9 +484,9 @@ whole script, with the Verilator builds, takes about four minutes.
      - passed, 4,465 compared cycles, 750 answers
    * - ``log_count``
      - proved
-     - 17 s
+     - 10 s
      - passed, 5,773 counter reads checked, 1,070 of them of a syndrome
-       counter
+       counter, 10 starts with a spurious event kept
    * - ``access_tap_cdc``
      - bounded to 96
      - 47 s
@@ -500,21 +502,22 @@ whole script, with the Verilator builds, takes about four minutes.
      - (same simulation)
 
 The TAP crossing rows come from a later ``make formal`` run than the other
-rows, on a machine shared with other builds. The ``cmp`` and ``log_count``
-rows come from a still later run of these two proofs one after the other,
-each with ``sby`` as ``formal/run.sh`` calls it, and of their simulations,
-also on a shared machine. The ``ra_ecc_window``
-row comes from a run of that proof beside ``ra_input``, with their
-simulations, on a shared machine. The same proof took 51 s at depth 20 and
-251 s at depth 26 there, and 161 s at depth 20 with yices. The
-``sched_timing`` row comes from a run of that proof and its simulation
-alone, on a shared machine, after the reference clocks were kept across
-starts. The PDR time
-varies from run to run, and ``access_tap_cdc_time`` took 68 s in an earlier
-run. ``access_tap_cdc`` also passed BMC to 128 cycles in 255 s, run alone
-outside ``make formal``. A planted fault that returns DONE for an engine
-error was caught by ``access_tap_cdc_result``, and a response bound of 60
-cycles fails ``access_tap_cdc_time`` with a counterexample of 133 cycles.
+rows, on a machine shared with other builds. The ``disp_hang``, ``cmp`` and
+``log_count`` rows come from a still later run of
+``FORMAL_JOBS=1 make formal STEPS="cmp log_count disp_hang"`` on commit
+``943f61f``, whose RTL and harnesses are those of ``4f5a395``. It ran one
+step at a time on a machine shared with a layout job and took 56 s with the
+Verilator builds. The other proofs were not run again on that commit. The
+``ra_ecc_window`` row comes from a run of that proof beside ``ra_input``,
+with their simulations, on a shared machine. The same proof took 51 s at
+depth 20 and 251 s at depth 26 there, and 161 s at depth 20 with yices. The ``sched_timing`` row comes from a run of that proof and
+its simulation alone, on a shared machine, after the reference clocks were
+kept across starts. The PDR time varies from run to run, and
+``access_tap_cdc_time`` took 68 s in an earlier run. ``access_tap_cdc`` also
+passed BMC to 128 cycles in 255 s, run alone outside ``make formal``. A
+planted fault that returns DONE for an engine error was caught by
+``access_tap_cdc_result``, and a response bound of 60 cycles fails
+``access_tap_cdc_time`` with a counterexample of 133 cycles.
 
 Each harness was also run against a unit with one line changed, to show that
 the proof can fail. The proof or the simulation caught each of these
