@@ -664,9 +664,10 @@ re-read, pair partner or refresh command follows. Cycle b is the first cycle
 from k on in which nothing is presented, without waiting for ``i_drained`` or
 pending re-reads, and the scheduler then closes and asserts ``o_aborted``. A
 port that does not accept a presented command keeps the channel running until
-the dispatcher isolates it. With a ``hang_limit`` of 0 it is never isolated,
-and the channel and the engine stay busy until ``rst_n``, because neither
-ABORT nor ``i_stop`` withdraws a presented command.
+the dispatcher isolates it, because neither an abort nor ``i_stop`` withdraws
+a presented command. With a ``hang_limit`` of 0 the channel is isolated only
+after an abort reaches it (see `Hang isolation`_), and the channel and the
+engine stay busy until then.
 
 ``i_isolate`` stops all new commands and withdraws the presented ones. If
 ``i_isolate`` is first high in cycle k, a command presented in cycle k can
