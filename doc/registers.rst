@@ -264,8 +264,9 @@ performed in any cycle in which STATE reads running reaches the channels after
 their start, and each channel that is still running then ends as aborted,
 with two exceptions. A channel that raises a bound or comparator error while
 it runs ends as error (see the table below). A channel whose port stays
-blocked is still isolated and ends as hung (see `Hang isolation`_), also
-when HANG is 0, in which case the abort sets the limit to 4096. The
+blocked is still isolated and ends as hung (see `Hang isolation`_). With
+HANG at 0 it is isolated 4096 blocked cycles after the abort reaches it, and
+HANG keeps reading 0. The
 outcome of an abort that meets the end of a channel is given under `Resets and
 meeting requests`_.
 
@@ -286,7 +287,9 @@ follows.
        raised at any time while the channel runs, also after the abort has
        reached it and in the cycle in which its scheduler reports the end.
        CH_STATUS.ERR then holds the first such error, the comparator error
-       when both come in one cycle, and ERROR.CHAN_ERROR is set
+       when both come in one cycle, and ERROR.CHAN_ERROR is set. A channel
+       whose port stays blocked ends as ``CH_HUNG`` in either case, and
+       CH_STATUS.ERR keeps an error raised before its isolation
    * - Counters, fail and syndrome FIFOs and histograms
      - Kept until the channel starts again
    * - Analyzer
