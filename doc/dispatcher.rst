@@ -221,13 +221,16 @@ If any cycle from p to p + L - 1 is not blocked, the count starts again and
 no isolation follows.
 
 With ``hang_limit`` at 0, let P be the cycle of the ``o_ch_abort`` pulse of the
-channel. This is the PREADY cycle of the APB write of ABORT or CHAN_ABORT when
-the write is performed while STATE reads running and the checker is not
-running. The table applies with L = 4096, where p is the first blocked cycle
-from P on. A channel that is blocked in every cycle from P - 1 on therefore
-has ``o_ch_isolate`` high in cycle P + 4097, and its valids low from cycle
-P + 4098. An isolated channel presents no PREA. Its next test
-begins with one if a bank is open (see `End of a test`_).
+channel. For an ABORT or CHAN_ABORT performed while STATE reads running, P is
+two cycles after the write is performed, which is its PREADY cycle on APB. For
+an ABORT held over a check that passes, P is the cycle after the start pulse
+of the channel, the third cycle in which STATE reads running. The table
+applies with L = 4096, where p is the first blocked cycle from P on, whether
+or not cycle p - 1 is blocked, because the pulse clears the count. A channel
+that is blocked in every cycle from P - 1 on therefore has ``o_ch_isolate``
+high in cycle P + 4097, and its valids low from cycle P + 4098. An isolated
+channel presents no PREA. Its next test begins with one if a bank is open
+(see `End of a test`_).
 
 A healthy channel that waits for the shared enable, or that is in a
 retention pause, therefore does not count toward its limit. The channel that
