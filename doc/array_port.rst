@@ -410,16 +410,16 @@ returns the whole 11-bit tag of the RD unchanged on ``i_rd_tag``.
 
 A return whose generation differs from that of the current test is a stale
 return of an earlier test. It is not compared, raises no error, does not count
-as the return of any outstanding read and does not stop the channel. It is
+as the return of any outstanding read and does not stop the channel, but it
+counts as activity on the return lane for the settle rule below. It is
 counted as spurious in the counters of the current test (or, between tests, in
 the counters of the test that ran last, which hold until the next
-``i_start``). A return in the four cycles before a start or in the start
-cycle is counted in the counters of the new test, as `Start and reset`_
-gives. It counts as activity on the return lane for the settle rule below. Only
-the generation tells a stale return apart. A return that is a multiple of 16
-tests late, or that was issued before an engine reset and arrives in the test
-with the same generation after it, is treated like a return of the
-current test. The array contract below rules out all such returns.
+``i_start``). A return seen in the four cycles before the ``i_start`` of the
+channel or in its cycle is counted in the counters of the new test, as `Start
+and reset`_ gives. Only the generation tells a stale return apart. A return
+that is a multiple of 16 tests late, or that was issued before an engine reset
+and arrives in the test with the same generation after it, is treated like a
+return of the current test. The array contract below rules out all such returns.
 
 The array returns the data of each RD in issue order with its tag, nominally
 ``rd_latency`` (1 to 63) cycles after the RD handshake, and no later than

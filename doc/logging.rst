@@ -471,9 +471,12 @@ From the first clock edge with ``rst_n`` low, that is from the second cycle of
 ``rst_n`` low, ``o_fail_valid``, ``o_evt``, ``o_syn_valid``,
 ``o_release_valid``, ``o_reread_valid``, ``o_discard``, ``o_stop`` and
 ``o_rd_room`` are low, and ``o_drained`` and ``o_settled`` are high.
-``o_rd_room`` stays low until the first ``i_start``. A return that arrives
-after reset and before the first ``i_start`` is spurious, and CH_SPURIOUS
-counts it until that start clears the counters.
+``o_rd_room`` stays low until the first ``i_start``. A return seen at the port
+in the cycle that ends at H2 (see `Clocks and resets`_) or earlier leaves no
+count after the reset. With s the cycle of the first ``i_start``, a return seen
+from the cycle that begins at H2 up to s - 5 is spurious, and CH_SPURIOUS
+counts it until that start clears the counters. One seen from s - 4 to s is
+counted in the new test, as above.
 
 Fail logger
 ~~~~~~~~~~~
@@ -494,7 +497,8 @@ half in the next cycle. The discarded-read counter is the exception. It is
 ``i_start`` clears all counters in a test of either mode, and the syndrome
 counters read 0 after a bypass test. It is the start of the channel itself,
 which a channel outside CHAN_ENABLE does not get. The window of such a channel
-keeps the results of the last test in which it ran.
+keeps the results of the last test in which it ran. A spurious return around
+the start is counted as `Start and reset`_ gives.
 
 .. list-table:: Counters
    :header-rows: 1
