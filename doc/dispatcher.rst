@@ -228,7 +228,10 @@ of the channel, the third cycle in which STATE reads running. The table
 applies with L = 4096, where p is the first blocked cycle from P on, whether
 or not cycle p - 1 is blocked, because the pulse clears the count. A channel
 that is blocked in every cycle from P - 1 on therefore has ``o_ch_isolate``
-high in cycle P + 4097, and its valids low from cycle P + 4098. An isolated
+high in cycle P + 4097, and its valids low from cycle P + 4098. Each later
+abort pulse of the channel in the same test, such as a CHAN_ABORT after an
+ABORT, clears the count again and gives a new P. With ``hang_limit`` above 0
+an abort pulse leaves the count as it is. An isolated
 channel presents no PREA. Its next test begins with one if a bank is open
 (see `End of a test`_).
 
