@@ -66,6 +66,9 @@ module aq_array_model
   int generation_reads[$];
   int late_reads[int];
   longint spurious_cycles[$];
+
+  // Spurious returns under the generation of the previous test
+  bit spurious_stale = 0;
   int hang_returns_from = -1;
   longint hang_row_from = -1;
   longint hang_col_from = -1;
@@ -315,6 +318,7 @@ module aq_array_model
     generation_reads.delete();
     late_reads.delete();
     spurious_cycles.delete();
+    spurious_stale = 0;
     stale_reads.delete();
     hang_returns_from = -1;
     hang_row_from = -1;
@@ -856,6 +860,10 @@ module aq_array_model
     return {GEN_W'(generation), TAG_W'(issue)};
   endfunction
 
+  function automatic logic [PORT_TAG_W-1:0] previous_tag(int unsigned issue);
+    return {GEN_W'(generation + (1 << GEN_W) - 1), TAG_W'(issue)};
+  endfunction
+
   // Position of the outstanding read of the current test that a held return can shadow
   function automatic int stale_match(logic [PORT_TAG_W-1:0] tag);
     if (tag[PORT_TAG_W-1:TAG_W] == GEN_W'(generation)) return -1;
@@ -1394,7 +1402,7 @@ module aq_array_model
           entry.check = '1;
           entry.sev   = ecc_last ? SEV_CORRECTED : SEV_NONE;
           entry.cpar  = check_parity(entry.check, entry.sev);
-          entry.tag   = current_tag(rd_issued + 64);
+          entry.tag   = spurious_stale ? previous_tag(rd_issued + 64) : current_tag(rd_issued + 64);
           drive_return(entry);
           spurious_returns++;
           if (keep_log) begin
@@ -1403,7 +1411,7 @@ module aq_array_model
                 bank: -1,
                 row: 0,
                 col: 0,
-                tag: current_tag(rd_issued + 64),
+                tag: entry.tag,
                 data: '1,
                 par: byte_parity('1),
                 check: entry.check,

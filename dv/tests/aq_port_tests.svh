@@ -677,14 +677,18 @@ task automatic measure_channel_start(output longint start_after);
 endtask
 
 // Find the spurious return of this test
-task automatic spurious_sent_at(int ch, output longint at);
+task automatic spurious_sent_at(int ch, output longint at, output logic [PORT_TAG_W-1:0] tag);
   int count;
   int bank;
   at = -1;
+  tag = 'x;
   `AQ_GET(ch, count, array.return_log.size())
   for (int i = 0; i < count; i++) begin
     `AQ_GET(ch, bank, array.return_log[i].bank)
-    if (bank == -1) `AQ_GET(ch, at, array.return_log[i].cycle)
+    if (bank == -1) begin
+      `AQ_GET(ch, at, array.return_log[i].cycle)
+      `AQ_GET(ch, tag, array.return_log[i].tag)
+    end
   end
 endtask
 
@@ -705,17 +709,21 @@ endfunction
 // Send one spurious return per channel around each start
 // The offsets rotate over the channels, so that nine starts give each channel each offset. The
 // ending test shows its count only up to cycle s, which leaves room for one read, so that read
-// goes to one channel per pass.
-task automatic start_window_pass(bit ecc_on, int read_channel);
+// goes to one channel per pass. With stale set, each return carries the generation of the ending
+// test instead of that of the new one.
+task automatic start_window_pass(bit ecc_on, int read_channel, bit stale);
   tb_cfg_t c = default_cfg();
-  string mode = ecc_on ? "ECC on" : "bypass";
+  string mode = {ecc_on ? "ECC on" : "bypass", stale ? ", stale tag" : ""};
   longint start_after;
   logic [15:0] read_base = REG_CHAN_BASE + 16'(read_channel * CHAN_WINDOW);
 
   c.ecc_on = ecc_on;
   configure(c);
   clear_arrays();
-  for (int ch = 0; ch < CHANNELS; ch++) inject_march_faults(ch);
+  for (int ch = 0; ch < CHANNELS; ch++) begin
+    inject_march_faults(ch);
+    `AQ_ON_CHANNEL(ch, array.spurious_stale = stale)
+  end
   code.delete();
   march_c_minus(code, full_region());
   load_program(code);
@@ -768,12 +776,18 @@ task automatic start_window_pass(bit ecc_on, int read_channel);
     // Check the new test
     for (int ch = 0; ch < CHANNELS; ch++) begin
       longint sent;
+      logic [PORT_TAG_W-1:0] tag;
+      int unsigned generation;
       longint unsigned seen;
       longint unsigned board_count;
       longint unsigned expected;
       expected = longint'(offset[ch] >= -4);
-      spurious_sent_at(ch, sent);
+      spurious_sent_at(ch, sent, tag);
       expect_cycle(sent, start + offset[ch], $sformatf("ch%0d spurious return", ch));
+      `AQ_GET(ch, generation, array.generation)
+      if (stale) generation = (generation + (1 << GEN_W) - 1) % (1 << GEN_W);
+      expect_equal(tag[PORT_TAG_W-1:TAG_W], generation, $sformatf(
+                   "ch%0d generation of the spurious return", ch));
       `AQ_GET(ch, board_count, board.spurious)
       expect_equal(board_count, 1, $sformatf("ch%0d spurious returns seen by the scoreboard", ch));
       reg_read64(REG_CHAN_BASE + 16'(ch * CHAN_WINDOW) + CH_SPURIOUS_LO, seen);
@@ -792,7 +806,7 @@ task automatic start_window_pass(bit ecc_on, int read_channel);
   end
 endtask
 
-task automatic test_start_window_spurious();
+task automatic test_start_window(bit stale);
   logic [31:0] value;
 
   window_checked = '{default: 0};
@@ -801,8 +815,8 @@ task automatic test_start_window_spurious();
   ending_matched = '{default: 0};
   reg_write(REG_CTRL, 32'h4);
   measure_read_latency();
-  start_window_pass(0, 0);
-  start_window_pass(1, CHANNELS - 1);
+  start_window_pass(0, 0, stale);
+  start_window_pass(1, CHANNELS - 1, stale);
   reg_read(REG_ERROR, value);
   expect_equal(value, 0, "ERROR after both passes");
 
@@ -1020,6 +1034,54 @@ task automatic test_abort_hang_off(bit per_channel);
   finish_clean_run("next test");
   reg_read(REG_ERROR, value);
   expect_equal(value, 0, "ERROR after the next test");
+  if (!per_channel) return;
+
+  // Hang both channels again for the read in P + 4098
+  // APB reads are more than one cycle apart, so the read in P + 4097 of the first test leaves no
+  // room for this one, and a third test repeats the hang and the CHAN_ABORT.
+  `AQ_ON_CHANNEL(silent, array.hang_row_from = cycle)
+  `AQ_ON_CHANNEL(silent, array.hang_col_from = cycle)
+  note("third test with both channels hung again and CHAN_ABORT after 3,000 cycles");
+  start_test();
+  `AQ_ON_CHANNEL(refused, array.hang_col_from = cycle + 600)
+  repeat (3000) @(posedge clk);
+  @(negedge clk);
+  foreach (hung[i]) expect_not_isolated(hung[i], 2000, "third test");
+
+  // Abort the hung channels
+  abort_ready_cycle = -1;
+  reg_write(REG_CHAN_ABORT, hung_mask);
+  aborted = abort_ready_cycle;
+  if (aborted < 0) fail("no PREADY seen for the CHAN_ABORT write of the third test");
+  foreach (hung[i]) begin
+    `AQ_ON_CHANNEL(hung[i], board.abort_requested())
+    `AQ_GET(hung[i], blocked_since[i], array.blocked_run_start)
+    if (blocked_since[i] < 0 || blocked_since[i] > aborted - 1)
+      fail($sformatf("third test: ch%0d blocked since cycle %0d, not from P - 1 = %0d on",
+                     hung[i], blocked_since[i], aborted - 1));
+  end
+  note($sformatf("third test: CHAN_ABORT with PREADY in cycle P = %0d", aborted));
+
+  // Read CHAN_ENDED in P + 4098
+  read_ready_at(REG_CHAN_ENDED, 0, aborted + ABORT_LIMIT + 4, value);
+  expect_equal(value & hung_mask, hung_mask,
+               "third test: CHAN_ENDED of the hung channels in P + 4098");
+
+  // Wait for the end and check the channels
+  wait_busy_low(aborted + ABORT_LIMIT + 4000, ended);
+  if (!ended) begin
+    fail($sformatf("third test: still busy in P + %0d after the CHAN_ABORT", cycle - aborted));
+    release_lanes();
+  end
+  wait_not_busy(200_000, value);
+  expect_equal(value[4], 0, "third test: STATUS.CHECK_FAIL");
+  repeat (20) @(posedge clk);
+  reg_read(REG_ERROR, value);
+  expect_equal(value, 32'h0010_0000, "third test: ERROR");
+  foreach (hung[i]) check_channel(hung[i], int'(CH_HUNG));
+  for (int ch = 0; ch < CHANNELS; ch++)
+    if (ch != refused && ch != silent) check_channel(ch);
+  check_gfail();
 endtask
 
 task automatic run_port_test(string name, output bit found);
@@ -1032,7 +1094,8 @@ task automatic run_port_test(string name, output bit found);
     "isolate_after_abort": test_isolate_after_abort();
     "stale_return": test_stale_return();
     "tag_flip": test_tag_flip();
-    "start_window_spurious": test_start_window_spurious();
+    "start_window_spurious": test_start_window(0);
+    "start_window_stale": test_start_window(1);
     "abort_hang_off": test_abort_hang_off(0);
     "chan_abort_hang_off": test_abort_hang_off(1);
     default: found = 0;
