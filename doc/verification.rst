@@ -147,6 +147,8 @@ injected. The model can also do the following:
 
 * drop a return, delay it, flip a parity bit, stop returning from a given
   read on, or send a spurious return at a given cycle,
+* give the spurious returns the generation of the previous test in place of
+  that of the current one, as a late return of the previous test would carry,
 * corrupt a returned tag in either field. Adding one to the issue number
   (bits 6 to 0) raises ``CERR_TAG`` at that return. Flipping bit 7 makes the
   return stale. It is counted as spurious, and the next return raises
@@ -767,6 +769,14 @@ Tests
        from s - 4 on must count in CH_SPURIOUS of the new test alone, with
        every other counter, the fail FIFO and the syndrome FIFO exact
      - DR-38
+   * - ``start_window_stale``
+     - As ``start_window_spurious``, with each spurious return carrying the
+       generation of the ending test and issue number 64. Up to s - 1 that
+       generation is still the current one, and from s + 1 on the return is
+       stale. The counts must follow the same rule as in
+       ``start_window_spurious``, ERROR must read 0 and every channel must
+       end done
+     - DR-38
    * - ``abort_hang_off``
      - Hang limit 0. The last channel has its column lane refused for good
        600 cycles into March C-, channel CH - 3 has both lanes refused from
@@ -784,7 +794,10 @@ Tests
        must read 0 in CHAN_ENDED in P + 4097. Channel CH - 2 has its column
        lane refused 900 cycles into the test instead. It must still run
        6,096 cycles after P, and once released it must end done with exact
-       records and counters
+       records and counters. Two APB reads cannot be one cycle apart, so a
+       third test hangs the two channels again and writes CHAN_ABORT after
+       3,000 cycles. The hung channels must then read 1 in CHAN_ENDED in
+       P + 4098 and end hung, with ERROR holding CHAN_ERROR alone
      - DR-37
    * - ``storm``
      - All bits of all channels fail on each read, with exact counters, FIFO
@@ -2861,8 +2874,3 @@ ended normally or by ABORT, above the largest tRCD, tRP, tRAS and tWR of 63. An
 isolated channel has no closing PREA, but the START latency alone (107 cycles
 for a program of four words) keeps its next command further away. The scheduler
 bench checks the rule where the timers of the scheduler still run.
-
-No top-level test sends a return in the four cycles before a start or in the
-start cycle, where the spurious event of the return is counted in the new
-test. The comparator and logger benches and the ``cmp`` and ``log_count``
-proofs check that rule.
