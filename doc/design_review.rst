@@ -651,7 +651,7 @@ Verification, and the cases below failed.
        port cycles, also with a carry in flight, and reads back every
        counter. The ``cmp`` and ``log_count`` proofs and their simulations
        cover starts with returns in flight. Top-level
-       ``start_window_spurious`` and ``start_window_stale``.
+       ``start_window_spurious``, and ``start_window_stale`` in both builds.
 
 On-die ECC
 ----------

@@ -775,7 +775,7 @@ Tests
        generation is still the current one, and from s + 1 on the return is
        stale. The counts must follow the same rule as in
        ``start_window_spurious``, ERROR must read 0 and every channel must
-       end done
+       end done. The test also runs in the large build
      - DR-38
    * - ``abort_hang_off``
      - Hang limit 0. The last channel has its column lane refused for good
