@@ -518,6 +518,26 @@ data-only view and for its register to register paths.
      - WC register to register WNS (ps)
      - BC hold WNS (ps)
    * - small
+     - 4f5a395
+     - ``AQ_BUILD=small make synth``
+     - 492,401
+     - 108
+     - 110,171
+     - 461, 0
+     - 461
+     - 461
+     - -2
+   * - large
+     - 4f5a395
+     - ``make synth``
+     - 2,360,630
+     - 564
+     - 511,414
+     - 360, 0
+     - 360
+     - 360
+     - -2
+   * - small
      - 79de08f
      - ``AQ_BUILD=small make synth``
      - 493,113
@@ -618,9 +638,29 @@ data-only view and for its register to register paths.
      - 468
      - -2
 
-Commit 79de08f holds the RTL of release 1.1 (on-die ECC bypass and
-syndrome logging), with the fuse acknowledge, the fuse read data and the
-fuse timeout limit registered in the repair unit. Both builds meet setup in
+Commit 79eebd4 holds the RTL of release 1.1 (on-die ECC bypass and
+syndrome logging), and 4f5a395 has the same RTL. Against 79de08f it changes
+only the comparator, the logger and the dispatcher: a read return in the
+four cycles before a start or in the start cycle keeps its spurious event,
+and an abort isolates a blocked channel when the hang limit is 0. Both
+builds of 4f5a395 meet setup in every view with TNS 0, and in both the
+worst path lies in the analyzer front end (``u_ra/u_front/o_probe_col_eq``
+to ``over_bound_r``), with +461 ps in the small build and +360 ps in the
+large one. That unit did not change since 79de08f, whose large build had
++454 ps on the same path, so the difference comes from the synthesis of the
+whole netlist and was not investigated further. The reset stages pass with
++709 ps (small, 47 loads) and +700 ps (large, 55 loads) for the top, and
++1,069 ps and +1,233 ps for the channel engines, which have 95 and 101
+loads. Hold slack at BC is -2 ps on macro pins only (3,250 and 14,724
+endpoints, TNS -2,876 ps and -13,377 ps). The macro counts are those of
+79de08f. The small run took 6 minutes for synthesis and timing, beside
+layouts and simulations. The timing of the large run was stopped at WC by
+the kernel for lack of memory in a shared memory group, and ``AQ_BUILD=large
+bash syn/run.sh sta`` timed the same netlist again at both corners.
+
+Commit 79de08f holds the earlier release 1.1 RTL, with the fuse acknowledge,
+the fuse read data and the fuse timeout limit registered in the repair
+unit. Both builds meet setup in
 every view with TNS 0. The worst path of the small build lies in the
 sequencer (``u_seq/u_fetch.u_queue/rd_ptr_r`` to ``u_seq/changed_r``,
 +375 ps), a unit the feature did not change, and that of the large build in
@@ -1017,7 +1057,15 @@ most 6.0 GB):
        the counters, CH_SYN_STATUS and every syndrome FIFO entry checked by
        the scoreboard
 
-The netlist of 79de08f, the release 1.1 RTL, passed the same three tests:
+The netlist of 4f5a395, whose RTL is that of release 1.1, passed the same
+three tests in one run of ``make gls`` beside layouts and simulations: the
+reset test with 50,120 samples without X or Z, 384 fuse requests and 1,317
+chain shifts (525 s in Icarus), ``march_all`` with 6 or 7 fail records per
+channel (239 s of simulation) and ``ecc_uncorrectable_double`` with 14
+CORRECTED and 32 UNCORRECTABLE events (235 s). The channel engine library
+took 360 s to build and the testbench 211 s.
+
+The netlist of 79de08f, the earlier release 1.1 RTL, passed the same three tests:
 the reset test with 50,120 samples without X or Z (542 s), ``march_all``
 (251 s of simulation) and ``ecc_uncorrectable_double`` with the same 14
 CORRECTED and 32 UNCORRECTABLE events (245 s). Its reset test saw 1,317

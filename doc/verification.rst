@@ -1023,7 +1023,7 @@ runs in bypass, the reset value, with the check mats compared.
 
 For EC-04, the ``storm`` test runs with the widened outstanding-read queue
 in both builds, and the rate tests of both builds keep their targets (see
-the measured results of the project overview). ``make synth`` of 79de08f
+the measured results of the project overview). ``make synth`` of 4f5a395
 counts 108 macros in the small build and 564 in the large one, the macros
 of release 1.0 plus one syndrome FIFO per channel engine, so the expected
 check bits add no register file.
