@@ -1533,6 +1533,90 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_disp``
+     - small
+     - 4f5a395
+     - 1,797
+     - 245
+     - 0.43
+     - 274.3, 0.0
+     - 42.4, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_dgen_fifo``
+     - large
+     - 4f5a395
+     - 2,709
+     - 836
+     - 0.34
+     - 715.7, 0.0
+     - 8.3, 0.0
+     - 8.3
+     - 0
+     - 0
+     - pass
+   * - ``aq_cmp``
+     - small
+     - 4f5a395
+     - 12,917
+     - 3,165
+     - 0.36
+     - 328.8, 0.0
+     - 7.6, 0.0
+     - 7.6
+     - 0
+     - 0
+     - pass
+   * - ``aq_disp``
+     - large
+     - 4f5a395
+     - 6,182
+     - 823
+     - 0.43
+     - 158.0, 0.0
+     - 43.0, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_access``
+     - small
+     - 4f5a395
+     - 7,516
+     - 988
+     - 0.44
+     - 664.1, 0.0
+     - 28.5, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_ra_alloc``
+     - large
+     - 4f5a395
+     - 6,860
+     - 986
+     - 0.41
+     - 574.0, 0.0
+     - 48.2, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_cmp``
+     - large
+     - 4f5a395
+     - 16,711
+     - 3,932
+     - 0.36
+     - 306.7, 0.0
+     - 14.6, 0.0
+     - 14.6
+     - 0
+     - 0
+     - pass
 
 The runs of 68761e8 and 44a4e56 shared the machine two or three at a time,
 with two threads each, beside simulation and synthesis builds. The large
@@ -1664,6 +1748,51 @@ builds held in a 6 GiB memory group, and the whole run took 124 minutes.
 The small data generator with the operation FIFO of the same commit passes
 on its first run in 10 minutes, with WC setup +791.8 ps and BC hold
 +10.1 ps on a macro input (router 5 minutes, 3.3 GB).
+
+Commit 4f5a395 has the RTL of release 1.1. Its layouts ran one at a time
+with eight threads, beside simulations and the whole-engine syntheses held
+in a 12 GiB memory group, and each passed on its first run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Whole run (min)
+     - Detailed route (min)
+     - Router peak (GB)
+   * - Small dispatcher
+     - 3
+     - 0.8
+     - 2.7
+   * - Large data generator and FIFO
+     - 7
+     - 2.7
+     - 3.5
+   * - Small comparator
+     - 22
+     - 12.5
+     - 7.0
+   * - Large dispatcher
+     - 10
+     - 3.6
+     - 5.0
+   * - Small register access
+     - 9
+     - 4.7
+     - 4.5
+   * - Large allocator
+     - 8
+     - 3.9
+     - 4.7
+   * - Large comparator
+     - 17
+     - 9.8
+     - 8.4
+
+The comparators grew with the feature (12,917 cells small and 16,711
+large, against 7,503 and 10,777 in release 1.0), because they compare the
+check bits and hold the expected check bits of every outstanding read in
+flops.
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
