@@ -1617,6 +1617,18 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_log``
+     - small
+     - 4f5a395
+     - 21,132
+     - 6,819
+     - 0.35
+     - 240.1, 0.0
+     - 30.1, 0.0
+     - 30.1
+     - 0
+     - 0
+     - pass
 
 The runs of 68761e8 and 44a4e56 shared the machine two or three at a time,
 with two threads each, beside simulation and synthesis builds. The large
@@ -1788,6 +1800,10 @@ in a 12 GiB memory group, and each passed on its first run:
      - 17
      - 9.8
      - 8.4
+   * - Small logger
+     - 22
+     - 12.6
+     - 11.0
 
 The comparators grew with the feature (12,917 cells small and 16,711
 large, against 7,503 and 10,777 in release 1.0), because they compare the
