@@ -2523,13 +2523,14 @@ that failed.
        even when its column is repaired too, and the crossing cell is not
        used
      - ``dv/tb/aq_array_model.sv``
-     - Caught with ``ch1 bank 1: word at row 5 column 3 does not fail``
+     - Caught with ``ch1 bank 1 failing words: saw 1, expected 2``, then
+       ``ch1 bank 1: word at row 5 column 3 does not fail``
    * - ``lockstep_refresh``
      - Refresh is requested only while the scheduler window holds an
        operation. A channel that waits for the lockstep enable with an
        empty window then misses its refresh
      - ``rtl/sched/aq_sched.sv``
-     - Caught with ``ch1: 1 array port rule violations`` (refresh late)
+     - Caught with ``ch1: 149 array port rule violations`` (refresh late)
    * - ``pause_twice``
      - A pause at the head of the window goes ahead of a refresh that is
        due. The refresh owed after a pause then waits until after the next
@@ -2561,9 +2562,10 @@ that failed.
    * - ``unit_chan`` (channel engine bench)
      - The patch of ``isolate_in_flight``
      - ``rtl/chan/aq_chan.sv``, ``rtl/ra/aq_ra.sv``
-     - Caught with ``finalized 58 cycles after the last RD or return, timeout
-       60`` (read timeout) and ``finalized with reads at the array``
-       (isolation)
+     - Caught with ``finalized with reads at the array``, then ``2 records
+       after the finalization``, in the test "isolation with words in
+       classing R=15". The read-timeout tests of the bench pass with this
+       patch
    * - ``stale_return``
      - The comparator ignores the generation of a return. A return of the
        previous test is then taken for the current read with the same issue
@@ -2586,7 +2588,7 @@ that failed.
      - The dispatcher isolates a channel one blocked cycle after the hang
        limit
      - ``rtl/disp/aq_disp.sv``
-     - Caught with ``ch3 last presented cycle: saw 13244, expected 13243``
+     - Caught with ``ch3 last presented cycle: saw 14585, expected 14584``
    * - ``timing_lowered``
      - The channel engine keeps a tRFC that was lowered between two tests
        at its old value until the next reset
@@ -2651,10 +2653,11 @@ that failed.
        enabled channel with a repairable verdict, including a bank merged
        before that has not run a test since
      - ``rtl/repair/aq_repair.sv``
-     - Caught with ``ch0 retired records after the second soft repair: saw 3,
-       expected 0`` on the merge rule of a single MERGED flag. The patch
-       was redrawn for the pending flag of each channel and bank and has
-       not been run since
+     - No verdict. The patch does not delete the assertion
+       ``a_merge_once``, which stops the simulation before the checks of
+       the test. On the earlier merge rule of a single MERGED flag the test
+       caught it with ``ch0 retired records after the second soft repair:
+       saw 3, expected 0``
    * - ``region_conjugate_rows``
      - The checker no longer refuses conjugate targets whose conjugate rows
        leave the rows of the element
@@ -2690,14 +2693,14 @@ that failed.
        record, and none is logged unclassed
      - ``rtl/cmp/aq_cmp.sv``
      - Caught with ``settled with reads outstanding or words in classing`` in
-       the scenario "isolation with reads in flight and words in classing
-       R=15", which logged no word after the isolation
+       the scenarios "isolation with reads in flight and words in classing
+       R=15" and "syndromes and isolation R=15"
    * - ``unit_cmp_quiet_count`` (comparator bench)
      - The patch of ``timeout_then_start``
      - ``rtl/cmp/aq_cmp.sv``
      - Caught with ``settled 1, 2 cycles after the last handshake or return``
        in the scenario "dropped return R=3", and the same check in the other
-       six scenarios with a read timeout or tag error
+       nine scenarios with a read timeout or tag error
    * - ``unit_access_fetch_first`` (test access bench)
      - The program store grants the channel fetches ahead of the register
        window, as at commit cb45a7d. A PROG_RDATA read then waits until no
@@ -2728,8 +2731,8 @@ that failed.
    * - ``window_read_in_test``
      - The patch of ``unit_access_fetch_first``, kept as ``fetch_first``
      - ``rtl/prog/aq_prog_store.sv``
-     - Caught with ``PROG_RDATA0 at pc 0 during the test: no PREADY within
-       2000 cycles``
+     - Caught with ``PROG_RDATA0 at pc 0 during the test: PSLVERR or no
+       PREADY``, then ``no PREADY within 2000 cycles``
 
 The configuration-change tests (``cfg_*``) have no patch. Each was made to
 fail once with a wrong expected value in a copy that was not kept.
@@ -2810,14 +2813,17 @@ message.
        ``fuse_load_mismatch`` patches moved onto its lines
      - ``abort_in_check`` and ``fuse_load_mismatch``, both caught with the
        message of the table. Both tests passed unpatched there
+   * - Commit 4f5a395, after the comparator and logger were made to keep
+       the spurious event of a return around a start and the dispatcher to
+       isolate after an abort with the hang limit at 0
+     - Every patch. All were caught except ``isolate_in_flight``, which
+       was not caught, and ``merge_once``, which had no verdict
 
-The other rows last ran on the earlier states. The tests of the rows run at
-commit 8a511af pass unpatched there, and ``isolate_in_flight_late`` and
-``abort_in_check`` pass unpatched on the states where their patches ran. For
-commit 8a511af the scheduler patches were moved to the split files, and the
-``lockstep_refresh`` patch was written anew there. It gates the active input
-of ``aq_sched_maint`` with the head of the window. The three older region
-patches were moved onto the new region expression of ``aq_prog_check``.
+For commit 8a511af the scheduler patches were moved to the split files, and
+the ``lockstep_refresh`` patch was written anew there. It gates the active
+input of ``aq_sched_maint`` with the head of the window. The three older
+region patches were moved onto the new region expression of
+``aq_prog_check``.
 
 When the conjugate-row rule was added, the five region patches of
 ``aq_prog_check`` were moved onto the region expression with its conjugate
@@ -2827,24 +2833,77 @@ was caught by its test, whose first message is the one in the table. The
 ``probe_bound_passed`` patch ran on commit b97ef11 in the same way and was
 caught.
 
-The four unit patches were run on commit 3687fad with
-``bash dv/testbugs/run.sh``, each bench in its small build. On the same
-commit the benches passed unpatched with none failed. The scheduler bench
-passed 118 tests, the repair bench 94,989 checks and the comparator bench 23
-scenarios. Patched, the
-scheduler bench ended with 116 passed and 2 failed and the repair bench with
-82,759 passed and 4 failed. The comparator bench ended with 22 passed and 1
-failed under ``unit_cmp_unclassed`` and with 16 passed and 7 failed under
-``unit_cmp_quiet_count``.
+All 38 patches were run on commit 4f5a395 with ``bash dv/testbugs/run.sh`` and
+no test names, and the outcome column of the table of bugs gives that run. The
+whole run took 5,960 s. A top-level patch took 155 s to 381 s, most of it in
+the small build of its copy, and a unit patch 16 s to 51 s. Every patch
+applied without fuzz. Sixteen of them applied at a line offset, and the
+context of each of their hunks matches exactly one place in its file. On the
+same commit the 31 top-level tests of the patches passed unpatched in the
+small build, and so did the five unit benches and the proof
+``access_tap_cdc_result``.
 
-The two access patches were run on commit b347c46 with
-``bash dv/testbugs/run.sh`` in the same way. On that commit the access bench
-passed unpatched with 1,608 checks in each build, none failed, and
-``access_tap_cdc_result`` passed. Patched, the bench ended with 1,479 passed
-and 6 failed under ``unit_access_fetch_first`` and with 1,534 passed and 74
-failed under ``unit_access_result_rewrite``. The proof failed on the second
-patch in 2 s, and its counterexample was 35 or 37 steps long in different
-runs.
+.. list-table:: Run of every deliberate test bug on commit 4f5a395
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Result
+     - Patches
+   * - Caught
+     - 36 patches, every one except the two below. The proof
+       ``access_tap_cdc_result`` also failed under
+       ``unit_access_result_rewrite``, in 1 s with a counterexample of 37
+       steps
+   * - Not caught
+     - ``isolate_in_flight``, whose test passes with the bug because the
+       analyzer still drains its FIFO at the early finalization
+   * - No verdict
+     - ``merge_once``, whose patch keeps the assertion ``a_merge_once``.
+       The assertion stops the simulation before the checks of the test
+
+The unit benches ran in their small build. Their counts with and without
+the patches are the following.
+
+.. list-table:: Unit bench counts on commit 4f5a395
+   :header-rows: 1
+   :widths: 22 18 36 24
+
+   * - Bench
+     - Unpatched
+     - Patch
+     - Patched
+   * - Channel engine
+     - 12 passed
+     - ``unit_chan``
+     - 11 passed, 1 failed
+   * - Comparator
+     - 40 passed
+     - ``unit_cmp_unclassed``
+     - 38 passed, 2 failed
+   * - Comparator
+     - 40 passed
+     - ``unit_cmp_quiet_count``
+     - 30 passed, 10 failed
+   * - Repair
+     - 102,954 passed
+     - ``unit_repair_cut_off_read``
+     - 90,709 passed, 5 failed
+   * - Scheduler
+     - 121 passed
+     - ``unit_sched_reread_credit``
+     - 119 passed, 2 failed
+   * - Test access
+     - 1,818 passed
+     - ``unit_access_apb_repeat``
+     - 1,805 passed, 13 failed
+   * - Test access
+     - 1,818 passed
+     - ``unit_access_fetch_first``
+     - 1,588 passed, 7 failed, the last being the bench watchdog
+   * - Test access
+     - 1,818 passed
+     - ``unit_access_result_rewrite``
+     - 1,744 passed, 74 failed
 
 Not yet covered
 ---------------
