@@ -96,32 +96,39 @@ reported apart without failing the suite.
 ## Measured results
 
 Release 1.1 adds the on-die ECC bypass and syndrome logging. Its RTL is that
-of commit 79de08f, and its VERSION register reads 0x0000_0101. The first
-table gives the figures measured on that RTL. The second gives release 1.1
-figures measured on earlier commits, whose RTL differs from 79de08f only in
-the analyzer, which now holds its window through a syndrome-logging test
-(`aq_ra`), and in the fuse interface, which now registers its inputs and its
-timeout limit (`aq_repair_fuse`). Neither change touches the command rate or
-detection paths. The table after the release 1.0 text keeps the figures of
-release 1.0 with the commit each was measured on.
+of commit 79eebd4, and its VERSION register reads 0x0000_0101. The first
+table gives the figures measured on that RTL. Each row names the commit it
+ran on, which has the RTL of 79eebd4 (for a layout, the RTL of its unit).
+The second table gives release 1.1 figures measured on earlier commits. The
+RTL of 79de08f differs from 79eebd4 only in the comparator, the logger and
+the dispatcher: a read return in the four cycles before a start or in the
+start cycle now keeps its spurious event, and an abort now isolates a
+blocked channel when the hang limit is 0. The RTL of the commits before
+79de08f also differs in the analyzer, which now holds its window through a
+syndrome-logging test (`aq_ra`), and in the fuse interface, which now
+registers its inputs and its timeout limit (`aq_repair_fuse`). None of
+these changes touches the command rate or detection paths. The table after
+the release 1.0 text keeps the figures of release 1.0 with the commit each
+was measured on.
 
-| figure, release 1.1 RTL (79de08f) | target | measured | command |
+| figure, release 1.1 RTL (79eebd4) | target | measured | command |
 |---|---|---|---|
-| lint, both builds, commit ae60e62 | clean | clean (Verilator `-Wall`, slang) | `make lint` |
-| elaboration, both builds, commit ae60e62 | no latch, loop, undriven or multiply driven net | none found | `make elab` |
-| unit testbenches, commit ae60e62 | all pass | 12 of 12 testbenches pass in both builds, with the ECC cases | `make test` |
-| top-level tests, both builds, commit ae60e62 | all pass | 155 of 155 in the small build and 27 of 27 in the large build: the 13 ECC tests of each build (`ecc_ra_window_steady` reads the whole analyzer window while a syndrome-logging test runs) and the 1.0 suite in bypass, `openocd` included. No test is listed as a known failure | `make test` (`dv/top/run.sh`) |
-| fail storm with ECC on (`ecc_event_storm`), both builds, commit ae60e62 | exact counts | exact CORRECTED, UNCORRECTABLE and dropped counts with the syndrome FIFO overflowing | `make test` |
-| coverage, unit testbenches and small-build top-level suite merged, commit ae60e62 | at least 90 % of lines and of branches, and of the RTL changed since release 1.0, every cover point reached or listed | 98.88 % of lines (4,783 of 4,837), 97.85 % of branches (2,137 of 2,184). Over the RTL lines changed since 2fe422c, 100 % of lines (143 of 143) and of branches (59 of 59). 147 of 148 cover-point bins reached and the other 1 listed, with bins for each syndrome event kind, each drop, each mode of each channel and the MODE lock | `make coverage` |
-| formal proofs, commit ae60e62 | pass | 21 of 21 steps pass, with the three ECC counters proved exact in `log_count` (k-induction at depth 3), the event rule in `cmp` (bounded to 12) and the analyzer window held through a syndrome-logging test in `ra_ecc_window` (bounded to 24) | `make formal` |
-| mutants, 36 rows, commit ae60e62 | every row killed or waived, at most two waivers, within ten minutes on eight cores | 33 killed, M21 waived, none failing; M36 and M40 survive as equivalents and are reported apart as known survivors (see the known issues). 276 s on 8 cores | `make mutants` |
-| CI time, 8 cores, clean clone, empty HOME, commit ae60e62 | 30 minutes | 1,046 s (17 minutes), all steps passed, with lint 37 s, test 729 s, coverage 4 s and mutants 276 s, and formal (343 s) and elab (145 s) beside them. A layout and a netlist simulation were stopped while it ran. The 2-core time was not measured | `bash .ci/run` |
-| analyzer window through a syndrome-logging test (`ecc_ra_window_steady`), both builds, commit 21457f6 | every analyzer register equal to its value after the last bypass test, during and after the test | passes in both builds (6 s small, about 100 s large) | `BUILDS=small TOP_TESTS=ecc_ra_window_steady bash dv/top/run.sh`, then `BUILDS=large` |
-| whole engine, small build, before placement | 480 MHz (2,083 ps) on ASAP7, about 300 ps of register to register slack aimed at | 493,113 cells and 108 macros (104 in release 1.0, plus one syndrome FIFO per channel); setup WNS at WC +375 ps on all paths, on data paths and register to register, TNS 0 (in the sequencer); the reset stages +711 ps or more; hold -2 ps at BC before hold buffering, on macro pins only (3,254), which the hold repair of every unit layout clears | `AQ_BUILD=small make synth` |
-| whole engine, large build, before placement | as above | 2,367,652 cells and 564 macros (548 in release 1.0, plus one syndrome FIFO per channel, so the expected check bits add no register file); setup WNS at WC +454 ps on all paths, on data paths and register to register, TNS 0 (in the analyzer front end); the reset stages +703 ps or more; hold -2 ps at BC before hold buffering, on macro pins only (14,680) | `make synth` |
-| layout, large repair unit | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | passes on its first run: 45,690 cells, WC setup +13.1 ps (from `rst_n` to `o_rep_shift`), +172.9 ps register to register, BC hold +18.8 ps, no DRC violation, no unrouted net. Router 32 minutes and 22.4 GB at the peak, 57 minutes in all | `AQ_BUILD=large AQ_TOP=aq_repair make pnr` |
-| layout, small repair unit | as above | passes on its first run: 15,447 cells, WC setup +34.0 ps (from `rst_n` to `o_rep_shift`), +844.0 ps register to register, BC hold +18.5 ps, no DRC violation, no unrouted net. Router 8.3 GB at the peak | `AQ_TOP=aq_repair make pnr` |
-| netlist simulation, small build, synthesized `aq_top` with the ASAP7 cell models | reset from X leaves every control output known, the march test and one syndrome-logging test pass | reset: 50,120 samples without X or Z in Icarus (542 s); `march_all` passed (251 s of simulation) and `ecc_uncorrectable_double` passed with ECC on (245 s, 14 CORRECTED and 32 UNCORRECTABLE events, the counters and every syndrome FIFO entry checked by the scoreboard). The run was stopped for 24 minutes while a CI run used the machine | `make gls` |
+| lint, both builds, commit 3431d6c | clean | clean (Verilator `-Wall`, slang) | `make lint` |
+| elaboration, both builds, commit 3431d6c | no latch, loop, undriven or multiply driven net | none found | `make elab` |
+| unit testbenches, commit 3431d6c | all pass | 12 of 12 testbenches pass in both builds, with the ECC cases | `make test` |
+| top-level tests, both builds, commit 3431d6c | all pass | 160 of 160 in the small build and 30 of 30 in the large build: the 13 ECC tests of each build, the tests of a return around a start (`start_window_spurious`, `start_window_stale`) and of an abort with the hang limit at 0 (`abort_hang_off`, `chan_abort_hang_off`, `isolate_after_abort`), and the 1.0 suite in bypass, `openocd` included. No test is listed as a known failure | `make test` (`dv/top/run.sh`) |
+| fail storm with ECC on (`ecc_event_storm`), both builds, commit 3431d6c | exact counts | exact CORRECTED, UNCORRECTABLE and dropped counts with the syndrome FIFO overflowing | `make test` |
+| analyzer window through a syndrome-logging test (`ecc_ra_window_steady`), both builds, commit 3431d6c | every analyzer register equal to its value after the last bypass test, during and after the test | passes in both builds | `make test` |
+| coverage, unit testbenches and small-build top-level suite merged, commit 3431d6c | at least 90 % of lines and of branches, and of the RTL changed since release 1.0, every cover point reached or listed | 98.89 % of lines (4,809 of 4,863), 97.86 % of branches (2,149 of 2,196). Over the RTL lines changed since 2fe422c, 100 % of lines (178 of 178) and of branches (77 of 77). 147 of 148 cover-point bins reached and the other 1 listed, with bins for each syndrome event kind, each drop, each mode of each channel and the MODE lock | `make coverage` |
+| formal proofs, commit 3431d6c | pass | 21 of 21 steps pass, with the three ECC counters proved exact in `log_count` (k-induction at depth 3), the event rule in `cmp` (bounded to 12), isolation after an abort with the hang limit at 0 in `disp_hang`, and the analyzer window held through a syndrome-logging test in `ra_ecc_window` (bounded to 24) | `make formal` |
+| mutants, 36 rows, commit 3431d6c | every row killed or waived, at most two waivers, within ten minutes on eight cores | 33 killed, M21 waived, none failing; M36 and M40 survive as equivalents and are reported apart as known survivors (see the known issues). 249 s on 8 cores | `make mutants` |
+| CI time, 8 cores, clean clone, empty HOME, commit 3431d6c | 30 minutes | 1,029 s (17 minutes), all steps passed, with lint 33 s, test 744 s, coverage 3 s and mutants 249 s, and formal (271 s) and elab (159 s) beside them. The layout runs were held between units while it ran. The 2-core time was not measured | `bash .ci/run` |
+| whole engine, small build, before placement, commit 4f5a395 | 480 MHz (2,083 ps) on ASAP7, about 300 ps of register to register slack aimed at | 492,401 cells and 108 macros (104 in release 1.0, plus one syndrome FIFO per channel); setup WNS at WC +461 ps on all paths, on data paths and register to register, TNS 0 (in the analyzer front end); the reset stages +709 ps or more; hold -2 ps at BC before hold buffering, on macro pins only (3,250), which the hold repair of every unit layout clears | `AQ_BUILD=small make synth` |
+| whole engine, large build, before placement, commit 4f5a395 | as above | 2,360,630 cells and 564 macros (548 in release 1.0, plus one syndrome FIFO per channel, so the expected check bits add no register file); setup WNS at WC +360 ps on all paths, on data paths and register to register, TNS 0 (in the analyzer front end); the reset stages +700 ps or more; hold -2 ps at BC before hold buffering, on macro pins only (14,724) | `make synth` (timing of the same netlist again by `AQ_BUILD=large bash syn/run.sh sta`, see `doc/synthesis.rst`) |
+| layout, large repair unit, commit 79de08f, whose repair unit RTL is that of the release | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | passes on its first run: 45,690 cells, WC setup +13.1 ps (from `rst_n` to `o_rep_shift`), +172.9 ps register to register, BC hold +18.8 ps, no DRC violation, no unrouted net. Router 32 minutes and 22.4 GB at the peak, 57 minutes in all | `AQ_BUILD=large AQ_TOP=aq_repair make pnr` |
+| layout, small repair unit, commit 79de08f, whose repair unit RTL is that of the release | as above | passes on its first run: 15,447 cells, WC setup +34.0 ps (from `rst_n` to `o_rep_shift`), +844.0 ps register to register, BC hold +18.5 ps, no DRC violation, no unrouted net. Router 8.3 GB at the peak | `AQ_TOP=aq_repair make pnr` |
+| layout, the other units whose RTL changed for release 1.1 | as above | pass on their first runs (table in `doc/synthesis.rst`, Layout results). Commit 4f5a395: small dispatcher (WC setup +274.3 ps, BC hold +42.4 ps), small comparator (+328.8 ps, +7.6 ps), small register access (+664.1 ps, +28.5 ps), small logger (+240.1 ps, +30.1 ps), large data generator with operation FIFO (+715.7 ps, +8.3 ps), large dispatcher (+158.0 ps, +43.0 ps), large allocator (+574.0 ps, +48.2 ps) and large comparator (+306.7 ps, +14.6 ps). Commit 292b41e, whose analyzer and data generator RTL is that of the release: small analyzer (+98.7 ps, +6.5 ps) and small data generator with operation FIFO (+791.8 ps, +10.1 ps). No DRC violation and no unrouted net in any. Router peaks 2.7 to 16.3 GB | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr` |
+| netlist simulation, small build, synthesized `aq_top` of 4f5a395 with the ASAP7 cell models | reset from X leaves every control output known, the march test and one syndrome-logging test pass | reset: 50,120 samples without X or Z in Icarus (525 s); `march_all` passed (239 s of simulation) and `ecc_uncorrectable_double` passed with ECC on (235 s, 14 CORRECTED and 32 UNCORRECTABLE events, the counters and every syndrome FIFO entry checked by the scoreboard), beside layouts and simulations | `make gls` |
 
 | figure, release 1.1, earlier commit | target | measured | command |
 |---|---|---|---|
@@ -132,7 +139,6 @@ release 1.0 with the commit each was measured on.
 | detection, tiled Type-1 (static, passive, active NPSF), large build, faults in check mats only, in bypass, testbench of 8116874 | at least 99 % of at least 2,000 instances per class | 3,072 of 3,072 in each class (3 seeds of 64 faults on each of 16 channels), no miss; every placed fault was in a check mat. 285 s, about 57 s a simulation, two at a time | `BUILD=large MATS=check JOBS=2 make detect` |
 | detection, tiled Type-1, large build, faults in data mats, in bypass, testbench of 8116874 | at least 99 % of at least 2,000 instances per class | 2,048 of 2,048 in each class, no miss. 99 s, two at a time | `BUILD=large JOBS=2 make detect` |
 | analyzer against the exhaustive solver, 10,000 maps of five kinds, commit 7d18b03 (its analyzer RTL is that of the release) | at least 99.5 %, never repairable against it | 10,000 of 10,000 (every kind 100 %), 0 repairable against the solver, and every repairable bank (149,474) with a minimum cover. With a node budget of 256, 0 repairable against the solver on 1,000 deep-search maps. The whole run took 224 s | `make ra-figure` |
-| layout, small logger, commit dee98a6, whose logger RTL is that of the release | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | passes: 21,551 cells, WC setup +364.5 ps, BC hold +8.2 ps (on a macro input), no DRC violation, no unrouted net. Router 28 minutes and 11.0 GB at the peak, 42 minutes in all | `AQ_TOP=aq_log make pnr` |
 
 Release 1.0. Both builds synthesize for 480 MHz with +420 ps (small) and +439 ps (large) of setup slack before placement, 24 of the 25 unit layouts pass on the release RTL of their unit, every claimed fault class is detected at 100 %, the tiled Type-1 test uses 99.74 to 99.75 % of column slots, and the analyzer matches the exhaustive solver on 10,000 of 10,000 maps. The large repair unit of the release RTL routes cleanly but misses setup at WC by 42.0 ps (TNS -229.7 ps) on paths from the `i_fuse_ack` input through the fuse timeout, after a first run of a36eaf5 missed by 29.0 ps on paths from `i_cfg`. Release 1.1 registers the fuse inputs and the timeout limit, and its large repair unit passes. The RTL of release 1.0 identifies itself as release 1.0 (the VERSION register reads 0x0000_0100). Its RTL is that of commit 0ebda45, and since then only `aq_prog_store` (fa50a85), `aq_tap_cdc` (315098d), `aq_apb` (afbb7a3) and `aq_repair` (a36eaf5 and 2fe422c) have changed under `rtl/`. The release RTL is that of 2fe422c. The figures below were measured in this repository, each with the command named in its row. A row that names 2fe422c or a later commit up to 2753629 was measured on the release 1.0 RTL. A row that names c469489 or bf1cef3 was measured on the RTL before the `aq_repair` changes (a pending merge flag per channel and bank, and the command's channel set held in flops). The protocol model row names eb9f4f5; the model does not use the RTL, and `model/` has not changed since. The layouts are unit by unit, each on the commit its table row in `doc/synthesis.rst` names, and the whole engine has not been placed.
 
@@ -194,7 +200,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The full 2^32-cycle pause has run through the pause counter alone. Through the whole scheduler the longest pause run is 2^24 cycles.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
-- Of the units whose RTL changed for release 1.1, in their own files or through `aq_pkg`, only the repair unit of both builds (79de08f) and the small logger (dee98a6, whose logger RTL is that of the release) have been laid out on the 1.1 RTL, and all three pass. The data generator with the operation FIFO, the scheduler, the comparator, the analyzer (its front end and allocator in the large build), the dispatcher and the register access unit of both builds, and the large logger still have only their release 1.0 layouts, because each layout runs alone on the machine for up to two hours and only these were reached.
+- Of the units whose RTL changed for release 1.1, in their own files or through `aq_pkg`, the scheduler of both builds, the large logger, the large register access unit and the large analyzer front end still have only their release 1.0 layouts, because each layout runs alone on the machine and only the others were reached. Every layout run on the 1.1 RTL of its unit passed.
 - Every row of the (72, 64) parity-check matrix has an even count of ones, so a solid word and its complement get the same check bits. In the small build the all-ones word of the (39, 32) code encodes to 0x09, so check bits 1, 2, 4, 5 and 6 have the same value for a solid word and its complement. With ECC on, these check cells then see no transition under solid-data tests, and their transition and coupling faults are found only in bypass.
 - The mutant rows M36 and M40, drawn from the lines the feature changed, survive because each is equivalent to the design (a size guard whose two forms agree for both builds, and a write past the last bank that SystemVerilog ignores). With M21 they would be three waivers against a limit of two, so they stand in `dv/mutants/known_survivors.tsv`, which the mutant run reports apart without failing.
 - Coverage is measured on the small build only.
