@@ -2666,11 +2666,8 @@ that failed.
        enabled channel with a repairable verdict, including a bank merged
        before that has not run a test since
      - ``rtl/repair/aq_repair.sv``
-     - No verdict. The patch does not delete the assertion
-       ``a_merge_once``, which stops the simulation before the checks of
-       the test. On the earlier merge rule of a single MERGED flag the test
-       caught it with ``ch0 retired records after the second soft repair:
-       saw 3, expected 0``
+     - Caught with ``ch0 retired records after the second soft repair:
+       saw 3, expected 0``. The assertion ``a_merge_once`` is deleted
    * - ``region_conjugate_rows``
      - The checker no longer refuses conjugate targets whose conjugate rows
        leave the rows of the element
@@ -2830,7 +2827,11 @@ message.
        the spurious event of a return around a start and the dispatcher to
        isolate after an abort with the hang limit at 0
      - Every patch. All were caught except ``isolate_in_flight``, which
-       was not caught, and ``merge_once``, which had no verdict
+       was not caught, and ``merge_once``, which had no verdict because its
+       patch kept the assertion ``a_merge_once``
+   * - Commit a49ed3f, with the ``merge_once`` patch deleting the
+       assertion ``a_merge_once`` as well
+     - ``merge_once``, caught with the message of the table
 
 For commit 8a511af the scheduler patches were moved to the split files, and
 the ``lockstep_refresh`` patch was written anew there. It gates the active
