@@ -731,13 +731,12 @@ cycle is at the earliest the first cycle after the last cycle in
 syndrome-logging test the same cycle times the end of the test, while the
 analyzer keeps the results of the last bypass test (see `Syndrome-logging
 tests`_). No fail record of the test reaches the analyzer or the logger from
-the finalization cycle on. The syndrome event of the last compared read can
-still leave the comparator in the finalization cycle, because
-``o_settled`` does not wait for it. The logger takes it and counts it like
-any other, and no syndrome event of the test follows it.
+the finalization cycle on. No syndrome event of the test leaves the
+comparator from the finalization cycle on either.
 
 The comparator asserts ``o_settled`` in a cycle in which its return register,
-its compare stage and its fail-record register are empty, and
+its compare stage, its fail-record register and its syndrome register are
+empty, and
 
 * all RDs accepted in the test have been compared, and no word is waiting
   for re-reads, or

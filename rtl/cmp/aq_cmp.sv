@@ -453,7 +453,7 @@ module aq_cmp
   end
 
   // Nothing of the test is still to be compared or reported
-  assign o_settled = !ret_valid_r && !s2_valid_r && !fail_valid_r &&
+  assign o_settled = !ret_valid_r && !s2_valid_r && !fail_valid_r && !syn_valid_r &&
                      (stop_r ? (settle_r == '0) : ((q_level == '0) && !class_valid));
 
   assign o_fail_valid = fail_valid_r;
