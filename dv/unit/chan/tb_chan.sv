@@ -13,6 +13,8 @@ module tb_chan;
   localparam int unsigned PROGRAM_OPS = WORDS * 10;
   localparam int unsigned PROGRAM_STEPS = PROGRAM_OPS + ELEMENTS + 1;
   localparam int unsigned CYCLE_LIMIT = 60000;
+  localparam int unsigned SWEEP_LATENCY[3] = '{4, 12, 31};
+  localparam int unsigned SWEEP_RD[2] = '{1, WORDS * 4 + 1};
 
   typedef struct {
     string       name;
@@ -27,6 +29,8 @@ module tb_chan;
     int unsigned drop_read;
     int unsigned drop_delay;
     int unsigned isolate_after_reads;
+    int unsigned isolate_rd;
+    int unsigned isolate_delay;
     bit          expect_stale;
     bit          ecc_on;
     int unsigned double_pct;
@@ -169,6 +173,8 @@ module tb_chan;
   int unsigned stale_delivered;
   longint isolate_cycle;
   longint fail_returned_at;
+  longint marked_rd_at;
+  sev_e last_severity;
   bit bank_open[BANKS];
   logic [ROW_W-1:0] open_row[BANKS];
 
@@ -181,6 +187,7 @@ module tb_chan;
   longint last_return;
   longint left_running;
   longint finalized_at;
+  longint last_event_at;
   longint bound_err_at;
   int unsigned finalizations;
   int unsigned outstanding_at_bound;
@@ -288,6 +295,7 @@ module tb_chan;
       r = returns.pop_front();
       if (r.fails) failing_returns++;
       if (r.first_fail) fail_returned_at = cycle;
+      last_severity = r.severity;
       rd_valid <= 1'b1;
       rd_data  <= r.data;
       rd_par   <= parity_of(r.data);
@@ -352,6 +360,7 @@ module tb_chan;
           logic [CW_W-1:0] stored;
           bit original;
           rd_handshakes++;
+          if (rd_handshakes == tc.isolate_rd) marked_rd_at = cycle;
           hold  = (pct() < tc.late_pct) ? $urandom_range(30, 1) : 0;
           r.due = cycle + tc.latency + hold;
           if (r.due <= last_due) r.due = last_due + 1;
@@ -451,6 +460,7 @@ module tb_chan;
         syn_evt_t seen;
         syn_evt_t want;
         events_log++;
+        last_event_at = cycle;
         seen = dut.u_log.i_syn;
         if (event_queue.size() == 0) begin
           event_errors++;
@@ -494,10 +504,12 @@ module tb_chan;
     logic [REG_DW-1:0] spurious;
     ch_err_e expected_err;
     ch_state_e expected_state;
+    bit isolating;
     int unsigned failed_before;
     bank_verdict_t [BANKS-1:0] verdict_before;
     tc = t;
     tests++;
+    isolating = (t.isolate_after_reads != 0) || (t.isolate_delay != 0);
     failed_before  = failed;
     errors_in_test = 0;
     $display("test %s: R = %0d, latency %0d, timeout %0d, bound %0d, ECC %0d, bit mask %h", t.name,
@@ -532,6 +544,7 @@ module tb_chan;
     last_return = -1;
     left_running = -1;
     finalized_at = -1;
+    last_event_at = -1;
     bound_err_at = -1;
     finalizations = 0;
     outstanding_at_bound = 0;
@@ -553,7 +566,9 @@ module tb_chan;
     event_queue.delete();
     stale_delivered = 0;
     isolate_cycle = -1;
+    marked_rd_at = -1;
     fail_returned_at = -1;
+    last_severity = SEV_NONE;
     returns.delete();
     last_due = 0;
     cycle = 0;
@@ -582,6 +597,9 @@ module tb_chan;
       if (t.isolate_after_reads != 0 && isolate_cycle < 0 && rd_handshakes >= t.isolate_after_reads
           && fail_returned_at >= cycle - 1) begin
         isolate_cycle = cycle + 5;
+      end
+      if (t.isolate_delay != 0 && isolate_cycle < 0 && marked_rd_at >= 0) begin
+        isolate_cycle = marked_rd_at + t.isolate_delay;
       end
       if (isolate_cycle >= 0 && cycle >= isolate_cycle) isolate = 1'b1;
       limit++;
@@ -619,13 +637,13 @@ module tb_chan;
           "logger counted %0d failing words of %0d", fail_words, records_log));
     check(commands_after_leave == 0, "commands after the channel left running");
     foreach (bank_open[b])
-      check(!bank_open[b] || t.isolate_after_reads != 0, $sformatf("bank %0d open at the end", b));
-    if (open_at_last_col && t.isolate_after_reads == 0) check(last_row_was_prea, "no closing PREA");
+      check(!bank_open[b] || isolating, $sformatf("bank %0d open at the end", b));
+    if (open_at_last_col && !isolating) check(last_row_was_prea, "no closing PREA");
 
     // Outcome by cause
     expected_state = CH_DONE;
     expected_err   = CERR_NONE;
-    if (t.isolate_after_reads != 0) begin
+    if (isolating) begin
       expected_state = CH_HUNG;
       expected_err   = CERR_HANG;
     end else if (t.drop_read != 0) begin
@@ -640,7 +658,7 @@ module tb_chan;
     check(status[6:4] == expected_err, $sformatf(
           "error %0d, expected %s", status[6:4], expected_err.name()));
 
-    if (t.isolate_after_reads == 0 && t.drop_read == 0) begin
+    if (!isolating && t.drop_read == 0) begin
       // Every RD returned before the end, and every failing word got its re-reads
       check(outstanding_at_leave == 0, $sformatf(
             "%0d reads at the array when the channel left", outstanding_at_leave));
@@ -654,7 +672,7 @@ module tb_chan;
         check(records_by_class[CLS_STABLE] == records_log, "stuck-at word not classed stable");
       end
     end
-    if (t.bound >= PROGRAM_STEPS && t.isolate_after_reads == 0 && t.drop_read == 0) begin
+    if (t.bound >= PROGRAM_STEPS && !isolating && t.drop_read == 0) begin
       check(steps == PROGRAM_STEPS + t.reread * records_log, $sformatf(
             "%0d steps, expected %0d", steps, PROGRAM_STEPS + t.reread * records_log));
       check(wr_handshakes == WORDS * 5, $sformatf("%0d writes", wr_handshakes));
@@ -675,15 +693,20 @@ module tb_chan;
     if (t.expect_stale) begin
       check(stale_delivered == 1, "no return of the previous test arrived during this one");
       check(spurious == 1, $sformatf("%0d spurious returns counted, expected 1", spurious));
-    end else if (t.drop_read == 0 && t.isolate_after_reads == 0) begin
+    end else if (t.drop_read == 0 && !isolating) begin
       check(spurious == 0, $sformatf("%0d spurious returns counted", spurious));
     end
     if (t.isolate_after_reads != 0) begin
       check(records_by_class[CLS_UNCLASSED] > 0, "no word logged unclassed after the isolation");
       check(records_after_isolate == records_by_class[CLS_UNCLASSED],
             "unclassed record before the isolation");
+    end
+    if (isolating) begin
       check(returned == rd_handshakes + stale_delivered,
             "reads of the isolated test without a return");
+    end
+    if (t.isolate_delay != 0) begin
+      check(outstanding_at_leave > 0, "no read at the array at the isolation");
     end
 
     $display("  %0d cycles, %0d RDs, %0d WRs, %0d records (stable %0d, unclassed %0d), %0d steps",
@@ -691,8 +714,8 @@ module tb_chan;
              records_by_class[CLS_UNCLASSED], steps);
     $display("  returns by severity %p, %0d syndrome events of %0d expected", severity_returns,
              events_log, events_expected);
-    $display("  left running at %0d, finalized at %0d, last return at %0d", left_running,
-             finalized_at, last_return);
+    $display("  left running at %0d, finalized at %0d, last return at %0d, last event at %0d",
+             left_running, finalized_at, last_return, last_event_at);
     if (t.bound < PROGRAM_STEPS) begin
       $display("  bound error at %0d with %0d reads at the array", bound_err_at,
                outstanding_at_bound);
@@ -719,6 +742,8 @@ module tb_chan;
     t.drop_read = 0;
     t.drop_delay = 0;
     t.isolate_after_reads = 0;
+    t.isolate_rd = 0;
+    t.isolate_delay = 0;
     t.expect_stale = 1'b0;
     t.ecc_on = 1'b0;
     t.double_pct = 0;
@@ -729,6 +754,8 @@ module tb_chan;
 
   initial begin
     test_t t;
+    int unsigned severe_last;
+    int unsigned sweep_points;
     void'($urandom(32'd4242));
     passed = 0;
     failed = 0;
@@ -843,6 +870,31 @@ module tb_chan;
     t.double_pct = 50;
     t.col_ready_pct = 70;
     run(t);
+
+    // Isolate while RDs are at the array, in the first element with reads and in
+    // the last one, so that the last return with a severity can reach the compare
+    // stage just before the comparator settles
+    severe_last = 0;
+    sweep_points = 0;
+    foreach (SWEEP_RD[m]) foreach (SWEEP_LATENCY[l]) begin
+      for (int unsigned delay = 1; delay + 1 < SWEEP_LATENCY[l]; delay++) begin
+        t = base($sformatf("isolation %0d cycles after RD %0d with ECC on, latency %0d", delay,
+                           SWEEP_RD[m], SWEEP_LATENCY[l]));
+        t.ecc_on = 1'b1;
+        t.bit_mask = TC_BIT_W'(DATA_W);
+        t.fault_pct = 100;
+        t.latency = SWEEP_LATENCY[l];
+        t.isolate_rd = SWEEP_RD[m];
+        t.isolate_delay = delay;
+        t.bound = 100000;
+        run(t);
+        sweep_points++;
+        if (last_severity != SEV_NONE) severe_last++;
+      end
+    end
+    $display("isolation sweep: %0d of %0d last returns with a severity", severe_last,
+             sweep_points);
+    check(severe_last > 0, "no isolation whose last return had a severity");
 
     t = base("bypass after ECC on R=3");
     t.bit_mask = TC_BIT_W'(DATA_W + 5);
