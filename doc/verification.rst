@@ -2146,8 +2146,19 @@ logger from the cycle of the finalization on.
        unclassed after the isolation.
    * - Normal end after an isolation
      - The test starts with banks left open and must end as a normal end.
+   * - Isolation with ECC on, swept
+     - Every word has one correctable stuck bit. The channel is isolated 1
+       to L - 2 cycles after RD 1 or RD 257 at latencies L of 4, 12 and 31
+       (82 points), so that the last return with a severity reaches the
+       compare stage just before the comparator settles. No syndrome event
+       may leave the comparator in or after the finalization cycle
+       (``a_no_syn_after_finalize``), and at least one point must have a
+       last return with a severity. Before ``o_settled`` waited for the
+       syndrome register, the assertion fired at 44 points in the large
+       build and 37 in the small one.
 
-All 8 tests pass in each build.
+The ECC cases and the sweep bring the bench to 94 tests, and all pass in
+each build.
 
 Test access testbench
 ~~~~~~~~~~~~~~~~~~~~~
