@@ -518,6 +518,26 @@ data-only view and for its register to register paths.
      - WC register to register WNS (ps)
      - BC hold WNS (ps)
    * - small
+     - 496f94e
+     - ``AQ_BUILD=small make synth``
+     - 492,321
+     - 108
+     - 110,172
+     - 461, 0
+     - 461
+     - 461
+     - -2
+   * - large
+     - 496f94e
+     - ``make synth``
+     - 2,359,686
+     - 564
+     - 511,343
+     - 360, 0
+     - 360
+     - 360
+     - -2
+   * - small
      - 4f5a395
      - ``AQ_BUILD=small make synth``
      - 492,401
@@ -638,8 +658,17 @@ data-only view and for its register to register paths.
      - 468
      - -2
 
-Commit 79eebd4 holds the RTL of release 1.1 (on-die ECC bypass and
-syndrome logging), and 4f5a395 has the same RTL. Against 79de08f it changes
+Commit 011e1e1 holds the RTL of release 1.1 (on-die ECC bypass and
+syndrome logging), and 496f94e has the same RTL. Against 4f5a395 it adds
+one term to the settled flag of the comparator, which now also waits for
+its syndrome register. Both builds of 496f94e give the setup and hold slack
+of 4f5a395 below, with 492,321 cells in the small build and 2,359,686 in the
+large one, 108 and 564 macros, hold TNS -2,872 ps and -13,351 ps on the same
+macro pins, and the reset stages of the channel engines at +1,069 ps (small)
+and +1,237 ps (large, 95 loads). The large run took 14 minutes, synthesis
+and timing together, beside a layout and a netlist simulation.
+
+Commit 79eebd4 holds the earlier release 1.1 RTL of 4f5a395. Against 79de08f it changes
 only the comparator, the logger and the dispatcher: a read return in the
 four cycles before a start or in the start cycle keeps its spurious event,
 and an abort isolates a blocked channel when the hang limit is 0. Both
@@ -1057,7 +1086,16 @@ most 6.0 GB):
        the counters, CH_SYN_STATUS and every syndrome FIFO entry checked by
        the scoreboard
 
-The netlist of 4f5a395, whose RTL is that of release 1.1, passed the same
+The netlist of 496f94e, whose RTL is that of release 1.1, passed the same
+three tests in one run of ``make gls`` beside a layout and the start of a CI
+run: the reset test with 50,120 samples without X or Z, 384 fuse requests
+and 1,317 chain shifts (504 s in Icarus), ``march_all`` with 6 or 7 fail
+records per channel (239 s of simulation) and ``ecc_uncorrectable_double``
+with 14 CORRECTED and 32 UNCORRECTABLE events (235 s). The channel engine
+library took 339 s to build and the testbench 197 s.
+
+The netlist of 4f5a395, whose RTL differs from it in one term of the
+settled flag of the comparator, passed the same
 three tests in one run of ``make gls`` beside layouts and simulations: the
 reset test with 50,120 samples without X or Z, 384 fuse requests and 1,317
 chain shifts (525 s in Icarus), ``march_all`` with 6 or 7 fail records per
@@ -1629,6 +1667,30 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_access``
+     - large
+     - 4f5a395
+     - 11,849
+     - 1,340
+     - 0.13
+     - 583.8, 0.0
+     - 30.7, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_cmp``
+     - small
+     - 496f94e
+     - 13,586
+     - 3,216
+     - 0.36
+     - 308.5, 0.0
+     - 7.0, 0.0
+     - 7.0
+     - 0
+     - 0
+     - pass
 
 The runs of 68761e8 and 44a4e56 shared the machine two or three at a time,
 with two threads each, beside simulation and synthesis builds. The large
@@ -1761,7 +1823,8 @@ The small data generator with the operation FIFO of the same commit passes
 on its first run in 10 minutes, with WC setup +791.8 ps and BC hold
 +10.1 ps on a macro input (router 5 minutes, 3.3 GB).
 
-Commit 4f5a395 has the RTL of release 1.1. Its layouts ran one at a time
+Commit 4f5a395 has the RTL of release 1.1 in every unit but the
+comparator, which differs in one term of its settled flag. Its layouts ran one at a time
 with eight threads, beside simulations and the whole-engine syntheses held
 in a 12 GiB memory group, and each passed on its first run:
 
@@ -1804,7 +1867,18 @@ in a 12 GiB memory group, and each passed on its first run:
      - 22
      - 12.6
      - 11.0
+   * - Large register access
+     - 12
+     - 6.1
+     - 8.7
 
+The small comparator of 496f94e, with the settled flag that waits for the
+syndrome register, passes on its first run with WC setup +308.5 ps and BC
+hold +7.0 ps on a macro input, in 13 minutes (detailed route 6.3 minutes,
+7.1 GB), beside the whole-engine syntheses. The large comparator of
+496f94e ran in the folder of the earlier run, routed, and then failed the
+power-grid connectivity check of the final report (PSM-0069, edge-row cells
+at the right core edge not connected to VDD), so it has no layout check.
 The comparators grew with the feature (12,917 cells small and 16,711
 large, against 7,503 and 10,777 in release 1.0), because they compare the
 check bits and hold the expected check bits of every outstanding read in
