@@ -1876,9 +1876,10 @@ The small comparator of 496f94e, with the settled flag that waits for the
 syndrome register, passes on its first run with WC setup +308.5 ps and BC
 hold +7.0 ps on a macro input, in 13 minutes (detailed route 6.3 minutes,
 7.1 GB), beside the whole-engine syntheses. The large comparator of
-496f94e ran in the folder of the earlier run, routed, and then failed the
-power-grid connectivity check of the final report (PSM-0069, edge-row cells
-at the right core edge not connected to VDD), so it has no layout check.
+496f94e ran first in the folder of the earlier run and then in a clean
+folder. Both runs routed and then failed the power-grid connectivity check
+of the final report (PSM-0069, 719 edge-row cells at the right core edge not
+connected to VDD), so it has no layout check. The cause was not found.
 The comparators grew with the feature (12,917 cells small and 16,711
 large, against 7,503 and 10,777 in release 1.0), because they compare the
 check bits and hold the expected check bits of every outstanding read in

@@ -96,42 +96,46 @@ reported apart without failing the suite.
 ## Measured results
 
 Release 1.1 adds the on-die ECC bypass and syndrome logging. Its RTL is that
-of commit 79eebd4, and its VERSION register reads 0x0000_0101. The first
+of commit 011e1e1, and its VERSION register reads 0x0000_0101. The first
 table gives the figures measured on that RTL. Each row names the commit it
-ran on, which has the RTL of 79eebd4 (for a layout, the RTL of its unit).
+ran on, which has the RTL of 011e1e1 (for a layout, the RTL of its unit).
 The second table gives release 1.1 figures measured on earlier commits. The
-RTL of 79de08f differs from 79eebd4 only in the comparator, the logger and
-the dispatcher: a read return in the four cycles before a start or in the
-start cycle now keeps its spurious event, and an abort now isolates a
-blocked channel when the hang limit is 0. The RTL of the commits before
-79de08f also differs in the analyzer, which now holds its window through a
-syndrome-logging test (`aq_ra`), and in the fuse interface, which now
-registers its inputs and its timeout limit (`aq_repair_fuse`). None of
-these changes touches the command rate or detection paths. The table after
-the release 1.0 text keeps the figures of release 1.0 with the commit each
-was measured on.
+RTL of 4f5a395 differs from 011e1e1 only in the comparator, whose settled
+flag now also waits for its syndrome register, so that no syndrome event
+leaves it in the finalization cycle of an isolated channel. The RTL of
+79de08f also differs in the comparator, the logger and the dispatcher: a
+read return in the four cycles before a start or in the start cycle now
+keeps its spurious event, and an abort now isolates a blocked channel when
+the hang limit is 0. The RTL of the commits before 79de08f also differs in
+the analyzer, which now holds its window through a syndrome-logging test
+(`aq_ra`), and in the fuse interface, which now registers its inputs and
+its timeout limit (`aq_repair_fuse`). None of these changes touches the
+command rate or detection paths. The table after the release 1.0 text keeps
+the figures of release 1.0 with the commit each was measured on.
 
-| figure, release 1.1 RTL (79eebd4) | target | measured | command |
+| figure, release 1.1 RTL (011e1e1) | target | measured | command |
 |---|---|---|---|
-| lint, both builds, commit 3431d6c | clean | clean (Verilator `-Wall`, slang) | `make lint` |
-| elaboration, both builds, commit 3431d6c | no latch, loop, undriven or multiply driven net | none found | `make elab` |
-| unit testbenches, commit 3431d6c | all pass | 12 of 12 testbenches pass in both builds, with the ECC cases | `make test` |
-| top-level tests, both builds, commit 3431d6c | all pass | 160 of 160 in the small build and 30 of 30 in the large build: the 13 ECC tests of each build, the tests of a return around a start (`start_window_spurious`, `start_window_stale`) and of an abort with the hang limit at 0 (`abort_hang_off`, `chan_abort_hang_off`, `isolate_after_abort`), and the 1.0 suite in bypass, `openocd` included. No test is listed as a known failure | `make test` (`dv/top/run.sh`) |
-| fail storm with ECC on (`ecc_event_storm`), both builds, commit 3431d6c | exact counts | exact CORRECTED, UNCORRECTABLE and dropped counts with the syndrome FIFO overflowing | `make test` |
-| analyzer window through a syndrome-logging test (`ecc_ra_window_steady`), both builds, commit 3431d6c | every analyzer register equal to its value after the last bypass test, during and after the test | passes in both builds | `make test` |
-| coverage, unit testbenches and small-build top-level suite merged, commit 3431d6c | at least 90 % of lines and of branches, and of the RTL changed since release 1.0, every cover point reached or listed | 98.89 % of lines (4,809 of 4,863), 97.86 % of branches (2,149 of 2,196). Over the RTL lines changed since 2fe422c, 100 % of lines (178 of 178) and of branches (77 of 77). 147 of 148 cover-point bins reached and the other 1 listed, with bins for each syndrome event kind, each drop, each mode of each channel and the MODE lock | `make coverage` |
-| formal proofs, commit 3431d6c | pass | 21 of 21 steps pass, with the three ECC counters proved exact in `log_count` (k-induction at depth 3), the event rule in `cmp` (bounded to 12), isolation after an abort with the hang limit at 0 in `disp_hang`, and the analyzer window held through a syndrome-logging test in `ra_ecc_window` (bounded to 24) | `make formal` |
-| mutants, 36 rows, commit 3431d6c | every row killed or waived, at most two waivers, within ten minutes on eight cores | 33 killed, M21 waived, none failing; M36 and M40 survive as equivalents and are reported apart as known survivors (see the known issues). 249 s on 8 cores | `make mutants` |
-| CI time, 8 cores, clean clone, empty HOME, commit 3431d6c | 30 minutes | 1,029 s (17 minutes), all steps passed, with lint 33 s, test 744 s, coverage 3 s and mutants 249 s, and formal (271 s) and elab (159 s) beside them. The layout runs were held between units while it ran. The 2-core time was not measured | `bash .ci/run` |
-| whole engine, small build, before placement, commit 4f5a395 | 480 MHz (2,083 ps) on ASAP7, about 300 ps of register to register slack aimed at | 492,401 cells and 108 macros (104 in release 1.0, plus one syndrome FIFO per channel); setup WNS at WC +461 ps on all paths, on data paths and register to register, TNS 0 (in the analyzer front end); the reset stages +709 ps or more; hold -2 ps at BC before hold buffering, on macro pins only (3,250), which the hold repair of every unit layout clears | `AQ_BUILD=small make synth` |
-| whole engine, large build, before placement, commit 4f5a395 | as above | 2,360,630 cells and 564 macros (548 in release 1.0, plus one syndrome FIFO per channel, so the expected check bits add no register file); setup WNS at WC +360 ps on all paths, on data paths and register to register, TNS 0 (in the analyzer front end); the reset stages +700 ps or more; hold -2 ps at BC before hold buffering, on macro pins only (14,724) | `make synth` (timing of the same netlist again by `AQ_BUILD=large bash syn/run.sh sta`, see `doc/synthesis.rst`) |
+| lint, both builds, commit c2ca250 | clean | clean (Verilator `-Wall`, slang) | `make lint` |
+| elaboration, both builds, commit c2ca250 | no latch, loop, undriven or multiply driven net | none found | `make elab` |
+| unit testbenches, commit c2ca250 | all pass | 12 of 12 testbenches pass in both builds, with the ECC cases | `make test` |
+| top-level tests, both builds, commit c2ca250 | all pass | 160 of 160 in the small build and 30 of 30 in the large build: the 13 ECC tests of each build, the tests of a return around a start (`start_window_spurious`, `start_window_stale`) and of an abort with the hang limit at 0 (`abort_hang_off`, `chan_abort_hang_off`, `isolate_after_abort`), and the 1.0 suite in bypass, `openocd` included. No test is listed as a known failure | `make test` (`dv/top/run.sh`) |
+| fail storm with ECC on (`ecc_event_storm`), both builds, commit c2ca250 | exact counts | exact CORRECTED, UNCORRECTABLE and dropped counts with the syndrome FIFO overflowing | `make test` |
+| analyzer window through a syndrome-logging test (`ecc_ra_window_steady`), both builds, commit c2ca250 | every analyzer register equal to its value after the last bypass test, during and after the test | passes in both builds | `make test` |
+| coverage, unit testbenches and small-build top-level suite merged, commit c2ca250 | at least 90 % of lines and of branches, and of the RTL changed since release 1.0, every cover point reached or listed | 98.89 % of lines (4,809 of 4,863), 97.86 % of branches (2,149 of 2,196). Over the RTL lines changed since 2fe422c, 100 % of lines (178 of 178) and of branches (77 of 77). 147 of 148 cover-point bins reached and the other 1 listed, with bins for each syndrome event kind, each drop, each mode of each channel and the MODE lock | `make coverage` |
+| formal proofs, commit c2ca250 | pass | 21 of 21 steps pass, with the three ECC counters proved exact in `log_count` (k-induction at depth 3), the event rule in `cmp` (bounded to 12), isolation after an abort with the hang limit at 0 in `disp_hang`, and the analyzer window held through a syndrome-logging test in `ra_ecc_window` (bounded to 24) | `make formal` |
+| mutants, 36 rows, commit c2ca250 | every row killed or waived, at most two waivers, within ten minutes on eight cores | 33 killed, M21 waived, none failing; M36 and M40 survive as equivalents and are reported apart as known survivors (see the known issues). 239 s on 8 cores | `make mutants` |
+| CI time, 8 cores, clean clone, empty HOME, commit c2ca250 | 30 minutes | 1,596 s (27 minutes), all steps passed, with lint 35 s, test 1,319 s, coverage 3 s and mutants 239 s, and formal (443 s) and elab (227 s) beside them. The run shared the machine with the layout of the large comparator and the end of a netlist simulation. The 2-core time was not measured | `bash .ci/run` |
+| whole engine, small build, before placement, commit 496f94e | 480 MHz (2,083 ps) on ASAP7, about 300 ps of register to register slack aimed at | 492,321 cells and 108 macros (104 in release 1.0, plus one syndrome FIFO per channel); setup WNS at WC +461 ps on all paths, on data paths and register to register, TNS 0 (in the analyzer front end); the reset stages +709 ps or more; hold -2 ps at BC before hold buffering, on macro pins only (3,250), which the hold repair of every unit layout clears | `AQ_BUILD=small make synth` |
+| whole engine, large build, before placement, commit 496f94e | as above | 2,359,686 cells and 564 macros (548 in release 1.0, plus one syndrome FIFO per channel, so the expected check bits add no register file); setup WNS at WC +360 ps on all paths, on data paths and register to register, TNS 0 (in the analyzer front end); the reset stages +700 ps or more; hold -2 ps at BC before hold buffering, on macro pins only (14,724) | `make synth` |
 | layout, large repair unit, commit 79de08f, whose repair unit RTL is that of the release | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | passes on its first run: 45,690 cells, WC setup +13.1 ps (from `rst_n` to `o_rep_shift`), +172.9 ps register to register, BC hold +18.8 ps, no DRC violation, no unrouted net. Router 32 minutes and 22.4 GB at the peak, 57 minutes in all | `AQ_BUILD=large AQ_TOP=aq_repair make pnr` |
 | layout, small repair unit, commit 79de08f, whose repair unit RTL is that of the release | as above | passes on its first run: 15,447 cells, WC setup +34.0 ps (from `rst_n` to `o_rep_shift`), +844.0 ps register to register, BC hold +18.5 ps, no DRC violation, no unrouted net. Router 8.3 GB at the peak | `AQ_TOP=aq_repair make pnr` |
-| layout, the other units whose RTL changed for release 1.1 | as above | pass on their first runs (table in `doc/synthesis.rst`, Layout results). Commit 4f5a395: small dispatcher (WC setup +274.3 ps, BC hold +42.4 ps), small comparator (+328.8 ps, +7.6 ps), small register access (+664.1 ps, +28.5 ps), small logger (+240.1 ps, +30.1 ps), large data generator with operation FIFO (+715.7 ps, +8.3 ps), large dispatcher (+158.0 ps, +43.0 ps), large allocator (+574.0 ps, +48.2 ps) and large comparator (+306.7 ps, +14.6 ps). Commit 292b41e, whose analyzer and data generator RTL is that of the release: small analyzer (+98.7 ps, +6.5 ps) and small data generator with operation FIFO (+791.8 ps, +10.1 ps). No DRC violation and no unrouted net in any. Router peaks 2.7 to 16.3 GB | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr` |
-| netlist simulation, small build, synthesized `aq_top` of 4f5a395 with the ASAP7 cell models | reset from X leaves every control output known, the march test and one syndrome-logging test pass | reset: 50,120 samples without X or Z in Icarus (525 s); `march_all` passed (239 s of simulation) and `ecc_uncorrectable_double` passed with ECC on (235 s, 14 CORRECTED and 32 UNCORRECTABLE events, the counters and every syndrome FIFO entry checked by the scoreboard), beside layouts and simulations | `make gls` |
+| layout, the other units whose RTL changed for release 1.1 | as above | pass on their first runs (table in `doc/synthesis.rst`, Layout results). Commit 496f94e: small comparator (WC setup +308.5 ps, BC hold +7.0 ps). Commit 4f5a395, whose RTL differs only in the comparator: small dispatcher (+274.3 ps, +42.4 ps), small register access (+664.1 ps, +28.5 ps), small logger (+240.1 ps, +30.1 ps), large data generator with operation FIFO (+715.7 ps, +8.3 ps), large dispatcher (+158.0 ps, +43.0 ps), large allocator (+574.0 ps, +48.2 ps) and large register access (+583.8 ps, +30.7 ps). Commit 292b41e, whose analyzer and data generator RTL is that of the release: small analyzer (+98.7 ps, +6.5 ps) and small data generator with operation FIFO (+791.8 ps, +10.1 ps). No DRC violation and no unrouted net in any. Router peaks 2.7 to 16.3 GB. The large comparator is listed in the known issues | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr` |
+| netlist simulation, small build, synthesized `aq_top` of 496f94e with the ASAP7 cell models | reset from X leaves every control output known, the march test and one syndrome-logging test pass | reset: 50,120 samples without X or Z in Icarus (504 s); `march_all` passed (239 s of simulation) and `ecc_uncorrectable_double` passed with ECC on (235 s, 14 CORRECTED and 32 UNCORRECTABLE events, the counters and every syndrome FIFO entry checked by the scoreboard), beside layouts and simulations | `make gls` |
 
 | figure, release 1.1, earlier commit | target | measured | command |
 |---|---|---|---|
+| CI time, 8 cores, clean clone, empty HOME, commit 3431d6c (its comparator lacks the syndrome term of the settled flag) | 30 minutes | 1,029 s (17 minutes) with nothing else running, all steps passed, with lint 33 s, test 744 s, coverage 3 s and mutants 249 s, and formal (271 s) and elab (159 s) beside them | `bash .ci/run` |
+| layout, large comparator, commit 4f5a395 (its comparator lacks the syndrome term of the settled flag) | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | passes: 16,711 cells, WC setup +306.7 ps, BC hold +14.6 ps (on a macro input), no DRC violation, no unrouted net. Router 9.8 minutes and 8.4 GB at the peak, 17 minutes in all | `AQ_BUILD=large AQ_TOP=aq_cmp make pnr` |
 | top-level command rate, tiled Type-1, small build, in bypass, latency 8 and 63, commit d9a7b50 | at least 97 % of slots, within 3 % of 194N | 99.75 % of column slots and 100.25 % of 194N on every channel at both latencies (about 185 s each, two at a time, on the testbench of the CI run) | `BUILD=small RATE_TESTS="rate_8 rate_63" JOBS=2 make rate` |
 | top-level command rate, tiled Type-1, large build (16 channels), in bypass, latency 8 and 63, testbench of 8116874 | at least 97 % of slots, within 3 % of 194N | 794,624 column commands on every channel, in 796,616 to 796,631 cycles at latency 8 (99.75 % of column slots, 100.25 % of 194N) and 796,671 to 796,686 cycles at latency 63 (99.74 %, 100.26 %). `rate_8` and `rate_63` took 397 and 396 s side by side. With refresh at tREFI 3,900 (`rate_refresh`, printed only) 99.65 to 99.66 % of slots in 797,362 to 797,397 cycles, 397 s. The whole run took 793 s | `BUILD=large JOBS=2 make rate` |
 | detection, every claimed pair of the small build, faults in data mats, in bypass, commit d9a7b50 | at least 99 % of at least 2,000 instances per class | 100 % for all 40 pairs, 2,016 to 2,048 instances each, no miss (five simulations at a time, beside the rate runs) | `JOBS=5 make detect` |
@@ -200,7 +204,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - The full 2^32-cycle pause has run through the pause counter alone. Through the whole scheduler the longest pause run is 2^24 cycles.
 - The analyzer's must-repair lists are still in flops in every bank (1,280 bits small, 2,560 large). The allocator's node budget (4,096) is larger than the whole search tree, so it is exercised only by the reduced-budget run of `make ra-figure`.
 - A test that closes with no bank open issues no closing PREA, so the boundary between a channel that ends done and one that ends aborted by an ABORT in its last cycles cannot be seen at the ports for such a test.
-- Of the units whose RTL changed for release 1.1, in their own files or through `aq_pkg`, the scheduler of both builds, the large logger, the large register access unit and the large analyzer front end still have only their release 1.0 layouts, because each layout runs alone on the machine and only the others were reached. Every layout run on the 1.1 RTL of its unit passed.
+- The large comparator of the release 1.1 RTL (496f94e) has no passing layout. Both runs routed and then stopped in the final report at the power-grid connectivity check (PSM-0069, 719 edge-row cells at the right core edge not connected to VDD), the first in the folder of an earlier run and the second in a clean folder, each beside other work. Its best figure is the passing layout of 4f5a395, whose comparator lacks only the syndrome term of the settled flag (WC setup +306.7 ps, BC hold +14.6 ps). Of the other units whose RTL changed for release 1.1, in their own files or through `aq_pkg`, the scheduler of both builds, the large logger and the large analyzer front end still have only their release 1.0 layouts, because each layout runs alone on the machine and only the others were reached. Every other layout on the 1.1 RTL of its unit passed.
 - Every row of the (72, 64) parity-check matrix has an even count of ones, so a solid word and its complement get the same check bits. In the small build the all-ones word of the (39, 32) code encodes to 0x09, so check bits 1, 2, 4, 5 and 6 have the same value for a solid word and its complement. With ECC on, these check cells then see no transition under solid-data tests, and their transition and coupling faults are found only in bypass.
 - The mutant rows M36 and M40, drawn from the lines the feature changed, survive because each is equivalent to the design (a size guard whose two forms agree for both builds, and a write past the last bank that SystemVerilog ignores). With M21 they would be three waivers against a limit of two, so they stand in `dv/mutants/known_survivors.tsv`, which the mutant run reports apart without failing.
 - Coverage is measured on the small build only.
