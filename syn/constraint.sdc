@@ -9,7 +9,6 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set tck_ports [get_ports -quiet i_tck]
 if {[llength $tck_ports] > 0} {
   create_clock -name tck -period $tck_period $tck_ports
-  set_clock_groups -asynchronous -group {clk} -group {tck}
 }
 
 # Set input and output delays as shares of the period
@@ -84,15 +83,38 @@ port_budget tck $tck_period 0.40 $tck_inputs
 port_budget tck $tck_period 0.40 $tck_outputs -clock_fall
 
 # Reset inputs
-# At the top level rst_n and i_trst_n feed only their reset synchronizers,
-# so both are false paths and their delays only document the budget. A
-# channel engine on its own takes the synchronized reset on rst_n, which is
-# timed.
+# Paths from rst_n and i_trst_n into a reset synchronizer are false paths.
+# At the top level both raw resets reach nothing else, and i_trst_n reaches
+# only the TAP's own synchronizer. A unit laid out alone takes the
+# synchronized engine reset on rst_n, which stays timed with the block port
+# budget. The synchronizer is flattened into its parent or kept as a module.
 port_budget clk $clk_period 0.40 [get_ports rst_n]
 if {[llength $tck_ports] > 0} {
   port_budget tck $tck_period 0.40 [get_ports i_trst_n]
-  set_false_path -from [get_ports rst_n]
-  set_false_path -from [get_ports i_trst_n]
+}
+set reset_synchronizers [concat [get_cells -hierarchical -quiet {*u_rst_sync.*}] \
+  [get_cells -quiet {u_rst_sync/* */u_rst_sync/*}]]
+if {[llength $reset_synchronizers] > 0} {
+  set_false_path -from [get_ports -quiet {rst_n i_trst_n}] -to $reset_synchronizers
+}
+
+# TAP crossing
+# The request, the acknowledge and the flags cross through two-flop
+# synchronizers, whose first stages are false paths. The 49 payload bits
+# and the 34 result bits are held under the handshake and taken at least
+# two clk periods after their launch, so these and any other paths between
+# the clocks get one clk period without clock latency and no hold check.
+if {[llength $tck_ports] > 0} {
+  set clk_stages [get_cells -hierarchical -quiet {*u_tap_cdc.u_req_sync.stage_r*}]
+  set tck_stages [get_cells -hierarchical -quiet {*u_tap.u_sync.stage_r*}]
+  if {[llength $clk_stages] == 0 || [llength $tck_stages] == 0} {
+    error "constraint.sdc: a first stage of the TAP crossing synchronizers is missing"
+  }
+  foreach {from to stages} [list tck clk $clk_stages clk tck $tck_stages] {
+    set_max_delay $clk_period -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to]
+    set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+    set_false_path -from [get_clocks $from] -to $stages
+  }
 }
 
 # Stop on a port without a budget
