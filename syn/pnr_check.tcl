@@ -51,6 +51,37 @@ foreach corner {WC BC} {
   }
 }
 
+# Report the timed paths of rst_n
+# Every unit laid out alone takes a synchronized reset on rst_n, so these
+# paths must be timed at both corners.
+puts "check: reset paths"
+proc path_slack {scene min_max args} {
+  set worst none
+  foreach path [find_timing_paths -path_delay $min_max -scene $scene {*}$args] {
+    set slack [get_property $path slack]
+    if {$worst eq "none" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
+}
+puts $out "reset_setup_WC [time_ps [path_slack WC max -from [get_ports rst_n]]]"
+puts $out "reset_hold_BC [time_ps [path_slack BC min -from [get_ports rst_n]]]"
+
+# Report the TAP crossing
+# The payload and result paths carry a maximum delay of one clk period, and
+# each direction must have timed paths where the unit holds the crossing.
+puts "check: TAP crossing"
+if {[llength [get_clocks -quiet tck]] > 0} {
+  puts $out "tck_clock 1"
+  foreach {from to} {tck clk clk tck} {
+    set slack [path_slack WC max -from [get_clocks $from] -to [get_clocks $to] -group_path_count 1000]
+    puts $out "crossing_${from}_${to}_WC [time_ps $slack]"
+  }
+} else {
+  puts $out "tck_clock 0"
+}
+
 # Find the worst hold slack at the macro inputs
 # Every macro input except its clocks counts, so write and read enables
 # are in the figure with the address and data pins.

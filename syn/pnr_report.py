@@ -22,6 +22,9 @@ KEYS = (
     "unrouted",
     "design_is_routed",
     "ports_without_delays",
+    "reset_setup_WC",
+    "reset_hold_BC",
+    "tck_clock",
 )
 COLUMNS = (
     ("build", 5),
@@ -35,6 +38,8 @@ COLUMNS = (
     ("BC_wns", 7),
     ("BC_tns", 7),
     ("mhold", 6),
+    ("rst_WC", 7),
+    ("cdc_WC", 7),
     ("drc", 5),
     ("unrtd", 5),
     ("result", 0),
@@ -120,6 +125,18 @@ def judge(values, drc):
             failures.append(f"no {label} path")
         elif float(values[key]) < 0:
             failures.append(label)
+    for key, label in (("reset_setup_WC", "rst_n setup at WC"), ("reset_hold_BC", "rst_n hold at BC")):
+        if values[key] == "none":
+            failures.append(f"{label} not timed")
+        elif float(values[key]) < 0:
+            failures.append(label)
+    if values["tck_clock"] == "1":
+        for key in ("crossing_tck_clk_WC", "crossing_clk_tck_WC"):
+            value = values.get(key, "none")
+            if value == "none":
+                failures.append(f"{key} not timed")
+            elif float(value) < 0:
+                failures.append(key)
     if values["macro_hold_BC"] != "none" and float(values["macro_hold_BC"]) < 0:
         failures.append("macro hold")
     if drc:
@@ -140,9 +157,13 @@ def unit_row(runs, build, top):
     head.append(commit)
     if not run.is_dir():
         return head, None, f"FAILED no layout run in {run}"
-    values, error = read_check(run / REPORTS / "aq_pnr.txt")
+    check = run / REPORTS / "aq_pnr.txt"
+    values, error = read_check(check)
     if error:
         return head, None, f"FAILED {error}"
+    # Refuse the checks of an earlier run in the same folder
+    if commit_file.is_file() and check.stat().st_mtime < commit_file.stat().st_mtime:
+        return head, None, "FAILED aq_pnr.txt is older than the run that started last in this folder"
     drc, error = count_drc(run)
     if error:
         return head, None, f"FAILED {error}"
@@ -154,6 +175,8 @@ def unit_row(runs, build, top):
     if commit == "?":
         result = "FAILED no commit.txt" if not failures else result + ", no commit.txt"
     mhold = values["macro_hold_BC"]
+    crossing = [values.get(key, "none") for key in ("crossing_tck_clk_WC", "crossing_clk_tck_WC")]
+    crossing = "-" if values["tck_clock"] != "1" else min(crossing, key=lambda v: float("inf") if v == "none" else float(v))
     figures = [
         values["cells"],
         f"{float(values['area']):.0f}",
@@ -163,6 +186,8 @@ def unit_row(runs, build, top):
         values["hold_wns_BC"],
         values["hold_tns_BC"],
         "-" if mhold == "none" else mhold,
+        values["reset_setup_WC"],
+        crossing,
         str(drc),
         values["unrouted"],
     ]
