@@ -189,7 +189,8 @@ Constraints
 -----------
 
 ``clk`` has a period of 2,083 ps (480 MHz) and ``i_tck`` one of 16,667 ps
-(60 MHz). The two clocks are asynchronous to each other. Each port other than
+(60 MHz). The two clocks are asynchronous to each other and meet only in
+the TAP crossing. Each port other than
 the clocks gets a separate maximum and minimum delay from the budgets in the
 Timing budgets section of the interface specification. A port that is not a
 top-level port (for example ``i_cfg`` of ``aq_chan`` synthesized alone) gets
@@ -197,10 +198,40 @@ the block port budget, which equals the array port budget. The constraints
 stop with an error when a port other than ``clk`` and ``i_tck`` is left
 without a budget.
 
-There is one timing exception. At the top level ``rst_n`` and ``i_trst_n``
-feed only their reset synchronizers, and both are therefore false paths. A
-channel engine synthesized alone takes the synchronized reset on ``rst_n``,
-which stays timed.
+There are two timing exceptions:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Paths
+     - Constraint
+     - Reason
+   * - From ``rst_n`` and ``i_trst_n`` into a reset synchronizer
+       (``u_rst_sync`` of the top and of the TAP)
+     - False path
+     - At the top level both raw resets feed only their synchronizers, and
+       in any unit ``i_trst_n`` feeds only the TAP's own one. A unit laid
+       out alone takes the synchronized engine reset on ``rst_n`` (the
+       register access unit in its register file, crossing and APB slave),
+       and those paths stay timed with the block port budget.
+   * - Between ``clk`` and ``tck``
+     - Into the first stages of the crossing synchronizers
+       (``u_tap_cdc.u_req_sync`` and ``u_tap.u_sync``) a false path. Every
+       other path a maximum delay of one ``clk`` period (2,083 ps) without
+       clock latency, and no hold check
+     - The request, the acknowledge, the ready flag and the status flags
+       cross through two-flop synchronizers. The 49 payload bits
+       (``req_write_r``, ``req_addr_r``, ``req_wdata_r``) are captured on
+       ``clk`` after the synchronized request, and the 34 result bits
+       (``status_r``, ``rdata_r``) on TCK after the synchronized
+       acknowledge. Each is held under the handshake for at least two
+       periods of the capturing clock, so one ``clk`` period bounds the
+       skew between a payload bit and its request with room to spare.
+
+The constraints stop with an error when a unit with ``i_tck`` lacks either
+synchronizer first stage, so a renamed instance cannot turn the crossing
+into an unconstrained path. The layout checks report the worst setup slack
+of the ``rst_n`` paths and of each direction of the crossing (Layout checks).
 
 Before placement the reset nets are not buffered. The timing script
 therefore also reports a data-only view in which the synchronized reset is
@@ -484,6 +515,11 @@ per unit. A unit passes when all of the following hold:
      - none, and ``design_is_routed`` agrees
    * - Ports without both a minimum and a maximum delay in ``6_final.sdc``
      - none
+   * - Setup slack at WC and hold slack at BC of the paths from ``rst_n``
+     - timed, and 0 ps or more
+   * - Setup slack at WC of the paths from ``tck`` to ``clk`` and from
+       ``clk`` to ``tck``, in a unit with ``i_tck``
+     - timed, and 0 ps or more
    * - Problems in ``synth_check.txt`` (Yosys ``check``, which finds
        combinational loops)
      - none
@@ -493,7 +529,10 @@ per unit. A unit passes when all of the following hold:
 Cells and area leave out fill and tap cells and count a macro as one cell,
 and the utilization is that area over the core area. The report prints
 ``FAILED`` with the reason for a unit whose run folder, check file, DRC
-report or any figure is missing, and exits with 1 when any unit did not pass.
+report or any figure is missing, or whose ``aq_pnr.txt`` is older than the
+``commit.txt`` of the run, and exits with 1 when any unit did not pass. The
+columns ``rst_WC`` and ``cdc_WC`` give the worst setup slack of the ``rst_n``
+paths and of the crossing.
 
 Measured results
 ----------------
