@@ -557,15 +557,14 @@ build and 91 in the small one. When the FIFO is full the record is dropped,
 the dropped counter increments, and the overflow flag is set until the next
 ``i_start``, which also empties the FIFO. The counters and histograms count
 all records, dropped or not. You read the oldest record in ``CH_HEAD0`` to
-``CH_HEAD4`` and remove it with any write to ``CH_FIFO_POP``. Like any
-window write, a pop is performed in the cycle in which the logger answers
-it, the cycle after it takes the write, and the FIFO changes at the end of
-that cycle (see `APB4 port`_). A pop of an empty FIFO does nothing. A pop
-and a record that arrives in the same cycle are both judged on the FIFO as
-it was at the start of that cycle. A pop in the cycle in which a record
-reaches an empty FIFO therefore does nothing, and the record stays. A pop
-that meets a record arriving at a full FIFO is covered in `Resets and
-meeting requests`_.
+``CH_HEAD4`` and remove it with any write to ``CH_FIFO_POP``. A pop takes
+effect at the end of the cycle in which the logger takes the write, the cycle
+before it answers, as every window write does (see `Windows`_). A pop of an
+empty FIFO does nothing. A pop and a record that arrives in the same cycle
+are both judged on the FIFO as it was at the start of that cycle. A pop taken
+in the cycle in which a record reaches an empty FIFO therefore does nothing,
+and the record stays. A pop that meets a record arriving at a full FIFO is
+covered in `Resets and meeting requests`_.
 
 Syndrome FIFO
 ^^^^^^^^^^^^^
@@ -582,8 +581,8 @@ Each syndrome event is pushed into the syndrome FIFO of 64 entries, one
 * A pop and an event that arrives in the same cycle are both judged on the
   FIFO as it was at the start of that cycle. A pop that meets an event
   arriving at a full FIFO is covered in `Resets and meeting requests`_.
-* ``i_start`` empties the FIFO, and a pop or a head read in the cycle of
-  ``i_start`` acts as `Reads during a test`_ gives.
+* ``i_start`` empties the FIFO, and a pop or a head read taken in the cycle
+  of ``i_start`` acts as `Reads during a test`_ gives.
 * Reset empties the FIFO.
 
 Histograms
@@ -826,7 +825,7 @@ reset clear the bits that a ``CH_HIST_DATA`` read captured for
 
 ``i_start`` keeps ``CH_HIST_ADDR``. A ``CH_HIST_DATA`` read taken in the
 cycle of ``i_start`` returns the bin from before the clear, as a counter LO
-read and a head read do, and a ``CH_FIFO_POP`` or ``CH_SYN_POP`` write in
-that cycle has no effect beyond the clear. Reset clears the counters, both
+read and a head read do, and a ``CH_FIFO_POP`` or ``CH_SYN_POP`` write taken
+in that cycle has no effect beyond the clear. Reset clears the counters, both
 FIFOs, the bins and ``CH_HIST_ADDR``, and the window takes a request in the
 first cycle after reset.

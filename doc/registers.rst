@@ -558,19 +558,18 @@ per window and channel. Their registers are described with their units.
      - Register window of `Redundancy analyzer`_
 
 A window answers each access with ready, error and read data. Its error
-becomes PSLVERR on APB and status ERROR on the TAP. A window reads a register
-in the first cycle in which it sees the access and answers in the next
-cycle, so a read returns the value of the cycle before the one in which it is
-performed (S + 3 on APB without waits). CH_HIST_DATA and REP_REC_DATA answer
-later, as their sections give. The register engine raises ``valid`` two
-cycles after it takes the access, in T + 2 (S + 3 on APB without waits), so
-every other window access is performed in T + 3 and has PREADY in S + 6 on
-APB. If ``ready`` has not come in the 256 cycles with ``valid`` high, the
-access ends in the last of them with an error and read data 0, and ``valid``
-falls. Every window of this design answers within the bound that its section
-gives, so no access times out.
-A partial APB write (PSTRB other than 0xF) to a window is not forwarded and
-ends with an error.
+becomes PSLVERR on APB and status ERROR on the TAP. The register engine raises
+``valid`` two cycles after it takes the access in cycle T, in T + 2 (S + 3 on
+APB without waits). A window reads or writes a register in the first cycle in
+which it sees the access, T + 2, and answers in the next cycle, T + 3, in
+which the access is performed. A read returns the value of T + 2, and a write
+takes effect at the end of T + 2, one cycle before it is performed. PREADY
+follows in S + 6 on APB. CH_HIST_DATA and REP_REC_DATA reads answer later, as
+their sections give. If ``ready`` has not come in the 256 cycles with
+``valid`` high, the access ends in the last of them with an error and read
+data 0, and ``valid`` falls. Every window of this design answers within the
+bound that its section gives, so no access times out. A partial APB write
+(PSTRB other than 0xF) to a window is not forwarded and ends with an error.
 
 On the internal bus, the register file raises ``valid`` with ``write``,
 ``addr`` (the offset inside the window) and ``wdata``, and holds them until
@@ -718,11 +717,12 @@ earliest), the program store takes the write or returns the read data, or a
 window answers. PREADY is 1 two cycles after the access is performed. A
 transfer therefore has at least three wait states, and its earliest PREADY
 cycle is S + 4. A write takes effect at the end of the cycle in which it is
-performed, two cycles before PREADY. Further wait states come from another
-access in progress, the program store and the windows. PRDATA and PSLVERR
-are valid in the cycle in which PREADY is 1, and PRDATA is 0 for writes.
-PREADY is 1 only in that last cycle of each transfer, and PREADY, PSLVERR and
-PRDATA are 0 in every other cycle, with PSEL low included.
+performed, two cycles before PREADY, and a window write one cycle earlier
+(see `Windows`_). Further wait states come from another access in progress,
+the program store and the windows. PRDATA and PSLVERR are valid in the cycle
+in which PREADY is 1, and PRDATA is 0 for writes. PREADY is 1 only in that
+last cycle of each transfer, and PREADY, PSLVERR and PRDATA are 0 in every
+other cycle, with PSEL low included.
 
 PSTRB selects byte lanes. A partial write to an RW register merges the
 enabled lanes into the stored value. For W1C and W1P registers the bits of
@@ -961,8 +961,10 @@ port`_).
        with PSLVERR = 1 and PRDATA 0 in the cycle that begins at H3,
        without performing it again. An access takes effect if the edge that
        ends the cycle in which it is performed is L1 or earlier, and not
-       otherwise. A cut-off transfer was therefore performed if its PREADY
-       cycle would have begun at L2, and not if it would have begun later.
+       otherwise. For a window access the edge that counts is the one before,
+       which ends the cycle in which the window takes the access. A cut-off
+       transfer therefore took effect if its PREADY cycle would have begun at
+       L2, or at L3 for a window access, and not if it would have begun later.
        Only the program store and what the engine did at its ports keep a
        trace of it after the reset (the store keeps its words, and a reset
        does not undo the port activity of a START or a repair command that
@@ -1036,8 +1038,9 @@ port`_).
        ``o_busy`` at 0, clears the bit. A bit that was already 1 is not a
        new error and does not set IRQ_STATUS.ERROR again. A
        failed check in that cycle writes its CHK_ERR and CHK_PC.
-   * - CH_FIFO_POP in the cycle a record reaches a full fail FIFO, or
-       CH_SYN_POP in the cycle a syndrome event reaches a full syndrome FIFO
+   * - CH_FIFO_POP taken by the logger in the cycle in which a record
+       reaches a full fail FIFO, or CH_SYN_POP taken in the cycle in which a
+       syndrome event reaches a full syndrome FIFO
      - The head entry is removed and the new entry is dropped. The dropped
        counter of that FIFO (CH_DROPPED or CH_SYN_DROPPED) increments and its
        overflow flag is set.
@@ -1084,8 +1087,9 @@ Engine reset and the TAP
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 When ``rst_n`` meets a TAP access, the access is performed at most once, and
-not after the reset. It takes effect if the edge that ends its perform cycle
-is L1 or earlier, as on APB. Let X be the cycle in which ``clk`` performed it.
+not after the reset. It takes effect if the edge that ends its perform cycle,
+or the cycle before for a window access, is L1 or earlier, as on APB. Let X
+be the cycle in which ``clk`` performed it.
 Its acknowledge rises at the edge that begins cycle X + 2, the cycle in which
 an APB access would have its PREADY, and falls at L2 together with STATUS bit
 [4]. Let T1 be the first rising TCK edge after the edge that begins X + 2. The
