@@ -397,18 +397,21 @@ in the first bypass test.
 
 The load starts in the first cycle after reset and uses a handshake timeout of
 1,024 cycles, the reset value of FUSE_TIMEOUT, whatever FUSE_TIMEOUT holds.
-The wait of step 1 takes 1,025 cycles with a quiet macro, one more than its
-count, because the input register holds its reset value in the first cycle
-after reset. Let a be the number of cycles from the edge at which
-``o_fuse_req`` rises to the first edge at which ``i_fuse_ack`` is 1, and r the
-number from the edge at which ``o_fuse_req`` falls to the first edge at which
-``i_fuse_ack`` is 0. Each fuse word then takes a + r + 2 cycles, except the
-last word, which takes a + 1. The two chain
-passes and the end of the load take 2 x BANKS x 12 x (CH + 20) + 8 cycles.
-With W = CH x BANKS x 12 words and the same a and r for every word, LOADING
-is 1 for 1,025 + (W - 1) x (a + r + 2) + a + 1 + 2 x BANKS x 12 x (CH + 20)
-+ 8 cycles from the first cycle after reset. With a = 4 and r = 2 that is
-8,710 cycles in the small build and 39,430 in the large build.
+With a quiet macro, ``o_fuse_req`` first rises at the edge H2 + 1,026. The
+wait of step 1 takes 1,025 cycles of that time, one more than its count,
+because the input register holds its reset value in the first cycle after
+reset, and the request rises at the end of the cycle after the wait. Let a be
+the number of cycles from the edge at which ``o_fuse_req`` rises to the first
+edge at which ``i_fuse_ack`` is 1, and r the number from the edge at which
+``o_fuse_req`` falls to the first edge at which ``i_fuse_ack`` is 0. Each
+request then rises a + r + 2 cycles after the one before. If the last request
+rises at edge Z, the two chain passes and the end of the load follow, and
+LOADING reads 0 from the cycle that begins at the edge
+Z + a + 1 + 2 x BANKS x 12 x (CH + 20) + 7. With W = CH x BANKS x 12 words and
+the same a and r for every word, LOADING is 1 for
+1,026 + (W - 1) x (a + r + 2) + a + 1 + 2 x BANKS x 12 x (CH + 20) + 7 cycles
+from the first cycle after reset. With a = 4 and r = 2 that is 8,710 cycles in
+the small build and 39,430 in the large build.
 
 While the load runs, REP_STATUS.BUSY and REP_STATUS.LOADING are 1 and
 STATUS shows the engine idle. Commands are refused meanwhile (see `Busy state
