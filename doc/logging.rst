@@ -235,7 +235,10 @@ and pc of the word, one after the other. A request is accepted in a cycle with
 ``o_reread_valid`` and ``i_reread_ready`` both high, which is the RD handshake
 of the re-read. Words in classing are served in the order in which they
 failed, and all requests of one word are made before the first request of the
-next.
+next. A word's first request is presented in its report cycle if every
+request of the earlier words has been accepted before that cycle and no
+classing release waits (see `Release and drain`_). Otherwise it is presented
+in the first later cycle for which both hold.
 
 Re-read returns are matched to words in the same order, R returns per word.
 Each re-read return is compared with the expected codeword in the mode of the
