@@ -650,13 +650,15 @@ the CTRL write is performed.
        change more than once. The place of an unrepairable bank in
        SOFT_REPAIR comes with the result. MERGED reads 1 from the first cycle of the merge if the
        command merges, and keeps its value otherwise
-   * - From the last cycle with ``o_busy`` at 1
+   * - From the last cycle with the engine's ``o_busy`` (STATUS.BUSY) at 1,
+       X + 1 + F with ``o_done`` of the repair interface in cycle F of
+       `Soft repair`_ or `Fuse programming`_
      - BUSY 0, DONE 1, and ERR and the places hold the result of the command
 
 REP_USED and REP_REC_DATA change while the command merges or stores lines,
 and REP_FUSE_WORDS reads 0 from X + 2 for FUSE_PROGRAM and then counts the
-words written. All three are final from the last cycle with ``o_busy`` at 1,
-one cycle before STATUS shows the end of the command.
+words written. All three are final from the last cycle with the engine's
+``o_busy`` at 1, one cycle before STATUS shows the end of the command.
 
 Busy state and lock
 ~~~~~~~~~~~~~~~~~~~

@@ -140,14 +140,17 @@ The command ends with the first error it found, ``REP_NO_SPARE`` or
 unrepairable, also when nothing was left to merge, and otherwise with
 ``REP_OK``. REP_STATUS records where, as `Result codes`_ gives.
 
-Counting the cycle in which ``i_soft`` is 1 as cycle 0, ``o_done`` is 1 in
-cycle CH + 2 x BANKS x 12 x (CH + 20) + 7 when the command merges nothing
+Let X be the cycle in which the CTRL write is performed. Counting the cycle in
+which ``i_soft`` is 1, X + 1, as cycle 0, ``o_done`` is 1 in cycle
+CH + 2 x BANKS x 12 x (CH + 20) + 7 when the command merges nothing
 (4,619 in the small build, 13,847 in the large build), and ``o_busy`` is 1
 in the cycles in between. A merge adds 1 cycle, and for each bank up to
 banks_m1 another CH + 2 cycles, plus 14 for each channel merged in that bank,
 less 1 when channel CH - 1 is one of them. A merge adds at most
 1 + (banks_m1 + 1) x (15 x CH + 1) cycles. A command that ends in step 1
-has ``o_done`` at 1 in cycle CH + 3.
+has ``o_done`` at 1 in cycle CH + 3. For either command, with ``o_done`` in
+cycle F, the engine's ``o_busy`` (STATUS.BUSY) is 1 from X + 1 to X + 1 + F
+and 0 from X + 2 + F.
 
 Merge
 ^^^^^
@@ -264,8 +267,8 @@ acknowledge is seen. After ``REP_FUSE_MISMATCH`` it holds all
 words of step 3. Each accepted FUSE_PROGRAM clears it first, also one that
 ends in step 1, and SOFT_REPAIR leaves it as it is.
 
-Counting the cycle in which ``i_fuse`` is 1 as cycle 0, ``o_done`` is 1 in
-cycle CH + 3 after a refusal in step 1. Otherwise it is 1 in cycle
+Counting the cycle in which ``i_fuse`` is 1, X + 1, as cycle 0, ``o_done`` is
+1 in cycle CH + 3 after a refusal in step 1. Otherwise it is 1 in cycle
 CH + 3 + 28 x CH x BANKS plus the cycles of the merge, as for soft repair, and
 the following:
 
