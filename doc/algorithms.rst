@@ -386,9 +386,9 @@ last T-C word line at row M - 3:
    ROW up, SEL_WL_LAST_TC 0, 1: w~c                   its T cells to 1
    steps 2 to 8, with step 5 as SEL_WL_LAST_TC 0, 1   its T cells to 0
 
-This costs N - C + C/2 for the write and 3C + M + N - C/2 for steps 2 to
-8. The whole test has 2N + 64 (N/4 + N) + 33 (3C + M) operations, which is
-82N + 132 sqrt(N) for one bank with M = C.
+This costs N - C + C/2 for the write and N + M + 7C/2 for steps 2 to 8, in all
+2N + 3C + M. The whole test has 2N + 64 (N/4 + N) + 33 (3C + M) operations,
+which is 82N + 132 sqrt(N) for one bank with M = C.
 
 Word-line sensitive tests
 -------------------------
