@@ -668,7 +668,10 @@ a cycle after that, except after the words that start a bound product (see
 other check gives ``o_done`` no later than cycle s + W + 7 + 46 E + 37 L,
 where W is the number of words read, E the number of elements read and L the
 number of ``OPC_LOOP_END`` words read. The longest check, of 511 one-word
-elements followed by ``OPC_END``, gives ``o_done`` by cycle s + 23,003.
+elements followed by ``OPC_END``, gives ``o_done`` by cycle s + 23,003. A check
+of the same program and configuration always takes the same number of cycles,
+whatever register accesses come during it and whatever earlier checks and
+tests left behind.
 
 Program store
 ~~~~~~~~~~~~~

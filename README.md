@@ -194,7 +194,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - No top-level test ends a test by a bound error, because a correct design cannot reach one from the ports: the checker's bound counts every re-read a read can have. The closing after a bound error is checked by the scheduler bench and the channel engine bench, which forces the bound.
 - A read-timeout or tag error means the array broke its contract, and it ends the channel's test with an error. The reads still outstanding and the words still in classing at that point are counted in CH_DISCARDED but not logged with their addresses, because the comparator stops comparing at the error.
 - A read return that is a multiple of 16 tests late, or that was issued before an engine reset and arrives in the test with the same generation after it, is treated as a return of the current test, because only the 4-bit tag generation tells a stale return apart. Such a return breaks the array contract.
-- The cycle in which a channel starts cannot be seen at the engine's ports, and the specification bounds the run time of the program checker only from above. A top-level model therefore cannot place a read return in the five cycles that end with the start from the text alone. The tests `start_window_spurious` and `start_window_stale` find the start cycle by reading STATE in repeated runs of the same program, which assumes that a program is always checked in the same number of cycles.
+- The cycle in which a channel starts cannot be seen at the engine's ports, and the specification gives no fixed run time of the program checker, only a bound. A top-level model therefore has to measure the start cycle before it can place a read return in the five cycles that end with the start. It can do so once for each program and configuration, because a check of the same program and configuration always takes the same number of cycles (see the interface specification, Results of the program format). The tests `start_window_spurious` and `start_window_stale` find the start cycle in this way, by reading STATE in repeated runs of the same program.
 - The `sched_timing` proof is bounded to 16 cycles. Its reference clocks run on across starts and resets, but it checks only tRCD, tRP, tRAS, tWR and the start gap. tRFC, PREA to REF and the bank-state rules are checked by the `aq_sched` assertions in simulation.
 - The TAP crossing proofs check a model of the TAP side, not `aq_tap` itself, and hold only for TCK periods of 4 to 8 `clk` cycles and register answers within 48 cycles. The result and response-time properties are proved unbounded, but the at-most-once delivery property only to 96 cycles, because PDR did not finish it.
 - The channel protocol model leaves out abort, stop, isolation and a second test, and row commands exist in it only at their handshake, because the full state space already takes about 200 s of its 300 s limit.
