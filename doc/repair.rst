@@ -140,14 +140,17 @@ The command ends with the first error it found, ``REP_NO_SPARE`` or
 unrepairable, also when nothing was left to merge, and otherwise with
 ``REP_OK``. REP_STATUS records where, as `Result codes`_ gives.
 
-Counting the cycle in which ``i_soft`` is 1 as cycle 0, ``o_done`` is 1 in
-cycle CH + 2 x BANKS x 12 x (CH + 20) + 7 when the command merges nothing
+Let X be the cycle in which the CTRL write is performed. Counting the cycle in
+which ``i_soft`` is 1, X + 1, as cycle 0, ``o_done`` is 1 in cycle
+CH + 2 x BANKS x 12 x (CH + 20) + 7 when the command merges nothing
 (4,619 in the small build, 13,847 in the large build), and ``o_busy`` is 1
 in the cycles in between. A merge adds 1 cycle, and for each bank up to
 banks_m1 another CH + 2 cycles, plus 14 for each channel merged in that bank,
 less 1 when channel CH - 1 is one of them. A merge adds at most
 1 + (banks_m1 + 1) x (15 x CH + 1) cycles. A command that ends in step 1
-has ``o_done`` at 1 in cycle CH + 3.
+has ``o_done`` at 1 in cycle CH + 3. For either command, with ``o_done`` in
+cycle F, the engine's ``o_busy`` (STATUS.BUSY) is 1 from X + 1 to X + 1 + F
+and 0 from X + 2 + F.
 
 Merge
 ^^^^^
@@ -264,8 +267,8 @@ acknowledge is seen. After ``REP_FUSE_MISMATCH`` it holds all
 words of step 3. Each accepted FUSE_PROGRAM clears it first, also one that
 ends in step 1, and SOFT_REPAIR leaves it as it is.
 
-Counting the cycle in which ``i_fuse`` is 1 as cycle 0, ``o_done`` is 1 in
-cycle CH + 3 after a refusal in step 1. Otherwise it is 1 in cycle
+Counting the cycle in which ``i_fuse`` is 1, X + 1, as cycle 0, ``o_done`` is
+1 in cycle CH + 3 after a refusal in step 1. Otherwise it is 1 in cycle
 CH + 3 + 28 x CH x BANKS plus the cycles of the merge, as for soft repair, and
 the following:
 
@@ -397,18 +400,21 @@ in the first bypass test.
 
 The load starts in the first cycle after reset and uses a handshake timeout of
 1,024 cycles, the reset value of FUSE_TIMEOUT, whatever FUSE_TIMEOUT holds.
-The wait of step 1 takes 1,025 cycles with a quiet macro, one more than its
-count, because the input register holds its reset value in the first cycle
-after reset. Let a be the number of cycles from the edge at which
-``o_fuse_req`` rises to the first edge at which ``i_fuse_ack`` is 1, and r the
-number from the edge at which ``o_fuse_req`` falls to the first edge at which
-``i_fuse_ack`` is 0. Each fuse word then takes a + r + 2 cycles, except the
-last word, which takes a + 1. The two chain
-passes and the end of the load take 2 x BANKS x 12 x (CH + 20) + 8 cycles.
-With W = CH x BANKS x 12 words and the same a and r for every word, LOADING
-is 1 for 1,025 + (W - 1) x (a + r + 2) + a + 1 + 2 x BANKS x 12 x (CH + 20)
-+ 8 cycles from the first cycle after reset. With a = 4 and r = 2 that is
-8,710 cycles in the small build and 39,430 in the large build.
+With a quiet macro, ``o_fuse_req`` first rises at the edge H2 + 1,026. The
+wait of step 1 takes 1,025 cycles of that time, one more than its count,
+because the input register holds its reset value in the first cycle after
+reset, and the request rises at the end of the cycle after the wait. Let a be
+the number of cycles from the edge at which ``o_fuse_req`` rises to the first
+edge at which ``i_fuse_ack`` is 1, and r the number from the edge at which
+``o_fuse_req`` falls to the first edge at which ``i_fuse_ack`` is 0. Each
+request then rises a + r + 2 cycles after the one before. If the last request
+rises at edge Z, the two chain passes and the end of the load follow, and
+LOADING reads 0 from the cycle that begins at the edge
+Z + a + 1 + 2 x BANKS x 12 x (CH + 20) + 7. With W = CH x BANKS x 12 words and
+the same a and r for every word, LOADING is 1 for
+1,026 + (W - 1) x (a + r + 2) + a + 1 + 2 x BANKS x 12 x (CH + 20) + 7 cycles
+from the first cycle after reset. With a = 4 and r = 2 that is 8,710 cycles in
+the small build and 39,430 in the large build.
 
 While the load runs, REP_STATUS.BUSY and REP_STATUS.LOADING are 1 and
 STATUS shows the engine idle. Commands are refused meanwhile (see `Busy state
