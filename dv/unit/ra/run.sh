@@ -12,6 +12,7 @@ gen_options=()
 sim_options=()
 build_options=()
 compare_options=()
+seed=${AQ_INIT_SEED:-1}
 if [ -n "$kinds" ]; then
   gen_options+=(--kinds "$kinds")
 fi
@@ -72,12 +73,13 @@ for build in $builds; do
 
   echo "run: building the $build bench"
   verilator --binary --timing --assert -O3 -MAKEFLAGS OPT_FAST=-O2 -j "${BUILD_JOBS:-2}" -Wno-fatal -Wno-UNUSEDPARAM "${define[@]}" "${build_options[@]}" \
-    --top-module tb_ra -Mdir "$dir/obj" -o tb_ra "${sources[@]}" >"$dir/build.log" 2>&1 ||
+    --x-initial unique --top-module tb_ra -Mdir "$dir/obj" -o tb_ra "${sources[@]}" >"$dir/build.log" 2>&1 ||
     { tail -20 "$dir/build.log"; kill "$solver_pid" 2>/dev/null || true; exit 1; }
 
-  echo "run: simulating the $build build"
+  echo "run: simulating the $build build, initial state seed $seed"
   sim_status=0
-  "$dir/obj/tb_ra" +maps="$dir/maps.txt" +out="$dir/results.txt" +window_every=7 "${sim_options[@]}" |
+  "$dir/obj/tb_ra" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +maps="$dir/maps.txt" +out="$dir/results.txt" +window_every=7 "${sim_options[@]}" |
     tee "$dir/sim.log" || sim_status=1
   grep -q '^[0-9]* passed, 0 failed' "$dir/sim.log" || sim_status=1
 
