@@ -49,7 +49,7 @@ build_pair() {
   rm -rf "$dir"
   mkdir -p "$dir"
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O0 \
-    --top-module tb_aq_seq_agen $define -Mdir "$dir/obj" -o tb_aq_seq_agen \
+    --x-initial unique --top-module tb_aq_seq_agen $define -Mdir "$dir/obj" -o tb_aq_seq_agen \
     "${agen_sources[@]}" >"$dir/build.log" 2>&1
 }
 
@@ -62,7 +62,7 @@ build_one() {
   mkdir -p "$dir"
   # The bench runs in well under a second, so compile without C++ optimization
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 -CFLAGS -O0 \
-    --top-module tb_aq_seq $define -Mdir "$dir/obj" -o tb_aq_seq \
+    --x-initial unique --top-module tb_aq_seq $define -Mdir "$dir/obj" -o tb_aq_seq \
     "${sources[@]}" >"$dir/build.log" 2>&1
 }
 
@@ -83,6 +83,7 @@ for build in $builds; do
   pair_rc[$build]=$?
 done
 
+seed=${AQ_INIT_SEED:-1}
 status=0
 passed=0
 failed=0
@@ -96,14 +97,15 @@ for build in $builds; do
     failed=$((failed + 1))
     continue
   fi
-  for seed in 1 2 3; do
-    echo "seq: running the $build build, seed $seed"
-    log="$dir/run_seed$seed.log"
-    "$dir/obj/tb_aq_seq" +seed=$seed 2>&1 | tee "$log" | grep -vE '^- '
+  for stimulus in 1 2 3; do
+    echo "seq: running the $build build, stimulus seed $stimulus, initial state seed $seed"
+    log="$dir/run_seed$stimulus.log"
+    "$dir/obj/tb_aq_seq" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed=$stimulus 2>&1 |
+      tee "$log" | grep -vE '^- '
     rc=${PIPESTATUS[0]}
     line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
     if [ -z "$line" ]; then
-      echo "seq: the $build run with seed $seed ended without a result line"
+      echo "seq: the $build run with stimulus seed $stimulus ended without a result line"
       failed=$((failed + 1))
       status=1
       continue
@@ -128,9 +130,9 @@ for build in $builds; do
     continue
   fi
   for ready in 100 60; do
-    echo "seq: running the $build smoke test with aq_agen, ready $ready%"
+    echo "seq: running the $build smoke test with aq_agen, ready $ready%, initial state seed $seed"
     log="$dir/run_ready$ready.log"
-    "$dir/obj/tb_aq_seq_agen" +ready=$ready >"$log" 2>&1
+    "$dir/obj/tb_aq_seq_agen" +verilator+rand+reset+2 +verilator+seed+"$seed" +ready=$ready >"$log" 2>&1
     rc=$?
     grep -vE '^- ' "$log"
     if [ "$rc" -eq 0 ] && grep -q '^1 passed, 0 failed' "$log"; then
