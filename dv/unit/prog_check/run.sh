@@ -22,6 +22,7 @@ sources=(
   dv/unit/prog_check/tb_prog_check.sv
 )
 
+seed=${AQ_INIT_SEED:-1}
 status=0
 for build in ${BUILDS:-large small}; do
   define=""
@@ -38,8 +39,8 @@ for build in ${BUILDS:-large small}; do
     status=1
     continue
   fi
-  echo "prog_check: running the $build build"
-  if ! "$dir/obj/tb_prog_check" +seed=1 +verilator+rand+reset+2 | tee "$dir/run.log"; then
+  echo "prog_check: running the $build build, initial state seed $seed"
+  if ! "$dir/obj/tb_prog_check" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed=1 | tee "$dir/run.log"; then
     status=1
   fi
   if ! grep -qE '^[0-9]+ passed, 0 failed' "$dir/run.log"; then
