@@ -10,7 +10,7 @@ set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 
 proc time_ps {value} {
-  if {abs($value) > 1e20} {
+  if {$value eq "none" || abs($value) > 1e20} {
     return none
   }
   return [format %.1f $value]
