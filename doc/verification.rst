@@ -2754,6 +2754,39 @@ that failed.
      - ``rtl/prog/aq_prog_store.sv``
      - Caught with ``PROG_RDATA0 at pc 0 during the test: PSLVERR or no
        PREADY``, then ``no PREADY within 2000 cycles``
+   * - ``unit_log_hist_index_reset`` (fail logger bench)
+     - The histogram window index (``hist_index_r``) is not reset and keeps
+       its value through a reset
+     - ``rtl/log/aq_log.sv``
+     - Caught with ``read 0x78: 0x00000006, expected 0x00000000``
+       (CH_HIST_ADDR) in test 8, "reset in mid-storm and a read in the first
+       cycle after it". Caught in the same way from a zero initial state.
+       The power-up value is never seen, because the bench writes
+       CH_HIST_ADDR before its first histogram read
+   * - ``unit_repair_quiet_reset`` (repair bench)
+     - The count of the quiet time before the fuse load (``quiet_r``) is not
+       reset to all ones and keeps its value through a reset
+     - ``rtl/repair/aq_repair_fuse.sv``
+     - Caught with ``blank load: LOADING for 8710 cycles (seen 7686)``, then
+       ``the cut-off read was answered late``, ``load after a cut-off read:
+       active chain settings`` and two checks of the load with a toggling
+       acknowledge. Caught from a zero initial state as well, first with
+       ``blank load: LOADING for 8710 cycles (seen 8709)``. A count that
+       powers up at 0 ends the first quiet time one cycle early, and every
+       later load starts from the count left by the one before and skips
+       its quiet time
+   * - ``unit_seq_outstanding_reset`` (sequencer bench)
+     - The count of fetches in flight (``outstanding_r``) is not reset. A
+       nonzero power-up value is taken for returns still owed, and that many
+       returns after every start are dropped as stale
+     - ``rtl/seq/aq_seq_fetch.sv``
+     - Caught with a wrong operation 0 at cycle 530 of the first test,
+       "march_cm (fixed)", and by both smoke tests with ``aq_agen``. Each of
+       the three bench runs (stimulus seeds 1 to 3) fails eight tests and then stops at the
+       assertion ``a_no_underflow`` of ``aq_seq_loops`` in the test "loops",
+       without a result line. Not caught from a zero initial state, where
+       all 251 tests pass. The count then starts at 0, and no fetch is in
+       flight at the reset of the test "reset"
 
 The configuration-change tests (``cfg_*``) have no patch. Each was made to
 fail once with a wrong expected value in a copy that was not kept.
@@ -2859,13 +2892,13 @@ was caught by its test, whose first message is the one in the table. The
 caught.
 
 All 38 patches were run on commit 4f5a395 with ``bash dv/testbugs/run.sh`` and
-no test names, and the outcome column of the table of bugs gives that run. The
-whole run took 5,960 s. A top-level patch took 155 s to 381 s, most of it in
-the small build of its copy, and a unit patch 16 s to 51 s. Every patch
-applied without fuzz. Sixteen of them applied at a line offset, and the
-context of each of their hunks matches exactly one place in its file. On the
-same commit the 31 top-level tests of the patches passed unpatched in the
-small build, and so did the five unit benches and the proof
+no test names, and the outcome column of the table of bugs gives each of them
+from that run. The whole run took 5,960 s. A top-level patch took 155 s to
+381 s, most of it in the small build of its copy, and a unit patch 16 s to
+51 s. Every patch applied without fuzz. Sixteen of them applied at a line
+offset, and the context of each of their hunks matches exactly one place in
+its file. On the same commit the 31 top-level tests of the patches passed
+unpatched in the small build, and so did the five unit benches and the proof
 ``access_tap_cdc_result``.
 
 .. list-table:: Run of every deliberate test bug on commit 4f5a395
@@ -2929,6 +2962,14 @@ the patches are the following.
      - 1,818 passed
      - ``unit_access_result_rewrite``
      - 1,744 passed, 74 failed
+
+The three patches that drop a reset (``unit_log_hist_index_reset``,
+``unit_repair_quiet_reset`` and ``unit_seq_outstanding_reset``) were run by
+name on commit 33d7424, where the fail logger, repair and sequencer benches
+pass unpatched in the small build (16, 102,954 and 251 passed). All three
+were caught, in 16 s to 51 s. Each patched binary was then run once more by
+hand with ``+verilator+rand+reset+0``, which starts every variable at 0, and
+the outcome column of the table of bugs gives both results.
 
 Not yet covered
 ---------------
