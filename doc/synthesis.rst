@@ -1730,6 +1730,30 @@ worst hold slack at BC on the macro inputs.
      - 0
      - 0
      - pass
+   * - ``aq_access``
+     - small
+     - ce9d40b
+     - 7,538
+     - 988
+     - 0.44
+     - 659.3, 0.0
+     - 30.4, 0.0
+     - -
+     - 0
+     - 0
+     - pass
+   * - ``aq_access``
+     - large
+     - ce9d40b
+     - 11,675
+     - 1,325
+     - 0.13
+     - 626.3, 0.0
+     - 27.8, 0.0
+     - -
+     - 0
+     - 0
+     - pass
 
 The runs of 68761e8 and 44a4e56 shared the machine two or three at a time,
 with two threads each, beside simulation and synthesis builds. The large
@@ -1923,6 +1947,28 @@ The comparators grew with the feature (12,917 cells small and 16,711
 large, against 7,503 and 10,777 in release 1.0), because they compare the
 check bits and hold the expected check bits of every outstanding read in
 flops.
+
+The register access units of ce9d40b, whose ``rtl/`` is that of release 1.1
+(011e1e1), are the first layouts under the constraints that time ``rst_n``
+of a unit laid out alone and bound the TAP crossing (Constraints). Both pass
+on their first run. The paths from ``rst_n`` through the buffered reset
+tree of the register file, the crossing and the APB slave have WC setup
+slack of +881.7 ps (small) and +740.7 ps (large) and BC hold slack of
++70.4 ps and +62.4 ps. The crossing paths have +1,872.9 ps (small) and
++1,877.3 ps (large) against their one-period bound, the worst of the two
+directions. The two runs shared the machine with three threads each, beside
+unit and top-level simulations. The small unit took 20 minutes (detailed
+route 14.3 minutes, 3.2 GB at the peak) and the large one 26 minutes
+(19.1 minutes, 7.2 GB).
+
+The earlier ``aq_access`` rows (afbb7a3 and 4f5a395) ran under constraints
+that cut every path from ``rst_n`` of any unit with ``i_tck`` and put the two
+clocks in asynchronous groups, so their layouts timed neither the reset tree
+of the register file nor the crossing. When the checks of the small layout
+of ce9d40b load those constraints instead, they find no timed path from
+``rst_n`` and none across the crossing, and the unit fails. The constraints of
+every other unit laid out alone are those of the earlier rows, because none
+has ``i_tck`` and each already timed its ``rst_n``.
 
 Clock insertion delay at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

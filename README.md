@@ -129,7 +129,8 @@ the figures of release 1.0 with the commit each was measured on.
 | whole engine, large build, before placement, commit 496f94e | as above | 2,359,686 cells and 564 macros (548 in release 1.0, plus one syndrome FIFO per channel, so the expected check bits add no register file); setup WNS at WC +360 ps on all paths, on data paths and register to register, TNS 0 (in the analyzer front end); the reset stages +700 ps or more; hold -2 ps at BC before hold buffering, on macro pins only (14,724) | `make synth` |
 | layout, large repair unit, commit 79de08f, whose repair unit RTL is that of the release | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | passes on its first run: 45,690 cells, WC setup +13.1 ps (from `rst_n` to `o_rep_shift`), +172.9 ps register to register, BC hold +18.8 ps, no DRC violation, no unrouted net. Router 32 minutes and 22.4 GB at the peak, 57 minutes in all | `AQ_BUILD=large AQ_TOP=aq_repair make pnr` |
 | layout, small repair unit, commit 79de08f, whose repair unit RTL is that of the release | as above | passes on its first run: 15,447 cells, WC setup +34.0 ps (from `rst_n` to `o_rep_shift`), +844.0 ps register to register, BC hold +18.5 ps, no DRC violation, no unrouted net. Router 8.3 GB at the peak | `AQ_TOP=aq_repair make pnr` |
-| layout, the other units whose RTL changed for release 1.1 | as above | pass on their first runs (table in `doc/synthesis.rst`, Layout results). Commit 496f94e: small comparator (WC setup +308.5 ps, BC hold +7.0 ps). Commit 4f5a395, whose RTL differs only in the comparator: small dispatcher (+274.3 ps, +42.4 ps), small register access (+664.1 ps, +28.5 ps), small logger (+240.1 ps, +30.1 ps), large data generator with operation FIFO (+715.7 ps, +8.3 ps), large dispatcher (+158.0 ps, +43.0 ps), large allocator (+574.0 ps, +48.2 ps) and large register access (+583.8 ps, +30.7 ps). Commit 292b41e, whose analyzer and data generator RTL is that of the release: small analyzer (+98.7 ps, +6.5 ps) and small data generator with operation FIFO (+791.8 ps, +10.1 ps). No DRC violation and no unrouted net in any. Router peaks 2.7 to 16.3 GB. The large comparator is listed in the known issues | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr` |
+| layout, the other units whose RTL changed for release 1.1 | as above | pass on their first runs (table in `doc/synthesis.rst`, Layout results). Commit 496f94e: small comparator (WC setup +308.5 ps, BC hold +7.0 ps). Commit 4f5a395, whose RTL differs only in the comparator: small dispatcher (+274.3 ps, +42.4 ps), small logger (+240.1 ps, +30.1 ps), large data generator with operation FIFO (+715.7 ps, +8.3 ps), large dispatcher (+158.0 ps, +43.0 ps) and large allocator (+574.0 ps, +48.2 ps). Commit 292b41e, whose analyzer and data generator RTL is that of the release: small analyzer (+98.7 ps, +6.5 ps) and small data generator with operation FIFO (+791.8 ps, +10.1 ps). No DRC violation and no unrouted net in any. Router peaks 2.7 to 16.3 GB. The large comparator is listed in the known issues | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr` |
+| layout, register access unit, both builds, commit ce9d40b, whose RTL is that of the release, with `rst_n` timed and the TAP crossing bounded to one `clk` period | as above, and the `rst_n` and crossing paths timed with no negative slack | pass on their first runs: small 7,538 cells, WC setup +659.3 ps, BC hold +30.4 ps; large 11,675 cells, +626.3 ps, +27.8 ps. The `rst_n` paths have WC setup +881.7 ps (small) and +740.7 ps (large) and BC hold +70.4 ps and +62.4 ps, and the crossing paths +1,872.9 ps and +1,877.3 ps. No DRC violation and no unrouted net. Routers 3.2 and 7.2 GB at the peak. With the constraints of 248b487 loaded onto the small layout, the checks find neither path group timed and fail | `AQ_BUILD=<build> AQ_TOP=aq_access make pnr` |
 | netlist simulation, small build, synthesized `aq_top` of 496f94e with the ASAP7 cell models | reset from X leaves every control output known, the march test and one syndrome-logging test pass | reset: 50,120 samples without X or Z in Icarus (504 s); `march_all` passed (239 s of simulation) and `ecc_uncorrectable_double` passed with ECC on (235 s, 14 CORRECTED and 32 UNCORRECTABLE events, the counters and every syndrome FIFO entry checked by the scoreboard), beside layouts and simulations | `make gls` |
 
 | figure, release 1.1, earlier commit | target | measured | command |
@@ -169,7 +170,7 @@ Release 1.0. Both builds synthesize for 480 MHz with +420 ps (small) and +439 ps
 | formal proofs, commit 2fe422c | pass | 19 of 19 proofs and their Verilator runs pass (each bounded proof states its depth in `doc/formal.rst`) | `make formal` |
 | whole engine, small build, before placement, commit 2fe422c | 480 MHz (2,083 ps) on ASAP7, 15 % of the period (about 300 ps) of register to register slack aimed at | 456,207 cells; setup WNS at WC +420 ps on all paths and on data paths with TNS 0 (an input path into the repair unit), +437 ps register to register; the reset paths +731 ps or more, with one last reset stage per channel engine (74 loads each); hold WNS -2 ps at BC before hold buffering, all 2,890 violations at macro pins. On bf1cef3, before the `aq_repair` changes, the same run gave +351 ps on all three views | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit 2fe422c | 480 MHz, about 300 ps of register to register slack aimed at | 2,214,303 cells; setup WNS at WC +439 ps on all paths and on data paths with TNS 0 (an input path into the repair unit), +454 ps register to register; the reset paths +738 ps or more, with one last reset stage per channel engine (88 loads each); hold WNS -2 ps at BC before hold buffering, all 13,127 violations at macro pins | `make synth` |
-| layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | All 25 unit entries have a layout that passes every check (table in `doc/synthesis.rst`, Layout results), 24 of them on the release RTL of their unit. The small repair unit of the release RTL (run from 2753629) passes with WC setup +21.7 ps and BC hold +34.5 ps. The large repair unit of the release RTL (run from 2753629) routes with no DRC violation and meets hold (+19.4 ps), but misses setup at WC by 42.0 ps (TNS -229.7 ps), and its passing row (0036c94) predates the `aq_repair` changes (see the known issues). The program store (315098d) and the register access unit (afbb7a3) were laid out again after their RTL changed, and all four runs passed. Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, logger, analyzer front end, allocator, register access, program store, program checker, dispatcher, repair unit. Small build: all twelve units of `syn/pnr_units.txt`. Worst setup slack at WC +14.4 ps (large repair unit), worst hold slack at BC +0.7 ps (large analyzer front end, on a macro input). The large repair unit passed on its second run (0036c94), which repairs hold with 40 ps to spare in that unit, after its first run (209ba73) missed hold at BC by 13.3 ps on 76 inputs of its record RAMs. The detailed routers of the largest units ran alone on the machine and peaked at 13.7 to 16.5 GB (21.1 GB for the large repair unit) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
+| layout, unit by unit, at 480 MHz for `clk` and 60 MHz for `i_tck` | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | All 25 unit entries have a layout that passes every check (table in `doc/synthesis.rst`, Layout results), 24 of them on the release RTL of their unit. The small repair unit of the release RTL (run from 2753629) passes with WC setup +21.7 ps and BC hold +34.5 ps. The large repair unit of the release RTL (run from 2753629) routes with no DRC violation and meets hold (+19.4 ps), but misses setup at WC by 42.0 ps (TNS -229.7 ps), and its passing row (0036c94) predates the `aq_repair` changes (see the known issues). The program store (315098d) and the register access unit (afbb7a3) were laid out again after their RTL changed, and all four runs passed, the register access units under constraints that timed neither their `rst_n` paths nor the TAP crossing. Large build: sequencer, address generator, scheduler, data generator with operation FIFO, comparator, logger, analyzer front end, allocator, register access, program store, program checker, dispatcher, repair unit. Small build: all twelve units of `syn/pnr_units.txt`. Worst setup slack at WC +14.4 ps (large repair unit), worst hold slack at BC +0.7 ps (large analyzer front end, on a macro input). The large repair unit passed on its second run (0036c94), which repairs hold with 40 ps to spare in that unit, after its first run (209ba73) missed hold at BC by 13.3 ps on 76 inputs of its record RAMs. The detailed routers of the largest units ran alone on the machine and peaked at 13.7 to 16.5 GB (21.1 GB for the large repair unit) | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr`, `make pnr-report` |
 | netlist simulation, small build, synthesized `aq_top` of 2fe422c with the ASAP7 cell models | reset from X leaves every control output known, one march test passes | reset: 50,120 samples without X or Z in Icarus (617 s); `march_all` passed in Verilator against the RTL test's scoreboard (218 s, 865 s with the builds), both beside the CI run of 2fe422c and the figure runs | `make gls` |
 
 Operation counts of the top-level `algo_*` tests (column commands counted by the array model):
