@@ -2,6 +2,7 @@
 # Build and run the address generator bench in both builds
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
+seed=${AQ_INIT_SEED:-1}
 status=0
 for build in ${BUILDS:-large small}; do
   define=""
@@ -10,7 +11,7 @@ for build in ${BUILDS:-large small}; do
   mkdir -p "$out"
   echo "agen: building the $build build"
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $define \
-    --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    --x-initial unique --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     --top-module tb_agen --Mdir "$out" -o tb_agen \
     rtl/pkg/aq_pkg.sv rtl/agen/aq_agen_pkg.sv rtl/agen/aq_agen_walk.sv rtl/agen/aq_agen.sv \
     dv/unit/agen/tb_agen.sv >"$out/build.log" 2>&1 || {
@@ -18,8 +19,8 @@ for build in ${BUILDS:-large small}; do
     tail -20 "$out/build.log"
     exit 1
   }
-  echo "agen: running the $build build"
-  if ! "$out/tb_agen"; then
+  echo "agen: running the $build build, initial state seed $seed"
+  if ! "$out/tb_agen" +verilator+rand+reset+2 +verilator+seed+"$seed"; then
     echo "agen: $build build FAILED"
     status=1
   fi
