@@ -2,6 +2,7 @@
 # Build and run the data generator bench in both builds
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
+seed=${AQ_INIT_SEED:-1}
 status=0
 mkdir -p build/dgen
 echo "dgen: checking the generated two-group table is current"
@@ -23,7 +24,7 @@ for build in ${BUILDS:-large small}; do
   fi
   echo "dgen: building the $build build"
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $define \
-    --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    --x-initial unique --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     --top-module tb_dgen --Mdir "$out" -o tb_dgen \
     rtl/pkg/aq_pkg.sv rtl/dgen/aq_dgen.sv rtl/dgen/aq_euler5_table.sv rtl/dgen/aq_euler_rom.sv \
     rtl/dgen/aq_two_group_table.sv dv/unit/dgen/tb_dgen.sv >"$out/build.log" 2>&1 || {
@@ -31,8 +32,8 @@ for build in ${BUILDS:-large small}; do
     tail -20 "$out/build.log"
     exit 1
   }
-  echo "dgen: running the $build build"
-  if ! "$out/tb_dgen"; then
+  echo "dgen: running the $build build, initial state seed $seed"
+  if ! "$out/tb_dgen" +verilator+rand+reset+2 +verilator+seed+"$seed"; then
     echo "dgen: $build build FAILED"
     status=1
   fi
