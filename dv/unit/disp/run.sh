@@ -10,6 +10,7 @@ sources=(
   dv/unit/disp/tb_disp.sv
 )
 
+seed=${AQ_INIT_SEED:-1}
 status=0
 for build in ${BUILDS:-large small}; do
   define=""
@@ -18,15 +19,15 @@ for build in ${BUILDS:-large small}; do
   mkdir -p "$dir"
   echo "disp: building the $build build"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 \
-      -CFLAGS -O1 --top-module tb_disp $define -Mdir "$dir/obj" -o tb_disp \
+      -CFLAGS -O1 --x-initial unique --top-module tb_disp $define -Mdir "$dir/obj" -o tb_disp \
       "${sources[@]}" >"$dir/build.log" 2>&1; then
     echo "disp: $build build FAILED to compile (log in $dir/build.log)"
     tail -20 "$dir/build.log"
     status=1
     continue
   fi
-  echo "disp: running the $build build"
-  if ! "$dir/obj/tb_disp" +seed=1 | tee "$dir/run.log"; then
+  echo "disp: running the $build build, initial state seed $seed"
+  if ! "$dir/obj/tb_disp" +seed=1 +verilator+rand+reset+2 +verilator+seed+"$seed" | tee "$dir/run.log"; then
     status=1
   fi
   if ! grep -qE '^[0-9]+ passed, 0 failed' "$dir/run.log"; then
