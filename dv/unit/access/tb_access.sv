@@ -19,7 +19,7 @@ module tb_access;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic tck = 1'b0;
-  logic trst_n = 1'b0;
+  logic trst_n = 1'b1;
   logic tms = 1'b1;
   logic tdi = 1'b0;
   logic tdo;
@@ -1784,7 +1784,12 @@ module tb_access;
     end
     cfg_masks();
     cfg_reset_values();
+
+    // Assert TRST_N with an edge at time 0, then clock TCK under it. Verilator applies the
+    // asynchronous TAP reset only at an edge, so without both the TCK flops can keep their
+    // power-up values.
     trst_n = 1'b0;
+    repeat (4) jtag_tms(1'b1);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     #(TCK_HALF * 2);
