@@ -126,7 +126,7 @@ the figures of release 1.0 with the commit each was measured on.
 | mutants, 36 rows, commit c2ca250 | every row killed or waived, at most two waivers, within ten minutes on eight cores | 33 killed, M21 waived, none failing; M36 and M40 survive as equivalents and are reported apart as known survivors (see the known issues). 239 s on 8 cores | `make mutants` |
 | CI time, 8 cores, clean clone, empty HOME, commit c2ca250 | 30 minutes | 1,596 s (27 minutes), all steps passed, with lint 35 s, test 1,319 s, coverage 3 s and mutants 239 s, and formal (443 s) and elab (227 s) beside them. The run shared the machine with the layout of the large comparator and the end of a netlist simulation. The 2-core time was not measured | `bash .ci/run` |
 | whole engine, small build, before placement, commit 448ade9, with the TAP crossing bounded to one `clk` period | 480 MHz (2,083 ps) on ASAP7, about 300 ps of register to register slack aimed at | 492,321 cells and 108 macros (104 in release 1.0, plus one syndrome FIFO per channel); setup WNS at WC +461 ps on all paths, on data paths and register to register, TNS 0 (in the analyzer front end); the reset stages +709 ps or more; the crossing paths +1,859 ps against their bound; hold -2 ps at BC before hold buffering, on macro pins only (3,250), which the hold repair of every unit layout clears. The same figures as on 496f94e, whose constraints left the crossing untimed | `AQ_BUILD=small make synth` |
-| whole engine, large build, before placement, commit 496f94e | as above | 2,359,686 cells and 564 macros (548 in release 1.0, plus one syndrome FIFO per channel, so the expected check bits add no register file); setup WNS at WC +360 ps on all paths, on data paths and register to register, TNS 0 (in the analyzer front end); the reset stages +700 ps or more; hold -2 ps at BC before hold buffering, on macro pins only (14,724). Its constraints put the two clocks in asynchronous groups, so the TAP crossing was not timed, and the large build was not synthesized again with the crossing bound | `make synth` |
+| whole engine, large build, before placement, commit cd7aaaf, with the TAP crossing bounded to one `clk` period | as above | 2,359,686 cells and 564 macros (548 in release 1.0, plus one syndrome FIFO per channel, so the expected check bits add no register file); setup WNS at WC +360 ps on all paths, on data paths and register to register, TNS 0 (in the analyzer front end); the reset stages +700 ps or more; the crossing paths +1,861 ps against their bound; hold -2 ps at BC before hold buffering, on macro pins only (14,724). The same figures as on 496f94e, whose constraints left the crossing untimed | `make synth` |
 | layout, large repair unit, commit 79de08f, whose repair unit RTL is that of the release | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | passes on its first run: 45,690 cells, WC setup +13.1 ps (from `rst_n` to `o_rep_shift`), +172.9 ps register to register, BC hold +18.8 ps, no DRC violation, no unrouted net. Router 32 minutes and 22.4 GB at the peak, 57 minutes in all | `AQ_BUILD=large AQ_TOP=aq_repair make pnr` |
 | layout, small repair unit, commit 79de08f, whose repair unit RTL is that of the release | as above | passes on its first run: 15,447 cells, WC setup +34.0 ps (from `rst_n` to `o_rep_shift`), +844.0 ps register to register, BC hold +18.5 ps, no DRC violation, no unrouted net. Router 8.3 GB at the peak | `AQ_TOP=aq_repair make pnr` |
 | layout, the other units whose RTL changed for release 1.1 | as above | pass on their first runs (table in `doc/synthesis.rst`, Layout results). Commit 496f94e: small comparator (WC setup +308.5 ps, BC hold +7.0 ps). Commit 4f5a395, whose RTL differs only in the comparator: small dispatcher (+274.3 ps, +42.4 ps), small logger (+240.1 ps, +30.1 ps), large data generator with operation FIFO (+715.7 ps, +8.3 ps), large dispatcher (+158.0 ps, +43.0 ps) and large allocator (+574.0 ps, +48.2 ps). Commit 292b41e, whose analyzer and data generator RTL is that of the release: small analyzer (+98.7 ps, +6.5 ps) and small data generator with operation FIFO (+791.8 ps, +10.1 ps). No DRC violation and no unrouted net in any. Router peaks 2.7 to 16.3 GB. The large comparator is listed in the known issues | `AQ_BUILD=<build> AQ_TOP=<unit> make pnr` |
