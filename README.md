@@ -63,7 +63,7 @@ review" the design-review tables.
 | command | what it does | in CI |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds | yes |
-| `make test` | all unit testbenches and the top-level suite of both builds | yes |
+| `make test` | all unit testbenches and the top-level suite of both builds, each from a random initial state (seed `AQ_INIT_SEED`, 1 by default) | yes |
 | `make elab` | Yosys elaboration of both builds, which must show no latch, loop, undriven or multiply driven net | yes |
 | `make formal` | SymbiYosys proofs, each property also run as SVA in Verilator | yes |
 | `make coverage` | line and branch coverage of the RTL, merged from the unit testbenches and the top-level suite of the small build, with the functional cover points | yes (reports the data that `make test` leaves) |
@@ -209,5 +209,7 @@ Each line is a missed target, a test that is not written or fails, or a feature 
 - Every row of the (72, 64) parity-check matrix has an even count of ones, so a solid word and its complement get the same check bits. In the small build the all-ones word of the (39, 32) code encodes to 0x09, so check bits 1, 2, 4, 5 and 6 have the same value for a solid word and its complement. With ECC on, these check cells then see no transition under solid-data tests, and their transition and coupling faults are found only in bypass.
 - The mutant rows M36 and M40, drawn from the lines the feature changed, survive because each is equivalent to the design (a size guard whose two forms agree for both builds, and a write past the last bank that SystemVerilog ignores). With M21 they would be three waivers against a limit of two, so they stand in `dv/mutants/known_survivors.tsv`, which the mutant run reports apart without failing.
 - Coverage is measured on the small build only.
+- The top-level testbench keeps the engine's assertions off until six `clk` edges have passed under `rst_n`. From a random initial state, `a_copies_equal` of the reset synchronizer fails at the first edge and `a_outputs_idle_in_reset` of `aq_top` at the second, because both sample flops that no edge under reset has cleared yet, and the same window would hide any other assertion that the power-up values break before the reset has acted. Both assertions hold after a reset from a running state. The unit testbenches run with their assertions on from time 0.
+- Verilator starts only four-state variables at random values, so the random initial state does not reach two-state testbench variables (`bit`, `int`), and an asynchronous reset acts only at its edge. The TAP is therefore started in the testbenches with TCK clocked under TRST_N, and no test checks the TAP outputs before TCK has run.
 - The CI time on 2 cores has not been measured on the release 1.1 RTL. The last 2-core run (bf1cef3, release 1.0 RTL before the `aq_repair` changes) took 2,861 s against the limit of 120 minutes.
 - M21 is waived by reasoning. The mutant runner stops a row's test early on a `FAIL` line or a result line, so a bench that prints neither until it exits runs to its end or to the 480 s limit.
