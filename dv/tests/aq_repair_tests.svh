@@ -14,7 +14,8 @@ for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_repair_link
 end
 
 // Records as the repair interface must hold them, kept by the testbench
-rep_rec_t expected_rec[CHANNELS][BANKS][SPARES];
+// They start blank, because tests that never call prepare still count the used spares.
+rep_rec_t expected_rec[CHANNELS][BANKS][SPARES] = '{default: '0};
 bit in_fuse[CHANNELS][BANKS][SPARES];
 bit damaged[CHANNELS][BANKS][SPARES];
 bit merge_pending[CHANNELS][BANKS];
