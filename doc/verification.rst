@@ -360,6 +360,8 @@ script fails at once when a file list or ``aq_top`` is missing.
      - Runs the tests you name instead of the lists
    * - ``TOP_OPT``
      - C++ optimization of the model (``-O1`` by default)
+   * - ``AQ_INIT_SEED``
+     - Seed of the random initial state (1 by default, never 0)
 
 A failing test that is named in ``dv/top/known_failures.txt`` is reported
 apart and does not fail the run.
@@ -380,6 +382,43 @@ The model self-test runs without the RTL:
 synthesized netlist of the small build, outside CI, beside a separate reset
 test from X. All three are described in the Netlist simulation section of
 Synthesis and layout.
+
+Random initial state
+~~~~~~~~~~~~~~~~~~~~
+
+Every simulation of ``make test``, in the top-level suite and in the unit
+benches alike, starts from a random initial state. The models are built with
+``--x-initial unique`` and run with ``+verilator+rand+reset+2
++verilator+seed+N``. Every four-state variable without a declared value then
+powers up random, in the RTL and in the testbench, while two-state variables
+(``bit``, ``int``) still start at 0. N is ``AQ_INIT_SEED`` (1 by default),
+except in a runner that already gives each test its own fixed seed. It is
+never 0, because Verilator draws a new seed on every run for 0. The line that
+starts each test or bench gives N, and you repeat a failure by setting
+``AQ_INIT_SEED`` to it. The stimulus seed (``+seed=``) is separate and does
+not change with N.
+
+A testbench variable or model state that a test reads must be given its value
+explicitly, at its declaration or before the test uses it.
+
+Verilator acts on an asynchronous reset at its edge only. The TAP reset
+comes from a synchronizer output in the TCK domain that can power up at 0, so
+the TAP flops behind it keep their random power-up values until TCK first
+runs, although silicon clears them. You therefore cannot check the TAP
+outputs in Verilator before TCK has run. Start such a check from a TAP that
+TCK has clocked, for example with TRST_N asserted while TCK runs a few
+cycles.
+
+The top-level testbench therefore starts the TAP with ``power_up`` of the
+JTAG driver. It raises TRST_N, pulls it low 1 ps later and clocks TCK twice
+under it, in the time that ``reset_trst`` takes. The engine's assertions are
+turned off with ``$assertoff`` at time 0 and on again one picosecond after the
+sixth ``clk`` edge under ``rst_n``, just before ``rst_n`` is released. Before
+that point the reset synchronizer copies and the units behind them still hold
+power-up values, and two RTL assertions sample them
+(``u_rst_sync.a_copies_equal`` at the first edge and
+``a_outputs_idle_in_reset`` of ``aq_top`` at the second). Every check of the
+testbench itself runs from time 0.
 
 Run time
 ~~~~~~~~

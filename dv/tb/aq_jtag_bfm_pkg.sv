@@ -84,6 +84,35 @@ package aq_jtag_bfm_pkg;
       idle(4);
     endtask
 
+    // Reset at power-up, as reset_trst with TCK running under TRST_N
+    // A two-state simulator acts on an asynchronous reset only at its edge, and a
+    // synchronizer output that powers up low gives none. TRST_N therefore falls 1 ps in,
+    // and TCK clocks twice while it is low, so every TCK flop is reset as in silicon. The
+    // task takes as long as reset_trst.
+    task power_up();
+      task_tck = 0;
+      task_trst_n = 1;
+      drive();
+      #1;
+      task_trst_n = 0;
+      drive();
+      #(tck_half_ps - 1);
+      task_tck = 1;
+      drive();
+      #(tck_half_ps);
+      task_tck = 0;
+      drive();
+      #(tck_half_ps);
+      task_tck = 1;
+      drive();
+      #(tck_half_ps);
+      task_tck = 0;
+      task_trst_n = 1;
+      drive();
+      free_run(5, 1);
+      idle(4);
+    endtask
+
     // Reset by five TMS ones
     task reset_tms();
       free_run(5, 1);

@@ -1058,11 +1058,17 @@ module aq_tb;
     apb.seed = 32'h1234_0000 + seed;
     $display("[0] %s: seed %0d, %0d channels of %0d bits", test_name, seed, CHANNELS, DATA_W);
     jtag.ir_len = 4;
+
+    // Keep the engine's assertions off until both resets have acted
+    // The engine powers up at random values, and the reset synchronizers and the units
+    // behind them need the first clock edges under reset to clear them.
+    $assertoff(0, dut);
     fork
-      jtag.reset_trst();
+      jtag.power_up();
     join_none
     repeat (6) @(posedge clk);
     #1;
+    $asserton(0, dut);
     rst_n = 1;
     repeat (4) @(posedge clk);
     test_go = 1;

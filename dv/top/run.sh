@@ -13,6 +13,9 @@ builds=${BUILDS:-"large small"}
 cores=$(nproc)
 jobs=${TOP_JOBS:-$cores}
 opt=${TOP_OPT:--O1}
+# Seed of the random initial state
+# It must not be 0, because Verilator then draws a new seed on every run.
+init_seed=${AQ_INIT_SEED:-1}
 # C++ files compiled at a time in each build
 build_jobs=${BUILD_JOBS:-4}
 
@@ -44,11 +47,11 @@ build() {
   local models=""
   [ -f rtl/aq_models.f ] && models="-f rtl/aq_models.f"
   mkdir -p "$out"
-  echo "top: building the $build build into $out ($build_jobs jobs, C++ $opt)"
+  echo "top: building the $build build into $out ($build_jobs jobs, C++ $opt, random initial state)"
   # Compile file by file, so that dv/top/opt.mk leaves the test sequences unoptimized
   # shellcheck disable=SC2086
   if ! nice -n "$(priority "$build")" verilator --binary --timing --assert \
-    --build-jobs "$build_jobs" --output-groups 0 \
+    --build-jobs "$build_jobs" --output-groups 0 --x-initial unique \
     -MAKEFLAGS "-f $PWD/dv/top/opt.mk AQ_OPT=$opt" \
     -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -Wno-TIMESCALEMOD -Wno-IMPLICITSTATIC \
     -Wno-UNUSED -Wno-UNDRIVEN -Wno-PINCONNECTEMPTY \
@@ -77,13 +80,15 @@ run_one() {
   local log=$out/$test.log
   local status=0
   local start=$SECONDS
+  local init=(+verilator+rand+reset+2 "+verilator+seed+$init_seed")
+  echo "top: $build $test started, initial state from seed $init_seed"
   if [ "$test" = openocd ]; then
     if ! command -v openocd >/dev/null; then
       echo "top: openocd is not on PATH"
       echo fail >"$out/$test.status"
       return 1
     fi
-    nice -n "$(priority "$build")" timeout 300 "$out/aq_tb" +TEST=openocd +seed=1 >"$log" 2>&1 &
+    nice -n "$(priority "$build")" timeout 300 "$out/aq_tb" +TEST=openocd +seed=1 "${init[@]}" >"$log" 2>&1 &
     local sim=$!
     for _ in $(seq 1 100); do
       grep -q "remote_bitbang listening" "$log" && break
@@ -95,7 +100,7 @@ run_one() {
     cat "$out/openocd_client.log" >>"$log"
   else
     nice -n "$(priority "$build")" timeout "${TOP_TIMEOUT:-900}" "$out/aq_tb" +TEST="$test" +seed=1 \
-      >"$log" 2>&1 || status=1
+      "${init[@]}" >"$log" 2>&1 || status=1
   fi
   grep -q "^1 passed, 0 failed" "$log" || status=1
   if [ "$status" -eq 0 ]; then

@@ -33,6 +33,7 @@ else
   fi
 fi
 jobs=${JOBS:-2}
+init_seed=${AQ_INIT_SEED:-1}
 if [ ! -x "$out/aq_tb" ]; then
   echo "detect: $out/aq_tb is missing, run dv/top/run.sh first"
   exit 1
@@ -61,7 +62,7 @@ run_one() {
   local start=$SECONDS
   # shellcheck disable=SC2086
   timeout 3600 "$out/aq_tb" +TEST=detect +ALG="$algorithm" +CLASS="$class" +COUNT="$count" \
-    +seed="$seed" $plusargs > "$log" 2>&1
+    +seed="$seed" +verilator+rand+reset+2 "+verilator+seed+$init_seed" $plusargs > "$log" 2>&1
   local line
   line=$(grep "^DETECT" "$log")
   if [ -z "$line" ] || ! grep -q "^1 passed, 0 failed" "$log"; then
@@ -72,9 +73,9 @@ run_one() {
   grep "^MISS" "$log"
 }
 export -f run_one
-export out count mats plusargs
+export out count mats plusargs init_seed
 
-echo "detect: $build build, faults in $mats mats, $seeds seeds of $count faults per channel, $jobs at a time"
+echo "detect: $build build, faults in $mats mats, $seeds seeds of $count faults per channel, $jobs at a time, initial state from seed $init_seed"
 # FIRST_SEED skips seeds whose logs are already in place
 for seed in $(seq "${FIRST_SEED:-1}" "$seeds"); do
   for claim in $claims; do echo "$claim $seed"; done

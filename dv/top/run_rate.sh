@@ -6,6 +6,7 @@ build=${BUILD:-small}
 out=build/top_$build
 tests=${RATE_TESTS:-"rate_8 rate_63 rate_refresh"}
 jobs=${JOBS:-1}
+init_seed=${AQ_INIT_SEED:-1}
 if [ ! -x "$out/aq_tb" ]; then
   echo "rate: $out/aq_tb is missing, run dv/top/run.sh first"
   exit 1
@@ -15,12 +16,13 @@ fi
 run_one() {
   local test=$1
   local start=$SECONDS
-  echo "rate: running $test on the $build build"
-  timeout 14400 "$out/aq_tb" +TEST="$test" +seed=1 >"$out/$test.log" 2>&1
+  echo "rate: running $test on the $build build, initial state from seed $init_seed"
+  timeout 14400 "$out/aq_tb" +TEST="$test" +seed=1 +verilator+rand+reset+2 \
+    "+verilator+seed+$init_seed" >"$out/$test.log" 2>&1
   echo "rate: $test ended with status $? after $((SECONDS - start)) s"
 }
 export -f run_one
-export out build
+export out build init_seed
 
 echo "rate: $build build, $jobs at a time"
 printf '%s\n' $tests | xargs -P "$jobs" -I{} bash -c 'run_one {}'
