@@ -8,6 +8,12 @@ cores=$(nproc)
 jobs="${TEST_JOBS:-$((cores < 4 ? cores : 4))}"
 mkdir -p build/logs
 
+# Refuse seed 0 of the random initial state, for which Verilator draws a new seed on every run
+if [ "${AQ_INIT_SEED:-1}" = 0 ]; then
+  echo "test: AQ_INIT_SEED must not be 0, because such a run cannot be repeated"
+  exit 1
+fi
+
 # Build the small build's benches under the coverage wrapper, so that make coverage can report
 # from this run's data instead of running the suite again (TEST_COVERAGE=0 leaves it out)
 coverage=${TEST_COVERAGE:-1}
