@@ -115,16 +115,16 @@ the figures of release 1.0 with the commit each was measured on.
 
 | figure, release 1.1 RTL (011e1e1) | target | measured | command |
 |---|---|---|---|
-| lint, both builds, commit c2ca250 | clean | clean (Verilator `-Wall`, slang) | `make lint` |
-| elaboration, both builds, commit c2ca250 | no latch, loop, undriven or multiply driven net | none found | `make elab` |
-| unit testbenches, commit c2ca250 | all pass | 12 of 12 testbenches pass in both builds, with the ECC cases | `make test` |
-| top-level tests, both builds, commit c2ca250 | all pass | 160 of 160 in the small build and 30 of 30 in the large build: the 13 ECC tests of each build, the tests of a return around a start (`start_window_spurious`, `start_window_stale`) and of an abort with the hang limit at 0 (`abort_hang_off`, `chan_abort_hang_off`, `isolate_after_abort`), and the 1.0 suite in bypass, `openocd` included. No test is listed as a known failure | `make test` (`dv/top/run.sh`) |
-| fail storm with ECC on (`ecc_event_storm`), both builds, commit c2ca250 | exact counts | exact CORRECTED, UNCORRECTABLE and dropped counts with the syndrome FIFO overflowing | `make test` |
-| analyzer window through a syndrome-logging test (`ecc_ra_window_steady`), both builds, commit c2ca250 | every analyzer register equal to its value after the last bypass test, during and after the test | passes in both builds | `make test` |
-| coverage, unit testbenches and small-build top-level suite merged, commit c2ca250 | at least 90 % of lines and of branches, and of the RTL changed since release 1.0, every cover point reached or listed | 98.89 % of lines (4,809 of 4,863), 97.86 % of branches (2,149 of 2,196). Over the RTL lines changed since 2fe422c, 100 % of lines (178 of 178) and of branches (77 of 77). 147 of 148 cover-point bins reached and the other 1 listed, with bins for each syndrome event kind, each drop, each mode of each channel and the MODE lock | `make coverage` |
-| formal proofs, commit c2ca250 | pass | 21 of 21 steps pass, with the three ECC counters proved exact in `log_count` (k-induction at depth 3), the event rule in `cmp` (bounded to 12), isolation after an abort with the hang limit at 0 in `disp_hang`, and the analyzer window held through a syndrome-logging test in `ra_ecc_window` (bounded to 24) | `make formal` |
-| mutants, 36 rows, commit c2ca250 | every row killed or waived, at most two waivers, within ten minutes on eight cores | 33 killed, M21 waived, none failing; M36 and M40 survive as equivalents and are reported apart as known survivors (see the known issues). 239 s on 8 cores | `make mutants` |
-| CI time, 8 cores, clean clone, empty HOME, commit c2ca250 | 30 minutes | 1,596 s (27 minutes), all steps passed, with lint 35 s, test 1,319 s, coverage 3 s and mutants 239 s, and formal (443 s) and elab (227 s) beside them. The run shared the machine with the layout of the large comparator and the end of a netlist simulation. The 2-core time was not measured | `bash .ci/run` |
+| lint, both builds, commit f69db88 | clean | clean (Verilator `-Wall`, slang) | `make lint` |
+| elaboration, both builds, commit f69db88 | no latch, loop, undriven or multiply driven net | none found | `make elab` |
+| unit testbenches, commit f69db88, from a random initial state | all pass | 12 of 12 testbenches pass in both builds, with the ECC cases, at initial state seed 1. Each bench also passed at initial state seeds 2 and 7 or more on the commits that changed its runner | `make test` |
+| top-level tests, both builds, commit f69db88, from a random initial state | all pass | 160 of 160 in the small build and 30 of 30 in the large build: the 13 ECC tests of each build, the tests of a return around a start (`start_window_spurious`, `start_window_stale`) and of an abort with the hang limit at 0 (`abort_hang_off`, `chan_abort_hang_off`, `isolate_after_abort`), and the 1.0 suite in bypass, `openocd` included, at initial state seed 1. The whole suite of both builds also passed at seeds 1 and 2 on a3b0be2. No test is listed as a known failure | `make test` (`dv/top/run.sh`) |
+| fail storm with ECC on (`ecc_event_storm`), both builds, commit f69db88 | exact counts | exact CORRECTED, UNCORRECTABLE and dropped counts with the syndrome FIFO overflowing | `make test` |
+| analyzer window through a syndrome-logging test (`ecc_ra_window_steady`), both builds, commit f69db88 | every analyzer register equal to its value after the last bypass test, during and after the test | passes in both builds | `make test` |
+| coverage, unit testbenches and small-build top-level suite merged, commit f69db88 | at least 90 % of lines and of branches, and of the RTL changed since release 1.0, every cover point reached or listed | 98.91 % of lines (4,810 of 4,863), 97.91 % of branches (2,150 of 2,196). Over the RTL lines changed since 2fe422c, 100 % of lines (178 of 178) and of branches (77 of 77). 147 of 148 cover-point bins reached and the other 1 listed, with bins for each syndrome event kind, each drop, each mode of each channel and the MODE lock | `make coverage` |
+| formal proofs, commit f69db88 | pass | 21 of 21 steps pass, with the three ECC counters proved exact in `log_count` (k-induction at depth 3), the event rule in `cmp` (bounded to 12), isolation after an abort with the hang limit at 0 in `disp_hang`, and the analyzer window held through a syndrome-logging test in `ra_ecc_window` (bounded to 24) | `make formal` |
+| mutants, 36 rows, commit f69db88 | every row killed or waived, at most two waivers, within ten minutes on eight cores | 33 killed, M21 waived, none failing; M36 and M40 survive as equivalents and are reported apart as known survivors (see the known issues). 309 s on 8 cores | `make mutants` |
+| CI time, 8 cores, clean clone, empty HOME, commit f69db88 | 30 minutes | 1,231 s (21 minutes), all steps passed, with lint 35 s, test 883 s, coverage 4 s and mutants 309 s, and formal (362 s) and elab (154 s) beside them, with no other work on the machine. The 2-core time was not measured | `bash .ci/run` |
 | whole engine, small build, before placement, commit 448ade9, with the TAP crossing bounded to one `clk` period | 480 MHz (2,083 ps) on ASAP7, about 300 ps of register to register slack aimed at | 492,321 cells and 108 macros (104 in release 1.0, plus one syndrome FIFO per channel); setup WNS at WC +461 ps on all paths, on data paths and register to register, TNS 0 (in the analyzer front end); the reset stages +709 ps or more; the crossing paths +1,859 ps against their bound; hold -2 ps at BC before hold buffering, on macro pins only (3,250), which the hold repair of every unit layout clears. The same figures as on 496f94e, whose constraints left the crossing untimed | `AQ_BUILD=small make synth` |
 | whole engine, large build, before placement, commit cd7aaaf, with the TAP crossing bounded to one `clk` period | as above | 2,359,686 cells and 564 macros (548 in release 1.0, plus one syndrome FIFO per channel, so the expected check bits add no register file); setup WNS at WC +360 ps on all paths, on data paths and register to register, TNS 0 (in the analyzer front end); the reset stages +700 ps or more; the crossing paths +1,861 ps against their bound; hold -2 ps at BC before hold buffering, on macro pins only (14,724). The same figures as on 496f94e, whose constraints left the crossing untimed | `make synth` |
 | layout, large repair unit, commit 79de08f, whose repair unit RTL is that of the release | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | passes on its first run: 45,690 cells, WC setup +13.1 ps (from `rst_n` to `o_rep_shift`), +172.9 ps register to register, BC hold +18.8 ps, no DRC violation, no unrouted net. Router 32 minutes and 22.4 GB at the peak, 57 minutes in all | `AQ_BUILD=large AQ_TOP=aq_repair make pnr` |
